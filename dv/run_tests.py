@@ -1,0 +1,58 @@
+#!/usr/bin/env python3
+"""Run make test targets, count results and honour the known-failing list."""
+import argparse
+import subprocess
+import sys
+import time
+
+
+def read_known(path):
+    known = {}
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            target, _, reason = line.partition(" ")
+            if not reason.strip():
+                sys.exit(f"run_tests: {path}: entry '{target}' has no reason")
+            known[target] = reason.strip()
+    return known
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--make", default="make")
+    parser.add_argument("--known", required=True)
+    parser.add_argument("targets", nargs="*")
+    args = parser.parse_args()
+    known = read_known(args.known)
+    if not args.targets:
+        sys.exit("run_tests: no test targets registered")
+    passed, failed, known_failed, fixed = [], [], [], []
+    for target in args.targets:
+        start = time.time()
+        result = subprocess.run(args.make.split() + ["--no-print-directory", target])
+        seconds = time.time() - start
+        ok = result.returncode == 0
+        if target in known:
+            (fixed if ok else known_failed).append(target)
+        elif ok:
+            passed.append(target)
+        else:
+            failed.append(target)
+        print(f"== {target}: {'PASS' if ok else 'FAIL'} ({seconds:.0f} s)", flush=True)
+    for target in known_failed:
+        print(f"known failing: {target}: {known[target]}")
+    for target in fixed:
+        print(f"listed as known failing but passed: {target}")
+    for target in failed:
+        print(f"failed: {target}")
+    print(f"{len(passed) + len(fixed)} passed, {len(failed)} failed")
+    if known_failed:
+        print(f"({len(known_failed)} known failing, listed in the known-issues list)")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
