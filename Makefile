@@ -11,7 +11,7 @@ YOSYS ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 JOBS ?= $(shell nproc)
 
-LINT_WAIVERS := rtl/lint/waivers.vlt
+LINT_WAIVERS := $(sort $(wildcard rtl/lint/*.vlt))
 VERILATOR_SIM_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -j $(JOBS) -CFLAGS -O1
 

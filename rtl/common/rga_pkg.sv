@@ -119,7 +119,7 @@ package rga_pkg;
   localparam int unsigned LZD_BYTES_PER_CYCLE = 32;
   localparam int unsigned LZD_SEQUENCES_PER_CYCLE = 2;
   localparam int unsigned LZD_PIPELINE_CYCLES = 10;
-  localparam int unsigned SHAPE_SLACK_CYCLES = 5;
+  localparam int unsigned SHAPE_SLACK_CYCLES = 4;
 
   // LZ token limits
   localparam int unsigned MATCH_MIN = 4;
