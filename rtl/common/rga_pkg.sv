@@ -93,6 +93,7 @@ package rga_pkg;
   localparam int unsigned FRAME_INDEX_WIDTH = 8;
   localparam int unsigned DECODER_INDEX_WIDTH = 4;
   localparam int unsigned DEADLINE_WIDTH = 16;
+  localparam int unsigned EPOCH_WIDTH = 4;
 
   // Host port
   localparam int unsigned AXI_ID_WIDTH = 10;
@@ -147,6 +148,7 @@ package rga_pkg;
   typedef logic [STRIPE_TAG_WIDTH-1:0] stripe_tag_t;
   typedef logic [DECODER_INDEX_WIDTH-1:0] decoder_t;
   typedef logic [DEADLINE_WIDTH-1:0] deadline_t;
+  typedef logic [EPOCH_WIDTH-1:0] epoch_t;
   typedef logic [STRIPE_BITS-1:0] stripe_data_t;
   typedef logic [LINE_BITS-1:0] line_data_t;
   typedef logic [LINE_BYTES-1:0] line_mask_t;
@@ -282,6 +284,25 @@ package rga_pkg;
     stripe_data_t data;
     logic last;
   } stripe_write_t;
+
+  // Encoder and allocator: slab request, grant or refusal, deferred free
+  typedef struct packed {
+    slab_class_t slab_class;
+    page_t page;
+  } slab_req_t;
+
+  typedef struct packed {
+    logic granted;
+    sub_t sub;
+    stripe_addr_t start_stripe;
+    slab_class_t slab_class;
+  } slab_grant_t;
+
+  typedef struct packed {
+    sub_t sub;
+    stripe_addr_t start_stripe;
+    slab_class_t slab_class;
+  } slab_free_t;
 
   // Dispatcher to subchannel: one stripe read job
   typedef struct packed {
