@@ -23,10 +23,10 @@ include $(sort $(wildcard dv/*/unit.mk))
 
 SV_SOURCES := $(shell find rtl dv -name '*.sv' -not -path '*/$(BUILD_DIR)/*' | sort)
 
-.PHONY: help lint lint-format test elab model synth clean
+.PHONY: help lint lint-format test elab model synth-units mutants clean
 
 help:
-	@echo "targets: lint elab test model synth clean"
+	@echo "targets: lint elab test model synth-units mutants clean"
 
 # Verilator -Wall and slang on every lint top, for each shipped build
 lint: lint-format
@@ -62,6 +62,18 @@ test:
 
 model:
 	@$(MAKE) -C dv/model
+
+# Unit-by-unit synthesis and slow-corner timing on ASAP7, RAM wrappers as black boxes
+synth-units:
+	@set -e; for entry in $(ELAB_TOPS); do \
+	  top=$${entry%%:*}; list=$${entry#*:}; \
+	  echo "synth $$top"; \
+	  syn/synth_unit.sh $$top $$list $(BUILD_DIR)/syn/$$top; \
+	done
+
+# Deliberate one-line RTL faults from dv/mutants/mutants.tsv, each run against its test
+mutants:
+	@$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD_DIR)
