@@ -1,0 +1,173 @@
+Design review
+=============
+
+The plan was reviewed twice before design work, by reviewers who had only
+the requirements and the plan and who worked concrete failing cases
+through it. Every case below was confirmed against the plan, and the fix
+is part of this specification. All eleven faults of the first review and
+all six cases of the second held for the plan as written. No top-level
+test exists yet, so every top-level test named here is planned and has
+not been run. Later work that
+changes the architecture gets the same review, and its cases are added to
+this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - R1
+     - An eviction commit dirties a map line whose write-back queues behind
+       reads. A map miss re-reads the stale stripe, names a slab that may
+       already be reused, and later frees it twice. Free-list spill and
+       refill race the same way.
+     - high
+     - Ordering rule 9: lookups and MSHRs see the write-back buffer until
+       the write is accepted, and no read passes a queued write to the same
+       stripe.
+     - ``top_map_thrash`` (not yet run), formal "no range allocated
+       twice" (not yet in place), page-lifecycle model
+   * - R2
+     - Zero-range steps through a page while its eviction writes a new
+       slab. The commit then points the page back at that slab, frees the
+       old one twice and cleans a frame that belongs to another page.
+     - high
+     - Command steps wait for the page's eviction or fill. A frame under
+       eviction or fill is never dropped. A commit frees the slab named at
+       commit time.
+     - ``top_zero_range_during_evict`` (not yet run), page-lifecycle model
+   * - R3
+     - A read after a partial write of the page waited for a whole-page
+       fill (about L + 216 against L + 72), and a later write to the line
+       leaked into it.
+     - high
+     - Reads never wait for fills. A line not held whole takes the miss
+       path with the frame's bytes copied at the read's place.
+     - ``top_read_after_partial_write``, ``top_same_line_order`` (not yet
+       run)
+   * - R4
+     - With decoders tied to subchannels, five random Deflate reads on one
+       pair take about L + 3412 against 4L + 2880, and long fills hold
+       decoders.
+     - high
+     - Pooled decoders behind a crossbar, oldest deadline first, one fill
+       job per chunk, double-buffered Deflate tables, early stop of host
+       decodes.
+     - ``top_loaded_latency`` on both builds (not yet run)
+   * - R5
+     - A write lands after the eviction stream read its line but before the
+       commit. The commit cleans the frame and the acknowledged write is
+       lost.
+     - high
+     - Lines stream atomically, and any write after the stream read the
+       line, up to the commit, re-dirties the frame.
+     - ``top_evict_write_race`` at every phase (not yet run), page-lifecycle
+       model
+   * - R6
+     - A read fails on the old slab after the eviction committed a new one.
+       Poisoning the entry poisons good data or rewrites a stale location.
+     - high
+     - The poison request carries the failing location and applies only if
+       the entry still names it. Scrub stays a reader until its rewrite is
+       accepted.
+     - ``top_poison_race`` (not yet run), page-lifecycle model
+   * - R7
+     - A chunk of one codeword whose check bytes sit on the failed device
+       has 16 bad symbols and no other codeword to name the device, so the
+       page is poisoned instead of corrected.
+     - high
+     - A codeword failing blind with no device named is decoded with each
+       of its two check-byte devices erased, and the CRC picks.
+     - ``top_fault_device_sweep`` over every device and chunk sizes from
+       one codeword up (not yet run)
+   * - R8
+     - Read credits are all held by a second job's beats while the first
+       waits for its ECC fetch, which can never issue. Both hang.
+     - high
+     - Error-path reads have reserved credits and their own buffer.
+     - ``top_fault_under_load`` with a cycle watchdog (not yet run),
+       ``test-chan`` credit checks (result not yet recorded here)
+   * - R9
+     - A host write to one line of a poisoned page. The eviction's fill
+       fails and every outcome is wrong (zeros as OKAY, the write lost, or
+       frames pinned for ever).
+     - high
+     - Failed fills mark unfilled lines poisoned, the eviction goes on and
+       stores the page raw with a line-poison mask. A whole-line write
+       clears a line's poison.
+     - ``top_poisoned_page_write`` (not yet run), page-lifecycle model
+   * - R10
+     - A 4000-byte LZ4-4K chunk with one CRC segment learns of the failure
+       only at its end, so a fault costs about L + 59 plus RS time, over
+       L + 48.
+     - high
+     - 4K modes always use four segments, and RS passes take at most 12
+       cycles at one codeword per cycle. The rule of going straight to
+       erasures once a device is named was replaced by S2.
+     - ``top_fault_latency`` on 1K and 4K LZ4 pages (not yet run)
+   * - R11
+     - With two token buffers, code construction, mode selection and
+       serialization of a Deflate page must share 512 cycles, so
+       compressors stall at exactly the half-bandwidth write load.
+     - high
+     - Three 512-cycle encoder stages over a third token buffer, 1K codes
+       built as each histogram closes, serializer at 8 or more tokens per
+       cycle.
+     - ``test-enc`` back-to-back throughput check in every mode (result
+       not yet recorded here)
+   * - S1
+     - A poison request on a raw page sets the poison bit, but a page with
+       n = 2 or 4 has no padding for a mask, and a mask without its own
+       CRC escapes the final CRC judgement.
+     - high
+     - A poison request on a raw page becomes a fill and an eviction that
+       store it raw with n = 1 and a mask, and the mask carries its own
+       CRC-32C, checked on every read.
+     - ``top_poison_raw_page`` with a mask fault (not yet run)
+   * - S2
+     - Once a device is named, every further codeword goes straight to
+       erasure decoding. A transient error names the wrong device, and
+       codewords with 8 errors on the real one become uncorrectable.
+     - high
+     - Every codeword is decoded blind first. Erasures are used only for
+       codewords that fail blind, and the check-byte devices are tried only
+       when no device is named. The passes are pipelined to keep L + 48.
+     - ``top_fault_misnamed_device`` (not yet run)
+   * - S3
+     - No slab of the needed class is free. The waiting eviction holds its
+       compressor and the page, so a zero-range step that would free space
+       waits behind it for ever.
+     - high
+     - The eviction is withdrawn. Compressor and page are released, the
+       frame stays dirty, the capacity interrupt is raised and the
+       eviction is retried later.
+     - ``top_capacity_exhausted`` (not yet run), page-lifecycle model
+   * - S4
+     - Fill chunks are admitted only when no read's deadline is at risk.
+       Under a steady read load they never run, evictions wait for them
+       and writes stall.
+     - high
+     - Once the oldest fill chunk has waited 2048 cycles, at least one
+       assignment in every 8 on its pool goes to it, sized so that the
+       loaded read bound still holds.
+     - ``top_fill_starvation`` and ``top_loaded_latency`` (not yet run)
+   * - S5
+     - Small has two Deflate decoders. Sixteen loaded reads of last lines
+       of Deflate-1K chunks need about L + 4300 against 4L + 2880.
+     - medium
+     - Each Small Deflate decoder has two lanes with their own tables and
+       history, scheduled independently (``deflate_lanes`` = 2).
+     - ``top_loaded_latency`` on Small with Deflate pages (not yet run,
+       Deflate not yet built)
+   * - S6
+     - A write takes its place at the AW/W handshake but waits long for a
+       frame. Every later read of the page must wait behind it, which
+       breaks the loaded bound.
+     - high
+     - A write takes its place when its frame is reserved. Reads accepted
+       before that go first, which AXI allows because B has not been sent.
+     - ``top_write_waits_frame`` (not yet run), page-lifecycle model

@@ -1,0 +1,183 @@
+Flows
+=====
+
+This chapter walks through what the units do for each kind of request. The
+order in which the steps of different requests may interleave is the
+subject of the Ordering chapter, and the timing figures are in the Budgets
+chapter.
+
+Read
+----
+
+#. ``rga_host`` accepts the AR, allocates one of the 256 read trackers and
+   checks the request. A malformed or out-of-range read goes no further
+   and is answered in its ID's order.
+#. The read enters the hazard table and takes its place in page order. In
+   the same pipeline ``rga_pbuf`` checks its frame tags and ``rga_map``
+   looks up the page's entry.
+#. If a frame holds all 64 bytes of the line, the read is a hit and the
+   line comes from the page buffer.
+#. Otherwise the read takes the miss path, even when a frame holds part of
+   the line or other lines of the page. The frame's bytes of that line and
+   their mask, as they are at the read's place in order, are copied into
+   the read's entry in the host read-data buffer. Decoded data later fills
+   only the bytes that mask leaves open. Misses never allocate frames and
+   never wait for a fill.
+#. The entry decides the rest.
+
+   * In zero mode the line is zero, merged under the same mask.
+   * A poisoned page (``poison`` set and mode not raw) gives SLVERR with
+     zero data.
+   * On a map-cache miss the read waits in one of the 32 MSHRs while the
+     walker reads the map-table stripe.
+   * For a stored page the read registers as a reader of the slab in the
+     current epoch, and the dispatcher sends a job to the page's ``rga_chan``
+     and assigns it a pooled decoder of the right kind.
+
+#. The job reads the stripes that hold the line's chunk. For a raw page it
+   reads only the CRC segments that cover the line, plus the line-poison
+   mask and its CRC when the page has one.
+#. ``rga_chan`` returns the stripes in stripe order. The read side of
+   ``rga_integ`` aligns the bytes, strips the CRCs and checks them, and
+   feeds the chunk bytes to the decoder through the crossbar without
+   waiting for the verdicts.
+#. The decoder forwards the requested line in the cycle it completes it,
+   but only once every segment whose bytes it consumed to produce the line
+   has passed its CRC. A failed verdict starts the error path instead.
+   After the release the decoder drops the rest of the job and is free.
+#. The line is merged into the buffer entry, R is sent in ID order, and
+   the read deregisters from its epoch.
+
+Write
+-----
+
+#. ``rga_host`` accepts AW and W in any order (see Interface) and holds the
+   write in one of 128 write trackers. A malformed or out-of-range write is
+   answered once its W beats are in.
+#. At the hazard table the write asks for the page's frame. If the page
+   has none, the write waits until a free frame can be reserved for it.
+   The write takes its place in page order when it gets its frame.
+#. The write merges into the frame. A line written with all strobes set
+   becomes full, and a partial write extends the line's byte mask. A
+   whole-line write clears the line's poison.
+#. B is sent once the merge is done. Writes stall only for a free frame.
+
+Eviction
+--------
+
+#. ``rga_pbuf`` keeps at least ``FREE_FRAME_LOW`` frames free. It frees a
+   frame by dropping a clean one that no request waits on, and makes clean
+   frames by evicting dirty ones in least-recently-written order.
+#. A frame that is not full is filled first if its page has a stored
+   mode, or has ``poison`` set (see Fill). A frame of a zero-mode page
+   treats its unwritten bytes as zero.
+#. The frame streams to a free compressor, one whole line per page-buffer
+   read, lines 0 to 63. A write that merges into a line after the stream
+   has read it, up to the commit, marks the frame re-dirtied.
+#. The compressor produces both token streams. The encoder measures the
+   candidates, picks the mode by the Mode selection rule and asks
+   ``rga_alloc`` for a slab of the candidate's class. A frame with
+   poisoned lines skips the rule and is stored raw with n = 1 and its
+   line-poison mask. A zero page needs no slab.
+#. If no slab of that class can be had in any subchannel, the eviction is
+   withdrawn. The compressor and the page's eviction slot are released,
+   the frame stays dirty and the ``CAPACITY_LOW`` event is raised. The
+   frame is not picked again until a slab has been released or a
+   ``SLAB_LIMIT`` register has been raised, so command steps and other
+   page operations go ahead meanwhile.
+#. The write side of ``rga_integ`` inserts the CRCs, computes the check
+   bytes, and hands the data and ECC stripes to the slab's ``rga_chan``.
+#. When the stripe port has accepted every stripe, the commit goes through
+   the hazard table. It updates the map entry, sends the slab the entry
+   named at that moment to the deferred free, updates the statistics and
+   marks the frame clean, or leaves it dirty if it was re-dirtied.
+
+Each compressor takes one page per 512 cycles. The encoder runs three
+512-cycle stages over three page-deep token buffers: receiving tokens,
+code construction with mode selection, and serialization. Codes for the
+1 KiB chunks are built as each 1 KiB histogram closes, and the serializer
+moves at least 8 tokens per cycle.
+
+Fill
+----
+
+A fill brings a stored page into its frame so the frame can be evicted
+whole. It is started by an eviction of a frame that is not full and by a
+poison request on a raw page, never by a read.
+
+#. The page has at most one fill in flight. The fill sends one dispatcher
+   job per chunk.
+#. Each decoded line is written into the frame, but only into bytes the
+   host has not written, whatever the interleaving with host writes.
+#. If a chunk cannot be corrected, its lines that are not already full
+   are marked poisoned in the frame. If the page's entry is poisoned (any
+   mode other than raw), nothing is read and every line that is not full
+   is marked poisoned. For a raw page with a line-poison mask, the masked
+   lines that are not full are marked poisoned.
+#. The fill completes with a ``PAGE_OP_FILL_DONE`` at the hazard table, and
+   the eviction goes on.
+
+Fill chunks compete with host reads for the decoders. The dispatcher
+admits a fill chunk only when that puts no queued read's deadline at
+risk. So that fills cannot starve, once the oldest fill chunk waiting
+for a pool has waited 2048 cycles, at least one of every 8 assignments on
+that pool goes to it.
+
+Error path
+----------
+
+A CRC failure leads to one ECC fetch, RS correction, a retry if needed,
+and finally a poison request. The Error path chapter describes it.
+
+Map cache
+---------
+
+A lookup that misses takes an MSHR, and the walker reads the page's
+map-table stripe (``JOB_MAP_READ``), decodes its inline check bytes and
+installs the line of four entries. A dirty victim line moves to the
+write-back buffer and is written with ``JOB_MAP_WRITE``. Lookups and MSHRs
+find a line in the write-back buffer until the stripe port has accepted
+its write.
+
+Deferred free
+-------------
+
+A slab released by a commit or a zero-range step is not reused until every
+reader that was in flight when the entry stopped naming it has finished.
+Readers register in the current epoch when they resolve a location and
+deregister when done. A freed slab is tagged with the current epoch, the
+epoch then advances, and the slab is released once no reader remains in
+any epoch up to its tag. Nothing searches over readers.
+
+Scrub
+-----
+
+With ``SCRUB_INTERVAL`` nonzero, a patrol takes one page step every
+``SCRUB_INTERVAL`` cycles, walking pages 0 to ``HOST_PAGES - 1`` and
+wrapping around. A step is a page operation at the hazard table. It skips
+zero-mode pages and pages whose whole entry is poisoned, and otherwise
+registers as a reader of the slab, reads every data and ECC stripe, and checks every codeword and CRC.
+Stripes it corrected are rewritten (``JOB_SCRUB_WRITE``), and the step stays
+a reader until the rewrite has been accepted. A page it cannot correct
+gets a poison request as on the read path.
+
+When the patrol reaches page 4g it also has ``rga_map`` check map-table
+stripe g. The map unit fetches it like a miss and installs a corrected
+line as dirty, so the normal write-back rewrites it. A line already in the
+cache is skipped for that round, which avoids a scrub rewrite racing a
+write-back of newer entries.
+
+Commands
+--------
+
+Commands are started from the ``CMD`` register, and their visible effect
+is given in the Interface chapter. Init runs with the host port closed
+and turns every slab area back into fresh space. Flush marks the dirty
+frames and map lines for eviction or write-back and counts them down.
+
+Zero-range, flush and invalidate work page by page, and each page step is
+a page operation at the hazard table. A step waits there until any
+eviction or fill of its page has committed and every earlier read of the
+page has resolved its location. A zero-range step then sets the entry to
+zero mode, drops the frame and sends the old slab to the deferred free. A
+frame under eviction or fill is never dropped by a command.

@@ -1,0 +1,287 @@
+Test plan
+=========
+
+Verification works from this specification and never from the RTL. The
+top-level testbench drives the AXI4 and APB4 ports with bus-functional
+tasks, puts the DDR5 stripe-port model behind every stripe port and
+compares every response with a transaction-level page model written from
+the Interface chapter. Stored pages are decoded in Python, independently
+of the design: LZ4 chunks with the lz4 block decoder, Deflate chunks with
+zlib, CRCs with crc32c and check bytes with reedsolo.
+
+Every test runs on a fixed seed from random initial state (Verilator
+``--x-initial unique`` and ``+verilator+rand+reset+2``) with assertions on
+and a cycle watchdog, whose expiry is a failure. Valid/ready interfaces
+get random backpressure unless a test measures latency. Top-level tests
+use the reduced configuration unless they say otherwise.
+
+Checks in every top-level test
+------------------------------
+
+* Every accepted request gets exactly one response, in order per ID.
+* Every read returns the page model's data and response.
+* After the test the stripes are dumped and every stored page is rebuilt
+  and decoded in Python. Every CRC and every codeword must check, the
+  class must match the stripe-count formula, the page must equal the
+  model's image, and the mode must equal the mode rule applied to the
+  candidate sizes that the testbench computes.
+* Without injected faults and with scrub off, no ECC stripe is read (DDR5
+  model counter and ``ERR_ECC_FETCH``).
+* Once idle, ``ERR_ECC_FETCH`` equals ``ERR_CRC``, and the free stripes
+  plus the stripes of every stored slab add up to each slab area.
+
+Top-level tests
+---------------
+
+None of these exists yet. They are run by ``make test`` once ``rga_top``
+is in place.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Test
+     - What it does
+     - Covers
+   * - ``top_write_read``
+     - Writes pages of every content class of the corpus and reads every
+       line back, before and after eviction.
+     - Data path, every mode
+   * - ``top_partial_write``
+     - Writes with random strobes, including none and all, over evicted
+       and resident pages.
+     - Byte merge, fills
+   * - ``top_read_after_partial_write``
+     - Writes line 0 of a stored LZ4-1K page, then reads line 63 idle, and
+       checks data and latency.
+     - R3
+   * - ``top_same_line_order``
+     - Reads and writes of one line from several IDs, including AR and
+       AW/W in the same cycle and a write right after a read miss.
+     - Order on one page, R3
+   * - ``top_write_waits_frame``
+     - Fills every frame, then writes a new page and reads it while the
+       write waits for a frame.
+     - S6
+   * - ``top_evict_write_race``
+     - Writes to a page during each phase of its eviction: fill, stream,
+       encode, stripe writes and commit.
+     - R5, requirement corner case
+   * - ``top_old_slab_read``
+     - Holds a read on a page's old slab while the eviction commits a new
+       one, and checks the old slab is not reused before the read ends.
+     - Requirement corner case
+   * - ``top_zero_range_during_evict``
+     - Zero-range over pages under eviction and fill.
+     - R2
+   * - ``top_map_thrash``
+     - Evicts and re-reads pages whose map lines conflict in one set, with
+       the DDR5 model slowed so write-backs queue.
+     - R1
+   * - ``top_crc_stripe_boundary``
+     - Stores chunks whose CRC bytes push them into one more codeword and
+       stripe (for example a 305-byte LZ4-4K block), and empty segments.
+     - Requirement corner case
+   * - ``top_capacity_exhausted``
+     - Small slab limits, evictions withdrawn, capacity interrupt,
+       zero-range during a withdrawn eviction, recovery after frees.
+     - S3
+   * - ``top_fill_starvation``
+     - Steady reads at full load while evictions need fills.
+     - S4
+   * - ``top_commands``
+     - Init, flush, invalidate and zero-range with traffic, and the
+       refusal rules of ``CMD``.
+     - Commands
+   * - ``top_csr``
+     - Every register's reset value, access type, PSLVERR cases and the
+       interrupt bits.
+     - Register map
+   * - ``top_axi_errors``
+     - Malformed and out-of-range requests, exclusives, W before AW, 256
+       reads and 128 writes outstanding.
+     - Host port rules
+   * - ``top_backpressure``
+     - Random traffic with random READY and VALID gaps on every channel
+       and random stripe-port command backpressure.
+     - Flow control
+   * - ``top_idle_latency``
+     - Idle reads of every line position of LZ4-1K, LZ4-4K and raw pages
+       at L = 40 and L = 120, printed beside the bounds.
+     - Idle bounds
+   * - ``top_loaded_latency``
+     - 16 random reads outstanding, writes at half the host bandwidth,
+       Large and Small, worst read per mode printed beside four times the
+       idle bound.
+     - Loaded bound, R4, S5
+   * - ``top_fault_device_sweep``
+     - A failed device, each of 0 to 9, with chunk sizes from one codeword
+       up and with and without ``ERASED_DEVICE``.
+     - R7, single-device correction
+   * - ``top_fault_latency``
+     - Single-device fault on idle reads of 1K and 4K LZ4 pages, extra
+       latency printed beside L + 48.
+     - R10, S2
+   * - ``top_fault_misnamed_device``
+     - A transient error on one device and a failed second device in one
+       job.
+     - S2
+   * - ``top_fault_under_load``
+     - Faults while every read credit is in use.
+     - R8
+   * - ``top_two_device_fault``
+     - Two failed devices. Every read must give correct data or SLVERR,
+       and the page must end poisoned.
+     - Requirement corner case
+   * - ``top_poison_race``
+     - An uncorrectable read of the old slab while the page's eviction
+       commits.
+     - R6
+   * - ``top_poisoned_page_write``
+     - Partial and whole-line writes to a poisoned page, eviction, read of
+       every line.
+     - R9
+   * - ``top_poison_raw_page``
+     - Uncorrectable segment on a raw page, then a fault on its mask.
+     - S1
+   * - ``top_map_stripe_fault``
+     - Correctable and uncorrectable faults on map-table stripes.
+     - Inline ECC
+   * - ``top_scrub``
+     - Scrub over pages with correctable and uncorrectable faults and host
+       traffic.
+     - Scrub
+   * - ``top_deflate_single_symbol``
+     - Deflate pages with one distance code, no distance code, and a
+       code-length code with one used symbol.
+     - Requirement corner case (Deflate release)
+   * - ``top_reset_alone``
+     - Reset with no traffic, outputs during reset, reset values,
+       ``STATUS.READY`` bound.
+     - Reset
+   * - ``top_reset_mid_traffic``
+     - Reset with reads, writes, evictions and fills in flight, then init
+       and a full read-back of zeros.
+     - Reset
+   * - ``top_reset_first_cycle``
+     - APB read and AR, AW and W presented in the first cycle after reset.
+     - Reset
+
+Each counterexample of the page-lifecycle models becomes a directed test
+of this list or a new one, as named in the Page lifecycle model chapter.
+
+Cover points
+------------
+
+The top-level tests must hit each of these, and the coverage target
+reports them.
+
+* AR and AW/W of one page in the same cycle.
+* A write merging during each eviction phase, and a re-dirtied commit.
+* A read on an old slab while its free is deferred.
+* Every stored mode, n = 1, 2 and 4, an empty CRC segment, and every
+  reachable slab class band (2 to 10, 11 to 30, 31 to 64, 65).
+* Mode rule ties: S1 x 256 equal to mu_blk x S4, and a candidate with
+  m_p of exactly 64.
+* 256 reads and 128 writes outstanding, and W ahead of its AW.
+* Every AXI response code on both channels.
+* An eviction withdrawn, and the fill-share rule taking effect.
+* A map-cache hit in the write-back buffer, all 32 MSHRs busy.
+* A fault on each device, a check-byte device fault, a retry that
+  succeeds, and an uncorrectable segment.
+* A poison request that applies and one that is only logged.
+* Stripe-port reads returned out of order, and a same-stripe read after
+  write.
+* Reset during each of read, write, eviction, fill and command.
+
+Unit tests
+----------
+
+The hardest units have testbenches of their own. Each is a make target of
+its own and part of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Target
+     - Checks
+   * - ``test-lzc``
+     - Both token streams rebuild every corpus page, token legality, LZ4
+       blocks decode with the lz4 library, the shaping rule, histograms,
+       zero flag, compression ratio and throughput.
+   * - ``test-enc``
+     - Serialized chunks decode bit-exact, sizes, mode rule for several
+       register settings, header fields, slab class, withdrawal, one page
+       per 512 cycles in every mode.
+   * - ``test-lzd``
+     - Bit-exact output against the lz4 library, the cycle contract on
+       shaped streams, line release under verdicts, early stop, malformed
+       blocks, reset in mid-job.
+   * - ``test-integ``
+     - CRC against crc32c at every alignment and length, check bytes
+       against reedsolo, the write side's stripes rebuilt in Python, the
+       read side's verdicts and exactly one ECC fetch per failing segment.
+   * - ``test-chan``
+     - Priorities, write starvation bound, credits, out-of-order returns
+       restored, same-stripe read after write, error-path progress with
+       normal credits exhausted, dispatcher deadlines and fill share.
+   * - ``test-alloc``
+     - No double allocation, deferred free against readers, exhaustion
+       and recovery, free-list spill and refill.
+   * - ``test-ddr5``
+     - The DDR5 model's latency, ordering, throughput and fault
+       injection.
+   * - ``test-ref``
+     - The Python stored-page checker accepts pages built from this
+       specification and rejects corrupted ones.
+   * - ``test-common``
+     - The FIFO and RAM wrappers.
+
+Targets and how they are measured
+---------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 28 36
+
+   * - Figure
+     - Target
+     - Measured by
+   * - Idle read, LZ4-1K, LZ4-4K, Deflate-1K
+     - L + 72, L + 168, L + 720
+     - ``make test`` (``top_idle_latency``)
+   * - Loaded read
+     - four times the idle bound
+     - ``make test`` (``top_loaded_latency``)
+   * - Single-device fault
+     - at most L + 48 extra, correct data
+     - ``make test`` (``top_fault_latency``)
+   * - ECC stripes on error-free reads
+     - 0
+     - ``make test`` (every top-level test)
+   * - 4 KiB LZ4 output over the corpus
+     - at most 1.15 times the lz4 library
+     - ``make test`` (``test-lzc``)
+   * - Compressor and encoder throughput
+     - one page per 512 cycles
+     - ``make test`` (``test-lzc``, ``test-enc``)
+   * - LZ4 decoder cycle contract
+     - C(p) + 10
+     - ``make test`` (``test-lzd``)
+
+Other targets
+-------------
+
+``make lint`` and ``make elab`` run on every landing, with ``make test``.
+``make model`` runs the page-lifecycle models outside CI. Once every unit
+runs at the top level, ``make coverage`` (90 % of lines and branches plus
+the cover points above), ``make formal`` and ``make mutants`` join CI, and
+``make pnr`` and ``make synth`` run for a release.
+
+The formal set is proved at four pages and four requests and shows that
+same-page order is kept, every accepted request gets exactly one
+response, no stripe range is allocated twice or freed while referenced,
+reads are granted within a bound, and each CRC failure issues exactly one
+ECC fetch. Each property is also written as concurrent SVA and runs in
+simulation.
