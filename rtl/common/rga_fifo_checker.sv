@@ -12,8 +12,11 @@ module rga_fifo_checker #(
     input logic [COUNT_WIDTH-1:0] fifo_count
 );
 
-  count_in_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= COUNT_WIDTH'(DEPTH));
+  // A depth that fills the whole count range makes the range check constant
+  if (DEPTH + 1 < (1 << COUNT_WIDTH)) begin : gen_range
+    count_in_range_a :
+    assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= COUNT_WIDTH'(DEPTH));
+  end
 
   count_tracks_handshakes_a :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_count == $past(
