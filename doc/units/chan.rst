@@ -1,0 +1,362 @@
+rga_chan subchannel scheduler and job dispatcher
+================================================
+
+Every subchannel has its own ``rga_chan``. It takes stripe jobs from all
+of its users, turns them into single-stripe reads and writes, and drives
+the stripe port. Reads come back in any order and leave again in stripe
+order, one job at a time. A single ``rga_chan_dispatch`` in front of the
+subchannels gives host reads and fill chunks a decoder from the LZ4 or
+Deflate pool and sends each job to its page's subchannel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - File
+     - Contents
+   * - ``rga_chan_pkg.sv``
+     - Sizing, error-path request, single-stripe read and response,
+       dispatcher structs
+   * - ``rga_chan.sv``
+     - Input queues, write-source arbiter, port arbiter and write drain
+   * - ``rga_chan_return.sv``
+     - Response routing by tag, the four rings, output merge
+   * - ``rga_chan_expand.sv``
+     - One per read class: a stripe run becomes one read per cycle, with
+       the write-queue check
+   * - ``rga_chan_ring.sv``
+     - One per read class: return buffer, credits, reordering
+   * - ``rga_chan_wq.sv``
+     - Write queue with its address CAM and write ages
+   * - ``rga_chan_ecc_addr.sv``
+     - Data and ECC stripe runs of an error-path request
+   * - ``rga_chan_dispatch.sv``, ``rga_chan_dispatch_pool.sv``
+     - Deadlines, decoder pools, subchannel queues
+   * - ``*_checker.sv``, ``rga_chan_bind.sv``, ``rga_chan_dispatch_bind.sv``
+     - Assertions (port handshakes, credits, priorities, read after queued
+       write, whole jobs on the output, decoder pool rules)
+
+Read classes
+------------
+
+Reads are split into four classes. Each class has an expander, which walks
+a run of consecutive stripes, and a return ring in its own RAM. A read is
+issued only when its ring has a free slot, so the slots are the credits of
+the class. The slot index, offset by the ring's base, is the stripe tag,
+which means a response is written straight into its place and no tag table
+is needed. A ring hands slots out in issue order and reads them out in the
+same order, so the stripes of a job leave in stripe order and jobs leave in
+the order they were issued.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 12 14 30
+
+   * - Class
+     - Jobs
+     - Slots
+     - Tags
+     - Output
+   * - host
+     - ``JOB_HOST_READ`` from the dispatcher
+     - 64
+     - 0 to 63
+     - ``chan_integ_*``
+   * - bulk
+     - ``JOB_FILL`` from the dispatcher, ``JOB_SCRUB_READ``
+     - 32
+     - 64 to 95
+     - ``chan_integ_*``
+   * - meta
+     - map walker reads, free-list reads (one stripe each)
+     - 16
+     - 96 to 111
+     - ``chan_map_rsp``, ``chan_alloc_rsp``
+   * - error
+     - ``JOB_ECC_FETCH``, ``JOB_RETRY``
+     - 32
+     - 112 to 143
+     - ``chan_integ_ecc_*``
+
+With 64 host slots a subchannel keeps the port busy up to a round trip of
+about 70 cycles, which covers L plus the return path for the latencies we
+test. The error class has its own slots, its own expander and its own
+output, so the host and bulk rings can be full and their output stalled
+while ECC fetches still complete.
+
+The host and bulk rings share the input of read-side integrity. The merge
+picks a ring when its first beat is offered, host first, and holds that
+ring until the job's last beat has been taken. The job descriptor
+(``read_job_t``, or ``chan_ecc_req_t`` on the error output) travels beside
+every beat, and ``first`` and ``last`` mark the job's ends.
+
+Arbitration and write drain
+---------------------------
+
+One command a cycle goes into a two-entry queue in front of the port. The
+arbiter uses a fixed order, which depends on the drain state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Order
+   * - reads
+     - error, meta, host, bulk, then a write only when no read is ready
+   * - drain
+     - error, write, meta, host, bulk (reads fill the cycles in which no
+       write is ready)
+
+Writes from integrity (evictions), the map walker, the allocator and scrub
+enter one 16-entry write queue, one per cycle, in round-robin order. The
+queue keeps addresses and ages in flops and data in a RAM, and prefetches
+the data of the next writes into a three-entry stage so writes can issue
+back to back.
+
+The arbiter enters the drain state when the queue holds at least 12 unsent
+writes, when its oldest unsent write is 256 cycles old, or when a read is
+held back by a queued write to its stripe (see below). It leaves after a
+batch of 8 writes or when no unsent write is left. Because the age test
+always looks at the oldest write, a write is handed to the port within
+
+  ``WQ_AGE_LIMIT + 2 * WQ_DEPTH + 8`` = 256 + 32 + 8 = 296 cycles
+
+of entering the queue, as long as the port accepts at least 8 commands in
+every 9 cycles and no error-path reads are waiting. Each error-path read
+can add one cycle.
+
+Read after write
+----------------
+
+A read must never reach the port ahead of a write to the same stripe that
+was queued before it. Each expander keeps its current address and the next
+one in registers and compares both, and the first address of the run it is
+about to load, against the 16 write-queue entries every cycle. The
+registered result gates the read. An entry leaves the CAM when the port
+accepts the write, and the memory keeps acceptance order per stripe, so a
+read that passes the check sees the written data. A read that is held
+back also starts a drain, so it never waits for the age limit.
+
+A write that enters the queue in the same cycle as a read job enters its
+input queue is treated as older than the read. Nothing is promised the
+other way round: a write accepted after a read may reach the port first,
+which the allocator's deferred free and the map's write-back buffer make
+harmless.
+
+Error-path addresses
+--------------------
+
+An error-path request names the slab (``start_stripe``, ``codewords`` =
+m_p), a codeword range j0 to j1 and whether to fetch data stripes, ECC
+stripes or both. ``rga_chan_ecc_addr`` turns it into up to two runs, data
+first, in two pipeline stages:
+
+* data stripes ``start + floor(64 j0 / 80)`` to ``start + floor((64 j1 + 63) / 80)``
+* ECC stripes ``start + D + floor(j0 / 5)`` to ``start + D + floor(j1 / 5)``,
+  with ``D = rga_pkg::data_stripes(m_p)``
+
+Division by five is the product ``x * 205 >> 10``, which is exact for x
+below 1024. For example, a slab with m_p = 13 has D = 11 data stripes. A
+failing segment over codewords 5 to 8 needs data stripes ``start + 4`` to
+``start + 7`` and one ECC stripe, ``start + 12``, whose bytes 0 to 63 hold
+the check bytes of codewords 5 to 8. With data and ECC requested, that is
+five stripe reads.
+
+Write completions
+-----------------
+
+``chan_write_done`` pulses one cycle after the port accepts a write and
+carries its kind, address and ``last`` flag. The eviction commit waits for
+the pulse of its last stripe, and the map and the allocator free their
+write-back entries on it.
+
+Patrol scrub
+------------
+
+Scrub has its own job input (``scrub_chan_job``, bulk class, after fills)
+and its own write source. The scrub engine itself is not built. Until it is
+the inputs are tied off at the top level.
+
+Reset
+-----
+
+Reset clears every queue, ring and counter. The inputs stay closed (ready
+low) in reset and for the first cycle after it. Outstanding reads are
+dropped, and the memory model is reset with the block, so no response
+arrives for them.
+
+Dispatcher
+----------
+
+The dispatcher owns a free-running 16-bit cycle count, ``disp_host_time``,
+which the host port uses to stamp each read at acceptance. A host read
+arrives with that stamp and its page mode, and the dispatcher gives it a
+deadline of the stamp plus four times the idle bound of its mode. The
+compare is wrap-safe (a is due first when ``a - b`` is negative as a
+16-bit number).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Mode
+     - Idle bound
+     - Pool
+   * - LZ4-1K
+     - L + 72
+     - LZ4
+   * - LZ4-4K
+     - L + 168
+     - LZ4
+   * - Deflate-1K
+     - L + 720
+     - Deflate
+   * - Deflate-4K
+     - L + 2256
+     - Deflate
+   * - raw
+     - L + 72
+     - none, straight to the subchannel
+
+L is ``csr_disp_latency``. The Deflate-4K figure is ours (160 cycles of
+tables, 2048 cycles for 4096 symbols at two per cycle, and the front and
+back ends), since no target is set for that mode.
+
+Each pool holds up to 16 waiting reads in flops and finds the earliest
+deadline with a tournament in two registered stages. The next free decoder
+goes to that read. Fill chunks wait in a four-entry queue per pool and get
+a decoder only when no read is waiting in the pool and more than a quarter
+of its decoders stay free (the reserve is 2 of 8 LZ4 decoders on Large, 1
+of 4 on Small). A fill that has waited 2048 cycles becomes starving. It
+then takes the next free decoder whenever no read is waiting, and in any
+case once 7 reads in a row have been assigned on that pool, so it gets at
+least one assignment in every 8. The Small build's Deflate decoders have two
+lanes each, and every lane counts as a decoder of the pool.
+
+A pool assigns at most once in three cycles, because the tournament result
+is not used when one of its candidates has just left. Decodes last far
+longer than that. A job leaves the dispatcher with its decoder,
+``decoder_deflate`` and deadline filled in, through a two-entry queue per
+subchannel, and the crossbar sees the same assignment on
+``disp_xbar_lz4`` or ``disp_xbar_deflate``.
+
+Ports
+-----
+
+.. list-table:: ``rga_chan``
+   :header-rows: 1
+   :widths: 32 10 58
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``disp_chan_job_*``
+     - in
+     - ``read_job_t``, host reads and fills (valid/ready)
+   * - ``integ_chan_ecc_*``
+     - in
+     - ``chan_ecc_req_t`` error-path request (valid/ready)
+   * - ``map_chan_read_*``, ``alloc_chan_read_*``
+     - in
+     - ``chan_meta_read_t``, one stripe each, with the requester's id
+   * - ``map_chan_write_*``, ``alloc_chan_write_*``, ``integ_chan_write_*``,
+       ``scrub_chan_write_*``
+     - in
+     - ``stripe_write_t`` (valid/ready)
+   * - ``scrub_chan_job_*``
+     - in
+     - ``read_job_t`` scrub reads
+   * - ``stripe_cmd_*``, ``stripe_rsp_*``
+     - out, in
+     - The stripe port
+   * - ``chan_integ_valid``, ``_ready``, ``_beat``, ``_job``
+     - out
+     - Host and bulk stripes in order, a whole job at a time
+   * - ``chan_integ_ecc_valid``, ``_ready``, ``_beat``, ``_job``
+     - out
+     - Error-path stripes in order
+   * - ``chan_map_rsp_*``, ``chan_alloc_rsp_*``
+     - out
+     - ``chan_meta_rsp_t`` with the request's id, in request order
+   * - ``chan_write_done_valid``, ``chan_write_done``
+     - out
+     - Write accepted by the port
+
+.. list-table:: ``rga_chan_dispatch``
+   :header-rows: 1
+   :widths: 32 10 58
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``map_disp_*``
+     - in
+     - ``disp_req_t``: job, subchannel, mode, acceptance stamp
+   * - ``csr_disp_latency``
+     - in
+     - L in cycles, for deadlines
+   * - ``lzd_disp_done``, ``infl_disp_done``
+     - in
+     - One pulse per decoder (or lane) when its job is finished
+   * - ``disp_xbar_lz4_*``, ``disp_xbar_deflate_*``
+     - out
+     - ``disp_assign_t``, one pulse per assignment
+   * - ``disp_chan_job_*``
+     - out
+     - ``read_job_t`` per subchannel
+   * - ``disp_host_time``
+     - out
+     - Cycle count for acceptance stamps
+
+Tests
+-----
+
+``make test-chan`` runs ``rga_chan`` against the DDR5 model (L = 40, up to
+12 cycles of jitter, bank conflicts, out-of-order returns) with every
+interface driven at random, backpressure on every output, a reset in
+mid-traffic with offers waiting in the first cycle after it, and a cycle
+watchdog. Expected data comes from a reference image updated at write
+acceptance. The testbench never offers a write to a stripe that a pending
+read covers, so every read has one correct answer. Error-path addresses are
+computed in the testbench with plain division. ``make test-dispatch`` runs
+the dispatcher on the Small configuration against decoders with random
+durations, checks each read assignment against the earliest deadline of
+every read that has waited five cycles (deadlines recomputed in the
+testbench), checks that fills only pass waiting reads when starving, and
+measures the fill share under constant read pressure.
+
+.. list-table:: Measured (seeds 3 and 7)
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - Measured
+     - Target
+   * - Read rate at the port, host reads only
+     - 0.875 per cycle
+     - 8/9 = 0.889
+   * - Longest write wait, saturated reads
+     - 259 cycles
+     - 296
+   * - Error-path fetch with host ring full and its output stalled, beyond
+       one cycle per stripe
+     - 74 cycles
+     - L + jitter + 64 = 116
+   * - Ring slots used (host, bulk, meta, error)
+     - 64, 32, 16, 32
+     - never above the slots
+   * - Reads after a fill started starving, before it got a decoder
+     - 0 to 7
+     - at most 7
+
+Limitations
+-----------
+
+* The job descriptor rides beside every beat instead of going to
+  integrity on a handshake of its own.
+* ECC fetches of more than 32 stripes need more than one round trip.
+* The dispatcher's input stage is shared by both pools, so a read whose
+  pool has all 16 slots taken holds back reads for the other pool.
+* Raw reads take no decoder. The crossbar must pass raw chunk bytes from
+  integrity to the host without one.

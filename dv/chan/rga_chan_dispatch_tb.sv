@@ -1,0 +1,373 @@
+// Job dispatcher unit test
+module rga_chan_dispatch_tb;
+  import rga_pkg::*;
+  import rga_chan_pkg::*;
+
+  localparam rga_cfg_t CFG = CFG_SMALL;
+  localparam int unsigned SUBS = CFG.subchannels;
+  localparam int unsigned LZ4_SLOTS = CFG.lz4_decoders;
+  localparam int unsigned DEFLATE_SLOTS = CFG.deflate_decoders * CFG.deflate_lanes;
+  localparam int unsigned LATENCY = 40;
+  localparam int unsigned SETTLE = 5;
+  localparam longint WATCHDOG_CYCLES = 200000;
+  localparam int unsigned STALL_LIMIT = 5000;
+
+  logic clk;
+  logic rst_n;
+  deadline_t disp_host_time;
+  logic map_disp_valid;
+  logic map_disp_ready;
+  disp_req_t map_disp_req;
+  logic [LZ4_SLOTS-1:0] lzd_disp_done;
+  logic [DEFLATE_SLOTS-1:0] infl_disp_done;
+  logic disp_xbar_lz4_valid;
+  disp_assign_t disp_xbar_lz4;
+  logic disp_xbar_deflate_valid;
+  disp_assign_t disp_xbar_deflate;
+  logic [SUBS-1:0] disp_chan_job_valid;
+  logic [SUBS-1:0] disp_chan_job_ready;
+  read_job_t [SUBS-1:0] disp_chan_job;
+
+  rga_chan_dispatch #(
+      .CFG(CFG)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .disp_host_time(disp_host_time),
+      .csr_disp_latency(latency_t'(LATENCY)),
+      .map_disp_valid(map_disp_valid),
+      .map_disp_ready(map_disp_ready),
+      .map_disp_req(map_disp_req),
+      .lzd_disp_done(lzd_disp_done),
+      .infl_disp_done(infl_disp_done),
+      .disp_xbar_lz4_valid(disp_xbar_lz4_valid),
+      .disp_xbar_lz4(disp_xbar_lz4),
+      .disp_xbar_deflate_valid(disp_xbar_deflate_valid),
+      .disp_xbar_deflate(disp_xbar_deflate),
+      .disp_chan_job_valid(disp_chan_job_valid),
+      .disp_chan_job_ready(disp_chan_job_ready),
+      .disp_chan_job(disp_chan_job)
+  );
+
+  typedef struct {
+    int tag;
+    int pool;
+    bit fill;
+    int sub;
+    deadline_t deadline;
+    longint accepted;
+    bit assigned;
+    int decoder;
+  } job_t;
+
+  job_t jobs[int];
+  longint lz4_done_at[LZ4_SLOTS];
+  longint deflate_done_at[DEFLATE_SLOTS];
+  bit lz4_busy[LZ4_SLOTS];
+  bit deflate_busy[DEFLATE_SLOTS];
+  int delivered[int];
+
+  longint cycle;
+  longint last_progress;
+  int unsigned errors;
+  int unsigned checks;
+  int unsigned next_tag;
+  int unsigned read_rate;
+  int unsigned fill_rate;
+  int unsigned ready_rate;
+  int unsigned decode_min;
+  int unsigned decode_span;
+  int unsigned lz4_only;
+  int unsigned burst_fills;
+  int unsigned order_checks;
+  int unsigned fills_assigned;
+  int unsigned fill_share_max;
+  longint fill_wait_max;
+  int reads_while_starving[int];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  // Reference deadline: acceptance plus four idle bounds of the mode
+  function automatic deadline_t reference_deadline(rga_mode_e mode, deadline_t accepted);
+    int bound;
+    case (mode)
+      MODE_LZ4_4K: bound = LATENCY + 168;
+      MODE_DEFL_1K: bound = LATENCY + 720;
+      MODE_DEFL_4K: bound = LATENCY + 2256;
+      default: bound = LATENCY + 72;
+    endcase
+    return deadline_t'(int'(accepted) + 4 * bound);
+  endfunction
+
+  function automatic bit earlier(deadline_t a, deadline_t b);
+    return $signed(16'(a - b)) < 0;
+  endfunction
+
+  function automatic int pool_of(rga_mode_e mode);
+    if (mode == MODE_LZ4_1K || mode == MODE_LZ4_4K) return 0;
+    if (mode == MODE_DEFL_1K || mode == MODE_DEFL_4K) return 1;
+    return 2;
+  endfunction
+
+  // Reads the pools hold; kept under the slot count so that every read
+  // the testbench counts as waiting is inside a pool
+  function automatic int waiting_reads();
+    int count;
+    count = 0;
+    foreach (jobs[key]) if (!jobs[key].fill && !jobs[key].assigned) count++;
+    return count;
+  endfunction
+
+  // Checks at an assignment
+  function automatic void check_assign(int pool, disp_assign_t assignment);
+    job_t job;
+    int   key;
+    key = int'(assignment.tag);
+    checks++;
+    if (!jobs.exists(key) || jobs[key].assigned) begin
+      fail($sformatf("assignment of unknown or assigned job %0d", key));
+      return;
+    end
+    job = jobs[key];
+    if (job.pool != pool) fail("job assigned in the wrong pool");
+    if (int'(assignment.sub) != job.sub) fail("assignment names the wrong subchannel");
+    if (pool == 0) begin
+      if (lz4_busy[assignment.decoder]) fail("busy LZ4 decoder assigned");
+      lz4_busy[assignment.decoder] = 1'b1;
+      lz4_done_at[assignment.decoder] = cycle + decode_min + $urandom % (decode_span + 1);
+    end else begin
+      if (deflate_busy[assignment.decoder]) fail("busy Deflate decoder assigned");
+      deflate_busy[assignment.decoder] = 1'b1;
+      deflate_done_at[assignment.decoder] = cycle + decode_min + $urandom % (decode_span + 1);
+    end
+    // Earliest deadline among reads settled in the pool
+    if (!job.fill) begin
+      foreach (jobs[other]) begin
+        if (jobs[other].pool == pool && !jobs[other].fill && !jobs[other].assigned &&
+            other != key && cycle - jobs[other].accepted > SETTLE &&
+            earlier(
+                jobs[other].deadline, job.deadline
+            )) begin
+          fail($sformatf("job %0d assigned ahead of earlier deadline %0d", key, other));
+          break;
+        end
+      end
+      order_checks++;
+      foreach (reads_while_starving[fill]) begin
+        if (jobs.exists(fill) && jobs[fill].pool == pool) reads_while_starving[fill]++;
+      end
+    end else begin
+      fills_assigned++;
+      if (cycle - job.accepted > fill_wait_max) fill_wait_max = cycle - job.accepted;
+      if (reads_while_starving.exists(key)) begin
+        if (reads_while_starving[key] > fill_share_max) fill_share_max = reads_while_starving[key];
+        reads_while_starving.delete(key);
+      end
+      // The share counts from the last fill the pool served
+      foreach (reads_while_starving[fill]) begin
+        if (jobs.exists(fill) && jobs[fill].pool == pool) reads_while_starving[fill] = 0;
+      end
+      foreach (jobs[other]) begin
+        if (jobs[other].pool == pool && !jobs[other].fill && !jobs[other].assigned &&
+            cycle - jobs[other].accepted > SETTLE && cycle - job.accepted < FILL_STARVE_CYCLES) begin
+          fail($sformatf("fill %0d assigned while read %0d waits", key, other));
+          break;
+        end
+      end
+    end
+    jobs[key].assigned = 1'b1;
+    jobs[key].decoder = int'(assignment.decoder);
+    last_progress = cycle;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_disp_valid <= 1'b0;
+      disp_chan_job_ready <= '0;
+      lzd_disp_done <= '0;
+      infl_disp_done <= '0;
+    end else begin
+      cycle++;
+
+      if (map_disp_valid && map_disp_ready) begin
+        job_t job;
+        job.tag = int'(map_disp_req.job.tag);
+        job.pool = pool_of(map_disp_req.mode);
+        job.fill = map_disp_req.job.kind == JOB_FILL;
+        job.sub = int'(map_disp_req.sub);
+        job.deadline = reference_deadline(map_disp_req.mode, map_disp_req.accept_time);
+        job.accepted = cycle;
+        job.assigned = job.pool == 2;
+        job.decoder = -1;
+        jobs[job.tag] = job;
+      end
+      if (disp_xbar_lz4_valid) check_assign(0, disp_xbar_lz4);
+      if (disp_xbar_deflate_valid) check_assign(1, disp_xbar_deflate);
+
+      // Fills become starving after their wait
+      foreach (jobs[key]) begin
+        if (jobs[key].fill && !jobs[key].assigned && jobs[key].pool != 2 &&
+            cycle - jobs[key].accepted == FILL_STARVE_CYCLES + SETTLE) begin
+          reads_while_starving[key] = 0;
+        end
+      end
+
+      // Jobs reaching the subchannels
+      for (int sub = 0; sub < SUBS; sub++) begin
+        if (disp_chan_job_valid[sub] && disp_chan_job_ready[sub]) begin
+          int key;
+          key = int'(disp_chan_job[sub].tag);
+          checks++;
+          if (!jobs.exists(key)) begin
+            fail("unknown job at a subchannel");
+          end else begin
+            if (jobs[key].sub != sub) fail("job sent to the wrong subchannel");
+            if (!jobs[key].assigned) fail("job sent before its decoder assignment");
+            if (jobs[key].pool != 2 && int'(disp_chan_job[sub].decoder) != jobs[key].decoder) begin
+              fail("job carries another decoder");
+            end
+            if (jobs[key].pool != 2 && disp_chan_job[sub].decoder_deflate != (jobs[key].pool == 1)) begin
+              fail("job carries the wrong pool");
+            end
+            if (!jobs[key].fill && disp_chan_job[sub].deadline != jobs[key].deadline) begin
+              fail("job deadline differs from the reference");
+            end
+            jobs.delete(key);
+            last_progress = cycle;
+          end
+        end
+        disp_chan_job_ready[sub] <= chance(ready_rate);
+      end
+
+      // Decoders finish
+      for (int d = 0; d < LZ4_SLOTS; d++) begin
+        lzd_disp_done[d] <= lz4_busy[d] && lz4_done_at[d] <= cycle;
+        if (lz4_busy[d] && lz4_done_at[d] <= cycle) lz4_busy[d] = 1'b0;
+      end
+      for (int d = 0; d < DEFLATE_SLOTS; d++) begin
+        infl_disp_done[d] <= deflate_busy[d] && deflate_done_at[d] <= cycle;
+        if (deflate_busy[d] && deflate_done_at[d] <= cycle) deflate_busy[d] = 1'b0;
+      end
+
+      // New jobs
+      if (!(map_disp_valid && !map_disp_ready)) begin
+        map_disp_valid <= 1'b0;
+        if ((chance(
+                read_rate
+            ) || chance(
+                fill_rate
+            )) && jobs.size() < 200 && waiting_reads() < WAIT_SLOTS - 2 && !jobs.exists(
+                int'(next_tag)
+            )) begin
+          disp_req_t req;
+          bit fill;
+          req  = '0;
+          fill = (burst_fills != 0) || chance(fill_rate * 100 / (read_rate + fill_rate + 1));
+          if (burst_fills != 0) burst_fills--;
+          req.job.kind = fill ? JOB_FILL : JOB_HOST_READ;
+          req.job.tag = read_tag_t'(next_tag);
+          req.job.first_stripe = $urandom;
+          req.job.stripe_count = 7'(1 + $urandom % 13);
+          req.sub = sub_t'($urandom % SUBS);
+          case (lz4_only ? $urandom % 2 : $urandom % 5)
+            0: req.mode = MODE_LZ4_1K;
+            1: req.mode = MODE_LZ4_4K;
+            2: req.mode = MODE_DEFL_1K;
+            3: req.mode = MODE_DEFL_4K;
+            default: req.mode = MODE_RAW;
+          endcase
+          req.accept_time = disp_host_time - deadline_t'($urandom % 30);
+          next_tag = (next_tag + 1) % 256;
+          map_disp_valid <= 1'b1;
+          map_disp_req   <= req;
+        end
+      end
+
+      if (cycle - last_progress > STALL_LIMIT && jobs.size() != 0) begin
+        fail($sformatf("no progress with %0d jobs waiting", jobs.size()));
+        last_progress = cycle;
+      end
+      if (cycle > WATCHDOG_CYCLES) begin
+        $display("ERROR watchdog expired at cycle %0d", cycle);
+        $display("FAIL rga_chan_dispatch_tb");
+        $finish;
+      end
+    end
+  end
+
+  task automatic reset_all();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    jobs.delete();
+    reads_while_starving.delete();
+    for (int d = 0; d < LZ4_SLOTS; d++) lz4_busy[d] = 1'b0;
+    for (int d = 0; d < DEFLATE_SLOTS; d++) deflate_busy[d] = 1'b0;
+    rst_n = 1'b1;
+  endtask
+
+  task automatic drain();
+    read_rate  = 0;
+    fill_rate  = 0;
+    ready_rate = 100;
+    repeat (20000) begin
+      @(posedge clk);
+      if (jobs.size() == 0 && !map_disp_valid) return;
+    end
+    fail($sformatf("%0d jobs never left", jobs.size()));
+  endtask
+
+  initial begin
+    read_rate = 0;
+    fill_rate = 0;
+    burst_fills = 0;
+    ready_rate = 70;
+    decode_min = 20;
+    decode_span = 200;
+    lz4_only = 0;
+    reset_all();
+
+    // Mixed traffic, reset in the middle, offers in the first cycle after it
+    read_rate = 12;
+    fill_rate = 3;
+    repeat (15000) @(posedge clk);
+    reset_all();
+    repeat (15000) @(posedge clk);
+    drain();
+    $display("mixed traffic: %0d deadline-order checks, %0d fills assigned", order_checks,
+             fills_assigned);
+
+    // Fill share: three fills, then LZ4 reads that never let the pool empty
+    lz4_only = 1;
+    decode_min = 40;
+    decode_span = 20;
+    read_rate = 100;
+    fill_rate = 0;
+    burst_fills = 3;
+    fill_wait_max = 0;
+    fill_share_max = 0;
+    repeat (30000) @(posedge clk);
+    drain();
+    $display(
+        "fill share under read pressure: fill wait max %0d cycles, at most %0d reads ahead of a starving fill (limit %0d)",
+        fill_wait_max, fill_share_max, FILL_SHARE - 1);
+    if (fill_share_max > FILL_SHARE - 1) fail("fill share not honoured");
+    if (fill_wait_max < FILL_STARVE_CYCLES) fail("no fill reached starvation, share not exercised");
+
+    if (errors == 0) $display("PASS rga_chan_dispatch_tb: %0d checks", checks);
+    else $display("FAIL rga_chan_dispatch_tb: %0d errors, %0d checks", errors, checks);
+    $finish;
+  end
+
+endmodule

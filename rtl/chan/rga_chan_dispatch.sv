@@ -1,0 +1,243 @@
+// Shared job dispatcher. Host reads get a deadline of their acceptance time
+// plus four idle bounds of their mode and wait in the LZ4 or Deflate pool,
+// which hands the earliest deadline the next free decoder. Fill chunks
+// queue beside them, and raw reads need no decoder and go straight to
+// their subchannel. The dispatcher also owns the cycle count that the host
+// port stamps requests with.
+module rga_chan_dispatch
+  import rga_pkg::*;
+  import rga_chan_pkg::*;
+#(
+    parameter rga_cfg_t CFG = CFG_DEFAULT,
+    localparam int unsigned SUBS = CFG.subchannels,
+    localparam int unsigned LZ4_SLOTS = CFG.lz4_decoders,
+    localparam int unsigned DEFLATE_SLOTS = CFG.deflate_decoders * CFG.deflate_lanes
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    output deadline_t                        disp_host_time,
+    input  latency_t                         csr_disp_latency,
+    // Jobs from the map side
+    input  logic                             map_disp_valid,
+    output logic                             map_disp_ready,
+    input  disp_req_t                        map_disp_req,
+    // Decoder completions
+    input  logic         [    LZ4_SLOTS-1:0] lzd_disp_done,
+    input  logic         [DEFLATE_SLOTS-1:0] infl_disp_done,
+    // Decoder assignments for the crossbar
+    output logic                             disp_xbar_lz4_valid,
+    output disp_assign_t                     disp_xbar_lz4,
+    output logic                             disp_xbar_deflate_valid,
+    output disp_assign_t                     disp_xbar_deflate,
+    // Jobs to the subchannels
+    output logic         [         SUBS-1:0] disp_chan_job_valid,
+    input  logic         [         SUBS-1:0] disp_chan_job_ready,
+    output read_job_t    [         SUBS-1:0] disp_chan_job
+);
+
+  typedef enum logic [1:0] {
+    ROUTE_LZ4 = 2'd0,
+    ROUTE_DEFLATE = 2'd1,
+    ROUTE_DIRECT = 2'd2
+  } disp_route_e;
+
+  localparam int unsigned SUB_INDEX_WIDTH = (SUBS > 1) ? $clog2(SUBS) : 1;
+
+  deadline_t now_q;
+  logic stage_valid_q;
+  disp_entry_t stage_q;
+  disp_route_e stage_route_q;
+  logic stage_fill_q;
+
+  logic stage_load;
+  logic stage_ready;
+  deadline_t idle_bound;
+  disp_route_e route;
+  logic lz4_read_ready;
+  logic lz4_fill_ready;
+  logic deflate_read_ready;
+  logic deflate_fill_ready;
+  logic lz4_valid;
+  logic lz4_ready;
+  disp_entry_t lz4_entry;
+  decoder_t lz4_decoder;
+  logic deflate_valid;
+  logic deflate_ready;
+  disp_entry_t deflate_entry;
+  decoder_t deflate_decoder;
+  logic direct_valid;
+  logic direct_ready;
+  logic [SUBS-1:0] out_in_ready;
+  logic [SUBS-1:0] out_push;
+  read_job_t out_job[SUBS];
+
+  // Shared cycle count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  assign disp_host_time = now_q;
+
+  // Deadline and pool
+  always_comb begin
+    case (map_disp_req.mode)
+      MODE_LZ4_4K: idle_bound = deadline_t'(IDLE_BOUND_LZ4_4K);
+      MODE_DEFL_1K: idle_bound = deadline_t'(IDLE_BOUND_DEFL_1K);
+      MODE_DEFL_4K: idle_bound = deadline_t'(IDLE_BOUND_DEFL_4K);
+      default: idle_bound = deadline_t'(IDLE_BOUND_LZ4_1K);
+    endcase
+    case (map_disp_req.mode)
+      MODE_LZ4_4K, MODE_LZ4_1K: route = ROUTE_LZ4;
+      MODE_DEFL_4K, MODE_DEFL_1K: route = ROUTE_DEFLATE;
+      default: route = ROUTE_DIRECT;
+    endcase
+  end
+
+  assign stage_load = map_disp_valid && map_disp_ready;
+  assign map_disp_ready = !stage_valid_q || stage_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else if (stage_load || stage_ready) begin
+      stage_valid_q <= stage_load;
+    end
+  end
+
+  // A fill keeps its arrival time as its stamp
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_q <= '0;
+      stage_route_q <= ROUTE_DIRECT;
+      stage_fill_q <= 1'b0;
+    end else if (stage_load) begin
+      stage_q.job <= map_disp_req.job;
+      stage_q.sub <= map_disp_req.sub;
+      stage_q.stamp <= (map_disp_req.job.kind == JOB_FILL) ? now_q :
+          map_disp_req.accept_time + ((deadline_t'(csr_disp_latency) + idle_bound) << 2);
+      stage_route_q <= route;
+      stage_fill_q <= (map_disp_req.job.kind == JOB_FILL);
+    end
+  end
+
+  always_comb begin
+    case (stage_route_q)
+      ROUTE_LZ4: stage_ready = stage_fill_q ? lz4_fill_ready : lz4_read_ready;
+      ROUTE_DEFLATE: stage_ready = stage_fill_q ? deflate_fill_ready : deflate_read_ready;
+      default: stage_ready = direct_ready;
+    endcase
+  end
+
+  // Pools
+  rga_chan_dispatch_pool #(
+      .DECODERS(LZ4_SLOTS)
+  ) lz4_pool (
+      .clk(clk),
+      .rst_n(rst_n),
+      .disp_pool_now(now_q),
+      .disp_pool_read_valid(stage_valid_q && (stage_route_q == ROUTE_LZ4) && !stage_fill_q),
+      .disp_pool_read_ready(lz4_read_ready),
+      .disp_pool_read(stage_q),
+      .disp_pool_fill_valid(stage_valid_q && (stage_route_q == ROUTE_LZ4) && stage_fill_q),
+      .disp_pool_fill_ready(lz4_fill_ready),
+      .disp_pool_fill(stage_q),
+      .dec_pool_done(lzd_disp_done),
+      .pool_disp_valid(lz4_valid),
+      .pool_disp_ready(lz4_ready),
+      .pool_disp_entry(lz4_entry),
+      .pool_disp_decoder(lz4_decoder),
+      .pool_busy()
+  );
+
+  rga_chan_dispatch_pool #(
+      .DECODERS(DEFLATE_SLOTS)
+  ) deflate_pool (
+      .clk(clk),
+      .rst_n(rst_n),
+      .disp_pool_now(now_q),
+      .disp_pool_read_valid(stage_valid_q && (stage_route_q == ROUTE_DEFLATE) && !stage_fill_q),
+      .disp_pool_read_ready(deflate_read_ready),
+      .disp_pool_read(stage_q),
+      .disp_pool_fill_valid(stage_valid_q && (stage_route_q == ROUTE_DEFLATE) && stage_fill_q),
+      .disp_pool_fill_ready(deflate_fill_ready),
+      .disp_pool_fill(stage_q),
+      .dec_pool_done(infl_disp_done),
+      .pool_disp_valid(deflate_valid),
+      .pool_disp_ready(deflate_ready),
+      .pool_disp_entry(deflate_entry),
+      .pool_disp_decoder(deflate_decoder),
+      .pool_busy()
+  );
+
+  assign direct_valid = stage_valid_q && (stage_route_q == ROUTE_DIRECT);
+
+  // Subchannel queues; per subchannel the LZ4 pool goes first, then
+  // Deflate, then raw reads
+  assign lz4_ready = out_in_ready[SUB_INDEX_WIDTH'(lz4_entry.sub)];
+  assign deflate_ready = out_in_ready[SUB_INDEX_WIDTH'(deflate_entry.sub)] &&
+      !(lz4_valid && (lz4_entry.sub == deflate_entry.sub));
+  assign direct_ready = out_in_ready[SUB_INDEX_WIDTH'(stage_q.sub)] &&
+      !(lz4_valid && (lz4_entry.sub == stage_q.sub)) &&
+      !(deflate_valid && (deflate_entry.sub == stage_q.sub));
+
+  always_comb begin
+    for (int sub = 0; sub < SUBS; sub++) begin
+      out_push[sub] = 1'b0;
+      out_job[sub]  = stage_q.job;
+      if (lz4_valid && (lz4_entry.sub == sub_t'(sub))) begin
+        out_push[sub] = out_in_ready[sub];
+        out_job[sub] = lz4_entry.job;
+        out_job[sub].decoder = lz4_decoder;
+        out_job[sub].decoder_deflate = 1'b0;
+        out_job[sub].deadline = lz4_entry.stamp;
+      end else if (deflate_valid && (deflate_entry.sub == sub_t'(sub))) begin
+        out_push[sub] = out_in_ready[sub];
+        out_job[sub] = deflate_entry.job;
+        out_job[sub].decoder = deflate_decoder;
+        out_job[sub].decoder_deflate = 1'b1;
+        out_job[sub].deadline = deflate_entry.stamp;
+      end else if (direct_valid && (stage_q.sub == sub_t'(sub))) begin
+        out_push[sub] = out_in_ready[sub];
+        out_job[sub].deadline = stage_q.stamp;
+      end
+    end
+  end
+
+  for (genvar sub = 0; sub < SUBS; sub++) begin : g_out
+    rga_fifo #(
+        .DEPTH (DISPATCH_OUT_DEPTH),
+        .data_t(read_job_t)
+    ) out_fifo (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(out_push[sub]),
+        .in_ready(out_in_ready[sub]),
+        .in_data(out_job[sub]),
+        .out_valid(disp_chan_job_valid[sub]),
+        .out_ready(disp_chan_job_ready[sub]),
+        .out_data(disp_chan_job[sub]),
+        .fifo_count()
+    );
+  end
+
+  // Assignments for the crossbar
+  assign disp_xbar_lz4_valid = lz4_valid && lz4_ready;
+  assign disp_xbar_lz4 = '{
+          decoder: lz4_decoder,
+          sub: lz4_entry.sub,
+          tag: lz4_entry.job.tag,
+          kind: lz4_entry.job.kind
+      };
+  assign disp_xbar_deflate_valid = deflate_valid && deflate_ready;
+  assign disp_xbar_deflate = '{
+          decoder: deflate_decoder,
+          sub: deflate_entry.sub,
+          tag: deflate_entry.job.tag,
+          kind: deflate_entry.job.kind
+      };
+
+endmodule

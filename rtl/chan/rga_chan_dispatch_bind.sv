@@ -1,0 +1,20 @@
+// Checker bindings for the dispatcher
+bind rga_chan_dispatch_pool rga_chan_dispatch_checker #(
+    .DECODERS(DECODERS),
+    .DECODER_WIDTH(rga_pkg::DECODER_INDEX_WIDTH)
+) pool_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .pool_disp_valid(pool_disp_valid),
+    .pool_disp_ready(pool_disp_ready),
+    .pool_disp_decoder(pool_disp_decoder),
+    .busy_q(busy_q),
+    .dec_pool_done(dec_pool_done),
+    .take_fill(take_fill),
+    .reads_waiting(reads_waiting),
+    .starving_q(starving_q),
+    .disp_pool_read_valid(disp_pool_read_valid),
+    .disp_pool_read_ready(disp_pool_read_ready),
+    .disp_pool_fill_valid(disp_pool_fill_valid),
+    .disp_pool_fill_ready(disp_pool_fill_ready)
+);

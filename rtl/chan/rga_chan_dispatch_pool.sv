@@ -1,0 +1,291 @@
+// One decoder pool of the dispatcher. Waiting host reads sit in a small
+// slot array and a registered tournament names the earliest deadline; fill
+// chunks queue in arrival order and take a decoder only when no read waits
+// and a reserve stays free, except that a fill that has waited too long
+// gets one assignment in every FILL_SHARE.
+module rga_chan_dispatch_pool
+  import rga_pkg::*;
+  import rga_chan_pkg::*;
+#(
+    parameter  int unsigned DECODERS   = 2,
+    localparam int unsigned SLOT_WIDTH = $clog2(WAIT_SLOTS),
+    localparam int unsigned FREE_WIDTH = $clog2(DECODERS + 1)
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  deadline_t                  disp_pool_now,
+    input  logic                       disp_pool_read_valid,
+    output logic                       disp_pool_read_ready,
+    input  disp_entry_t                disp_pool_read,
+    input  logic                       disp_pool_fill_valid,
+    output logic                       disp_pool_fill_ready,
+    input  disp_entry_t                disp_pool_fill,
+    input  logic        [DECODERS-1:0] dec_pool_done,
+    output logic                       pool_disp_valid,
+    input  logic                       pool_disp_ready,
+    output disp_entry_t                pool_disp_entry,
+    output decoder_t                   pool_disp_decoder,
+    output logic        [DECODERS-1:0] pool_busy
+);
+
+  localparam int unsigned RESERVE = DECODERS / 4;
+  localparam int unsigned SHARE_WIDTH = $clog2(FILL_SHARE);
+  localparam int unsigned LEVELS = SLOT_WIDTH;
+  localparam int unsigned FIRST_LEVELS = LEVELS / 2;
+  localparam int unsigned CANDIDATES = WAIT_SLOTS >> FIRST_LEVELS;
+
+  logic [WAIT_SLOTS-1:0] slot_valid_q;
+  disp_entry_t slot_entry_q[WAIT_SLOTS];
+  logic winner_valid_q;
+  logic [SLOT_WIDTH-1:0] winner_q;
+  logic stage_valid_q[CANDIDATES];
+  logic [SLOT_WIDTH-1:0] stage_index_q[CANDIDATES];
+  deadline_t stage_deadline_q[CANDIDATES];
+  logic stage_valid_d[CANDIDATES];
+  logic [SLOT_WIDTH-1:0] stage_index_d[CANDIDATES];
+  deadline_t stage_deadline_d[CANDIDATES];
+  logic winner_live;
+  disp_entry_t winner_entry_q;
+  logic reads_waiting;
+  logic [DECODERS-1:0] busy_q;
+  logic [SHARE_WIDTH-1:0] reads_since_fill_q;
+  logic starving_q;
+
+  logic read_insert;
+  logic [SLOT_WIDTH-1:0] insert_slot;
+  logic insert_found;
+  logic fill_valid;
+  disp_entry_t fill_head;
+  logic free_found;
+  decoder_t free_decoder;
+  logic [FREE_WIDTH-1:0] free_count;
+  logic take_fill;
+  logic take_read;
+  logic assign_fire;
+  logic tournament_valid;
+  logic tournament_stale;
+  logic [SLOT_WIDTH-1:0] tournament_winner;
+
+  // Wrap-safe order: a is due no later than b
+  function automatic logic due_first(input deadline_t a, input deadline_t b);
+    deadline_t difference;
+    difference = a - b;
+    return difference[DEADLINE_WIDTH-1] || (difference == '0);
+  endfunction
+
+  // Free slot for an arriving read
+  always_comb begin
+    insert_found = 1'b0;
+    insert_slot  = '0;
+    for (int slot = 0; slot < WAIT_SLOTS; slot++) begin
+      if (!insert_found && !slot_valid_q[slot]) begin
+        insert_found = 1'b1;
+        insert_slot  = SLOT_WIDTH'(slot);
+      end
+    end
+  end
+
+  assign disp_pool_read_ready = insert_found;
+  assign read_insert = disp_pool_read_valid && disp_pool_read_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= '0;
+    end else begin
+      for (int slot = 0; slot < WAIT_SLOTS; slot++) begin
+        if (read_insert && (insert_slot == SLOT_WIDTH'(slot))) begin
+          slot_valid_q[slot] <= 1'b1;
+        end else if (assign_fire && take_read && (winner_q == SLOT_WIDTH'(slot))) begin
+          slot_valid_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < WAIT_SLOTS; slot++) begin
+        slot_entry_q[slot] <= '0;
+      end
+    end else if (read_insert) begin
+      slot_entry_q[insert_slot] <= disp_pool_read;
+    end
+  end
+
+  // Earliest deadline by a two-stage tournament. The second stage checks its
+  // candidates against the live slot flags and a result built from a
+  // candidate that has left is not used. A pool therefore assigns at most
+  // once in three cycles, but always in exact deadline order among the
+  // entries that have waited four cycles. Nothing in the tournament depends
+  // on this cycle's handshake, which keeps the ready path short.
+  always_comb begin
+    logic [WAIT_SLOTS-1:0] level_valid;
+    logic [SLOT_WIDTH-1:0] level_index[WAIT_SLOTS];
+    deadline_t level_deadline[WAIT_SLOTS];
+    for (int slot = 0; slot < WAIT_SLOTS; slot++) begin
+      level_valid[slot] = slot_valid_q[slot];
+      level_index[slot] = SLOT_WIDTH'(slot);
+      level_deadline[slot] = slot_entry_q[slot].stamp;
+    end
+    for (int level = 0; level < FIRST_LEVELS; level++) begin
+      for (int pair = 0; pair < (WAIT_SLOTS >> (level + 1)); pair++) begin
+        if (level_valid[2*pair] && (!level_valid[2*pair+1] || due_first(
+                level_deadline[2*pair], level_deadline[2*pair+1]
+            ))) begin
+          level_valid[pair] = 1'b1;
+          level_index[pair] = level_index[2*pair];
+          level_deadline[pair] = level_deadline[2*pair];
+        end else begin
+          level_valid[pair] = level_valid[2*pair+1];
+          level_index[pair] = level_index[2*pair+1];
+          level_deadline[pair] = level_deadline[2*pair+1];
+        end
+      end
+    end
+    for (int cand = 0; cand < CANDIDATES; cand++) begin
+      stage_valid_d[cand] = level_valid[cand];
+      stage_index_d[cand] = level_index[cand];
+      stage_deadline_d[cand] = level_deadline[cand];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int cand = 0; cand < CANDIDATES; cand++) begin
+        stage_valid_q[cand] <= 1'b0;
+        stage_index_q[cand] <= '0;
+        stage_deadline_q[cand] <= '0;
+      end
+    end else begin
+      for (int cand = 0; cand < CANDIDATES; cand++) begin
+        stage_valid_q[cand] <= stage_valid_d[cand];
+        stage_index_q[cand] <= stage_index_d[cand];
+        stage_deadline_q[cand] <= stage_deadline_d[cand];
+      end
+    end
+  end
+
+  always_comb begin
+    logic [CANDIDATES-1:0] level_valid;
+    logic [SLOT_WIDTH-1:0] level_index[CANDIDATES];
+    deadline_t level_deadline[CANDIDATES];
+    tournament_stale = 1'b0;
+    for (int cand = 0; cand < CANDIDATES; cand++) begin
+      level_valid[cand] = stage_valid_q[cand] && slot_valid_q[stage_index_q[cand]];
+      tournament_stale = tournament_stale || (stage_valid_q[cand] && !level_valid[cand]);
+      level_index[cand] = stage_index_q[cand];
+      level_deadline[cand] = stage_deadline_q[cand];
+    end
+    for (int level = 0; level < LEVELS - FIRST_LEVELS; level++) begin
+      for (int pair = 0; pair < (CANDIDATES >> (level + 1)); pair++) begin
+        if (level_valid[2*pair] && (!level_valid[2*pair+1] || due_first(
+                level_deadline[2*pair], level_deadline[2*pair+1]
+            ))) begin
+          level_valid[pair] = 1'b1;
+          level_index[pair] = level_index[2*pair];
+          level_deadline[pair] = level_deadline[2*pair];
+        end else begin
+          level_valid[pair] = level_valid[2*pair+1];
+          level_index[pair] = level_index[2*pair+1];
+          level_deadline[pair] = level_deadline[2*pair+1];
+        end
+      end
+    end
+    tournament_valid  = level_valid[0];
+    tournament_winner = level_index[0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      winner_valid_q <= 1'b0;
+      winner_q <= '0;
+      winner_entry_q <= '0;
+    end else begin
+      winner_valid_q <= tournament_valid && !tournament_stale;
+      winner_q <= tournament_winner;
+      winner_entry_q <= slot_entry_q[tournament_winner];
+    end
+  end
+
+  assign winner_live = winner_valid_q && slot_valid_q[winner_q];
+
+  // Fill chunks in arrival order
+  rga_fifo #(
+      .DEPTH (FILL_QUEUE_DEPTH),
+      .data_t(disp_entry_t)
+  ) fill_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(disp_pool_fill_valid),
+      .in_ready(disp_pool_fill_ready),
+      .in_data(disp_pool_fill),
+      .out_valid(fill_valid),
+      .out_ready(assign_fire && take_fill),
+      .out_data(fill_head),
+      .fifo_count()
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      starving_q <= 1'b0;
+    end else begin
+      starving_q <= fill_valid && !(assign_fire && take_fill) &&
+          ((disp_pool_now - fill_head.stamp) >= deadline_t'(FILL_STARVE_CYCLES));
+    end
+  end
+
+  // Decoders
+  always_comb begin
+    free_found   = 1'b0;
+    free_decoder = '0;
+    free_count   = '0;
+    for (int decoder = 0; decoder < DECODERS; decoder++) begin
+      if (!busy_q[decoder]) begin
+        free_count = free_count + 1'b1;
+        if (!free_found) begin
+          free_found   = 1'b1;
+          free_decoder = decoder_t'(decoder);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+    end else begin
+      for (int decoder = 0; decoder < DECODERS; decoder++) begin
+        if (assign_fire && (free_decoder == decoder_t'(decoder))) begin
+          busy_q[decoder] <= 1'b1;
+        end else if (dec_pool_done[decoder]) begin
+          busy_q[decoder] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Choice
+  assign reads_waiting = (slot_valid_q != '0);
+  assign take_fill = fill_valid && ((starving_q &&
+      (!reads_waiting || (reads_since_fill_q == SHARE_WIDTH'(FILL_SHARE - 1)))) ||
+      (!reads_waiting && (free_count > FREE_WIDTH'(RESERVE))));
+  assign take_read = !take_fill && winner_live;
+  assign pool_disp_valid = free_found && (take_fill || take_read);
+  assign pool_disp_entry = take_fill ? fill_head : winner_entry_q;
+  assign pool_disp_decoder = free_decoder;
+  assign assign_fire = pool_disp_valid && pool_disp_ready;
+  assign pool_busy = busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_since_fill_q <= '0;
+    end else if (assign_fire) begin
+      if (take_fill) begin
+        reads_since_fill_q <= '0;
+      end else if (reads_since_fill_q != SHARE_WIDTH'(FILL_SHARE - 1)) begin
+        reads_since_fill_q <= reads_since_fill_q + 1'b1;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,191 @@
+// Return ring for one read class. Slots are taken in issue order and the
+// slot index is the stripe tag, so responses that come back out of order
+// land in place and leave in issue order, which is stripe order per job.
+// A slot is handed back once its beat has been read out of the RAM.
+module rga_chan_ring
+  import rga_pkg::*;
+  import rga_chan_pkg::*;
+#(
+    parameter int unsigned SLOTS = 16,
+    parameter int unsigned JOBS = 4,
+    parameter type job_t = logic [7:0],
+    localparam int unsigned SLOT_WIDTH = $clog2(SLOTS),
+    localparam int unsigned COUNT_WIDTH = $clog2(SLOTS + 1)
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          arb_ring_job_valid,
+    output logic                          arb_ring_job_ready,
+    input  job_t                          arb_ring_job,
+    output logic                          ring_arb_slot_free,
+    output logic         [SLOT_WIDTH-1:0] ring_arb_slot,
+    input  logic                          arb_ring_take,
+    input  logic                          arb_ring_first,
+    input  logic                          arb_ring_last,
+    input  logic                          port_ring_rsp_valid,
+    input  logic         [SLOT_WIDTH-1:0] port_ring_rsp_slot,
+    input  stripe_data_t                  port_ring_rsp_data,
+    output logic                          ring_out_valid,
+    input  logic                          ring_out_ready,
+    output stripe_beat_t                  ring_out_beat,
+    output job_t                          ring_out_job
+);
+
+  localparam int unsigned OUT_DEPTH = 3;
+
+  typedef struct packed {
+    stripe_beat_t beat;
+    job_t job;
+  } ring_beat_t;
+
+  logic [SLOT_WIDTH-1:0] tail_q;
+  logic [SLOT_WIDTH-1:0] read_q;
+  logic [COUNT_WIDTH-1:0] used_q;
+  logic [SLOTS-1:0] arrived_q;
+  logic [SLOTS-1:0] first_q;
+  logic [SLOTS-1:0] last_q;
+  logic read_pending_q;
+  logic first_read_q;
+  logic last_read_q;
+  job_t job_read_q;
+
+  logic ram_read;
+  stripe_data_t ram_rdata;
+  logic job_out_valid;
+  job_t job_head;
+  logic [1:0] out_count;
+  logic out_in_ready;
+  ring_beat_t out_in;
+  ring_beat_t out_head;
+
+  // Slot allocation
+  assign ring_arb_slot_free = (used_q != COUNT_WIDTH'(SLOTS));
+  assign ring_arb_slot = tail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_q <= '0;
+    end else if (arb_ring_take) begin
+      tail_q <= tail_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q <= '0;
+    end else if (arb_ring_take != ram_read) begin
+      used_q <= arb_ring_take ? used_q + 1'b1 : used_q - 1'b1;
+    end
+  end
+
+  // Per-slot state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_q <= '0;
+      last_q  <= '0;
+    end else if (arb_ring_take) begin
+      first_q[tail_q] <= arb_ring_first;
+      last_q[tail_q]  <= arb_ring_last;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrived_q <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (port_ring_rsp_valid && (port_ring_rsp_slot == SLOT_WIDTH'(slot))) begin
+          arrived_q[slot] <= 1'b1;
+        end else if (ram_read && (read_q == SLOT_WIDTH'(slot))) begin
+          arrived_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Beat storage
+  rga_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(STRIPE_BITS)
+  ) beat_ram (
+      .clk(clk),
+      .ram_read(ram_read),
+      .ram_read_addr(read_q),
+      .ram_rdata(ram_rdata),
+      .ram_write(port_ring_rsp_valid),
+      .ram_write_addr(port_ring_rsp_slot),
+      .ram_wdata(port_ring_rsp_data)
+  );
+
+  // Jobs in issue order
+  rga_fifo #(
+      .DEPTH (JOBS),
+      .data_t(job_t)
+  ) job_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(arb_ring_job_valid),
+      .in_ready(arb_ring_job_ready),
+      .in_data(arb_ring_job),
+      .out_valid(job_out_valid),
+      .out_ready(ram_read && last_q[read_q]),
+      .out_data(job_head),
+      .fifo_count()
+  );
+
+  // Read-out, one beat per cycle while the output has room
+  assign ram_read = (used_q != '0) && arrived_q[read_q] && job_out_valid &&
+      (({1'b0, out_count} + 3'(read_pending_q)) < 3'(OUT_DEPTH));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q <= '0;
+    end else if (ram_read) begin
+      read_q <= read_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pending_q <= 1'b0;
+    end else begin
+      read_pending_q <= ram_read;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_read_q <= 1'b0;
+      last_read_q  <= 1'b0;
+      job_read_q   <= '0;
+    end else if (ram_read) begin
+      first_read_q <= first_q[read_q];
+      last_read_q  <= last_q[read_q];
+      job_read_q   <= job_head;
+    end
+  end
+
+  assign out_in.beat.data = ram_rdata;
+  assign out_in.beat.first = first_read_q;
+  assign out_in.beat.last = last_read_q;
+  assign out_in.job = job_read_q;
+
+  rga_fifo #(
+      .DEPTH (OUT_DEPTH),
+      .data_t(ring_beat_t)
+  ) out_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(read_pending_q),
+      .in_ready(out_in_ready),
+      .in_data(out_in),
+      .out_valid(ring_out_valid),
+      .out_ready(ring_out_ready),
+      .out_data(out_head),
+      .fifo_count(out_count)
+  );
+
+  assign ring_out_beat = out_head.beat;
+  assign ring_out_job  = out_head.job;
+
+endmodule

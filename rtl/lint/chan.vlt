@@ -1,0 +1,9 @@
+`verilator_config
+// FIFO occupancy outputs that the subchannel scheduler does not need are left open
+lint_off -rule PINCONNECTEMPTY -file "*rtl/chan/rga_chan*.sv"
+// The reciprocal multiply keeps only the quotient bits of its product
+lint_off -rule UNUSEDSIGNAL -file "*rtl/chan/rga_chan_ecc_addr.sv" -match "*product*"
+// Checkers take whole structs and look at some of their fields
+lint_off -rule UNUSEDSIGNAL -file "*rtl/chan/rga_chan*_checker.sv"
+// The package holds sizing shared with the allocator and the testbench, and each user takes only some of it
+lint_off -rule UNUSEDPARAM -file "*rtl/chan/rga_chan_pkg.sv"
