@@ -1,0 +1,211 @@
+rga_alloc slab allocator
+========================
+
+``rga_alloc`` hands out slabs of 1 to 65 stripes for evictions and takes
+them back after their readers have drained. A slab of the wanted class
+comes from one of three places, in this order: a small free stack on chip
+for that subchannel and class, fresh space at the subchannel's bump
+pointer, or the class's free list in DRAM. Frees go through
+``rga_alloc_epoch`` first, which holds each one until every reader that
+could still see the old location has finished.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - File
+     - Contents
+   * - ``rga_alloc_pkg.sv``
+     - Stack and list sizing, free-list node layout, states
+   * - ``rga_alloc.sv``
+     - Requests, subchannel choice, stacks, bump pointers, spill and refill,
+       counters
+   * - ``rga_alloc_epoch.sv``
+     - Reader epochs and the deferred-free queue
+   * - ``*_checker.sv``, ``rga_alloc_bind.sv``
+     - Assertions
+
+Requests
+--------
+
+A request (``slab_req_t``) is answered by a ``slab_grant_t`` on the grant
+port, and the request handshake completes together with the grant. The
+allocator serves one request at a time: four cycles from a stack or fresh
+space, plus one for the stack RAM read. Four compressors need one slab per
+128 cycles at most, so this leaves a wide margin.
+
+We pick the subchannel with a rotating turn. Starting at the turn, the
+first subchannel that has a cached slab of the class or enough fresh room
+gets the request, and the turn moves past it. Consecutive evictions
+therefore land in different subchannels, and a subchannel that has run out
+is simply skipped, so writes and capacity both spread. Only when no
+subchannel has a cached slab or room do we look at the DRAM lists: the
+first subchannel in turn order with a listed slab of that class is refilled
+and the request is tried again. If no list has one either, the grant
+carries ``granted`` low and the eviction is withdrawn upstream. The
+allocator never blocks a request on missing space.
+
+Within a subchannel a cached slab wins over fresh space, so freed space is
+reused before the bump pointer moves.
+
+Free stacks and DRAM free lists
+-------------------------------
+
+Every (subchannel, class) pair has an eight-entry stack in one RAM,
+addressed by subchannel, class (seven bits) and slot. The stack depths are
+kept in flops. On the Large build the RAM is 8192 words of 32 bits.
+
+A free list is a chain of nodes. A node is the first stripe of a listed
+slab and names up to six more free slabs of its class.
+
+.. list-table:: Node (data bytes of the stripe, little-endian)
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 31:0
+     - ``next``
+     - First stripe of the next node
+   * - 32
+     - ``next_valid``
+     - The list goes on
+   * - 224:33
+     - ``slabs``
+     - Six slab start stripes
+   * - 227:225
+     - ``count``
+     - Slabs named, 6 when spilled
+   * - 479:228
+     - reserved
+     - Zero
+   * - 511:480
+     - ``magic``
+     - 0x53414C42
+   * - 639:512
+     - check bytes
+     - Written as zero (see Limitations)
+
+When a released slab finds its stack full, we pop six slabs from the
+stack, write them with the old list head into the released slab's first
+stripe, and make that slab the new head. One stripe write moves seven slabs
+to DRAM, and two stay cached. A refill reads the head node and pushes the
+head slab and the six it names, seven in all, into the empty stack. A
+refill starts in the background when a grant takes the last cached slab of
+a pair whose list is not empty, and on demand when a request finds nothing
+else. Spill writes and refill reads go through ``rga_chan``'s free-list
+queue, so a refill read never passes the spill write of the same node. A
+node whose magic word is wrong drops the rest of its list and sets
+``alloc_csr_list_error``.
+
+Deferred free
+-------------
+
+Readers call in when they resolve a slab location (``reader_alloc_enter``)
+and get the current epoch back. They call out with that epoch when done.
+There are 16 epochs, each with a count of its readers. A free
+(``slab_free_t``) is queued with the current epoch as its tag and the epoch
+moves on, so later readers count elsewhere. The oldest epoch that still has
+readers is tracked one step per cycle, and a free is released once that
+oldest epoch has moved past its tag.
+
+For example, two reads resolve slab S in epoch 3. The eviction commit
+repoints the page and frees S with tag 3, and the epoch becomes 4. A third
+read resolves the new slab in epoch 4. S comes back only when both readers
+of epoch 3 are gone, whatever the third read does.
+
+The epoch does not move into one that still holds readers, or into the tag
+of the oldest waiting free, since either would make tags ambiguous after
+a full turn. A free that could not move the epoch keeps asking until it
+can. The queue holds 32 frees. While it is full the eviction commit waits,
+which happens only when readers stay in an old epoch for a long time.
+
+Init and counters
+-----------------
+
+Reset and ``csr_alloc_init`` both empty the allocator. The stacks and list
+flags are cleared, the bump pointers go back to ``csr_alloc_base``, the
+deferred-free queue is dropped, and all space is fresh again. Requests and
+frees wait while ``alloc_csr_busy`` is high. Reader counts are kept.
+
+``alloc_csr_free_stripes`` counts, per subchannel, the stripes of the slab
+area that are neither allocated nor waiting in the deferred-free queue,
+including slabs in stacks and lists. A limit raised after init adds its
+stripes one cycle later. ``alloc_csr_capacity_low`` is high while some
+subchannel has fewer free stripes than ``csr_alloc_low_water``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``enc_alloc_req_*``, ``alloc_enc_grant_*``
+     - in, out
+     - Slab request and grant or refusal (valid/ready)
+   * - ``commit_alloc_free_*``
+     - in
+     - ``slab_free_t`` for the deferred free (valid/ready)
+   * - ``reader_alloc_enter``, ``alloc_reader_epoch``
+     - in, out
+     - A reader registers and is told its epoch
+   * - ``reader_alloc_leave``, ``reader_alloc_leave_epoch``
+     - in
+     - A reader of that epoch has finished
+   * - ``alloc_chan_read_*``, ``chan_alloc_rsp_*``, ``alloc_chan_write_*``
+     - out, in, out
+     - Free-list stripes, one port set per subchannel
+   * - ``csr_alloc_init``, ``csr_alloc_base``, ``csr_alloc_limit``,
+       ``csr_alloc_low_water``
+     - in
+     - Init pulse, slab area, capacity warning level
+   * - ``alloc_csr_busy``, ``alloc_csr_free_stripes``,
+       ``alloc_csr_capacity_low``, ``alloc_csr_list_error``
+     - out
+     - Status and counters
+
+Tests
+-----
+
+``make test-alloc`` runs the allocator on the reduced configuration (two
+subchannels, a slab area of 1200 stripes each, stacks of eight) against a
+free-list memory in the testbench with random ready and response delays.
+The testbench keeps its own owner for every stripe and fails on any stripe
+granted twice, on a grant outside the slab area, and on a slab granted
+while a reader that was active at its free is still active. A refusal is
+checked against the testbench's own fresh room and settled frees.
+
+.. list-table:: Results (seed 5)
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Check
+     - Result
+   * - Class 3 fills both areas, then refused
+     - 800 slabs, then ``granted`` low
+   * - Limit of one subchannel raised by 30 stripes
+     - 10 more slabs, counters match
+   * - All freed and allocated again through the DRAM lists
+     - 810 slabs, 114 node writes and 114 node reads
+   * - Class 65 on an area fragmented into class-3 slabs
+     - refused
+   * - Free with readers held, then readers leave
+     - refused while they stay, granted after
+   * - Random classes, frees and readers, reset in mid-traffic
+     - no double allocation, counters match at the end
+
+Limitations
+-----------
+
+* Node stripes are written with zero check bytes and are checked only by
+  their magic word. They should pass through write-side integrity's RS
+  encoder and be checked on refill like map-table stripes.
+* A free that moves to a full stack costs about ten cycles plus the node
+  write, during which requests wait.
+* Slabs of other classes are never split or merged, so a fragmented area
+  refuses large classes until frees or an init.

@@ -1,0 +1,18 @@
+# Slab allocator
+UNIT_TESTS += test-alloc
+LINT_TOPS += rga_alloc:rtl/alloc/alloc_lint.f
+ELAB_TOPS += rga_alloc:rtl/alloc/alloc.f
+
+ALLOC_BUILD_DIR := $(BUILD_DIR)/alloc
+
+.PHONY: build-alloc test-alloc
+build-alloc:
+	@mkdir -p $(ALLOC_BUILD_DIR)
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(LINT_WAIVERS) +define+RGA_BUILD_REDUCED \
+	  --top-module rga_alloc_tb -Mdir $(ALLOC_BUILD_DIR) -o rga_alloc_tb \
+	  -f rtl/alloc/alloc_lint.f dv/alloc/rga_alloc_tb.sv \
+	  > $(ALLOC_BUILD_DIR)/build.log 2>&1 || { tail -40 $(ALLOC_BUILD_DIR)/build.log; exit 1; }
+
+test-alloc: build-alloc
+	@$(ALLOC_BUILD_DIR)/rga_alloc_tb +verilator+rand+reset+2 +verilator+seed+5 | tee $(ALLOC_BUILD_DIR)/run.log
+	@grep -q "^PASS rga_alloc_tb" $(ALLOC_BUILD_DIR)/run.log

@@ -1,0 +1,5 @@
+-f rtl/common/common.f
+rtl/chan/rga_chan_pkg.sv
+rtl/alloc/rga_alloc_pkg.sv
+rtl/alloc/rga_alloc_epoch.sv
+rtl/alloc/rga_alloc.sv
