@@ -11,7 +11,8 @@ import subprocess
 import sys
 
 TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
-HEADER = "id\tunit\tclass\tfile\tline\told\tnew\ttest\n"
+HEADER = ("# Deliberate test bugs: each row is one planted RTL fault, applied only to a copy\n"
+          "id\tunit\tclass\tfile\tline\told\tnew\ttest\n")
 
 # Fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -72,11 +73,15 @@ def main():
     parser.add_argument("unit")
     parser.add_argument("count", type=int)
     parser.add_argument("test")
+    parser.add_argument("--test-for", action="append", default=[],
+                        help="FILE_SUBSTRING=TEST for files another test covers")
     args = parser.parse_args()
+    overrides = [entry.split("=", 1) for entry in args.test_for]
 
     if not TABLE.exists():
         TABLE.write_text(HEADER)
-    rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line]
+    rows = [line.split("\t") for line in TABLE.read_text().splitlines()
+            if line and not line.startswith("#") and not line.startswith("id\t")]
     taken = {(row[3], row[4]) for row in rows}
     next_id = max([int(row[0][1:]) for row in rows] + [0]) + 1
 
@@ -105,8 +110,9 @@ def main():
             kind, path, number = line.split("\t")
             text = pathlib.Path(path).read_text().splitlines()[int(number) - 1]
             old_op, new_op, new_text = mutate(text)
+            test = next((t for part, t in overrides if part in path), args.test)
             table.write(f"M{next_id:02d}\t{args.unit}\t{kind}\t{path}\t{number}\t"
-                        f"{text.strip()}\t{new_text.strip()}\t{args.test}\n")
+                        f"{text.strip()}\t{new_text.strip()}\t{test}\n")
             next_id += 1
     print(f"draw: {len(picked)} rows added for {args.unit}")
 
