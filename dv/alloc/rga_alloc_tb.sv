@@ -128,6 +128,8 @@ module rga_alloc_tb;
   int unsigned ready_rate;
   bit last_granted;
   bit last_seen;
+  bit low_expected;
+  bit low_expected_valid;
 
   initial begin
     clk = 1'b0;
@@ -268,10 +270,23 @@ module rga_alloc_tb;
           end
         end
       end
+      if (rst_n && low_expected_valid && alloc_csr_capacity_low != low_expected) begin
+        fail($sformatf(
+             "capacity-low flag %0b, expected %0b from the previous free counts",
+             alloc_csr_capacity_low,
+             low_expected
+             ));
+      end
+      low_expected = 1'b0;
+      for (int sub = 0; sub < SUBS; sub++) begin
+        if (alloc_csr_free_stripes[sub] < csr_alloc_low_water) low_expected = 1'b1;
+      end
+      low_expected_valid = rst_n;
       for (int sub = 0; sub < SUBS; sub++) begin
         if (alloc_chan_write_valid[sub] && alloc_chan_write_ready[sub]) begin
           dram[sub][alloc_chan_write[sub].addr] = alloc_chan_write[sub].data;
           if (alloc_chan_write[sub].kind != JOB_FREELIST_WRITE) fail("free-list write kind");
+          if (!alloc_chan_write[sub].last) fail("single-stripe free-list write without last");
           if (owner[sub][alloc_chan_write[sub].addr] != 0)
             fail("free-list node written into a live slab");
           spills++;
