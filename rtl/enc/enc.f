@@ -1,0 +1,7 @@
+-f rtl/common/common.f
+rtl/enc/rga_enc_pkg.sv
+rtl/enc/rga_enc_size.sv
+rtl/enc/rga_enc_select.sv
+rtl/enc/rga_enc_pack.sv
+rtl/enc/rga_enc_ring.sv
+rtl/enc/rga_enc.sv

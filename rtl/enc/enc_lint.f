@@ -1,0 +1,5 @@
+-f rtl/enc/enc.f
+-f rtl/common/common_sva.f
+rtl/enc/rga_enc_checker.sv
+rtl/enc/rga_enc_ring_checker.sv
+rtl/enc/rga_enc_bind.sv

@@ -1,0 +1,601 @@
+// Page encoder: token buffers, LZ4 block sizes, mode selection and serialization
+// Pages sit in three buffer slots and move through three stages of at most 512
+// cycles: receive (tokens, page copy and exact LZ4 block sizes), select (mode rule
+// and slab request) and serialize (header, then the chunk bytes of the chosen mode).
+// Each stage works on a different slot, so a page can enter every 512 cycles.
+module rga_enc
+  import rga_pkg::*;
+  import rga_enc_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    // Page job and token beats from rga_lzc
+    input  logic                               lzc_enc_job_valid,
+    output logic                               lzc_enc_job_ready,
+    input  evict_job_t                         lzc_enc_job,
+    input  line_mask_t                         lzc_enc_poison,
+    input  logic                               lzc_enc_beat_valid,
+    output logic                               lzc_enc_beat_ready,
+    input  lz_beat_t                           lzc_enc_beat,
+    input  lz_page_end_t                       lzc_enc_page_end,
+    // Thresholds
+    input  logic          [     CSR_WIDTH-1:0] csr_enc_mu_blk,
+    input  logic          [     CSR_WIDTH-1:0] csr_enc_mu_huff,
+    input  logic          [     CSR_WIDTH-1:0] csr_enc_phi,
+    input  logic          [SEG_LOG2_WIDTH-1:0] csr_enc_seg_log2,
+    input  logic                               csr_enc_deflate_enable,
+    // Slab allocation
+    output logic                               enc_alloc_req_valid,
+    input  logic                               enc_alloc_req_ready,
+    output slab_req_t                          enc_alloc_req,
+    input  logic                               alloc_enc_grant_valid,
+    output logic                               alloc_enc_grant_ready,
+    input  slab_grant_t                        alloc_enc_grant,
+    // Withdrawn eviction
+    output logic                               enc_pbuf_withdraw_valid,
+    input  logic                               enc_pbuf_withdraw_ready,
+    output evict_job_t                         enc_pbuf_withdraw_job,
+    // Page header and chunk bytes to write-side rga_integ
+    output logic                               enc_integ_commit_valid,
+    input  logic                               enc_integ_commit_ready,
+    output evict_commit_t                      enc_integ_commit,
+    output line_poison_t                       enc_integ_poison,
+    output logic                               enc_integ_chunk_valid,
+    input  logic                               enc_integ_chunk_ready,
+    output chunk_beat_t                        enc_integ_chunk
+);
+
+  localparam int unsigned LANE_BITS = $bits(lz_lane_t) * LANES;
+  localparam int unsigned DATA_BITS = LZC_BYTES_PER_CYCLE * 8;
+  localparam int unsigned RECORD_BITS = $bits(seq_record_t);
+  localparam int unsigned HEAD_DEPTH = 4;
+  localparam int unsigned OUT_DEPTH = 2;
+
+  typedef enum logic [1:0] {
+    SLOT_FREE,
+    SLOT_FULL,
+    SLOT_SELECT,
+    SLOT_READY
+  } slot_state_e;
+
+  // Slot state
+  slot_state_e [ENC_SLOTS-1:0] slot_state_q;
+  logic [ENC_SLOTS-1:0] slot_sized_q;
+  evict_job_t [ENC_SLOTS-1:0] slot_job_q;
+  logic [ENC_SLOTS-1:0] slot_zero_q;
+  line_mask_t [ENC_SLOTS-1:0] slot_poison_q;
+  chunk_len_t [ENC_SLOTS-1:0] slot_size_4k_q;
+  chunk_len_t [ENC_SLOTS-1:0][CHUNKS_PER_PAGE-1:0] slot_size_1k_q;
+  page_choice_t [ENC_SLOTS-1:0] slot_choice_q;
+
+  function automatic logic [SLOT_WIDTH-1:0] next_slot(input logic [SLOT_WIDTH-1:0] slot);
+    return (slot == SLOT_WIDTH'(ENC_SLOTS - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  // Receive stage
+  logic [SLOT_WIDTH-1:0] fill_slot_q;
+  logic [BEAT_WIDTH-1:0] rx_beat_q;
+  logic rx_beats_done_q;
+  logic rx_job_held_q;
+  evict_job_t rx_job_q;
+  line_mask_t rx_poison_q;
+  logic rx_zero_q;
+  logic rx_open;
+  logic beat_take;
+  logic job_take;
+  logic beat_last_take;
+  logic rx_complete;
+  logic live_q;
+
+  // Inputs stay refused until the first clock after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign rx_open = live_q && (slot_state_q[fill_slot_q] == SLOT_FREE);
+  assign lzc_enc_beat_ready = rx_open && !rx_beats_done_q;
+  assign lzc_enc_job_ready = rx_open && !rx_job_held_q;
+  assign beat_take = lzc_enc_beat_valid && lzc_enc_beat_ready;
+  assign job_take = lzc_enc_job_valid && lzc_enc_job_ready;
+  assign beat_last_take = beat_take && (rx_beat_q == BEAT_WIDTH'(BEATS_PER_PAGE - 1));
+  assign rx_complete = (rx_beats_done_q || beat_last_take) && (rx_job_held_q || job_take);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_slot_q     <= '0;
+      rx_beat_q       <= '0;
+      rx_beats_done_q <= 1'b0;
+      rx_job_held_q   <= 1'b0;
+    end else begin
+      if (beat_take) begin
+        rx_beat_q <= rx_beat_q + 1'b1;
+      end
+      if (rx_complete) begin
+        fill_slot_q     <= next_slot(fill_slot_q);
+        rx_beats_done_q <= 1'b0;
+        rx_job_held_q   <= 1'b0;
+      end else begin
+        if (beat_last_take) begin
+          rx_beats_done_q <= 1'b1;
+        end
+        if (job_take) begin
+          rx_job_held_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_take) begin
+      rx_job_q    <= lzc_enc_job;
+      rx_poison_q <= lzc_enc_poison;
+    end
+    if (beat_last_take) begin
+      rx_zero_q <= lzc_enc_page_end.zero_page;
+    end
+  end
+
+  // Beat register and buffer writes
+  logic                      beat_valid_s1;
+  logic     [SLOT_WIDTH-1:0] beat_slot_s1;
+  logic     [BEAT_WIDTH-1:0] beat_index_s1;
+  logic     [ DATA_BITS-1:0] beat_data_s1;
+  lz_lane_t [     LANES-1:0] beat_lanes_4k_s1;
+  lz_lane_t [     LANES-1:0] beat_lanes_1k_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_s1 <= 1'b0;
+    end else begin
+      beat_valid_s1 <= beat_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_take) begin
+      beat_slot_s1     <= fill_slot_q;
+      beat_index_s1    <= rx_beat_q;
+      beat_data_s1     <= lzc_enc_beat.data;
+      beat_lanes_4k_s1 <= lzc_enc_beat.lane_4k;
+      beat_lanes_1k_s1 <= lzc_enc_beat.lane_1k;
+    end
+  end
+
+  // Block sizes and sequence records of both streams
+  logic [1:0] size_4k_ram_write;
+  logic [1:0][BUFFER_ADDR_WIDTH-1:0] size_4k_ram_addr;
+  seq_record_t [1:0] size_4k_ram_wdata;
+  logic size_4k_top_valid;
+  logic [SLOT_WIDTH-1:0] size_4k_top_slot;
+  logic [1:0] size_4k_top_chunk;
+  chunk_len_t size_4k_top_bytes;
+  logic [1:0] size_1k_ram_write;
+  logic [1:0][BUFFER_ADDR_WIDTH-1:0] size_1k_ram_addr;
+  seq_record_t [1:0] size_1k_ram_wdata;
+  logic size_1k_top_valid;
+  logic [SLOT_WIDTH-1:0] size_1k_top_slot;
+  logic [1:0] size_1k_top_chunk;
+  chunk_len_t size_1k_top_bytes;
+
+  rga_enc_size #(
+      .CHUNK_BEATS(BEATS_PER_PAGE)
+  ) size_4k (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rx_size_valid (beat_valid_s1),
+      .rx_size_lanes (beat_lanes_4k_s1),
+      .rx_size_beat  (beat_index_s1),
+      .rx_size_slot  (beat_slot_s1),
+      .size_ram_write(size_4k_ram_write),
+      .size_ram_addr (size_4k_ram_addr),
+      .size_ram_wdata(size_4k_ram_wdata),
+      .size_top_valid(size_4k_top_valid),
+      .size_top_slot (size_4k_top_slot),
+      .size_top_chunk(size_4k_top_chunk),
+      .size_top_bytes(size_4k_top_bytes)
+  );
+
+  rga_enc_size #(
+      .CHUNK_BEATS(BEATS_PER_1K)
+  ) size_1k (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rx_size_valid (beat_valid_s1),
+      .rx_size_lanes (beat_lanes_1k_s1),
+      .rx_size_beat  (beat_index_s1),
+      .rx_size_slot  (beat_slot_s1),
+      .size_ram_write(size_1k_ram_write),
+      .size_ram_addr (size_1k_ram_addr),
+      .size_ram_wdata(size_1k_ram_wdata),
+      .size_top_valid(size_1k_top_valid),
+      .size_top_slot (size_1k_top_slot),
+      .size_top_chunk(size_1k_top_chunk),
+      .size_top_bytes(size_1k_top_bytes)
+  );
+
+  // Select stage
+  logic [SLOT_WIDTH-1:0] select_slot_q;
+  logic top_select_valid;
+  logic top_select_ready;
+  logic select_top_valid;
+  page_choice_t select_top_choice;
+  deflate_sizes_t deflate_select_sizes;
+
+  assign top_select_valid = (slot_state_q[select_slot_q] == SLOT_FULL) &&
+      slot_sized_q[select_slot_q];
+
+  // No Deflate candidate exists until the Deflate encoder is added, so the
+  // Deflate branch of the mode rule stays closed whatever deflate_enable says.
+  assign deflate_select_sizes = '0;
+
+  rga_enc_select select (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .top_select_valid       (top_select_valid),
+      .top_select_ready       (top_select_ready),
+      .top_select_job         (slot_job_q[select_slot_q]),
+      .top_select_zero        (slot_zero_q[select_slot_q]),
+      .top_select_poison      (slot_poison_q[select_slot_q]),
+      .top_select_size_4k     (slot_size_4k_q[select_slot_q]),
+      .top_select_size_1k     (slot_size_1k_q[select_slot_q]),
+      .deflate_select_sizes   (deflate_select_sizes),
+      .csr_enc_mu_blk         (csr_enc_mu_blk),
+      .csr_enc_mu_huff        (csr_enc_mu_huff),
+      .csr_enc_phi            (csr_enc_phi),
+      .csr_enc_seg_log2       (csr_enc_seg_log2),
+      .csr_enc_deflate_enable (csr_enc_deflate_enable),
+      .enc_alloc_req_valid    (enc_alloc_req_valid),
+      .enc_alloc_req_ready    (enc_alloc_req_ready),
+      .enc_alloc_req          (enc_alloc_req),
+      .alloc_enc_grant_valid  (alloc_enc_grant_valid),
+      .alloc_enc_grant_ready  (alloc_enc_grant_ready),
+      .alloc_enc_grant        (alloc_enc_grant),
+      .enc_pbuf_withdraw_valid(enc_pbuf_withdraw_valid),
+      .enc_pbuf_withdraw_ready(enc_pbuf_withdraw_ready),
+      .enc_pbuf_withdraw_job  (enc_pbuf_withdraw_job),
+      .select_top_valid       (select_top_valid),
+      .select_top_choice      (select_top_choice)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_slot_q <= '0;
+    end else if (select_top_valid) begin
+      select_slot_q <= next_slot(select_slot_q);
+    end
+  end
+
+  // Serialize stage
+  logic [SLOT_WIDTH-1:0] serial_slot_q;
+  logic scan_active_q;
+  logic [BEAT_WIDTH-1:0] scan_beat_q;
+  rga_mode_e scan_mode_q;
+  logic scan_enable;
+  page_choice_t serial_choice;
+  logic serial_ready;
+  logic serial_scans;
+  logic head_push_ready;
+  logic page_start;
+  logic page_release;
+  logic issue;
+  logic [BEAT_WIDTH-1:0] issue_beat;
+  rga_mode_e issue_mode;
+  logic [BUFFER_ADDR_WIDTH-1:0] issue_addr;
+
+  assign serial_choice = slot_choice_q[serial_slot_q];
+  assign serial_ready = (slot_state_q[serial_slot_q] == SLOT_READY);
+  assign serial_scans = !serial_choice.drop && (serial_choice.mode != MODE_ZERO);
+  assign page_start = scan_enable && !scan_active_q && serial_ready &&
+      (head_push_ready || serial_choice.drop);
+  assign issue = scan_active_q ? scan_enable : (page_start && serial_scans);
+  assign issue_beat = scan_active_q ? scan_beat_q : '0;
+  assign issue_mode = scan_active_q ? scan_mode_q : serial_choice.mode;
+  assign issue_addr = {serial_slot_q, issue_beat};
+  assign page_release = (scan_active_q && scan_enable &&
+      (scan_beat_q == BEAT_WIDTH'(BEATS_PER_PAGE - 1))) || (page_start && !serial_scans);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      serial_slot_q <= '0;
+      scan_active_q <= 1'b0;
+      scan_beat_q   <= '0;
+      scan_mode_q   <= MODE_ZERO;
+    end else begin
+      if (page_start && serial_scans) begin
+        scan_active_q <= 1'b1;
+        scan_beat_q   <= BEAT_WIDTH'(1);
+        scan_mode_q   <= serial_choice.mode;
+      end else if (scan_active_q && scan_enable) begin
+        scan_beat_q <= scan_beat_q + 1'b1;
+        if (scan_beat_q == BEAT_WIDTH'(BEATS_PER_PAGE - 1)) begin
+          scan_active_q <= 1'b0;
+        end
+      end
+      if (page_release) begin
+        serial_slot_q <= next_slot(serial_slot_q);
+      end
+    end
+  end
+
+  // Token buffers, page copy and sequence records
+  logic [DATA_BITS-1:0] data_rdata;
+  logic [LANE_BITS-1:0] lanes_4k_rdata;
+  logic [LANE_BITS-1:0] lanes_1k_rdata;
+  logic [1:0][RECORD_BITS-1:0] records_4k_rdata;
+  logic [1:0][RECORD_BITS-1:0] records_1k_rdata;
+  logic read_4k;
+  logic read_1k;
+
+  assign read_4k = issue && (issue_mode == MODE_LZ4_4K);
+  assign read_1k = issue && (issue_mode == MODE_LZ4_1K);
+
+  rga_ram_1r1w #(
+      .DEPTH(BUFFER_DEPTH),
+      .WIDTH(DATA_BITS)
+  ) page_ram (
+      .clk           (clk),
+      .ram_read      (issue),
+      .ram_read_addr (issue_addr),
+      .ram_rdata     (data_rdata),
+      .ram_write     (beat_valid_s1),
+      .ram_write_addr({beat_slot_s1, beat_index_s1}),
+      .ram_wdata     (beat_data_s1)
+  );
+
+  rga_ram_1r1w #(
+      .DEPTH(BUFFER_DEPTH),
+      .WIDTH(LANE_BITS)
+  ) lanes_4k_ram (
+      .clk           (clk),
+      .ram_read      (read_4k),
+      .ram_read_addr (issue_addr),
+      .ram_rdata     (lanes_4k_rdata),
+      .ram_write     (beat_valid_s1),
+      .ram_write_addr({beat_slot_s1, beat_index_s1}),
+      .ram_wdata     (beat_lanes_4k_s1)
+  );
+
+  rga_ram_1r1w #(
+      .DEPTH(BUFFER_DEPTH),
+      .WIDTH(LANE_BITS)
+  ) lanes_1k_ram (
+      .clk           (clk),
+      .ram_read      (read_1k),
+      .ram_read_addr (issue_addr),
+      .ram_rdata     (lanes_1k_rdata),
+      .ram_write     (beat_valid_s1),
+      .ram_write_addr({beat_slot_s1, beat_index_s1}),
+      .ram_wdata     (beat_lanes_1k_s1)
+  );
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_record_bank
+    rga_ram_1r1w #(
+        .DEPTH(BUFFER_DEPTH),
+        .WIDTH(RECORD_BITS)
+    ) records_4k_ram (
+        .clk           (clk),
+        .ram_read      (read_4k),
+        .ram_read_addr (issue_addr),
+        .ram_rdata     (records_4k_rdata[bank]),
+        .ram_write     (size_4k_ram_write[bank]),
+        .ram_write_addr(size_4k_ram_addr[bank]),
+        .ram_wdata     (size_4k_ram_wdata[bank])
+    );
+
+    rga_ram_1r1w #(
+        .DEPTH(BUFFER_DEPTH),
+        .WIDTH(RECORD_BITS)
+    ) records_1k_ram (
+        .clk           (clk),
+        .ram_read      (read_1k),
+        .ram_read_addr (issue_addr),
+        .ram_rdata     (records_1k_rdata[bank]),
+        .ram_write     (size_1k_ram_write[bank]),
+        .ram_write_addr(size_1k_ram_addr[bank]),
+        .ram_wdata     (size_1k_ram_wdata[bank])
+    );
+  end
+
+  // Read stage
+  logic scan_valid_s1;
+  logic scan_raw_s1;
+  logic scan_use_4k_s1;
+  logic scan_chunk_first_s1;
+  logic scan_page_first_s1;
+  byte_flags_t scan_flags_s1;
+  logic issue_4k;
+  logic issue_chunk_first;
+  logic issue_chunk_last;
+
+  assign issue_4k = (issue_mode == MODE_LZ4_4K);
+  assign issue_chunk_first = issue_4k ? (issue_beat == '0) : (issue_beat[$clog2(
+      BEATS_PER_1K
+  )-1:0] == '0);
+  assign issue_chunk_last = issue_4k ? (issue_beat == '1) : (issue_beat[$clog2(
+      BEATS_PER_1K
+  )-1:0] == '1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_valid_s1 <= 1'b0;
+    end else if (scan_enable) begin
+      scan_valid_s1 <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      scan_raw_s1              <= (issue_mode == MODE_RAW);
+      scan_use_4k_s1           <= issue_4k;
+      scan_chunk_first_s1      <= issue_chunk_first;
+      scan_page_first_s1       <= (issue_beat == '0);
+      scan_flags_s1.chunk_last <= issue_chunk_last;
+      scan_flags_s1.page_last  <= (issue_beat == '1);
+    end
+  end
+
+  // Serializer lanes and output ring
+  logic pack_ring_valid;
+  logic [PACKET_BYTES*8-1:0] pack_ring_data;
+  logic [PACKET_COUNT_WIDTH-1:0] pack_ring_count;
+  byte_flags_t pack_ring_flags;
+  logic ring_out_valid;
+  logic ring_out_ready;
+  chunk_beat_t ring_out_beat;
+
+  rga_enc_pack pack (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .scan_pack_enable     (scan_enable),
+      .scan_pack_valid      (scan_valid_s1),
+      .scan_pack_raw        (scan_raw_s1),
+      .scan_pack_chunk_first(scan_chunk_first_s1),
+      .scan_pack_page_first (scan_page_first_s1),
+      .scan_pack_flags      (scan_flags_s1),
+      .scan_pack_data       (data_rdata),
+      .scan_pack_lanes      (scan_use_4k_s1 ? lanes_4k_rdata : lanes_1k_rdata),
+      .scan_pack_records    (scan_use_4k_s1 ? records_4k_rdata : records_1k_rdata),
+      .pack_ring_valid      (pack_ring_valid),
+      .pack_ring_data       (pack_ring_data),
+      .pack_ring_count      (pack_ring_count),
+      .pack_ring_flags      (pack_ring_flags)
+  );
+
+  rga_enc_ring ring (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pack_ring_valid(pack_ring_valid),
+      .pack_ring_data (pack_ring_data),
+      .pack_ring_count(pack_ring_count),
+      .pack_ring_flags(pack_ring_flags),
+      .ring_scan_room (scan_enable),
+      .ring_out_valid (ring_out_valid),
+      .ring_out_ready (ring_out_ready),
+      .ring_out_beat  (ring_out_beat)
+  );
+
+  // Header and beat queues
+  commit_entry_t head_push;
+  commit_entry_t head_out;
+  logic head_out_valid;
+  logic head_out_ready;
+  logic [$clog2(HEAD_DEPTH+1)-1:0] head_count;
+  logic beat_out_valid;
+  logic beat_out_ready;
+  logic [$clog2(OUT_DEPTH+1)-1:0] beat_count;
+  logic head_sent_q;
+
+  always_comb begin
+    head_push.commit.page               = slot_job_q[serial_slot_q].page;
+    head_push.commit.frame              = slot_job_q[serial_slot_q].frame;
+    head_push.commit.entry              = '0;
+    head_push.commit.entry.mode         = serial_choice.mode;
+    head_push.commit.entry.seg_log2     = serial_choice.seg_log2;
+    head_push.commit.entry.poison       = serial_choice.poison;
+    head_push.commit.entry.sub          = serial_choice.sub;
+    head_push.commit.entry.start_stripe = serial_choice.start_stripe;
+    head_push.commit.entry.slab_class   = serial_choice.slab_class;
+    head_push.commit.entry.chunk_len    = serial_choice.chunk_len;
+    head_push.poison.mask_valid         = serial_choice.poison;
+    head_push.poison.mask               = serial_choice.poison ? slot_poison_q[serial_slot_q] : '0;
+  end
+
+  rga_fifo #(
+      .DEPTH (HEAD_DEPTH),
+      .data_t(commit_entry_t)
+  ) head_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (page_start && !serial_choice.drop),
+      .in_ready  (head_push_ready),
+      .in_data   (head_push),
+      .out_valid (head_out_valid),
+      .out_ready (head_out_ready),
+      .out_data  (head_out),
+      .fifo_count(head_count)
+  );
+
+  rga_fifo #(
+      .DEPTH (OUT_DEPTH),
+      .data_t(chunk_beat_t)
+  ) beat_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (ring_out_valid),
+      .in_ready  (ring_out_ready),
+      .in_data   (ring_out_beat),
+      .out_valid (beat_out_valid),
+      .out_ready (beat_out_ready),
+      .out_data  (enc_integ_chunk),
+      .fifo_count(beat_count)
+  );
+
+  assign enc_integ_commit = head_out.commit;
+  assign enc_integ_poison = head_out.poison;
+
+  // A page's beats follow its header, and the next header waits for page_last
+  assign enc_integ_commit_valid = head_out_valid && !head_sent_q;
+  assign head_out_ready = enc_integ_commit_ready && !head_sent_q;
+  assign enc_integ_chunk_valid = beat_out_valid && head_sent_q;
+  assign beat_out_ready = enc_integ_chunk_ready && head_sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_sent_q <= 1'b0;
+    end else if (enc_integ_commit_valid && enc_integ_commit_ready) begin
+      head_sent_q <= (enc_integ_commit.entry.mode != MODE_ZERO);
+    end else if (enc_integ_chunk_valid && enc_integ_chunk_ready && enc_integ_chunk.page_last) begin
+      head_sent_q <= 1'b0;
+    end
+  end
+
+  // Slot bookkeeping
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_state_q <= {ENC_SLOTS{SLOT_FREE}};
+      slot_sized_q <= '0;
+    end else begin
+      for (int slot = 0; slot < ENC_SLOTS; slot++) begin
+        if (rx_complete && (fill_slot_q == SLOT_WIDTH'(slot))) begin
+          slot_state_q[slot] <= SLOT_FULL;
+        end else if (top_select_valid && top_select_ready &&
+                     (select_slot_q == SLOT_WIDTH'(slot))) begin
+          slot_state_q[slot] <= SLOT_SELECT;
+        end else if (select_top_valid && (select_slot_q == SLOT_WIDTH'(slot))) begin
+          slot_state_q[slot] <= SLOT_READY;
+        end else if (page_release && (serial_slot_q == SLOT_WIDTH'(slot))) begin
+          slot_state_q[slot] <= SLOT_FREE;
+        end
+        if (size_4k_top_valid && (size_4k_top_slot == SLOT_WIDTH'(slot))) begin
+          slot_sized_q[slot] <= 1'b1;
+        end else if (page_release && (serial_slot_q == SLOT_WIDTH'(slot))) begin
+          slot_sized_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < ENC_SLOTS; slot++) begin
+      if (rx_complete && (fill_slot_q == SLOT_WIDTH'(slot))) begin
+        slot_job_q[slot] <= job_take ? lzc_enc_job : rx_job_q;
+        slot_poison_q[slot] <= job_take ? lzc_enc_poison : rx_poison_q;
+        slot_zero_q[slot] <= beat_last_take ? lzc_enc_page_end.zero_page : rx_zero_q;
+      end
+      if (size_4k_top_valid && (size_4k_top_slot == SLOT_WIDTH'(slot))) begin
+        slot_size_4k_q[slot] <= size_4k_top_bytes;
+      end
+      if (size_1k_top_valid && (size_1k_top_slot == SLOT_WIDTH'(slot))) begin
+        slot_size_1k_q[slot][size_1k_top_chunk] <= size_1k_top_bytes;
+      end
+      if (select_top_valid && (select_slot_q == SLOT_WIDTH'(slot))) begin
+        slot_choice_q[slot] <= select_top_choice;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,84 @@
+// Encoder types: compressor page-end sideband, sequence records, stage results
+package rga_enc_pkg;
+
+  import rga_pkg::*;
+
+  // Page buffering
+  localparam int unsigned ENC_SLOTS = 3;
+  localparam int unsigned SLOT_WIDTH = 2;
+  localparam int unsigned BEAT_WIDTH = 9;
+  localparam int unsigned BEATS_PER_PAGE = LZC_BEATS_PER_PAGE;
+  localparam int unsigned BEATS_PER_1K = CHUNK_1K_BYTES / LZC_BYTES_PER_CYCLE;
+  localparam int unsigned LANES = LZC_BYTES_PER_CYCLE;
+  localparam int unsigned BUFFER_DEPTH = ENC_SLOTS * BEATS_PER_PAGE;
+  localparam int unsigned BUFFER_ADDR_WIDTH = SLOT_WIDTH + BEAT_WIDTH;
+
+  // LZ4 sequence encoding
+  localparam int unsigned LZ4_NIBBLE_MAX = 15;
+  localparam int unsigned EXT_COUNT_WIDTH = 5;
+  localparam int unsigned ML_EXT_MIN = MATCH_MIN + LZ4_NIBBLE_MAX;
+  localparam int unsigned LANE_VECTOR_BYTES = 19;
+  localparam int unsigned LANE_LEN_WIDTH = 5;
+
+  // Serializer output
+  localparam int unsigned PACKET_BYTES = 32;
+  localparam int unsigned PACKET_COUNT_WIDTH = 6;
+  localparam int unsigned RING_BYTES = 64;
+  localparam int unsigned RING_PTR_WIDTH = 6;
+  localparam int unsigned RING_FILL_WIDTH = 7;
+  localparam int unsigned OUT_BEAT_BYTES = 16;
+  localparam int unsigned OUT_COUNT_WIDTH = 5;
+
+  // Slab-class limit above which a page is stored raw
+  localparam int unsigned RAW_CLASS_LIMIT = RAW_CLASS;
+  localparam int unsigned CLASS_CALC_WIDTH = 7;
+  localparam int unsigned CSR_WIDTH = 16;
+
+  // Sent by rga_lzc with the transfer of beat 511 (lz_beat_t.last)
+  typedef struct packed {logic zero_page;} lz_page_end_t;
+
+  // One LZ4 sequence header, stored at the beat where the sequence starts
+  typedef struct packed {
+    logic [7:0] token;
+    logic [EXT_COUNT_WIDTH-1:0] ext_count;
+    logic [7:0] ext_last;
+  } seq_record_t;
+
+  // Line-poison mask of a raw page, sent beside the commit header
+  typedef struct packed {
+    logic mask_valid;
+    line_mask_t mask;
+  } line_poison_t;
+
+  // Stage 2 result for one buffered page
+  typedef struct packed {
+    logic drop;
+    logic poison;
+    rga_mode_e mode;
+    logic [SEG_LOG2_WIDTH-1:0] seg_log2;
+    slab_class_t slab_class;
+    sub_t sub;
+    stripe_addr_t start_stripe;
+    chunk_len_t [CHUNKS_PER_PAGE-1:0] chunk_len;
+  } page_choice_t;
+
+  // Deflate candidate sizes from the Deflate encoder
+  typedef struct packed {
+    logic valid;
+    chunk_len_t size_4k;
+    chunk_len_t [CHUNKS_PER_PAGE-1:0] size_1k;
+  } deflate_sizes_t;
+
+  // Header queue entry
+  typedef struct packed {
+    evict_commit_t commit;
+    line_poison_t  poison;
+  } commit_entry_t;
+
+  // Per-byte flags in the serializer output ring
+  typedef struct packed {
+    logic page_last;
+    logic chunk_last;
+  } byte_flags_t;
+
+endpackage
