@@ -412,14 +412,15 @@ module rga_ddr5_tb;
     check(!u_model.backdoor_written(32'h0000_0777), "an untouched stripe is not written");
   endtask
 
-  // Dump in the reference checker's format, bytes 0 to 79 in stripe 0x700
+  // Dump in the reference checker's format, bytes 0 to 79 in stripe 0x700,
+  // written only when +DUMP=<file> names a place for it
   task automatic test_dump();
     stripe_data_t value;
     integer fd;
     string path;
     for (int b = 0; b < STRIPE_BYTES; b++) value[8*b+:8] = 8'(b);
     u_model.backdoor_write(32'h0000_0700, value);
-    if (!$value$plusargs("DUMP=%s", path)) path = "ddr5.dump";
+    if (!$value$plusargs("DUMP=%s", path)) return;
     fd = $fopen(path, "w");
     check(fd != 0, "dump file opens");
     if (fd != 0) begin

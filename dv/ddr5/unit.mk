@@ -12,4 +12,9 @@ build-ddr5:
 	  { tail -40 $(DDR5_BUILD_DIR)/build.log; exit 1; }
 
 test-ddr5: build-ddr5
-	@$(DDR5_BUILD_DIR)/rga_ddr5_tb +verilator+rand+reset+2 +verilator+seed+11
+	@$(DDR5_BUILD_DIR)/rga_ddr5_tb +verilator+rand+reset+2 +verilator+seed+11 \
+	  +DUMP=$(DDR5_BUILD_DIR)/ddr5.dump
+	@$(PYTHON) -c "import sys; sys.path.insert(0, 'dv/ref'); import rga_dump; \
+	  dump = rga_dump.read(['$(DDR5_BUILD_DIR)/ddr5.dump']); \
+	  assert dump.stripes[(0, 0x700)] == bytes(range(80)), 'dump byte order'; \
+	  print('test-ddr5: dump of %d stripes read back by the reference checker' % len(dump.stripes))"
