@@ -1,0 +1,436 @@
+Verification environment
+========================
+
+The top-level environment has three parts. A behavioural DDR5 model sits
+behind every stripe port. A testbench drives ``rga_top`` from the host,
+register and link side and compares every response with a
+transaction-level page model. After each test a Python checker rebuilds
+every stored page from a dump of the stripes and decodes it with the
+reference libraries. All of it is written from the Interface, Storage
+format, Mode selection and LZ4 decoder cycle model chapters, never from
+the RTL.
+
+``rga_top`` does not exist yet, so the top-level testbench has not been
+run against the design. It compiles against the port list of the
+Interface chapter, and its host-side flow (bus masters, page model, dump)
+was only tried against a throwaway behavioural stand-in that is not part
+of the repository. Its tests are kept out of ``make test`` until the top
+level lands. The DDR5 model and the Python checker have self-tests of
+their own, which do run in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - File
+     - Contents
+   * - ``dv/ddr5/rga_ddr5_model.sv``
+     - DDR5 subchannel model behind one stripe port
+   * - ``dv/ddr5/rga_ddr5_checker.sv``, ``rga_ddr5_bind.sv``
+     - Stripe port assertions, bound to every model instance
+   * - ``dv/ddr5/ddr5.f``
+     - File list for testbenches that use the model
+   * - ``dv/ddr5/rga_ddr5_tb.sv``
+     - Self-test (``test-ddr5``)
+   * - ``dv/ref/rga_format.py``
+     - CRC segments, codewords, slab layout, map entries
+   * - ``dv/ref/rga_lz4.py``
+     - LZ4 block parser, block rules, decoder cycle model, a shaping encoder
+   * - ``dv/ref/rga_mode.py``
+     - The mode rule
+   * - ``dv/ref/rga_dump.py``
+     - Reading and writing the dump format
+   * - ``dv/ref/rga_check.py``
+     - The post-run checker
+   * - ``dv/ref/rga_writer.py``
+     - Stores pages from the specification, for the self-test
+   * - ``dv/ref/test_ref.py``
+     - Self-test (``test-ref``)
+   * - ``dv/top/rga_top_tb.sv``, ``rga_top_tests.svh``
+     - Top-level testbench and its tests
+   * - ``dv/top/rga_top_tb_pkg.sv``
+     - Register offsets, transactions and the page model
+   * - ``dv/top/rga_top_axi_master.sv``, ``rga_top_apb_master.sv``
+     - Host and register bus-functional models
+   * - ``dv/top/rga_top_port_checker.sv``, ``rga_top_bind.sv``
+     - Assertions on the host and register outputs of ``rga_top``
+   * - ``dv/top/top.f``
+     - Testbench file list, after the RTL list
+
+DDR5 model
+----------
+
+Each stripe port gets one ``rga_ddr5_model``. The model applies reads and
+writes to its array in the order the port accepts them. A write changes
+the array at acceptance, and a read takes its data at acceptance, so the
+returned data never depends on when the beat comes back. This gives the
+ordering of the Interface chapter directly: a read accepted after a write
+to the same stripe returns the written data, and a write accepted after a
+read leaves that read's data alone.
+
+Timing is modelled separately. Every accepted command books its bank. A
+read is due L cycles after acceptance at the earliest, later if a random
+jitter is added, and later again if its bank is still busy. A command to
+a bank whose open row differs pays the conflict penalty on top of the
+bank's busy time. Due reads leave on a data bus that carries at most 8
+beats in any 9 cycles. Writes share this bus from a write queue, so the
+model sustains 32 GB/s for reads and writes together. Reads go first
+unless the write queue is half full. Because banks are scheduled
+independently, reads to different banks come back out of order, while
+reads to one bank keep their order.
+
+Latency is counted as the block sees it. A read accepted at clock edge t
+is sampled by the block with ``stripe_rsp_valid`` at edge t + L when the
+model is idle. ``stripe_cmd_ready`` is registered and random with a set
+probability, and it drops while the write queue is full. Both outputs
+are held low while ``rst_n`` is low, and a reset drops every read in
+flight. The array itself survives a reset, which is what DRAM does.
+
+.. list-table:: Parameters
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``LATENCY``
+     - 40
+     - L, from command acceptance to the response beat, in cycles
+   * - ``BANKS``
+     - 32
+     - Banks, a power of two
+   * - ``COLUMN_BITS``
+     - 0
+     - Stripe address bits below the bank index. The bank is
+       ``addr[COLUMN_BITS +: log2(BANKS)]`` and the row is the bits above.
+   * - ``CONFLICT_PENALTY``
+     - 16
+     - Extra cycles for a command to a bank with another row open
+   * - ``BANK_BUSY``
+     - 4
+     - Cycles a bank stays busy after each access
+   * - ``JITTER``
+     - 0
+     - Largest random extra latency of a read
+   * - ``READY_PERCENT``
+     - 100
+     - Probability of ``stripe_cmd_ready`` in a cycle
+   * - ``WRITE_QUEUE_DEPTH``
+     - 32
+     - Writes accepted but not yet on the data bus
+   * - ``UNWRITTEN_ZERO``
+     - 0
+     - A stripe never written reads as zero when set, else as a pattern
+       made from its address
+   * - ``SUB``
+     - 0
+     - Subchannel number, used in dumps and traces
+   * - ``SEED``
+     - 1
+     - Seed of the model's own random generator
+
+The testbench reaches the model through functions on the instance.
+
+.. list-table:: Run-time controls
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Function
+     - Effect
+   * - ``set_latency``, ``set_jitter``, ``set_conflict_penalty``,
+       ``set_ready_percent``
+     - Change L, jitter, conflict penalty and ready probability
+   * - ``backdoor_read``, ``backdoor_write``, ``backdoor_written``,
+       ``backdoor_clear``
+     - Direct access to the array
+   * - ``flip_bits(addr, mask, sticky)``
+     - XOR a 640-bit mask into reads of one stripe
+   * - ``corrupt_symbol(addr, byte, pattern, sticky)``
+     - XOR a pattern into one byte of a stripe's reads
+   * - ``fail_device(d, reads)``
+     - Corrupt all eight bytes of device d (bytes 8d to 8d+7) in every
+       stripe read. A negative count is sticky, otherwise it covers that
+       many reads. Two calls give a two-device fault.
+   * - ``clear_faults``
+     - Remove every injected fault
+   * - ``add_ecc_region``, ``remove_ecc_region``, ``clear_ecc_regions``
+     - Tell the model where check-byte stripes are
+   * - ``clear_counters``
+     - Reset the counters below
+   * - ``open_trace``, ``close_trace``, ``dump_memory``
+     - Write accepted commands and the array in the dump format
+
+Faults only change the data a read returns, never the array. A transient
+fault hits the next read of its target and a sticky one every read until
+it is cleared. A failed device flips every one of its bytes with a
+nonzero random pattern, so each of its 8 symbols is wrong. The counters
+are ``reads_total``, ``writes_total``, ``ecc_reads_total`` (reads inside a
+declared ECC region), ``faulted_reads_total``, ``unwritten_reads_total``,
+``out_of_order_total`` and ``bus_beats_total``.
+
+.. list-table:: Assertions on every stripe port
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Assertion
+     - Rule
+   * - ``a_quiet_in_reset``
+     - No command ready and no response while ``rst_n`` is low
+   * - ``a_read_tag_unique``
+     - A read tag is not reused while that read is outstanding
+   * - ``a_rsp_outstanding``
+     - Every response carries the tag of an outstanding read
+   * - ``a_rsp_latency``
+     - No response earlier than L cycles after its read
+   * - ``a_rsp_rate``
+     - At most 8 response beats in any 9 cycles
+   * - ``a_*_known``
+     - Valids, ready, a valid command and a response tag are never X
+
+Reference checker
+-----------------
+
+``dv/ref/rga_check.py`` reads one or more dump files and checks every
+page of the configured capacity. It finds each map entry at map-table
+stripe g = p / 4 in subchannel g mod N_SUB, stripe g / N_SUB, and checks
+the stripe's inline check bytes. For every stored page it then checks:
+
+* the entry fields against the mode (reserved bits zero, lengths,
+  ``seg_log2``, class equal to the stripe-count formula, slab inside the
+  slab area)
+* that no two live slabs share a stripe, and, when the dump gives the
+  free-stripe counts, that free stripes and live slabs fill each slab
+  area exactly
+* every codeword's check bytes against ``reedsolo.RSCodec(16)``, and zero
+  bytes after the last codeword in the data and ECC regions
+* every CRC segment with ``crc32c``, including empty segments, and zero
+  padding after the chunks
+* LZ4 chunks with ``lz4.block.decompress`` and with our own decoder, the
+  block rules (match length 4 to 258, offsets, last 5 bytes literal, last
+  match at least 12 bytes before the end) and the shaping rule of the LZ4
+  decoder cycle model
+* Deflate chunks with zlib at window bits -15, opening with one final
+  block with dynamic codes and ending exactly with the chunk
+* the line-poison mask of a raw page and its CRC, a failing mask CRC
+  poisoning every line, and page-wide poison for other modes
+* every line against the expected image, poison included (pages not in
+  the image must read as zero)
+* every recorded mode choice against the mode rule applied to its
+  candidate sizes, and the last choice of each page against its entry
+* with ``--error-free``, that no ECC stripe of a live slab was read after
+  it was written.
+
+The dump is plain text, one record per line, with ``#`` starting a
+comment. Data is written as one hexadecimal number, most significant byte
+first, which is what ``$fwrite`` with ``%h`` gives for the port vectors.
+
+.. list-table:: Dump records
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Record
+     - Meaning
+   * - ``C subchannels <n>``, ``C host_pages <n>``
+     - Configuration (decimal)
+   * - ``C slab_limit <sub> <stripe>``
+     - End of a slab area (hex), checked when present
+   * - ``C free_stripes <sub> <n>``
+     - ``FREE_STRIPES[s]`` once idle (decimal), left out by fault tests
+   * - ``S <sub> <stripe> <data>``
+     - Contents of one stripe, 160 hex digits
+   * - ``M <page> <mode> <S4> <s0> <s1> <s2> <s3> <Z4> <z0> <z1> <z2>
+       <z3> <mu_blk> <mu_huff> <phi> <deflate_enable> <seg_log2>``
+     - One eviction's candidate sizes (decimal), the mode it chose and
+       the register values (hex) it used
+   * - ``L <page> <line> <OK|POISON> <data>``
+     - Expected line, 128 hex digits
+   * - ``X <page>``
+     - Page whose content the testbench cannot predict (fault tests)
+   * - ``R <cycle> <sub> <stripe>``, ``W <cycle> <sub> <stripe>``
+     - Read or write accepted by a stripe port
+
+Page and stripe numbers are hex. The DDR5 models write ``S``, ``R`` and
+``W`` records, and the testbench writes the rest.
+
+Top-level testbench
+-------------------
+
+``rga_top_tb`` instantiates ``rga_top`` with ``CFG_REDUCED`` by default
+and connects every port by name. It contains:
+
+* an AXI4 master with single-beat reads and writes, any strobes, random
+  IDs, random VALID and READY gaps on all five channels, W before its AW
+  on request, and malformed requests
+* an APB4 master that flags more than two wait states
+* a link-side traffic generator that issues 64-byte reads and writes
+  like the CXL link controller, within a credit limit
+* one DDR5 model per stripe port, with controls posted per subchannel
+* a snoop of map-table stripe writes, which keeps a copy of every entry
+  and declares each slab's ECC region to its DDR5 model
+* the page model, per-ID order checks and a cycle watchdog
+* bound assertions that every port is quiet during reset, that B and R
+  hold until taken, that EXOKAY never appears and that outputs are never
+  X
+
+The clock starts two time units late, so ``rst_n`` falls before the first
+rising edge and no check depends on the state at time zero.
+
+The page model follows the Order on one page section of the Interface
+chapter. A read is placed at its AR handshake, which the testbench sees.
+A write is placed when its frame is reserved, which it does not see. We
+only know that this happens after its AW and W handshakes and before its
+B. So at each AR the model takes the page's writes in AW order and finds
+the ones certainly placed before the read (B already seen) and the ones
+that may be (AW and W both in before the AR cycle). The read may return
+the line as it is after any prefix in between. For example, with writes
+A and B to the line in flight, A acknowledged and B's W accepted two
+cycles before the AR, the read may return the line after A or after A
+and B, but not the line before A. Writes leave the log once their B is
+in and no read of the page is open.
+
+Every accepted request must get exactly one response, with the expected
+RESP, in order per ID. At the end of each test the bench flushes, checks
+that no ECC stripe was read and that ``ERR_ECC_FETCH`` is zero (tests
+without faults), and writes ``<test>.dump`` and one ``.trace`` file per
+subchannel for the reference checker.
+
+.. list-table:: Top-level tests (none has been run)
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus
+   * - ``top_write_read``
+     - Three frames' worth of pages of six content kinds, read back before
+       and after flush and invalidate
+   * - ``top_partial_write``
+     - 2000 writes with no, all or random strobes over resident and
+       evicted pages
+   * - ``top_read_after_partial_write``
+     - Partial write of line 0 of a stored page, then an idle read of line
+       63 timed against its bound
+   * - ``top_same_line_order``
+     - Reads and writes of four lines of one page from four IDs, so AR and
+       AW/W often meet in one cycle
+   * - ``top_write_waits_frame``
+     - Every frame made dirty while the stripe ports accept nothing, then a
+       write and a read of a new page, then four frames' worth of pages
+   * - ``top_evict_write_race``
+     - A write to page P at 15 delays (0 to 3000 cycles) after the write
+       that starts P's eviction
+   * - ``top_old_slab_read``
+     - A read of a stored page held in ``rga_chan`` (its stripe port
+       accepts nothing) while the page is rewritten, evicted and other
+       pages are stored
+   * - ``top_zero_range_during_evict``
+     - Zero-range over pages whose evictions are in flight
+   * - ``top_map_thrash``
+     - Pages one map set apart, more than the ways, with L = 150 and 50 %
+       stripe-port ready
+   * - ``top_crc_stripe_boundary``
+     - 64 pages of four equal quarters with random prefixes of 17p + 3
+       bytes, counting CRC pushes and empty segments
+   * - ``top_capacity_exhausted``
+     - Slab areas of 300 stripes, random pages, capacity event and
+       ``irq``, then the limits raised
+   * - ``top_fill_starvation``
+     - Reads with 16 outstanding while partial writes force fills
+   * - ``top_commands``
+     - Refused ``CMD`` writes, then flush and invalidate under traffic
+   * - ``top_csr``
+     - Identification, ``SLAB_BASE``, statistics and free stripes after
+       init, refused accesses
+   * - ``top_axi_errors``
+     - Malformed, out-of-range and exclusive requests, W before AW
+   * - ``top_backpressure``
+     - 6000 link requests with 40 % VALID and READY, W first half the
+       time, 30 % stripe-port ready and jitter
+   * - ``top_idle_latency``
+     - Every line of LZ4-1K, LZ4-4K and raw pages at L = 40 and L = 120,
+       printed beside L+72 and L+168
+   * - ``top_loaded_latency``
+     - 16 reads outstanding and writes at half the host bandwidth, worst
+       read per mode against four times its idle bound
+   * - ``top_fault_device_sweep``
+     - Each device failed in every subchannel, without and with
+       ``ERASED_DEVICE``, over five content kinds
+   * - ``top_fault_latency``
+     - One failed device, extra latency against L + 48
+   * - ``top_fault_misnamed_device``
+     - A transient error on device 1 and a failed device 6 in one job
+   * - ``top_fault_under_load``
+     - A failed device while 256 reads are in flight
+   * - ``top_two_device_fault``
+     - Two devices flipped in every data stripe of a page, every line must
+       be correct or SLVERR
+   * - ``top_poisoned_page_write``
+     - Whole-line and partial writes to a poisoned page, eviction, read of
+       every line
+   * - ``top_poison_raw_page``
+     - An uncorrectable first segment of a raw page, then a transient fault
+       on its line-poison mask
+   * - ``top_map_stripe_fault``
+     - A correctable, then an uncorrectable map-table stripe
+   * - ``top_scrub``
+     - Stored data and check bytes corrupted in the array, repaired by one
+       patrol under traffic
+   * - ``top_deflate_single_symbol``
+     - Deflate pages of one repeated byte and of a de Bruijn sequence with
+       no repeated 3-byte string (fails until the Deflate release)
+   * - ``top_reset_alone``
+     - Reset with nothing in flight, register values in the first cycle
+       after it, ``STATUS.READY`` within 8192 cycles
+   * - ``top_reset_first_cycle``
+     - AR, AW and W presented during reset and in the first cycle after
+       it, and an APB read in that cycle
+   * - ``top_reset_mid_traffic``
+     - The same, with link traffic in flight
+
+``make test-top`` builds the bench with ``rtl/top/top.f`` (the name is an
+assumption until the top-level file list exists), runs each test on a
+fixed seed and then runs the checker on its dump, with ``--error-free``
+except for the fault and scrub tests. Fault tests mark the pages they
+may poison, together with the rest of their map-table group, so the
+checker verifies their storage but not their content. Mode records
+cannot be written yet, because no port or register shows an eviction's
+candidate sizes, so the top-level run checks storage and data but not
+the mode rule.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure (``test-ddr5``)
+     - Measured
+     - Target
+   * - Idle read latency at L = 30 and L = 75
+     - 30 and 75 cycles
+     - exactly L
+   * - Read-only response rate
+     - 0.889 beats per cycle
+     - at most 8/9 (0.889)
+   * - Mixed read and write bus rate
+     - 0.886 beats per cycle
+     - at most 8/9
+   * - Reads returned out of order in 3000 random commands
+     - 432 and 211
+     - more than 0
+
+``test-ddr5`` also writes a dump and reads it back with the Python
+reader, so the byte order of the SystemVerilog and Python sides agree.
+
+``test-ref`` accepts a store of pages in all six modes, with n = 1, 2 and
+4, a raw page with a line-poison mask, a poisoned compressed page and a
+chunk whose CRCs push it into one more codeword. It rejects each of 18
+corruptions, from a flipped data byte to a Deflate chunk with fixed
+codes and a slab area that loses a stripe. Over the page corpus in
+``dv/tests/cases/corpus`` it also measures our Python shaping encoder.
+In the worst case line j leaves the model decoder (C(64j + 63) plus the
+10 pipeline cycles) after 2(j + 1) + 15 cycles, one inside the budget of
+2(j + 1) + 16. The same streams total 1.555 times the lz4 library's
+output, against 0.931 without shaping. This is our simple greedy
+encoder, not ``rga_lzc``, but it shows that the shaping rule as written
+leaves little room for the 1.15 compression target.

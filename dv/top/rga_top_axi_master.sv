@@ -1,0 +1,334 @@
+// AXI4 host-port master with random VALID and READY gaps and per-ID checks
+module rga_top_axi_master
+  import rga_pkg::*;
+  import rga_top_tb_pkg::*;
+#(
+    parameter int unsigned ADDR_WIDTH = 24
+) (
+    input logic clk,
+    input logic rst_n,
+
+    output axi_id_t s_axi_awid,
+    output logic [ADDR_WIDTH-1:0] s_axi_awaddr,
+    output logic [7:0] s_axi_awlen,
+    output logic [2:0] s_axi_awsize,
+    output logic [1:0] s_axi_awburst,
+    output logic s_axi_awlock,
+    output logic [3:0] s_axi_awcache,
+    output logic [2:0] s_axi_awprot,
+    output logic [3:0] s_axi_awqos,
+    output logic s_axi_awvalid,
+    input logic s_axi_awready,
+
+    output line_data_t s_axi_wdata,
+    output line_mask_t s_axi_wstrb,
+    output logic s_axi_wlast,
+    output logic s_axi_wvalid,
+    input logic s_axi_wready,
+
+    input axi_id_t s_axi_bid,
+    input logic [1:0] s_axi_bresp,
+    input logic s_axi_bvalid,
+    output logic s_axi_bready,
+
+    output axi_id_t s_axi_arid,
+    output logic [ADDR_WIDTH-1:0] s_axi_araddr,
+    output logic [7:0] s_axi_arlen,
+    output logic [2:0] s_axi_arsize,
+    output logic [1:0] s_axi_arburst,
+    output logic s_axi_arlock,
+    output logic [3:0] s_axi_arcache,
+    output logic [2:0] s_axi_arprot,
+    output logic [3:0] s_axi_arqos,
+    output logic s_axi_arvalid,
+    input logic s_axi_arready,
+
+    input axi_id_t s_axi_rid,
+    input line_data_t s_axi_rdata,
+    input logic [1:0] s_axi_rresp,
+    input logic s_axi_rlast,
+    input logic s_axi_rvalid,
+    output logic s_axi_rready
+);
+
+  localparam int unsigned IDS = 1 << AXI_ID_WIDTH;
+
+  rga_page_model model;
+
+  // Backpressure knobs, in percent
+  int unsigned ar_valid_percent = 100;
+  int unsigned aw_valid_percent = 100;
+  int unsigned w_valid_percent = 100;
+  int unsigned r_ready_percent = 100;
+  int unsigned b_ready_percent = 100;
+  int unsigned w_first_percent = 0;
+
+  // Requests waiting for their handshakes, and outstanding ones per ID
+  rga_read_txn ar_queue[$];
+  rga_write_txn aw_queue[$];
+  rga_write_txn w_queue[$];
+  rga_read_txn read_fifo[IDS][$];
+  rga_write_txn write_fifo[IDS][$];
+  rga_write_txn w_beat_order[$];
+
+  longint unsigned cycle;
+  longint unsigned serial;
+  int unsigned reads_outstanding;
+  int unsigned writes_outstanding;
+  int unsigned reads_pending;
+  int unsigned writes_pending;
+  int unsigned peak_reads_outstanding;
+  int unsigned peak_writes_outstanding;
+  longint unsigned reads_completed;
+  longint unsigned writes_completed;
+  longint unsigned w_before_aw;
+  int unsigned errors;
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom() % 100) < percent;
+  endfunction
+
+  function automatic void fail(string text);
+    errors++;
+    $display("FAIL: axi @%0d: %s", cycle, text);
+  endfunction
+
+  // Request issue, non-blocking; the handle completes later
+  function automatic rga_read_txn read(longint unsigned addr, axi_id_t id, logic [7:0] len = 8'd0,
+                                       logic [2:0] size = 3'(AXI_SIZE_LINE),
+                                       logic [1:0] burst = AXI_BURST_INCR, logic lock = 1'b0);
+    rga_read_txn txn;
+    txn = new();
+    txn.serial = serial++;
+    txn.id = id;
+    txn.addr = addr & ((64'd1 << ADDR_WIDTH) - 1);
+    txn.len = len;
+    txn.size = size;
+    txn.burst = burst;
+    txn.lock = lock;
+    txn.expected_resp = model.expected_resp(txn.addr, len, size, burst);
+    ar_queue.push_back(txn);
+    reads_pending++;
+    return txn;
+  endfunction
+
+  function automatic rga_write_txn write(longint unsigned addr, axi_id_t id, line_data_t data,
+                                         line_mask_t strobe, logic [7:0] len = 8'd0,
+                                         logic [2:0] size = 3'(AXI_SIZE_LINE),
+                                         logic [1:0] burst = AXI_BURST_INCR, logic lock = 1'b0);
+    rga_write_txn txn;
+    txn = new();
+    txn.serial = serial++;
+    txn.id = id;
+    txn.addr = addr & ((64'd1 << ADDR_WIDTH) - 1);
+    txn.len = len;
+    txn.size = size;
+    txn.burst = burst;
+    txn.lock = lock;
+    txn.data = data;
+    txn.strobe = strobe;
+    txn.aw_after_w = chance(w_first_percent);
+    txn.expected_resp = model.expected_resp(txn.addr, len, size, burst);
+    model.write_issued(txn);
+    aw_queue.push_back(txn);
+    w_queue.push_back(txn);
+    writes_pending++;
+    return txn;
+  endfunction
+
+  task automatic wait_read(rga_read_txn txn);
+    while (!txn.done) @(posedge clk);
+  endtask
+
+  task automatic wait_write(rga_write_txn txn);
+    while (!txn.done) @(posedge clk);
+  endtask
+
+  task automatic wait_all();
+    while (reads_pending != 0 || writes_pending != 0) @(posedge clk);
+  endtask
+
+  // Reset: requests not yet answered are dropped, and none may answer later
+  function automatic void drop_all();
+    ar_queue.delete();
+    aw_queue.delete();
+    w_queue.delete();
+    w_beat_order.delete();
+    foreach (read_fifo[i]) read_fifo[i].delete();
+    foreach (write_fifo[i]) write_fifo[i].delete();
+    reads_outstanding = 0;
+    writes_outstanding = 0;
+    reads_pending = 0;
+    writes_pending = 0;
+  endfunction
+
+  function automatic void set_backpressure(int unsigned valid_percent, int unsigned ready_percent);
+    ar_valid_percent = valid_percent;
+    aw_valid_percent = valid_percent;
+    w_valid_percent  = valid_percent;
+    r_ready_percent  = ready_percent;
+    b_ready_percent  = ready_percent;
+  endfunction
+
+  // Responses
+  function automatic void take_b();
+    rga_write_txn txn;
+    if (write_fifo[s_axi_bid].size() == 0) begin
+      fail($sformatf("B with ID %0h and no outstanding write", s_axi_bid));
+      return;
+    end
+    txn = write_fifo[s_axi_bid].pop_front();
+    if (txn.w_cycle < 0) fail($sformatf("B for write %0d before its W", txn.serial));
+    txn.b_cycle = longint'(cycle);
+    txn.resp = axi_resp_e'(s_axi_bresp);
+    txn.done = 1'b1;
+    if (txn.resp != txn.expected_resp) begin
+      fail($sformatf(
+           "write %0d to %h: BRESP %0d, expected %0d",
+           txn.serial,
+           txn.addr,
+           txn.resp,
+           txn.expected_resp
+           ));
+    end
+    if (txn.expected_resp == RESP_OKAY) model.write_done(txn);
+    writes_outstanding--;
+    writes_pending--;
+    writes_completed++;
+  endfunction
+
+  function automatic void take_r();
+    rga_read_txn txn;
+    string problem;
+    if (read_fifo[s_axi_rid].size() == 0) begin
+      fail($sformatf("R with ID %0h and no outstanding read", s_axi_rid));
+      return;
+    end
+    txn = read_fifo[s_axi_rid][0];
+    txn.beats++;
+    if (s_axi_rlast != (txn.beats == int'(txn.len) + 1)) begin
+      fail($sformatf(
+           "read %0d: RLAST %0b on beat %0d of %0d",
+           txn.serial,
+           s_axi_rlast,
+           txn.beats,
+           int'(txn.len) + 1
+           ));
+    end
+    if (txn.beats == 1 || s_axi_rresp != RESP_OKAY) txn.resp = axi_resp_e'(s_axi_rresp);
+    txn.data = s_axi_rdata;
+    if (!s_axi_rlast) return;
+    void'(read_fifo[s_axi_rid].pop_front());
+    txn.r_cycle = longint'(cycle);
+    txn.done = 1'b1;
+    problem = model.check_read(txn);
+    if (problem != "") begin
+      fail($sformatf("read %0d of %h (ID %0h): %s", txn.serial, txn.addr, txn.id, problem));
+    end
+    if (txn.expected_resp == RESP_OKAY) model.read_done(txn);
+    reads_outstanding--;
+    reads_pending--;
+    reads_completed++;
+  endfunction
+
+  // Channel process. Responses are taken before requests, so a read accepted
+  // in the cycle of a B is placed after that write, and a same-cycle AW/W is
+  // placed after the read.
+  always @(posedge clk or negedge rst_n) begin
+    rga_read_txn  read_txn;
+    rga_write_txn write_txn;
+    if (!rst_n) begin
+      s_axi_arvalid <= 1'b0;
+      s_axi_awvalid <= 1'b0;
+      s_axi_wvalid  <= 1'b0;
+      s_axi_rready  <= 1'b0;
+      s_axi_bready  <= 1'b0;
+    end else begin
+      cycle++;
+
+      if (s_axi_bvalid && s_axi_bready) take_b();
+      if (s_axi_rvalid && s_axi_rready) take_r();
+
+      // AR
+      if (s_axi_arvalid && s_axi_arready) begin
+        read_txn = ar_queue.pop_front();
+        read_txn.ar_cycle = longint'(cycle);
+        read_fifo[read_txn.id].push_back(read_txn);
+        model.read_accepted(read_txn);
+        reads_outstanding++;
+        if (reads_outstanding > peak_reads_outstanding) peak_reads_outstanding = reads_outstanding;
+      end
+      if (!s_axi_arvalid || s_axi_arready) begin
+        if (ar_queue.size() != 0 && chance(ar_valid_percent)) begin
+          s_axi_arvalid <= 1'b1;
+          s_axi_arid <= ar_queue[0].id;
+          s_axi_araddr <= ADDR_WIDTH'(ar_queue[0].addr);
+          s_axi_arlen <= ar_queue[0].len;
+          s_axi_arsize <= ar_queue[0].size;
+          s_axi_arburst <= ar_queue[0].burst;
+          s_axi_arlock <= ar_queue[0].lock;
+          s_axi_arcache <= 4'($urandom());
+          s_axi_arprot <= 3'($urandom());
+          s_axi_arqos <= 4'($urandom());
+        end else begin
+          s_axi_arvalid <= 1'b0;
+        end
+      end
+
+      // AW, which may be held back until its W is in
+      if (s_axi_awvalid && s_axi_awready) begin
+        write_txn = aw_queue.pop_front();
+        write_txn.aw_cycle = longint'(cycle);
+        write_fifo[write_txn.id].push_back(write_txn);
+        if (write_txn.w_beats != 0) w_before_aw++;
+        else writes_outstanding++;
+        if (writes_outstanding > peak_writes_outstanding) begin
+          peak_writes_outstanding = writes_outstanding;
+        end
+      end
+      if (!s_axi_awvalid || s_axi_awready) begin
+        if (aw_queue.size() != 0 && chance(
+                aw_valid_percent
+            ) && !(aw_queue[0].aw_after_w && aw_queue[0].w_cycle < 0)) begin
+          s_axi_awvalid <= 1'b1;
+          s_axi_awid <= aw_queue[0].id;
+          s_axi_awaddr <= ADDR_WIDTH'(aw_queue[0].addr);
+          s_axi_awlen <= aw_queue[0].len;
+          s_axi_awsize <= aw_queue[0].size;
+          s_axi_awburst <= aw_queue[0].burst;
+          s_axi_awlock <= aw_queue[0].lock;
+          s_axi_awcache <= 4'($urandom());
+          s_axi_awprot <= 3'($urandom());
+          s_axi_awqos <= 4'($urandom());
+        end else begin
+          s_axi_awvalid <= 1'b0;
+        end
+      end
+
+      // W beats go in AW order and do not wait for their AW
+      if (s_axi_wvalid && s_axi_wready) begin
+        write_txn = w_queue[0];
+        if (write_txn.w_beats == 0 && write_txn.aw_cycle < 0) writes_outstanding++;
+        write_txn.w_beats++;
+        if (s_axi_wlast) begin
+          write_txn.w_cycle = longint'(cycle);
+          void'(w_queue.pop_front());
+        end
+      end
+      if (!s_axi_wvalid || s_axi_wready) begin
+        if (w_queue.size() != 0 && chance(w_valid_percent)) begin
+          s_axi_wvalid <= 1'b1;
+          s_axi_wdata  <= w_queue[0].data;
+          s_axi_wstrb  <= w_queue[0].strobe;
+          s_axi_wlast  <= w_queue[0].w_beats == int'(w_queue[0].len);
+        end else begin
+          s_axi_wvalid <= 1'b0;
+        end
+      end
+
+      s_axi_rready <= chance(r_ready_percent);
+      s_axi_bready <= chance(b_ready_percent);
+    end
+  end
+
+endmodule

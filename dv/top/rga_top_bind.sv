@@ -1,0 +1,27 @@
+// Port rules on rga_top
+bind rga_top rga_top_port_checker u_port_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_axi_awvalid(s_axi_awvalid),
+    .s_axi_awready(s_axi_awready),
+    .s_axi_wvalid(s_axi_wvalid),
+    .s_axi_wready(s_axi_wready),
+    .s_axi_arvalid(s_axi_arvalid),
+    .s_axi_arready(s_axi_arready),
+    .s_axi_bid(s_axi_bid),
+    .s_axi_bresp(s_axi_bresp),
+    .s_axi_bvalid(s_axi_bvalid),
+    .s_axi_bready(s_axi_bready),
+    .s_axi_rid(s_axi_rid),
+    .s_axi_rdata(s_axi_rdata),
+    .s_axi_rresp(s_axi_rresp),
+    .s_axi_rlast(s_axi_rlast),
+    .s_axi_rvalid(s_axi_rvalid),
+    .s_axi_rready(s_axi_rready),
+    .apb_psel(apb_psel),
+    .apb_penable(apb_penable),
+    .apb_pready(apb_pready),
+    .apb_prdata(apb_prdata),
+    .apb_pslverr(apb_pslverr),
+    .irq(irq)
+);

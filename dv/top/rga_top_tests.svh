@@ -1,0 +1,1105 @@
+// Top-level tests, included in rga_top_tb
+
+// Page contents
+typedef enum int {
+  KIND_ZERO,
+  KIND_RANDOM,
+  KIND_WORDS,
+  KIND_QUARTER_SELF,
+  KIND_REPEATED,
+  KIND_SPARSE
+} content_e;
+
+localparam int unsigned CONTENT_KINDS = 6;
+
+function automatic logic [31:0] mix(logic [31:0] a, logic [31:0] b);
+  logic [31:0] value;
+  value = a * 32'h9e37_79b1 ^ b * 32'h85eb_ca6b;
+  value = value ^ (value >> 15);
+  value = value * 32'hc2b2_ae35;
+  return value ^ (value >> 13);
+endfunction
+
+function automatic logic [7:0] content_byte(content_e kind, int unsigned seed, int unsigned offset);
+  int unsigned quarter;
+  int unsigned period;
+  case (kind)
+    KIND_ZERO: return 8'h00;
+    KIND_RANDOM: return mix(seed, offset) >> 8;
+    KIND_WORDS: return mix(seed, mix(offset / 8, seed) % 24) >> (8 * (offset % 4));
+    KIND_QUARTER_SELF: begin
+      quarter = offset / CHUNK_1K_BYTES;
+      period  = 40 + 24 * quarter;
+      return mix(seed + quarter, (offset % CHUNK_1K_BYTES) % period) >> 8;
+    end
+    KIND_REPEATED: begin
+      if (offset % CHUNK_1K_BYTES >= 700) return 8'h00;
+      return mix(seed, offset % CHUNK_1K_BYTES) >> 8;
+    end
+    KIND_SPARSE: return (mix(seed, offset) % 61 == 0) ? 8'(mix(offset, seed)) : 8'h00;
+    default: return 8'h00;
+  endcase
+endfunction
+
+function automatic line_data_t content_line(content_e kind, int unsigned seed, int unsigned line);
+  line_data_t data;
+  for (int b = 0; b < LINE_BYTES; b++)
+  data[8*b+:8] = content_byte(kind, seed, LINE_BYTES * line + b);
+  return data;
+endfunction
+
+function automatic longint unsigned line_addr(longint unsigned page, int unsigned line);
+  return (page << PAGE_OFFSET_WIDTH) | (longint'(line) << 6);
+endfunction
+
+function automatic axi_id_t random_id(int unsigned ids = 16);
+  return axi_id_t'($urandom_range(ids - 1));
+endfunction
+
+localparam longint unsigned CAPACITY_TEST_STRIPES = 300;
+
+rga_page_model model;
+longint unsigned host_pages;
+
+// Register helpers
+task automatic reg_write(logic [11:0] addr, logic [31:0] data);
+  u_apb.write_ok(addr, data);
+endtask
+
+task automatic reg_read(logic [11:0] addr, output logic [31:0] data);
+  u_apb.read_ok(addr, data);
+endtask
+
+task automatic wait_status(int unsigned field, logic value, longint unsigned limit, string what);
+  logic [31:0] status;
+  longint unsigned start;
+  start = cycle;
+  forever begin
+    reg_read(REG_STATUS, status);
+    if (status[field] == value) break;
+    if (cycle - start > limit) begin
+      fail($sformatf("%s: STATUS bit %0d not %0b after %0d cycles", what, field, value, limit));
+      break;
+    end
+    repeat (8) @(posedge clk);
+  end
+endtask
+
+task automatic command(int unsigned bit_index);
+  logic [31:0] status;
+  do begin
+    reg_read(REG_CMD_STATUS, status);
+    if (status[0]) repeat (16) @(posedge clk);
+  end while (status[0]);
+  reg_write(REG_CMD, 32'd1 << bit_index);
+  do begin
+    repeat (16) @(posedge clk);
+    reg_read(REG_CMD_STATUS, status);
+  end while (status[0]);
+endtask
+
+task automatic wait_idle();
+  u_axi.wait_all();
+  wait_status(STATUS_IDLE, 1'b1, 200000, "idle");
+endtask
+
+task automatic flush();
+  wait_idle();
+  command(CMD_FLUSH);
+  wait_idle();
+endtask
+
+task automatic flush_and_invalidate();
+  flush();
+  command(CMD_INVALIDATE);
+  wait_idle();
+endtask
+
+// Start-up: READY, capacity and slab areas, init
+task automatic startup(longint unsigned pages = HOST_PAGES,
+                       longint unsigned slab_stripes = SLAB_STRIPES);
+  wait_status(STATUS_READY, 1'b1, READY_CYCLES, "start-up");
+  if (pages != HOST_PAGES) reg_write(REG_HOST_PAGES, 32'(pages));
+  for (int s = 0; s < N_SUB; s++)
+    reg_write(REG_SLAB_LIMIT + 12'(4 * s), 32'(SLAB_BASE + slab_stripes));
+  command(CMD_INIT);
+  wait_status(STATUS_INIT_DONE, 1'b1, 100000, "init");
+  host_pages = pages;
+  model.host_pages = pages;
+  model.clear_all();
+  model.init_done = 1'b1;
+endtask
+
+// Host traffic
+task automatic write_page(longint unsigned page, content_e kind, int unsigned seed);
+  for (int line = 0; line < LINES_PER_PAGE; line++) begin
+    void'(u_axi.write(line_addr(page, line), random_id(), content_line(kind, seed, line), '1));
+  end
+endtask
+
+task automatic read_page(longint unsigned page);
+  for (int line = 0; line < LINES_PER_PAGE; line++) begin
+    void'(u_axi.read(line_addr(page, line), random_id()));
+  end
+endtask
+
+task automatic read_pages(longint unsigned first, longint unsigned count);
+  for (longint unsigned page = first; page < first + count; page++) read_page(page);
+  u_axi.wait_all();
+endtask
+
+// CXL link side: a stream of 64-byte MemRd and MemWr with a credit limit
+task automatic link_traffic(int unsigned count, int unsigned read_percent,
+                            longint unsigned first_page, longint unsigned pages,
+                            int unsigned full_percent, int unsigned credits,
+                            int unsigned gap_percent);
+  longint unsigned addr;
+  line_mask_t strobe;
+  for (int i = 0; i < count; i++) begin
+    while (u_axi.reads_pending + u_axi.writes_pending >= credits) @(posedge clk);
+    addr = line_addr(first_page + $urandom_range(pages - 1), $urandom_range(LINES_PER_PAGE - 1));
+    if ($urandom_range(99) < read_percent) begin
+      void'(u_axi.read(addr, random_id()));
+    end else begin
+      strobe = ($urandom_range(99) < full_percent) ? '1 : {$urandom(), $urandom()};
+      void'(u_axi.write(addr, random_id(), content_line(KIND_RANDOM, $urandom(), 0), strobe));
+    end
+    while ($urandom_range(99) < gap_percent) @(posedge clk);
+  end
+endtask
+
+// One idle read, measured from the AR handshake to the R handshake
+task automatic timed_read(longint unsigned page, int unsigned line, output longint cycles);
+  rga_read_txn txn;
+  repeat (40) @(posedge clk);
+  txn = u_axi.read(line_addr(page, line), random_id());
+  u_axi.wait_read(txn);
+  cycles = txn.r_cycle - txn.ar_cycle;
+endtask
+
+function automatic longint idle_bound(rga_mode_e mode, int unsigned latency);
+  case (mode)
+    MODE_LZ4_4K: return latency + 168;
+    MODE_DEFL_1K: return latency + 720;
+    default: return latency + 72;
+  endcase
+endfunction
+
+function automatic string mode_name(rga_mode_e mode);
+  case (mode)
+    MODE_ZERO: return "zero";
+    MODE_RAW: return "raw";
+    MODE_LZ4_4K: return "LZ4-4K";
+    MODE_LZ4_1K: return "LZ4-1K";
+    MODE_DEFL_4K: return "Deflate-4K";
+    MODE_DEFL_1K: return "Deflate-1K";
+    default: return "?";
+  endcase
+endfunction
+
+// Tests
+task automatic top_write_read();
+  for (int page = 0; page < 3 * CFG.frames; page++) begin
+    write_page(page, content_e'(page % CONTENT_KINDS), page);
+    if (page % 4 == 3) read_pages(page - 3, 4);
+  end
+  read_pages(0, 3 * CFG.frames);
+  flush_and_invalidate();
+  read_pages(0, 3 * CFG.frames);
+endtask
+
+task automatic top_partial_write();
+  line_mask_t strobe;
+  for (int page = 0; page < 2 * CFG.frames; page++) write_page(page, KIND_WORDS, page);
+  flush_and_invalidate();
+  for (int i = 0; i < 2000; i++) begin
+    case ($urandom_range(
+        3
+    ))
+      0: strobe = '0;
+      1: strobe = '1;
+      default: strobe = {$urandom(), $urandom()};
+    endcase
+    void'(u_axi.write(
+        line_addr(
+            $urandom_range(3 * CFG.frames - 1), $urandom_range(63)
+        ),
+        random_id(),
+        content_line(
+            KIND_RANDOM, i, 0
+        ),
+        strobe
+    ));
+    if (i % 500 == 499) flush();
+  end
+  read_pages(0, 3 * CFG.frames);
+  flush_and_invalidate();
+  read_pages(0, 3 * CFG.frames);
+endtask
+
+task automatic top_read_after_partial_write();
+  rga_mode_e mode;
+  longint cycles;
+  write_page(5, KIND_QUARTER_SELF, 5);
+  flush_and_invalidate();
+  mode = entry_of(5).mode;
+  void'(u_axi.read(line_addr(5, 1), random_id()));
+  u_axi.wait_all();
+  void'(u_axi.write(
+      line_addr(5, 0), random_id(), content_line(KIND_RANDOM, 9, 0), 64'h0000_0000_ffff_0000
+  ));
+  u_axi.wait_all();
+  timed_read(5, 63, cycles);
+  $display("latency: %s page, line 63 after a partial write of line 0: %0d cycles (bound %0d)",
+           mode_name(mode), cycles, idle_bound(mode, LATENCY));
+  if (cycles > idle_bound(mode, LATENCY)) fail("read after partial write misses its idle bound");
+  read_page(5);
+  u_axi.wait_all();
+endtask
+
+// Every frame dirty while the stripe ports accept nothing, then a write to
+// a new page that must wait for a frame, and a read of that page
+task automatic top_write_waits_frame();
+  rga_read_txn waiting_read;
+  ddr_post_all(DDR_READY, 0);
+  for (int page = 0; page < CFG.frames + 2; page++) write_page(page, KIND_WORDS, 11 * page);
+  repeat (5000) @(posedge clk);
+  waiting_read = u_axi.read(line_addr(CFG.frames + 1, 5), random_id());
+  repeat (2000) @(posedge clk);
+  ddr_post_all(DDR_READY, 100);
+  u_axi.wait_read(waiting_read);
+  u_axi.wait_all();
+  for (int page = CFG.frames + 2; page < 4 * CFG.frames; page++) begin
+    write_page(page, content_e'(1 + page % (CONTENT_KINDS - 1)), 7 * page);
+    void'(u_axi.read(line_addr(page, 0), random_id()));
+  end
+  read_pages(0, 4 * CFG.frames);
+  flush_and_invalidate();
+  read_pages(0, 4 * CFG.frames);
+endtask
+
+// The write to page P lands at a swept delay after the write that starts
+// P's eviction, so it meets every phase from fill to commit
+task automatic top_evict_write_race();
+  int delays[] = '{0, 2, 8, 32, 64, 100, 200, 400, 600, 800, 1100, 1400, 1700, 2000, 3000};
+  longint unsigned first;
+  logic [31:0] low;
+  reg_read(REG_FREE_FRAME_LOW, low);
+  foreach (delays[i]) begin
+    first = 64 * i;
+    for (int page = 0; page < CFG.frames - low; page++) begin
+      write_page(first + page, KIND_WORDS, page + i);
+      u_axi.wait_all();
+    end
+    void'(u_axi.write(line_addr(first, 0), random_id(), content_line(KIND_RANDOM, i, 1), '1));
+    write_page(first + CFG.frames, KIND_QUARTER_SELF, i);
+    repeat (delays[i]) @(posedge clk);
+    void'(u_axi.write(
+        line_addr(first, 7), random_id(), content_line(KIND_RANDOM, i, 2), {$urandom(), $urandom()}
+    ));
+    void'(u_axi.read(line_addr(first, 7), random_id()));
+    u_axi.wait_all();
+    read_page(first);
+    flush_and_invalidate();
+    read_page(first);
+    u_axi.wait_all();
+  end
+endtask
+
+// Pages one map set apart, with slow stripe ports so write-backs queue
+task automatic top_map_thrash();
+  longint unsigned stride;
+  stride = CFG.map_entries / MAP_WAYS;
+  ddr_post_all(DDR_LATENCY, 150);
+  ddr_post_all(DDR_READY, 50);
+  for (int round = 0; round < 2; round++) begin
+    for (int i = 0; i < 2 * MAP_WAYS + 4; i++) begin
+      write_page((i * stride + round) % host_pages, KIND_WORDS, i + round);
+      if (i % 8 == 7) flush();
+    end
+    flush();
+    for (int i = 0; i < 2 * MAP_WAYS + 4; i++) read_page((i * stride + round) % host_pages);
+    u_axi.wait_all();
+    command(CMD_INVALIDATE);
+    for (int i = 2 * MAP_WAYS + 3; i >= 0; i--) read_page((i * stride + round) % host_pages);
+    u_axi.wait_all();
+  end
+  ddr_post_all(DDR_LATENCY, LATENCY);
+  ddr_post_all(DDR_READY, 100);
+endtask
+
+task automatic top_capacity_exhausted();
+  logic [31:0] raw_events;
+  reg_write(REG_INT_STATUS, 32'h1f);
+  reg_write(REG_INT_ENABLE, 32'd1 << INT_CAPACITY_LOW);
+  for (int page = 0; page < 2 * CFG.frames; page++) write_page(page, KIND_RANDOM, page);
+  repeat (20000) @(posedge clk);
+  reg_read(REG_INT_RAW, raw_events);
+  if (!raw_events[INT_CAPACITY_LOW]) fail("no capacity event with the slab areas full");
+  if (!irq) fail("irq low with an enabled capacity event");
+  for (int s = 0; s < N_SUB; s++) begin
+    reg_write(REG_SLAB_LIMIT + 12'(4 * s), 32'(SLAB_BASE + SLAB_STRIPES));
+  end
+  reg_write(REG_INT_STATUS, 32'h1f);
+  u_axi.wait_all();
+  read_pages(0, 2 * CFG.frames);
+  flush_and_invalidate();
+  read_pages(0, 2 * CFG.frames);
+endtask
+
+task automatic top_backpressure();
+  u_axi.set_backpressure(40, 40);
+  u_axi.w_first_percent = 50;
+  ddr_post_all(DDR_READY, 30);
+  ddr_post_all(DDR_JITTER, 24);
+  link_traffic(6000, 50, 0, 3 * CFG.frames, 60, 64, 10);
+  u_axi.wait_all();
+  flush_and_invalidate();
+  u_axi.set_backpressure(100, 100);
+  read_pages(0, 3 * CFG.frames);
+  ddr_post_all(DDR_READY, 100);
+  ddr_post_all(DDR_JITTER, 0);
+endtask
+
+task automatic top_axi_errors();
+  u_axi.w_first_percent = 100;
+  void'(u_axi.read(line_addr(1, 0), random_id(), 8'd1));
+  void'(u_axi.read(line_addr(1, 0), random_id(), 8'd0, 3'd5));
+  void'(u_axi.read(line_addr(1, 0) + 32, random_id()));
+  void'(u_axi.read(line_addr(1, 0), random_id(), 8'd0, 3'(AXI_SIZE_LINE), 2'b11));
+  void'(u_axi.write(line_addr(1, 0), random_id(), '1, '1, 8'd3));
+  void'(u_axi.write(line_addr(1, 1) + 8, random_id(), '1, '1));
+  void'(u_axi.read(line_addr(host_pages, 0), random_id()));
+  void'(u_axi.write(line_addr(host_pages + 3, 5), random_id(), '1, '1));
+  void'(u_axi.write(
+      line_addr(
+          2, 0
+      ),
+      random_id(),
+      content_line(
+          KIND_RANDOM, 1, 0
+      ),
+      '1,
+      8'd0,
+      3'(AXI_SIZE_LINE),
+      AXI_BURST_INCR,
+      1'b1
+  ));
+  void'(u_axi.read(line_addr(2, 0), random_id(), 8'd0, 3'(AXI_SIZE_LINE), AXI_BURST_INCR, 1'b1));
+  u_axi.wait_all();
+  link_traffic(1000, 50, 0, 8, 100, 512, 0);
+  u_axi.wait_all();
+  $display("axi: %0d writes had W before AW, peak %0d reads and %0d writes outstanding",
+           u_axi.w_before_aw, u_axi.peak_reads_outstanding, u_axi.peak_writes_outstanding);
+  u_axi.w_first_percent = 0;
+endtask
+
+// Idle latency of every line position, at two values of L
+task automatic top_idle_latency();
+  int latencies[2] = '{40, 120};
+  content_e kinds[3] = '{KIND_QUARTER_SELF, KIND_REPEATED, KIND_RANDOM};
+  rga_mode_e mode;
+  longint cycles;
+  longint worst;
+  foreach (kinds[k]) write_page(10 + k, kinds[k], 77 + k);
+  flush_and_invalidate();
+  foreach (latencies[l]) begin
+    ddr_post_all(DDR_LATENCY, latencies[l]);
+    foreach (kinds[k]) begin
+      mode = entry_of(10 + k).mode;
+      timed_read(10 + k, 0, cycles);
+      worst = 0;
+      for (int line = 0; line < LINES_PER_PAGE; line++) begin
+        timed_read(10 + k, line, cycles);
+        if (cycles > worst) worst = cycles;
+        $display("latency: L %0d %s line %0d: %0d cycles (bound %0d, L+72 %0d, L+168 %0d)",
+                 latencies[l], mode_name(mode), line, cycles, idle_bound(mode, latencies[l]),
+                 latencies[l] + 72, latencies[l] + 168);
+        if (cycles > idle_bound(mode, latencies[l])) begin
+          fail($sformatf("idle read of %s line %0d over its bound", mode_name(mode), line));
+        end
+      end
+      $display("latency: L %0d %s worst %0d cycles against %0d", latencies[l], mode_name(mode),
+               worst, idle_bound(mode, latencies[l]));
+    end
+  end
+  ddr_post_all(DDR_LATENCY, LATENCY);
+endtask
+
+// 16 reads kept outstanding over stored pages while writes arrive at half
+// the host bandwidth; the worst read per mode against four idle bounds
+task automatic top_loaded_latency();
+  content_e kinds[4] = '{KIND_QUARTER_SELF, KIND_REPEATED, KIND_RANDOM, KIND_WORDS};
+  longint worst[rga_mode_e];
+  rga_read_txn reads[$];
+  rga_read_txn txn;
+  rga_mode_e mode;
+  longint cycles;
+  int unsigned issued;
+  for (int page = 0; page < 32; page++) write_page(page, kinds[page%4], 300 + page);
+  flush_and_invalidate();
+  for (int page = 0; page < 32; page++) void'(u_axi.read(line_addr(page, 0), random_id()));
+  u_axi.wait_all();
+  fork
+    for (int i = 0; i < 4000; i++) begin
+      if ($urandom_range(1) == 0) begin
+        void'(u_axi.write(
+            line_addr(
+                64 + $urandom_range(4 * CFG.frames), $urandom_range(63)
+            ),
+            random_id(),
+            content_line(
+                KIND_RANDOM, i, 0
+            ),
+            '1
+        ));
+      end
+      @(posedge clk);
+    end
+  join_none
+  issued = 0;
+  while (issued < 2000) begin
+    if (u_axi.reads_outstanding + u_axi.ar_queue.size() < 16) begin
+      reads.push_back(u_axi.read(line_addr($urandom_range(31), $urandom_range(63)), random_id()));
+      issued++;
+    end
+    @(posedge clk);
+  end
+  wait fork;
+  u_axi.wait_all();
+  foreach (reads[i]) begin
+    txn = reads[i];
+    mode = entry_of(txn.addr >> PAGE_OFFSET_WIDTH).mode;
+    cycles = txn.r_cycle - txn.ar_cycle;
+    if (!worst.exists(mode) || cycles > worst[mode]) worst[mode] = cycles;
+  end
+  foreach (worst[m]) begin
+    $display("loaded: %s worst read %0d cycles (bound %0d)", mode_name(m), worst[m],
+             4 * idle_bound(m, LATENCY));
+    if (worst[m] > 4 * idle_bound(m, LATENCY))
+      fail($sformatf("%s loaded read over its bound", mode_name(m)));
+  end
+endtask
+
+// Zero-range while the pages' evictions are in flight, then writes behind it
+task automatic top_zero_range_during_evict();
+  for (int page = 0; page < 2 * CFG.frames; page++) write_page(page, KIND_WORDS, 500 + page);
+  u_axi.wait_all();
+  reg_write(REG_ZERO_START, 32'd0);
+  reg_write(REG_ZERO_COUNT, 32'(CFG.frames));
+  command(CMD_ZERO_RANGE);
+  model.zero_pages(0, CFG.frames);
+  void'(u_axi.write(line_addr(3, 9), random_id(), content_line(KIND_RANDOM, 3, 9), '1));
+  read_pages(0, 2 * CFG.frames);
+  flush_and_invalidate();
+  read_pages(0, 2 * CFG.frames);
+endtask
+
+task automatic top_two_device_fault();
+  rga_read_txn reads  [$];
+  int unsigned slverr;
+  store_pages(20, 1, KIND_WORDS);
+  void'(u_axi.read(line_addr(20, 63), random_id()));
+  u_axi.wait_all();
+  faults_injected = 1'b1;
+  allow_poison_group(20);
+  fault_page_data(20, device_pattern(2) | device_pattern(7));
+  for (int line = 0; line < LINES_PER_PAGE; line++) begin
+    reads.push_back(u_axi.read(line_addr(20, line), random_id()));
+  end
+  u_axi.wait_all();
+  clear_faults();
+  foreach (reads[i]) if (reads[i].resp == RESP_SLVERR) slverr++;
+  if (slverr == 0) fail("two failed devices and no line poisoned");
+  $display("fault: two devices, %0d of 64 reads returned SLVERR", slverr);
+endtask
+
+task automatic top_fault_latency();
+  map_entry_t entry;
+  longint clean;
+  longint faulted;
+  write_page(30, KIND_QUARTER_SELF, 30);
+  flush_and_invalidate();
+  entry = entry_of(30);
+  timed_read(30, 0, clean);
+  timed_read(30, 20, clean);
+  faults_injected = 1'b1;
+  ddr_post(entry.sub, DDR_FAIL_DEVICE, 4, -1);
+  timed_read(30, 20, faulted);
+  ddr_post(entry.sub, DDR_CLEAR_FAULTS);
+  $display(
+      "fault: %s line 20, %0d cycles clean, %0d with a failed device, extra %0d (bound L+48 %0d)",
+      mode_name(entry.mode), clean, faulted, faulted - clean, LATENCY + 48);
+  if (faulted - clean > LATENCY + 48) fail("single-device fault over L+48");
+endtask
+
+task automatic top_csr();
+  logic [31:0] value;
+  logic slverr;
+  reg_read(REG_ID, value);
+  if (value != ID_VALUE) fail($sformatf("ID reads %h", value));
+  reg_read(REG_FRAMES, value);
+  if (value != CFG.frames) fail($sformatf("FRAMES reads %0d", value));
+  reg_read(REG_SLAB_BASE, value);
+  if (value != SLAB_BASE) fail($sformatf("SLAB_BASE reads %0d, expected %0d", value, SLAB_BASE));
+  reg_read(REG_STAT_BASE, value);
+  if (value != host_pages) fail($sformatf("STAT_PAGES[0] reads %0d after init", value));
+  for (int s = 0; s < N_SUB; s++) begin
+    reg_read(REG_FREE_STRIPES + 12'(4 * s), value);
+    if (value != SLAB_STRIPES) fail($sformatf("FREE_STRIPES[%0d] reads %0d after init", s, value));
+  end
+  u_apb.write(REG_SLAB_LIMIT, 32'(SLAB_BASE + 1), slverr);
+  if (!slverr) fail("lowering SLAB_LIMIT after init not refused");
+  u_apb.read(12'hFFC, value, slverr);
+  if (!slverr || value != 0) fail("unmapped read not refused with zero data");
+  u_apb.write(REG_ID, 32'h1234, slverr);
+  if (!slverr) fail("write to ID not refused");
+  u_apb.read(REG_MU_BLK + 12'd2, value, slverr);
+  if (!slverr) fail("unaligned read not refused");
+endtask
+
+// Fault helpers
+function automatic stripe_data_t device_pattern(int unsigned device);
+  stripe_data_t mask;
+  mask = '0;
+  for (int b = 0; b < DEVICE_BYTES; b++) begin
+    mask[8*(DEVICE_BYTES*device+b)+:8] = 8'($urandom_range(255, 1));
+  end
+  return mask;
+endfunction
+
+// Sticky read faults on every data stripe of a page's slab
+task automatic fault_page_data(longint unsigned page, stripe_data_t mask);
+  map_entry_t entry;
+  longint unsigned data_count;
+  entry = entry_of(page);
+  data_count = data_stripe_count(entry);
+  for (longint unsigned k = 0; k < data_count; k++) begin
+    ddr_post(entry.sub, DDR_FLIP, entry.start_stripe + k, 1, mask);
+  end
+endtask
+
+task automatic clear_faults();
+  ddr_post_all(DDR_CLEAR_FAULTS);
+  @(posedge clk);
+endtask
+
+task automatic store_pages(longint unsigned first, longint unsigned count, content_e kind);
+  for (longint unsigned page = first; page < first + count; page++) begin
+    write_page(page, kind, 31 * page);
+  end
+  flush_and_invalidate();
+endtask
+
+// A map-table group's four pages may all turn poisoned, so none is predicted
+function automatic void allow_poison_group(longint unsigned page);
+  longint unsigned first;
+  first = page - page % MAP_ENTRIES_PER_STRIPE;
+  for (longint unsigned p = first; p < first + MAP_ENTRIES_PER_STRIPE; p++) begin
+    model.poison_allowed[p] = 1'b1;
+    model.touched[p] = 1'b1;
+  end
+endfunction
+
+task automatic top_same_line_order();
+  int unsigned line;
+  store_pages(40, 1, KIND_WORDS);
+  for (int i = 0; i < 400; i++) begin
+    line = $urandom_range(3);
+    void'(u_axi.read(line_addr(40, line), random_id(4)));
+    void'(u_axi.write(
+        line_addr(
+            40, line
+        ),
+        random_id(
+            4
+        ),
+        content_line(
+            KIND_RANDOM, i, line
+        ),
+        ($urandom_range(
+            1) == 0) ? '1 : {$urandom(), $urandom()}
+    ));
+    if ($urandom_range(3) == 0) void'(u_axi.read(line_addr(40, line), random_id(4)));
+    if (i % 50 == 49) flush_and_invalidate();
+    while ($urandom_range(1) == 0) @(posedge clk);
+  end
+  read_pages(40, 1);
+endtask
+
+// Chunk sizes over a wide range, so CRC bytes cross codeword boundaries
+task automatic top_crc_stripe_boundary();
+  map_entry_t entry;
+  int unsigned pushed;
+  int unsigned empty_segments;
+  longint unsigned size;
+  longint unsigned segments;
+  longint unsigned segment_size;
+  line_data_t data;
+  int unsigned offset;
+
+  // Four copies of a quarter holding a random prefix of 17p + 3 bytes
+  for (int page = 0; page < 64; page++) begin
+    for (int line = 0; line < LINES_PER_PAGE; line++) begin
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        offset = (LINE_BYTES * line + b) % CHUNK_1K_BYTES;
+        data[8*b+:8] = (offset < 17 * page + 3) ? 8'(mix(page, offset) >> 8) : 8'h00;
+      end
+      void'(u_axi.write(line_addr(page, line), random_id(), data, '1));
+    end
+  end
+  flush_and_invalidate();
+  read_pages(0, 64);
+  for (int page = 0; page < 64; page++) begin
+    entry = entry_of(page);
+    segments = longint'(1) << entry.seg_log2;
+    for (int c = 0; c < CHUNKS_PER_PAGE; c++) begin
+      size = entry.chunk_len[c];
+      if (size == 0) continue;
+      segment_size = (size + segments - 1) / segments;
+      if ((segments - 1) * segment_size >= size) empty_segments++;
+    end
+    size = entry.chunk_len[0];
+    if (entry.mode == MODE_LZ4_4K && (size + 63) / 64 != (size + 16 + 63) / 64) pushed++;
+  end
+  $display(
+      "crc: %0d LZ4-4K pages pushed into one more codeword by their CRCs, %0d chunks with an empty segment",
+      pushed, empty_segments);
+endtask
+
+// Each device failed in turn, without and with ERASED_DEVICE
+task automatic top_fault_device_sweep();
+  content_e kinds[5] = '{KIND_SPARSE, KIND_QUARTER_SELF, KIND_WORDS, KIND_RANDOM, KIND_REPEATED};
+  foreach (kinds[k]) store_pages(8 * k, 2, kinds[k]);
+  faults_injected = 1'b1;
+  for (int named = 0; named < 2; named++) begin
+    for (int device = 0; device < DEVICES; device++) begin
+      for (int s = 0; s < N_SUB; s++) begin
+        ddr_post(s, DDR_FAIL_DEVICE, device, -1);
+        if (named != 0) reg_write(REG_ERASED_DEVICE + 12'(4 * s), 32'h100 | device);
+      end
+      foreach (kinds[k]) read_pages(8 * k, 2);
+      clear_faults();
+      for (int s = 0; s < N_SUB; s++) reg_write(REG_ERASED_DEVICE + 12'(4 * s), 32'h0);
+      command(CMD_INVALIDATE);
+    end
+  end
+endtask
+
+// A transient error on one device and a failed second device in one job
+task automatic top_fault_misnamed_device();
+  map_entry_t entry;
+  store_pages(44, 1, KIND_WORDS);
+  void'(u_axi.read(line_addr(44, 63), random_id()));
+  u_axi.wait_all();
+  entry = entry_of(44);
+  faults_injected = 1'b1;
+  ddr_post(entry.sub, DDR_FLIP, entry.start_stripe, 0, device_pattern(1));
+  ddr_post(entry.sub, DDR_FAIL_DEVICE, 6, -1);
+  read_pages(44, 1);
+  clear_faults();
+endtask
+
+// A failed device while reads hold every credit
+task automatic top_fault_under_load();
+  store_pages(0, 16, KIND_WORDS);
+  faults_injected = 1'b1;
+  ddr_post_all(DDR_FAIL_DEVICE, 3, -1);
+  link_traffic(3000, 100, 0, 16, 100, 256, 0);
+  u_axi.wait_all();
+  clear_faults();
+endtask
+
+// Whole-line and partial writes to a poisoned page, then every line
+task automatic top_poisoned_page_write();
+  rga_read_txn reads[$];
+  int unsigned poisoned_reads;
+  store_pages(60, 1, KIND_WORDS);
+  void'(u_axi.read(line_addr(60, 63), random_id()));
+  u_axi.wait_all();
+  faults_injected = 1'b1;
+  allow_poison_group(60);
+  fault_page_data(60, device_pattern(2) | device_pattern(7));
+  read_pages(60, 1);
+  clear_faults();
+  wait_idle();
+  for (int line = 0; line < 8; line++) begin
+    void'(u_axi.write(line_addr(60, line), random_id(), content_line(KIND_RANDOM, 60, line), '1));
+  end
+  for (int line = 8; line < 16; line++) begin
+    void'(u_axi.write(
+        line_addr(
+            60, line
+        ),
+        random_id(),
+        content_line(
+            KIND_RANDOM, 61, line
+        ),
+        64'h0000_0000_0000_ffff
+    ));
+  end
+  flush_and_invalidate();
+  for (int line = 0; line < LINES_PER_PAGE; line++) begin
+    reads.push_back(u_axi.read(line_addr(60, line), random_id()));
+  end
+  u_axi.wait_all();
+  foreach (reads[i]) if (reads[i].resp == RESP_SLVERR) poisoned_reads++;
+  if (poisoned_reads == 0) fail("poisoned page reads back without any SLVERR");
+  $display("poison: %0d of 64 lines still poisoned after 8 whole-line writes", poisoned_reads);
+endtask
+
+// An uncorrectable segment of a raw page, then a fault on its line mask
+task automatic top_poison_raw_page();
+  map_entry_t  entry;
+  rga_read_txn reads [$];
+  store_pages(70, 1, KIND_RANDOM);
+  void'(u_axi.read(line_addr(70, 63), random_id()));
+  u_axi.wait_all();
+  entry = entry_of(70);
+  if (entry.mode != MODE_RAW) fail($sformatf("random page stored as %s", mode_name(entry.mode)));
+  faults_injected = 1'b1;
+  allow_poison_group(70);
+  for (int k = 0; k < 3; k++) begin
+    ddr_post(entry.sub, DDR_FLIP, entry.start_stripe + k, 1, device_pattern(0) | device_pattern(5));
+  end
+  void'(u_axi.read(line_addr(70, 0), random_id()));
+  u_axi.wait_all();
+  wait_idle();
+  clear_faults();
+  flush_and_invalidate();
+  for (int line = 0; line < LINES_PER_PAGE; line++) begin
+    reads.push_back(u_axi.read(line_addr(70, line), random_id()));
+  end
+  u_axi.wait_all();
+  for (int line = 16; line < LINES_PER_PAGE; line++) begin
+    if (reads[line].resp != RESP_OKAY) fail($sformatf("raw page line %0d poisoned", line));
+  end
+
+  // The mask sits at expanded byte 4112, in data stripe 51
+  entry = entry_of(70);
+  ddr_post(entry.sub, DDR_FLIP, entry.start_stripe + 51, 0, device_pattern(4));
+  read_pages(70, 1);
+endtask
+
+// Correctable and uncorrectable faults on a map-table stripe
+task automatic top_map_stripe_fault();
+  longint unsigned group;
+  logic [31:0] corrected;
+  stripe_data_t mask;
+  store_pages(80, 1, KIND_WORDS);
+  group = 80 / MAP_ENTRIES_PER_STRIPE;
+  faults_injected = 1'b1;
+  ddr_post(group % N_SUB, DDR_FLIP, group / N_SUB, 0, device_pattern(2));
+  read_pages(80, 1);
+  reg_read(REG_ERR_INLINE_CORRECTED, corrected);
+  if (corrected == 0) fail("a corrected map-table stripe is not counted");
+  command(CMD_INVALIDATE);
+  allow_poison_group(80);
+  mask = device_pattern(1) | device_pattern(3) | device_pattern(8);
+  ddr_post(group % N_SUB, DDR_FLIP, group / N_SUB, 1, mask);
+  read_pages(80, 1);
+  clear_faults();
+  void'(u_axi.write(line_addr(81, 0), random_id(), content_line(KIND_RANDOM, 81, 0), '1));
+  read_pages(81, 1);
+endtask
+
+// Stored data corrupted in DRAM, repaired by patrol scrub under host traffic
+task automatic top_scrub();
+  map_entry_t entry;
+  logic [31:0] corrected;
+  store_pages(0, 8, KIND_WORDS);
+  faults_injected = 1'b1;
+  entry = entry_of(1);
+  ddr_post(entry.sub, DDR_CORRUPT, entry.start_stripe, 0, device_pattern(5));
+  entry = entry_of(2);
+  ddr_post(entry.sub, DDR_CORRUPT, entry.start_stripe + entry.slab_class - 1, 0, device_pattern(0));
+  reg_write(REG_SCRUB_INTERVAL, 32'd64);
+  link_traffic(3000, 70, 8, 16, 100, 32, 20);
+
+  // One patrol over every page at 64 cycles a step
+  repeat (80 * host_pages) @(posedge clk);
+  reg_write(REG_SCRUB_INTERVAL, 32'd0);
+  reg_read(REG_ERR_CORRECTED, corrected);
+  $display("scrub: ERR_CORRECTED %0d", corrected);
+  if (corrected == 0) fail("scrub corrected nothing");
+  read_pages(0, 8);
+endtask
+
+// Reads at full load while partial writes need fills
+task automatic top_fill_starvation();
+  rga_write_txn writes[$];
+  longint worst;
+  store_pages(0, 32, KIND_WORDS);
+  fork
+    link_traffic(8000, 100, 0, 32, 100, 16, 0);
+  join_none
+  for (int page = 0; page < 32; page++) begin
+    writes.push_back(u_axi.write(
+                     line_addr(
+                         page, page % LINES_PER_PAGE
+                     ),
+                     random_id(),
+                     content_line(
+                         KIND_RANDOM, page, 0
+                     ),
+                     64'h0000_00ff_0000_0000
+                     ));
+    repeat (100) @(posedge clk);
+  end
+  wait fork;
+  u_axi.wait_all();
+  flush();
+  worst = 0;
+  foreach (writes[i])
+    if (writes[i].b_cycle - writes[i].aw_cycle > worst)
+      worst = writes[i].b_cycle - writes[i].aw_cycle;
+  $display("fill: slowest partial write took %0d cycles from AW to B under full read load", worst);
+  read_pages(0, 32);
+endtask
+
+// Commands with traffic, and the refusal rules of CMD
+task automatic top_commands();
+  logic slverr;
+  logic [31:0] status;
+  u_apb.write(REG_CMD, 32'h3, slverr);
+  if (!slverr) fail("CMD with two bits not refused");
+  reg_write(REG_ZERO_START, 32'(host_pages - 2));
+  reg_write(REG_ZERO_COUNT, 32'd4);
+  u_apb.write(REG_CMD, 32'd1 << CMD_ZERO_RANGE, slverr);
+  if (!slverr) fail("zero-range past HOST_PAGES not refused");
+  for (int page = 0; page < 2 * CFG.frames; page++) write_page(page, KIND_WORDS, page);
+  reg_write(REG_CMD, 32'd1 << CMD_FLUSH);
+  reg_read(REG_CMD_STATUS, status);
+  if (status[0]) begin
+    u_apb.write(REG_CMD, 32'd1 << CMD_INVALIDATE, slverr);
+    if (!slverr) fail("CMD while busy not refused");
+  end
+  fork
+    link_traffic(2000, 60, 0, 2 * CFG.frames, 100, 64, 5);
+  join_none
+  command(CMD_INVALIDATE);
+  command(CMD_FLUSH);
+  wait fork;
+  u_axi.wait_all();
+  read_pages(0, 2 * CFG.frames);
+endtask
+
+// A read held on the old slab while the page's eviction commits a new one
+task automatic top_old_slab_read();
+  map_entry_t  entry;
+  rga_read_txn held;
+  store_pages(100, 1, KIND_WORDS);
+  void'(u_axi.read(line_addr(100, 0), random_id()));
+  u_axi.wait_all();
+  entry = entry_of(100);
+
+  // The old slab's subchannel takes no command while page 100 is rewritten,
+  // evicted and other pages are stored, so the held read's stripes are read
+  // last
+  ddr_post(entry.sub, DDR_READY, 0);
+  held = u_axi.read(line_addr(100, 40), random_id());
+  write_page(100, KIND_RANDOM, 7);
+  for (int page = 101; page < 101 + CFG.frames; page++) write_page(page, KIND_WORDS, page);
+  repeat (20000) @(posedge clk);
+  ddr_post(entry.sub, DDR_READY, 100);
+  u_axi.wait_read(held);
+  u_axi.wait_all();
+  flush_and_invalidate();
+  read_pages(100, 1 + CFG.frames);
+endtask
+
+// Deflate pages with single-symbol alphabets (needs the Deflate release)
+task automatic top_deflate_single_symbol();
+  reg_write(REG_MODE_CTRL, 32'h21);
+  reg_write(REG_PHI, 32'hff);
+  reg_write(REG_MU_HUFF, 32'h0400);
+  for (int line = 0; line < LINES_PER_PAGE; line++) begin
+    void'(u_axi.write(line_addr(0, line), random_id(), {LINE_BYTES{8'h41}}, '1));
+    void'(u_axi.write(line_addr(1, line), random_id(), de_bruijn_line(line), '1));
+  end
+  flush_and_invalidate();
+  read_pages(0, 2);
+  for (int page = 0; page < 2; page++) begin
+    if (entry_of(page).mode != MODE_DEFL_4K && entry_of(page).mode != MODE_DEFL_1K) begin
+      fail($sformatf("page %0d stored as %s, not Deflate", page, mode_name(entry_of(page).mode)));
+    end
+  end
+endtask
+
+// Bytes of a sequence over 16 symbols in which no 3-byte string repeats
+// within 4096 bytes, so its Deflate chunks use no distance code
+function automatic line_data_t de_bruijn_line(int unsigned line);
+  int word[$];
+  int symbols[$];
+  int unsigned length;
+  line_data_t data;
+  word.push_back(-1);
+  while (word.size() != 0) begin
+    word[word.size()-1]++;
+    length = word.size();
+    if (3 % length == 0) foreach (word[i]) symbols.push_back(word[i]);
+    while (word.size() < 3) word.push_back(word[word.size()-length]);
+    while (word.size() != 0 && word[word.size()-1] == 15) void'(word.pop_back());
+  end
+  for (int b = 0; b < LINE_BYTES; b++) data[8*b+:8] = 8'(8'h30 + symbols[LINE_BYTES*line+b]);
+  return data;
+endfunction
+
+// Reset, with or without traffic in flight. The host master leaves reset
+// one cycle early, so its requests are presented while rga_top is still in
+// reset and in the first cycle after it.
+task automatic reset_test(bit traffic, bit early);
+  longint unsigned not_ready_cycle;
+  longint unsigned reset_end_cycle;
+  logic [31:0] value;
+  logic slverr;
+  rga_read_txn early_read;
+  rga_write_txn early_write;
+  if (traffic) begin
+    fork
+      link_traffic(3000, 50, 0, 2 * CFG.frames, 70, 128, 5);
+    join_none
+    repeat (4000 + $urandom_range(2000)) @(posedge clk);
+    disable fork;
+  end
+  @(negedge clk);
+  rst_n = 1'b0;
+  master_rst_n = 1'b0;
+  u_axi.drop_all();
+  model.clear_all();
+  model.init_done = 1'b0;
+  repeat (10) @(negedge clk);
+  master_rst_n = 1'b1;
+  if (early) begin
+    early_read  = u_axi.read(line_addr(3, 4), random_id());
+    early_write = u_axi.write(line_addr(3, 5), random_id(), '1, '1);
+  end
+  @(negedge clk);
+  rst_n = 1'b1;
+  reset_end_cycle = u_axi.cycle;
+  u_apb.read(REG_ID, value, slverr);
+  if (slverr || value != ID_VALUE) fail("APB read in the first cycle after reset");
+  u_apb.read(REG_STATUS, value, slverr);
+  if (value[STATUS_INIT_DONE]) fail("INIT_DONE set after reset");
+
+  // Requests from the first cycle wait for READY, then get DECERR. The
+  // register is sampled two cycles before each read returns, and cycles
+  // are counted on the host master's clock count like the handshakes.
+  not_ready_cycle = 0;
+  while (!value[STATUS_READY] && u_axi.cycle < reset_end_cycle + READY_CYCLES) begin
+    not_ready_cycle = u_axi.cycle - 2;
+    u_apb.read(REG_STATUS, value, slverr);
+  end
+  if (!value[STATUS_READY]) fail("STATUS.READY not set within its bound");
+  if (early) begin
+    u_axi.wait_read(early_read);
+    u_axi.wait_write(early_write);
+    if (not_ready_cycle != 0 && (early_read.ar_cycle <= longint'(not_ready_cycle) ||
+                                 early_write.aw_cycle <= longint'(not_ready_cycle))) begin
+      fail("a request from the first cycle after reset was accepted before STATUS.READY");
+    end
+  end
+  startup(host_pages);
+  read_pages(0, 2 * CFG.frames);
+endtask
+
+// Final checks and the stripe dump for the reference checker
+task automatic finish_test(string name);
+  logic [31:0] fetches;
+  logic [31:0] limit;
+  logic [31:0] free;
+  longint unsigned ecc_reads;
+  flush();
+  reg_read(REG_ERR_ECC_FETCH, fetches);
+  ecc_reads = 0;
+  for (int s = 0; s < N_SUB; s++) ecc_reads += ddr_ecc_reads[s];
+  $display("ecc: %0d ECC-stripe reads, ERR_ECC_FETCH %0d (target 0 without faults)", ecc_reads,
+           fetches);
+  if (!faults_injected && (ecc_reads != 0 || fetches != 0)) fail("ECC stripes read without faults");
+  // STATUS.IDLE does not cover deferred frees, so they get time to drain
+  repeat (2000) @(posedge clk);
+  dump_fd = $fopen($sformatf("%s.dump", run_name), "w");
+  $fwrite(dump_fd, "C subchannels %0d\nC host_pages %0d\n", N_SUB, host_pages);
+  for (int s = 0; s < N_SUB; s++) begin
+    reg_read(REG_SLAB_LIMIT + 12'(4 * s), limit);
+    reg_read(REG_FREE_STRIPES + 12'(4 * s), free);
+    $fwrite(dump_fd, "C slab_limit %0d %0h\n", s, limit);
+
+    // Slabs lost to an uncorrectable map-table or free-list stripe stay
+    // out of the free count, so fault tests skip the accounting
+    if (!faults_injected) $fwrite(dump_fd, "C free_stripes %0d %0d\n", s, free);
+  end
+  ddr_post_all(DDR_DUMP);
+  ddr_post_all(DDR_TRACE_CLOSE);
+  repeat (4) @(posedge clk);
+  model.dump_expected(dump_fd);
+  $fclose(dump_fd);
+  errors += u_axi.errors + u_apb.errors;
+  $display("%s: %0d reads, %0d writes, %0d cycles", name, u_axi.reads_completed,
+           u_axi.writes_completed, cycle);
+  if (u_axi.reads_pending != 0 || u_axi.writes_pending != 0) fail("requests without a response");
+  if (errors != 0) begin
+    $display("%s: FAIL (%0d errors)", name, errors);
+    $fatal(1);
+  end
+  $display("%s: PASS", name);
+endtask
+
+initial begin
+  string name;
+  if (!$value$plusargs("TEST=%s", name)) name = "top_write_read";
+  if (!$value$plusargs("DUMP=%s", run_name)) run_name = name;
+  model = new(HOST_PAGES);
+  u_axi.model = model;
+  host_pages = HOST_PAGES;
+  rst_n = 1'b1;
+  master_rst_n = 1'b1;
+  #1;
+  rst_n = 1'b0;
+  master_rst_n = 1'b0;
+  repeat (5) @(negedge clk);
+  rst_n = 1'b1;
+  master_rst_n = 1'b1;
+  ddr_post_all(DDR_TRACE_OPEN);
+
+  // Out-of-range requests need a configured capacity below the address
+  // space, and a slab limit may only be raised once init has run
+  startup(name == "top_axi_errors" ? HOST_PAGES / 2 : HOST_PAGES,
+          name == "top_capacity_exhausted" ? CAPACITY_TEST_STRIPES : SLAB_STRIPES);
+  case (name)
+    "top_write_read": top_write_read();
+    "top_partial_write": top_partial_write();
+    "top_read_after_partial_write": top_read_after_partial_write();
+    "top_write_waits_frame": top_write_waits_frame();
+    "top_evict_write_race": top_evict_write_race();
+    "top_map_thrash": top_map_thrash();
+    "top_capacity_exhausted": top_capacity_exhausted();
+    "top_backpressure": top_backpressure();
+    "top_axi_errors": top_axi_errors();
+    "top_idle_latency": top_idle_latency();
+    "top_loaded_latency": top_loaded_latency();
+    "top_zero_range_during_evict": top_zero_range_during_evict();
+    "top_same_line_order": top_same_line_order();
+    "top_crc_stripe_boundary": top_crc_stripe_boundary();
+    "top_fault_device_sweep": top_fault_device_sweep();
+    "top_fault_misnamed_device": top_fault_misnamed_device();
+    "top_fault_under_load": top_fault_under_load();
+    "top_poisoned_page_write": top_poisoned_page_write();
+    "top_poison_raw_page": top_poison_raw_page();
+    "top_map_stripe_fault": top_map_stripe_fault();
+    "top_scrub": top_scrub();
+    "top_fill_starvation": top_fill_starvation();
+    "top_commands": top_commands();
+    "top_old_slab_read": top_old_slab_read();
+    "top_deflate_single_symbol": top_deflate_single_symbol();
+    "top_two_device_fault": top_two_device_fault();
+    "top_fault_latency": top_fault_latency();
+    "top_csr": top_csr();
+    "top_reset_alone": reset_test(1'b0, 1'b0);
+    "top_reset_first_cycle": reset_test(1'b0, 1'b1);
+    "top_reset_mid_traffic": reset_test(1'b1, 1'b1);
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+  finish_test(name);
+  $finish;
+end

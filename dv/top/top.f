@@ -1,0 +1,9 @@
+dv/ddr5/rga_ddr5_model.sv
+dv/ddr5/rga_ddr5_checker.sv
+dv/ddr5/rga_ddr5_bind.sv
+dv/top/rga_top_tb_pkg.sv
+dv/top/rga_top_axi_master.sv
+dv/top/rga_top_apb_master.sv
+dv/top/rga_top_port_checker.sv
+dv/top/rga_top_bind.sv
+dv/top/rga_top_tb.sv
