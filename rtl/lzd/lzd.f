@@ -1,0 +1,10 @@
+-f rtl/common/common.f
+rtl/lzd/rga_lzd_pkg.sv
+rtl/lzd/rga_lzd_stream.sv
+rtl/lzd/rga_lzd_parse.sv
+rtl/lzd/rga_lzd_seq_queue.sv
+rtl/lzd/rga_lzd_sched.sv
+rtl/lzd/rga_lzd_lanes.sv
+rtl/lzd/rga_lzd_gather.sv
+rtl/lzd/rga_lzd_out.sv
+rtl/lzd/rga_lzd.sv

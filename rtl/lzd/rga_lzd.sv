@@ -1,0 +1,275 @@
+// LZ4 decoder, one block per job at 32 output bytes per cycle
+//
+// Compressed bytes go into a stream buffer, a parser turns them into sequences
+// two per cycle, and an executor emits each cycle up to 32 bytes from at most
+// two sequences, copying matches from four recent lines in flops or from a 4 KB
+// banked history RAM. Lines are kept until the CRC segments they depend on have
+// passed, so the decode itself never waits for a verdict. While no job is
+// active every stage is held clear.
+module rga_lzd
+  import rga_lzd_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  disp_lzd_job_valid,
+    output logic                  lzd_disp_job_ready,
+    input  lzd_job_t              disp_lzd_job,
+    input  logic                  integ_lzd_beat_valid,
+    output logic                  lzd_integ_beat_ready,
+    input  rga_pkg::dec_beat_t    integ_lzd_beat,
+    input  logic                  integ_lzd_verdict_valid,
+    input  rga_pkg::seg_verdict_t integ_lzd_verdict,
+    output logic                  lzd_host_line_valid,
+    input  logic                  host_lzd_line_ready,
+    output rga_pkg::dec_line_t    lzd_host_line,
+    output logic                  lzd_pbuf_fill_valid,
+    input  logic                  pbuf_lzd_fill_ready,
+    output lzd_fill_line_t        lzd_pbuf_fill
+);
+
+  // Job control
+  logic job_active;
+  lzd_job_t job;
+  logic job_clear;
+  logic chunk_last_seen;
+  seg_t last_seg;
+  logic [SEGMENTS-1:0] verdicts_needed;
+  logic [SEGMENTS-1:0] verdict_seen;
+  logic job_stop;
+  logic out_done;
+  logic job_done;
+  logic beat_accept;
+  logic stream_write;
+  logic stream_room;
+
+  pos_t stream_write_pos;
+  pos_t release_pos;
+
+  assign job_clear = !job_active;
+  assign lzd_disp_job_ready = !job_active;
+  assign verdicts_needed = SEGMENTS'((1 << (int'(last_seg) + 1)) - 1);
+  assign job_done = job_active && out_done && chunk_last_seen && ((verdict_seen & verdicts_needed) == verdicts_needed);
+
+  // Input: stored while decoding, dropped once the decode has stopped
+  assign stream_room = (stream_write_pos - release_pos) <= pos_t'(STREAM_BYTES - BEAT_BYTES);
+  assign lzd_integ_beat_ready = job_active && !chunk_last_seen && (job_stop || stream_room);
+  assign beat_accept = integ_lzd_beat_valid && lzd_integ_beat_ready;
+  assign stream_write = beat_accept && !job_stop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_active <= 1'b0;
+      chunk_last_seen <= 1'b0;
+      last_seg <= '0;
+    end else begin
+      if (disp_lzd_job_valid && lzd_disp_job_ready) begin
+        job_active <= 1'b1;
+        chunk_last_seen <= 1'b0;
+        last_seg <= '0;
+      end else if (job_done) begin
+        job_active <= 1'b0;
+      end
+      if (beat_accept && integ_lzd_beat.chunk_last) begin
+        chunk_last_seen <= 1'b1;
+        last_seg <= integ_lzd_beat.seg;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (disp_lzd_job_valid && lzd_disp_job_ready) begin
+      job <= disp_lzd_job;
+    end
+  end
+
+  // Stream buffer
+  byte_t [STREAM_BYTES-1:0] stream_data;
+  lzd_head_t [STREAM_BYTES-1:0] stream_parse_head_hd;
+  pos_t stream_parse_write_pos_hd;
+  logic stream_parse_total_known_hd;
+  pos_t stream_total_pos;
+  logic [SEGMENTS-1:0] stream_seg_end_valid;
+  pos_t [SEGMENTS-1:0] stream_seg_end_pos;
+
+  rga_lzd_stream stream (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_stream_clear(job_clear),
+      .in_stream_write(stream_write),
+      .in_stream_beat(integ_lzd_beat),
+      .stream_data(stream_data),
+      .stream_parse_head_hd(stream_parse_head_hd),
+      .stream_write_pos(stream_write_pos),
+      .stream_parse_write_pos_hd(stream_parse_write_pos_hd),
+      .stream_parse_total_known_hd(stream_parse_total_known_hd),
+      .stream_total_pos(stream_total_pos),
+      .stream_seg_end_valid(stream_seg_end_valid),
+      .stream_seg_end_pos(stream_seg_end_pos)
+  );
+
+  // Parser and sequence queue
+  logic [SEQ_COUNT_WIDTH-1:0] queue_count;
+  logic [1:0] parse_queue_push_f;
+  lzd_seq_t [1:0] parse_queue_entry_f;
+  logic parse_queue_close_f;
+  lzd_close_t parse_queue_close_data_f;
+  logic [1:0] sched_queue_pop;
+  lzd_seq_t [1:0] queue_sched_head;
+
+  rga_lzd_parse parse (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_parse_clear(job_clear),
+      .job_parse_stop(job_stop),
+      .job_parse_chunk_len(job.chunk_len),
+      .stream_data(stream_data),
+      .stream_parse_head_hd(stream_parse_head_hd),
+      .stream_write_pos(stream_write_pos),
+      .stream_parse_write_pos_hd(stream_parse_write_pos_hd),
+      .stream_parse_total_known_hd(stream_parse_total_known_hd),
+      .stream_total_pos(stream_total_pos),
+      .stream_seg_end_valid(stream_seg_end_valid),
+      .stream_seg_end_pos(stream_seg_end_pos),
+      .queue_parse_count(queue_count),
+      .parse_queue_push_f(parse_queue_push_f),
+      .parse_queue_entry_f(parse_queue_entry_f),
+      .parse_queue_close_f(parse_queue_close_f),
+      .parse_queue_close_data_f(parse_queue_close_data_f)
+  );
+
+  rga_lzd_seq_queue seq_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_queue_clear(job_clear),
+      .parse_queue_push_f(parse_queue_push_f),
+      .parse_queue_entry_f(parse_queue_entry_f),
+      .parse_queue_close_f(parse_queue_close_f),
+      .parse_queue_close_data_f(parse_queue_close_data_f),
+      .sched_queue_pop(sched_queue_pop),
+      .queue_count(queue_count),
+      .queue_sched_head(queue_sched_head)
+  );
+
+  // Executor, stopped once the decode is no longer needed
+  logic out_sched_enable;
+
+  assign out_sched_enable = !job_stop;
+  logic sched_lanes_valid_sc;
+  lzd_plan_t sched_lanes_plan_sc;
+
+  rga_lzd_sched sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_sched_clear(job_clear),
+      .out_sched_enable(out_sched_enable),
+      .stream_write_pos(stream_write_pos),
+      .queue_count(queue_count),
+      .queue_sched_head(queue_sched_head),
+      .sched_queue_pop(sched_queue_pop),
+      .sched_lanes_valid_sc(sched_lanes_valid_sc),
+      .sched_lanes_plan_sc(sched_lanes_plan_sc)
+  );
+
+  logic [BANKS-1:0] lanes_history_read;
+  logic [HISTORY_ROW_WIDTH-1:0] lanes_history_row_a[BANKS];
+  logic [HISTORY_ROW_WIDTH-1:0] lanes_history_row_b[BANKS];
+  logic lanes_gather_valid_ln;
+  logic lanes_gather_error_ln;
+  logic lanes_gather_last_ln;
+  pos_t lanes_gather_out_pos_ln;
+  lane_count_t lanes_gather_count_ln;
+  seg_t lanes_gather_line_seg_ln;
+  byte_t [LANES-1:0] lanes_gather_literal_ln;
+  lzd_lane_sel_t [LANES-1:0] lanes_gather_first_sel_ln;
+  lzd_lane_sel_t [LANES-1:0] lanes_gather_second_sel_ln;
+  logic [RECENT_INDEX_WIDTH-1:0] lanes_gather_far_base_a_ln;
+  logic [RECENT_INDEX_WIDTH-1:0] lanes_gather_far_base_b_ln;
+  logic [LANES-1:0] lanes_gather_far_recent_a_ln;
+  logic [LANES-1:0] lanes_gather_far_recent_b_ln;
+
+  rga_lzd_lanes lanes (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_lanes_clear(job_clear),
+      .sched_lanes_valid_sc(sched_lanes_valid_sc),
+      .sched_lanes_plan_sc(sched_lanes_plan_sc),
+      .stream_data(stream_data),
+      .stream_seg_end_valid(stream_seg_end_valid),
+      .stream_seg_end_pos(stream_seg_end_pos),
+      .lanes_history_read(lanes_history_read),
+      .lanes_history_row_a(lanes_history_row_a),
+      .lanes_history_row_b(lanes_history_row_b),
+      .lanes_stream_release_pos_ln(release_pos),
+      .lanes_gather_valid_ln(lanes_gather_valid_ln),
+      .lanes_gather_error_ln(lanes_gather_error_ln),
+      .lanes_gather_last_ln(lanes_gather_last_ln),
+      .lanes_gather_out_pos_ln(lanes_gather_out_pos_ln),
+      .lanes_gather_count_ln(lanes_gather_count_ln),
+      .lanes_gather_line_seg_ln(lanes_gather_line_seg_ln),
+      .lanes_gather_literal_ln(lanes_gather_literal_ln),
+      .lanes_gather_first_sel_ln(lanes_gather_first_sel_ln),
+      .lanes_gather_second_sel_ln(lanes_gather_second_sel_ln),
+      .lanes_gather_far_base_a_ln(lanes_gather_far_base_a_ln),
+      .lanes_gather_far_base_b_ln(lanes_gather_far_base_b_ln),
+      .lanes_gather_far_recent_a_ln(lanes_gather_far_recent_a_ln),
+      .lanes_gather_far_recent_b_ln(lanes_gather_far_recent_b_ln)
+  );
+
+  logic gather_out_line_valid_wb;
+  lzd_out_line_t gather_out_line_wb;
+  logic gather_out_abort_wb;
+  logic [6:0] gather_out_abort_line_wb;
+  logic gather_out_final_wb;
+
+  rga_lzd_gather gather (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_gather_clear(job_clear),
+      .lanes_history_read(lanes_history_read),
+      .lanes_history_row_a(lanes_history_row_a),
+      .lanes_history_row_b(lanes_history_row_b),
+      .lanes_gather_valid_ln(lanes_gather_valid_ln),
+      .lanes_gather_error_ln(lanes_gather_error_ln),
+      .lanes_gather_last_ln(lanes_gather_last_ln),
+      .lanes_gather_out_pos_ln(lanes_gather_out_pos_ln),
+      .lanes_gather_count_ln(lanes_gather_count_ln),
+      .lanes_gather_line_seg_ln(lanes_gather_line_seg_ln),
+      .lanes_gather_literal_ln(lanes_gather_literal_ln),
+      .lanes_gather_first_sel_ln(lanes_gather_first_sel_ln),
+      .lanes_gather_second_sel_ln(lanes_gather_second_sel_ln),
+      .lanes_gather_far_base_a_ln(lanes_gather_far_base_a_ln),
+      .lanes_gather_far_base_b_ln(lanes_gather_far_base_b_ln),
+      .lanes_gather_far_recent_a_ln(lanes_gather_far_recent_a_ln),
+      .lanes_gather_far_recent_b_ln(lanes_gather_far_recent_b_ln),
+      .gather_out_line_valid_wb(gather_out_line_valid_wb),
+      .gather_out_line_wb(gather_out_line_wb),
+      .gather_out_abort_wb(gather_out_abort_wb),
+      .gather_out_abort_line_wb(gather_out_abort_line_wb),
+      .gather_out_final_wb(gather_out_final_wb)
+  );
+
+  // Line release
+  rga_lzd_out out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_out_clear(job_clear),
+      .job_out_job(job),
+      .gather_out_line_valid_wb(gather_out_line_valid_wb),
+      .gather_out_line_wb(gather_out_line_wb),
+      .gather_out_abort_wb(gather_out_abort_wb),
+      .gather_out_abort_line_wb(gather_out_abort_line_wb),
+      .gather_out_final_wb(gather_out_final_wb),
+      .in_out_verdict_valid(integ_lzd_verdict_valid),
+      .in_out_verdict(integ_lzd_verdict),
+      .out_verdict_seen(verdict_seen),
+      .out_job_stop(job_stop),
+      .out_job_done(out_done),
+      .out_host_valid(lzd_host_line_valid),
+      .out_host_ready(host_lzd_line_ready),
+      .out_host_line(lzd_host_line),
+      .out_fill_valid(lzd_pbuf_fill_valid),
+      .out_fill_ready(pbuf_lzd_fill_ready),
+      .out_fill_line(lzd_pbuf_fill)
+  );
+
+endmodule

@@ -1,0 +1,26 @@
+// Checker binding for the LZ4 decoder
+bind rga_lzd rga_lzd_checker lzd_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .disp_lzd_job_valid(disp_lzd_job_valid),
+    .lzd_disp_job_ready(lzd_disp_job_ready),
+    .disp_lzd_job(disp_lzd_job),
+    .integ_lzd_beat_valid(integ_lzd_beat_valid),
+    .lzd_integ_beat_ready(lzd_integ_beat_ready),
+    .integ_lzd_beat(integ_lzd_beat),
+    .lzd_host_line_valid(lzd_host_line_valid),
+    .host_lzd_line_ready(host_lzd_line_ready),
+    .lzd_host_line(lzd_host_line),
+    .lzd_pbuf_fill_valid(lzd_pbuf_fill_valid),
+    .pbuf_lzd_fill_ready(pbuf_lzd_fill_ready),
+    .lzd_pbuf_fill(lzd_pbuf_fill),
+    .job_active(job_active),
+    .job(job),
+    .stream_write_pos(stream_write_pos),
+    .release_pos(release_pos),
+    .queue_count(queue_count),
+    .parse_queue_push_f(parse_queue_push_f),
+    .sched_queue_pop(sched_queue_pop),
+    .sched_lanes_valid_sc(sched_lanes_valid_sc),
+    .sched_lanes_plan_sc(sched_lanes_plan_sc)
+);
