@@ -452,13 +452,18 @@ subchannel.
 * Tags are 8 bits. A read tag is not reused while that read is outstanding
   on that port, so at most 256 reads are outstanding per port.
 * A write's tag and a read's ``stripe_cmd_wdata`` carry no meaning.
+* Once ``stripe_cmd_valid`` is high it stays high, with ``stripe_cmd`` and
+  ``stripe_cmd_wdata`` stable, until the command transfers.
 
 The memory side must behave as follows, and the DDR5 model in the
 testbench does.
 
 * It returns a read L or more cycles after accepting it, where L is
-  programmable. Reads to different banks may return out of order.
-* It sustains at most 8 beats in every 9 cycles.
+  programmable. A read accepted at clock edge t has its response sampled
+  at edge t + L at the earliest. Reads to different banks may return out
+  of order.
+* It sustains at most 8 beats in every 9 cycles, counting reads and
+  writes together because they share one data bus.
 * It honours acceptance order per stripe. A read accepted after a write to
   the same stripe returns the written data, and a write accepted after a
   read does not change the data that read returns.

@@ -252,6 +252,12 @@ these stripes, and every read of one is decoded.
 The table covers pages 0 to ``HOST_PAGES - 1``, so each subchannel's share
 is ``SLAB_BASE`` = ceil(``HOST_PAGES`` / (4 N_SUB)) stripes.
 
+The map cache holds whole map-table stripes as lines of four entries. It
+is 16-way set associative with map_entries / 64 sets (1024 in Large, 256
+in Small), and line g goes to set g mod (map_entries / 64), the low bits
+of g. Pages whose line numbers differ by a multiple of the set count
+therefore compete for one set.
+
 Slab area and free lists
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
