@@ -171,3 +171,15 @@ this table.
      - A write takes its place when its frame is reserved. Reads accepted
        before that go first, which AXI allows because B has not been sent.
      - ``top_write_waits_frame`` (not yet run), page-lifecycle model
+   * - M1
+     - Found by the page-lifecycle message model. A read of page P resolves
+       slab S0, P's eviction is granted S1, S0 then fails and the read lets
+       go of S0 before its poison request is applied. The commit retires
+       S0, a re-dirtied frame evicts P again and is granted S0, and the
+       late poison request now matches the entry and poisons good data.
+     - high
+     - A read whose slab fails stays registered as a reader of that slab
+       until its poison request has been applied or logged, so S0 cannot
+       be reused before the location check runs.
+     - ``top_poison_slab_reuse`` (not yet run), page-lifecycle model
+       variant ``r6_poison_slab_reused``

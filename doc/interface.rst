@@ -404,6 +404,9 @@ Every request to a page takes a place in that page's order.
   AW/W of one page accepted in one cycle put the read first.
 * Writes to one page take their places in the order of their AW
   handshakes.
+* A zero-range step takes its place when it reaches the page. Requests
+  to the page placed after it wait until the step has set the entry to
+  zero mode and dropped the frame, and they then see a zero page.
 
 A read returns, for each byte of its line, the value written by the
 latest write placed before it whose strobe covered the byte. If there is

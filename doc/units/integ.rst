@@ -1,0 +1,388 @@
+rga_integ integrity unit
+========================
+
+The integrity unit puts the CRC-32C segments and the RS(80,64) check bytes
+around every stored chunk and takes them off again on the way back. There
+are three kinds of instance. The write side (``rga_integ_wr``) sits behind
+each encoder and turns a page of chunk bytes into the data and ECC stripes
+of its slab. The read side (``rga_integ_rd``) sits behind each subchannel,
+strips and checks the CRCs of the stripes a read job brings back and feeds
+the chunk bytes to the decoder. One RS decoder (``rga_integ_rsdec``) is
+shared by the error path. The stored format itself (segments, expanded
+block, codewords, slab layout) is the one in the specification's storage
+format chapter, and this page only describes how the hardware produces and
+checks it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - File
+     - Contents
+   * - ``rga_integ_pkg.sv``
+     - Sizes, the poison-mask sideband, read-side report structs, decoder
+       types and the GF(2^8) multiplier
+   * - ``rga_integ_table_pkg.sv``
+     - Constant GF(2) matrices and GF tables, written by
+       ``gen_integ_tables.py``
+   * - ``rga_integ_crc.sv``
+     - CRC-32C over 0 to 16 bytes a cycle (write side)
+   * - ``rga_integ_crc_check.sv``
+     - CRC-32C check of lane ranges of 80-byte stripes (read side)
+   * - ``rga_integ_rsenc.sv``
+     - RS(80,64) encoder, one message a cycle
+   * - ``rga_integ_wr.sv``, ``rga_integ_wr_stripe.sv``
+     - Write side: segment walk and codeword packer, stripe assembly
+   * - ``rga_integ_rd.sv``, ``rga_integ_rd_pack.sv``
+     - Read side: beat queue, splitter, reports, verdict release, decoder
+       packer
+   * - ``rga_integ_rsdec.sv``, ``rga_integ_rsdec_bm.sv``,
+       ``rga_integ_rsdec_forney.sv``
+     - RS decoder, its Berlekamp-Massey stages and the per-byte Forney
+       correction
+   * - ``rga_integ_*_checker.sv``, ``rga_integ_bind.sv``
+     - Assertions, bound into the design for simulation
+
+The only generated file is the table package. Run
+``python3 rtl/integ/gen_integ_tables.py`` from the repository root after
+changing the generator. The script computes CRC and Reed-Solomon arithmetic
+on its own and never calls the packages the tests use as references.
+
+CRC engines
+-----------
+
+CRC-32C is linear, so every engine is a set of XOR trees over masked data
+plus a small state register.
+
+The write side uses ``rga_integ_crc``. A piece of 0 to 16 bytes arrives at
+lane 0. It is shifted so that its last byte sits in lane 15, which makes the
+leading zero lanes harmless, and the running state is XORed into the lanes
+where the piece starts. One tree over the 16 lanes then gives the new state
+whatever the piece length. A segment's first piece loads the initial value
+0xFFFFFFFF and the final XOR is applied to the result, which comes out three
+cycles after the segment's last piece. An empty segment is a zero-length
+piece with first and last set, and its CRC comes out as 0x00000000.
+
+The read side uses ``rga_integ_crc_check``, which never shifts an 80-byte
+stripe. A piece is a lane range ``[lo, hi)`` of one stripe that belongs to
+one unit, meaning a segment followed by its stored CRC. Lanes outside the
+range are zeroed, the state is carried from stripe to stripe by a fixed
+80-byte advance matrix, and the initial value enters as a constant picked by
+``lo``. Because a segment followed by its own CRC always leaves the same
+residue, the check at the unit's end is a compare with a constant picked by
+``hi``. The only loop in the engine is a 32-input XOR per state bit.
+
+Write side
+----------
+
+The encoder sends the commit header (``evict_commit_t`` with the new map
+entry) and, in the same transfer, the poison sideband ``wr_poison_t``. Then
+the chunk bytes follow as ``chunk_beat_t``, chunk by chunk. A zero-mode page
+is a header with no bytes and produces no writes.
+
+The splitter walks the chunks in order. For chunk c it computes the segment
+size ``s = (len + n - 1) >> seg_log2`` and gives segment i
+``min(s, bytes left in the chunk)`` bytes, so trailing segments can be empty.
+Each cycle it cuts one piece out of the current beat, at most up to the end
+of the current segment, and hands it to the CRC engine and to the codeword
+packer together. At a segment end the splitter waits for the CRC and then
+sends its four bytes to the packer. For a raw page with a line-poison mask
+the 8 mask bytes follow the last chunk as one more segment with its own CRC,
+which puts them at expanded offsets 4112 and 4120.
+
+The packer gathers the expanded stream into 64-byte codewords and zero-pads
+the last one. Codewords go through the RS encoder (three cycles) into the
+stripe assembly, which keeps a data accumulator and an ECC accumulator.
+Every codeword adds 64 bytes to the data accumulator, and a data stripe is
+written whenever 80 bytes are there. Its 16 check bytes go to slot j mod 5
+of the ECC accumulator, and the ECC stripe is written when slot 4 fills or
+the page ends.
+
+Stripes leave in the order they complete: data stripe k at
+``start_stripe + k`` in increasing k, and ECC stripe q at
+``start_stripe + D + q`` as soon as codeword 5q + 4 (or the page's last
+codeword) has its check bytes. The page's last stripe is always its last ECC
+stripe, and only that write has ``last`` set. For example, an LZ4-4K block
+of 700 bytes with n = 4 gives E = 716, so 12 codewords, D = 10 and C = 3.
+The write order is data 0 to 3, ECC 0, data 4 to 7, ECC 1, data 8, data 9,
+ECC 2.
+
+Buffering is fixed: one 80-byte packer, three encoder stages and one
+codeword's worth of pending stripes. The page never waits for a page buffer
+and the next header is taken as soon as the packer has flushed.
+
+.. list-table:: ``rga_integ_wr`` ports
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``enc_integ_commit_valid``, ``_ready``, ``enc_integ_commit``
+     - in
+     - ``evict_commit_t``: the map entry names mode, seg_log2, sub,
+       start_stripe, class and chunk lengths
+   * - ``enc_integ_poison``
+     - in
+     - ``wr_poison_t``, sampled with the commit header. ``mask_valid`` is
+       allowed only for a raw page with seg_log2 = 0
+   * - ``enc_integ_chunk_valid``, ``_ready``, ``enc_integ_chunk``
+     - in
+     - ``chunk_beat_t``, 0 to 16 bytes at lanes 0 to count-1, one chunk per
+       beat, ``chunk_last`` on each chunk's last beat
+   * - ``integ_chan_write_valid``, ``_ready``, ``integ_chan_write``
+     - out
+     - ``stripe_write_t``, kind ``JOB_EVICT_WRITE``, absolute stripe
+       address, ``last`` on the page's last stripe
+   * - ``integ_chan_write_sub``
+     - out
+     - Subchannel of the page, valid with each write, for routing
+
+The header's class must equal D + C for the page. The checker asserts this,
+and it also asserts that the chunk beats end exactly where the header's
+chunk lengths say.
+
+Read side
+---------
+
+A read job arrives as ``read_job_t`` on its own valid/ready handshake, and
+its stripes arrive in order as ``stripe_beat_t``. The fields are used as
+follows.
+
+.. list-table:: ``read_job_t`` fields on the read side
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Use
+   * - ``first_offset``
+     - Lane of the first byte to look at in the job's first stripe
+   * - ``skip_bytes``
+     - Bytes dropped from there before the first byte of segment
+       ``seg_first``, so the dispatcher may start the job on any earlier
+       stripe
+   * - ``chunk_len``, ``seg_log2``
+     - Give the segment size and every segment length, as on the write side
+   * - ``seg_first``
+     - First segment of the job (bits 1:0). The job runs from there to the
+       chunk's last segment
+   * - ``first_stripe``
+     - Stripe address of the first beat, for the ECC request and the log
+   * - ``tag``, ``kind``, ``decoder``, ``decoder_deflate``
+     - Carried to the reports and beside every decoder beat and verdict
+
+A raw-line job that needs only the segment holding its line is described as
+a one-segment chunk: ``chunk_len`` is that segment's length, ``seg_log2`` is
+0 and ``first_offset`` and ``skip_bytes`` point at the segment. Its beats
+and verdict then carry segment 0. Every job must hold at least one data
+byte, and any stripes after the job's last CRC are dropped.
+
+Beats go into a six-entry FIFO. The subchannel can send against credits
+(six at reset, one returned on ``integ_chan_credit`` for every beat taken)
+or on ``chan_integ_beat_ready``, which is the FIFO's ready. Either way the
+subchannel must reserve six beats for this unit.
+
+The splitter takes one unit piece per cycle from the head beat, so a stripe
+that holds the end of one segment and the start of the next takes two
+cycles. The next job is loaded in the cycle its predecessor's last beat
+leaves the FIFO. Every piece goes to the CRC check with its lane range. Its data part
+(the piece minus any CRC bytes) goes through a two-stage aligner into the
+decoder packer, which emits 64-byte ``dec_beat_t`` beats. A beat holds bytes
+of one segment only, so a segment's tail leaves as a short beat with
+``seg_last`` set, and ``chunk_last`` marks the job's last data byte. Bytes
+go to the decoder before their CRC is known.
+
+The CRC result of each unit becomes a verdict, which waits in an
+eight-entry queue until the decoder has been given every byte of that
+segment. A verdict therefore never overtakes its data. An empty segment's
+verdict follows the verdict before it.
+
+On the first failing segment of a job the unit queues one ECC-fetch request
+(``ecc_fetch_t``: kind, tag, failing segment, the stripe where that segment
+starts, and the job's first stripe). Every failing segment is also counted
+and logged with the subchannel, the stripe and the segment. When the job's
+last unit has been checked, one ``rd_status_t`` reports the job, with
+``error`` set if any segment failed. The correction path is not built yet,
+so a failing job ends with an error status. The status and ECC queues have
+four entries, and a new job starts only while fewer than four jobs are
+waiting for their status to be taken.
+
+.. list-table:: ``rga_integ_rd`` ports
+   :header-rows: 1
+   :widths: 36 10 54
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``chan_integ_job_valid``, ``_ready``, ``chan_integ_job``
+     - in
+     - ``read_job_t``; may run ahead of its beats by two jobs
+   * - ``chan_integ_beat_valid``, ``chan_integ_beat``,
+       ``chan_integ_beat_ready``
+     - in, out
+     - ``stripe_beat_t`` of the jobs in job order
+   * - ``integ_chan_credit``
+     - out
+     - One pulse per beat taken from the FIFO
+   * - ``integ_dec_beat_valid``, ``_ready``, ``integ_dec_beat``,
+       ``integ_dec_beat_route``
+     - out
+     - ``dec_beat_t`` and ``rd_route_t`` (decoder, pool, tag)
+   * - ``integ_dec_verdict_valid``, ``integ_dec_verdict``,
+       ``integ_dec_verdict_route``
+     - out
+     - ``seg_verdict_t``, one per segment of the job, no ready
+   * - ``integ_chan_ecc_valid``, ``_ready``, ``integ_chan_ecc``
+     - out
+     - ``ecc_fetch_t``, at most one per job
+   * - ``integ_dispatch_status_valid``, ``_ready``,
+       ``integ_dispatch_status``
+     - out
+     - ``rd_status_t``, one per job
+   * - ``integ_csr_log_valid``, ``integ_csr_log``
+     - out
+     - ``crc_log_t`` per failing segment
+   * - ``integ_csr_crc_fail_count``
+     - out
+     - Failing segments since reset, saturating at 0xFFFF
+
+RS encoder and decoder
+----------------------
+
+The encoder is the generated 512-to-128 GF(2) matrix that maps a message to
+its check bytes, split into four partial sums and a final sum, behind an
+input register. It takes one message a cycle and answers three cycles
+later.
+
+The decoder takes one codeword a cycle (64 data bytes then 16 check bytes),
+its group ``j mod 5``, and either blind mode or erasure mode with a device
+number. Results come out exactly 12 cycles later, in order. There is no
+ready.
+
+* Cycle 1: the 16 syndromes (a generated GF(2) matrix) and the start state.
+  In erasure mode the locator is the constant erasure locator of that
+  device and group, read from a 50-entry table.
+* Cycles 2 to 9: inversionless Berlekamp-Massey, two steps a cycle. The
+  discrepancy is kept as the low term of a running product, so a step is one
+  multiplier deep. Erasure mode passes the locator through.
+* Cycle 10: the error evaluator (locator times syndromes, mod x^16) and the
+  locator degree.
+* Cycle 11: Chien search at all 80 positions in parallel. A polynomial
+  evaluated at a fixed point is linear in its coefficient bits, so the
+  locator, the evaluator and the formal derivative at every position are
+  generated GF(2) masks over the registered coefficients.
+* Cycle 12: Forney's formula ``e = X * omega(1/X) / lambda'(1/X)`` for the
+  64 data positions, the corrected bytes, the symbol count and the device.
+
+Blind mode corrects up to 8 symbol errors. Erasure mode treats the device's
+8 data symbols, and in one group of five its 8 check symbols too, as
+erasures, and corrects up to 16. It does not correct errors outside the
+device, and reports them as uncorrectable as long as the erasure count
+leaves redundancy to see them (8 erasures). With 16 erasures no redundancy
+is left, so the CRC must judge the result.
+
+.. list-table:: Decoder results
+   :header-rows: 1
+   :widths: 24 76
+
+   * - ``out_status``
+     - Meaning
+   * - ``RS_CLEAN``
+     - All syndromes zero, data passed through, count 0, no device
+   * - ``RS_CORRECTED``
+     - ``out_count`` symbols changed (data and check). ``out_device`` is the
+       named device in erasure mode, or in blind mode the device when every
+       corrected symbol lies on one device (``out_device_valid``)
+   * - ``RS_UNCORRECTABLE``
+     - The locator does not fit the roots found, or the erasures do not
+       explain the syndromes. Data passes through unchanged
+
+Symbol p of codeword j lies on device ``((64 * (j mod 5) + p) mod 80) / 8``
+for a data byte and ``2 * (j mod 5) + (p - 64) / 8`` for a check byte. So
+in any codeword two devices hold 16 symbols, six hold 8 and two hold none.
+
+Verification
+------------
+
+``make test-integ`` builds one Verilator testbench (``dv/integ/tb_integ.sv``)
+and runs it four times. The seeded generator ``dv/integ/integ_cases.py``
+writes the inputs into the build folder and checks the dumps afterwards.
+Its reference (``dv/integ/integ_ref.py``) is written from the storage format
+and uses the ``crc32c`` and ``reedsolo`` packages. Every run starts from
+random flop values, has assertions on and stops on a cycle watchdog.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Run
+     - What is checked
+   * - blocks
+     - CRC of every length from 0 to 200 bytes and of 1024, 1040 and 4096
+       bytes, fed in random pieces of 0 to 16 bytes with gaps, against
+       ``crc32c``. Check bytes of 302 messages against ``reedsolo``, with
+       random valid and ready
+   * - wr
+     - 51 stored pages and 5 zero pages: LZ4 and Deflate at 4 KB, 1 KB
+       chunk sets, raw pages with n = 1, 2 and 4, raw pages with a poison
+       mask, chunks shorter than their segment count, and chunks whose CRC
+       bytes add a codeword and a stripe. Random beat sizes, gaps and
+       backpressure, and a reset in the middle of a page. Each slab is
+       rebuilt from the stripes written and checked field by field (block,
+       every CRC, every codeword's check bytes, ECC padding, class, stripe
+       count, address range, subchannel, ``last``)
+   * - rd
+     - 184 jobs from stripes built by the reference: whole chunks, jobs
+       from a later segment, raw one-segment jobs, skip bytes, extra
+       trailing stripes, and bit flips in about a third of them. Checks the
+       forwarded bytes and their flags, one verdict per segment after its
+       last byte, one ECC request per failing job and none for clean jobs,
+       the status and the log. Random gaps, decoder backpressure and a reset
+       in mid-traffic
+   * - rsdec
+     - 900 codewords: clean, 1 to 8 blind errors, 9 to 14 blind errors,
+       single-device faults with and without erasure, two-device faults and
+       the wrong device named, half back to back and half with gaps, and a
+       reset with the pipeline full. Anything within the code's reach must
+       match ``reedsolo`` exactly, including the symbol count and the device
+
+.. list-table:: Measured figures
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Figure
+     - Measured
+     - Target
+   * - Write side, raw page with n = 4 (worst mode)
+     - one page every 326 cycles
+     - 512
+   * - Read side, input stripes over a run of 24 jobs
+     - 56.2 B per cycle
+     - 80
+   * - Read side, bytes to the decoder
+     - 51.5 B per cycle
+     - 64 (bus)
+   * - RS decoder latency and rate
+     - 12 cycles, one codeword per cycle
+     - 12
+   * - Read-side credit
+     - 6 beats
+     -
+
+Known limitations
+-----------------
+
+* The read side checks one unit a cycle. A stripe that holds parts of two
+  segments costs an extra cycle, and a segment's short tail beat costs the
+  packer a cycle, so the sustained intake stays below 80 bytes a cycle. The
+  decoder bus carries at most 64 bytes a cycle anyway.
+* The correction path (ECC buffer, decoder passes, CRC recheck, retry and
+  poison) is not built. A failing job ends with an error status after its
+  single ECC request.
+* The read side does not read or check a raw page's line-poison mask.
+* Erasure mode corrects erasures only and does not use the leftover
+  redundancy for extra errors.
+* No timing run has been made. The longest paths we expect are the two
+  Berlekamp-Massey steps per cycle, the Forney stage (table inverse and two
+  multipliers), the read-side packer's ready chain from the decoder back to
+  the beat FIFO, and the 640-input CRC trees.
