@@ -154,7 +154,31 @@ is in place.
    * - ``top_deflate_single_symbol``
      - Deflate pages with one distance code, no distance code, and a
        code-length code with one used symbol.
-     - Requirement corner case (Deflate release)
+     - Requirement corner case (Deflate)
+   * - ``top_poison_slab_reuse``
+     - A read fails on slab S0 while the page's eviction commits to S1 and
+       a re-dirtied frame evicts the page again, so S0 could be granted
+       again before the read's poison request is applied.
+     - Model counterexample M1
+   * - ``top_zero_range_read_race``
+     - Reads of a page placed before a zero-range step must return the
+       old data.
+     - Model variant
+   * - ``top_pbuf_back_to_back``
+     - Writes and reads of one line in consecutive cycles, through the
+       page-buffer forwarding path.
+     - Model variant
+   * - ``top_map_commit_then_read``
+     - An eviction commit followed in the next cycle by a map lookup of the
+       same page.
+     - Model variant
+   * - ``top_map_commit_victim``
+     - An eviction commit whose map line is chosen as a victim before its
+       RAM write.
+     - Model variant
+   * - ``top_map_victim_refetch``
+     - A map miss for a page whose dirty line is being written back.
+     - Model variant
    * - ``top_reset_alone``
      - Reset with no traffic, outputs during reset, reset values,
        ``STATUS.READY`` bound.

@@ -376,7 +376,7 @@ subchannel for the reference checker.
        patrol under traffic
    * - ``top_deflate_single_symbol``
      - Deflate pages of one repeated byte and of a de Bruijn sequence with
-       no repeated 3-byte string (fails until the Deflate release)
+       no repeated 3-byte string (fails until the Deflate encoder exists)
    * - ``top_reset_alone``
      - Reset with nothing in flight, register values in the first cycle
        after it, ``STATUS.READY`` within 8192 cycles
