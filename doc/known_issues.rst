@@ -1,9 +1,14 @@
 Known issues
 ============
 
-Each entry is one missing feature, failing test or missed target, with
-the reason. An entry leaves the list only when the work has landed and
-its tests pass.
+Each entry is one missing feature, failing test, missed target or known
+weakness, with its reason. An entry leaves the list only when the work has
+landed and its tests pass. Tests that fail on purpose until a fix lands are
+also listed in ``dv/known_failing.txt``, which ``make test`` reads, so they
+are reported but do not stop the run.
+
+Not built or not connected
+--------------------------
 
 .. list-table::
    :header-rows: 1
@@ -11,33 +16,92 @@ its tests pass.
 
    * - Issue
      - Reason
-   * - ``rga_top`` does not exist.
-     - The units are built and tested one by one before they are
-       connected.
-   * - ``rga_host`` (AXI4 slave and hazard table) is not built.
-     - The hazard table waits for the page-lifecycle models to settle the
-       ordering rules.
-   * - ``rga_pbuf`` and ``rga_map`` are not built.
-     - They follow the hazard table.
-   * - ``rga_csr`` is not built, so the register map exists only in this
-       specification and ``sw/rga_regs.h``.
-     - It needs the units whose settings and counters it carries.
+   * - ``rga_top`` does not exist, so the block does not run end to end
+       and no figure has been measured at the top level.
+     - The hazard table, ``rga_pbuf`` and ``rga_map`` are needed first.
+   * - The hazard table of ``rga_host``, ``rga_pbuf`` and ``rga_map`` are
+       not built.
+     - Their ordering rules were settled by the page-lifecycle models
+       (Page lifecycle model chapter), and the RTL follows them.
+   * - The top-level testbench in ``dv/top`` has never been run.
+     - It needs ``rga_top``. It is kept out of ``make test``.
+   * - The top-level mode-rule check has no source for the candidate
+       sizes.
+     - No port or register shows S4, s_c, Z4 or z_c. A simulation trace
+       point in ``rga_enc`` is planned for the testbench.
    * - ``rga_infl`` and the Deflate encoder in ``rga_enc`` are not built.
-     - Deflate belongs to the second release. ``DEFLATE_ENABLE`` stays 0
-       until then.
-   * - Fault recovery (RS decoder, ECC fetch, retry, poison requests,
-       line-poison masks) and patrol scrub are not built.
-     - They belong to the third release. Until then a CRC failure ends the
-       job in error.
-   * - ``rga_lzc``, ``rga_enc``, ``rga_lzd``, ``rga_integ``, ``rga_chan``
-       and ``rga_alloc`` are not at the top level.
-     - They are still being built and tested as units.
-   * - The top-level test suite of the Test plan chapter does not run.
-     - It needs ``rga_top``. No figure has been measured at the top level.
-   * - ``make formal``, ``make coverage``, ``make mutants``, ``make pnr``
-       and ``make synth`` are not in place.
-     - They join once every unit runs at the top level (``make mutants``
-       as each unit's tests first pass).
+     - ``DEFLATE_ENABLE`` has no effect until they are. The Deflate branch
+       of the mode rule is built and tested in ``rga_enc`` alone.
+   * - Fault recovery is not connected: ECC fetch into correction, retry,
+       poison requests, line-poison masks end to end, and patrol scrub.
+     - The pieces that exist are tested as units (see the unit chapters).
+       A CRC failure ends the job in error.
+   * - ``rga_lzd`` has no restart port.
+     - A failed verdict releases the affected lines with an error, so the
+       error path must resend the whole job instead of restarting at the
+       last sequence boundary.
+   * - Free-list node stripes carry zero check bytes and are recognised by
+       a marker word only.
+     - They need a path through the write-side RS encoder.
+   * - ``make formal``, ``make coverage``, ``make synth`` (whole design)
+       and ``make pnr`` are not in place.
+     - They need ``rga_top``. Unit-level synthesis runs with
+       ``make synth-units``.
    * - The Small build's loaded Deflate-1K bound is not measured.
-     - Without two lanes per decoder the estimate was about L + 4300
-       against 4L + 2880. It needs ``rga_infl`` and the top-level suite.
+     - It needs ``rga_infl`` with two lanes per decoder and the top-level
+       suite.
+
+Missed targets and failing tests
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Issue
+     - Reason
+   * - ``test-lzc-ratio`` fails: the shaped 4 KB LZ4 streams total 1.388
+       times the lz4 library's default over the corpus, against a target
+       of at most 1.15 (1.290 before shaping).
+     - With two sequences per decoder cycle the shaping rule turns many
+       short matches into literals. A Python study over the same corpus
+       (the reference writer in ``dv/ref``) gives 1.555 at two sequences
+       per cycle, 1.341 at three and 1.12 at four, so the fix is a decoder
+       that retires four sequences per cycle and a compressor shaped to
+       that model.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Issue
+     - Reason
+   * - ``rga_lzd`` meets C(p) + 10 with a margin of one cycle on shaped
+       streams.
+     - A pipeline stage added for timing would use the margin up.
+   * - Timing at 450 MHz is not closed. Unit figures are in the Synthesis
+       chapter.
+     - Only unit-level synthesis without placement has been run.
+   * - ``rga_alloc`` serves one slab request at a time, about four cycles
+       per grant plus a stripe round trip on a refill.
+     - Four compressors need one slab per 128 cycles, so the margin is
+       wide, but it is a one-request state machine.
+   * - A dispatcher pool assigns at most one job every three cycles, and
+       both pools share one input stage.
+     - A read whose pool is full holds back reads for the other pool.
+   * - ``rga_lzc`` keeps one far distance per beat and takes the shortest
+       matching near distance, not the longest match.
+     - Part of the ratio gap before shaping (1.290).
+   * - ``rga_lzc`` histogram counters cost about 60,000 cells per stream
+       before optimisation, and the histogram sets have no release
+       handshake.
+     - A set must be read within 1024 cycles at full rate.
+   * - Cold builds of ``test-csr``, ``test-host`` and ``test-chan`` take
+       more than 90 seconds on a loaded machine.
+     - Most of the time is the Verilator C++ build.
+   * - Two surviving mutants are waived as equivalent (``dv/mutants``).
+     - Each adds one pass to a constant loop that only indexes past an
+       array.
