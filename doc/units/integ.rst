@@ -301,6 +301,18 @@ Symbol p of codeword j lies on device ``((64 * (j mod 5) + p) mod 80) / 8``
 for a data byte and ``2 * (j mod 5) + (p - 64) / 8`` for a check byte. So
 in any codeword two devices hold 16 symbols, six hold 8 and two hold none.
 
+Reset
+-----
+
+Every control register has the asynchronous reset ``rst_n``. A reset drops
+whatever a unit holds: pages and stripes in the write side, jobs, beats,
+verdicts and reports in the read side, and codewords in the decoder
+pipeline. The subchannel and the encoder are reset together with the unit,
+so nothing half-sent survives on either side. The write side's header
+ready and the read side's job and beat readies stay low during reset and
+in the first cycle after it, and the read side returns no credits until
+it has taken a beat.
+
 Verification
 ------------
 

@@ -1,0 +1,7 @@
+-f rtl/integ/integ.f
+-f rtl/common/common_sva.f
+rtl/integ/rga_integ_wr_checker.sv
+rtl/integ/rga_integ_rsenc_checker.sv
+rtl/integ/rga_integ_rd_checker.sv
+rtl/integ/rga_integ_rsdec_checker.sv
+rtl/integ/rga_integ_bind.sv

@@ -1,0 +1,171 @@
+// Integrity unit types: write-side sideband, codeword and read-side reports
+package rga_integ_pkg;
+
+  import rga_pkg::*;
+
+  localparam logic [31:0] CRC_INIT = 32'hffff_ffff;
+  localparam logic [31:0] CRC_FINAL_XOR = 32'hffff_ffff;
+
+  // Write side
+  localparam int unsigned CHUNK_BEAT_BYTES = 16;
+  localparam int unsigned CHUNK_BEAT_BITS = CHUNK_BEAT_BYTES * 8;
+  localparam int unsigned CHUNK_COUNT_WIDTH = 5;
+  localparam int unsigned POISON_MASK_BYTES = 8;
+  localparam int unsigned CODEWORD_BITS = CODEWORD_DATA_BYTES * 8;
+  localparam int unsigned CHECK_BITS = CODEWORD_CHECK_BYTES * 8;
+  localparam int unsigned CODEWORD_INDEX_WIDTH = 7;
+  localparam int unsigned CODEWORDS_PER_ECC_STRIPE = STRIPE_BYTES / CODEWORD_CHECK_BYTES;
+  localparam int unsigned EXPANDED_LEN_WIDTH = 15;
+  localparam int unsigned MAX_CODEWORDS = 65;
+
+  // Line-poison mask of a raw page, sent beside the commit header
+  typedef struct packed {
+    logic mask_valid;
+    logic [LINES_PER_PAGE-1:0] mask;
+  } wr_poison_t;
+
+  typedef struct packed {
+    sub_t sub;
+    stripe_addr_t start_stripe;
+    slab_class_t data_stripes;
+    logic first;
+    logic last;
+  } codeword_side_t;
+
+  typedef struct packed {
+    sub_t sub;
+    stripe_write_t write;
+  } wr_stripe_t;
+
+  // Read side
+  localparam int unsigned STRIPE_LANE_WIDTH = 7;
+  localparam int unsigned RD_BEAT_CREDITS = 6;
+  localparam int unsigned RD_REPORT_DEPTH = 4;
+  localparam int unsigned RD_VERDICT_DEPTH = 8;
+  localparam int unsigned RD_PACK_BYTES = DEC_BUS_BYTES + STRIPE_BYTES;
+  localparam int unsigned RD_PACK_FILL_WIDTH = 8;
+  localparam int unsigned SEG_INDEX_WIDTH = 2;
+
+  typedef logic [SEG_INDEX_WIDTH-1:0] seg_index_t;
+
+  // One request to fetch ECC for the first failing segment of a job
+  typedef struct packed {
+    job_kind_e kind;
+    read_tag_t tag;
+    seg_index_t seg;
+    stripe_addr_t seg_stripe;
+    stripe_addr_t first_stripe;
+  } ecc_fetch_t;
+
+  typedef struct packed {
+    job_kind_e kind;
+    read_tag_t tag;
+    logic error;
+  } rd_status_t;
+
+  typedef struct packed {
+    sub_t sub;
+    stripe_addr_t stripe;
+    seg_index_t seg;
+  } crc_log_t;
+
+  // Where a job's decoder output goes, carried beside beats and verdicts
+  typedef struct packed {
+    decoder_t decoder;
+    logic deflate;
+    read_tag_t tag;
+  } rd_route_t;
+
+  // Unit bookkeeping that travels with a CRC check through its pipeline
+  typedef struct packed {
+    job_kind_e kind;
+    read_tag_t tag;
+    seg_index_t seg;
+    stripe_addr_t seg_stripe;
+    stripe_addr_t first_stripe;
+    chunk_len_t data_end;
+    logic job_parity;
+    logic job_last;
+    rd_route_t route;
+  } unit_meta_t;
+
+  typedef struct packed {
+    seg_index_t seg;
+    logic pass;
+    chunk_len_t data_end;
+    logic job_parity;
+    rd_route_t route;
+  } verdict_entry_t;
+
+  // Job with its segment size and the data bytes from its first segment on
+  typedef struct packed {
+    read_job_t  job;
+    chunk_len_t seg_size;
+    chunk_len_t chunk_rest;
+  } rd_job_prep_t;
+
+  // Data part of one piece on its way to the decoder packer
+  typedef struct packed {
+    stripe_data_t data;
+    logic [STRIPE_LANE_WIDTH-1:0] lo;
+    logic [STRIPE_LANE_WIDTH-1:0] count;
+    seg_index_t seg;
+    logic seg_end;
+    logic chunk_end;
+    rd_route_t route;
+  } rd_piece_t;
+
+  // RS decoder
+  localparam int unsigned RS_SYMBOLS = CODEWORD_DATA_BYTES + CODEWORD_CHECK_BYTES;
+  localparam int unsigned RS_ROOTS = CODEWORD_CHECK_BYTES;
+  localparam int unsigned RS_LOCATOR_TERMS = RS_ROOTS + 1;
+  localparam int unsigned RS_BLIND_LIMIT = RS_ROOTS / 2;
+  localparam int unsigned RS_GROUP_WIDTH = 3;
+  localparam int unsigned RS_COUNT_WIDTH = 5;
+  localparam int unsigned DEVICE_WIDTH = 4;
+  localparam int unsigned RS_BM_STAGES = 8;
+
+  typedef logic [7:0] gf_t;
+
+  typedef enum logic [1:0] {
+    RS_CLEAN         = 2'd0,
+    RS_CORRECTED     = 2'd1,
+    RS_UNCORRECTABLE = 2'd2
+  } rs_status_e;
+
+  // Inversionless Berlekamp-Massey state; delta and theta hold the running
+  // products of the locators with the syndromes, shifted to the current step
+  typedef struct packed {
+    gf_t [RS_LOCATOR_TERMS-1:0] locator;
+    gf_t [RS_LOCATOR_TERMS-1:0] previous;
+    gf_t [RS_ROOTS-1:0] delta;
+    gf_t [RS_ROOTS-1:0] theta;
+    gf_t gamma;
+    logic [RS_COUNT_WIDTH-1:0] length;
+  } rs_bm_state_t;
+
+  typedef struct packed {
+    logic erase;
+    logic [DEVICE_WIDTH-1:0] device;
+    logic [RS_GROUP_WIDTH-1:0] group;
+    logic clean;
+    logic [RS_COUNT_WIDTH-1:0] erased;
+    gf_t [RS_ROOTS-1:0] syndrome;
+    logic [RS_SYMBOLS*8-1:0] codeword;
+  } rs_carry_t;
+
+  // GF(2^8) product: carry-less multiply, then the generated reduction
+  function automatic gf_t gf_mul(input gf_t left, input gf_t right);
+    logic [14:0] convolution;
+    gf_t product;
+    convolution = '0;
+    for (int index = 0; index < 8; index++) begin
+      convolution = convolution ^ ((15'(left) << index) & {15{right[index]}});
+    end
+    for (int bit_index = 0; bit_index < 8; bit_index++) begin
+      product[bit_index] = ^(convolution & rga_integ_table_pkg::GF_REDUCE[bit_index]);
+    end
+    return product;
+  endfunction
+
+endpackage

@@ -1,0 +1,505 @@
+// Read-side integrity for one subchannel. Stripes of a job go through a small
+// beat FIFO, and the splitter takes one unit (a segment and its stored CRC)
+// per cycle, handing the lane range to the CRC check and the data bytes to
+// the decoder packer. Verdicts wait until the decoder has all of their
+// segment's bytes, and the first failing segment of a job raises the job's
+// only ECC-fetch request.
+module rga_integ_rd
+  import rga_pkg::*;
+  import rga_integ_pkg::*;
+#(
+    parameter sub_t SUB = '0
+) (
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                chan_integ_job_valid,
+    output logic                chan_integ_job_ready,
+    input  read_job_t           chan_integ_job,
+    input  logic                chan_integ_beat_valid,
+    output logic                chan_integ_beat_ready,
+    input  stripe_beat_t        chan_integ_beat,
+    output logic                integ_chan_credit,
+    output logic                integ_dec_beat_valid,
+    input  logic                integ_dec_beat_ready,
+    output dec_beat_t           integ_dec_beat,
+    output rd_route_t           integ_dec_beat_route,
+    output logic                integ_dec_verdict_valid,
+    output seg_verdict_t        integ_dec_verdict,
+    output rd_route_t           integ_dec_verdict_route,
+    output logic                integ_chan_ecc_valid,
+    input  logic                integ_chan_ecc_ready,
+    output ecc_fetch_t          integ_chan_ecc,
+    output logic                integ_dispatch_status_valid,
+    input  logic                integ_dispatch_status_ready,
+    output rd_status_t          integ_dispatch_status,
+    output logic                integ_csr_log_valid,
+    output crc_log_t            integ_csr_log,
+    output logic         [15:0] integ_csr_crc_fail_count
+);
+
+  typedef enum logic [1:0] {
+    RD_IDLE,
+    RD_SKIP,
+    RD_UNIT,
+    RD_DRAIN
+  } rd_phase_e;
+
+  localparam int unsigned REPORT_COUNT_WIDTH = $clog2(RD_REPORT_DEPTH + 1);
+  localparam int unsigned VERDICT_COUNT_WIDTH = $clog2(RD_VERDICT_DEPTH + 1);
+  localparam int unsigned BEAT_COUNT_WIDTH = $clog2(RD_BEAT_CREDITS + 1);
+
+  // Beat and job queues
+  logic active_q;
+  logic beat_fifo_ready;
+  logic job_fifo_ready;
+  logic beat_valid;
+  logic beat_pop;
+  stripe_beat_t beat;
+  logic [BEAT_COUNT_WIDTH-1:0] beat_fifo_count;
+  logic job_valid;
+  logic job_done;
+  logic job_pop;
+  rd_job_prep_t job_in;
+  rd_job_prep_t job;
+  chunk_len_t job_in_offset;
+  chunk_len_t job_first_data;
+  logic [1:0] job_fifo_count;
+
+  // Job state
+  rd_phase_e phase_q;
+  job_kind_e kind_q;
+  rd_route_t route_q;
+  stripe_addr_t first_stripe_q;
+  logic [SEG_LOG2_WIDTH-1:0] seg_log2_q;
+  seg_index_t seg_q;
+  chunk_len_t seg_size_q;
+  chunk_len_t chunk_left_q;
+  chunk_len_t unit_data_left_q;
+  logic [2:0] unit_crc_left_q;
+  logic unit_open_q;
+  logic [STRIPE_LANE_WIDTH-1:0] lane_q;
+  chunk_len_t skip_left_q;
+  stripe_addr_t beat_index_q;
+  stripe_addr_t seg_stripe_q;
+  chunk_len_t data_done_q;
+  logic job_parity_q;
+  logic next_parity_q;
+
+  // Splitter decode
+  logic [STRIPE_LANE_WIDTH-1:0] lane_avail;
+  chunk_len_t unit_left;
+  logic [STRIPE_LANE_WIDTH-1:0] piece_count;
+  logic [STRIPE_LANE_WIDTH-1:0] piece_data_count;
+  logic [STRIPE_LANE_WIDTH-1:0] skip_count;
+  logic [STRIPE_LANE_WIDTH-1:0] lane_end;
+  logic piece_unit_end;
+  logic piece_job_end;
+  logic piece_seg_end;
+  logic unit_room;
+  logic piece_fire;
+  chunk_len_t next_unit_data;
+  unit_meta_t piece_meta;
+  rd_piece_t pack_piece;
+  logic pack_ready;
+
+  // Reports
+  logic [REPORT_COUNT_WIDTH-1:0] jobs_open_q;
+  logic [VERDICT_COUNT_WIDTH-1:0] units_open_q;
+  logic check_valid;
+  logic check_pass;
+  unit_meta_t check_meta;
+  logic job_failed_q;
+  logic ecc_push;
+  logic status_push;
+  ecc_fetch_t ecc_entry;
+  rd_status_t status_entry;
+  logic ecc_fifo_in_ready;
+  logic status_fifo_in_ready;
+  logic [REPORT_COUNT_WIDTH-1:0] ecc_fifo_count;
+  logic [REPORT_COUNT_WIDTH-1:0] status_fifo_count;
+  logic status_pop;
+  logic [15:0] fail_count_q;
+
+  // Verdict release
+  verdict_entry_t verdict_in;
+  verdict_entry_t verdict_head;
+  logic verdict_fifo_in_ready;
+  logic verdict_head_valid;
+  logic verdict_release;
+  logic [VERDICT_COUNT_WIDTH-1:0] verdict_fifo_count;
+  logic progress_valid;
+  logic [6:0] progress_count;
+  logic progress_chunk_last;
+  chunk_len_t out_done_q;
+  logic out_parity_q;
+
+  function automatic chunk_len_t min_len(input chunk_len_t left, input chunk_len_t right);
+    return (left < right) ? left : right;
+  endfunction
+
+  // Neither queue takes a transfer in reset or in the cycle it ends
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  assign chan_integ_beat_ready = beat_fifo_ready && active_q;
+  assign chan_integ_job_ready  = job_fifo_ready && active_q;
+
+  rga_fifo #(
+      .DEPTH (RD_BEAT_CREDITS),
+      .data_t(stripe_beat_t)
+  ) beat_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(chan_integ_beat_valid && active_q),
+      .in_ready(beat_fifo_ready),
+      .in_data(chan_integ_beat),
+      .out_valid(beat_valid),
+      .out_ready(beat_pop),
+      .out_data(beat),
+      .fifo_count(beat_fifo_count)
+  );
+
+  // Segment size and the bytes ahead of the first segment, before queueing
+  assign job_in.job = chan_integ_job;
+  assign job_in.seg_size = (chan_integ_job.chunk_len +
+                            ((CHUNK_LEN_WIDTH'(1) << chan_integ_job.seg_log2) - 1'b1)) >>
+      chan_integ_job.seg_log2;
+  assign job_in_offset = (chan_integ_job.seg_first[0] ? job_in.seg_size : '0) +
+      (chan_integ_job.seg_first[1] ? job_in.seg_size << 1 : '0);
+  assign job_in.chunk_rest = (job_in_offset < chan_integ_job.chunk_len) ?
+      chan_integ_job.chunk_len - job_in_offset : '0;
+
+  rga_fifo #(
+      .DEPTH (2),
+      .data_t(rd_job_prep_t)
+  ) job_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(chan_integ_job_valid && active_q),
+      .in_ready(job_fifo_ready),
+      .in_data(job_in),
+      .out_valid(job_valid),
+      .out_ready(job_pop),
+      .out_data(job),
+      .fifo_count(job_fifo_count)
+  );
+
+  // One credit returns for every beat taken from the FIFO
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      integ_chan_credit <= 1'b0;
+    end else begin
+      integ_chan_credit <= beat_pop;
+    end
+  end
+
+  // Job start, straight after the previous job's last beat when one waits
+  assign job_done = ((phase_q == RD_UNIT) && piece_fire && piece_job_end && beat_pop && beat.last) ||
+      ((phase_q == RD_DRAIN) && beat_valid && beat.last);
+  assign job_pop = ((phase_q == RD_IDLE) || job_done) && job_valid &&
+      (jobs_open_q != REPORT_COUNT_WIDTH'(RD_REPORT_DEPTH));
+  assign job_first_data = min_len(job.seg_size, job.chunk_rest);
+
+  // Piece of the current unit in the head beat
+  assign lane_avail = STRIPE_LANE_WIDTH'(STRIPE_BYTES) - lane_q;
+  assign unit_left = unit_data_left_q + CHUNK_LEN_WIDTH'(unit_crc_left_q);
+  assign piece_count = (CHUNK_LEN_WIDTH'(lane_avail) < unit_left) ?
+      lane_avail : STRIPE_LANE_WIDTH'(unit_left);
+  assign piece_data_count = (CHUNK_LEN_WIDTH'(piece_count) < unit_data_left_q) ?
+      piece_count : STRIPE_LANE_WIDTH'(unit_data_left_q);
+  assign skip_count = (CHUNK_LEN_WIDTH'(lane_avail) < skip_left_q) ?
+      lane_avail : STRIPE_LANE_WIDTH'(skip_left_q);
+  assign lane_end = lane_q + piece_count;
+  assign piece_unit_end = (CHUNK_LEN_WIDTH'(piece_count) == unit_left);
+  assign piece_job_end = piece_unit_end && (seg_q == ((2'd1 << seg_log2_q) - 2'd1));
+  assign piece_seg_end = (piece_data_count != '0) &&
+      (CHUNK_LEN_WIDTH'(piece_data_count) == unit_data_left_q);
+  assign unit_room = !piece_unit_end || (units_open_q != VERDICT_COUNT_WIDTH'(RD_VERDICT_DEPTH));
+  assign piece_fire = (phase_q == RD_UNIT) && beat_valid && pack_ready && unit_room;
+  assign next_unit_data = min_len(seg_size_q, chunk_left_q);
+
+  always_comb begin
+    unique case (phase_q)
+      RD_SKIP: beat_pop = beat_valid && (lane_q + skip_count == STRIPE_LANE_WIDTH'(STRIPE_BYTES));
+      RD_UNIT:
+      beat_pop = piece_fire && ((lane_end == STRIPE_LANE_WIDTH'(STRIPE_BYTES)) ||
+                                         (piece_job_end && beat.last));
+      RD_DRAIN: beat_pop = beat_valid;
+      default: beat_pop = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q          <= RD_IDLE;
+      seg_q            <= '0;
+      seg_log2_q       <= '0;
+      seg_size_q       <= '0;
+      chunk_left_q     <= '0;
+      unit_data_left_q <= '0;
+      unit_crc_left_q  <= '0;
+      unit_open_q      <= 1'b0;
+      lane_q           <= '0;
+      skip_left_q      <= '0;
+      beat_index_q     <= '0;
+      seg_stripe_q     <= '0;
+      data_done_q      <= '0;
+      job_parity_q     <= 1'b0;
+      next_parity_q    <= 1'b0;
+    end else begin
+      if (beat_pop) begin
+        beat_index_q <= beat_index_q + 1'b1;
+      end
+      unique case (phase_q)
+        RD_IDLE: ;
+        RD_SKIP: begin
+          if (beat_valid) begin
+            skip_left_q <= skip_left_q - CHUNK_LEN_WIDTH'(skip_count);
+            lane_q <= beat_pop ? '0 : lane_q + skip_count;
+            if (CHUNK_LEN_WIDTH'(skip_count) == skip_left_q) begin
+              phase_q <= RD_UNIT;
+            end
+          end
+        end
+        RD_UNIT: begin
+          if (piece_fire) begin
+            lane_q <= (lane_end == STRIPE_LANE_WIDTH'(STRIPE_BYTES)) ? '0 : lane_end;
+            data_done_q <= data_done_q + CHUNK_LEN_WIDTH'(piece_data_count);
+            if (!unit_open_q) begin
+              seg_stripe_q <= first_stripe_q + beat_index_q;
+            end
+            if (piece_job_end) begin
+              unit_open_q <= 1'b0;
+              phase_q <= (beat_pop && beat.last) ? RD_IDLE : RD_DRAIN;
+            end else if (piece_unit_end) begin
+              seg_q            <= seg_q + 1'b1;
+              unit_data_left_q <= next_unit_data;
+              chunk_left_q     <= chunk_left_q - next_unit_data;
+              unit_crc_left_q  <= 3'(CRC_BYTES);
+              unit_open_q      <= 1'b0;
+            end else begin
+              unit_open_q <= 1'b1;
+              unit_data_left_q <= unit_data_left_q - CHUNK_LEN_WIDTH'(piece_data_count);
+              unit_crc_left_q <= unit_crc_left_q - 3'(piece_count - piece_data_count);
+            end
+          end
+        end
+        RD_DRAIN: begin
+          if (beat_valid && beat.last) begin
+            phase_q <= RD_IDLE;
+          end
+        end
+        default: phase_q <= RD_IDLE;
+      endcase
+      if (job_pop) begin
+        seg_log2_q       <= job.job.seg_log2;
+        seg_q            <= job.job.seg_first[SEG_INDEX_WIDTH-1:0];
+        seg_size_q       <= job.seg_size;
+        lane_q           <= job.job.first_offset;
+        skip_left_q      <= job.job.skip_bytes;
+        unit_data_left_q <= job_first_data;
+        chunk_left_q     <= job.chunk_rest - job_first_data;
+        unit_crc_left_q  <= 3'(CRC_BYTES);
+        unit_open_q      <= 1'b0;
+        beat_index_q     <= '0;
+        data_done_q      <= '0;
+        job_parity_q     <= next_parity_q;
+        next_parity_q    <= !next_parity_q;
+        phase_q          <= (job.job.skip_bytes == '0) ? RD_UNIT : RD_SKIP;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_pop) begin
+      kind_q          <= job.job.kind;
+      route_q.decoder <= job.job.decoder;
+      route_q.deflate <= job.job.decoder_deflate;
+      route_q.tag     <= job.job.tag;
+      first_stripe_q  <= job.job.first_stripe;
+    end
+  end
+
+  // Piece fan-out
+  assign piece_meta.kind = kind_q;
+  assign piece_meta.tag = route_q.tag;
+  assign piece_meta.seg = seg_q;
+  assign piece_meta.seg_stripe = unit_open_q ? seg_stripe_q : first_stripe_q + beat_index_q;
+  assign piece_meta.first_stripe = first_stripe_q;
+  assign piece_meta.data_end = data_done_q + CHUNK_LEN_WIDTH'(piece_data_count);
+  assign piece_meta.job_parity = job_parity_q;
+  assign piece_meta.job_last = piece_job_end;
+  assign piece_meta.route = route_q;
+
+  rga_integ_crc_check #(
+      .meta_t(unit_meta_t)
+  ) check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(piece_fire),
+      .in_data(beat.data),
+      .in_lo(lane_q),
+      .in_hi(lane_end),
+      .in_first(!unit_open_q),
+      .in_last(piece_unit_end),
+      .in_meta(piece_meta),
+      .out_valid(check_valid),
+      .out_pass(check_pass),
+      .out_meta(check_meta)
+  );
+
+  assign pack_piece.data = beat.data;
+  assign pack_piece.lo = lane_q;
+  assign pack_piece.count = piece_data_count;
+  assign pack_piece.seg = seg_q;
+  assign pack_piece.seg_end = piece_seg_end;
+  assign pack_piece.chunk_end = piece_seg_end && (chunk_left_q == '0);
+  assign pack_piece.route = route_q;
+
+  rga_integ_rd_pack pack (
+      .clk(clk),
+      .rst_n(rst_n),
+      .split_pack_valid(piece_fire && (piece_data_count != '0)),
+      .split_pack_ready(pack_ready),
+      .split_pack_piece(pack_piece),
+      .pack_dec_valid(integ_dec_beat_valid),
+      .pack_dec_ready(integ_dec_beat_ready),
+      .pack_dec_beat(integ_dec_beat),
+      .pack_dec_route(integ_dec_beat_route),
+      .pack_progress_valid(progress_valid),
+      .pack_progress_count(progress_count),
+      .pack_progress_chunk_last(progress_chunk_last)
+  );
+
+  // Job reports, one status per job and one ECC request per failing job
+  assign ecc_push = check_valid && !check_pass && !job_failed_q;
+  assign status_push = check_valid && check_meta.job_last;
+  assign ecc_entry.kind = check_meta.kind;
+  assign ecc_entry.tag = check_meta.tag;
+  assign ecc_entry.seg = check_meta.seg;
+  assign ecc_entry.seg_stripe = check_meta.seg_stripe;
+  assign ecc_entry.first_stripe = check_meta.first_stripe;
+  assign status_entry.kind = check_meta.kind;
+  assign status_entry.tag = check_meta.tag;
+  assign status_entry.error = job_failed_q || !check_pass;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_failed_q <= 1'b0;
+      fail_count_q <= '0;
+      jobs_open_q  <= '0;
+    end else begin
+      if (check_valid) begin
+        job_failed_q <= !check_meta.job_last && (job_failed_q || !check_pass);
+      end
+      if (check_valid && !check_pass && (fail_count_q != '1)) begin
+        fail_count_q <= fail_count_q + 1'b1;
+      end
+      if (job_pop != status_pop) begin
+        jobs_open_q <= job_pop ? jobs_open_q + 1'b1 : jobs_open_q - 1'b1;
+      end
+    end
+  end
+
+  rga_fifo #(
+      .DEPTH (RD_REPORT_DEPTH),
+      .data_t(ecc_fetch_t)
+  ) ecc_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(ecc_push),
+      .in_ready(ecc_fifo_in_ready),
+      .in_data(ecc_entry),
+      .out_valid(integ_chan_ecc_valid),
+      .out_ready(integ_chan_ecc_ready),
+      .out_data(integ_chan_ecc),
+      .fifo_count(ecc_fifo_count)
+  );
+
+  rga_fifo #(
+      .DEPTH (RD_REPORT_DEPTH),
+      .data_t(rd_status_t)
+  ) status_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(status_push),
+      .in_ready(status_fifo_in_ready),
+      .in_data(status_entry),
+      .out_valid(integ_dispatch_status_valid),
+      .out_ready(integ_dispatch_status_ready),
+      .out_data(integ_dispatch_status),
+      .fifo_count(status_fifo_count)
+  );
+
+  assign status_pop = integ_dispatch_status_valid && integ_dispatch_status_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      integ_csr_log_valid <= 1'b0;
+    end else begin
+      integ_csr_log_valid <= check_valid && !check_pass;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (check_valid && !check_pass) begin
+      integ_csr_log.sub    <= SUB;
+      integ_csr_log.stripe <= check_meta.seg_stripe;
+      integ_csr_log.seg    <= check_meta.seg;
+    end
+  end
+
+  assign integ_csr_crc_fail_count = fail_count_q;
+
+  // Verdicts wait until the decoder holds every byte of their segment
+  assign verdict_in.seg = check_meta.seg;
+  assign verdict_in.pass = check_pass;
+  assign verdict_in.data_end = check_meta.data_end;
+  assign verdict_in.job_parity = check_meta.job_parity;
+  assign verdict_in.route = check_meta.route;
+
+  rga_fifo #(
+      .DEPTH (RD_VERDICT_DEPTH),
+      .data_t(verdict_entry_t)
+  ) verdict_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(check_valid),
+      .in_ready(verdict_fifo_in_ready),
+      .in_data(verdict_in),
+      .out_valid(verdict_head_valid),
+      .out_ready(verdict_release),
+      .out_data(verdict_head),
+      .fifo_count(verdict_fifo_count)
+  );
+
+  assign verdict_release = verdict_head_valid &&
+      ((verdict_head.job_parity != out_parity_q) || (out_done_q >= verdict_head.data_end));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_done_q   <= '0;
+      out_parity_q <= 1'b0;
+      units_open_q <= '0;
+    end else begin
+      if (progress_valid) begin
+        out_done_q   <= progress_chunk_last ? '0 : out_done_q + CHUNK_LEN_WIDTH'(progress_count);
+        out_parity_q <= out_parity_q ^ progress_chunk_last;
+      end
+      if ((piece_fire && piece_unit_end) != verdict_release) begin
+        units_open_q <= verdict_release ? units_open_q - 1'b1 : units_open_q + 1'b1;
+      end
+    end
+  end
+
+  assign integ_dec_verdict_valid = verdict_release;
+  assign integ_dec_verdict.seg   = verdict_head.seg;
+  assign integ_dec_verdict.pass  = verdict_head.pass;
+  assign integ_dec_verdict_route = verdict_head.route;
+
+endmodule

@@ -1,0 +1,12 @@
+`verilator_config
+// Each integrity top uses only part of the unit package and of the generated tables
+lint_off -rule UNUSEDPARAM -file "*rtl/integ/rga_integ_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/integ/rga_integ_table_pkg.sv"
+// The shared FIFO reports its occupancy, and only its own checker reads it here
+lint_off -rule UNUSEDSIGNAL -file "*rtl/integ/rga_integ_rd.sv" -match "*fifo_count*"
+// Checkers take whole structs and look at a few fields
+lint_off -rule UNUSEDSIGNAL -file "*rtl/integ/rga_integ_*_checker.sv"
+// The write side reads the map entry and ignores the page, frame and chunk_last of the header and beats
+lint_off -rule UNUSEDSIGNAL -file "*rtl/integ/rga_integ_wr.sv" -match "*enc_integ_c*"
+// The decoder carries one struct down its pipeline, and the evaluator stage no longer needs the syndromes
+lint_off -rule UNUSEDSIGNAL -file "*rtl/integ/rga_integ_rsdec.sv" -match "*carry_s9*"
