@@ -146,6 +146,9 @@ this table.
        frame stays dirty, the capacity interrupt is raised and the
        eviction is retried later.
      - ``top_capacity_exhausted`` (not yet run), page-lifecycle model
+       variant ``case3_evict_holds_page``; ``test-alloc`` (refusal with
+       ``granted`` low and recovery after frees) and ``test-enc`` (withdraw
+       on refusal), both passing
    * - S4
      - Fill chunks are admitted only when no read's deadline is at risk.
        Under a steady read load they never run, evictions wait for them
@@ -154,7 +157,9 @@ this table.
      - Once the oldest fill chunk has waited 2048 cycles, at least one
        assignment in every 8 on its pool goes to it, sized so that the
        loaded read bound still holds.
-     - ``top_fill_starvation`` and ``top_loaded_latency`` (not yet run)
+     - ``test-dispatch`` (passing: a starving fill waits behind at most 7
+       reads), ``top_fill_starvation`` and ``top_loaded_latency`` (not yet
+       run)
    * - S5
      - Small has two Deflate decoders. Sixteen loaded reads of last lines
        of Deflate-1K chunks need about L + 4300 against 4L + 2880.
