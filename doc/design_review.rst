@@ -30,7 +30,9 @@ this table.
        the write is accepted, and no read passes a queued write to the same
        stripe.
      - ``top_map_thrash`` (not yet run), formal "no range allocated
-       twice" (not yet in place), page-lifecycle model
+       twice" (not yet in place), page-lifecycle model variant
+       ``r1_stale_map_read``, ``test-chan`` (passing: reads held behind a
+       queued write to their stripe)
    * - R2
      - Zero-range steps through a page while its eviction writes a new
        slab. The commit then points the page back at that slab, frees the
@@ -90,7 +92,8 @@ this table.
      - high
      - Error-path reads have reserved credits and their own buffer.
      - ``top_fault_under_load`` with a cycle watchdog (not yet run),
-       ``test-chan`` credit checks (result not yet recorded here)
+       ``test-chan`` (passing: error-path fetches progress with every
+       normal credit in use)
    * - R9
      - A host write to one line of a poisoned page. The eviction's fill
        fails and every outcome is wrong (zeros as OKAY, the write lost, or
@@ -108,7 +111,9 @@ this table.
      - 4K modes always use four segments, and RS passes take at most 12
        cycles at one codeword per cycle. The rule of going straight to
        erasures once a device is named was replaced by S2.
-     - ``top_fault_latency`` on 1K and 4K LZ4 pages (not yet run)
+     - ``top_fault_latency`` on 1K and 4K LZ4 pages (not yet run),
+       ``test-integ`` (passing: RS decoder at 12 cycles, one codeword per
+       cycle)
    * - R11
      - With two token buffers, code construction, mode selection and
        serialization of a Deflate page must share 512 cycles, so
@@ -117,8 +122,9 @@ this table.
      - Three 512-cycle encoder stages over a third token buffer, 1K codes
        built as each histogram closes, serializer at 8 or more tokens per
        cycle.
-     - ``test-enc`` back-to-back throughput check in every mode (result
-       not yet recorded here)
+     - ``test-enc`` back-to-back throughput check in every mode that
+       exists (passing: 512 cycles per page in zero, raw, LZ4-4K and
+       LZ4-1K; Deflate not yet built)
    * - S1
      - A poison request on a raw page sets the poison bit, but a page with
        n = 2 or 4 has no padding for a mask, and a mask without its own
