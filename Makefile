@@ -11,6 +11,12 @@ YOSYS ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 JOBS ?= $(shell nproc)
 
+# Verilator's C++ builds go through ccache when it is installed, so mutant copies reuse them
+export OBJCACHE ?= $(shell command -v ccache 2> /dev/null)
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_BASEDIR ?= /
+export CCACHE_NOHASHDIR ?= true
+
 LINT_WAIVERS := $(sort $(wildcard rtl/lint/*.vlt))
 VERILATOR_SIM_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -j $(JOBS) -CFLAGS -O1

@@ -22,6 +22,7 @@ test-lzc: build-lzc
 	  --dump $(LZC_BUILD)/dump.txt | tee $(LZC_BUILD)/check.log
 
 # The corpus ratio target, read from the last test-lzc run
-test-lzc-ratio: test-lzc
+test-lzc-ratio:
+	@test -f $(LZC_BUILD)/check.log || $(MAKE) --no-print-directory test-lzc
 	@grep "ratio" $(LZC_BUILD)/check.log | head -n 1
 	@! grep -q "^MISS" $(LZC_BUILD)/check.log
