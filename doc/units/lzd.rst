@@ -287,7 +287,7 @@ restart port yet. A failed verdict releases the affected lines with
 Verification
 ------------
 
-The testbench (``dv/lzd``) runs 1,090 jobs generated with a fixed seed by
+The testbench (``dv/lzd``) runs 1,104 jobs generated with a fixed seed by
 ``gen_vectors.py``. Expected data comes from ``lz4.block.decompress`` and
 from a reference parser in ``lzd_model.py``, and the cycle model there is
 written from the rule text. The jobs are:
@@ -329,7 +329,7 @@ stream buffer bound and the sequence queue bounds.
      - Measured
      - Target
    * - Lines checked, all jobs
-     - 21,577, no failure
+     - 21,744, no failure
      - all correct
    * - Worst margin against C(p) + 10, shaped streams (6,192 lines)
      - 1 cycle
@@ -348,6 +348,14 @@ The test passes with the random initial states of seeds 1, 2, 3, 5, 7 and
 For streams that are not shaped the bound is not promised, because long
 literal runs and matches of 274 bytes or more go through the parser's
 slower paths. On this corpus none of them missed it.
+
+The last 14 jobs send each malformed-offset block at full rate, once as a
+fill and once as a host read of the last line, so the parser always runs
+ahead into the fault. A checker bound to ``rga_lzd_parse`` asserts that the
+parser writes no sequence after the first format error of a job and none
+while the job is stopped, and the testbench requires that it saw at least
+one format error. The stop cannot be seen at the decoder's ports, because
+the scheduler halts on the error entry, so this check is white-box.
 
 Timing
 ------
@@ -371,3 +379,4 @@ own recurrence. It had -494 ps until the plan register's enable was moved
 off the late fire decision. The parse, lanes and gather stages are
 dominated by select nets with hundreds of loads, which only placement-based
 buffering can judge, so their timing is still open.
+

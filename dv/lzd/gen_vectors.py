@@ -277,7 +277,8 @@ def main():
         jobs.append(Job(block, chunk, kind=KIND_HOST, req_line=rng.randrange(len(chunk) // 64),
                         segments=rng.choice([1, 2, 4]), label=label + "-host"))
 
-    for label, block, chunk in malformed_blocks(rng, pages):
+    malformed = malformed_blocks(rng, pages)
+    for label, block, chunk in malformed:
         assert model.parse_block(block, len(chunk)).fault is not None, label
         for kind in (KIND_FILL, KIND_HOST):
             jobs.append(Job(block, chunk, kind=kind, req_line=rng.randrange(len(chunk) // 64),
@@ -301,6 +302,17 @@ def main():
         jobs.append(Job(block, page, kind=rng.choice([KIND_HOST, KIND_FILL]), req_line=63,
                         reset_cycle=rng.randint(3, 60), label="reset-%d" % index))
         jobs.append(Job(block, page, label="after-reset-%d" % index))
+
+    # Bad offsets at full rate, so the parser is well ahead of the faulty
+    # sequence when it is found. The host reads ask for the last line, which
+    # is only decided by the final sequence, so they always reach the fault.
+    for label, block, chunk in malformed:
+        if "offset" not in label:
+            continue
+        last_line = len(chunk) // 64 - 1
+        for kind in (KIND_FILL, KIND_HOST):
+            jobs.append(Job(block, chunk, kind=kind, req_line=last_line, mode=MODE_TIMING,
+                            label="malformed-full-rate-" + label))
 
     os.makedirs(args.out, exist_ok=True)
     block_bytes = bytearray()

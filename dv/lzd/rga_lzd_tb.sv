@@ -462,7 +462,11 @@ module rga_lzd_tb;
     $display(
         "lzd: directed streams, %0d lines: %0d later than C(p)+10, worst margin %0d cycles (figure only)",
         directed_lines, directed_late_lines, worst_directed_margin);
-    if (failures == 0 && job_count > 0 && shaped_lines > 0) begin
+    $display(
+        "lzd: parser stopped at each of %0d format errors (target: no queue write after the error)",
+        dut.parse.parse_stop_checker.format_errors);
+    if (failures == 0 && job_count > 0 && shaped_lines > 0 &&
+        dut.parse.parse_stop_checker.format_errors > 0) begin
       $display("lzd: PASS");
       $finish;
     end else begin
