@@ -26,13 +26,14 @@ UNIT_TESTS :=
 LINT_TOPS :=
 ELAB_TOPS :=
 include $(sort $(wildcard dv/*/unit.mk))
+include formal/formal.mk
 
-SV_SOURCES := $(shell find rtl dv -name '*.sv' -not -path '*/$(BUILD_DIR)/*' | sort)
+SV_SOURCES := $(shell find rtl dv formal -name '*.sv' -not -path '*/$(BUILD_DIR)/*' | sort)
 
 .PHONY: help lint lint-format test elab model synth-units mutants clean
 
 help:
-	@echo "targets: lint elab test model synth-units mutants clean"
+	@echo "targets: lint elab test model formal synth-units mutants clean"
 
 # Verilator -Wall and slang on every lint top, for each shipped build
 lint: lint-format

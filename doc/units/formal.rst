@@ -1,0 +1,232 @@
+Formal proofs
+=============
+
+We prove ordering, ownership and response properties of the landed units
+with SymbiYosys. Each proof wraps one unit in a harness at the reduced
+configuration. The harness turns free inputs into legal traffic by
+construction, keeps a little tracking state beside the unit, and states
+every property as one expression over that state. The same harnesses also
+run in Verilator under random stimulus, where each property is written as
+concurrent SVA, so every proved property has a simulation counterpart.
+
+The harnesses only drive and observe the unit's ports. No RTL or unit
+checker is changed for a proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - File
+     - Contents
+   * - ``formal/rga_formal_epoch.sv``, ``alloc_epoch.sby``
+     - Deferred free in ``rga_alloc_epoch``
+   * - ``formal/rga_formal_alloc.sv``, ``alloc.sby``
+     - Slab ownership in ``rga_alloc``
+   * - ``formal/rga_formal_chan.sv``, ``chan.sby``
+     - Stripe tags and read-after-write order in ``rga_chan``
+   * - ``formal/rga_formal_host.sv``, ``host.sby``
+     - Read responses of ``rga_host_axi``
+   * - ``formal/rga_formal_tb.sv``
+     - Random-stimulus run of all four harnesses in Verilator
+   * - ``formal/formal.mk``
+     - Make targets
+
+Running the proofs
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - What it runs
+   * - ``formal``
+     - ``formal-bounded`` and ``formal-sim``
+   * - ``formal-bounded``
+     - The bounded proofs below, each to its stated depth
+   * - ``formal-unbounded``
+     - The unbounded attempts with ``abc pdr`` (see Results)
+   * - ``formal-sim``
+     - The harnesses in Verilator, 200,000 cycles on seed 7 with a reset
+       every 5,000 cycles, assertions on
+
+Until the top Makefile includes the fragment, run
+``make -f Makefile -f formal/formal.mk formal``. Every task writes to
+``build/formal/<proof>_<task>/``. A task passes only when SymbiYosys
+reports PASS, so a timeout, an unknown result or a tool error fails the
+target.
+
+How the harnesses work
+----------------------
+
+Most properties are about one stripe, slab or request at a time. Rather
+than tracking every one, a harness watches a single one chosen by a free
+input that is held constant after reset (a watched stripe, for example).
+Because the solver may pick any value, the proof covers all of them. For
+example, the allocator proof watches stripe ``w`` of subchannel ``s``.
+The harness marks ``w`` owned when a grant covers it and unowned when the
+covering slab is freed. At the free it copies the set of registered
+readers, and each reader that leaves is removed from the copy. A grant
+that covers ``w`` while it is owned, or while the copy is not empty, fails
+the proof.
+
+The environment is built the same way. Readers sit in four slots and
+leave with the epoch they were given. Slabs are freed only from the four
+slots that hold granted slabs. The memory side of ``rga_chan`` answers a
+tag only while it is outstanding. The hazard table side of
+``rga_host_axi`` names requests in AR order and completes each read with
+a frame and, when the frame is not final, one decoded line.
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Assertion
+     - Unit
+     - Statement
+   * - ``release_after_readers_a``
+     - alloc epoch
+     - A deferred free is released only after every reader registered
+       before or in the cycle of its free has left.
+   * - ``release_has_free_a``
+     - alloc epoch
+     - A release is offered only while a free is queued.
+   * - ``empty_matches_a``
+     - alloc epoch
+     - ``epoch_alloc_empty`` is high exactly when no free is queued.
+   * - ``grant_not_owned_a``
+     - alloc
+     - No stripe is granted while a live slab covers it.
+   * - ``grant_after_readers_a``
+     - alloc
+     - No stripe of a freed slab is granted again while a reader
+       registered at the free is still active.
+   * - ``grant_in_area_a``
+     - alloc
+     - Every grant lies inside the slab area of an existing subchannel.
+   * - ``read_tag_free_a``
+     - chan
+     - A read is issued only with a tag that is not outstanding, so the
+       credits of the return rings are never overrun.
+   * - ``read_tag_range_a``
+     - chan
+     - Read tags stay below the 144 ring slots.
+   * - ``read_after_write_a``
+     - chan
+     - A read of a stripe reaches the port only after every write to that
+       stripe queued before (or with) the read job has been accepted.
+   * - ``response_expected_a``
+     - host
+     - Every R beat answers an outstanding read of its ID.
+   * - ``response_in_order_a``
+     - host
+     - The R beat belongs to the oldest outstanding read of its ID and
+       carries that read's response code and data, so no read is answered
+       twice, and reads of one ID are answered in AR order.
+   * - ``response_bounded_a``
+     - host
+     - A complete read at the head of its ID is answered within 16 cycles
+       of R ready, so no accepted read is left without a response.
+
+Results
+-------
+
+A depth of n means steps 0 to n-1, with reset held in step 0, so a proof
+of depth 10 covers the first nine cycles after reset. Times are wall
+clock on a shared 8-core machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 12 16 30
+
+   * - Task
+     - Engine
+     - Depth
+     - Result
+     - Time
+   * - ``alloc_epoch bmc``
+     - ``abc bmc3``
+     - 10
+     - PASS
+     - 89 s
+   * - ``alloc bmc``
+     - ``smtbmc bitwuzla``
+     - 18
+     - PASS
+     - 360 s
+   * - ``chan bmc``
+     - ``smtbmc yices``
+     - 8
+     - PASS
+     - 64 s
+   * - ``host bmc``
+     - ``smtbmc bitwuzla``
+     - 10
+     - PASS
+     - 153 s
+   * - ``alloc_epoch prove``
+     - ``abc pdr``
+     - unbounded
+     - undecided (frame 8)
+     - stopped after 34 min
+   * - ``chan prove``
+     - ``abc pdr``
+     - unbounded
+     - undecided (frame 9)
+     - stopped after 20 min
+   * - ``formal-sim``
+     - Verilator
+     - 200,000 cycles
+     - PASS
+     - 20 s after a build of about 2 minutes
+
+The random run checks every property on every cycle. On seed 7 it sees
+696 grants of a watched stripe, 25,368 stripe reads, 37,172 released
+frees and 39,307 read responses, with a reset every 5,000 cycles.
+
+Every proof is bounded. The solvers slow down sharply after a few steps,
+so the depths are small and miss some of the interesting cases, as listed
+below. The unbounded attempts did not converge, and ``formal-unbounded``
+stops each after 15 minutes and fails. An inductive proof of the epoch
+unit would need invariants that tie the reader counts to the queued tags,
+which the harness does not state yet.
+
+What the proofs leave out
+-------------------------
+
+* ``rga_alloc_epoch``: nine cycles cover only a few frees, so the
+  epoch never wraps its 16 values and the deferred-free queue never fills.
+  The random run wraps the epoch many times, but nothing checks that it
+  fills the queue.
+* ``rga_alloc``: ``csr_alloc_init`` is tied low, so only the init after
+  reset is covered. The slab area is 80 stripes per subchannel from
+  stripe 16. Free-list node contents are left free, but a stack spill
+  takes nine frees of one class and is out of reach at 18 steps, so the
+  DRAM free lists are not exercised at all.
+* ``rga_chan``: error-path and scrub inputs are tied off. Stripe
+  addresses are limited to a 16-stripe window and jobs to one to four
+  stripes, so that requests collide. In the proof the read data RAMs and
+  the output FIFOs of the rings are cut, because their data never reaches
+  the stripe command. Only one read job per run covers the watched stripe, so two
+  jobs reading the same stripe are not checked against each other. In
+  seven cycles after reset only the first few reads and writes reach the
+  port, and the write-drain bound of 296 cycles is far beyond the depth.
+* ``rga_host_axi``: the write side is tied off, so B responses are not
+  covered. Only single-beat reads are driven (AxLEN 0), and at most four
+  reads are outstanding with IDs from four values. Trackers are handed
+  out fresh for the first 256 reads, so reuse of a tracker is out of
+  reach of the bounded proof and is covered only by the random run. The
+  same holds for ``response_bounded_a``, whose 16 cycles cannot elapse
+  within the depth, so only the random run checks it.
+
+Not proved yet
+--------------
+
+* Same-page order needs the hazard table, which is not built.
+* One ECC fetch per CRC failure needs read-side integrity to land.
+* Reads granted within a bound. The read priority and the write-drain
+  limit of ``rga_chan`` need a depth of several hundred cycles for the
+  age limit, which the bounded engines cannot reach.

@@ -1,0 +1,319 @@
+// Random-stimulus run of the proof harnesses with their concurrent assertions
+module rga_formal_tb;
+  import rga_pkg::*;
+  import rga_chan_pkg::*;
+  import rga_alloc_pkg::*;
+
+  localparam int unsigned CYCLES = 200000;
+  localparam int unsigned RESET_INTERVAL = 5000;
+  localparam int unsigned WATCHDOG_CYCLES = CYCLES + 1000;
+  localparam int unsigned ADDR_SPAN = 16;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+
+  always #1 clk = !clk;
+
+  // Epoch harness inputs
+  logic epoch_enter_pick;
+  logic epoch_leave_pick;
+  logic [1:0] epoch_leave_slot;
+  logic epoch_free_valid;
+  slab_free_t epoch_free;
+  logic epoch_release_ready;
+  logic epoch_clear;
+
+  // Allocator harness inputs
+  sub_t alloc_watch_sub;
+  stripe_addr_t alloc_watch_addr;
+  logic alloc_req_valid;
+  slab_class_t alloc_req_class;
+  logic alloc_grant_ready;
+  logic alloc_free_pick;
+  logic [1:0] alloc_free_slot;
+  logic alloc_enter_pick;
+  logic alloc_leave_pick;
+  logic [1:0] alloc_leave_slot;
+  logic [1:0] alloc_read_ready;
+  logic [1:0] alloc_rsp_pick;
+  stripe_data_t alloc_rsp_data;
+  logic [1:0] alloc_write_ready;
+
+  // Subchannel harness inputs
+  stripe_addr_t chan_watch_addr;
+  logic chan_job_valid;
+  read_job_t chan_job;
+  logic chan_map_read_valid;
+  chan_meta_read_t chan_map_read;
+  logic chan_alloc_read_valid;
+  chan_meta_read_t chan_alloc_read;
+  logic chan_integ_write_valid;
+  stripe_write_t chan_integ_write;
+  logic chan_map_write_valid;
+  stripe_write_t chan_map_write;
+  logic chan_alloc_write_valid;
+  stripe_write_t chan_alloc_write;
+  logic chan_cmd_ready;
+  logic chan_rsp_pick;
+  stripe_tag_t chan_rsp_tag;
+  stripe_data_t chan_rsp_data;
+  logic chan_integ_ready;
+  logic chan_ecc_ready;
+  logic chan_map_rsp_ready;
+  logic chan_alloc_rsp_ready;
+
+  // Host harness inputs
+  logic host_ar_valid;
+  logic [1:0] host_ar_id;
+  logic [23:0] host_ar_addr;
+  logic [2:0] host_ar_size;
+  logic [1:0] host_ar_burst;
+  logic host_r_ready;
+  logic host_haz_ready;
+  logic host_frame_pick;
+  logic [1:0] host_frame_slot;
+  logic host_frame_done;
+  logic host_frame_error;
+  logic host_line_pick;
+  logic [1:0] host_line_slot;
+  logic host_line_error;
+
+  rga_formal_host host_harness (
+      .clk(clk),
+      .rst_n(rst_n),
+      .env_ar_valid(host_ar_valid),
+      .env_ar_id(host_ar_id),
+      .env_ar_addr(host_ar_addr),
+      .env_ar_size(host_ar_size),
+      .env_ar_burst(host_ar_burst),
+      .env_r_ready(host_r_ready),
+      .env_haz_ready(host_haz_ready),
+      .env_frame_pick(host_frame_pick),
+      .env_frame_slot(host_frame_slot),
+      .env_frame_done(host_frame_done),
+      .env_frame_error(host_frame_error),
+      .env_line_pick(host_line_pick),
+      .env_line_slot(host_line_slot),
+      .env_line_error(host_line_error)
+  );
+
+  rga_formal_epoch epoch_harness (
+      .clk(clk),
+      .rst_n(rst_n),
+      .env_enter_pick(epoch_enter_pick),
+      .env_leave_pick(epoch_leave_pick),
+      .env_leave_slot(epoch_leave_slot),
+      .env_free_valid(epoch_free_valid),
+      .env_free(epoch_free),
+      .env_release_ready(epoch_release_ready),
+      .env_clear(epoch_clear)
+  );
+
+  rga_formal_alloc alloc_harness (
+      .clk(clk),
+      .rst_n(rst_n),
+      .env_watch_sub(alloc_watch_sub),
+      .env_watch_addr(alloc_watch_addr),
+      .env_req_valid(alloc_req_valid),
+      .env_req_class(alloc_req_class),
+      .env_grant_ready(alloc_grant_ready),
+      .env_free_pick(alloc_free_pick),
+      .env_free_slot(alloc_free_slot),
+      .env_enter_pick(alloc_enter_pick),
+      .env_leave_pick(alloc_leave_pick),
+      .env_leave_slot(alloc_leave_slot),
+      .env_read_ready(alloc_read_ready),
+      .env_rsp_pick(alloc_rsp_pick),
+      .env_rsp_data(alloc_rsp_data),
+      .env_write_ready(alloc_write_ready)
+  );
+
+  rga_formal_chan chan_harness (
+      .clk(clk),
+      .rst_n(rst_n),
+      .env_watch_addr(chan_watch_addr),
+      .env_job_valid(chan_job_valid),
+      .env_job(chan_job),
+      .env_map_read_valid(chan_map_read_valid),
+      .env_map_read(chan_map_read),
+      .env_alloc_read_valid(chan_alloc_read_valid),
+      .env_alloc_read(chan_alloc_read),
+      .env_integ_write_valid(chan_integ_write_valid),
+      .env_integ_write(chan_integ_write),
+      .env_map_write_valid(chan_map_write_valid),
+      .env_map_write(chan_map_write),
+      .env_alloc_write_valid(chan_alloc_write_valid),
+      .env_alloc_write(chan_alloc_write),
+      .env_cmd_ready(chan_cmd_ready),
+      .env_rsp_pick(chan_rsp_pick),
+      .env_rsp_tag(chan_rsp_tag),
+      .env_rsp_data(chan_rsp_data),
+      .env_integ_ready(chan_integ_ready),
+      .env_ecc_ready(chan_ecc_ready),
+      .env_map_rsp_ready(chan_map_rsp_ready),
+      .env_alloc_rsp_ready(chan_alloc_rsp_ready)
+  );
+
+  function automatic logic chance(input int unsigned percent);
+    return ($urandom_range(99) < percent);
+  endfunction
+
+  function automatic stripe_addr_t near_addr();
+    return stripe_addr_t'($urandom_range(ADDR_SPAN - 1));
+  endfunction
+
+  // Epoch stimulus
+  task automatic drive_epoch();
+    epoch_enter_pick = chance(30);
+    epoch_leave_pick = chance(25);
+    epoch_leave_slot = 2'($urandom);
+    epoch_free_valid = chance(20);
+    epoch_free = slab_free_t'({$urandom, $urandom});
+    epoch_release_ready = chance(70);
+    epoch_clear = chance(1);
+  endtask
+
+  // Allocator stimulus, small classes most of the time
+  task automatic drive_alloc();
+    alloc_req_valid = chance(50);
+    alloc_req_class = chance(90) ? slab_class_t'($urandom_range(8, 1)) :
+        slab_class_t'($urandom_range(65, 1));
+    alloc_grant_ready = chance(70);
+    alloc_free_pick = chance(40);
+    alloc_free_slot = 2'($urandom);
+    alloc_enter_pick = chance(30);
+    alloc_leave_pick = chance(25);
+    alloc_leave_slot = 2'($urandom);
+    alloc_read_ready = 2'($urandom);
+    alloc_rsp_pick = 2'($urandom);
+    alloc_rsp_data = '0;
+    alloc_write_ready = 2'($urandom);
+  endtask
+
+  // Subchannel stimulus. Only one read job per reset covers the watched
+  // stripe, as in the proof.
+  task automatic drive_chan();
+    logic covered;
+    covered = chan_harness.watched_q;
+
+    chan_job_valid = chance(40);
+    chan_job = read_job_t'({$urandom, $urandom, $urandom, $urandom});
+    chan_job.kind = chance(70) ? JOB_HOST_READ : JOB_FILL;
+    chan_job.first_stripe = near_addr();
+    chan_job.stripe_count = 7'($urandom_range(3, 0));
+    if ((chan_job.first_stripe <= chan_watch_addr) &&
+        (chan_watch_addr <= chan_job.first_stripe + 32'(chan_job.stripe_count))) begin
+      chan_job_valid = chan_job_valid && !covered;
+      covered = covered || chan_job_valid;
+    end
+
+    chan_map_read_valid = chance(20);
+    chan_map_read = '{id: '0, addr: near_addr()};
+    if (chan_map_read.addr == chan_watch_addr) begin
+      chan_map_read_valid = chan_map_read_valid && !covered;
+      covered = covered || chan_map_read_valid;
+    end
+
+    chan_alloc_read_valid = chance(10);
+    chan_alloc_read = '{id: '0, addr: near_addr()};
+    if (chan_alloc_read.addr == chan_watch_addr) begin
+      chan_alloc_read_valid = chan_alloc_read_valid && !covered;
+    end
+
+    chan_integ_write_valid = chance(30);
+    chan_integ_write = '{kind: JOB_EVICT_WRITE, addr: near_addr(), data: '0, last: chance(20)};
+    chan_map_write_valid = chance(10);
+    chan_map_write = '{kind: JOB_MAP_WRITE, addr: near_addr(), data: '0, last: 1'b1};
+    chan_alloc_write_valid = chance(5);
+    chan_alloc_write = '{kind: JOB_FREELIST_WRITE, addr: near_addr(), data: '0, last: 1'b1};
+    chan_cmd_ready = chance(85);
+    chan_rsp_pick = chance(80);
+    chan_rsp_tag = stripe_tag_t'($urandom_range(RING_TAGS - 1));
+    chan_rsp_data = '0;
+    chan_integ_ready = chance(80);
+    chan_ecc_ready = chance(80);
+    chan_map_rsp_ready = chance(80);
+    chan_alloc_rsp_ready = chance(80);
+  endtask
+
+  // Host stimulus, mostly legal reads inside the open pages
+  task automatic drive_host();
+    host_ar_valid = chance(40);
+    host_ar_id = 2'($urandom);
+    host_ar_addr = chance(80) ? {9'd0, 3'($urandom), 6'($urandom), 6'd0} : 24'($urandom);
+    host_ar_size = chance(90) ? 3'd6 : 3'($urandom);
+    host_ar_burst = chance(95) ? 2'b01 : 2'($urandom);
+    host_r_ready = chance(70);
+    host_haz_ready = chance(70);
+    host_frame_pick = chance(50);
+    host_frame_slot = 2'($urandom);
+    host_frame_done = chance(50);
+    host_frame_error = chance(5);
+    host_line_pick = chance(50);
+    host_line_slot = 2'($urandom);
+    host_line_error = chance(5);
+  endtask
+
+  // Watched stripes are chosen afresh in every reset
+  task automatic pick_watch();
+    alloc_watch_sub  = sub_t'($urandom_range(1));
+    alloc_watch_addr = stripe_addr_t'($urandom_range(95, 16));
+    chan_watch_addr  = near_addr();
+  endtask
+
+  initial begin
+    pick_watch();
+    drive_epoch();
+    drive_alloc();
+    drive_chan();
+    drive_host();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    while (cycle < CYCLES) begin
+      @(negedge clk);
+      cycle++;
+      if ((cycle % RESET_INTERVAL) == 0) begin
+        rst_n = 1'b0;
+        pick_watch();
+      end else if (!rst_n) begin
+        rst_n = 1'b1;
+      end
+      drive_epoch();
+      drive_alloc();
+      drive_chan();
+      drive_host();
+    end
+    $display("watched grants %0d, stripe reads %0d, frees released %0d, read responses %0d",
+             grant_count, read_count, release_count, response_count);
+    if ((grant_count == 0) || (read_count == 0) || (release_count == 0) ||
+        (response_count == 0)) begin
+      $display("FAIL rga_formal_tb: stimulus did not reach the properties");
+      $fatal(1);
+    end
+    $display("PASS rga_formal_tb");
+    $finish;
+  end
+
+  // Activity counts
+  int unsigned grant_count = 0;
+  int unsigned read_count = 0;
+  int unsigned release_count = 0;
+  int unsigned response_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      grant_count += int'(alloc_harness.watch_grant);
+      read_count += int'(chan_harness.port_read);
+      release_count += int'(epoch_harness.release_fire);
+      response_count += int'(host_harness.r_fire);
+    end
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("FAIL rga_formal_tb: watchdog expired");
+    $fatal(1);
+  end
+
+endmodule
