@@ -1,0 +1,9 @@
+`verilator_config
+// Queues sized to the MSHR and write-back counts cannot overflow, so their ready and count outputs stay open
+lint_off -rule PINCONNECTEMPTY -file "*rtl/map/rga_map*.sv"
+// Line and page helpers each take a bit field of their argument
+lint_off -rule UNUSEDSIGNAL -file "*rtl/map/rga_map*.sv" -match "*function variable*"
+// Checkers take whole structs and look at some of their fields
+lint_off -rule UNUSEDSIGNAL -file "*rtl/map/rga_map*_checker.sv"
+// The package also carries figures for the testbench and the hazard table
+lint_off -rule UNUSEDPARAM -file "*rtl/map/rga_map_pkg.sv"

@@ -1,0 +1,774 @@
+// Map cache of 16-byte entries in 16-way sets of four-entry lines, with 32
+// MSHRs, a write-back buffer and the walker. Requests run in order through
+// stages A (tag read), B (tag compare, miss handling, entry read), C (merge)
+// and D (RAM writes and result). A miss parks the request in its line's
+// MSHR, and once the line is installed its waiters are replayed through
+// stage A, in arrival order and ahead of any new request.
+module rga_map
+  import rga_pkg::*;
+  import rga_chan_pkg::*;
+  import rga_map_pkg::*;
+#(
+    parameter rga_cfg_t CFG = CFG_DEFAULT,
+    localparam int unsigned SUBS = CFG.subchannels
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Page-order pipeline
+    input  logic        haz_map_req_valid,
+    output logic        map_haz_req_ready,
+    input  map_req_t    haz_map_req,
+    output logic        map_haz_result_valid,
+    output map_result_t map_haz_result,
+    output logic        map_top_ready,
+
+    // Subchannel metadata queues
+    output logic             map_chan_read_valid  [SUBS],
+    input  logic             map_chan_read_ready  [SUBS],
+    output chan_meta_read_t  map_chan_read        [SUBS],
+    input  logic             chan_map_rsp_valid   [SUBS],
+    output logic             chan_map_rsp_ready   [SUBS],
+    input  chan_meta_rsp_t   chan_map_rsp         [SUBS],
+    output logic             map_chan_write_valid [SUBS],
+    input  logic             map_chan_write_ready [SUBS],
+    output stripe_write_t    map_chan_write       [SUBS],
+    input  logic             chan_write_done_valid[SUBS],
+    input  chan_write_done_t chan_write_done      [SUBS],
+
+    // Uncorrectable map-table stripes
+    output logic       map_csr_error_valid,
+    output map_error_t map_csr_error
+);
+
+  localparam int unsigned SUB_BITS = $clog2(SUBS);
+  localparam int unsigned SETS = CFG.map_entries / (MAP_ENTRIES_PER_STRIPE * MAP_WAYS);
+  localparam int unsigned SET_BITS = $clog2(SETS);
+  localparam int unsigned TAG_WIDTH = CFG.page_width - ENTRY_INDEX_WIDTH - SET_BITS;
+  localparam int unsigned DATA_DEPTH = SETS * MAP_WAYS;
+  localparam int unsigned DATA_ADDR_WIDTH = SET_BITS + WAY_WIDTH;
+  localparam int unsigned MSHR_COUNT_WIDTH = $clog2(MAP_MSHRS + 1);
+  localparam int unsigned WAITER_COUNT_WIDTH = $clog2(MAP_WAITERS + 1);
+
+  typedef logic [SET_BITS-1:0] set_t;
+  typedef logic [TAG_WIDTH-1:0] tag_t;
+  typedef logic [WAY_WIDTH-1:0] way_t;
+
+  typedef struct packed {
+    logic valid;
+    logic dirty;
+    tag_t tag;
+  } way_tag_t;
+
+  typedef struct packed {
+    way_t pointer;
+    way_tag_t [MAP_WAYS-1:0] way;
+  } tag_word_t;
+
+  typedef logic [MAP_ENTRIES_PER_STRIPE-1:0][MAP_ENTRY_BYTES*8-1:0] line_words_t;
+
+  typedef enum logic [1:0] {
+    SOURCE_REQUEST = 2'd0,
+    SOURCE_REPLAY  = 2'd1,
+    SOURCE_INSTALL = 2'd2
+  } source_e;
+
+  // Stage A to B
+  typedef struct packed {
+    source_e   source;
+    map_req_t  req;
+    logic      writes;
+    mshr_t     install_mshr;
+    logic      mshr_match;
+    mshr_t     match_mshr;
+    logic      wb_match;
+    wb_index_t wb_match_index;
+  } op_b_t;
+
+  // Stage B to C
+  typedef struct packed {
+    source_e   source;
+    map_req_t  req;
+    logic      writes;
+    way_t      way;
+    logic      pending;
+    mshr_t     pending_mshr;
+    logic      wb_copy;
+    wb_index_t wb_index;
+    mshr_t     install_mshr;
+    logic      victim_dirty;
+    wb_index_t victim_wb;
+    tag_word_t tag_word;
+  } op_c_t;
+
+  function automatic line_number_t page_line(input page_t page);
+    return page[PAGE_WIDTH-1:ENTRY_INDEX_WIDTH];
+  endfunction
+
+  function automatic set_t line_set(input line_number_t line);
+    return line[SET_BITS-1:0];
+  endfunction
+
+  function automatic tag_t line_tag(input line_number_t line);
+    return line[SET_BITS+:TAG_WIDTH];
+  endfunction
+
+  // Reset clear of the tag RAM
+  logic init_active_q;
+  set_t init_set_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_active_q <= 1'b1;
+      init_set_q <= '0;
+    end else if (init_active_q) begin
+      init_set_q <= init_set_q + 1'b1;
+      if (init_set_q == set_t'(SETS - 1)) begin
+        init_active_q <= 1'b0;
+      end
+    end
+  end
+
+  assign map_top_ready = !init_active_q;
+
+  // Declarations shared across stages
+  logic valid_b;
+  op_b_t op_b;
+  logic valid_c;
+  op_c_t op_c;
+  logic valid_d;
+
+  logic writes_d;
+  set_t set_d;
+  logic install_d;
+  mshr_t install_mshr_d;
+
+  logic [MAP_MSHRS-1:0] mshr_valid_q;
+  line_number_t [MAP_MSHRS-1:0] mshr_line_q;
+  logic [MAP_MSHRS-1:0] mshr_walk_q;
+  logic [MAP_MSHRS-1:0] mshr_dirty_q;
+  waiter_t [MAP_MSHRS-1:0] mshr_head_q;
+  waiter_t [MAP_MSHRS-1:0] mshr_tail_q;
+
+  logic [MAP_WAITERS-1:0] waiter_valid_q;
+  waiter_t [MAP_WAITERS-1:0] waiter_next_q;
+
+  logic [MAP_WB_DEPTH-1:0] wb_map_valid;
+  logic [MAP_WB_DEPTH-1:0] wb_map_full;
+  logic [MAP_WB_DEPTH-1:0] wb_map_ghost;
+  line_number_t [MAP_WB_DEPTH-1:0] wb_map_line;
+  map_line_t [MAP_WB_DEPTH-1:0] wb_map_data;
+
+  logic replay_active_q;
+  logic replay_payload_q;
+  mshr_t replay_mshr_q;
+  waiter_t replay_waiter_q;
+  map_req_t waiter_rdata;
+
+  // An op waits in stage A while an op that writes the tag or entry RAM of
+  // its set is in B, C or D. We hold it instead of forwarding because the
+  // RAMs return the old word on a same-cycle collision.
+  function automatic logic set_busy(input set_t set);
+    return (valid_b && op_b.writes && (line_set(page_line(op_b.req.page)) == set)) ||
+        (valid_c && op_c.writes && (line_set(page_line(op_c.req.page)) == set)) ||
+        (valid_d && writes_d && (set_d == set));
+  endfunction
+
+  // Install candidate
+  logic install_queue_valid;
+  mshr_t install_queue_mshr;
+  logic install_queue_push;
+  mshr_t install_queue_push_mshr;
+  logic install_in_flight;
+  logic install_go;
+  line_number_t install_line;
+
+  assign install_line = mshr_line_q[install_queue_mshr];
+  assign install_in_flight = (valid_b && (op_b.source == SOURCE_INSTALL)) ||
+      (valid_c && (op_c.source == SOURCE_INSTALL)) || (valid_d && install_d);
+  assign install_go = !init_active_q && !replay_active_q && install_queue_valid &&
+      !install_in_flight && !(&wb_map_valid) && !set_busy(
+      line_set(install_line)
+  );
+
+  rga_fifo #(
+      .DEPTH (MAP_MSHRS),
+      .data_t(mshr_t)
+  ) install_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (install_queue_push),
+      .in_ready  (),
+      .in_data   (install_queue_push_mshr),
+      .out_valid (install_queue_valid),
+      .out_ready (install_go),
+      .out_data  (install_queue_mshr),
+      .fifo_count()
+  );
+
+  // Request credit, counting the MSHR and waiter slot the request in B may take
+  logic [MSHR_COUNT_WIDTH-1:0] mshr_free_count;
+  logic [WAITER_COUNT_WIDTH-1:0] waiter_free_count;
+  logic request_in_b;
+  logic request_credit;
+  logic replay_go;
+
+  assign mshr_free_count = MSHR_COUNT_WIDTH'($countones(~mshr_valid_q));
+  assign waiter_free_count = WAITER_COUNT_WIDTH'($countones(~waiter_valid_q));
+  assign request_in_b = valid_b && (op_b.source == SOURCE_REQUEST);
+  assign request_credit = (mshr_free_count > MSHR_COUNT_WIDTH'(request_in_b)) &&
+      (waiter_free_count > WAITER_COUNT_WIDTH'(request_in_b));
+  assign replay_go = replay_payload_q && !set_busy(line_set(page_line(waiter_rdata.page)));
+
+  assign map_haz_req_ready = !init_active_q && !replay_active_q && !install_go &&
+      request_credit && !set_busy(
+      line_set(page_line(haz_map_req.page))
+  );
+
+  // Stage A: pick the op and read its tag word
+  logic accept_a;
+  op_b_t op_a;
+  line_number_t line_a;
+  logic [MAP_MSHRS-1:0] mshr_hits_a;
+  logic [MAP_WB_DEPTH-1:0] wb_hits_a;
+  logic alloc_b;
+  mshr_t alloc_mshr_b;
+
+  assign accept_a = replay_go || install_go || (haz_map_req_valid && map_haz_req_ready);
+
+  always_comb begin
+    op_a = '0;
+    if (replay_go) begin
+      op_a.source = SOURCE_REPLAY;
+      op_a.req = waiter_rdata;
+      op_a.writes = (waiter_rdata.op != MAP_OP_LOOKUP);
+    end else if (install_go) begin
+      op_a.source = SOURCE_INSTALL;
+      op_a.req.page = {install_line, ENTRY_INDEX_WIDTH'(0)};
+      op_a.writes = 1'b1;
+      op_a.install_mshr = install_queue_mshr;
+    end else begin
+      op_a.source = SOURCE_REQUEST;
+      op_a.req = haz_map_req;
+      op_a.writes = (haz_map_req.op != MAP_OP_LOOKUP);
+    end
+    line_a = page_line(op_a.req.page);
+
+    // A line with an MSHR keeps its requests in order behind it
+    for (int mshr = 0; mshr < MAP_MSHRS; mshr++) begin
+      mshr_hits_a[mshr] = mshr_valid_q[mshr] && (mshr_line_q[mshr] == line_a);
+    end
+    for (int entry = 0; entry < MAP_WB_DEPTH; entry++) begin
+      wb_hits_a[entry] = wb_map_valid[entry] && wb_map_full[entry] && !wb_map_ghost[entry] &&
+          (wb_map_line[entry] == line_a);
+    end
+    for (int mshr = MAP_MSHRS - 1; mshr >= 0; mshr--) begin
+      if (mshr_hits_a[mshr]) begin
+        op_a.match_mshr = mshr_t'(mshr);
+      end
+    end
+    for (int entry = MAP_WB_DEPTH - 1; entry >= 0; entry--) begin
+      if (wb_hits_a[entry]) begin
+        op_a.wb_match_index = wb_index_t'(entry);
+      end
+    end
+    op_a.mshr_match = (op_a.source == SOURCE_REQUEST) && (|mshr_hits_a);
+    op_a.wb_match   = |wb_hits_a;
+
+    // The MSHR allocated by the request now in B is not registered yet
+    if ((op_a.source == SOURCE_REQUEST) && alloc_b && (page_line(op_b.req.page) == line_a)) begin
+      op_a.mshr_match = 1'b1;
+      op_a.match_mshr = alloc_mshr_b;
+    end
+  end
+
+  logic tag_read;
+  set_t tag_read_set;
+  logic tag_write;
+  set_t tag_write_set;
+  tag_word_t tag_wdata;
+  tag_word_t tag_rdata;
+
+  assign tag_read = accept_a;
+  assign tag_read_set = line_set(line_a);
+
+  rga_ram_1r1w #(
+      .DEPTH(SETS),
+      .WIDTH($bits(tag_word_t))
+  ) tag_ram (
+      .clk           (clk),
+      .ram_read      (tag_read),
+      .ram_read_addr (tag_read_set),
+      .ram_rdata     (tag_rdata),
+      .ram_write     (tag_write),
+      .ram_write_addr(tag_write_set),
+      .ram_wdata     (tag_wdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_b <= 1'b0;
+    end else begin
+      valid_b <= accept_a;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept_a) begin
+      op_b <= op_a;
+    end
+  end
+
+  // Stage B: tag compare, miss handling and entry read
+  line_number_t line_b;
+  tag_t tag_b;
+  logic [MAP_WAYS-1:0] way_hits_b;
+  logic hit_b;
+  way_t hit_way_b;
+  logic [MAP_WAYS-1:0] way_invalid_b;
+  way_t victim_way_b;
+  logic victim_dirty_b;
+  logic wb_hit_b;
+  logic attach_b;
+  logic alloc_walk_b;
+  logic alloc_wb_b;
+  logic waiter_alloc_b;
+  waiter_t waiter_free_b;
+  wb_index_t wb_free_b;
+  op_c_t op_next_c;
+  logic read_data_b;
+
+  assign line_b = page_line(op_b.req.page);
+  assign tag_b  = line_tag(line_b);
+
+  always_comb begin
+    hit_b = 1'b0;
+    hit_way_b = '0;
+    victim_way_b = tag_rdata.pointer;
+    for (int way = 0; way < MAP_WAYS; way++) begin
+      way_hits_b[way] = tag_rdata.way[way].valid && (tag_rdata.way[way].tag == tag_b);
+      way_invalid_b[way] = !tag_rdata.way[way].valid;
+    end
+    for (int way = MAP_WAYS - 1; way >= 0; way--) begin
+      if (way_hits_b[way]) begin
+        hit_b = 1'b1;
+        hit_way_b = way_t'(way);
+      end
+      if (way_invalid_b[way]) begin
+        victim_way_b = way_t'(way);
+      end
+    end
+    victim_dirty_b = tag_rdata.way[victim_way_b].valid && tag_rdata.way[victim_way_b].dirty;
+  end
+
+  // Free slots, lowest first
+  always_comb begin
+    alloc_mshr_b = '0;
+    waiter_free_b = '0;
+    wb_free_b = '0;
+    for (int mshr = MAP_MSHRS - 1; mshr >= 0; mshr--) begin
+      if (!mshr_valid_q[mshr]) begin
+        alloc_mshr_b = mshr_t'(mshr);
+      end
+    end
+    for (int waiter = MAP_WAITERS - 1; waiter >= 0; waiter--) begin
+      if (!waiter_valid_q[waiter]) begin
+        waiter_free_b = waiter_t'(waiter);
+      end
+    end
+    for (int entry = MAP_WB_DEPTH - 1; entry >= 0; entry--) begin
+      if (!wb_map_valid[entry]) begin
+        wb_free_b = wb_index_t'(entry);
+      end
+    end
+  end
+
+  assign wb_hit_b = op_b.wb_match && wb_map_valid[op_b.wb_match_index] &&
+      !wb_map_ghost[op_b.wb_match_index];
+  assign attach_b = request_in_b && op_b.mshr_match;
+  assign alloc_wb_b = request_in_b && !op_b.mshr_match && !hit_b && wb_hit_b;
+  assign alloc_walk_b = request_in_b && !op_b.mshr_match && !hit_b && !wb_hit_b;
+  assign alloc_b = alloc_wb_b || alloc_walk_b;
+  assign waiter_alloc_b = attach_b || alloc_b;
+
+  logic data_read;
+  logic [DATA_ADDR_WIDTH-1:0] data_read_addr;
+  logic data_write;
+  logic [DATA_ADDR_WIDTH-1:0] data_write_addr;
+  map_line_t data_wdata;
+  map_line_t data_rdata;
+
+  always_comb begin
+    op_next_c = '0;
+    op_next_c.source = op_b.source;
+    op_next_c.req = op_b.req;
+    op_next_c.writes = op_b.writes;
+    op_next_c.tag_word = tag_rdata;
+    op_next_c.install_mshr = op_b.install_mshr;
+    op_next_c.wb_index = op_b.wb_match_index;
+    op_next_c.wb_copy = alloc_wb_b;
+    op_next_c.pending = waiter_alloc_b;
+    op_next_c.pending_mshr = attach_b ? op_b.match_mshr : alloc_mshr_b;
+    read_data_b = 1'b1;
+    if (op_b.source == SOURCE_INSTALL) begin
+      op_next_c.way = victim_way_b;
+      op_next_c.victim_dirty = victim_dirty_b;
+      op_next_c.victim_wb = wb_free_b;
+    end else begin
+      read_data_b   = hit_b && !attach_b;
+      op_next_c.way = hit_way_b;
+    end
+  end
+
+  assign data_read = valid_b && read_data_b;
+  assign data_read_addr = {line_set(line_b), op_next_c.way};
+
+  rga_ram_1r1w #(
+      .DEPTH(DATA_DEPTH),
+      .WIDTH(MAP_LINE_BITS)
+  ) data_ram (
+      .clk           (clk),
+      .ram_read      (data_read),
+      .ram_read_addr (data_read_addr),
+      .ram_rdata     (data_rdata),
+      .ram_write     (data_write),
+      .ram_write_addr(data_write_addr),
+      .ram_wdata     (data_wdata)
+  );
+
+  // Waiting requests
+  logic waiter_read;
+  waiter_t waiter_read_index;
+
+  rga_ram_1r1w #(
+      .DEPTH(MAP_WAITERS),
+      .WIDTH($bits(map_req_t))
+  ) waiter_ram (
+      .clk           (clk),
+      .ram_read      (waiter_read),
+      .ram_read_addr (waiter_read_index),
+      .ram_rdata     (waiter_rdata),
+      .ram_write     (valid_b && waiter_alloc_b),
+      .ram_write_addr(waiter_free_b),
+      .ram_wdata     (op_b.req)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_c <= 1'b0;
+    end else begin
+      valid_c <= valid_b;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_b) begin
+      op_c <= op_next_c;
+    end
+  end
+
+  // Stage C: entry select and merge
+  line_words_t words_c;
+  map_entry_t entry_c;
+  map_entry_t new_entry_c;
+  logic location_match_c;
+  logic applied_c;
+  logic entry_write_c;
+  line_words_t new_words_c;
+  logic final_c;
+  logic wb_fill_c;
+
+  assign words_c = line_words_t'(data_rdata);
+  assign entry_c = map_entry_t'(words_c[op_c.req.page[ENTRY_INDEX_WIDTH-1:0]]);
+  assign final_c = (op_c.source != SOURCE_INSTALL) && !op_c.pending;
+  assign location_match_c = (entry_c.mode != MODE_ZERO) &&
+      (entry_c.sub == op_c.req.entry.sub) &&
+      (entry_c.start_stripe == op_c.req.entry.start_stripe);
+
+  // A poison request on a raw page leaves the entry alone and is answered
+  // with the raw entry, so the caller can start the fill and eviction
+  always_comb begin
+    new_entry_c = entry_c;
+    applied_c   = 1'b0;
+    case (op_c.req.op)
+      MAP_OP_COMMIT: begin
+        new_entry_c = op_c.req.entry;
+        applied_c   = 1'b1;
+      end
+      MAP_OP_ZERO: begin
+        new_entry_c = '0;
+        applied_c   = 1'b1;
+      end
+      MAP_OP_POISON: begin
+        applied_c = location_match_c;
+        new_entry_c.poison = location_match_c && (entry_c.mode != MODE_RAW);
+      end
+      default: begin
+        applied_c = 1'b0;
+      end
+    endcase
+    entry_write_c = final_c && applied_c &&
+        ((op_c.req.op != MAP_OP_POISON) || (entry_c.mode != MODE_RAW));
+    new_words_c = words_c;
+    new_words_c[op_c.req.page[ENTRY_INDEX_WIDTH-1:0]] = new_entry_c;
+  end
+
+  assign wb_fill_c = valid_c && (op_c.source == SOURCE_INSTALL) && op_c.victim_dirty;
+
+  // Stage C to D
+  map_result_t result_d;
+  logic result_valid_d;
+  logic entry_write_d;
+  logic [DATA_ADDR_WIDTH-1:0] data_addr_d;
+  map_line_t words_d;
+  tag_word_t tag_word_d;
+  way_t way_d;
+  logic install_dirty_d;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d <= 1'b0;
+    end else begin
+      valid_d <= valid_c;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_c) begin
+      result_valid_d <= (op_c.source != SOURCE_INSTALL);
+      result_d.op <= op_c.req.op;
+      result_d.id <= op_c.req.id;
+      result_d.page <= op_c.req.page;
+      result_d.status <= op_c.pending ? MAP_RESULT_PENDING : MAP_RESULT_FINAL;
+      result_d.mshr <= op_c.pending ? op_c.pending_mshr : '0;
+      result_d.applied <= final_c && applied_c;
+      result_d.entry <= final_c ? entry_c : '0;
+      writes_d <= op_c.writes;
+      set_d <= line_set(page_line(op_c.req.page));
+      install_d <= (op_c.source == SOURCE_INSTALL);
+      install_mshr_d <= op_c.install_mshr;
+      install_dirty_d <= mshr_dirty_q[op_c.install_mshr];
+      entry_write_d <= entry_write_c;
+      data_addr_d <= {line_set(page_line(op_c.req.page)), op_c.way};
+      words_d <= map_line_t'(new_words_c);
+      tag_word_d <= op_c.tag_word;
+      way_d <= op_c.way;
+    end
+  end
+
+  // Stage D: RAM writes and result
+  map_line_t install_words;
+  tag_word_t tag_next_d;
+
+  always_comb begin
+    tag_next_d = tag_word_d;
+    if (install_d) begin
+      tag_next_d.way[way_d].valid = 1'b1;
+      tag_next_d.way[way_d].dirty = install_dirty_d;
+      tag_next_d.way[way_d].tag = line_tag(page_line(result_d.page));
+      tag_next_d.pointer = way_d + 1'b1;
+    end else begin
+      tag_next_d.way[way_d].dirty = 1'b1;
+    end
+  end
+
+  assign data_write = valid_d && (install_d || entry_write_d);
+  assign data_write_addr = data_addr_d;
+  assign data_wdata = install_d ? install_words : words_d;
+
+  assign tag_write = init_active_q || (valid_d && (install_d || entry_write_d));
+  assign tag_write_set = init_active_q ? init_set_q : set_d;
+  assign tag_wdata = init_active_q ? '0 : tag_next_d;
+
+  assign map_haz_result_valid = valid_d && result_valid_d;
+  assign map_haz_result = result_d;
+
+  // Fetched lines wait here for their install
+  logic fill_valid;
+  logic fill_ready;
+  mshr_t fill_mshr;
+  map_line_t fill_line;
+  logic fill_error;
+  logic line_write;
+  mshr_t line_write_mshr;
+  map_line_t line_wdata;
+
+  assign fill_ready = !(valid_c && op_c.wb_copy);
+  assign line_write = (valid_c && op_c.wb_copy) || (fill_valid && fill_ready);
+  assign line_write_mshr = (valid_c && op_c.wb_copy) ? op_c.pending_mshr : fill_mshr;
+  assign line_wdata = (valid_c && op_c.wb_copy) ? wb_map_data[op_c.wb_index] : fill_line;
+  assign install_queue_push = line_write;
+  assign install_queue_push_mshr = line_write_mshr;
+
+  rga_ram_1r1w #(
+      .DEPTH(MAP_MSHRS),
+      .WIDTH(MAP_LINE_BITS)
+  ) line_ram (
+      .clk           (clk),
+      .ram_read      (install_go),
+      .ram_read_addr (install_queue_mshr),
+      .ram_rdata     (install_words),
+      .ram_write     (line_write),
+      .ram_write_addr(line_write_mshr),
+      .ram_wdata     (line_wdata)
+  );
+
+  // Replay engine
+  logic replay_start;
+  logic replay_last;
+
+  assign replay_start = valid_d && install_d;
+  assign replay_last = (replay_waiter_q == mshr_tail_q[replay_mshr_q]);
+  assign waiter_read = replay_start || (replay_go && !replay_last);
+  assign waiter_read_index = replay_start ? mshr_head_q[install_mshr_d] :
+      waiter_next_q[replay_waiter_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_active_q  <= 1'b0;
+      replay_payload_q <= 1'b0;
+      replay_mshr_q    <= '0;
+      replay_waiter_q  <= '0;
+    end else if (replay_start) begin
+      replay_active_q  <= 1'b1;
+      replay_payload_q <= 1'b1;
+      replay_mshr_q    <= install_mshr_d;
+      replay_waiter_q  <= mshr_head_q[install_mshr_d];
+    end else if (replay_go) begin
+      if (replay_last) begin
+        replay_active_q  <= 1'b0;
+        replay_payload_q <= 1'b0;
+      end else begin
+        replay_waiter_q <= waiter_next_q[replay_waiter_q];
+      end
+    end
+  end
+
+  // MSHRs and waiter lists
+  logic [MAP_MSHRS-1:0] walk_issued;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mshr_valid_q <= '0;
+      mshr_walk_q <= '0;
+      mshr_dirty_q <= '0;
+      waiter_valid_q <= '0;
+    end else begin
+      mshr_walk_q <= mshr_walk_q & ~walk_issued;
+      if (valid_b && alloc_b) begin
+        mshr_valid_q[alloc_mshr_b] <= 1'b1;
+        mshr_walk_q[alloc_mshr_b]  <= alloc_walk_b;
+        mshr_dirty_q[alloc_mshr_b] <= alloc_wb_b;
+      end
+      if (fill_valid && fill_ready) begin
+        mshr_dirty_q[fill_mshr] <= fill_error;
+      end
+      if (valid_b && waiter_alloc_b) begin
+        waiter_valid_q[waiter_free_b] <= 1'b1;
+      end
+      if (replay_go) begin
+        waiter_valid_q[replay_waiter_q] <= 1'b0;
+        if (replay_last) begin
+          mshr_valid_q[replay_mshr_q] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mshr_line_q   <= '0;
+      mshr_head_q   <= '0;
+      mshr_tail_q   <= '0;
+      waiter_next_q <= '0;
+    end else begin
+      if (valid_b && alloc_b) begin
+        mshr_line_q[alloc_mshr_b] <= line_b;
+        mshr_head_q[alloc_mshr_b] <= waiter_free_b;
+        mshr_tail_q[alloc_mshr_b] <= waiter_free_b;
+      end
+      if (valid_b && attach_b) begin
+        mshr_tail_q[op_b.match_mshr] <= waiter_free_b;
+        waiter_next_q[mshr_tail_q[op_b.match_mshr]] <= waiter_free_b;
+      end
+    end
+  end
+
+  // Write-back buffer
+  logic wb_write_valid;
+  logic wb_write_ready;
+  line_number_t wb_write_line;
+  map_line_t wb_write_data;
+
+  rga_map_wb #(
+      .CFG(CFG)
+  ) write_back (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .wb_map_valid         (wb_map_valid),
+      .wb_map_full          (wb_map_full),
+      .wb_map_ghost         (wb_map_ghost),
+      .wb_map_line          (wb_map_line),
+      .wb_map_data          (wb_map_data),
+      .map_wb_reserve       (valid_b && (op_b.source == SOURCE_INSTALL) && victim_dirty_b),
+      .map_wb_reserve_index (wb_free_b),
+      .map_wb_reserve_line  (line_number_t'({tag_rdata.way[victim_way_b].tag, line_set(line_b)})),
+      .map_wb_fill          (wb_fill_c),
+      .map_wb_fill_index    (op_c.victim_wb),
+      .map_wb_fill_data     (data_rdata),
+      .map_wb_ghost         (valid_b && alloc_wb_b),
+      .map_wb_ghost_index   (op_b.wb_match_index),
+      .wb_walk_write_valid  (wb_write_valid),
+      .walk_wb_write_ready  (wb_write_ready),
+      .wb_walk_write_line   (wb_write_line),
+      .wb_walk_write_data   (wb_write_data),
+      .chan_write_done_valid(chan_write_done_valid),
+      .chan_write_done      (chan_write_done)
+  );
+
+  // Walker
+  rga_map_walker #(
+      .CFG(CFG)
+  ) walker (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .map_walk_pending    (mshr_walk_q),
+      .map_walk_line       (mshr_line_q),
+      .walk_map_issued     (walk_issued),
+      .walk_map_fill_valid (fill_valid),
+      .map_walk_fill_ready (fill_ready),
+      .walk_map_fill_mshr  (fill_mshr),
+      .walk_map_fill_line  (fill_line),
+      .walk_map_fill_error (fill_error),
+      .map_walk_write_valid(wb_write_valid),
+      .walk_map_write_ready(wb_write_ready),
+      .map_walk_write_line (wb_write_line),
+      .map_walk_write_data (wb_write_data),
+      .map_chan_read_valid (map_chan_read_valid),
+      .map_chan_read_ready (map_chan_read_ready),
+      .map_chan_read       (map_chan_read),
+      .chan_map_rsp_valid  (chan_map_rsp_valid),
+      .chan_map_rsp_ready  (chan_map_rsp_ready),
+      .chan_map_rsp        (chan_map_rsp),
+      .map_chan_write_valid(map_chan_write_valid),
+      .map_chan_write_ready(map_chan_write_ready),
+      .map_chan_write      (map_chan_write)
+  );
+
+  // Error log
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_csr_error_valid <= 1'b0;
+    end else begin
+      map_csr_error_valid <= fill_valid && fill_ready && fill_error;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_valid && fill_ready && fill_error) begin
+      map_csr_error.sub  <= sub_t'(mshr_line_q[fill_mshr][SUB_BITS-1:0]);
+      map_csr_error.addr <= stripe_addr_t'(mshr_line_q[fill_mshr]) >> SUB_BITS;
+    end
+  end
+
+endmodule
