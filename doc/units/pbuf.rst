@@ -1,0 +1,357 @@
+rga_pbuf page buffer
+====================
+
+The page buffer holds host-written pages in 4 KiB frames (256 in Large, 64
+in Small, 16 in the reduced configuration). Each frame line keeps its 64
+data bytes, a 64-bit byte mask of the bytes that hold data and a poison
+bit, so a line is invalid (mask zero), partial or full (mask all ones).
+Host writes merge into frames, host reads look a line up, fills from the
+decoders complete lines under the mask, and dirty frames stream out to the
+compressors in least-recently-written order. Every request reaches the
+page buffer through the hazard table in ``rga_host``, which decides the
+order, and the page buffer executes it in that order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - File
+     - Contents
+   * - ``rga_pbuf_pkg.sv``
+     - Lane request and result structs, victim offer, stream beat, banking
+       and age constants
+   * - ``rga_pbuf.sv``
+     - Frame tags and state, bank arbitration, free frames, victim offers,
+       page operations, eviction streams
+   * - ``rga_pbuf_lines.sv``
+     - Line RAM banks, forwarding overlay, merges, live-line bits, read
+       results and write completions
+   * - ``rga_pbuf_victim.sv``
+     - Least-recently-written search over the frame registers
+   * - ``rga_pbuf_checker.sv``, ``rga_pbuf_bind.sv``
+     - Assertions
+
+Pipeline
+--------
+
+Every lane runs through three stages, the same ones as the hazard table
+and the map cache.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - A
+     - The request is accepted, which is its place in page order. The page
+       is compared with all frame tags, which are flops. A write to a page
+       without a frame takes the reserved free frame. The line RAM bank is
+       read, and a write also asks the host write buffer for its data.
+   * - B
+     - The RAM word arrives and is overlaid first with the word written at
+       C in the previous cycle and then with the word written at C in this
+       cycle. A write merges its strobed bytes, a fill merges its bytes
+       into the bytes whose mask bit is clear, a read forms its result and
+       a stream read pushes its line into the stream's output FIFO.
+   * - C
+     - The merged word is written back whole. The read result and the
+       write completion leave from registers.
+
+The overlay is needed because the RAM wrappers have no write mask and a
+read of an address written in the same cycle returns the old word. For
+example, two partial writes to line 5 of one frame in consecutive cycles
+followed by a read in the next cycle: the second write sees the first one
+through the current-cycle overlay, and the read sees the second write
+through the previous-cycle overlay.
+
+A read result and a write completion come exactly two cycles after stage
+A. Reads are never refused.
+
+Banks
+-----
+
+The lines are split over eight banks by ``line[2:0]``, each an
+``rga_ram_1r1w`` of ``frames * 8`` words of 577 bits (data, mask and
+poison). A bank serves one read and one write per cycle. Reads have the
+bank first, then writes, then fills, then the eviction streams, so the
+four lanes go in the same cycle whenever they use different banks. A
+write or a fill that loses its bank waits with ready low. Because every
+read-modify-write lane writes its bank exactly two cycles after it read
+it, lanes that did not collide at stage A do not collide at stage C.
+
+Frame state
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - State per frame
+     - Meaning
+   * - tag valid, page
+     - The frame holds this page. At most one frame holds a page.
+   * - dirty
+     - Set at stage A by every write. Cleared by a commit that is not
+       re-dirtied, and by a drop.
+   * - re-dirtied
+     - A write merged into a line after the eviction stream read it.
+   * - eviction phase
+     - None, waiting for its fill, queued for a stream, streaming,
+       streamed (waiting for commit or withdraw).
+   * - withdrawn
+     - The last eviction was withdrawn. The frame is not chosen again
+       until ``alloc_pbuf_retry`` pulses (a slab was released or a slab
+       limit was raised).
+   * - full lines
+     - Count of lines with every mask bit set, which decides whether an
+       eviction needs a fill.
+   * - live lines
+     - One bit per line. A frame's 64 bits are cleared when it is
+       allocated, so a RAM word of the previous page reads as invalid
+       without clearing the RAM.
+   * - write age
+     - Value of a write counter at the frame's latest write.
+
+Writes
+------
+
+A write is ready when its page has a frame or a free frame is reserved,
+and its bank is free. It sets dirty and the write age at stage A, merges
+at B and writes the line at C. A line whose mask becomes all ones loses
+its poison, whether one full-strobe write or several partial writes
+filled it. The completion ``pbuf_host_done`` goes out at C with OKAY.
+
+One free frame is kept reserved in a register, and the free bitmap
+refills it from a priority encoder that looks at registers only, so one
+allocation per cycle is possible without a long path behind the tag
+compare.
+
+Reads
+-----
+
+The result carries ``present`` (a frame holds the page), ``hit`` (the line
+is full), the line's mask, the data under the mask with all other bytes
+zero, and the poison bit. A read that is not a hit takes the miss path,
+and the hazard table copies the bytes and mask into the read's buffer
+entry.
+
+Fills
+-----
+
+A fill line names the frame and the line. It writes only the bytes whose
+mask bit is clear, and the line becomes full. A fill line with ``poison``
+set leaves the data and mask alone and poisons the line unless it is full.
+Fills are accepted only for a frame waiting for its fill.
+
+Eviction
+--------
+
+The page buffer keeps ``FREE_FRAME_LOW`` frames free. While fewer are free
+it offers the least recently written clean frame to the hazard table for a
+drop. While free, clean and evicting frames together are fewer (or while
+``csr_pbuf_flush`` is high) it offers the least recently written dirty
+frame for eviction. The offer is a valid/ready handshake with the hazard
+table, which takes a drop only when nothing of the page waits on the
+frame. The offer may change or fall without being taken, because the
+frame it names can be written in the meantime.
+
+An accepted eviction marks the frame as waiting for its fill, or as queued
+when every line is full. The hazard table either sends fill lines followed
+by ``PBUF_OP_FILL_DONE``, or ``PBUF_OP_FILL_DONE`` at once when the page is
+in zero mode. Queued frames take a free stream, one per compressor. A
+stream reads lines 0 to 63, one whole line per bank access, and delivers
+them in order with the page, the frame, the poison bit and ``last`` on
+line 63. Bytes without a mask bit stream as zero. Each stream has a
+two-line FIFO and only reads a line when the FIFO has room for it.
+
+A write re-dirties the frame if it merges (stage C) into a line that the
+frame's stream already read at stage B in an earlier cycle, or into any
+line once the stream has finished. A write at C and a stream read of the
+same line at B in one cycle do not re-dirty, because the stream sees the
+write through the overlay. The decision is made at C because a write
+accepted before the stream reads its line can still merge after it.
+
+``PBUF_OP_COMMIT`` leaves the frame clean unless it was re-dirtied or a
+write of the frame is still at B or C (such a write merges after the
+finished stream, so it re-dirties). ``PBUF_OP_WITHDRAW`` leaves the frame
+dirty, clears re-dirtied and sets withdrawn.
+
+Drops
+-----
+
+``PBUF_OP_DROP`` (zero-range) drops the page's frame whatever its dirty
+state, and ``PBUF_OP_DROP_CLEAN`` (invalidate) drops it only if it is
+clean and not under eviction. A drop of a page without a frame does
+nothing. Both wait with ready low while a write or fill of the frame is
+still at B or C, so a frame is never reused under a merge in flight.
+
+Victim order
+------------
+
+``rga_pbuf_victim`` sweeps the frames sixteen per cycle through a
+registered four-stage tree and keeps the oldest eligible frame, so a sweep
+over 256 frames takes 16 cycles plus the pipeline. Sweeps alternate
+between clean and dirty frames. Write ages are 16-bit and compared modulo
+2^16. A background pass visits one frame per cycle and pulls any age more
+than 2^14 writes old up to 2^14 behind the counter, which keeps all ages
+within half the range. Frames not written for 2^14 writes therefore tie
+and are taken in frame order.
+
+Ports
+-----
+
+Directions are seen from ``rga_pbuf``. Structs are in ``rga_pbuf_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 8 56
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``csr_pbuf_free_low``
+     - in
+     - ``FREE_FRAME_LOW``
+   * - ``csr_pbuf_flush``
+     - in
+     - Evict every dirty frame while high
+   * - ``alloc_pbuf_retry``
+     - in
+     - Pulse, clears every withdrawn flag
+   * - ``pbuf_csr_free_frames``
+     - out
+     - ``FREE_FRAMES``
+   * - ``haz_pbuf_read_valid``, ``pbuf_haz_read_ready``, ``haz_pbuf_read``
+     - in/out/in
+     - Read lookup (``pbuf_read_req_t``: page, line, tag), ready always
+       high
+   * - ``pbuf_haz_rsp_valid_c_q``, ``pbuf_haz_rsp_c_q``
+     - out
+     - Read result (``pbuf_read_rsp_t``), two cycles after the lookup,
+       no ready
+   * - ``haz_pbuf_write_valid``, ``pbuf_haz_write_ready``,
+       ``haz_pbuf_write``
+     - in/out/in
+     - Write (``pbuf_write_req_t``: page, line, tag, strobes); the
+       handshake is the write's frame reservation
+   * - ``pbuf_host_wbuf_read``, ``pbuf_host_wbuf_tag``,
+       ``host_pbuf_wbuf_data``
+     - out/out/in
+     - Host write-buffer read, data one cycle later
+   * - ``pbuf_host_done_valid_c_q``, ``pbuf_host_done_c_q``
+     - out
+     - Write merged (``pbuf_write_done_t``: tag, OKAY)
+   * - ``fill_pbuf_valid``, ``pbuf_fill_ready``, ``fill_pbuf_line``
+     - in/out/in
+     - Fill line (``pbuf_fill_req_t``: frame, line, data, poison)
+   * - ``haz_pbuf_op_valid``, ``pbuf_haz_op_ready``, ``haz_pbuf_op``
+     - in/out/in
+     - Fill done, commit, withdraw (by frame), drop, drop if clean (by
+       page)
+   * - ``pbuf_haz_victim_valid``, ``haz_pbuf_victim_ready``,
+       ``pbuf_haz_victim``
+     - out/in/out
+     - Drop or eviction offer (``pbuf_victim_t``: kind, page, frame, full)
+   * - ``pbuf_lzc_valid[c]``, ``lzc_pbuf_ready[c]``, ``pbuf_lzc_line[c]``
+     - out/in/out
+     - Eviction stream per compressor (``pbuf_stream_line_t``)
+
+The ready outputs depend on the request in the same cycle: the write and
+fill readies on the tag compare and the banks of the lanes ahead of them,
+and the op ready on the tag compare of the op's page. The hazard table
+must not make its valid outputs depend on these readies.
+
+Rules for the hazard table
+--------------------------
+
+* A drop (offer or op) and a write of the same page are never taken in
+  the same cycle, and neither are an eviction offer and a drop of one
+  page.
+* Fill lines and ``PBUF_OP_FILL_DONE`` go only to a frame waiting for its
+  fill, and commit and withdraw only to a frame whose stream has finished.
+* ``PBUF_OP_DROP`` is sent only for a page with no eviction in flight.
+
+The checker asserts each of these.
+
+Reset
+-----
+
+Every control flop has the asynchronous reset. After reset every frame is
+free. The reserved frame is loaded in the first cycle, so a write to a
+page without a frame is accepted from the second cycle on, while reads
+are accepted from the first. The RAMs are not cleared, because the
+live-line bits mark every word invalid.
+
+Test
+----
+
+``make test-pbuf`` runs ``dv/pbuf/tb_pbuf.sv`` with 16 frames and two
+streams. The testbench stands in for the hazard table, the fill path and
+two compressors, and checks against a byte-level page model written from
+this chapter. It drives random reads, writes with full, partial and
+sparse strobes, fill lines (3% poisoned), fill completions, commits,
+withdraws (15%), zero-range drops and invalidate drops over 24 pages, with
+random ready on the streams and the victim offers and writes held while
+no frame is free. A directed part first writes 16 pages in order, then
+rewrites the first one, and checks that the first four eviction offers are
+pages 1 to 4. The random part runs 200,000 cycles, is reset in mid-traffic
+with a read and a write waiting as reset ends, and runs 200,000 more with
+slower streams.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - How
+   * - Read data, mask, hit and poison
+     - Against the model at the read's acceptance
+   * - Fills never overwrite host bytes
+     - The model merges fills only into unwritten bytes, and reads and
+       streams compare with it
+   * - No written data is lost
+     - A drop is allowed only when every written byte of the frame equals
+       the last committed image, so a missed re-dirty fails here
+   * - Stream data
+     - Lines not written since the eviction started must equal the model
+   * - Re-dirty at every phase
+     - Writes are aimed at pages under eviction, and the writes during
+       fill, stream and encode are counted and must all be nonzero
+   * - Invalidate
+     - A frame known clean must be dropped and a dirty one kept
+   * - Watchdog
+     - The test fails if no write completes and no frame is dropped for
+       4000 cycles
+
+Results from one run (seed 11):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - Reads (hits), writes
+     - 199,970 (66,225), 9,901
+   * - Fill lines, streamed lines
+     - 146,944, 183,130
+   * - Commits, withdraws, drops, zero-range drops
+     - 2,428, 429, 1,382, 1,022
+   * - Writes during fill, stream, encode
+     - 1,020, 2,071, 1,058
+   * - Cycles with all four lanes
+     - 514
+   * - Ordered evictions checked
+     - 4 of 4
+   * - Read result latency
+     - 2 cycles from stage A
+
+Not built yet
+-------------
+
+* The ports are this unit's own and are reconciled with the hazard table
+  and the map cache when ``rga_top`` is built.
+* Per-line poison is kept and streamed, but the raw line-poison mask is
+  assembled by the encoder from the streamed poison bits.
+* No synthesis run has been made of this unit.

@@ -1,0 +1,5 @@
+-f rtl/common/common.f
+rtl/pbuf/rga_pbuf_pkg.sv
+rtl/pbuf/rga_pbuf_victim.sv
+rtl/pbuf/rga_pbuf_lines.sv
+rtl/pbuf/rga_pbuf.sv

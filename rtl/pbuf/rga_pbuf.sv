@@ -1,0 +1,673 @@
+// Page buffer: frame tags and state, lane arbitration, victim offers and eviction streams
+//
+// Requests enter at stage A, where the page is compared with every frame tag
+// in flops and each lane is given its line RAM bank, reads first. The line
+// store (rga_pbuf_lines) reads, merges and writes back the line at B and C.
+// Eviction streams read one whole line per access and take any bank the host
+// lanes and fills leave free, so they never hold up a host request.
+module rga_pbuf
+  import rga_pkg::*;
+  import rga_pbuf_pkg::*;
+#(
+    parameter rga_cfg_t CFG = CFG_DEFAULT,
+    localparam int unsigned FRAMES = CFG.frames,
+    localparam int unsigned STREAMS = CFG.compressors,
+    localparam int unsigned FRAME_BITS = $clog2(FRAMES),
+    localparam int unsigned STREAM_BITS = (STREAMS > 1) ? $clog2(STREAMS) : 1,
+    localparam int unsigned FREE_COUNT_WIDTH = FRAME_BITS + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Configuration and status
+    input  logic [FREE_LOW_WIDTH-1:0] csr_pbuf_free_low,
+    input  logic                      csr_pbuf_flush,
+    input  logic                      alloc_pbuf_retry,
+    output logic [FREE_LOW_WIDTH-1:0] pbuf_csr_free_frames,
+
+    // Host reads
+    input  logic           haz_pbuf_read_valid,
+    output logic           pbuf_haz_read_ready,
+    input  pbuf_read_req_t haz_pbuf_read,
+    output logic           pbuf_haz_rsp_valid_c_q,
+    output pbuf_read_rsp_t pbuf_haz_rsp_c_q,
+
+    // Host writes
+    input  logic             haz_pbuf_write_valid,
+    output logic             pbuf_haz_write_ready,
+    input  pbuf_write_req_t  haz_pbuf_write,
+    output logic             pbuf_host_wbuf_read,
+    output write_tag_t       pbuf_host_wbuf_tag,
+    input  line_data_t       host_pbuf_wbuf_data,
+    output logic             pbuf_host_done_valid_c_q,
+    output pbuf_write_done_t pbuf_host_done_c_q,
+
+    // Fill lines from the decoders
+    input  logic           fill_pbuf_valid,
+    output logic           pbuf_fill_ready,
+    input  pbuf_fill_req_t fill_pbuf_line,
+
+    // Page operations
+    input  logic         haz_pbuf_op_valid,
+    output logic         pbuf_haz_op_ready,
+    input  pbuf_op_req_t haz_pbuf_op,
+
+    // Victim offers
+    output logic         pbuf_haz_victim_valid,
+    input  logic         haz_pbuf_victim_ready,
+    output pbuf_victim_t pbuf_haz_victim,
+
+    // Eviction streams, one per compressor
+    output logic              pbuf_lzc_valid[STREAMS],
+    input  logic              lzc_pbuf_ready[STREAMS],
+    output pbuf_stream_line_t pbuf_lzc_line [STREAMS]
+);
+
+  typedef logic [FRAME_BITS-1:0] frame_index_t;
+  typedef logic [STREAM_BITS-1:0] stream_t;
+  typedef logic [FREE_COUNT_WIDTH-1:0] free_count_t;
+  typedef logic [$clog2(STREAM_DEPTH+1)-1:0] credit_t;
+
+  typedef struct packed {
+    logic active;
+    frame_index_t frame;
+    page_t page;
+    line_count_t issued;
+    line_count_t read;
+    credit_t outstanding;
+  } stream_slot_t;
+
+  // Frame state
+  logic         [FRAMES-1:0] tag_valid_q;
+  page_t                     tag_page_q        [ FRAMES];
+  logic         [FRAMES-1:0] dirty_q;
+  logic         [FRAMES-1:0] redirty_q;
+  logic         [FRAMES-1:0] withdrawn_q;
+  evict_phase_e              phase_q           [ FRAMES];
+  line_count_t               full_lines_q      [ FRAMES];
+  age_t                      age_q             [ FRAMES];
+
+  logic         [FRAMES-1:0] free_q;
+  logic                      reserve_valid_q;
+  frame_index_t              reserve_frame_q;
+  free_count_t               free_count_q;
+  free_count_t               clean_count_q;
+  free_count_t               evicting_count_q;
+  age_t                      write_age_q;
+
+  logic                      write_redirty_c;
+  stream_slot_t              slot_q            [STREAMS];
+
+  // Tag lookups
+  logic                      read_hit_a;
+  frame_index_t              read_frame_a;
+  logic                      write_hit_a;
+  frame_index_t              write_frame_hit_a;
+  logic                      op_hit_a;
+  frame_index_t              op_frame_hit_a;
+
+  always_comb begin
+    read_hit_a        = 1'b0;
+    read_frame_a      = '0;
+    write_hit_a       = 1'b0;
+    write_frame_hit_a = '0;
+    op_hit_a          = 1'b0;
+    op_frame_hit_a    = '0;
+    for (int f = 0; f < FRAMES; f++) begin
+      if (tag_valid_q[f] && (tag_page_q[f] == haz_pbuf_read.page)) begin
+        read_hit_a   = 1'b1;
+        read_frame_a = read_frame_a | frame_index_t'(f);
+      end
+      if (tag_valid_q[f] && (tag_page_q[f] == haz_pbuf_write.page)) begin
+        write_hit_a       = 1'b1;
+        write_frame_hit_a = write_frame_hit_a | frame_index_t'(f);
+      end
+      if (tag_valid_q[f] && (tag_page_q[f] == haz_pbuf_op.page)) begin
+        op_hit_a       = 1'b1;
+        op_frame_hit_a = op_frame_hit_a | frame_index_t'(f);
+      end
+    end
+  end
+
+  // Bank arbitration, reads first
+  logic         read_go_a;
+  logic         write_go_a;
+  logic         write_alloc_a;
+  frame_index_t write_frame_a;
+  logic         fill_go_a;
+  logic         stream_go_a;
+  stream_t      stream_pick_a;
+  stream_t      stream_rr_q;
+
+  assign pbuf_haz_read_ready = 1'b1;
+  assign read_go_a = haz_pbuf_read_valid;
+
+  assign pbuf_haz_write_ready = (write_hit_a || reserve_valid_q) && !(read_go_a && (line_bank(
+      haz_pbuf_read.line
+  ) == line_bank(
+      haz_pbuf_write.line
+  )));
+  assign write_go_a = haz_pbuf_write_valid && pbuf_haz_write_ready;
+  assign write_alloc_a = write_go_a && !write_hit_a;
+  assign write_frame_a = write_hit_a ? write_frame_hit_a : reserve_frame_q;
+  assign pbuf_fill_ready = !(read_go_a && (line_bank(
+      haz_pbuf_read.line
+  ) == line_bank(
+      fill_pbuf_line.line
+  ))) && !(write_go_a && (line_bank(
+      haz_pbuf_write.line
+  ) == line_bank(
+      fill_pbuf_line.line
+  )));
+  assign fill_go_a = fill_pbuf_valid && pbuf_fill_ready;
+
+  // Stream reads take a bank nobody else wants, round robin over streams
+  logic    [STREAMS-1:0] stream_want_a;
+  credit_t               stream_pop_count[STREAMS];
+  logic                  stream_pop      [STREAMS];
+  int                    stream_index;
+
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      stream_pop_count[s] = credit_t'(stream_pop[s]);
+      stream_want_a[s] = slot_q[s].active && !slot_q[s].issued[LINE_INDEX_WIDTH] &&
+          ((slot_q[s].outstanding - stream_pop_count[s]) < credit_t'(STREAM_DEPTH)) &&
+          !(read_go_a &&
+            (line_bank(haz_pbuf_read.line) == line_bank(slot_q[s].issued[LINE_INDEX_WIDTH-1:0]))) &&
+          !(write_go_a && (line_bank(haz_pbuf_write.line) ==
+                           line_bank(slot_q[s].issued[LINE_INDEX_WIDTH-1:0]))) &&
+          !(fill_go_a &&
+            (line_bank(fill_pbuf_line.line) == line_bank(slot_q[s].issued[LINE_INDEX_WIDTH-1:0])));
+    end
+    stream_go_a   = 1'b0;
+    stream_pick_a = '0;
+    for (int k = STREAMS - 1; k >= 0; k--) begin
+      stream_index = int'(stream_rr_q) + k;
+      if (stream_index >= STREAMS) begin
+        stream_index = stream_index - STREAMS;
+      end
+      if (stream_want_a[stream_index]) begin
+        stream_go_a   = 1'b1;
+        stream_pick_a = stream_t'(stream_index);
+      end
+    end
+  end
+
+  line_t        stream_line_a;
+  page_t        stream_page_a;
+  frame_index_t stream_frame_a;
+
+  assign stream_line_a  = slot_q[stream_pick_a].issued[LINE_INDEX_WIDTH-1:0];
+  assign stream_page_a  = slot_q[stream_pick_a].page;
+  assign stream_frame_a = slot_q[stream_pick_a].frame;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_rr_q <= '0;
+    end else if (stream_go_a) begin
+      stream_rr_q <= (int'(stream_pick_a) == STREAMS - 1) ? '0 : stream_pick_a + 1'b1;
+    end
+  end
+
+  // Write data from the host write buffer arrives at B
+  assign pbuf_host_wbuf_read = write_go_a;
+  assign pbuf_host_wbuf_tag  = haz_pbuf_write.tag;
+
+  // Line store
+  logic              stream_b_valid;
+  stream_t           stream_b_stream;
+  frame_index_t      stream_b_frame;
+  line_t             stream_b_line;
+  pbuf_stream_line_t stream_beat_b;
+  logic              write_b_valid;
+  frame_index_t      write_b_frame;
+  logic              fill_b_valid;
+  frame_index_t      fill_b_frame;
+  logic              write_c_valid;
+  frame_index_t      write_c_frame;
+  line_t             write_c_line;
+  logic              write_c_now_full;
+  logic              fill_c_valid;
+  frame_index_t      fill_c_frame;
+  logic              fill_c_now_full;
+
+  rga_pbuf_lines #(
+      .FRAMES (FRAMES),
+      .STREAMS(STREAMS)
+  ) lines (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_go_a(read_go_a),
+      .read_req_a(haz_pbuf_read),
+      .read_present_a(read_hit_a),
+      .read_frame_a(read_frame_a),
+      .write_go_a(write_go_a),
+      .write_req_a(haz_pbuf_write),
+      .write_frame_a(write_frame_a),
+      .fill_go_a(fill_go_a),
+      .fill_req_a(fill_pbuf_line),
+      .stream_go_a(stream_go_a),
+      .stream_pick_a(stream_pick_a),
+      .stream_frame_a(stream_frame_a),
+      .stream_page_a(stream_page_a),
+      .stream_line_a(stream_line_a),
+      .alloc_a(write_alloc_a),
+      .alloc_frame_a(reserve_frame_q),
+      .host_pbuf_wbuf_data(host_pbuf_wbuf_data),
+      .stream_b_valid(stream_b_valid),
+      .stream_b_stream(stream_b_stream),
+      .stream_b_frame(stream_b_frame),
+      .stream_b_line(stream_b_line),
+      .stream_beat_b(stream_beat_b),
+      .write_b_valid(write_b_valid),
+      .write_b_frame(write_b_frame),
+      .fill_b_valid(fill_b_valid),
+      .fill_b_frame(fill_b_frame),
+      .write_c_valid(write_c_valid),
+      .write_c_frame(write_c_frame),
+      .write_c_line(write_c_line),
+      .write_c_now_full(write_c_now_full),
+      .fill_c_valid(fill_c_valid),
+      .fill_c_frame(fill_c_frame),
+      .fill_c_now_full(fill_c_now_full),
+      .pbuf_haz_rsp_valid_c_q(pbuf_haz_rsp_valid_c_q),
+      .pbuf_haz_rsp_c_q(pbuf_haz_rsp_c_q),
+      .pbuf_host_done_valid_c_q(pbuf_host_done_valid_c_q),
+      .pbuf_host_done_c_q(pbuf_host_done_c_q)
+  );
+
+  // Eviction streams
+  logic stream_in_valid[STREAMS];
+  logic stream_in_ready[STREAMS];
+
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_stream
+    assign stream_in_valid[s] = stream_b_valid && (int'(stream_b_stream) == s);
+    assign stream_pop[s] = pbuf_lzc_valid[s] && lzc_pbuf_ready[s];
+
+    rga_fifo #(
+        .DEPTH (STREAM_DEPTH),
+        .data_t(pbuf_stream_line_t)
+    ) stream_fifo (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(stream_in_valid[s]),
+        .in_ready(stream_in_ready[s]),
+        .in_data(stream_beat_b),
+        .out_valid(pbuf_lzc_valid[s]),
+        .out_ready(lzc_pbuf_ready[s]),
+        .out_data(pbuf_lzc_line[s]),
+        .fifo_count()
+    );
+  end
+
+  // Next queued frame to stream
+  logic         queue_pick_valid_q;
+  frame_index_t queue_pick_q;
+  logic         queue_pick_valid;
+  frame_index_t queue_pick;
+
+  always_comb begin
+    queue_pick_valid = 1'b0;
+    queue_pick       = '0;
+    for (int f = FRAMES - 1; f >= 0; f--) begin
+      if (phase_q[f] == EVICT_QUEUED) begin
+        queue_pick_valid = 1'b1;
+        queue_pick       = frame_index_t'(f);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_pick_valid_q <= 1'b0;
+      queue_pick_q       <= '0;
+    end else begin
+      queue_pick_valid_q <= queue_pick_valid;
+      queue_pick_q       <= queue_pick;
+    end
+  end
+
+  logic    stream_start;
+  stream_t stream_start_slot;
+
+  always_comb begin
+    stream_start      = 1'b0;
+    stream_start_slot = '0;
+    for (int s = STREAMS - 1; s >= 0; s--) begin
+      if (!slot_q[s].active && (slot_q[s].outstanding == '0)) begin
+        stream_start      = 1'b1;
+        stream_start_slot = stream_t'(s);
+      end
+    end
+    stream_start = stream_start && queue_pick_valid_q && (phase_q[queue_pick_q] == EVICT_QUEUED);
+  end
+
+  logic         stream_done_b;
+  frame_index_t stream_done_frame_b;
+
+  assign stream_done_b = stream_b_valid && (stream_b_line == line_t'(LINES_PER_PAGE - 1));
+  assign stream_done_frame_b = stream_b_frame;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < STREAMS; s++) begin
+        slot_q[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < STREAMS; s++) begin
+        if (stream_start && (int'(stream_start_slot) == s)) begin
+          slot_q[s].active <= 1'b1;
+          slot_q[s].frame  <= queue_pick_q;
+          slot_q[s].page   <= tag_page_q[queue_pick_q];
+          slot_q[s].issued <= '0;
+          slot_q[s].read   <= '0;
+        end
+        if (stream_go_a && (int'(stream_pick_a) == s)) begin
+          slot_q[s].issued <= slot_q[s].issued + 1'b1;
+        end
+        if (stream_b_valid && (int'(stream_b_stream) == s)) begin
+          slot_q[s].read <= slot_q[s].read + 1'b1;
+          if (stream_done_b) begin
+            slot_q[s].active <= 1'b0;
+          end
+        end
+        if ((stream_go_a && (int'(stream_pick_a) == s)) != stream_pop[s]) begin
+          slot_q[s].outstanding <= stream_pop[s] ? slot_q[s].outstanding - 1'b1 :
+              slot_q[s].outstanding + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Re-dirty: the stream of this frame has already read the line, or has finished
+  always_comb begin
+    write_redirty_c = (phase_q[write_c_frame] == EVICT_ENCODE);
+    for (int s = 0; s < STREAMS; s++) begin
+      if (slot_q[s].active && (slot_q[s].frame == write_c_frame) &&
+          (slot_q[s].read > line_count_t'(write_c_line))) begin
+        write_redirty_c = 1'b1;
+      end
+    end
+    write_redirty_c = write_redirty_c && write_c_valid;
+  end
+
+  // Page operations
+  logic         op_go_a;
+  logic         op_busy_a;
+  frame_index_t op_frame_a;
+  logic         commit_a;
+  logic         withdraw_a;
+  logic         fill_done_a;
+  logic         op_drop_a;
+  logic         commit_redirty_a;
+
+  assign op_frame_a = (haz_pbuf_op.op == PBUF_OP_DROP || haz_pbuf_op.op == PBUF_OP_DROP_CLEAN) ?
+      op_frame_hit_a : haz_pbuf_op.frame[FRAME_BITS-1:0];
+
+  // A drop waits until no merge of its frame is left in the pipeline
+  assign op_busy_a = (write_b_valid && (write_b_frame == op_frame_a)) ||
+      (write_c_valid && (write_c_frame == op_frame_a)) ||
+      (fill_b_valid && (fill_b_frame == op_frame_a)) ||
+      (fill_c_valid && (fill_c_frame == op_frame_a));
+  assign pbuf_haz_op_ready = !((haz_pbuf_op.op == PBUF_OP_DROP ||
+                                haz_pbuf_op.op == PBUF_OP_DROP_CLEAN) && op_hit_a && op_busy_a);
+  assign op_go_a = haz_pbuf_op_valid && pbuf_haz_op_ready;
+
+  assign commit_a = op_go_a && (haz_pbuf_op.op == PBUF_OP_COMMIT);
+  assign withdraw_a = op_go_a && (haz_pbuf_op.op == PBUF_OP_WITHDRAW);
+  assign fill_done_a = op_go_a && (haz_pbuf_op.op == PBUF_OP_FILL_DONE);
+  assign op_drop_a = op_go_a && op_hit_a &&
+      ((haz_pbuf_op.op == PBUF_OP_DROP) ||
+       ((haz_pbuf_op.op == PBUF_OP_DROP_CLEAN) && !dirty_q[op_frame_a] &&
+        (phase_q[op_frame_a] == EVICT_NONE)));
+
+  // Writes still in flight after a finished stream re-dirty the frame they merge into
+  assign commit_redirty_a = redirty_q[op_frame_a] ||
+      (write_b_valid && (write_b_frame == op_frame_a)) ||
+      (write_c_valid && (write_c_frame == op_frame_a));
+
+  // Victim offers
+  logic                      victim_evict_valid_q;
+  frame_t                    victim_evict_frame_q;
+  logic                      victim_drop_valid_q;
+  frame_t                    victim_drop_frame_q;
+  logic         [FRAMES-1:0] evict_ok;
+  logic         [FRAMES-1:0] drop_ok;
+  logic                      drop_wanted_q;
+  logic                      evict_wanted_q;
+  frame_index_t              victim_evict_index;
+  frame_index_t              victim_drop_index;
+  logic                      offer_drop;
+  logic                      offer_evict;
+  logic                      victim_go;
+  logic                      victim_drop_go;
+  logic                      victim_evict_go;
+  frame_index_t              victim_frame;
+
+  always_comb begin
+    for (int f = 0; f < FRAMES; f++) begin
+      evict_ok[f] = tag_valid_q[f] && dirty_q[f] && !withdrawn_q[f] && (phase_q[f] == EVICT_NONE);
+      drop_ok[f]  = tag_valid_q[f] && !dirty_q[f] && (phase_q[f] == EVICT_NONE);
+    end
+  end
+
+  rga_pbuf_victim #(
+      .FRAMES(FRAMES)
+  ) victim (
+      .clk(clk),
+      .rst_n(rst_n),
+      .frame_victim_evict_ok(evict_ok),
+      .frame_victim_drop_ok(drop_ok),
+      .frame_victim_age(age_q),
+      .victim_evict_valid_q(victim_evict_valid_q),
+      .victim_evict_frame_q(victim_evict_frame_q),
+      .victim_drop_valid_q(victim_drop_valid_q),
+      .victim_drop_frame_q(victim_drop_frame_q)
+  );
+
+  assign victim_evict_index = victim_evict_frame_q[FRAME_BITS-1:0];
+  assign victim_drop_index = victim_drop_frame_q[FRAME_BITS-1:0];
+
+  // The sweep result may be stale, so check the frame again before offering it
+  assign offer_drop = drop_wanted_q && victim_drop_valid_q && drop_ok[victim_drop_index];
+  assign offer_evict = !offer_drop && evict_wanted_q && victim_evict_valid_q &&
+      evict_ok[victim_evict_index];
+  assign victim_frame = offer_drop ? victim_drop_index : victim_evict_index;
+
+  assign pbuf_haz_victim_valid = offer_drop || offer_evict;
+  assign pbuf_haz_victim.kind = offer_drop ? VICTIM_DROP : VICTIM_EVICT;
+  assign pbuf_haz_victim.page = tag_page_q[victim_frame];
+  assign pbuf_haz_victim.frame = frame_t'(victim_frame);
+  assign pbuf_haz_victim.full = (full_lines_q[victim_frame] == line_count_t'(LINES_PER_PAGE));
+
+  assign victim_go = pbuf_haz_victim_valid && haz_pbuf_victim_ready;
+  assign victim_drop_go = victim_go && offer_drop;
+  assign victim_evict_go = victim_go && offer_evict;
+
+  // Free frames: a bitmap plus one frame reserved ahead for the next allocation
+  logic         refill;
+  frame_index_t refill_frame;
+  logic         free_any;
+
+  always_comb begin
+    free_any     = 1'b0;
+    refill_frame = '0;
+    for (int f = FRAMES - 1; f >= 0; f--) begin
+      if (free_q[f]) begin
+        free_any     = 1'b1;
+        refill_frame = frame_index_t'(f);
+      end
+    end
+  end
+
+  assign refill = (!reserve_valid_q || write_alloc_a) && free_any;
+
+  // Frame counters
+  logic        drop_same;
+  free_count_t drops;
+  free_count_t clean_up;
+  free_count_t clean_down;
+  logic        write_to_clean;
+  logic        commit_clean;
+
+  assign drop_same = victim_drop_go && op_drop_a && (victim_drop_index == op_frame_a);
+  assign drops = free_count_t'(victim_drop_go) + free_count_t'(op_drop_a && !drop_same);
+  assign write_to_clean = write_go_a && write_hit_a && !dirty_q[write_frame_a];
+  assign commit_clean = commit_a && !commit_redirty_a &&
+      !(write_go_a && (write_frame_a == op_frame_a));
+  assign clean_up = free_count_t'(commit_clean);
+  assign clean_down = free_count_t'(write_to_clean) + free_count_t'(victim_drop_go) +
+      free_count_t'(op_drop_a && !drop_same && !dirty_q[op_frame_a]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q           <= '1;
+      reserve_valid_q  <= 1'b0;
+      reserve_frame_q  <= '0;
+      free_count_q     <= free_count_t'(FRAMES);
+      clean_count_q    <= '0;
+      evicting_count_q <= '0;
+      drop_wanted_q    <= 1'b0;
+      evict_wanted_q   <= 1'b0;
+      write_age_q      <= '0;
+    end else begin
+      for (int f = 0; f < FRAMES; f++) begin
+        if ((refill && (refill_frame == frame_index_t'(f))) ||
+            (victim_drop_go && (victim_drop_index == frame_index_t'(f))) ||
+            (op_drop_a && (op_frame_a == frame_index_t'(f)))) begin
+          free_q[f] <= !(refill && (refill_frame == frame_index_t'(f)));
+        end
+      end
+      if (refill) begin
+        reserve_frame_q <= refill_frame;
+      end
+      if (refill || write_alloc_a) begin
+        reserve_valid_q <= refill;
+      end
+      free_count_q  <= free_count_q + drops - free_count_t'(write_alloc_a);
+      clean_count_q <= clean_count_q + clean_up - clean_down;
+      if (victim_evict_go || commit_a || withdraw_a) begin
+        evicting_count_q <= evicting_count_q + free_count_t'(victim_evict_go) -
+            free_count_t'(commit_a || withdraw_a);
+      end
+      drop_wanted_q <= ({{(FREE_LOW_WIDTH - FREE_COUNT_WIDTH) {1'b0}}, free_count_q} <
+                        csr_pbuf_free_low);
+      evict_wanted_q <= csr_pbuf_flush ||
+          ({{(FREE_LOW_WIDTH - FREE_COUNT_WIDTH) {1'b0}}, free_count_q} +
+           {{(FREE_LOW_WIDTH - FREE_COUNT_WIDTH) {1'b0}}, clean_count_q} +
+           {{(FREE_LOW_WIDTH - FREE_COUNT_WIDTH) {1'b0}}, evicting_count_q} < csr_pbuf_free_low);
+      if (write_go_a) begin
+        write_age_q <= write_age_q + 1'b1;
+      end
+    end
+  end
+
+  assign pbuf_csr_free_frames = FREE_LOW_WIDTH'(free_count_q);
+
+  // Age clamp sweep keeps every age within a quarter of the range of the newest
+  frame_index_t clamp_index_q;
+  age_t         clamp_distance;
+
+  assign clamp_distance = write_age_q - age_q[clamp_index_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clamp_index_q <= '0;
+    end else begin
+      clamp_index_q <= clamp_index_q + 1'b1;
+    end
+  end
+
+  // Per-frame state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid_q <= '0;
+      dirty_q     <= '0;
+      redirty_q   <= '0;
+      withdrawn_q <= '0;
+      for (int f = 0; f < FRAMES; f++) begin
+        tag_page_q[f]   <= '0;
+        phase_q[f]      <= EVICT_NONE;
+        full_lines_q[f] <= '0;
+        age_q[f]        <= '0;
+      end
+    end else begin
+      if (alloc_pbuf_retry) begin
+        withdrawn_q <= '0;
+      end
+      for (int f = 0; f < FRAMES; f++) begin
+        // Merges at C
+        if (write_c_valid && (write_c_frame == frame_index_t'(f))) begin
+          if (write_redirty_c && (phase_q[f] != EVICT_NONE) &&
+              !((commit_a || withdraw_a) && (op_frame_a == frame_index_t'(f)))) begin
+            redirty_q[f] <= 1'b1;
+          end
+        end
+        if ((write_c_valid && write_c_now_full && (write_c_frame == frame_index_t'(f))) ||
+            (fill_c_valid && fill_c_now_full && (fill_c_frame == frame_index_t'(f)))) begin
+          full_lines_q[f] <= full_lines_q[f] + line_count_t'(
+              (write_c_valid && write_c_now_full && (write_c_frame == frame_index_t'(f)))) +
+              line_count_t'(
+              (fill_c_valid && fill_c_now_full && (fill_c_frame == frame_index_t'(f))));
+        end
+
+        // Age clamp
+        if ((clamp_index_q == frame_index_t'(f)) &&
+            (clamp_distance[AGE_WIDTH-1:AGE_CLAMP_BIT] != '0)) begin
+          age_q[f] <= write_age_q - age_t'(1 << AGE_CLAMP_BIT);
+        end
+
+        // Host write placed at A
+        if (write_go_a && (write_frame_a == frame_index_t'(f))) begin
+          dirty_q[f] <= 1'b1;
+          age_q[f]   <= write_age_q;
+        end
+        if (write_alloc_a && (reserve_frame_q == frame_index_t'(f))) begin
+          tag_valid_q[f]  <= 1'b1;
+          tag_page_q[f]   <= haz_pbuf_write.page;
+          redirty_q[f]    <= 1'b0;
+          withdrawn_q[f]  <= 1'b0;
+          phase_q[f]      <= EVICT_NONE;
+          full_lines_q[f] <= '0;
+        end
+
+        // Eviction start and stream progress
+        if (victim_evict_go && (victim_evict_index == frame_index_t'(f))) begin
+          phase_q[f] <= pbuf_haz_victim.full ? EVICT_QUEUED : EVICT_FILL;
+        end
+        if (fill_done_a && (op_frame_a == frame_index_t'(f))) begin
+          phase_q[f] <= EVICT_QUEUED;
+        end
+        if (stream_start && (queue_pick_q == frame_index_t'(f))) begin
+          phase_q[f] <= EVICT_STREAM;
+        end
+        if (stream_done_b && (stream_done_frame_b == frame_index_t'(f))) begin
+          phase_q[f] <= EVICT_ENCODE;
+        end
+
+        // Commit and withdraw
+        if (commit_a && (op_frame_a == frame_index_t'(f))) begin
+          phase_q[f]   <= EVICT_NONE;
+          redirty_q[f] <= 1'b0;
+          dirty_q[f]   <= commit_redirty_a || (write_go_a && (write_frame_a == frame_index_t'(f)));
+        end
+        if (withdraw_a && (op_frame_a == frame_index_t'(f))) begin
+          phase_q[f]     <= EVICT_NONE;
+          redirty_q[f]   <= 1'b0;
+          withdrawn_q[f] <= 1'b1;
+        end
+
+        // Drops
+        if ((victim_drop_go && (victim_drop_index == frame_index_t'(f))) ||
+            (op_drop_a && (op_frame_a == frame_index_t'(f)))) begin
+          tag_valid_q[f] <= 1'b0;
+          dirty_q[f]     <= 1'b0;
+          redirty_q[f]   <= 1'b0;
+          withdrawn_q[f] <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule
