@@ -18,11 +18,18 @@ Not built or not connected
      - Reason
    * - ``rga_top`` does not exist, so the block does not run end to end
        and no figure has been measured at the top level.
-     - The hazard table, ``rga_pbuf`` and ``rga_map`` are needed first.
-   * - The hazard table of ``rga_host``, ``rga_pbuf`` and ``rga_map`` are
-       not built.
-     - Their ordering rules were settled by the page-lifecycle models
-       (Page lifecycle model chapter), and the RTL follows them.
+     - The units were built side by side, and the ports of the hazard
+       table, ``rga_pbuf`` and ``rga_map`` still differ (for example the
+       map takes one request lane with results at stage D, while the hazard
+       table expects a read lane, an operation lane and resolution at
+       stage B). An adapter or a common port set is needed first.
+   * - ``rga_map`` does not correct map-table stripes or re-read one before
+       declaring it uncorrectable, and has no flush, invalidate, init or
+       scrub of map-table stripes.
+     - Its unit test covers lookups, MSHRs, the write-back buffer, poison
+       and the walker on the reduced build only.
+   * - ``rga_pbuf`` does not assemble the raw line-poison mask.
+     - It streams per-line poison and the encoder builds the mask.
    * - The top-level testbench in ``dv/top`` has never been run.
      - It needs ``rga_top``. It is kept out of ``make test``.
    * - The top-level mode-rule check has no source for the candidate
@@ -43,10 +50,18 @@ Not built or not connected
    * - Free-list node stripes carry zero check bytes and are recognised by
        a marker word only.
      - They need a path through the write-side RS encoder.
-   * - ``make formal``, ``make coverage``, ``make synth`` (whole design)
-       and ``make pnr`` are not in place.
+   * - ``make coverage``, ``make synth`` (whole design) and ``make pnr``
+       are not in place.
      - They need ``rga_top``. Unit-level synthesis runs with
        ``make synth-units``.
+   * - ``make formal`` proves its properties only to shallow depths (8 to
+       18 steps), and the unbounded attempts (``formal-unbounded``) end
+       undecided, which counts as a failure. Same-page order and one ECC
+       fetch per CRC failure have no proof yet.
+     - The proofs run on ``rga_alloc``, ``rga_chan`` and the ``rga_host``
+       front end at reduced sizes. Same-page order needs the hazard table
+       at the top, and the ECC-fetch property the connected error path.
+       The Formal proofs chapter says what each proof leaves out.
    * - The Small build's loaded Deflate-1K bound is not measured.
      - It needs ``rga_infl`` with two lanes per decoder and the top-level
        suite.
