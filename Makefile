@@ -27,10 +27,11 @@ LINT_TOPS :=
 ELAB_TOPS :=
 include $(sort $(wildcard dv/*/unit.mk))
 include formal/formal.mk
+include syn/synth.mk
 
 SV_SOURCES := $(shell find rtl dv formal -name '*.sv' -not -path '*/$(BUILD_DIR)/*' | sort)
 
-.PHONY: help lint lint-format test elab model synth-units mutants clean
+.PHONY: help lint lint-format test elab model mutants clean
 
 help:
 	@echo "targets: lint elab test model formal synth-units mutants clean"
@@ -69,14 +70,6 @@ test:
 
 model:
 	@$(MAKE) -C dv/model
-
-# Unit-by-unit synthesis and slow-corner timing on ASAP7, RAM wrappers as black boxes
-synth-units:
-	@set -e; for entry in $(ELAB_TOPS); do \
-	  top=$${entry%%:*}; list=$${entry#*:}; \
-	  echo "synth $$top"; \
-	  syn/synth_unit.sh $$top $$list $(BUILD_DIR)/syn/$$top; \
-	done
 
 # Deliberate one-line RTL faults from dv/mutants/mutants.tsv, each run against its test
 mutants:
