@@ -97,9 +97,15 @@ Weaknesses
    * - ``rga_lzd`` meets C(p) + 10 with a margin of one cycle on shaped
        streams.
      - A pipeline stage added for timing would use the margin up.
-   * - Timing at 450 MHz is not closed. Unit figures are in the Synthesis
-       chapter.
-     - Only unit-level synthesis without placement has been run.
+   * - Timing at 450 MHz is not closed. Before placement, ``rga_lzc``
+       misses by 120 ps (its output record feeds the histogram counters
+       directly), ``rga_lzd`` by 419 ps (two position lookups per cycle in
+       the parser loop) and the hazard table by 870 ps (place decision in
+       one stage). ``rga_integ_rsdec`` and ``rga_pbuf`` did not finish
+       synthesis in 40 minutes, so they are unmeasured.
+     - Only ``make synth-units`` has been run, without placement, and the
+       fixes are named in the Synthesis chapter. ``rga_map``, ``rga_csr``
+       and ``rga_alloc`` meet with less than 200 ps to spare.
    * - ``rga_alloc`` serves one slab request at a time, about four cycles
        per grant plus a stripe round trip on a refill.
      - Four compressors need one slab per 128 cycles, so the margin is
