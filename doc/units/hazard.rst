@@ -1,0 +1,402 @@
+rga_host hazard table
+=====================
+
+The hazard table is the part of ``rga_host`` where the operations of a
+page are put in order. Host reads, host writes and the internal page
+operations (eviction start, frame drop, fill completion, withdraw,
+eviction commit, zero-range step, poison request and scrub step) each
+take a place in page order at stage H. The next cycle they leave as
+stage A toward ``rga_pbuf`` and ``rga_map``. Page order is the order of
+placement at H, and within one cycle the read comes first.
+
+Operation
+---------
+
+Each cycle stage H works on two lanes. The read lane takes the next host
+read in AR order. The op lane takes either an entry-changing operation
+whose wait is over, or one new request from eight sources (write, victim,
+withdraw, fill done, commit, zero-range step, poison request, scrub
+step). The source to check is picked one cycle ahead, round robin over
+the sources valid then, so the lane starts from a register rather than
+from the request valids. A source that is alone keeps being picked, so a
+write stream still goes at one per cycle. Each lane looks its page up in a CAM of page
+slots (64 slots, 28-bit page tags), so there is no search over trackers or
+RAM. Both lanes are registered as stage A, so ``rga_pbuf`` and ``rga_map``
+see a read and an op in the same cycle, with the read ordered first.
+
+A slot exists while its page has something in flight: unresolved reads,
+an eviction, or a zero-range step or poison request waiting. It holds the
+state below. A slot whose state is all clear is free, and its tag is
+simply overwritten by the next page that needs one.
+
+.. list-table:: Slot state
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Meaning
+   * - ``page``
+     - Page tag, compared by both lanes
+   * - ``unresolved[2]``
+     - Reads and scrub steps placed but not yet resolved, one count per
+       generation
+   * - ``generation``
+     - Generation that new reads count in
+   * - ``evict``
+     - An eviction of the page is in flight (started, not yet committed or
+       withdrawn). A fill is part of its eviction.
+   * - ``barrier``
+     - A commit, zero-range step or poison request has opened a new
+       generation and waits for the old one to drain
+   * - ``hold``
+     - A zero-range step waits. Later reads, writes, scrub steps and
+       victims of the page are held at H.
+   * - ``drain``
+     - A commit waits for both generations (see below). Later reads and
+       scrub steps of the page are held at H.
+   * - ``no_evict``
+     - A zero-range step or poison request waits. No new eviction starts
+       and no frame of the page is dropped.
+
+Reads and generations
+^^^^^^^^^^^^^^^^^^^^^
+
+A read counts into its slot's current generation when it is placed, and
+counts out when ``rga_map`` reports it resolved. Every reader (the 256
+read tags plus one scrub reader) remembers its slot and generation in a
+flop table indexed by reader, so the count-out needs no search.
+
+A commit, zero-range step or poison request flips the generation of its
+page when it is placed and then waits only for the old generation to
+drain. Reads placed after it count in the new generation and do not hold
+it up. For example, page 5 has reads R1 and R2 parked on a map miss in
+generation 0 when its commit arrives. The commit flips page 5 to
+generation 1 and waits. A stream of reads R3, R4 and so on of page 5 keeps
+coming in generation 1, and the commit executes as soon as R1 and R2 have
+resolved. Reads R3 and later may resolve the old entry before the commit
+reaches stage A, which is harmless because they register as readers of
+the old slab before the commit retires it.
+
+Only one barrier per page can be open, because both generations are in
+use while it waits. A commit that finds a zero-range step or poison
+request already waiting on its page cannot flip, so it waits for both
+generations and sets ``drain``, which holds new reads of the page until
+the commit executes. Without the drain, a read of the page in every cycle
+keeps both counts above zero, and the commit and the poison request that
+waits for its eviction both starve. The test found exactly this with a
+hot page read at full rate.
+
+Entry-changing operations
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Commits, zero-range steps and poison requests are placed into one engine
+each (one of each in flight across all pages) and executed later on the op
+lane, ahead of new requests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Operation
+     - Waits for
+     - Blocks while waiting
+   * - Eviction commit
+     - Old generation drained (both generations behind a pending zero-range
+       step or poison request)
+     - Nothing, or new reads of the page when it waits for both
+       generations. It clears ``evict`` when it executes.
+   * - Zero-range step
+     - Old generation drained, no eviction in flight
+     - Every later request of the page and new evictions and drops
+   * - Poison request
+     - Old generation drained, no eviction in flight, and
+       ``pbuf_haz_frame_ready`` (a raw page needs a frame)
+     - New evictions and drops only
+
+``haz_csr_zero_done`` pulses in the cycle a zero-range step is at stage A.
+
+Epochs
+^^^^^^
+
+A reader registers with the deferred free (``reader_alloc_enter``) in the
+cycle its resolution is accepted, if the resolution says it will read a
+slab, and the epoch it gets is kept in the reader table. Its leave is
+passed to ``reader_alloc_leave`` in the same cycle with that epoch. The
+B-stage resolution port always has priority, and the MSHR port is held
+for a cycle only when both would register at once, because the epoch
+counter takes one reader per cycle.
+
+A poison request that names its reader takes over that reader's
+registration when it is placed. The reader's own leave is then ignored,
+its tag can be reused at once, and the epoch is released only after
+``rga_map`` reports the request applied or logged
+(``map_haz_poison_done``). Otherwise the slab could be freed and granted
+to the same page before the location check, which then poisons good data
+(the slab-reuse counterexample of the Page lifecycle model chapter).
+
+Frame drops
+^^^^^^^^^^^
+
+A victim offer of kind ``VICTIM_DROP`` is placed only when no read or op
+of its page was placed in this cycle or the three before, so nothing of
+the page is still at stage A, B or C, and no eviction, zero-range step or
+poison request of the page is pending. This is rule 5 of the Ordering
+chapter with the pipeline model's definition of a request in flight, plus
+one cycle of margin.
+
+Ports
+-----
+
+All requests are valid/ready. A request's ready depends on its valid,
+because the op lane picks one valid source per cycle. Except for victim
+offers, a source must keep valid and payload until ready. The page
+buffer may take a victim offer back before it is accepted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``host_haz_read_*``
+     - in
+     - ``host_read_req_t`` in AR order. Placed without regard to writes.
+   * - ``host_haz_write_*``
+     - in
+     - ``host_write_req_t`` in AW order. Placed only with
+       ``pbuf_haz_frame_ready``.
+   * - ``pbuf_haz_victim_*``
+     - in
+     - ``haz_victim_t``, evict a dirty frame or drop a clean one
+   * - ``pbuf_haz_withdraw_*``, ``pbuf_haz_fill_done_*``
+     - in
+     - ``haz_frame_op_t`` of an eviction in flight
+   * - ``commit_haz_*``
+     - in
+     - ``rga_pkg::evict_commit_t`` once every stripe has been accepted
+   * - ``csr_haz_zero_*``, ``haz_csr_zero_done``
+     - in, out
+     - Zero-range page step and its completion pulse
+   * - ``integ_haz_poison_*``
+     - in
+     - ``haz_poison_req_t`` with the failing subchannel, start stripe and
+       reader
+   * - ``chan_haz_scrub_*``
+     - in
+     - Scrub page step. One is in flight at a time.
+   * - ``pbuf_haz_read_ready``, ``map_haz_read_ready``
+     - in
+     - Room for a read presented at stage A in the next cycle
+   * - ``pbuf_haz_op_ready``, ``map_haz_op_ready``
+     - in
+     - Room for an op presented at stage A in the next cycle
+   * - ``pbuf_haz_frame_ready``
+     - in
+     - A frame can be reserved by a write or a poison request at stage A
+       in the next cycle
+   * - ``haz_pipe_read_valid_a``, ``haz_pipe_read_a``
+     - out
+     - ``haz_read_t`` at stage A, registered
+   * - ``haz_pipe_op_valid_a``, ``haz_pipe_op_a``
+     - out
+     - ``haz_op_t`` at stage A, registered. ``kind`` is ``haz_op_e``, whose
+       codes match ``rga_pkg::page_op_e`` where both have the operation.
+   * - ``map_haz_resolve_valid_b``, ``map_haz_resolve_b``
+     - in
+     - ``haz_resolve_t`` for a read resolved at stage B, always accepted
+   * - ``map_haz_resolve_*``
+     - in
+     - ``haz_resolve_t`` for a read or scrub step resolved from an MSHR
+   * - ``map_haz_poison_done``
+     - in
+     - The issued poison request has been applied or logged
+   * - ``read_haz_leave_valid``, ``read_haz_leave``
+     - in
+     - A registered reader no longer needs its slab
+   * - ``reader_alloc_enter``, ``alloc_reader_epoch``,
+       ``reader_alloc_leave``, ``reader_alloc_leave_epoch``
+     - out, in, out, out
+     - Epoch registration, as ``rga_alloc_epoch`` defines it
+   * - ``haz_top_busy``
+     - out
+     - A slot, engine, reader or stage A is in use
+
+The room inputs are credits. A high value in cycle t promises that the op
+issued at H in t is accepted at stage A in t+1, so the consumer must count
+the one op that may already be on its way. Nothing is placed in reset or
+in the first cycle after it.
+
+What the other units must provide
+---------------------------------
+
+* Exactly one resolution per placed read and scrub step, with ``stored``
+  set when it will read a slab (a page-buffer miss on a stored, not wholly
+  poisoned entry). A scrub step resolves on the MSHR port.
+* A leave for every reader that was registered. A read that posts a
+  poison request must send its leave only after the cycle in which the
+  request has been accepted here (a checker asserts that the two never
+  meet in one cycle).
+* Stage A taken in order, the read before the op of the same cycle,
+  including entry changes parked behind a map miss.
+* A withdraw or commit only for an eviction that was accepted here, and
+  at most one of them per eviction.
+
+Files
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - File
+     - Contents
+   * - ``rga_host_hazard_pkg.sv``
+     - Op codes, request and stage-A structs, slot and engine state
+   * - ``rga_host_hazard.sv``
+     - Slots, both lanes, engines, drop window, stage A
+   * - ``rga_host_hazard_readers.sv``
+     - Reader table, resolutions, epoch enter and leave, poison hand-over
+   * - ``*_checker.sv``, ``rga_host_hazard_bind.sv``
+     - Assertions
+   * - ``hazard.f``, ``hazard_lint.f``
+     - File lists
+
+The checkers assert that held requests keep their payload, that a page has
+at most one slot, that a count never goes below zero, that a withdraw or
+commit finds its eviction, that every engine keeps its slot and flags,
+that no read is placed under a zero-range hold or a draining commit, that
+``drain`` belongs to the waiting commit, that stage A only follows
+announced room, and that every resolution is of a pending reader.
+
+Test
+----
+
+``make test-hazard`` runs ``dv/hazard/tb_hazard.sv`` with 8 slots against
+behavioural stand-ins for the page buffer, the map (resolution at B or
+after a random MSHR delay), the deferred-free epochs and the command and
+error-path sources. Every input has random valid timing and every room
+input is random. The scoreboard keeps page order from the handshakes and
+checks:
+
+* that stage A carries exactly the placed reads and ops, one cycle after
+  placement, with the read lane ahead;
+* that a commit, zero-range step or poison request reaches stage A only
+  after every read of its page placed before it resolved at least two
+  cycles earlier, and the last two only with no eviction in flight;
+* that nothing of a page is placed behind its waiting zero-range step,
+  and no eviction or drop behind its poison request;
+* at most one eviction per page, drops only with nothing of the page at
+  stage B or C;
+* that every stored resolution registers once, every leave releases the
+  epoch it registered with, a poison request's epoch is released only
+  after ``map_haz_poison_done``, and registrations equal releases after
+  each drain;
+* that no request waits more than 4000 cycles and no engine more than
+  4000 cycles after its placement;
+* that nothing is accepted during reset.
+
+Phases run mixed traffic on four pages, a reset in mid-traffic with
+requests from the first cycle after it, a hot page read in nearly every
+cycle while its commits, zero-range steps and poison requests must pass
+(once with random room downstream and once with full room, so the page is
+read in every cycle), 32 pages on 8 slots with long map misses and a
+second reset, and read and write streams for the placement rate. The run
+takes about 20 s to build and 1 s to simulate.
+
+.. list-table:: Results (seed 11)
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Result
+   * - Read placements per offered cycle, no backpressure (target 1)
+     - 3000 of 3000
+   * - Write placements per offered cycle, no backpressure (target 1)
+     - 2999 of 3000 (the first write of the stream waits for its pick)
+   * - Longest wait of an entry-changing op after placement (bound 4000)
+     - 313 cycles
+   * - Longest wait of a request for acceptance (bound 4000)
+     - 1103 cycles
+   * - Commits, withdraws, drops, zero-range steps, poison requests
+     - 375, 89, 372, 609, 1641
+   * - Scrub steps, reads parked on a map miss
+     - 1300, 9548
+   * - Epoch registrations and releases after the hot-page phases
+     - 21461 and 21461 (696 of them held by poison requests)
+
+Eleven one-line faults were tried against the test by hand (commit not
+waiting for reads, wrong wait generation, all reads in generation 0, no
+zero-range hold, no commit drain, evictions behind a poison request,
+zero-range step past an eviction, an op of a new page not sharing the
+read's new slot, no poison hand-over, poison epoch released before the
+request was applied, drops ignoring the pipeline). Each one fails the
+test, the two read holds and the slot sharing through the checkers and
+the rest through the scoreboard.
+
+Timing
+------
+
+``syn/synth_unit.sh`` (ASAP7, slow corner, 2220 ps, a fifth of the period
+for each port) was run once, on the revision before the last three
+changes below. It gave 48,938 cells and a worst slack of -829 ps, so
+the table does not meet 450 MHz as measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 15 35
+
+   * - Path
+     - Slack
+     - Change since
+   * - Victim valid, op-lane pick, CAM, poison hand-over, reader leave
+       epoch (port to port, 58 levels)
+     - -829 ps
+     - The leave no longer depends on a hand-over in the same cycle
+   * - Victim valid, op-lane pick, CAM, eligibility, slot state
+     - -561 ps
+     - The source is picked a cycle ahead, which removes about 640 ps of
+       the eight-way pick
+   * - Pick pointer to reader leave epoch
+     - -516 ps
+     - Gone with the first change
+   * - Read lane placement into the op lane's slot sharing
+     - not listed
+     - The op lane now sees only that the read wants a new slot
+
+The remaining path is expected to be the op lane: payload mux, 64-entry
+CAM compare, state mux, eligibility and the four-term count update. If
+it still fails, the next step is to look the op lane's page up a cycle
+ahead as well, with the current cycle's slot changes forwarded, or to
+halve the slots.
+
+Not built
+---------
+
+* Flush, invalidate and init steps do not pass the table. Flush and
+  invalidate have no effect on data, and init runs with the host port
+  closed.
+* Scrub rewrites do not wait for an eviction in flight. Only the scrub
+  step's read registration is handled.
+* The stage-B and stage-C work of a read (the host frame completion from
+  the page-buffer result and the map entry, the read job) is left to
+  ``rga_pbuf`` and ``rga_map``.
+
+Known weaknesses
+----------------
+
+* A read held at H (behind a zero-range step or a draining commit of its
+  page, or for want of a free slot) holds every read behind it, because
+  the read lane is in AR order. A zero-range step that waits for an
+  eviction in flight can therefore stop host reads for the rest of that
+  eviction.
+* Writes wait for ``pbuf_haz_frame_ready`` even when their page already
+  has a frame, because the page-buffer tags are not looked up at H.
+* There is one engine each for commits, zero-range steps and poison
+  requests. A commit that waits for reads parked on a map miss holds up
+  the commits of other pages behind it.
+* A poison request's held epoch is released in a cycle without a reader
+  leave, so a leave in every cycle delays it.
+* The op lane checks one source per cycle. A source that stays blocked
+  (a victim offer behind a zero-range step, say) takes every few cycles
+  from the others, which can halve the write rate while it lasts.

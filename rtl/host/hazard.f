@@ -1,0 +1,5 @@
+-f rtl/common/common.f
+rtl/host/rga_host_pkg.sv
+rtl/host/rga_host_hazard_pkg.sv
+rtl/host/rga_host_hazard_readers.sv
+rtl/host/rga_host_hazard.sv

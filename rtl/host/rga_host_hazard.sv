@@ -1,0 +1,699 @@
+// Hazard table of rga_host, the one place where the operations of a page are
+// put in order. Stage H looks each lane's page up in a small CAM of page
+// slots, places the read and at most one op in page order, and registers
+// them toward rga_pbuf and rga_map as stage A. A slot counts the placed reads
+// of its page that have not resolved, in two generations, so an eviction
+// commit, zero-range step or poison request waits only for reads placed
+// before it and a steady read stream cannot starve it.
+module rga_host_hazard
+  import rga_pkg::*;
+  import rga_host_pkg::*;
+  import rga_host_hazard_pkg::*;
+#(
+    parameter int unsigned SLOTS = HAZARD_SLOTS
+) (
+    input  logic            clk,
+    input  logic            rst_n,
+    input  logic            host_haz_read_valid,
+    output logic            haz_host_read_ready,
+    input  host_read_req_t  host_haz_read,
+    input  logic            host_haz_write_valid,
+    output logic            haz_host_write_ready,
+    input  host_write_req_t host_haz_write,
+    input  logic            pbuf_haz_victim_valid,
+    output logic            haz_pbuf_victim_ready,
+    input  haz_victim_t     pbuf_haz_victim,
+    input  logic            pbuf_haz_withdraw_valid,
+    output logic            haz_pbuf_withdraw_ready,
+    input  haz_frame_op_t   pbuf_haz_withdraw,
+    input  logic            pbuf_haz_fill_done_valid,
+    output logic            haz_pbuf_fill_done_ready,
+    input  haz_frame_op_t   pbuf_haz_fill_done,
+    input  logic            commit_haz_valid,
+    output logic            haz_commit_ready,
+    input  evict_commit_t   commit_haz,
+    input  logic            csr_haz_zero_valid,
+    output logic            haz_csr_zero_ready,
+    input  page_t           csr_haz_zero_page,
+    output logic            haz_csr_zero_done,
+    input  logic            integ_haz_poison_valid,
+    output logic            haz_integ_poison_ready,
+    input  haz_poison_req_t integ_haz_poison,
+    input  logic            chan_haz_scrub_valid,
+    output logic            haz_chan_scrub_ready,
+    input  page_t           chan_haz_scrub_page,
+    input  logic            pbuf_haz_read_ready,
+    input  logic            map_haz_read_ready,
+    input  logic            pbuf_haz_op_ready,
+    input  logic            map_haz_op_ready,
+    input  logic            pbuf_haz_frame_ready,
+    output logic            haz_pipe_read_valid_a,
+    output haz_read_t       haz_pipe_read_a,
+    output logic            haz_pipe_op_valid_a,
+    output haz_op_t         haz_pipe_op_a,
+    input  logic            map_haz_resolve_valid_b,
+    input  haz_resolve_t    map_haz_resolve_b,
+    input  logic            map_haz_resolve_valid,
+    output logic            haz_map_resolve_ready,
+    input  haz_resolve_t    map_haz_resolve,
+    input  logic            map_haz_poison_done,
+    input  logic            read_haz_leave_valid,
+    input  reader_t         read_haz_leave,
+    output logic            reader_alloc_enter,
+    input  epoch_t          alloc_reader_epoch,
+    output logic            reader_alloc_leave,
+    output epoch_t          reader_alloc_leave_epoch,
+    output logic            haz_top_busy
+);
+
+  typedef logic [$clog2(SOURCES)-1:0] source_t;
+
+  if (SLOTS > (1 << SLOT_INDEX_WIDTH)) begin : gen_slots_too_many
+    $error("rga_host_hazard: SLOTS exceeds the slot index width");
+  end
+
+  // Slot state and engines
+  haz_slot_t slot_q[SLOTS];
+  haz_slot_t slot_next[SLOTS];
+  logic [SLOTS-1:0] live;
+  haz_commit_engine_t commit_q;
+  haz_zero_engine_t zero_q;
+  haz_poison_engine_t poison_q;
+  source_t candidate_q;
+  source_t candidate_next;
+  logic run_q;
+  logic [PIPE_STAGES-1:0] recent_read_q;
+  logic [PIPE_STAGES-1:0] recent_op_q;
+  page_t recent_read_page_q[PIPE_STAGES];
+  page_t recent_op_page_q[PIPE_STAGES];
+  logic drop_h;
+  logic recent_h;
+
+  // Free slots
+  logic any_free_h;
+  logic two_free_h;
+  slot_t free_low_h;
+  slot_t free_high_h;
+
+  // Read lane
+  logic [SLOTS-1:0] read_match_h;
+  logic read_hit_h;
+  slot_t read_hit_slot_h;
+  logic read_hold_h;
+  logic read_drain_h;
+  logic read_hit_generation_h;
+  logic read_place_h;
+  logic read_new_h;
+  slot_t read_slot_h;
+  logic read_generation_h;
+
+  // Op lane
+  logic [SOURCES-1:0] source_valid_h;
+  logic candidate_valid_h;
+  source_t candidate_h;
+  page_t candidate_page_h;
+  logic [SLOTS-1:0] op_match_h;
+  logic op_hit_h;
+  slot_t op_hit_slot_h;
+  logic read_wants_slot_h;
+  logic op_joins_read_h;
+  slot_t op_slot_h;
+  haz_slot_t op_state_h;
+  logic op_room_h;
+  logic op_credit_h;
+  logic candidate_ok_h;
+  logic candidate_place_h;
+  logic op_alloc_h;
+  logic op_issue_h;
+  haz_op_t op_issue_payload_h;
+
+  // Engine execution
+  unresolved_t [GENERATIONS-1:0] commit_unresolved_h;
+  unresolved_t [GENERATIONS-1:0] zero_unresolved_h;
+  unresolved_t [GENERATIONS-1:0] poison_unresolved_h;
+  logic zero_evict_h;
+  logic poison_evict_h;
+  logic commit_drained_h;
+  logic commit_exec_h;
+  logic poison_exec_h;
+  logic zero_exec_h;
+  logic engine_exec_h;
+
+  // Slot updates from the op lane
+  slot_t update_slot_h;
+  logic update_valid_h;
+  logic set_evict_h;
+  logic clear_evict_h;
+  logic flip_h;
+  logic set_drain_h;
+  logic clear_barrier_h;
+  logic set_hold_h;
+  logic clear_hold_h;
+  logic set_no_evict_h;
+  logic clear_no_evict_h;
+  logic scrub_place_h;
+
+  // Reader bookkeeping
+  logic reader_slot_done_valid_b;
+  slot_t reader_slot_done_b;
+  logic reader_slot_done_generation_b;
+  logic reader_slot_done_valid_m;
+  slot_t reader_slot_done_m;
+  logic reader_slot_done_generation_m;
+  logic reader_poison_held_h;
+  epoch_t reader_poison_epoch_h;
+  logic poison_reader_release_valid;
+  logic poison_reader_release_ready;
+  logic reader_top_scrub;
+  logic reader_top_busy;
+  logic poison_place_h;
+
+  // Live slots
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      live[slot] = (slot_q[slot].unresolved != '0) || slot_q[slot].evict ||
+          slot_q[slot].barrier || slot_q[slot].hold || slot_q[slot].drain ||
+          slot_q[slot].no_evict;
+    end
+  end
+
+  // Free slot pick, lowest for the read lane and highest for the op lane
+  always_comb begin
+    free_low_h  = '0;
+    free_high_h = '0;
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if (!live[slot]) begin
+        free_low_h = slot_t'(slot);
+      end
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (!live[slot]) begin
+        free_high_h = slot_t'(slot);
+      end
+    end
+  end
+
+  assign any_free_h = (live != '1);
+  assign two_free_h = any_free_h && (free_low_h != free_high_h);
+
+  // Read lane lookup
+  always_comb begin
+    read_hit_slot_h = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      read_match_h[slot] = live[slot] && (slot_q[slot].page == host_haz_read.page);
+      if (read_match_h[slot]) begin
+        read_hit_slot_h = read_hit_slot_h | slot_t'(slot);
+      end
+    end
+  end
+
+  assign read_hit_h = (read_match_h != '0);
+  assign read_hold_h = slot_q[read_hit_slot_h].hold;
+  assign read_drain_h = slot_q[read_hit_slot_h].drain;
+  assign read_hit_generation_h = slot_q[read_hit_slot_h].generation;
+
+  // Nothing is placed until the cycle after reset ends
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // Read placement
+  // A read never waits for the op lane. It waits only behind a zero-range
+  // step or a draining commit of its page, for a free slot, or for room
+  // downstream.
+  assign read_place_h = run_q && host_haz_read_valid &&
+      !(read_hit_h && (read_hold_h || read_drain_h)) &&
+      (read_hit_h || any_free_h) && pbuf_haz_read_ready && map_haz_read_ready;
+  assign read_new_h = read_place_h && !read_hit_h;
+  assign read_slot_h = read_hit_h ? read_hit_slot_h : free_low_h;
+  assign read_generation_h = read_hit_h && read_hit_generation_h;
+  assign haz_host_read_ready = read_place_h;
+
+  // Op-lane candidate
+  // The source to check is picked a cycle ahead, round robin over the
+  // sources valid then, so the CAM lookup starts from a register and not
+  // from the request valids. A source that is the only one valid is picked
+  // again, which keeps a write stream at one per cycle.
+  assign source_valid_h[SOURCE_WRITE] = host_haz_write_valid;
+  assign source_valid_h[SOURCE_VICTIM] = pbuf_haz_victim_valid;
+  assign source_valid_h[SOURCE_WITHDRAW] = pbuf_haz_withdraw_valid;
+  assign source_valid_h[SOURCE_FILL] = pbuf_haz_fill_done_valid;
+  assign source_valid_h[SOURCE_COMMIT] = commit_haz_valid;
+  assign source_valid_h[SOURCE_ZERO] = csr_haz_zero_valid;
+  assign source_valid_h[SOURCE_POISON] = integ_haz_poison_valid;
+  assign source_valid_h[SOURCE_SCRUB] = chan_haz_scrub_valid;
+  assign candidate_h = candidate_q;
+  assign candidate_valid_h = run_q && source_valid_h[candidate_q];
+
+  always_comb begin
+    candidate_next = candidate_q;
+    for (int step = SOURCES; step >= 1; step--) begin
+      if (source_valid_h[candidate_q+source_t'(step)]) begin
+        candidate_next = candidate_q + source_t'(step);
+      end
+    end
+  end
+
+  always_comb begin
+    unique case (candidate_h)
+      SOURCE_WRITE:    candidate_page_h = host_haz_write.page;
+      SOURCE_VICTIM:   candidate_page_h = pbuf_haz_victim.page;
+      SOURCE_WITHDRAW: candidate_page_h = pbuf_haz_withdraw.page;
+      SOURCE_FILL:     candidate_page_h = pbuf_haz_fill_done.page;
+      SOURCE_COMMIT:   candidate_page_h = commit_haz.page;
+      SOURCE_ZERO:     candidate_page_h = csr_haz_zero_page;
+      SOURCE_POISON:   candidate_page_h = integ_haz_poison.page;
+      default:         candidate_page_h = chan_haz_scrub_page;
+    endcase
+  end
+
+  // Op-lane lookup
+  always_comb begin
+    op_hit_slot_h = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      op_match_h[slot] = live[slot] && (slot_q[slot].page == candidate_page_h);
+      if (op_match_h[slot]) begin
+        op_hit_slot_h = op_hit_slot_h | slot_t'(slot);
+      end
+    end
+  end
+
+  // A read on a page without a slot takes the lowest free slot, and an op
+  // of the same page must share it rather than take another. The op lane
+  // only looks at whether the read wants a slot, not whether it is placed,
+  // to keep the read lane's hold and room checks off its path. Both may
+  // then allocate the same slot for the same page, and the read's
+  // allocation stands for both.
+  assign op_hit_h = (op_match_h != '0);
+  assign read_wants_slot_h = host_haz_read_valid && !read_hit_h;
+  assign op_joins_read_h = read_wants_slot_h && (host_haz_read.page == candidate_page_h);
+  assign op_slot_h = op_hit_h ? op_hit_slot_h : (op_joins_read_h ? free_low_h : free_high_h);
+  assign op_state_h = op_hit_h ? slot_q[op_hit_slot_h] : '0;
+  assign op_room_h = op_hit_h ||
+      (any_free_h && (op_joins_read_h || !read_wants_slot_h || two_free_h));
+  assign op_credit_h = pbuf_haz_op_ready && map_haz_op_ready;
+
+  // Engine state by slot index, no lookup needed
+  assign commit_unresolved_h = slot_q[commit_q.slot].unresolved;
+  assign zero_unresolved_h = slot_q[zero_q.slot].unresolved;
+  assign zero_evict_h = slot_q[zero_q.slot].evict;
+  assign poison_unresolved_h = slot_q[poison_q.slot].unresolved;
+  assign poison_evict_h = slot_q[poison_q.slot].evict;
+
+  // Engine execution, ahead of new placements
+  // A commit placed behind a pending zero-range step or poison request
+  // cannot open a generation of its own, so it waits for both and drains
+  // its page of new reads meanwhile. Without the drain, a read of the page
+  // in every cycle keeps both counts above zero, and the commit and the
+  // poison request waiting for it never run.
+  assign commit_drained_h = commit_q.wait_all ? (commit_unresolved_h == '0) :
+      (commit_unresolved_h[commit_q.wait_generation] == '0);
+  assign commit_exec_h = commit_q.valid && commit_drained_h && op_credit_h;
+  assign poison_exec_h = !commit_exec_h && poison_q.valid && !poison_q.issued &&
+      (poison_unresolved_h[poison_q.wait_generation] == '0) && !poison_evict_h &&
+      op_credit_h && pbuf_haz_frame_ready;
+  assign zero_exec_h = !commit_exec_h && !poison_exec_h && zero_q.valid &&
+      (zero_unresolved_h[zero_q.wait_generation] == '0) && !zero_evict_h &&
+      op_credit_h;
+  assign engine_exec_h = commit_exec_h || poison_exec_h || zero_exec_h;
+
+  // Pages still in stages A to C
+  // A clean frame is dropped only when nothing of its page is in flight
+  // behind stage H, including a read placed in this cycle, because those
+  // requests may still look at the frame.
+  always_comb begin
+    recent_h = read_place_h && (host_haz_read.page == candidate_page_h);
+    for (int stage = 0; stage < PIPE_STAGES; stage++) begin
+      if ((recent_read_q[stage] && (recent_read_page_q[stage] == candidate_page_h)) ||
+          (recent_op_q[stage] && (recent_op_page_q[stage] == candidate_page_h))) begin
+        recent_h = 1'b1;
+      end
+    end
+  end
+
+  assign drop_h = (pbuf_haz_victim.kind == VICTIM_DROP);
+
+  // Candidate eligibility
+  always_comb begin
+    unique case (candidate_h)
+      SOURCE_WRITE: candidate_ok_h = !op_state_h.hold && op_credit_h && pbuf_haz_frame_ready;
+      SOURCE_VICTIM:
+      candidate_ok_h = (drop_h ? !recent_h : op_room_h) && !op_state_h.evict &&
+          !op_state_h.no_evict && op_credit_h;
+      SOURCE_WITHDRAW: candidate_ok_h = op_credit_h;
+      SOURCE_FILL: candidate_ok_h = op_credit_h;
+      SOURCE_COMMIT: candidate_ok_h = !commit_q.valid && op_hit_h;
+      SOURCE_ZERO: candidate_ok_h = !zero_q.valid && op_room_h && !op_state_h.barrier;
+      SOURCE_POISON: candidate_ok_h = !poison_q.valid && op_room_h && !op_state_h.barrier;
+      default:
+      candidate_ok_h = op_room_h && !op_state_h.hold && !op_state_h.drain && op_credit_h &&
+          !reader_top_scrub;
+    endcase
+  end
+
+  assign candidate_place_h = candidate_valid_h && !engine_exec_h && candidate_ok_h;
+  assign op_alloc_h = candidate_place_h && !op_hit_h &&
+      (((candidate_h == SOURCE_VICTIM) && !drop_h) || (candidate_h == SOURCE_ZERO) ||
+       (candidate_h == SOURCE_POISON) || (candidate_h == SOURCE_SCRUB));
+  assign scrub_place_h = candidate_place_h && (candidate_h == SOURCE_SCRUB);
+  assign poison_place_h = candidate_place_h && (candidate_h == SOURCE_POISON);
+
+  assign haz_host_write_ready = candidate_place_h && (candidate_h == SOURCE_WRITE);
+  assign haz_pbuf_victim_ready = candidate_place_h && (candidate_h == SOURCE_VICTIM);
+  assign haz_pbuf_withdraw_ready = candidate_place_h && (candidate_h == SOURCE_WITHDRAW);
+  assign haz_pbuf_fill_done_ready = candidate_place_h && (candidate_h == SOURCE_FILL);
+  assign haz_commit_ready = candidate_place_h && (candidate_h == SOURCE_COMMIT);
+  assign haz_csr_zero_ready = candidate_place_h && (candidate_h == SOURCE_ZERO);
+  assign haz_integ_poison_ready = poison_place_h;
+  assign haz_chan_scrub_ready = scrub_place_h;
+
+  // Slot changes of this cycle's op
+  always_comb begin
+    update_valid_h = engine_exec_h || candidate_place_h;
+    update_slot_h = op_slot_h;
+    set_evict_h = 1'b0;
+    clear_evict_h = 1'b0;
+    flip_h = 1'b0;
+    set_drain_h = 1'b0;
+    clear_barrier_h = 1'b0;
+    set_hold_h = 1'b0;
+    clear_hold_h = 1'b0;
+    set_no_evict_h = 1'b0;
+    clear_no_evict_h = 1'b0;
+    if (commit_exec_h) begin
+      update_slot_h   = commit_q.slot;
+      clear_evict_h   = 1'b1;
+      clear_barrier_h = !commit_q.wait_all;
+    end else if (poison_exec_h) begin
+      update_slot_h = poison_q.slot;
+      clear_barrier_h = 1'b1;
+      clear_no_evict_h = 1'b1;
+    end else if (zero_exec_h) begin
+      update_slot_h = zero_q.slot;
+      clear_barrier_h = 1'b1;
+      clear_hold_h = 1'b1;
+      clear_no_evict_h = 1'b1;
+    end else begin
+      unique case (candidate_h)
+        SOURCE_VICTIM: set_evict_h = !drop_h;
+        SOURCE_WITHDRAW: clear_evict_h = op_hit_h;
+        SOURCE_COMMIT: begin
+          flip_h = !op_state_h.barrier;
+          set_drain_h = op_state_h.barrier;
+        end
+        SOURCE_ZERO: begin
+          flip_h = 1'b1;
+          set_hold_h = 1'b1;
+          set_no_evict_h = 1'b1;
+        end
+        SOURCE_POISON: begin
+          flip_h = 1'b1;
+          set_no_evict_h = 1'b1;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Slot next state
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_next[slot] = slot_q[slot];
+      if (read_new_h && (read_slot_h == slot_t'(slot))) begin
+        slot_next[slot] = '0;
+        slot_next[slot].page = host_haz_read.page;
+      end else if (op_alloc_h && (op_slot_h == slot_t'(slot))) begin
+        slot_next[slot] = '0;
+        slot_next[slot].page = candidate_page_h;
+      end
+
+      for (int generation = 0; generation < GENERATIONS; generation++) begin
+        slot_next[slot].unresolved[generation] = slot_next[slot].unresolved[generation] +
+            unresolved_t'(read_place_h && (read_slot_h == slot_t'(slot)) &&
+                          (read_generation_h == generation[0])) +
+            unresolved_t'(scrub_place_h && (op_slot_h == slot_t'(slot)) &&
+                          (op_state_h.generation == generation[0])) -
+            unresolved_t'(reader_slot_done_valid_b && (reader_slot_done_b == slot_t'(slot)) &&
+                          (reader_slot_done_generation_b == generation[0])) -
+            unresolved_t'(reader_slot_done_valid_m && (reader_slot_done_m == slot_t'(slot)) &&
+                          (reader_slot_done_generation_m == generation[0]));
+      end
+
+      if (update_valid_h && (update_slot_h == slot_t'(slot))) begin
+        if (set_evict_h) begin
+          slot_next[slot].evict = 1'b1;
+        end
+        if (clear_evict_h) begin
+          slot_next[slot].evict = 1'b0;
+          slot_next[slot].drain = 1'b0;
+        end
+        if (set_drain_h) begin
+          slot_next[slot].drain = 1'b1;
+        end
+        if (flip_h) begin
+          slot_next[slot].generation = !op_state_h.generation;
+          slot_next[slot].barrier = 1'b1;
+        end
+        if (clear_barrier_h) begin
+          slot_next[slot].barrier = 1'b0;
+        end
+        if (set_hold_h) begin
+          slot_next[slot].hold = 1'b1;
+        end
+        if (clear_hold_h) begin
+          slot_next[slot].hold = 1'b0;
+        end
+        if (set_no_evict_h) begin
+          slot_next[slot].no_evict = 1'b1;
+        end
+        if (clear_no_evict_h) begin
+          slot_next[slot].no_evict = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        slot_q[slot] <= '0;
+      end
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        slot_q[slot] <= slot_next[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      candidate_q <= SOURCE_WRITE;
+    end else begin
+      candidate_q <= candidate_next;
+    end
+  end
+
+  // Commit engine
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_q <= '0;
+    end else if (haz_commit_ready) begin
+      commit_q.valid <= 1'b1;
+      commit_q.slot <= op_slot_h;
+      commit_q.wait_generation <= op_state_h.generation;
+      commit_q.wait_all <= op_state_h.barrier;
+      commit_q.commit <= commit_haz;
+    end else if (commit_exec_h) begin
+      commit_q.valid <= 1'b0;
+    end
+  end
+
+  // Zero-range engine
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_q <= '0;
+    end else if (haz_csr_zero_ready) begin
+      zero_q.valid <= 1'b1;
+      zero_q.slot <= op_slot_h;
+      zero_q.wait_generation <= op_state_h.generation;
+      zero_q.page <= csr_haz_zero_page;
+    end else if (zero_exec_h) begin
+      zero_q.valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      haz_csr_zero_done <= 1'b0;
+    end else begin
+      haz_csr_zero_done <= zero_exec_h;
+    end
+  end
+
+  // Poison engine
+  // It stays busy after issue until rga_map has applied or logged the
+  // request, and then hands back the failed reader's epoch.
+  assign poison_reader_release_valid = poison_q.valid && poison_q.done && poison_q.epoch_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_q <= '0;
+    end else if (poison_place_h) begin
+      poison_q.valid <= 1'b1;
+      poison_q.issued <= 1'b0;
+      poison_q.done <= 1'b0;
+      poison_q.slot <= op_slot_h;
+      poison_q.wait_generation <= op_state_h.generation;
+      poison_q.epoch_held <= reader_poison_held_h;
+      poison_q.epoch <= reader_poison_epoch_h;
+      poison_q.page <= integ_haz_poison.page;
+      poison_q.sub <= integ_haz_poison.sub;
+      poison_q.start_stripe <= integ_haz_poison.start_stripe;
+    end else begin
+      if (poison_exec_h) begin
+        poison_q.issued <= 1'b1;
+      end
+      if (map_haz_poison_done) begin
+        poison_q.done <= 1'b1;
+      end
+      if (poison_q.done && (!poison_q.epoch_held || poison_reader_release_ready)) begin
+        poison_q.valid <= 1'b0;
+      end
+    end
+  end
+
+  // Stage A payload of the op lane
+  assign op_issue_h = engine_exec_h || (candidate_place_h && (candidate_h != SOURCE_COMMIT) &&
+      (candidate_h != SOURCE_ZERO) && (candidate_h != SOURCE_POISON));
+
+  always_comb begin
+    op_issue_payload_h = '0;
+    if (commit_exec_h) begin
+      op_issue_payload_h.kind  = HAZ_OP_EVICT_COMMIT;
+      op_issue_payload_h.page  = commit_q.commit.page;
+      op_issue_payload_h.frame = commit_q.commit.frame;
+      op_issue_payload_h.entry = commit_q.commit.entry;
+    end else if (poison_exec_h) begin
+      op_issue_payload_h.kind = HAZ_OP_POISON;
+      op_issue_payload_h.page = poison_q.page;
+      op_issue_payload_h.sub = poison_q.sub;
+      op_issue_payload_h.start_stripe = poison_q.start_stripe;
+    end else if (zero_exec_h) begin
+      op_issue_payload_h.kind = HAZ_OP_ZERO;
+      op_issue_payload_h.page = zero_q.page;
+    end else begin
+      op_issue_payload_h.page = candidate_page_h;
+      unique case (candidate_h)
+        SOURCE_WRITE: begin
+          op_issue_payload_h.kind = HAZ_OP_WRITE;
+          op_issue_payload_h.line = host_haz_write.line;
+          op_issue_payload_h.write_tag = host_haz_write.tag;
+          op_issue_payload_h.strb = host_haz_write.strb;
+        end
+        SOURCE_VICTIM: begin
+          op_issue_payload_h.kind  = drop_h ? HAZ_OP_DROP : HAZ_OP_EVICT_START;
+          op_issue_payload_h.frame = pbuf_haz_victim.frame;
+        end
+        SOURCE_WITHDRAW: begin
+          op_issue_payload_h.kind  = HAZ_OP_EVICT_WITHDRAW;
+          op_issue_payload_h.frame = pbuf_haz_withdraw.frame;
+        end
+        SOURCE_FILL: begin
+          op_issue_payload_h.kind  = HAZ_OP_FILL_DONE;
+          op_issue_payload_h.frame = pbuf_haz_fill_done.frame;
+        end
+        default: op_issue_payload_h.kind = HAZ_OP_SCRUB;
+      endcase
+    end
+  end
+
+  // Pages placed in the last cycles, for the drop check
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_read_q <= '0;
+      recent_op_q   <= '0;
+    end else begin
+      recent_read_q <= {recent_read_q[PIPE_STAGES-2:0], read_place_h};
+      recent_op_q   <= {recent_op_q[PIPE_STAGES-2:0], op_issue_h};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    recent_read_page_q[0] <= host_haz_read.page;
+    recent_op_page_q[0]   <= op_issue_payload_h.page;
+    for (int stage = 1; stage < PIPE_STAGES; stage++) begin
+      recent_read_page_q[stage] <= recent_read_page_q[stage-1];
+      recent_op_page_q[stage]   <= recent_op_page_q[stage-1];
+    end
+  end
+
+  // Stage A registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      haz_pipe_read_valid_a <= 1'b0;
+      haz_pipe_op_valid_a   <= 1'b0;
+    end else begin
+      haz_pipe_read_valid_a <= read_place_h;
+      haz_pipe_op_valid_a   <= op_issue_h;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_place_h) begin
+      haz_pipe_read_a.page <= host_haz_read.page;
+      haz_pipe_read_a.line <= host_haz_read.line;
+      haz_pipe_read_a.tag  <= host_haz_read.tag;
+    end
+    if (op_issue_h) begin
+      haz_pipe_op_a <= op_issue_payload_h;
+    end
+  end
+
+  // Readers and epochs
+  rga_host_hazard_readers readers (
+      .clk(clk),
+      .rst_n(rst_n),
+      .top_reader_run(run_q),
+      .lane_reader_read_place_h(read_place_h),
+      .lane_reader_read_id_h(reader_t'(host_haz_read.tag)),
+      .lane_reader_read_slot_h(read_slot_h),
+      .lane_reader_read_generation_h(read_generation_h),
+      .lane_reader_scrub_place_h(scrub_place_h),
+      .lane_reader_scrub_slot_h(op_slot_h),
+      .lane_reader_scrub_generation_h(op_state_h.generation),
+      .map_haz_resolve_valid_b(map_haz_resolve_valid_b),
+      .map_haz_resolve_b(map_haz_resolve_b),
+      .map_haz_resolve_valid(map_haz_resolve_valid),
+      .haz_map_resolve_ready(haz_map_resolve_ready),
+      .map_haz_resolve(map_haz_resolve),
+      .reader_slot_done_valid_b(reader_slot_done_valid_b),
+      .reader_slot_done_b(reader_slot_done_b),
+      .reader_slot_done_generation_b(reader_slot_done_generation_b),
+      .reader_slot_done_valid_m(reader_slot_done_valid_m),
+      .reader_slot_done_m(reader_slot_done_m),
+      .reader_slot_done_generation_m(reader_slot_done_generation_m),
+      .read_haz_leave_valid(read_haz_leave_valid),
+      .read_haz_leave(read_haz_leave),
+      .poison_reader_take_h(poison_place_h && integ_haz_poison.reader_valid),
+      .poison_reader_take_id_h(integ_haz_poison.reader),
+      .reader_poison_held_h(reader_poison_held_h),
+      .reader_poison_epoch_h(reader_poison_epoch_h),
+      .poison_reader_release_valid(poison_reader_release_valid),
+      .poison_reader_release_ready(poison_reader_release_ready),
+      .poison_reader_release_epoch(poison_q.epoch),
+      .reader_alloc_enter(reader_alloc_enter),
+      .alloc_reader_epoch(alloc_reader_epoch),
+      .reader_alloc_leave(reader_alloc_leave),
+      .reader_alloc_leave_epoch(reader_alloc_leave_epoch),
+      .reader_top_scrub(reader_top_scrub),
+      .reader_top_busy(reader_top_busy)
+  );
+
+  assign haz_top_busy = (live != '0) || commit_q.valid || zero_q.valid || poison_q.valid ||
+      reader_top_busy || haz_pipe_read_valid_a || haz_pipe_op_valid_a;
+
+endmodule
