@@ -75,6 +75,7 @@ def main():
     parser.add_argument("unit")
     parser.add_argument("count", type=int)
     parser.add_argument("test")
+    parser.add_argument("--only", default="", help="draw only from files whose name contains this")
     parser.add_argument("--test-for", action="append", default=[],
                         help="FILE_SUBSTRING=TEST for files another test covers")
     args = parser.parse_args()
@@ -87,7 +88,8 @@ def main():
     taken = {(row[3], row[4]) for row in rows}
     next_id = max([int(row[0][1:]) for row in rows] + [0]) + 1
 
-    pool = [line for line in candidates(args.unit) if tuple(line.split("\t")[1:]) not in taken]
+    pool = [line for line in candidates(args.unit) if tuple(line.split("\t")[1:]) not in taken
+            and args.only in line.split("\t")[1]]
     shuffled = subprocess.run(
         ["bash", "-c", "shuf --random-source=<(yes riga-imc-mutants)"],
         input="\n".join(pool) + "\n", capture_output=True, text=True, check=True
