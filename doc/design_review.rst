@@ -181,7 +181,9 @@ this table.
      - high
      - A write takes its place when its frame is reserved. Reads accepted
        before that go first, which AXI allows because B has not been sent.
-     - ``top_write_waits_frame`` (not yet run), page-lifecycle model
+     - ``top_write_waits_frame`` (not yet run), page-lifecycle model,
+       ``test-hazard`` (passing: writes placed at frame reservation, reads
+       placed first in a cycle)
    * - M1
      - Found by the page-lifecycle message model. A read of page P resolves
        slab S0, P's eviction is granted S1, S0 then fails and the read lets

@@ -28,6 +28,17 @@ Not built or not connected
        scrub of map-table stripes.
      - Its unit test covers lookups, MSHRs, the write-back buffer, poison
        and the walker on the reduced build only.
+   * - The hazard table has no flush, invalidate or init steps, does not
+       make scrub rewrites wait for an eviction, and does not yet build the
+       read completion from the page buffer's and the map's results.
+     - Those belong with the stage B and C work at ``rga_top``.
+   * - In the hazard table a read held behind a zero-range step, a
+       draining commit or a full slot table holds every read behind it,
+       and one engine each serves commits, zero-range steps and poison
+       requests for all pages.
+     - Found in its unit test and by reading the design. Writes also wait
+       for the page buffer's global frame-ready even when their page has a
+       frame.
    * - ``rga_pbuf`` does not assemble the raw line-poison mask.
      - It streams per-line poison and the encoder builds the mask.
    * - The top-level testbench in ``dv/top`` has never been run.

@@ -28,7 +28,7 @@ The design, as specified in `doc/`:
 
 ## Status
 
-The block does not yet run end to end: `rga_top` is not built, and neither are the Deflate decoder and encoder or the fault-recovery path. These units are built and pass their own tests under `make test`, which lint and elaborate cleanly for both builds:
+The block does not yet run end to end: `rga_top` is not built, the ports of the hazard table, page buffer and map still have to be reconciled, and the Deflate decoder and encoder and the fault-recovery path are not built. These units are built and pass their own tests under `make test`, which lint and elaborate cleanly for both builds:
 
 | Unit | What is built |
 |---|---|
@@ -39,6 +39,8 @@ The block does not yet run end to end: `rga_top` is not built, and neither are t
 | `rga_chan`, `rga_chan_dispatch` | Subchannel scheduler and decoder dispatcher |
 | `rga_alloc` | Slab allocator with deferred free |
 | `rga_map` | Map cache, write-back buffer, walker |
+| `rga_pbuf` | Page buffer: frames, merges, fills, victims, eviction streams |
+| `rga_host_hazard` | Hazard table of `rga_host`: per-page order, waits, reader epochs |
 | `rga_csr` | APB4 registers |
 | `rga_host_axi` | AXI4 front end of `rga_host` |
 
