@@ -32,7 +32,9 @@ this table.
      - ``top_map_thrash`` (not yet run), formal "no range allocated
        twice" (not yet in place), page-lifecycle model variant
        ``r1_stale_map_read``, ``test-chan`` (passing: reads held behind a
-       queued write to their stripe)
+       queued write to their stripe), ``test-map`` (passing: set thrash
+       with lookups hitting the write-back buffer and no stripe read while
+       its line's write-back is queued)
    * - R2
      - Zero-range steps through a page while its eviction writes a new
        slab. The commit then points the page back at that slab, frees the
@@ -68,7 +70,9 @@ this table.
      - Lines stream atomically, and any write after the stream read the
        line, up to the commit, re-dirties the frame.
      - ``top_evict_write_race`` at every phase (not yet run), page-lifecycle
-       model
+       model,
+       ``test-pbuf`` (passing: writes during fill, stream and encode, and no
+       frame dropped with unsaved bytes)
    * - R6
      - A read fails on the old slab after the eviction committed a new one.
        Poisoning the entry poisons good data or rewrites a stale location.
