@@ -132,8 +132,12 @@ Weaknesses
        handshake.
      - A set must be read within 1024 cycles at full rate.
    * - Cold builds of ``test-csr``, ``test-host`` and ``test-chan`` take
-       more than 90 seconds on a loaded machine.
-     - Most of the time is the Verilator C++ build.
+       more than 90 seconds on a loaded machine, and a whole CI run
+       (``.ci/run``) takes about 15 minutes on 8 cores, over the
+       ten-minute aim.
+     - Most of the time is Verilator C++ builds, in the tests and again in
+       each mutant copy (lint and elaboration about 4 minutes, tests about
+       6, mutants about 4.5).
    * - Two surviving mutants are waived as equivalent (``dv/mutants``).
      - Each adds one pass to a constant loop that only indexes past an
        array.
