@@ -1,7 +1,7 @@
 -f rtl/common/common.f
 rtl/chan/rga_chan_pkg.sv
 rtl/map/rga_map_pkg.sv
-rtl/map/rga_map_table_pkg.sv
+rtl/integ/rga_integ_table_pkg.sv
 rtl/map/rga_map_rsenc.sv
 rtl/map/rga_map_walker.sv
 rtl/map/rga_map_wb.sv
