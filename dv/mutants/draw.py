@@ -45,13 +45,14 @@ SKIP = re.compile(r"^\s*(//|import|module|endmodule|parameter|localparam|typedef
 
 
 def mutate(text):
+    """Return the line with the first applicable operator changed, or None."""
     for old, new in OPERATORS:
-        if old == "!" and not re.search(r"!(?!=)", text):
+        if old == "!":
+            if re.search(r"!(?!=)", text):
+                return re.sub(r"!(?!=)", "", text, count=1)
             continue
         if old in text and not (old == "<=" and re.match(r"^\s*\w[\w\[\]\.:]*\s*<=", text)):
-            if old == "!":
-                return "!", "", re.sub(r"!(?!=)", "", text, count=1)
-            return old, new, text.replace(old, new, 1)
+            return text.replace(old, new, 1)
     return None
 
 
@@ -113,7 +114,7 @@ def main():
         for line in picked:
             kind, path, number = line.split("\t")
             text = pathlib.Path(path).read_text().splitlines()[int(number) - 1]
-            old_op, new_op, new_text = mutate(text)
+            new_text = mutate(text)
             test = next((t for part, t in overrides if part in path), args.test)
             table.write(f"M{next_id:02d}\t{args.unit}\t{kind}\t{path}\t{number}\t"
                         f"{text.strip()}\t{new_text.strip()}\t{test}\n")
