@@ -10,6 +10,8 @@ SLANG ?= slang
 YOSYS ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 JOBS ?= $(shell nproc)
+# Test targets run side by side, at most four at a time
+TEST_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
 
 # Verilator's C++ builds go through ccache when it is installed, so mutant copies reuse them
 export OBJCACHE ?= $(shell command -v ccache 2> /dev/null)
@@ -37,15 +39,18 @@ help:
 	@echo "targets: lint elab test model formal synth-units mutants clean"
 
 # Verilator -Wall and slang on every lint top, for each shipped build
-lint: lint-format
-	@set -e; for entry in $(LINT_TOPS); do \
-	  top=$${entry%%:*}; list=$${entry#*:}; \
-	  for build in LARGE SMALL; do \
-	    echo "lint $$top ($$build)"; \
-	    $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) +define+RGA_BUILD_$$build \
-	      -f $$list --top-module $$top; \
-	    $(SLANG) -q --error-limit=20 -D RGA_BUILD_$$build -f $$list --top $$top; \
-	  done; \
+top_list = $(word 2,$(subst :, ,$(filter $(1):%,$(2))))
+LINT_NAMES := $(foreach entry,$(LINT_TOPS),$(firstword $(subst :, ,$(entry))))
+ELAB_NAMES := $(foreach entry,$(ELAB_TOPS),$(firstword $(subst :, ,$(entry))))
+
+lint: lint-format $(addprefix lint-top-,$(LINT_NAMES))
+
+lint-top-%:
+	@set -e; for build in LARGE SMALL; do \
+	  echo "lint $* ($$build)"; \
+	  $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) +define+RGA_BUILD_$$build \
+	    -f $(call top_list,$*,$(LINT_TOPS)) --top-module $*; \
+	  $(SLANG) -q --error-limit=20 -D RGA_BUILD_$$build -f $(call top_list,$*,$(LINT_TOPS)) --top $*; \
 	done
 
 lint-format:
@@ -54,19 +59,20 @@ lint-format:
 	    { echo "lint: $$file is not in Verible format"; status=1; }; \
 	done; exit $$status
 
-# Yosys elaboration: no latch, loop, undriven or multiply driven net
-elab:
+# Yosys elaboration: no latch, loop, undriven or multiply driven net.
+# read_slang runs single-threaded because its threaded elaboration has
+# crashed at random on the larger units.
+elab: $(addprefix elab-top-,$(ELAB_NAMES))
+
+elab-top-%:
 	@mkdir -p $(BUILD_DIR)/elab
-	@set -e; for entry in $(ELAB_TOPS); do \
-	  top=$${entry%%:*}; list=$${entry#*:}; \
-	  echo "elab $$top"; \
-	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$$top.log \
-	    -p "read_slang -D SYNTHESIS -f $$list --top $$top; hierarchy -check -top $$top; script syn/elab_checks.ys"; \
-	done
+	@echo "elab $*"
+	@TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log \
+	  -p "read_slang --threads 1 -D SYNTHESIS -f $(call top_list,$*,$(ELAB_TOPS)) --top $*; hierarchy -check -top $*; script syn/elab_checks.ys"
 
 # Runs every registered test; a test listed in dv/known_failing.txt may fail
 test:
-	@$(PYTHON) dv/run_tests.py --make "$(MAKE)" --known dv/known_failing.txt $(UNIT_TESTS)
+	@$(PYTHON) dv/run_tests.py --jobs $(TEST_JOBS) --make "$(MAKE)" --known dv/known_failing.txt $(UNIT_TESTS)
 
 model:
 	@$(MAKE) -C dv/model

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Run make test targets, count results and honour the known-failing list."""
 import argparse
+import concurrent.futures
 import subprocess
 import sys
 import time
@@ -24,24 +25,52 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--make", default="make")
     parser.add_argument("--known", required=True)
+    parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("targets", nargs="*")
     args = parser.parse_args()
     known = read_known(args.known)
     if not args.targets:
         sys.exit("run_tests: no test targets registered")
     passed, failed, known_failed, fixed = [], [], [], []
-    for target in args.targets:
+
+    def run_one(target):
         start = time.time()
-        result = subprocess.run(args.make.split() + ["--no-print-directory", target])
-        seconds = time.time() - start
-        ok = result.returncode == 0
-        if target in known:
-            (fixed if ok else known_failed).append(target)
-        elif ok:
-            passed.append(target)
+        result = subprocess.run(
+            args.make.split() + ["--no-print-directory", target],
+            stdout=subprocess.PIPE,
+            stderr=subprocess.STDOUT,
+            text=True,
+            errors="replace",
+        )
+        return target, result.returncode, result.stdout, time.time() - start
+
+    # A target named after another one plus a suffix (test-lzc-ratio after
+    # test-lzc) reads that target's results, so it runs after it in one group
+    groups = []
+    for target in args.targets:
+        for group in groups:
+            if target.startswith(group[0] + "-"):
+                group.append(target)
+                break
         else:
-            failed.append(target)
-        print(f"== {target}: {'PASS' if ok else 'FAIL'} ({seconds:.0f} s)", flush=True)
+            groups.append([target])
+
+    def run_group(group):
+        return [run_one(target) for target in group]
+
+    # Each target's output is printed whole when it ends, so parallel runs do not interleave
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for results in pool.map(run_group, groups):
+            for target, code, output, seconds in results:
+                print(output, end="", flush=True)
+                ok = code == 0
+                if target in known:
+                    (fixed if ok else known_failed).append(target)
+                elif ok:
+                    passed.append(target)
+                else:
+                    failed.append(target)
+                print(f"== {target}: {'PASS' if ok else 'FAIL'} ({seconds:.0f} s)", flush=True)
     for target in known_failed:
         print(f"known failing: {target}: {known[target]}")
     for target in fixed:
