@@ -565,6 +565,9 @@ Register map
    * - 0x060
      - ``CORRECTED_THRESHOLD``
      - Corrected-codeword interrupt level
+   * - 0x064
+     - ``DRAM_LATENCY``
+     - DRAM read latency assumed by read deadlines
    * - 0x080 + 4s
      - ``SLAB_LIMIT[s]``
      - End of the slab area of subchannel s
@@ -777,6 +780,15 @@ feed is in the Mode selection chapter.
      - RW
      - 0
      - Interrupt when ``ERR_CORRECTED`` reaches this value. 0 turns it off.
+   * - 0x064
+     - ``DRAM_LATENCY.CYCLES``
+     - 11:0
+     - RW
+     - 64
+     - Read latency L of the memory behind the stripe ports, in cycles. The
+       dispatcher gives each read a deadline of four times its mode's idle
+       bound from this value and serves fills only where no deadline is at
+       risk, so it should match the memory.
    * - 0x080 + 4s
      - ``SLAB_LIMIT[s].STRIPE``
      - 31:0

@@ -67,6 +67,7 @@
 #define RGA_HOST_PAGES 0x058u
 #define RGA_CAPACITY_LOW 0x05cu
 #define RGA_CORRECTED_THRESHOLD 0x060u
+#define RGA_DRAM_LATENCY 0x064u
 
 /* Per subchannel, s = 0 .. subchannels - 1 */
 #define RGA_SLAB_LIMIT(s) (0x080u + 4u * (s))

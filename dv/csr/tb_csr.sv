@@ -128,6 +128,7 @@ module tb_csr;
   bit [31:0] m_host_pages;
   bit [31:0] m_capacity_low;
   bit [31:0] m_corrected_threshold;
+  bit [11:0] m_dram_latency;
   bit [31:0] m_slab_limit[8];
   bit [3:0] m_erased_device[8];
   bit m_erased_valid[8];
@@ -165,6 +166,7 @@ module tb_csr;
     m_host_pages = PAGES;
     m_capacity_low = 0;
     m_corrected_threshold = 0;
+    m_dram_latency = 12'd64;
     for (int s = 0; s < 8; s++) begin
       m_slab_limit[s] = 0;
       m_erased_device[s] = 0;
@@ -275,6 +277,10 @@ module tb_csr;
         mapped = 1;
         writable = 1;
         value = m_corrected_threshold;
+      end else if (addr == 12'h064) begin
+        mapped = 1;
+        writable = 1;
+        value = {20'd0, m_dram_latency};
       end else if (addr >= 12'h080 && addr < 12'h0A0) begin
         mapped = (s < SUBS);
         writable = 1;
@@ -449,6 +455,7 @@ module tb_csr;
           12'h058: m_host_pages = apb_pwdata;
           12'h05C: m_capacity_low = apb_pwdata;
           12'h060: m_corrected_threshold = apb_pwdata;
+          12'h064: m_dram_latency = apb_pwdata[11:0];
           12'h100: begin
             if (cmd_bits != 0) begin
               cmd_start = 1;

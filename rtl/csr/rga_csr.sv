@@ -66,6 +66,7 @@ module rga_csr
   localparam logic [11:0] ADDR_HOST_PAGES = 12'h058;
   localparam logic [11:0] ADDR_CAPACITY_LOW = 12'h05C;
   localparam logic [11:0] ADDR_CORRECTED_THRESHOLD = 12'h060;
+  localparam logic [11:0] ADDR_DRAM_LATENCY = 12'h064;
   localparam logic [11:0] ADDR_SLAB_LIMIT = 12'h080;
   localparam logic [11:0] ADDR_ERASED_DEVICE = 12'h0A0;
   localparam logic [11:0] ADDR_CMD = 12'h100;
@@ -94,6 +95,7 @@ module rga_csr
   reg_t host_pages_q;
   reg_t capacity_low_q;
   reg_t corrected_threshold_q;
+  logic [DRAM_LATENCY_WIDTH-1:0] dram_latency_q;
   stripe_addr_t [MAX_SUBCHANNELS-1:0] slab_limit_q;
   erased_device_t [MAX_SUBCHANNELS-1:0] erased_device_q;
   reg_t zero_start_q;
@@ -139,6 +141,7 @@ module rga_csr
   logic write_host_pages;
   logic write_capacity_low;
   logic write_corrected_threshold;
+  logic write_dram_latency;
   logic write_slab_limit;
   logic write_erased_device;
   logic write_zero_start;
@@ -243,6 +246,11 @@ module rga_csr
         ADDR_CORRECTED_THRESHOLD: begin
           mapped = 1'b1;
           read_value = corrected_threshold_q;
+          write_ok = 1'b1;
+        end
+        ADDR_DRAM_LATENCY: begin
+          mapped = 1'b1;
+          read_value = reg_t'(dram_latency_q);
           write_ok = 1'b1;
         end
         // SLAB_LIMIT[s]
@@ -368,6 +376,7 @@ module rga_csr
   assign write_host_pages = commit && (addr == ADDR_HOST_PAGES);
   assign write_capacity_low = commit && (addr == ADDR_CAPACITY_LOW);
   assign write_corrected_threshold = commit && (addr == ADDR_CORRECTED_THRESHOLD);
+  assign write_dram_latency = commit && (addr == ADDR_DRAM_LATENCY);
   assign write_slab_limit = commit && (addr[11:5] == ADDR_SLAB_LIMIT[11:5]);
   assign write_erased_device = commit && (addr[11:5] == ADDR_ERASED_DEVICE[11:5]);
   assign write_zero_start = commit && (addr == ADDR_ZERO_START);
@@ -476,6 +485,14 @@ module rga_csr
       corrected_threshold_q <= '0;
     end else if (write_corrected_threshold) begin
       corrected_threshold_q <= wdata;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dram_latency_q <= DRAM_LATENCY_RESET;
+    end else if (write_dram_latency) begin
+      dram_latency_q <= wdata[DRAM_LATENCY_WIDTH-1:0];
     end
   end
 
@@ -652,6 +669,7 @@ module rga_csr
     csr_unit_cfg.open_pages = init_done_q ? host_pages_q : '0;
     csr_unit_cfg.slab_base = slab_base_q;
     csr_unit_cfg.capacity_low = capacity_low_q;
+    csr_unit_cfg.dram_latency = dram_latency_q;
     for (int s = 0; s < MAX_SUBCHANNELS; s++) begin
       if (s < SUBCHANNELS) begin
         csr_unit_cfg.slab_limit[s] = slab_limit_q[s];

@@ -28,6 +28,8 @@ package rga_csr_pkg;
   localparam logic [1:0] SEG_LOG2_RESET = 2'd2;
   localparam logic [1:0] SEG_LOG2_RESERVED = 2'd3;
   localparam logic [3:0] DEVICE_LAST = 4'd9;
+  localparam int unsigned DRAM_LATENCY_WIDTH = 12;
+  localparam logic [DRAM_LATENCY_WIDTH-1:0] DRAM_LATENCY_RESET = 12'd64;
 
   // Interrupt event bits
   typedef enum logic [2:0] {
@@ -88,6 +90,7 @@ package rga_csr_pkg;
     reg_t open_pages;
     reg_t slab_base;
     reg_t capacity_low;
+    logic [DRAM_LATENCY_WIDTH-1:0] dram_latency;
     stripe_addr_t [MAX_SUBCHANNELS-1:0] slab_limit;
     erased_device_t [MAX_SUBCHANNELS-1:0] erased_device;
   } csr_cfg_t;
