@@ -236,10 +236,13 @@ lanes each, and every lane counts as a decoder of the pool.
 
 A pool assigns at most once in three cycles, because the tournament result
 is not used when one of its candidates has just left. Decodes last far
-longer than that. A job leaves the dispatcher with its decoder,
-``decoder_deflate`` and deadline filled in, through a two-entry queue per
-subchannel, and the crossbar sees the same assignment on
-``disp_xbar_lz4`` or ``disp_xbar_deflate``.
+longer than that. A read that arrives while no read waits in its pool and
+a decoder is free skips the slots and the tournament and is assigned
+straight from the input stage, which saves three cycles on an idle read.
+It stays in the input stage until its subchannel queue takes it. A job
+leaves the dispatcher with its decoder, ``decoder_deflate`` and deadline
+filled in, through a two-entry queue per subchannel, and the crossbar sees
+the same assignment on ``disp_xbar_lz4`` or ``disp_xbar_deflate``.
 
 Ports
 -----

@@ -348,15 +348,18 @@ module rga_chan_dispatch_tb;
     $display("mixed traffic: %0d deadline-order checks, %0d fills assigned", order_checks,
              fills_assigned);
 
-    // Fill share: three fills, then LZ4 reads that never let the pool empty
+    // Fill share: LZ4 reads that never let the pool empty, then three fills.
+    // The reads go first because a read that finds the pool empty is
+    // assigned at once and would leave the fills a free decoder.
     lz4_only = 1;
     decode_min = 40;
     decode_span = 20;
     read_rate = 100;
     fill_rate = 0;
-    burst_fills = 3;
     fill_wait_max = 0;
     fill_share_max = 0;
+    repeat (200) @(posedge clk);
+    burst_fills = 3;
     repeat (30000) @(posedge clk);
     drain();
     $display(

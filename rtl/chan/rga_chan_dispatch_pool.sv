@@ -52,6 +52,7 @@ module rga_chan_dispatch_pool
   logic starving_q;
 
   logic read_insert;
+  logic bypass;
   logic [SLOT_WIDTH-1:0] insert_slot;
   logic insert_found;
   logic fill_valid;
@@ -85,8 +86,12 @@ module rga_chan_dispatch_pool
     end
   end
 
-  assign disp_pool_read_ready = insert_found;
-  assign read_insert = disp_pool_read_valid && disp_pool_read_ready;
+  // A read that finds the pool empty and a decoder free is assigned straight
+  // from the input, which saves the slot and both tournament stages. It
+  // stays at the input until the subchannel queue takes it.
+  assign bypass = disp_pool_read_valid && !reads_waiting && !take_fill && free_found;
+  assign disp_pool_read_ready = insert_found && !(bypass && !pool_disp_ready);
+  assign read_insert = disp_pool_read_valid && disp_pool_read_ready && !bypass;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -270,8 +275,8 @@ module rga_chan_dispatch_pool
       (!reads_waiting || (reads_since_fill_q == SHARE_WIDTH'(FILL_SHARE - 1)))) ||
       (!reads_waiting && (free_count > FREE_WIDTH'(RESERVE))));
   assign take_read = !take_fill && winner_live;
-  assign pool_disp_valid = free_found && (take_fill || take_read);
-  assign pool_disp_entry = take_fill ? fill_head : winner_entry_q;
+  assign pool_disp_valid = free_found && (take_fill || take_read || bypass);
+  assign pool_disp_entry = take_fill ? fill_head : (take_read ? winner_entry_q : disp_pool_read);
   assign pool_disp_decoder = free_decoder;
   assign assign_fire = pool_disp_valid && pool_disp_ready;
   assign pool_busy = busy_q;

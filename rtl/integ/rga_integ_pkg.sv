@@ -64,6 +64,7 @@ package rga_integ_pkg;
   } rd_status_t;
 
   typedef struct packed {
+    job_kind_e kind;
     sub_t sub;
     stripe_addr_t stripe;
     seg_index_t seg;

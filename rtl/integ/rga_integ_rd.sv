@@ -448,6 +448,7 @@ module rga_integ_rd
 
   always_ff @(posedge clk) begin
     if (check_valid && !check_pass) begin
+      integ_csr_log.kind   <= check_meta.kind;
       integ_csr_log.sub    <= SUB;
       integ_csr_log.stripe <= check_meta.seg_stripe;
       integ_csr_log.seg    <= check_meta.seg;

@@ -1,0 +1,192 @@
+Memory side (rga_top_memory)
+============================
+
+``rga_top_memory`` is the part of ``rga_top`` below the front end and the
+compressors. It holds the slab allocator, the job dispatcher, one
+``rga_chan`` and one read-side ``rga_integ_rd`` per subchannel, the pool
+of ``rga_lzd`` decoders, a raw-line builder per subchannel and the
+crossbars between them. Read and fill jobs come in from the front end, and
+decoded lines go back to it. Eviction stripes from the compressors and
+map-table stripes from the front end go out through the subchannel
+schedulers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - File
+     - Contents
+   * - ``rga_top_memory_pkg.sv``
+     - Ticket sizing, the ticket table entry, the raw-job marker
+   * - ``rga_top_memory.sv``
+     - Unit instances and wiring
+   * - ``rga_top_memory_jobs.sv``
+     - Ticket pool and table, decoder job hand-over, job ends
+   * - ``rga_top_memory_sub.sv``
+     - One subchannel: scheduler, read-side integrity, raw builder, write
+       completions by kind
+   * - ``rga_top_memory_raw.sv``
+     - Raw-line builder
+   * - ``rga_top_memory_xbar.sv``
+     - Beats and verdicts from the subchannels to the LZ4 decoders
+   * - ``rga_top_memory_deflate.sv``
+     - Stand-in for the Deflate decoders
+   * - ``rga_top_memory_lines.sv``, ``rga_top_memory_arb.sv``
+     - Host-line and fill-line merge, round-robin arbiter
+   * - ``rga_top_memory_status.sv``
+     - CRC counts and log, retry hint, ready and idle
+   * - ``*_checker.sv``, ``rga_top_memory_bind.sv``
+     - Assertions
+
+Jobs and tickets
+----------------
+
+Every accepted job (``rga_top_pkg::top_read_req_t``) takes one of 64
+tickets. The ticket replaces the job's tag on its way through the
+dispatcher, the subchannel and read-side integrity, so it comes back
+beside every decoder beat and verdict (``rd_route_t``). The decoder half
+of the job (``lzd_job_t``, with the host's own tag) waits in a table
+indexed by the ticket. When the dispatcher assigns an LZ4 decoder, the
+entry is read and handed to that decoder, and when the decoder's job
+ready rises again the job is over, the dispatcher gets ``lzd_disp_done``
+and the ticket is free. While no ticket is free, ``mem_front_read_ready``
+is low.
+
+A decoder runs one job at a time and its stripes come from one
+subchannel, so the crossbar needs no arbitration. It steers a beat by the
+decoder named in its route. A verdict is only passed on while the
+decoder's job is open and carries that job's ticket, which drops the
+verdict of an empty last segment that arrives after the decoder finished.
+
+Raw jobs
+--------
+
+A raw job needs no decoder. The dispatcher sends it straight to its
+subchannel, and we mark it by setting its decoder field to all ones
+(``RAW_DECODER``) before the dispatcher. Its beats and verdicts stay in
+the subchannel's raw builder, which cuts the bytes into lines, keeps them
+in a 16-line RAM and releases a line once the verdict of its own segment
+has arrived. A line of a failed segment is released with ``error`` set
+and zero data. A host read releases only the requested line, and a fill
+releases every line of its job in order.
+
+The builder places the job's bytes by the page line of its first data
+byte. For a fill it is ``decode.first_line``. For a host read it is taken
+from the job itself: the requested line rounded down to the job's line
+count (``chunk_len / 64``), plus ``seg_first`` segments. A host read of
+line 37 of a raw page with n = 4 is sent as a one-segment job of 256
+bytes, as the integrity unit chapter describes, and its first line is
+37 rounded down to a multiple of 4, which is line 36.
+
+Deflate jobs
+------------
+
+Until ``rga_infl`` exists, a job assigned to a Deflate slot is answered
+with error lines, one for a host read and ``decode.chunk_len / 64`` for a
+fill. Its beats are dropped, and the slot goes back to the dispatcher once
+its last beat has gone by.
+
+Lines, writes and slabs
+-----------------------
+
+Host lines of all decoders, raw builders and the Deflate stand-in are
+merged by a round-robin arbiter into a register that drives
+``mem_front_line``, which has no ready. Fill lines are merged the same way
+into a register that holds until ``front_mem_fill_ready``.
+
+Eviction stripes enter each ``rga_chan`` on its integrity write port,
+map-table stripes on its map ports and free-list stripes on its
+allocator ports. A write completion goes to the compressors for
+``JOB_EVICT_WRITE`` and to the front end for ``JOB_MAP_WRITE``.
+``mem_front_retry`` pulses when a subchannel's free-stripe count grows
+after init, which happens when a deferred free reaches a free stack or a
+slab limit is raised.
+
+Every failing CRC segment adds one to ``mem_csr_err.crc`` and makes one
+log entry (kind 1, device 15). The other error counts stay zero.
+
+Ports left idle
+---------------
+
+Fault recovery and scrub are not built, so these unit ports are tied off.
+An error-free run therefore reads no ECC stripe, and a CRC failure ends
+its job with error lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Port
+     - State
+   * - ``rga_chan.integ_chan_ecc_*``
+     - Valid low. ``ecc_fetch_t`` and ``chan_ecc_req_t`` differ and the
+       RS correction sequencing is not built.
+   * - ``rga_chan.chan_integ_ecc_*``
+     - Ready high, outputs open. Nothing arrives without a fetch.
+   * - ``rga_chan.scrub_chan_job_*``, ``scrub_chan_write_*``
+     - Valid low. The scrub engine is not built.
+   * - ``rga_integ_rd.integ_chan_ecc_*``
+     - Ready high, request dropped (counted and logged as a CRC failure)
+   * - ``rga_integ_rd.integ_dispatch_status_*``
+     - Ready high, unused. Jobs end on their last beat and verdicts.
+   * - ``rga_integ_rd.integ_chan_credit``
+     - Open. The scheduler uses the beat ready.
+   * - ``rga_integ_rd.integ_csr_crc_fail_count``
+     - Open. Counts come from the log pulses.
+   * - ``rga_chan_dispatch.disp_host_time``
+     - Open. The cluster has no port for it, so the front end must stamp
+       reads with its own cycle count, reset with the block.
+
+Tests
+-----
+
+``make test-memory`` runs the cluster on the reduced build against two
+DDR5 models (L = 40). ``dv/memory/memory_cases.py`` stores ten corpus
+pages with the reference writer (LZ4-4K, LZ4-1K with n = 1, 2 and 4, raw
+with n = 4 and n = 1, Deflate-1K, and two pages with a corrupted stripe),
+and the testbench reads every line of three pages one job at a time, then
+runs 203 mixed host reads and fills with fill backpressure, DRAM jitter
+and ready gaps, exercises the allocator, eviction, map-table and
+deferred-free ports, and resets in mid-traffic with a job offered in the
+first cycle after the reset. Expected lines come from the corpus page.
+
+.. list-table:: Measured (seed 5)
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - Measured
+     - Target
+   * - Idle LZ4-4K read, job accepted to line, worst line
+     - 194 cycles
+     - L + 168 - 12 = 196
+   * - Idle LZ4-1K read, worst line
+     - 97 cycles
+     - L + 72 - 12 = 100
+   * - Idle raw read, worst line
+     - 64 cycles
+     - L + 72 - 12 = 100
+   * - Job accepted to first stripe command
+     - 5 cycles
+     - part of the 12-cycle front-end share
+   * - ECC stripes read
+     - 0
+     - 0
+   * - CRC failures counted and logged, loaded phase
+     - 7 and 7
+     - 7
+
+The 12 cycles taken off are the front-end share of the Budgets chapter.
+
+Limitations
+-----------
+
+* 64 tickets bound the jobs in flight on the memory side, against 256
+  host reads.
+* A raw builder serves one job at a time, and a raw job at the head of a
+  subchannel's integrity output holds back the jobs behind it until its
+  lines have left.
+* The crossbar is combinational on the integrity unit's ready chain,
+  which is already one of its longer paths.
+* The test target's Verilator build takes longer than 90 seconds on two
+  cores.

@@ -1,0 +1,195 @@
+#!/usr/bin/env python3
+"""Stored pages, read jobs and expected lines for the memory-side cluster testbench."""
+import argparse
+import random
+import sys
+import zlib
+from pathlib import Path
+
+import lz4.block
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "ref"))
+
+import rga_format as fmt  # noqa: E402
+import rga_lz4  # noqa: E402
+
+SEED = 4242
+SUBS = 2
+HOST_PAGES = 4096
+CORPUS = ROOT / "dv" / "tests" / "cases" / "corpus" / "pages.bin"
+
+KIND_HOST = 0
+KIND_FILL = 1
+PHASE_IDLE = 0
+PHASE_LOADED = 1
+
+
+def deflate(data):
+    compressor = zlib.compressobj(9, zlib.DEFLATED, -15, 9)
+    return compressor.compress(data) + compressor.flush()
+
+
+def le_hex(data, digits):
+    return "%0*x" % (digits, int.from_bytes(data, "little"))
+
+
+class Store:
+    def __init__(self):
+        self.next_free = {sub: fmt.slab_base(HOST_PAGES, SUBS) for sub in range(SUBS)}
+        self.stripes = []
+        self.ecc = []
+        self.pages = {}
+        self.slabs = {}
+        self.corrupt = []
+
+    def put(self, name, sub, data, mode, chunks, seg_log2):
+        size = fmt.chunk_size(mode)
+        for index, chunk in enumerate(chunks):
+            if mode in fmt.MODES_LZ4:
+                expected = data[size * index:size * (index + 1)]
+                assert lz4.block.decompress(chunk, uncompressed_size=size) == expected
+        stripes = fmt.build_slab(chunks, seg_log2)
+        count = fmt.codewords(fmt.expanded_length([len(c) for c in chunks], seg_log2))
+        start = self.next_free[sub]
+        self.next_free[sub] += len(stripes)
+        for index, stripe in enumerate(stripes):
+            self.stripes.append((sub, start + index, stripe))
+        data_count = fmt.data_stripes(count)
+        self.ecc.append((sub, start + data_count, len(stripes) - data_count))
+        self.pages[name] = data
+        self.slabs[name] = dict(sub=sub, start=start, mode=mode, seg_log2=seg_log2,
+                                lengths=[len(c) for c in chunks])
+
+
+def chunk_jobs(slab, chunk):
+    """Stripe run and segment fields of a whole chunk, per the storage format."""
+    n = 1 << slab["seg_log2"]
+    offset = sum(length + 4 * n for length in slab["lengths"][:chunk])
+    span = slab["lengths"][chunk] + 4 * n
+    return offset, span, slab["lengths"][chunk], slab["seg_log2"]
+
+
+def job_line(slab, offset, span):
+    first = offset // fmt.STRIPE_BYTES
+    last = (offset + span - 1) // fmt.STRIPE_BYTES
+    return slab["start"] + first, last - first + 1, offset % fmt.STRIPE_BYTES
+
+
+def make_job(store, name, kind, line, phase, bad_lines=0, crc_failures=0):
+    slab = store.slabs[name]
+    mode = slab["mode"]
+    size = fmt.chunk_size(mode)
+    chunk = 0 if mode in fmt.MODES_4K else line // 16
+    first_line = 0 if mode in fmt.MODES_4K else 16 * chunk
+    offset, span, length, seg_log2 = chunk_jobs(slab, chunk)
+    if mode == fmt.MODE_RAW and kind == KIND_HOST:
+        # One-segment job over the segment holding the line
+        n = 1 << slab["seg_log2"]
+        size_seg = fmt.CHUNK_1K_BYTES // n
+        seg = (line - first_line) * fmt.LINE_BYTES // size_seg
+        offset += seg * (size_seg + 4)
+        span, length, seg_log2 = size_seg + 4, size_seg, 0
+    stripe, count, first_offset = job_line(slab, offset, span)
+    return dict(kind=kind, sub=slab["sub"], mode=mode, stripe=stripe, count=count,
+                first_offset=first_offset, chunk_len=length, seg_log2=seg_log2,
+                req_line=line, first_line=first_line, size=size, page=name, phase=phase,
+                bad_lines=bad_lines, crc_failures=crc_failures)
+
+
+def build(seed):
+    rng = random.Random(seed)
+    corpus = CORPUS.read_bytes()
+    page = [corpus[4096 * i:4096 * (i + 1)] for i in range(len(corpus) // 4096)]
+    store = Store()
+
+    # LZ4-4K, LZ4-1K with every segment count, raw with n = 4 and n = 1, Deflate-1K
+    store.put(0, 0, page[0], fmt.MODE_LZ4_4K, [rga_lz4.encode(page[0])], 2)
+    quarters = [page[6][q * 1024:(q + 1) * 1024] for q in range(4)]
+    store.put(1, 1, page[6], fmt.MODE_LZ4_1K,
+              [rga_lz4.encode(q, fmt.CHUNK_1K_BYTES) for q in quarters], 2)
+    store.put(2, 0, page[33], fmt.MODE_RAW, [page[33][q * 1024:(q + 1) * 1024] for q in range(4)], 2)
+    store.put(3, 1, page[34], fmt.MODE_RAW, [page[34][q * 1024:(q + 1) * 1024] for q in range(4)], 0)
+    quarters = [page[44][q * 1024:(q + 1) * 1024] for q in range(4)]
+    store.put(4, 0, page[44], fmt.MODE_DEFL_1K, [deflate(q) for q in quarters], 2)
+    quarters = [page[16][q * 1024:(q + 1) * 1024] for q in range(4)]
+    store.put(5, 1, page[16], fmt.MODE_LZ4_1K,
+              [rga_lz4.encode(q, fmt.CHUNK_1K_BYTES) for q in quarters], 1)
+    quarters = [page[40][q * 1024:(q + 1) * 1024] for q in range(4)]
+    store.put(6, 0, page[40], fmt.MODE_LZ4_1K,
+              [rga_lz4.encode(q, fmt.CHUNK_1K_BYTES) for q in quarters], 0)
+    store.put(7, 1, page[20], fmt.MODE_LZ4_4K, [rga_lz4.encode(page[20])], 2)
+
+    # Failing CRCs: LZ4-4K with segment 0 hit (every line fails), raw n = 4
+    # with segment 1 of chunk 2 hit (lines 36 to 39 fail)
+    store.put(8, 0, page[2], fmt.MODE_LZ4_4K, [rga_lz4.encode(page[2])], 2)
+    slab = store.slabs[8]
+    store.corrupt.append((slab["sub"], slab["start"], 3, 0x10))
+    store.put(9, 1, page[35], fmt.MODE_RAW, [page[35][q * 1024:(q + 1) * 1024] for q in range(4)], 2)
+    slab = store.slabs[9]
+    offset = 2 * (1024 + 16) + 256 + 4 + 100
+    store.corrupt.append((slab["sub"], slab["start"] + offset // 80, offset % 80, 0x01))
+
+    jobs = []
+    # Idle reads of every line of the LZ4 pages and of the raw page
+    for name in (0, 1, 2):
+        for line in range(64):
+            jobs.append(make_job(store, name, KIND_HOST, line, PHASE_IDLE))
+
+    # Loaded mix: host reads and fills of every stored page
+    loaded = []
+    for name in (0, 1, 2, 3, 5, 6, 7):
+        for line in rng.sample(range(64), 24):
+            loaded.append(make_job(store, name, KIND_HOST, line, PHASE_LOADED))
+        for chunk in range(1 if store.slabs[name]["mode"] in fmt.MODES_4K else 4):
+            loaded.append(make_job(store, name, KIND_FILL, 16 * chunk, PHASE_LOADED))
+    for line in (0, 17, 63):
+        loaded.append(make_job(store, 4, KIND_HOST, line, PHASE_LOADED, bad_lines=1 << line))
+    loaded.append(make_job(store, 4, KIND_FILL, 32, PHASE_LOADED, bad_lines=0xFFFF << 32))
+    for line in (1, 40, 63):
+        loaded.append(make_job(store, 8, KIND_HOST, line, PHASE_LOADED, bad_lines=1 << line,
+                               crc_failures=1))
+    loaded.append(make_job(store, 8, KIND_FILL, 0, PHASE_LOADED, bad_lines=(1 << 64) - 1,
+                           crc_failures=1))
+    for line in (33, 36, 39, 40):
+        bad = 1 << line if 36 <= line <= 39 else 0
+        loaded.append(make_job(store, 9, KIND_HOST, line, PHASE_LOADED, bad_lines=bad,
+                               crc_failures=1 if bad else 0))
+    loaded.append(make_job(store, 9, KIND_FILL, 32, PHASE_LOADED, bad_lines=0xF << 36,
+                           crc_failures=1))
+    rng.shuffle(loaded)
+    jobs += loaded
+    return store, jobs
+
+
+def write(out_dir, seed):
+    out_dir = Path(out_dir)
+    out_dir.mkdir(parents=True, exist_ok=True)
+    store, jobs = build(seed)
+    with open(out_dir / "stripes.txt", "w") as out:
+        for sub, addr, data in store.stripes:
+            out.write("S %x %x %s\n" % (sub, addr, le_hex(data, 160)))
+        for sub, first, count in store.ecc:
+            out.write("E %x %x %x\n" % (sub, first, count))
+        for sub, addr, byte, pattern in store.corrupt:
+            out.write("C %x %x %x %x\n" % (sub, addr, byte, pattern))
+    with open(out_dir / "pages.txt", "w") as out:
+        for name, data in sorted(store.pages.items()):
+            for line in range(64):
+                out.write("P %x %x %s\n" % (name, line, le_hex(data[64 * line:64 * line + 64], 128)))
+    with open(out_dir / "jobs.txt", "w") as out:
+        for job in jobs:
+            out.write("J %x %x %x %x %x %x %x %x %x %x %x %x %x %016x %x\n" % (
+                job["phase"], job["kind"], job["sub"], job["mode"], job["stripe"], job["count"],
+                job["first_offset"], job["chunk_len"], job["seg_log2"], job["req_line"],
+                job["first_line"], job["size"], job["page"], job["bad_lines"],
+                job["crc_failures"]))
+    print("memory cases: %d stripes, %d jobs in %s" % (len(store.stripes), len(jobs), out_dir))
+
+
+if __name__ == "__main__":
+    parser = argparse.ArgumentParser()
+    parser.add_argument("out_dir")
+    parser.add_argument("--seed", type=int, default=SEED)
+    args = parser.parse_args()
+    write(args.out_dir, args.seed)

@@ -1,0 +1,881 @@
+// Memory-side cluster smoke testbench on the reduced build
+module rga_top_memory_tb;
+  import rga_pkg::*;
+  import rga_chan_pkg::*;
+  import rga_top_pkg::*;
+
+  localparam rga_cfg_t CFG = CFG_REDUCED;
+  localparam int unsigned SUBS = CFG.subchannels;
+  localparam int unsigned LATENCY = 40;
+  localparam int unsigned FRONT_SHARE = 12;
+  localparam int unsigned TARGET_1K = LATENCY + IDLE_BOUND_LZ4_1K - FRONT_SHARE;
+  localparam int unsigned TARGET_4K = LATENCY + IDLE_BOUND_LZ4_4K - FRONT_SHARE;
+  localparam int unsigned WATCHDOG_CYCLES = 20000;
+  localparam int unsigned SLAB_BASE = 512;
+  // The allocator starts above the slabs the generator stored
+  localparam int unsigned ALLOC_BASE = 1024;
+  localparam int unsigned SLAB_LIMIT = 4000;
+  localparam int unsigned MAX_JOBS = 512;
+  localparam int unsigned PHASE_IDLE = 0;
+  localparam int unsigned PHASE_LOADED = 1;
+
+  logic clk;
+  logic rst_n;
+
+  // Cluster ports
+  rga_csr_pkg::csr_cfg_t csr_cfg;
+  latency_t csr_mem_latency;
+  logic mem_top_ready;
+  logic mem_top_idle;
+  logic front_mem_alloc_init;
+  logic mem_front_alloc_busy;
+  stripe_addr_t mem_csr_free_stripes[SUBS];
+  logic mem_csr_capacity_low;
+  logic mem_csr_list_error;
+  rga_csr_pkg::csr_err_incr_t mem_csr_err;
+  rga_csr_pkg::csr_log_event_t mem_csr_log;
+  logic front_mem_read_valid;
+  logic mem_front_read_ready;
+  top_read_req_t front_mem_read;
+  logic mem_front_line_valid;
+  dec_line_t mem_front_line;
+  logic mem_front_fill_valid;
+  logic front_mem_fill_ready;
+  rga_lzd_pkg::lzd_fill_line_t mem_front_fill;
+  logic front_mem_meta_read_valid[SUBS];
+  logic mem_front_meta_read_ready[SUBS];
+  chan_meta_read_t front_mem_meta_read[SUBS];
+  logic mem_front_meta_rsp_valid[SUBS];
+  logic front_mem_meta_rsp_ready[SUBS];
+  chan_meta_rsp_t mem_front_meta_rsp[SUBS];
+  logic front_mem_meta_write_valid[SUBS];
+  logic mem_front_meta_write_ready[SUBS];
+  stripe_write_t front_mem_meta_write[SUBS];
+  logic mem_front_meta_done_valid[SUBS];
+  chan_write_done_t mem_front_meta_done[SUBS];
+  logic front_mem_free_valid;
+  logic mem_front_free_ready;
+  slab_free_t front_mem_free;
+  logic front_mem_reader_enter;
+  epoch_t mem_front_reader_epoch;
+  logic front_mem_reader_leave;
+  epoch_t front_mem_reader_leave_epoch;
+  logic mem_front_retry;
+  logic comp_mem_slab_valid;
+  logic mem_comp_slab_ready;
+  slab_req_t comp_mem_slab;
+  logic mem_comp_grant_valid;
+  logic comp_mem_grant_ready;
+  slab_grant_t mem_comp_grant;
+  logic comp_mem_write_valid[SUBS];
+  logic mem_comp_write_ready[SUBS];
+  stripe_write_t comp_mem_write[SUBS];
+  logic mem_comp_write_done_valid[SUBS];
+  chan_write_done_t mem_comp_write_done[SUBS];
+  logic stripe_cmd_valid[SUBS];
+  logic stripe_cmd_ready[SUBS];
+  stripe_cmd_t stripe_cmd[SUBS];
+  stripe_data_t stripe_cmd_wdata[SUBS];
+  logic stripe_rsp_valid[SUBS];
+  stripe_rsp_t stripe_rsp[SUBS];
+
+  rga_top_memory #(
+      .CFG(CFG)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_cfg(csr_cfg),
+      .csr_mem_latency(csr_mem_latency),
+      .mem_top_ready(mem_top_ready),
+      .mem_top_idle(mem_top_idle),
+      .front_mem_alloc_init(front_mem_alloc_init),
+      .mem_front_alloc_busy(mem_front_alloc_busy),
+      .mem_csr_free_stripes(mem_csr_free_stripes),
+      .mem_csr_capacity_low(mem_csr_capacity_low),
+      .mem_csr_list_error(mem_csr_list_error),
+      .mem_csr_err(mem_csr_err),
+      .mem_csr_log(mem_csr_log),
+      .front_mem_read_valid(front_mem_read_valid),
+      .mem_front_read_ready(mem_front_read_ready),
+      .front_mem_read(front_mem_read),
+      .mem_front_line_valid(mem_front_line_valid),
+      .mem_front_line(mem_front_line),
+      .mem_front_fill_valid(mem_front_fill_valid),
+      .front_mem_fill_ready(front_mem_fill_ready),
+      .mem_front_fill(mem_front_fill),
+      .front_mem_meta_read_valid(front_mem_meta_read_valid),
+      .mem_front_meta_read_ready(mem_front_meta_read_ready),
+      .front_mem_meta_read(front_mem_meta_read),
+      .mem_front_meta_rsp_valid(mem_front_meta_rsp_valid),
+      .front_mem_meta_rsp_ready(front_mem_meta_rsp_ready),
+      .mem_front_meta_rsp(mem_front_meta_rsp),
+      .front_mem_meta_write_valid(front_mem_meta_write_valid),
+      .mem_front_meta_write_ready(mem_front_meta_write_ready),
+      .front_mem_meta_write(front_mem_meta_write),
+      .mem_front_meta_done_valid(mem_front_meta_done_valid),
+      .mem_front_meta_done(mem_front_meta_done),
+      .front_mem_free_valid(front_mem_free_valid),
+      .mem_front_free_ready(mem_front_free_ready),
+      .front_mem_free(front_mem_free),
+      .front_mem_reader_enter(front_mem_reader_enter),
+      .mem_front_reader_epoch(mem_front_reader_epoch),
+      .front_mem_reader_leave(front_mem_reader_leave),
+      .front_mem_reader_leave_epoch(front_mem_reader_leave_epoch),
+      .mem_front_retry(mem_front_retry),
+      .comp_mem_slab_valid(comp_mem_slab_valid),
+      .mem_comp_slab_ready(mem_comp_slab_ready),
+      .comp_mem_slab(comp_mem_slab),
+      .mem_comp_grant_valid(mem_comp_grant_valid),
+      .comp_mem_grant_ready(comp_mem_grant_ready),
+      .mem_comp_grant(mem_comp_grant),
+      .comp_mem_write_valid(comp_mem_write_valid),
+      .mem_comp_write_ready(mem_comp_write_ready),
+      .comp_mem_write(comp_mem_write),
+      .mem_comp_write_done_valid(mem_comp_write_done_valid),
+      .mem_comp_write_done(mem_comp_write_done),
+      .stripe_cmd_valid(stripe_cmd_valid),
+      .stripe_cmd_ready(stripe_cmd_ready),
+      .stripe_cmd(stripe_cmd),
+      .stripe_cmd_wdata(stripe_cmd_wdata),
+      .stripe_rsp_valid(stripe_rsp_valid),
+      .stripe_rsp(stripe_rsp)
+  );
+
+  for (genvar sub = 0; sub < SUBS; sub++) begin : g_ddr
+    rga_ddr5_model #(
+        .LATENCY(LATENCY),
+        .BANKS(16),
+        .CONFLICT_PENALTY(6),
+        .BANK_BUSY(1),
+        .JITTER(0),
+        .READY_PERCENT(100),
+        .SUB(sub),
+        .SEED(11 + sub)
+    ) model (
+        .clk(clk),
+        .rst_n(rst_n),
+        .stripe_cmd_valid(stripe_cmd_valid[sub]),
+        .stripe_cmd_ready(stripe_cmd_ready[sub]),
+        .stripe_cmd(stripe_cmd[sub]),
+        .stripe_cmd_wdata(stripe_cmd_wdata[sub]),
+        .stripe_rsp_valid(stripe_rsp_valid[sub]),
+        .stripe_rsp(stripe_rsp[sub])
+    );
+  end
+
+  // Cases from the generator
+  typedef struct {
+    int unsigned phase;
+    bit fill;
+    int unsigned sub;
+    rga_mode_e mode;
+    stripe_addr_t stripe;
+    int unsigned count;
+    int unsigned first_offset;
+    int unsigned chunk_len;
+    int unsigned seg_log2;
+    int unsigned req_line;
+    int unsigned first_line;
+    int unsigned size;
+    int unsigned page;
+    logic [63:0] bad_lines;
+    int unsigned crc_failures;
+  } job_case_t;
+
+  job_case_t jobs[MAX_JOBS];
+  int unsigned job_total;
+  line_data_t page_lines[int unsigned];
+
+  // Scoreboard
+  int host_owner[256];
+  int fill_owner[256];
+  logic [63:0] fill_seen[256];
+  int unsigned fill_left[256];
+  longint accept_cycle[256];
+  int unsigned host_out;
+  int unsigned fill_out;
+  longint cycle;
+  longint last_progress;
+  int unsigned errors;
+  int unsigned checks;
+  int unsigned lines_host;
+  int unsigned lines_fill;
+  int unsigned crc_seen;
+  int unsigned logs_seen;
+  int unsigned crc_expected;
+  longint stripe_cmd_first;
+  longint last_accept;
+  bit measure_first_cmd;
+  int unsigned fill_ready_percent;
+  bit in_reset;
+
+  // Latency by mode, idle phase
+  longint latency_4k_max;
+  longint latency_1k_max;
+  longint latency_raw_max;
+  longint first_cmd_max;
+  longint latency_4k_line_max[64];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle - last_progress > longint'(WATCHDOG_CYCLES)) begin
+      $display("ERROR watchdog expired at cycle %0d (host %0d, fill %0d outstanding)", cycle,
+               host_out, fill_out);
+      $display("FAIL rga_top_memory_tb");
+      $finish;
+    end
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  // Host lines
+  always @(posedge clk) begin
+    if (rst_n && mem_front_line_valid) begin
+      int index;
+      last_progress <= cycle;
+      lines_host++;
+      index = host_owner[mem_front_line.tag];
+      if (index < 0) begin
+        fail($sformatf("host line for tag %0d with no job", mem_front_line.tag));
+      end else begin
+        job_case_t job;
+        bit bad;
+        job = jobs[index];
+        bad = job.bad_lines[job.req_line];
+        checks++;
+        if (int'(mem_front_line.line) != int'(job.req_line)) begin
+          fail($sformatf("job %0d: line %0d, expected %0d", index, mem_front_line.line, job.req_line
+               ));
+        end else if (mem_front_line.error != bad) begin
+          fail($sformatf(
+               "job %0d page %0d line %0d: error %0b, expected %0b",
+               index,
+               job.page,
+               job.req_line,
+               mem_front_line.error,
+               bad
+               ));
+        end else if (!bad && (mem_front_line.data != page_lines[job.page*64+job.req_line])) begin
+          fail($sformatf("job %0d page %0d line %0d: data differs", index, job.page, job.req_line));
+        end else if (bad && (mem_front_line.data != '0)) begin
+          fail($sformatf("job %0d: error line with data", index));
+        end
+        if (job.phase == PHASE_IDLE) begin
+          longint latency;
+          latency = cycle - accept_cycle[mem_front_line.tag];
+          case (job.mode)
+            MODE_LZ4_4K: begin
+              if (latency > latency_4k_max) latency_4k_max = latency;
+              if (latency > latency_4k_line_max[job.req_line]) begin
+                latency_4k_line_max[job.req_line] = latency;
+              end
+            end
+            MODE_LZ4_1K: if (latency > latency_1k_max) latency_1k_max = latency;
+            default: if (latency > latency_raw_max) latency_raw_max = latency;
+          endcase
+        end
+        host_owner[mem_front_line.tag] = -1;
+        host_out--;
+      end
+    end
+  end
+
+  // Fill lines
+  always @(posedge clk) begin
+    if (rst_n && mem_front_fill_valid && front_mem_fill_ready) begin
+      int index;
+      last_progress <= cycle;
+      lines_fill++;
+      index = fill_owner[mem_front_fill.frame];
+      if (index < 0) begin
+        fail($sformatf("fill line for frame %0d with no job", mem_front_fill.frame));
+      end else begin
+        job_case_t job;
+        int line;
+        bit bad;
+        job  = jobs[index];
+        line = int'(mem_front_fill.line);
+        bad  = job.bad_lines[line];
+        checks++;
+        if ((line < int'(job.first_line)) || (line >= int'(job.first_line + job.size / 64))) begin
+          fail($sformatf("job %0d: fill line %0d outside the chunk", index, line));
+        end else if (fill_seen[mem_front_fill.frame][line]) begin
+          fail($sformatf("job %0d: fill line %0d twice", index, line));
+        end else if (mem_front_fill.error != bad) begin
+          fail($sformatf(
+               "job %0d page %0d fill line %0d: error %0b, expected %0b",
+               index,
+               job.page,
+               line,
+               mem_front_fill.error,
+               bad
+               ));
+        end else if (!bad && (mem_front_fill.data != page_lines[job.page*64+line])) begin
+          fail($sformatf("job %0d page %0d fill line %0d: data differs", index, job.page, line));
+        end
+        fill_seen[mem_front_fill.frame][line] = 1'b1;
+        fill_left[mem_front_fill.frame]--;
+        if (fill_left[mem_front_fill.frame] == 0) begin
+          fill_owner[mem_front_fill.frame] = -1;
+          fill_out--;
+        end
+      end
+    end
+  end
+
+  // Error reports and the first stripe command of an idle job
+  always @(posedge clk) begin
+    if (rst_n) begin
+      crc_seen += int'(mem_csr_err.crc);
+      logs_seen += int'(mem_csr_log.valid);
+      if (mem_csr_err != '0 && (mem_csr_err.crc == '0)) fail("error count other than CRC");
+      if (mem_csr_log.valid && ((mem_csr_log.kind != 4'd1) || (mem_csr_log.device != 4'd15) ||
+                                !(mem_csr_log.source inside {JOB_HOST_READ, JOB_FILL}))) begin
+        fail($sformatf("log entry %p", mem_csr_log));
+      end
+      for (int sub = 0; sub < SUBS; sub++) begin
+        if (measure_first_cmd && stripe_cmd_valid[sub] && stripe_cmd_ready[sub] &&
+            (stripe_cmd[sub].op == STRIPE_READ)) begin
+          stripe_cmd_first  = cycle;
+          measure_first_cmd = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Stage times of idle jobs, printed with +trace
+  longint first_rsp;
+  longint first_lzd_beat;
+  longint first_raw_beat;
+  bit trace;
+
+  always @(posedge clk) begin
+    if (rst_n && trace) begin
+      for (int sub = 0; sub < SUBS; sub++) begin
+        if (stripe_rsp_valid[sub] && (first_rsp < last_accept)) first_rsp = cycle;
+      end
+      for (int slot = 0; slot < CFG.lz4_decoders; slot++) begin
+        if (dut.xbar_lzd_beat_valid[slot] && dut.lzd_xbar_beat_ready[slot] &&
+            (first_lzd_beat < last_accept)) begin
+          first_lzd_beat = cycle;
+        end
+      end
+      if (mem_front_line_valid) begin
+        $display("trace line %0d: accept %0d cmd +%0d rsp +%0d lzd +%0d line +%0d",
+                 mem_front_line.line, last_accept, stripe_cmd_first - last_accept,
+                 first_rsp - last_accept, first_lzd_beat - last_accept, cycle - last_accept);
+      end
+    end
+  end
+
+  // Nothing is taken or offered while the cluster is in reset. The first
+  // edge is skipped because the reset held from time zero only takes effect
+  // at that edge.
+  always @(posedge clk) begin
+    if (!rst_n && (cycle != 0)) begin
+      if (mem_front_read_ready) fail("job port ready in reset");
+      if (mem_front_line_valid || mem_front_fill_valid) fail("line offered in reset");
+      for (int sub = 0; sub < SUBS; sub++) begin
+        if (stripe_cmd_valid[sub]) fail("stripe command in reset");
+      end
+    end
+  end
+
+  // Fill backpressure
+  always @(negedge clk) begin
+    front_mem_fill_ready <= ($urandom_range(99) < fill_ready_percent);
+  end
+
+  // Case files
+  task automatic load_cases(string dir);
+    int fd;
+    int code;
+    string tag;
+    int unsigned sub;
+    int unsigned addr;
+    int unsigned count;
+    int unsigned byte_index;
+    int unsigned pattern;
+    int unsigned page;
+    int unsigned line;
+    stripe_data_t data;
+    line_data_t line_data;
+    fd = $fopen({dir, "/stripes.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/stripes.txt", dir);
+    while (!$feof(
+        fd
+    )) begin
+      code = $fscanf(fd, "%s", tag);
+      if (code != 1) break;
+      if (tag == "S") begin
+        code = $fscanf(fd, "%h %h %h", sub, addr, data);
+        if (sub == 0) g_ddr[0].model.backdoor_write(addr, data);
+        else g_ddr[1].model.backdoor_write(addr, data);
+      end else if (tag == "E") begin
+        code = $fscanf(fd, "%h %h %h", sub, addr, count);
+        if (sub == 0) g_ddr[0].model.add_ecc_region(addr, longint'(count));
+        else g_ddr[1].model.add_ecc_region(addr, longint'(count));
+      end else if (tag == "C") begin
+        code = $fscanf(fd, "%h %h %h %h", sub, addr, byte_index, pattern);
+        if (sub == 0) g_ddr[0].model.corrupt_symbol(addr, byte_index, 8'(pattern), 1'b1);
+        else g_ddr[1].model.corrupt_symbol(addr, byte_index, 8'(pattern), 1'b1);
+      end
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/pages.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/pages.txt", dir);
+    while ($fscanf(
+        fd, "%s %h %h %h", tag, page, line, line_data
+    ) == 4) begin
+      page_lines[page*64+line] = line_data;
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/jobs.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/jobs.txt", dir);
+    job_total = 0;
+    while (job_total < MAX_JOBS) begin
+      job_case_t   job;
+      int unsigned kind;
+      int unsigned mode;
+      code = $fscanf(
+          fd,
+          "%s %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+          tag,
+          job.phase,
+          kind,
+          job.sub,
+          mode,
+          job.stripe,
+          job.count,
+          job.first_offset,
+          job.chunk_len,
+          job.seg_log2,
+          job.req_line,
+          job.first_line,
+          job.size,
+          job.page,
+          job.bad_lines,
+          job.crc_failures
+      );
+      if (code != 16) break;
+      job.fill = (kind != 0);
+      job.mode = rga_mode_e'(mode);
+      jobs[job_total] = job;
+      job_total++;
+    end
+    $fclose(fd);
+  endtask
+
+  // One job onto the read port; host reads use their tag, fills their frame
+  task automatic send_job(int index, bit now = 1'b0);
+    job_case_t job;
+    top_read_req_t request;
+    int unsigned slot;
+    job  = jobs[index];
+    slot = 0;
+    if (job.fill) begin
+      while (fill_owner[slot] >= 0) slot++;
+    end else begin
+      while (host_owner[slot] >= 0) slot++;
+    end
+    request = '0;
+    request.disp.job.kind = job.fill ? JOB_FILL : JOB_HOST_READ;
+    request.disp.job.tag = read_tag_t'(slot);
+    request.disp.job.first_stripe = job.stripe;
+    request.disp.job.stripe_count = 7'(job.count);
+    request.disp.job.first_offset = 7'(job.first_offset);
+    request.disp.job.chunk_len = chunk_len_t'(job.chunk_len);
+    request.disp.job.seg_log2 = 2'(job.seg_log2);
+    request.disp.sub = sub_t'(job.sub);
+    request.disp.mode = job.mode;
+    request.disp.accept_time = deadline_t'(cycle);
+    request.decode.tag = read_tag_t'(slot);
+    request.decode.kind = job.fill ? rga_lzd_pkg::LZD_FILL : rga_lzd_pkg::LZD_HOST_READ;
+    request.decode.first_line = line_t'(job.first_line);
+    request.decode.req_line = line_t'(job.req_line);
+    request.decode.chunk_len = chunk_len_t'(job.size);
+    request.decode.frame = frame_t'(slot);
+    if (!now) @(negedge clk);
+    front_mem_read_valid = 1'b1;
+    front_mem_read = request;
+    do begin
+      @(posedge clk);
+    end while (!mem_front_read_ready);
+    last_progress = cycle;
+    if (job.fill) begin
+      fill_owner[slot] = index;
+      fill_seen[slot]  = '0;
+      fill_left[slot]  = job.size / 64;
+      fill_out++;
+    end else begin
+      host_owner[slot] = index;
+      accept_cycle[slot] = cycle;
+      last_accept = cycle;
+      host_out++;
+    end
+    if (!in_reset) crc_expected += job.crc_failures;
+    @(negedge clk);
+    front_mem_read_valid = 1'b0;
+  endtask
+
+  task automatic wait_drained();
+    while ((host_out != 0) || (fill_out != 0)) @(posedge clk);
+  endtask
+
+  task automatic clear_scoreboard();
+    for (int slot = 0; slot < 256; slot++) begin
+      host_owner[slot] = -1;
+      fill_owner[slot] = -1;
+    end
+    host_out = 0;
+    fill_out = 0;
+  endtask
+
+  // The reset ends at a falling edge, where the caller can offer a job
+  task automatic apply_reset(int unsigned cycles);
+    in_reset = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b0;
+    front_mem_read_valid = 1'b0;
+    repeat (cycles) @(negedge clk);
+    clear_scoreboard();
+    rst_n = 1'b1;
+  endtask
+
+  task automatic idle_inputs();
+    front_mem_read_valid = 1'b0;
+    front_mem_read = '0;
+    front_mem_alloc_init = 1'b0;
+    front_mem_free_valid = 1'b0;
+    front_mem_free = '0;
+    front_mem_reader_enter = 1'b0;
+    front_mem_reader_leave = 1'b0;
+    front_mem_reader_leave_epoch = '0;
+    comp_mem_slab_valid = 1'b0;
+    comp_mem_slab = '0;
+    comp_mem_grant_ready = 1'b0;
+    for (int sub = 0; sub < SUBS; sub++) begin
+      front_mem_meta_read_valid[sub] = 1'b0;
+      front_mem_meta_read[sub] = '0;
+      front_mem_meta_rsp_ready[sub] = 1'b0;
+      front_mem_meta_write_valid[sub] = 1'b0;
+      front_mem_meta_write[sub] = '0;
+      comp_mem_write_valid[sub] = 1'b0;
+      comp_mem_write[sub] = '0;
+    end
+  endtask
+
+  // Write completions and retry hints
+  int unsigned evict_done;
+  int unsigned evict_last;
+  int unsigned meta_done;
+  int unsigned retries;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int sub = 0; sub < SUBS; sub++) begin
+        if (mem_comp_write_done_valid[sub]) begin
+          evict_done++;
+          evict_last += int'(mem_comp_write_done[sub].last);
+          if (mem_comp_write_done[sub].kind != JOB_EVICT_WRITE) fail("eviction done of other kind");
+        end
+        if (mem_front_meta_done_valid[sub]) begin
+          meta_done++;
+          if (mem_front_meta_done[sub].kind != JOB_MAP_WRITE) fail("map done of other kind");
+        end
+      end
+      retries += int'(mem_front_retry);
+    end
+  end
+
+  task automatic other_ports();
+    slab_grant_t grant;
+    epoch_t epoch;
+    stripe_data_t data[7];
+    stripe_data_t meta_data;
+    int unsigned retries_before;
+    bit request_done;
+
+    // Init empties the allocator
+    @(negedge clk);
+    front_mem_alloc_init = 1'b1;
+    @(negedge clk);
+    front_mem_alloc_init = 1'b0;
+    @(posedge clk);
+    while (mem_front_alloc_busy) @(posedge clk);
+
+    // A slab of class 7; the request completes together with its grant
+    @(negedge clk);
+    comp_mem_slab_valid = 1'b1;
+    comp_mem_slab = '{slab_class: slab_class_t'(7), page: page_t'(5)};
+    comp_mem_grant_ready = 1'b1;
+    do begin
+      @(posedge clk);
+      request_done = mem_comp_slab_ready;
+    end while (!mem_comp_grant_valid);
+    grant = mem_comp_grant;
+    checks++;
+    if (!request_done) fail("slab request not taken with its grant");
+    if (!grant.granted || (grant.slab_class != slab_class_t'(7)) ||
+        (grant.start_stripe < stripe_addr_t'(ALLOC_BASE)) ||
+        (grant.start_stripe + 7 > stripe_addr_t'(SLAB_LIMIT)) || (int'(grant.sub) >= SUBS)) begin
+      fail($sformatf("bad grant %p", grant));
+    end
+    @(negedge clk);
+    comp_mem_slab_valid = 1'b0;
+    comp_mem_grant_ready = 1'b0;
+
+    // Its stripes through the eviction port
+    evict_done = 0;
+    evict_last = 0;
+    for (int stripe = 0; stripe < 7; stripe++) begin
+      data[stripe] = {20{$urandom()}};
+      @(negedge clk);
+      comp_mem_write_valid[grant.sub] = 1'b1;
+      comp_mem_write[grant.sub] = '{
+          kind: JOB_EVICT_WRITE,
+          addr: grant.start_stripe + stripe_addr_t'(stripe),
+          data: data[stripe],
+          last: (stripe == 6)
+      };
+      do begin
+        @(posedge clk);
+      end while (!mem_comp_write_ready[grant.sub]);
+    end
+    @(negedge clk);
+    comp_mem_write_valid[grant.sub] = 1'b0;
+    repeat (400) begin
+      @(posedge clk);
+      if (evict_done == 7) break;
+    end
+    checks++;
+    if ((evict_done != 7) || (evict_last != 1)) begin
+      fail($sformatf("eviction writes done %0d, last %0d", evict_done, evict_last));
+    end
+    for (int stripe = 0; stripe < 7; stripe++) begin
+      stripe_data_t stored;
+      if (grant.sub == 0) stored = g_ddr[0].model.backdoor_read(grant.start_stripe + stripe);
+      else stored = g_ddr[1].model.backdoor_read(grant.start_stripe + stripe);
+      if (stored != data[stripe]) fail($sformatf("eviction stripe %0d not stored", stripe));
+    end
+
+    // A map-table stripe written and read back on each subchannel
+    for (int sub = 0; sub < SUBS; sub++) begin
+      meta_data = {20{$urandom()}};
+      meta_done = 0;
+      @(negedge clk);
+      front_mem_meta_write_valid[sub] = 1'b1;
+      front_mem_meta_write[sub] = '{
+          kind: JOB_MAP_WRITE,
+          addr: stripe_addr_t'(3 + sub),
+          data: meta_data,
+          last: 1'b1
+      };
+      do begin
+        @(posedge clk);
+      end while (!mem_front_meta_write_ready[sub]);
+      @(negedge clk);
+      front_mem_meta_write_valid[sub] = 1'b0;
+      front_mem_meta_read_valid[sub] = 1'b1;
+      front_mem_meta_read[sub] = '{id: meta_id_t'(8'h40 + sub), addr: stripe_addr_t'(3 + sub)};
+      do begin
+        @(posedge clk);
+      end while (!mem_front_meta_read_ready[sub]);
+      @(negedge clk);
+      front_mem_meta_read_valid[sub] = 1'b0;
+      front_mem_meta_rsp_ready[sub]  = 1'b1;
+      do begin
+        @(posedge clk);
+      end while (!mem_front_meta_rsp_valid[sub]);
+      checks++;
+      if ((mem_front_meta_rsp[sub].id != meta_id_t'(8'h40 + sub)) ||
+          (mem_front_meta_rsp[sub].data != meta_data)) begin
+        fail($sformatf("map stripe read back wrong on subchannel %0d", sub));
+      end
+      if (meta_done != 1) fail($sformatf("map write done %0d times", meta_done));
+      @(negedge clk);
+      front_mem_meta_rsp_ready[sub] = 1'b0;
+    end
+
+    // Deferred free: the slab comes back only after its reader leaves
+    @(negedge clk);
+    front_mem_reader_enter = 1'b1;
+    @(posedge clk);
+    epoch = mem_front_reader_epoch;
+    @(negedge clk);
+    front_mem_reader_enter = 1'b0;
+    front_mem_free_valid = 1'b1;
+    front_mem_free = '{
+        sub: grant.sub,
+        start_stripe: grant.start_stripe,
+        slab_class: grant.slab_class
+    };
+    do begin
+      @(posedge clk);
+    end while (!mem_front_free_ready);
+    @(negedge clk);
+    front_mem_free_valid = 1'b0;
+    retries_before = retries;
+    repeat (100) @(posedge clk);
+    checks++;
+    if (retries != retries_before) fail("retry before the reader left");
+    @(negedge clk);
+    front_mem_reader_leave = 1'b1;
+    front_mem_reader_leave_epoch = epoch;
+    @(negedge clk);
+    front_mem_reader_leave = 1'b0;
+    repeat (100) @(posedge clk);
+    checks++;
+    if (retries == retries_before) fail("no retry after the slab was released");
+    if (mem_csr_list_error) fail("free-list error");
+    $display("other ports done at cycle %0d: grant sub %0d stripe %0d, free stripes %0d %0d", cycle,
+             grant.sub, grant.start_stripe, mem_csr_free_stripes[0], mem_csr_free_stripes[1]);
+  endtask
+
+  initial begin
+    string dir;
+    int unsigned sent;
+    if (!$value$plusargs("dir=%s", dir)) dir = "build/memory";
+    trace = $test$plusargs("trace");
+    first_rsp = 0;
+    first_lzd_beat = 0;
+    last_accept = 0;
+    cycle = 0;
+    last_progress = 0;
+    evict_done = 0;
+    evict_last = 0;
+    meta_done = 0;
+    retries = 0;
+    errors = 0;
+    checks = 0;
+    crc_seen = 0;
+    logs_seen = 0;
+    crc_expected = 0;
+    latency_4k_max = 0;
+    latency_1k_max = 0;
+    latency_raw_max = 0;
+    first_cmd_max = 0;
+    foreach (latency_4k_line_max[line]) latency_4k_line_max[line] = 0;
+    fill_ready_percent = 100;
+    measure_first_cmd = 1'b0;
+    in_reset = 1'b0;
+    clear_scoreboard();
+    rst_n = 1'b0;
+    idle_inputs();
+    csr_cfg = '0;
+    csr_cfg.slab_base = rga_csr_pkg::reg_t'(ALLOC_BASE);
+    for (int sub = 0; sub < SUBS; sub++) csr_cfg.slab_limit[sub] = stripe_addr_t'(SLAB_LIMIT);
+    csr_mem_latency = latency_t'(LATENCY);
+    load_cases(dir);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    while (!mem_top_ready) @(posedge clk);
+    $display("ready %0d cycles after reset", cycle - 4);
+
+    // Idle reads, one at a time
+    for (int index = 0; index < int'(job_total); index++) begin
+      if (jobs[index].phase != PHASE_IDLE) continue;
+      measure_first_cmd = 1'b1;
+      send_job(index);
+      wait_drained();
+      if (!measure_first_cmd && (stripe_cmd_first - last_accept > first_cmd_max)) begin
+        first_cmd_max = stripe_cmd_first - last_accept;
+      end
+      repeat (4) @(posedge clk);
+    end
+    $display("idle phase done at cycle %0d, %0d lines", cycle, lines_host);
+
+    // Loaded mix with fill backpressure and DRAM jitter
+    fill_ready_percent = 60;
+    g_ddr[0].model.set_jitter(8);
+    g_ddr[1].model.set_jitter(8);
+    g_ddr[0].model.set_ready_percent(85);
+    g_ddr[1].model.set_ready_percent(85);
+    for (int index = 0; index < int'(job_total); index++) begin
+      if (jobs[index].phase != PHASE_LOADED) continue;
+      while (host_out + fill_out >= 24) @(posedge clk);
+      send_job(index);
+      repeat ($urandom_range(3)) @(posedge clk);
+    end
+    wait_drained();
+    repeat (50) @(posedge clk);
+    $display("loaded phase done at cycle %0d, %0d host and %0d fill lines", cycle, lines_host,
+             lines_fill);
+    if (crc_seen != crc_expected) begin
+      fail($sformatf("CRC failures counted %0d, expected %0d", crc_seen, crc_expected));
+    end
+    if (logs_seen != crc_expected) begin
+      fail($sformatf("CRC logs %0d, expected %0d", logs_seen, crc_expected));
+    end
+    $display("CRC failures before the reset: %0d counted, %0d logged, %0d expected", crc_seen,
+             logs_seen, crc_expected);
+    if (!mem_top_idle) fail("cluster not idle after the loaded phase");
+
+    // Other ports: slabs, eviction stripes, map stripes, deferred free
+    other_ports();
+
+    // Reset in mid-traffic, then a job offered in the first cycle after it
+    sent = 0;
+    for (int index = 0; index < int'(job_total) && sent < 30; index++) begin
+      if (jobs[index].phase != PHASE_LOADED || jobs[index].crc_failures != 0) continue;
+      send_job(index);
+      sent++;
+    end
+    repeat (60) @(posedge clk);
+    apply_reset(3);
+    for (int index = 0; index < int'(job_total); index++) begin
+      if (jobs[index].phase == PHASE_LOADED && jobs[index].crc_failures == 0) begin
+        send_job(index, 1'b1);
+        break;
+      end
+    end
+    sent = 0;
+    for (int index = int'(job_total) - 1; index >= 0 && sent < 40; index--) begin
+      if (jobs[index].phase != PHASE_LOADED) continue;
+      while (host_out + fill_out >= 16) @(posedge clk);
+      send_job(index);
+      sent++;
+    end
+    wait_drained();
+    repeat (50) @(posedge clk);
+    if (!mem_top_idle) fail("cluster not idle after the reset phase");
+
+    // Results
+    begin
+      longint ecc_reads;
+      ecc_reads = longint'(g_ddr[0].model.ecc_reads_total + g_ddr[1].model.ecc_reads_total);
+      if (ecc_reads != 0) fail($sformatf("%0d ECC stripes read", ecc_reads));
+      $display("ECC stripes read: %0d (target 0)", ecc_reads);
+    end
+    $display("idle latency, job accepted to line (L = %0d):", LATENCY);
+    $display("  LZ4-4K worst line %0d cycles, target L+168-12 = %0d", latency_4k_max, TARGET_4K);
+    $display("  LZ4-4K line 0 %0d, line 31 %0d, line 63 %0d", latency_4k_line_max[0],
+             latency_4k_line_max[31], latency_4k_line_max[63]);
+    $display("  LZ4-1K worst line %0d cycles, target L+72-12 = %0d", latency_1k_max, TARGET_1K);
+    $display("  raw worst line %0d cycles, target L+72-12 = %0d", latency_raw_max, TARGET_1K);
+    $display("  accepted to first stripe command, worst %0d cycles", first_cmd_max);
+    if (latency_4k_max > longint'(TARGET_4K)) fail("LZ4-4K idle latency over target");
+    if (latency_1k_max > longint'(TARGET_1K)) fail("LZ4-1K idle latency over target");
+    if (latency_raw_max > longint'(TARGET_1K)) fail("raw idle latency over target");
+    if (errors == 0) begin
+      $display("PASS rga_top_memory_tb: %0d checks, %0d host and %0d fill lines, %0d cycles",
+               checks, lines_host, lines_fill, cycle);
+    end else begin
+      $display("FAIL rga_top_memory_tb: %0d errors, %0d checks", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

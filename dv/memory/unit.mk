@@ -1,0 +1,20 @@
+# Memory-side cluster: allocator, dispatcher, subchannels, read-side integrity, LZ4 decoders
+UNIT_TESTS += test-memory
+LINT_TOPS += rga_top_memory:rtl/top/memory_lint.f
+ELAB_TOPS += rga_top_memory:rtl/top/memory.f
+
+MEMORY_BUILD_DIR := $(BUILD_DIR)/memory
+
+.PHONY: build-memory test-memory
+build-memory:
+	@mkdir -p $(MEMORY_BUILD_DIR)
+	@$(PYTHON) dv/memory/memory_cases.py $(MEMORY_BUILD_DIR)
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(LINT_WAIVERS) +define+RGA_BUILD_REDUCED \
+	  --top-module rga_top_memory_tb -Mdir $(MEMORY_BUILD_DIR)/obj -o rga_top_memory_tb \
+	  -f rtl/top/memory_lint.f -f dv/ddr5/ddr5.f dv/memory/rga_top_memory_tb.sv \
+	  > $(MEMORY_BUILD_DIR)/build.log 2>&1 || { tail -40 $(MEMORY_BUILD_DIR)/build.log; exit 1; }
+
+test-memory: build-memory
+	@$(MEMORY_BUILD_DIR)/obj/rga_top_memory_tb +verilator+rand+reset+2 +verilator+seed+5 \
+	  +dir=$(MEMORY_BUILD_DIR) | tee $(MEMORY_BUILD_DIR)/run.log
+	@grep -q "^PASS rga_top_memory_tb" $(MEMORY_BUILD_DIR)/run.log

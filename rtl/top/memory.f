@@ -1,0 +1,30 @@
+-f rtl/lzd/lzd.f
+rtl/chan/rga_chan_pkg.sv
+rtl/alloc/rga_alloc_pkg.sv
+rtl/integ/rga_integ_table_pkg.sv
+rtl/integ/rga_integ_pkg.sv
+rtl/csr/rga_csr_pkg.sv
+rtl/top/rga_top_pkg.sv
+rtl/top/rga_top_memory_pkg.sv
+rtl/alloc/rga_alloc_epoch.sv
+rtl/alloc/rga_alloc.sv
+rtl/chan/rga_chan_dispatch_pool.sv
+rtl/chan/rga_chan_dispatch.sv
+rtl/chan/rga_chan_expand.sv
+rtl/chan/rga_chan_ring.sv
+rtl/chan/rga_chan_wq.sv
+rtl/chan/rga_chan_ecc_addr.sv
+rtl/chan/rga_chan_return.sv
+rtl/chan/rga_chan.sv
+rtl/integ/rga_integ_crc_check.sv
+rtl/integ/rga_integ_rd_pack.sv
+rtl/integ/rga_integ_rd.sv
+rtl/top/rga_top_memory_arb.sv
+rtl/top/rga_top_memory_jobs.sv
+rtl/top/rga_top_memory_raw.sv
+rtl/top/rga_top_memory_deflate.sv
+rtl/top/rga_top_memory_sub.sv
+rtl/top/rga_top_memory_xbar.sv
+rtl/top/rga_top_memory_lines.sv
+rtl/top/rga_top_memory_status.sv
+rtl/top/rga_top_memory.sv

@@ -1,0 +1,31 @@
+-f rtl/top/memory.f
+-f rtl/common/common_sva.f
+rtl/integ/rga_integ_crc.sv
+rtl/integ/rga_integ_rsenc.sv
+rtl/integ/rga_integ_wr_stripe.sv
+rtl/integ/rga_integ_wr.sv
+rtl/integ/rga_integ_rsdec_bm.sv
+rtl/integ/rga_integ_rsdec_forney.sv
+rtl/integ/rga_integ_rsdec.sv
+rtl/alloc/rga_alloc_checker.sv
+rtl/alloc/rga_alloc_epoch_checker.sv
+rtl/alloc/rga_alloc_bind.sv
+rtl/chan/rga_chan_checker.sv
+rtl/chan/rga_chan_ring_checker.sv
+rtl/chan/rga_chan_wq_checker.sv
+rtl/chan/rga_chan_return_checker.sv
+rtl/chan/rga_chan_bind.sv
+rtl/chan/rga_chan_dispatch_checker.sv
+rtl/chan/rga_chan_dispatch_bind.sv
+rtl/integ/rga_integ_wr_checker.sv
+rtl/integ/rga_integ_rsenc_checker.sv
+rtl/integ/rga_integ_rd_checker.sv
+rtl/integ/rga_integ_rsdec_checker.sv
+rtl/integ/rga_integ_bind.sv
+rtl/lzd/rga_lzd_checker.sv
+rtl/lzd/rga_lzd_bind.sv
+rtl/top/rga_top_memory_checker.sv
+rtl/top/rga_top_memory_jobs_checker.sv
+rtl/top/rga_top_memory_raw_checker.sv
+rtl/top/rga_top_memory_status_checker.sv
+rtl/top/rga_top_memory_bind.sv

@@ -1,0 +1,436 @@
+// Memory side of the block: the slab allocator, the job dispatcher, one
+// scheduler with read-side integrity per subchannel and the LZ4 decoder
+// pool. Read and fill jobs take a ticket that follows them to the decoder,
+// raw chunks are cut into lines beside each subchannel, and decoded lines
+// are merged onto the host and fill outputs of the front end.
+module rga_top_memory
+  import rga_pkg::*;
+  import rga_chan_pkg::*;
+  import rga_integ_pkg::*;
+  import rga_alloc_pkg::*;
+  import rga_top_memory_pkg::*;
+#(
+    parameter  rga_cfg_t    CFG           = CFG_DEFAULT,
+    localparam int unsigned SUBS          = CFG.subchannels,
+    localparam int unsigned LZ4_SLOTS     = CFG.lz4_decoders,
+    localparam int unsigned DEFLATE_SLOTS = CFG.deflate_decoders * CFG.deflate_lanes,
+    localparam int unsigned SOURCES       = LZ4_SLOTS + SUBS + 1
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    // Registers and status
+    input  rga_csr_pkg::csr_cfg_t       csr_cfg,
+    input  latency_t                    csr_mem_latency,
+    output logic                        mem_top_ready,
+    output logic                        mem_top_idle,
+    input  logic                        front_mem_alloc_init,
+    output logic                        mem_front_alloc_busy,
+    output stripe_addr_t                mem_csr_free_stripes        [SUBS],
+    output logic                        mem_csr_capacity_low,
+    output logic                        mem_csr_list_error,
+    output rga_csr_pkg::csr_err_incr_t  mem_csr_err,
+    output rga_csr_pkg::csr_log_event_t mem_csr_log,
+    // Read and fill jobs and their lines
+    input  logic                        front_mem_read_valid,
+    output logic                        mem_front_read_ready,
+    input  rga_top_pkg::top_read_req_t  front_mem_read,
+    output logic                        mem_front_line_valid,
+    output dec_line_t                   mem_front_line,
+    output logic                        mem_front_fill_valid,
+    input  logic                        front_mem_fill_ready,
+    output rga_lzd_pkg::lzd_fill_line_t mem_front_fill,
+    // Map-table stripes
+    input  logic                        front_mem_meta_read_valid   [SUBS],
+    output logic                        mem_front_meta_read_ready   [SUBS],
+    input  chan_meta_read_t             front_mem_meta_read         [SUBS],
+    output logic                        mem_front_meta_rsp_valid    [SUBS],
+    input  logic                        front_mem_meta_rsp_ready    [SUBS],
+    output chan_meta_rsp_t              mem_front_meta_rsp          [SUBS],
+    input  logic                        front_mem_meta_write_valid  [SUBS],
+    output logic                        mem_front_meta_write_ready  [SUBS],
+    input  stripe_write_t               front_mem_meta_write        [SUBS],
+    output logic                        mem_front_meta_done_valid   [SUBS],
+    output chan_write_done_t            mem_front_meta_done         [SUBS],
+    // Slabs and readers
+    input  logic                        front_mem_free_valid,
+    output logic                        mem_front_free_ready,
+    input  slab_free_t                  front_mem_free,
+    input  logic                        front_mem_reader_enter,
+    output epoch_t                      mem_front_reader_epoch,
+    input  logic                        front_mem_reader_leave,
+    input  epoch_t                      front_mem_reader_leave_epoch,
+    output logic                        mem_front_retry,
+    // Slab requests and eviction stripes
+    input  logic                        comp_mem_slab_valid,
+    output logic                        mem_comp_slab_ready,
+    input  slab_req_t                   comp_mem_slab,
+    output logic                        mem_comp_grant_valid,
+    input  logic                        comp_mem_grant_ready,
+    output slab_grant_t                 mem_comp_grant,
+    input  logic                        comp_mem_write_valid        [SUBS],
+    output logic                        mem_comp_write_ready        [SUBS],
+    input  stripe_write_t               comp_mem_write              [SUBS],
+    output logic                        mem_comp_write_done_valid   [SUBS],
+    output chan_write_done_t            mem_comp_write_done         [SUBS],
+    // Stripe ports
+    output logic                        stripe_cmd_valid            [SUBS],
+    input  logic                        stripe_cmd_ready            [SUBS],
+    output stripe_cmd_t                 stripe_cmd                  [SUBS],
+    output stripe_data_t                stripe_cmd_wdata            [SUBS],
+    input  logic                        stripe_rsp_valid            [SUBS],
+    input  stripe_rsp_t                 stripe_rsp                  [SUBS]
+);
+
+  // Allocator ports, packed per subchannel
+  logic [SUBS-1:0] alloc_chan_read_valid;
+  logic [SUBS-1:0] alloc_chan_read_ready;
+  chan_meta_read_t [SUBS-1:0] alloc_chan_read;
+  logic [SUBS-1:0] chan_alloc_rsp_valid;
+  logic [SUBS-1:0] chan_alloc_rsp_ready;
+  chan_meta_rsp_t [SUBS-1:0] chan_alloc_rsp;
+  logic [SUBS-1:0] alloc_chan_write_valid;
+  logic [SUBS-1:0] alloc_chan_write_ready;
+  stripe_write_t [SUBS-1:0] alloc_chan_write;
+  stripe_addr_t [SUBS-1:0] alloc_base;
+  stripe_addr_t [SUBS-1:0] alloc_limit;
+  free_count_t [SUBS-1:0] alloc_free_stripes;
+  logic alloc_busy;
+
+  // Dispatcher
+  logic jobs_disp_valid;
+  logic disp_jobs_ready;
+  disp_req_t jobs_disp_req;
+  logic [LZ4_SLOTS-1:0] lzd_disp_done;
+  logic [DEFLATE_SLOTS-1:0] infl_disp_done;
+  logic disp_xbar_lz4_valid;
+  disp_assign_t disp_xbar_lz4;
+  logic disp_xbar_deflate_valid;
+  disp_assign_t disp_xbar_deflate;
+  logic [SUBS-1:0] disp_chan_job_valid;
+  logic [SUBS-1:0] disp_chan_job_ready;
+  read_job_t [SUBS-1:0] disp_chan_job;
+
+  // Jobs and decoders
+  logic jobs_lzd_valid[LZ4_SLOTS];
+  logic lzd_jobs_ready[LZ4_SLOTS];
+  rga_lzd_pkg::lzd_job_t jobs_lzd_job[LZ4_SLOTS];
+  logic [LZ4_SLOTS-1:0] jobs_lzd_open;
+  ticket_t jobs_lzd_ticket[LZ4_SLOTS];
+  logic jobs_deflate_valid;
+  decoder_t jobs_deflate_slot;
+  ticket_t jobs_deflate_ticket;
+  ticket_entry_t jobs_deflate_entry;
+  logic deflate_jobs_release;
+  ticket_t deflate_jobs_ticket;
+  ticket_t raw_jobs_ticket[SUBS];
+  ticket_entry_t jobs_raw_entry[SUBS];
+  logic raw_jobs_release[SUBS];
+  ticket_t raw_jobs_release_ticket[SUBS];
+  logic jobs_top_idle;
+
+  // Integrity to decoders
+  logic sub_xbar_beat_valid[SUBS];
+  logic xbar_sub_beat_ready[SUBS];
+  dec_beat_t sub_xbar_beat[SUBS];
+  rd_route_t sub_xbar_beat_route[SUBS];
+  logic sub_xbar_verdict_valid[SUBS];
+  seg_verdict_t sub_xbar_verdict[SUBS];
+  rd_route_t sub_xbar_verdict_route[SUBS];
+  logic xbar_lzd_beat_valid[LZ4_SLOTS];
+  logic lzd_xbar_beat_ready[LZ4_SLOTS];
+  dec_beat_t xbar_lzd_beat[LZ4_SLOTS];
+  logic xbar_lzd_verdict_valid[LZ4_SLOTS];
+  seg_verdict_t xbar_lzd_verdict[LZ4_SLOTS];
+  logic xbar_deflate_end[SUBS];
+  decoder_t xbar_deflate_end_slot[SUBS];
+
+  // Line sources: LZ4 decoders, raw builders, Deflate stand-in
+  logic source_host_valid[SOURCES];
+  logic host_source_ready[SOURCES];
+  dec_line_t source_host_line[SOURCES];
+  logic source_fill_valid[SOURCES];
+  logic fill_source_ready[SOURCES];
+  rga_lzd_pkg::lzd_fill_line_t source_fill_line[SOURCES];
+  logic lines_top_idle;
+
+  // Reports
+  logic integ_csr_log_valid[SUBS];
+  crc_log_t integ_csr_log[SUBS];
+  logic sub_top_idle[SUBS];
+
+  // Allocator
+  always_comb begin
+    for (int sub = 0; sub < SUBS; sub++) begin
+      alloc_base[sub] = stripe_addr_t'(csr_cfg.slab_base);
+      alloc_limit[sub] = csr_cfg.slab_limit[sub];
+      mem_csr_free_stripes[sub] = stripe_addr_t'(alloc_free_stripes[sub]);
+    end
+  end
+
+  rga_alloc #(
+      .CFG(CFG)
+  ) alloc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enc_alloc_req_valid(comp_mem_slab_valid),
+      .enc_alloc_req_ready(mem_comp_slab_ready),
+      .enc_alloc_req(comp_mem_slab),
+      .alloc_enc_grant_valid(mem_comp_grant_valid),
+      .alloc_enc_grant_ready(comp_mem_grant_ready),
+      .alloc_enc_grant(mem_comp_grant),
+      .commit_alloc_free_valid(front_mem_free_valid),
+      .commit_alloc_free_ready(mem_front_free_ready),
+      .commit_alloc_free(front_mem_free),
+      .reader_alloc_enter(front_mem_reader_enter),
+      .alloc_reader_epoch(mem_front_reader_epoch),
+      .reader_alloc_leave(front_mem_reader_leave),
+      .reader_alloc_leave_epoch(front_mem_reader_leave_epoch),
+      .alloc_chan_read_valid(alloc_chan_read_valid),
+      .alloc_chan_read_ready(alloc_chan_read_ready),
+      .alloc_chan_read(alloc_chan_read),
+      .chan_alloc_rsp_valid(chan_alloc_rsp_valid),
+      .chan_alloc_rsp_ready(chan_alloc_rsp_ready),
+      .chan_alloc_rsp(chan_alloc_rsp),
+      .alloc_chan_write_valid(alloc_chan_write_valid),
+      .alloc_chan_write_ready(alloc_chan_write_ready),
+      .alloc_chan_write(alloc_chan_write),
+      .csr_alloc_init(front_mem_alloc_init),
+      .csr_alloc_base(alloc_base),
+      .csr_alloc_limit(alloc_limit),
+      .csr_alloc_low_water(free_count_t'(csr_cfg.capacity_low)),
+      .alloc_csr_busy(alloc_busy),
+      .alloc_csr_free_stripes(alloc_free_stripes),
+      .alloc_csr_capacity_low(mem_csr_capacity_low),
+      .alloc_csr_list_error(mem_csr_list_error)
+  );
+
+  assign mem_front_alloc_busy = alloc_busy;
+
+  // Tickets and decoder jobs
+  rga_top_memory_jobs #(
+      .CFG(CFG)
+  ) jobs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .front_mem_read_valid(front_mem_read_valid),
+      .mem_front_read_ready(mem_front_read_ready),
+      .front_mem_read(front_mem_read),
+      .jobs_disp_valid(jobs_disp_valid),
+      .disp_jobs_ready(disp_jobs_ready),
+      .jobs_disp_req(jobs_disp_req),
+      .disp_xbar_lz4_valid(disp_xbar_lz4_valid),
+      .disp_xbar_lz4(disp_xbar_lz4),
+      .disp_xbar_deflate_valid(disp_xbar_deflate_valid),
+      .disp_xbar_deflate(disp_xbar_deflate),
+      .jobs_lzd_valid(jobs_lzd_valid),
+      .lzd_jobs_ready(lzd_jobs_ready),
+      .jobs_lzd_job(jobs_lzd_job),
+      .jobs_lzd_open(jobs_lzd_open),
+      .jobs_lzd_ticket(jobs_lzd_ticket),
+      .jobs_disp_lzd_done(lzd_disp_done),
+      .jobs_deflate_valid(jobs_deflate_valid),
+      .jobs_deflate_slot(jobs_deflate_slot),
+      .jobs_deflate_ticket(jobs_deflate_ticket),
+      .jobs_deflate_entry(jobs_deflate_entry),
+      .deflate_jobs_release(deflate_jobs_release),
+      .deflate_jobs_ticket(deflate_jobs_ticket),
+      .raw_jobs_ticket(raw_jobs_ticket),
+      .jobs_raw_entry(jobs_raw_entry),
+      .raw_jobs_release(raw_jobs_release),
+      .raw_jobs_release_ticket(raw_jobs_release_ticket),
+      .jobs_top_idle(jobs_top_idle)
+  );
+
+  // Dispatcher
+  rga_chan_dispatch #(
+      .CFG(CFG)
+  ) dispatch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .disp_host_time(),
+      .csr_disp_latency(csr_mem_latency),
+      .map_disp_valid(jobs_disp_valid),
+      .map_disp_ready(disp_jobs_ready),
+      .map_disp_req(jobs_disp_req),
+      .lzd_disp_done(lzd_disp_done),
+      .infl_disp_done(infl_disp_done),
+      .disp_xbar_lz4_valid(disp_xbar_lz4_valid),
+      .disp_xbar_lz4(disp_xbar_lz4),
+      .disp_xbar_deflate_valid(disp_xbar_deflate_valid),
+      .disp_xbar_deflate(disp_xbar_deflate),
+      .disp_chan_job_valid(disp_chan_job_valid),
+      .disp_chan_job_ready(disp_chan_job_ready),
+      .disp_chan_job(disp_chan_job)
+  );
+
+  // Subchannels
+  for (genvar sub = 0; sub < SUBS; sub++) begin : g_sub
+    rga_top_memory_sub #(
+        .SUB(sub_t'(sub))
+    ) slice (
+        .clk(clk),
+        .rst_n(rst_n),
+        .disp_chan_job_valid(disp_chan_job_valid[sub]),
+        .disp_chan_job_ready(disp_chan_job_ready[sub]),
+        .disp_chan_job(disp_chan_job[sub]),
+        .comp_mem_write_valid(comp_mem_write_valid[sub]),
+        .mem_comp_write_ready(mem_comp_write_ready[sub]),
+        .comp_mem_write(comp_mem_write[sub]),
+        .mem_comp_write_done_valid(mem_comp_write_done_valid[sub]),
+        .mem_comp_write_done(mem_comp_write_done[sub]),
+        .front_mem_meta_read_valid(front_mem_meta_read_valid[sub]),
+        .mem_front_meta_read_ready(mem_front_meta_read_ready[sub]),
+        .front_mem_meta_read(front_mem_meta_read[sub]),
+        .mem_front_meta_rsp_valid(mem_front_meta_rsp_valid[sub]),
+        .front_mem_meta_rsp_ready(front_mem_meta_rsp_ready[sub]),
+        .mem_front_meta_rsp(mem_front_meta_rsp[sub]),
+        .front_mem_meta_write_valid(front_mem_meta_write_valid[sub]),
+        .mem_front_meta_write_ready(mem_front_meta_write_ready[sub]),
+        .front_mem_meta_write(front_mem_meta_write[sub]),
+        .mem_front_meta_done_valid(mem_front_meta_done_valid[sub]),
+        .mem_front_meta_done(mem_front_meta_done[sub]),
+        .alloc_chan_read_valid(alloc_chan_read_valid[sub]),
+        .alloc_chan_read_ready(alloc_chan_read_ready[sub]),
+        .alloc_chan_read(alloc_chan_read[sub]),
+        .chan_alloc_rsp_valid(chan_alloc_rsp_valid[sub]),
+        .chan_alloc_rsp_ready(chan_alloc_rsp_ready[sub]),
+        .chan_alloc_rsp(chan_alloc_rsp[sub]),
+        .alloc_chan_write_valid(alloc_chan_write_valid[sub]),
+        .alloc_chan_write_ready(alloc_chan_write_ready[sub]),
+        .alloc_chan_write(alloc_chan_write[sub]),
+        .stripe_cmd_valid(stripe_cmd_valid[sub]),
+        .stripe_cmd_ready(stripe_cmd_ready[sub]),
+        .stripe_cmd(stripe_cmd[sub]),
+        .stripe_cmd_wdata(stripe_cmd_wdata[sub]),
+        .stripe_rsp_valid(stripe_rsp_valid[sub]),
+        .stripe_rsp(stripe_rsp[sub]),
+        .sub_xbar_beat_valid(sub_xbar_beat_valid[sub]),
+        .xbar_sub_beat_ready(xbar_sub_beat_ready[sub]),
+        .sub_xbar_beat(sub_xbar_beat[sub]),
+        .sub_xbar_beat_route(sub_xbar_beat_route[sub]),
+        .sub_xbar_verdict_valid(sub_xbar_verdict_valid[sub]),
+        .sub_xbar_verdict(sub_xbar_verdict[sub]),
+        .sub_xbar_verdict_route(sub_xbar_verdict_route[sub]),
+        .raw_jobs_ticket(raw_jobs_ticket[sub]),
+        .jobs_raw_entry(jobs_raw_entry[sub]),
+        .raw_jobs_release(raw_jobs_release[sub]),
+        .raw_jobs_release_ticket(raw_jobs_release_ticket[sub]),
+        .raw_host_line_valid(source_host_valid[LZ4_SLOTS+sub]),
+        .host_raw_line_ready(host_source_ready[LZ4_SLOTS+sub]),
+        .raw_host_line(source_host_line[LZ4_SLOTS+sub]),
+        .raw_fill_line_valid(source_fill_valid[LZ4_SLOTS+sub]),
+        .fill_raw_line_ready(fill_source_ready[LZ4_SLOTS+sub]),
+        .raw_fill_line(source_fill_line[LZ4_SLOTS+sub]),
+        .integ_csr_log_valid(integ_csr_log_valid[sub]),
+        .integ_csr_log(integ_csr_log[sub]),
+        .sub_top_idle(sub_top_idle[sub])
+    );
+  end
+
+  // Crossbar and LZ4 decoders
+  rga_top_memory_xbar #(
+      .CFG(CFG)
+  ) xbar (
+      .sub_xbar_beat_valid(sub_xbar_beat_valid),
+      .xbar_sub_beat_ready(xbar_sub_beat_ready),
+      .sub_xbar_beat(sub_xbar_beat),
+      .sub_xbar_beat_route(sub_xbar_beat_route),
+      .sub_xbar_verdict_valid(sub_xbar_verdict_valid),
+      .sub_xbar_verdict(sub_xbar_verdict),
+      .sub_xbar_verdict_route(sub_xbar_verdict_route),
+      .jobs_lzd_open(jobs_lzd_open),
+      .jobs_lzd_ticket(jobs_lzd_ticket),
+      .xbar_lzd_beat_valid(xbar_lzd_beat_valid),
+      .lzd_xbar_beat_ready(lzd_xbar_beat_ready),
+      .xbar_lzd_beat(xbar_lzd_beat),
+      .xbar_lzd_verdict_valid(xbar_lzd_verdict_valid),
+      .xbar_lzd_verdict(xbar_lzd_verdict),
+      .xbar_deflate_end(xbar_deflate_end),
+      .xbar_deflate_end_slot(xbar_deflate_end_slot)
+  );
+
+  for (genvar slot = 0; slot < LZ4_SLOTS; slot++) begin : g_lzd
+    rga_lzd lzd (
+        .clk(clk),
+        .rst_n(rst_n),
+        .disp_lzd_job_valid(jobs_lzd_valid[slot]),
+        .lzd_disp_job_ready(lzd_jobs_ready[slot]),
+        .disp_lzd_job(jobs_lzd_job[slot]),
+        .integ_lzd_beat_valid(xbar_lzd_beat_valid[slot]),
+        .lzd_integ_beat_ready(lzd_xbar_beat_ready[slot]),
+        .integ_lzd_beat(xbar_lzd_beat[slot]),
+        .integ_lzd_verdict_valid(xbar_lzd_verdict_valid[slot]),
+        .integ_lzd_verdict(xbar_lzd_verdict[slot]),
+        .lzd_host_line_valid(source_host_valid[slot]),
+        .host_lzd_line_ready(host_source_ready[slot]),
+        .lzd_host_line(source_host_line[slot]),
+        .lzd_pbuf_fill_valid(source_fill_valid[slot]),
+        .pbuf_lzd_fill_ready(fill_source_ready[slot]),
+        .lzd_pbuf_fill(source_fill_line[slot])
+    );
+  end
+
+  // Deflate stand-in
+  rga_top_memory_deflate #(
+      .CFG(CFG)
+  ) deflate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .jobs_deflate_valid(jobs_deflate_valid),
+      .jobs_deflate_slot(jobs_deflate_slot),
+      .jobs_deflate_ticket(jobs_deflate_ticket),
+      .jobs_deflate_entry(jobs_deflate_entry),
+      .xbar_deflate_end(xbar_deflate_end),
+      .xbar_deflate_end_slot(xbar_deflate_end_slot),
+      .deflate_disp_done(infl_disp_done),
+      .deflate_jobs_release(deflate_jobs_release),
+      .deflate_jobs_ticket(deflate_jobs_ticket),
+      .deflate_host_line_valid(source_host_valid[SOURCES-1]),
+      .host_deflate_line_ready(host_source_ready[SOURCES-1]),
+      .deflate_host_line(source_host_line[SOURCES-1]),
+      .deflate_fill_line_valid(source_fill_valid[SOURCES-1]),
+      .fill_deflate_line_ready(fill_source_ready[SOURCES-1]),
+      .deflate_fill_line(source_fill_line[SOURCES-1])
+  );
+
+  // Line outputs
+  rga_top_memory_lines #(
+      .CFG(CFG)
+  ) lines (
+      .clk(clk),
+      .rst_n(rst_n),
+      .source_host_valid(source_host_valid),
+      .host_source_ready(host_source_ready),
+      .source_host_line(source_host_line),
+      .source_fill_valid(source_fill_valid),
+      .fill_source_ready(fill_source_ready),
+      .source_fill_line(source_fill_line),
+      .mem_front_line_valid(mem_front_line_valid),
+      .mem_front_line(mem_front_line),
+      .mem_front_fill_valid(mem_front_fill_valid),
+      .front_mem_fill_ready(front_mem_fill_ready),
+      .mem_front_fill(mem_front_fill),
+      .lines_top_idle(lines_top_idle)
+  );
+
+  // Reports
+  rga_top_memory_status #(
+      .CFG(CFG)
+  ) status (
+      .clk(clk),
+      .rst_n(rst_n),
+      .integ_csr_log_valid(integ_csr_log_valid),
+      .integ_csr_log(integ_csr_log),
+      .alloc_csr_busy(alloc_busy),
+      .alloc_csr_free_stripes(alloc_free_stripes),
+      .jobs_top_idle(jobs_top_idle),
+      .lines_top_idle(lines_top_idle),
+      .sub_top_idle(sub_top_idle),
+      .mem_csr_err(mem_csr_err),
+      .mem_csr_log(mem_csr_log),
+      .mem_front_retry(mem_front_retry),
+      .mem_top_ready(mem_top_ready),
+      .mem_top_idle(mem_top_idle)
+  );
+
+endmodule

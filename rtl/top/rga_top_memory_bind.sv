@@ -1,0 +1,60 @@
+// Checker bindings for the memory-side cluster
+bind rga_top_memory rga_top_memory_checker #(
+    .CFG(CFG)
+) memory_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .mem_front_fill_valid(mem_front_fill_valid),
+    .front_mem_fill_ready(front_mem_fill_ready),
+    .mem_front_fill(mem_front_fill),
+    .mem_comp_grant_valid(mem_comp_grant_valid),
+    .comp_mem_grant_ready(comp_mem_grant_ready),
+    .mem_comp_grant(mem_comp_grant),
+    .mem_front_meta_rsp_valid(mem_front_meta_rsp_valid),
+    .front_mem_meta_rsp_ready(front_mem_meta_rsp_ready),
+    .mem_front_meta_rsp(mem_front_meta_rsp),
+    .stripe_cmd_valid(stripe_cmd_valid),
+    .stripe_cmd(stripe_cmd),
+    .sub_xbar_beat_valid(sub_xbar_beat_valid),
+    .sub_xbar_beat_route(sub_xbar_beat_route),
+    .jobs_lzd_valid(jobs_lzd_valid),
+    .lzd_jobs_ready(lzd_jobs_ready),
+    .jobs_lzd_job(jobs_lzd_job),
+    .jobs_lzd_open(jobs_lzd_open),
+    .jobs_lzd_ticket(jobs_lzd_ticket),
+    .xbar_lzd_beat_valid(xbar_lzd_beat_valid),
+    .lzd_xbar_beat_ready(lzd_xbar_beat_ready)
+);
+
+bind rga_top_memory_jobs rga_top_memory_jobs_checker jobs_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .front_mem_read_valid(front_mem_read_valid),
+    .mem_front_read_ready(mem_front_read_ready),
+    .free_q(free_q),
+    .release_mask(release_mask),
+    .next_valid_q(next_valid_q),
+    .next_q(next_q)
+);
+
+bind rga_top_memory_raw rga_top_memory_raw_checker raw_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .beat_take(beat_take),
+    .integ_raw_beat(integ_raw_beat),
+    .out_in_valid(out_in_valid),
+    .out_in_ready(out_in_ready),
+    .host_q(host_q),
+    .chunk_last_seen_q(chunk_last_seen_q),
+    .written_q(written_q),
+    .release_end_q(release_end_q)
+);
+
+bind rga_top_memory_status rga_top_memory_status_checker #(
+    .SUBS(SUBS)
+) status_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .integ_csr_log_valid(integ_csr_log_valid),
+    .log_room(log_room)
+);

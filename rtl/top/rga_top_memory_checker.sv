@@ -1,0 +1,127 @@
+// Memory-side cluster checks: boundary handshakes, crossbar, no ECC reads
+module rga_top_memory_checker
+  import rga_pkg::*;
+  import rga_chan_pkg::*;
+  import rga_top_memory_pkg::*;
+#(
+    parameter  rga_cfg_t    CFG       = CFG_DEFAULT,
+    localparam int unsigned SUBS      = CFG.subchannels,
+    localparam int unsigned LZ4_SLOTS = CFG.lz4_decoders
+) (
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        mem_front_fill_valid,
+    input logic                                        front_mem_fill_ready,
+    input rga_lzd_pkg::lzd_fill_line_t                 mem_front_fill,
+    input logic                                        mem_comp_grant_valid,
+    input logic                                        comp_mem_grant_ready,
+    input slab_grant_t                                 mem_comp_grant,
+    input logic                                        mem_front_meta_rsp_valid[     SUBS],
+    input logic                                        front_mem_meta_rsp_ready[     SUBS],
+    input chan_meta_rsp_t                              mem_front_meta_rsp      [     SUBS],
+    input logic                                        stripe_cmd_valid        [     SUBS],
+    input stripe_cmd_t                                 stripe_cmd              [     SUBS],
+    input logic                                        sub_xbar_beat_valid     [     SUBS],
+    input rga_integ_pkg::rd_route_t                    sub_xbar_beat_route     [     SUBS],
+    input logic                                        jobs_lzd_valid          [LZ4_SLOTS],
+    input logic                                        lzd_jobs_ready          [LZ4_SLOTS],
+    input rga_lzd_pkg::lzd_job_t                       jobs_lzd_job            [LZ4_SLOTS],
+    input logic                        [LZ4_SLOTS-1:0] jobs_lzd_open,
+    input ticket_t                                     jobs_lzd_ticket         [LZ4_SLOTS],
+    input logic                                        xbar_lzd_beat_valid     [LZ4_SLOTS],
+    input logic                                        lzd_xbar_beat_ready     [LZ4_SLOTS]
+);
+
+  localparam int unsigned LZ4_INDEX_WIDTH = (LZ4_SLOTS > 1) ? $clog2(LZ4_SLOTS) : 1;
+
+  // Fill lines and grants hold until taken
+  fill_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_front_fill_valid && !front_mem_fill_ready |=> mem_front_fill_valid && $stable(
+      mem_front_fill
+  ));
+
+  grant_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_comp_grant_valid && !comp_mem_grant_ready |=> mem_comp_grant_valid && $stable(
+      mem_comp_grant
+  ));
+
+  for (genvar sub = 0; sub < SUBS; sub++) begin : g_sub
+    logic rsp_valid;
+    logic rsp_ready;
+    chan_meta_rsp_t rsp;
+    logic cmd_valid;
+    stripe_cmd_t cmd;
+    logic beat_valid;
+    rga_integ_pkg::rd_route_t beat_route;
+
+    assign rsp_valid = mem_front_meta_rsp_valid[sub];
+    assign rsp_ready = front_mem_meta_rsp_ready[sub];
+    assign rsp = mem_front_meta_rsp[sub];
+    assign cmd_valid = stripe_cmd_valid[sub];
+    assign cmd = stripe_cmd[sub];
+    assign beat_valid = sub_xbar_beat_valid[sub];
+    assign beat_route = sub_xbar_beat_route[sub];
+
+    meta_held_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rsp_valid && !rsp_ready |=> rsp_valid && $stable(
+        rsp
+    ));
+
+    // Without the error path no read takes an error-ring tag, so no ECC
+    // stripe is fetched
+    no_ecc_read_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cmd_valid && (cmd.op == STRIPE_READ) |-> (cmd.tag < stripe_tag_t'(ERR_TAG_BASE)));
+
+    // A decoder beat names a decoder of the pool
+    beat_decoder_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        beat_valid && !beat_route.deflate |-> (32'(beat_route.decoder) < LZ4_SLOTS));
+  end
+
+  for (genvar slot = 0; slot < LZ4_SLOTS; slot++) begin : g_slot
+    logic [SUBS-1:0] selects;
+    logic ticket_match;
+    logic beat_taken;
+
+    always_comb begin
+      ticket_match = 1'b1;
+      for (int sub = 0; sub < SUBS; sub++) begin
+        selects[sub] = sub_xbar_beat_valid[sub] && !sub_xbar_beat_route[sub].deflate &&
+            (LZ4_INDEX_WIDTH'(sub_xbar_beat_route[sub].decoder) == LZ4_INDEX_WIDTH'(slot));
+        if (selects[sub] && (ticket_t'(sub_xbar_beat_route[sub].tag) != jobs_lzd_ticket[slot])) begin
+          ticket_match = 1'b0;
+        end
+      end
+    end
+
+    assign beat_taken = xbar_lzd_beat_valid[slot] && lzd_xbar_beat_ready[slot];
+
+    // A decoder takes beats only of the job it was given
+    beat_of_job_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        beat_taken |-> ticket_match && jobs_lzd_open[slot]);
+
+    // One subchannel at a time per decoder
+    one_source_a :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(selects));
+
+    logic job_valid;
+    logic job_ready;
+    rga_lzd_pkg::lzd_job_t job;
+
+    assign job_valid = jobs_lzd_valid[slot];
+    assign job_ready = lzd_jobs_ready[slot];
+    assign job = jobs_lzd_job[slot];
+
+    job_held_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        job_valid && !job_ready |=> job_valid && $stable(
+        job
+    ));
+  end
+
+endmodule

@@ -1,0 +1,274 @@
+// One subchannel of the memory side: its scheduler, read-side integrity and
+// raw-line builder. Stripes of a read job leave the scheduler with the job
+// beside every beat, so the job goes to integrity together with its first
+// beat. Integrity output for raw jobs stays here, and everything else goes
+// to the decoder crossbar. Write completions are sorted by kind.
+module rga_top_memory_sub
+  import rga_pkg::*;
+  import rga_chan_pkg::*;
+  import rga_integ_pkg::*;
+  import rga_top_memory_pkg::*;
+#(
+    parameter sub_t SUB = '0
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    // Read jobs from the dispatcher
+    input  logic                        disp_chan_job_valid,
+    output logic                        disp_chan_job_ready,
+    input  read_job_t                   disp_chan_job,
+    // Eviction stripes
+    input  logic                        comp_mem_write_valid,
+    output logic                        mem_comp_write_ready,
+    input  stripe_write_t               comp_mem_write,
+    output logic                        mem_comp_write_done_valid,
+    output chan_write_done_t            mem_comp_write_done,
+    // Map-table stripes
+    input  logic                        front_mem_meta_read_valid,
+    output logic                        mem_front_meta_read_ready,
+    input  chan_meta_read_t             front_mem_meta_read,
+    output logic                        mem_front_meta_rsp_valid,
+    input  logic                        front_mem_meta_rsp_ready,
+    output chan_meta_rsp_t              mem_front_meta_rsp,
+    input  logic                        front_mem_meta_write_valid,
+    output logic                        mem_front_meta_write_ready,
+    input  stripe_write_t               front_mem_meta_write,
+    output logic                        mem_front_meta_done_valid,
+    output chan_write_done_t            mem_front_meta_done,
+    // Free-list stripes
+    input  logic                        alloc_chan_read_valid,
+    output logic                        alloc_chan_read_ready,
+    input  chan_meta_read_t             alloc_chan_read,
+    output logic                        chan_alloc_rsp_valid,
+    input  logic                        chan_alloc_rsp_ready,
+    output chan_meta_rsp_t              chan_alloc_rsp,
+    input  logic                        alloc_chan_write_valid,
+    output logic                        alloc_chan_write_ready,
+    input  stripe_write_t               alloc_chan_write,
+    // Stripe port
+    output logic                        stripe_cmd_valid,
+    input  logic                        stripe_cmd_ready,
+    output stripe_cmd_t                 stripe_cmd,
+    output stripe_data_t                stripe_cmd_wdata,
+    input  logic                        stripe_rsp_valid,
+    input  stripe_rsp_t                 stripe_rsp,
+    // Decoder beats and verdicts of LZ4 and Deflate jobs
+    output logic                        sub_xbar_beat_valid,
+    input  logic                        xbar_sub_beat_ready,
+    output dec_beat_t                   sub_xbar_beat,
+    output rd_route_t                   sub_xbar_beat_route,
+    output logic                        sub_xbar_verdict_valid,
+    output seg_verdict_t                sub_xbar_verdict,
+    output rd_route_t                   sub_xbar_verdict_route,
+    // Raw jobs
+    output ticket_t                     raw_jobs_ticket,
+    input  ticket_entry_t               jobs_raw_entry,
+    output logic                        raw_jobs_release,
+    output ticket_t                     raw_jobs_release_ticket,
+    output logic                        raw_host_line_valid,
+    input  logic                        host_raw_line_ready,
+    output dec_line_t                   raw_host_line,
+    output logic                        raw_fill_line_valid,
+    input  logic                        fill_raw_line_ready,
+    output rga_lzd_pkg::lzd_fill_line_t raw_fill_line,
+    // Errors and activity
+    output logic                        integ_csr_log_valid,
+    output crc_log_t                    integ_csr_log,
+    output logic                        sub_top_idle
+);
+
+  // Scheduler output
+  logic chan_integ_valid;
+  logic chan_integ_ready;
+  stripe_beat_t chan_integ_beat;
+  read_job_t chan_integ_job;
+  logic chan_write_done_valid;
+  chan_write_done_t chan_write_done;
+
+  // Integrity ports
+  logic link_job_valid;
+  logic link_job_ready;
+  logic link_beat_valid;
+  logic link_beat_ready;
+  logic job_sent_q;
+  logic integ_beat_valid;
+  logic integ_beat_ready;
+  dec_beat_t integ_beat;
+  rd_route_t integ_beat_route;
+  logic integ_verdict_valid;
+  seg_verdict_t integ_verdict;
+  rd_route_t integ_verdict_route;
+  logic beat_raw;
+  logic verdict_raw;
+  logic raw_beat_ready;
+
+  // Activity
+  logic [PENDING_WIDTH-1:0] pending_q;
+  logic [2:0] pending_up;
+  logic [1:0] pending_down;
+
+  rga_chan chan (
+      .clk(clk),
+      .rst_n(rst_n),
+      .disp_chan_job_valid(disp_chan_job_valid),
+      .disp_chan_job_ready(disp_chan_job_ready),
+      .disp_chan_job(disp_chan_job),
+      .integ_chan_ecc_valid(1'b0),
+      .integ_chan_ecc_ready(),
+      .integ_chan_ecc_req('0),
+      .map_chan_read_valid(front_mem_meta_read_valid),
+      .map_chan_read_ready(mem_front_meta_read_ready),
+      .map_chan_read(front_mem_meta_read),
+      .map_chan_write_valid(front_mem_meta_write_valid),
+      .map_chan_write_ready(mem_front_meta_write_ready),
+      .map_chan_write(front_mem_meta_write),
+      .alloc_chan_read_valid(alloc_chan_read_valid),
+      .alloc_chan_read_ready(alloc_chan_read_ready),
+      .alloc_chan_read(alloc_chan_read),
+      .alloc_chan_write_valid(alloc_chan_write_valid),
+      .alloc_chan_write_ready(alloc_chan_write_ready),
+      .alloc_chan_write(alloc_chan_write),
+      .integ_chan_write_valid(comp_mem_write_valid),
+      .integ_chan_write_ready(mem_comp_write_ready),
+      .integ_chan_write(comp_mem_write),
+      .scrub_chan_job_valid(1'b0),
+      .scrub_chan_job_ready(),
+      .scrub_chan_job('0),
+      .scrub_chan_write_valid(1'b0),
+      .scrub_chan_write_ready(),
+      .scrub_chan_write('0),
+      .stripe_cmd_valid(stripe_cmd_valid),
+      .stripe_cmd_ready(stripe_cmd_ready),
+      .stripe_cmd(stripe_cmd),
+      .stripe_cmd_wdata(stripe_cmd_wdata),
+      .stripe_rsp_valid(stripe_rsp_valid),
+      .stripe_rsp(stripe_rsp),
+      .chan_integ_valid(chan_integ_valid),
+      .chan_integ_ready(chan_integ_ready),
+      .chan_integ_beat(chan_integ_beat),
+      .chan_integ_job(chan_integ_job),
+      .chan_integ_ecc_valid(),
+      .chan_integ_ecc_ready(1'b1),
+      .chan_integ_ecc_beat(),
+      .chan_integ_ecc_job(),
+      .chan_map_rsp_valid(mem_front_meta_rsp_valid),
+      .chan_map_rsp_ready(front_mem_meta_rsp_ready),
+      .chan_map_rsp(mem_front_meta_rsp),
+      .chan_alloc_rsp_valid(chan_alloc_rsp_valid),
+      .chan_alloc_rsp_ready(chan_alloc_rsp_ready),
+      .chan_alloc_rsp(chan_alloc_rsp),
+      .chan_write_done_valid(chan_write_done_valid),
+      .chan_write_done(chan_write_done)
+  );
+
+  // The job goes to integrity with its first beat, or ahead of it when the
+  // beat queue is full
+  assign link_job_valid = chan_integ_valid && chan_integ_beat.first && !job_sent_q;
+  assign link_beat_valid = chan_integ_valid &&
+      (!chan_integ_beat.first || job_sent_q || link_job_ready);
+  assign chan_integ_ready = link_beat_ready &&
+      (!chan_integ_beat.first || job_sent_q || link_job_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_sent_q <= 1'b0;
+    end else if (chan_integ_valid && chan_integ_ready) begin
+      job_sent_q <= 1'b0;
+    end else if (link_job_valid && link_job_ready) begin
+      job_sent_q <= 1'b1;
+    end
+  end
+
+  rga_integ_rd #(
+      .SUB(SUB)
+  ) integ_rd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .chan_integ_job_valid(link_job_valid),
+      .chan_integ_job_ready(link_job_ready),
+      .chan_integ_job(chan_integ_job),
+      .chan_integ_beat_valid(link_beat_valid),
+      .chan_integ_beat_ready(link_beat_ready),
+      .chan_integ_beat(chan_integ_beat),
+      .integ_chan_credit(),
+      .integ_dec_beat_valid(integ_beat_valid),
+      .integ_dec_beat_ready(integ_beat_ready),
+      .integ_dec_beat(integ_beat),
+      .integ_dec_beat_route(integ_beat_route),
+      .integ_dec_verdict_valid(integ_verdict_valid),
+      .integ_dec_verdict(integ_verdict),
+      .integ_dec_verdict_route(integ_verdict_route),
+      .integ_chan_ecc_valid(),
+      .integ_chan_ecc_ready(1'b1),
+      .integ_chan_ecc(),
+      .integ_dispatch_status_valid(),
+      .integ_dispatch_status_ready(1'b1),
+      .integ_dispatch_status(),
+      .integ_csr_log_valid(integ_csr_log_valid),
+      .integ_csr_log(integ_csr_log),
+      .integ_csr_crc_fail_count()
+  );
+
+  // Raw jobs stay here
+  assign beat_raw = !integ_beat_route.deflate && (integ_beat_route.decoder == RAW_DECODER);
+  assign verdict_raw = !integ_verdict_route.deflate && (integ_verdict_route.decoder == RAW_DECODER);
+
+  assign sub_xbar_beat_valid = integ_beat_valid && !beat_raw;
+  assign sub_xbar_beat = integ_beat;
+  assign sub_xbar_beat_route = integ_beat_route;
+  assign integ_beat_ready = beat_raw ? raw_beat_ready : xbar_sub_beat_ready;
+
+  assign sub_xbar_verdict_valid = integ_verdict_valid && !verdict_raw;
+  assign sub_xbar_verdict = integ_verdict;
+  assign sub_xbar_verdict_route = integ_verdict_route;
+
+  rga_top_memory_raw raw (
+      .clk(clk),
+      .rst_n(rst_n),
+      .integ_raw_beat_valid(integ_beat_valid && beat_raw),
+      .raw_integ_beat_ready(raw_beat_ready),
+      .integ_raw_beat(integ_beat),
+      .integ_raw_beat_route(integ_beat_route),
+      .integ_raw_verdict_valid(integ_verdict_valid && verdict_raw),
+      .integ_raw_verdict(integ_verdict),
+      .raw_jobs_ticket(raw_jobs_ticket),
+      .jobs_raw_entry(jobs_raw_entry),
+      .raw_jobs_release(raw_jobs_release),
+      .raw_jobs_release_ticket(raw_jobs_release_ticket),
+      .raw_host_line_valid(raw_host_line_valid),
+      .host_raw_line_ready(host_raw_line_ready),
+      .raw_host_line(raw_host_line),
+      .raw_fill_line_valid(raw_fill_line_valid),
+      .fill_raw_line_ready(fill_raw_line_ready),
+      .raw_fill_line(raw_fill_line)
+  );
+
+  // Write completions by kind; free-list writes need none
+  assign mem_comp_write_done_valid = chan_write_done_valid &&
+      (chan_write_done.kind == JOB_EVICT_WRITE);
+  assign mem_comp_write_done = chan_write_done;
+  assign mem_front_meta_done_valid = chan_write_done_valid &&
+      (chan_write_done.kind == JOB_MAP_WRITE);
+  assign mem_front_meta_done = chan_write_done;
+
+  // Writes and single-stripe reads not yet finished
+  assign pending_up = 3'(comp_mem_write_valid && mem_comp_write_ready) +
+      3'(front_mem_meta_write_valid && mem_front_meta_write_ready) +
+      3'(alloc_chan_write_valid && alloc_chan_write_ready) +
+      3'(front_mem_meta_read_valid && mem_front_meta_read_ready) +
+      3'(alloc_chan_read_valid && alloc_chan_read_ready);
+  assign pending_down = 2'(chan_write_done_valid) +
+      2'(mem_front_meta_rsp_valid && front_mem_meta_rsp_ready) +
+      2'(chan_alloc_rsp_valid && chan_alloc_rsp_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else if ((pending_up != '0) || (pending_down != '0)) begin
+      pending_q <= pending_q + PENDING_WIDTH'(pending_up) - PENDING_WIDTH'(pending_down);
+    end
+  end
+
+  assign sub_top_idle = (pending_q == '0) && !chan_integ_valid && !integ_beat_valid;
+
+endmodule

@@ -1,0 +1,91 @@
+// Crossbar from the read-side integrity outputs to the LZ4 decoders. A
+// decoder runs one job at a time and its job's stripes come from one
+// subchannel, so at most one subchannel addresses a decoder in any cycle.
+// Deflate beats are taken at once and dropped, and only their last beat is
+// reported to the Deflate stand-in.
+module rga_top_memory_xbar
+  import rga_pkg::*;
+  import rga_integ_pkg::*;
+  import rga_top_memory_pkg::*;
+#(
+    parameter  rga_cfg_t    CFG       = CFG_DEFAULT,
+    localparam int unsigned SUBS      = CFG.subchannels,
+    localparam int unsigned LZ4_SLOTS = CFG.lz4_decoders
+) (
+    // Integrity side
+    input  logic                         sub_xbar_beat_valid   [     SUBS],
+    output logic                         xbar_sub_beat_ready   [     SUBS],
+    input  dec_beat_t                    sub_xbar_beat         [     SUBS],
+    input  rd_route_t                    sub_xbar_beat_route   [     SUBS],
+    input  logic                         sub_xbar_verdict_valid[     SUBS],
+    input  seg_verdict_t                 sub_xbar_verdict      [     SUBS],
+    input  rd_route_t                    sub_xbar_verdict_route[     SUBS],
+    // Decoder side
+    input  logic         [LZ4_SLOTS-1:0] jobs_lzd_open,
+    input  ticket_t                      jobs_lzd_ticket       [LZ4_SLOTS],
+    output logic                         xbar_lzd_beat_valid   [LZ4_SLOTS],
+    input  logic                         lzd_xbar_beat_ready   [LZ4_SLOTS],
+    output dec_beat_t                    xbar_lzd_beat         [LZ4_SLOTS],
+    output logic                         xbar_lzd_verdict_valid[LZ4_SLOTS],
+    output seg_verdict_t                 xbar_lzd_verdict      [LZ4_SLOTS],
+    // Deflate jobs
+    output logic                         xbar_deflate_end      [     SUBS],
+    output decoder_t                     xbar_deflate_end_slot [     SUBS]
+);
+
+  localparam int unsigned LZ4_INDEX_WIDTH = (LZ4_SLOTS > 1) ? $clog2(LZ4_SLOTS) : 1;
+
+  logic [SUBS-1:0] beat_select[LZ4_SLOTS];
+  logic [SUBS-1:0] verdict_select[LZ4_SLOTS];
+
+  // Selects per decoder
+  always_comb begin
+    for (int slot = 0; slot < LZ4_SLOTS; slot++) begin
+      for (int sub = 0; sub < SUBS; sub++) begin
+        beat_select[slot][sub] = sub_xbar_beat_valid[sub] && !sub_xbar_beat_route[sub].deflate &&
+            (LZ4_INDEX_WIDTH'(sub_xbar_beat_route[sub].decoder) == LZ4_INDEX_WIDTH'(slot));
+        verdict_select[slot][sub] = sub_xbar_verdict_valid[sub] &&
+            !sub_xbar_verdict_route[sub].deflate &&
+            (LZ4_INDEX_WIDTH'(sub_xbar_verdict_route[sub].decoder) == LZ4_INDEX_WIDTH'(slot)) &&
+            (ticket_t'(sub_xbar_verdict_route[sub].tag) == jobs_lzd_ticket[slot]);
+      end
+    end
+  end
+
+  // Decoder inputs, an OR over one-hot selects
+  always_comb begin
+    for (int slot = 0; slot < LZ4_SLOTS; slot++) begin
+      xbar_lzd_beat_valid[slot] = (beat_select[slot] != '0);
+      xbar_lzd_beat[slot] = '0;
+      xbar_lzd_verdict[slot] = '0;
+      for (int sub = 0; sub < SUBS; sub++) begin
+        if (beat_select[slot][sub]) begin
+          xbar_lzd_beat[slot] = xbar_lzd_beat[slot] | sub_xbar_beat[sub];
+        end
+        if (verdict_select[slot][sub]) begin
+          xbar_lzd_verdict[slot] = xbar_lzd_verdict[slot] | sub_xbar_verdict[sub];
+        end
+      end
+      // A verdict that trails a finished job (an empty last segment) is
+      // dropped rather than handed to the decoder's next job, by the
+      // ticket and by the job still being open
+      xbar_lzd_verdict_valid[slot] = (verdict_select[slot] != '0) && jobs_lzd_open[slot];
+    end
+  end
+
+  // Ready back to each subchannel
+  always_comb begin
+    for (int sub = 0; sub < SUBS; sub++) begin
+      xbar_sub_beat_ready[sub] = sub_xbar_beat_route[sub].deflate;
+      for (int slot = 0; slot < LZ4_SLOTS; slot++) begin
+        if (beat_select[slot][sub] && lzd_xbar_beat_ready[slot]) begin
+          xbar_sub_beat_ready[sub] = 1'b1;
+        end
+      end
+      xbar_deflate_end[sub] = sub_xbar_beat_valid[sub] && sub_xbar_beat_route[sub].deflate &&
+          sub_xbar_beat[sub].chunk_last;
+      xbar_deflate_end_slot[sub] = sub_xbar_beat_route[sub].decoder;
+    end
+  end
+
+endmodule
