@@ -144,6 +144,24 @@ poison request of the page is pending. This is rule 5 of the Ordering
 chapter with the pipeline model's definition of a request in flight, plus
 one cycle of margin.
 
+Page-buffer rules
+^^^^^^^^^^^^^^^^^
+
+``rga_pbuf`` takes stage A without a ready, so the table places only what
+the page buffer can take in the next cycle.
+
+* A write is not placed in a cycle in which the read lane places a read
+  whose line uses the same page-buffer bank (``line[2:0]``), because a bank
+  has one read port. The write goes a cycle later. Reads keep priority,
+  and the front end presents only writes older than every waiting read,
+  so writes cannot starve.
+* A zero-range step executes only when no op of its page was placed in the
+  last three cycles. The page buffer drops the frame at stage A, which it
+  can only do with no write of the frame left in its stages B and C. The
+  check uses registers only.
+* A write is placed only with ``pbuf_haz_frame_ready``, the page buffer's
+  frame credit for the next cycle.
+
 Ports
 -----
 
@@ -315,15 +333,15 @@ takes about 20 s to build and 1 s to simulate.
    * - Write placements per offered cycle, no backpressure (target 1)
      - 2999 of 3000 (the first write of the stream waits for its pick)
    * - Longest wait of an entry-changing op after placement (bound 4000)
-     - 313 cycles
+     - 301 cycles
    * - Longest wait of a request for acceptance (bound 4000)
-     - 1103 cycles
+     - 1181 cycles
    * - Commits, withdraws, drops, zero-range steps, poison requests
-     - 375, 89, 372, 609, 1641
+     - 372, 93, 378, 631, 1647
    * - Scrub steps, reads parked on a map miss
-     - 1300, 9548
+     - 1301, 9740
    * - Epoch registrations and releases after the hot-page phases
-     - 21461 and 21461 (696 of them held by poison requests)
+     - 21741 and 21741 (735 of them held by poison requests)
 
 Eleven one-line faults were tried against the test by hand (commit not
 waiting for reads, wrong wait generation, all reads in generation 0, no
@@ -337,38 +355,45 @@ the rest through the scoreboard.
 Timing
 ------
 
-``syn/synth_unit.sh`` (ASAP7, slow corner, 2220 ps, a fifth of the period
-for each port) was run once, on the revision before the last three
-changes below. It gave 48,938 cells and a worst slack of -829 ps, so
-the table does not meet 450 MHz as measured.
+The unit was synthesized with the flow of the Synthesis chapter (Large
+build, ASAP7 slow corner, 2220 ps, a fifth of the period for each port,
+before placement). The first run, on a revision that placed the op lane
+from an eight-way pick in the same cycle and let the reader leave depend
+on a poison hand-over in that cycle, missed by 870 ps. The source is now
+picked a cycle ahead and the leave no longer waits for the hand-over.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 15 35
+   :widths: 40 15 15 30
 
-   * - Path
-     - Slack
-     - Change since
-   * - Victim valid, op-lane pick, CAM, poison hand-over, reader leave
-       epoch (port to port, 58 levels)
-     - -829 ps
-     - The leave no longer depends on a hand-over in the same cycle
-   * - Victim valid, op-lane pick, CAM, eligibility, slot state
-     - -561 ps
-     - The source is picked a cycle ahead, which removes about 640 ps of
-       the eight-way pick
-   * - Pick pointer to reader leave epoch
-     - -516 ps
-     - Gone with the first change
-   * - Read lane placement into the op lane's slot sharing
-     - not listed
-     - The op lane now sees only that the read wants a new slot
+   * - Revision
+     - Cells
+     - Worst slack
+     - Worst path
+   * - Before the page-buffer rules
+     - 53,874
+     - -65 ps
+     - Victim page, op-lane CAM, slot state
+   * - With the page-buffer rules
+     - 49,462
+     - +14 ps
+     - Victim page, op-lane CAM, slot state
+   * - Free slots picked in a tree (current)
+     - 54,970
+     - +39 ps
+     - Write payload to the commit ready, port to port
 
-The remaining path is expected to be the op lane: payload mux, 64-entry
-CAM compare, state mux, eligibility and the four-term count update. If
-it still fails, the next step is to look the op lane's page up a cycle
-ahead as well, with the current cycle's slot changes forwarded, or to
-halve the slots.
+Register to register the current revision has 281 ps to spare, against
+122 ps before the tree pick. The lowest and highest free slot were picked
+by a loop over the slots, which mapped to a chain of one gate per slot and
+was the longest register path, so they now come from a six-level binary
+tree. The page-buffer rules did not lengthen the critical path: the bank
+check joins the op lane after the read-lane CAM, which runs beside the
+op-lane CAM, and the zero-range check uses registers only. The remaining
+paths run through the op lane (payload mux, 64-entry CAM compare, state
+mux, eligibility and the slot update). If placement costs more than the
+margin, the next step is to look the op lane's page up a cycle ahead with
+the current cycle's slot changes forwarded, or to halve the slots.
 
 Not built
 ---------
@@ -379,8 +404,9 @@ Not built
 * Scrub rewrites do not wait for an eviction in flight. Only the scrub
   step's read registration is handled.
 * The stage-B and stage-C work of a read (the host frame completion from
-  the page-buffer result and the map entry, the read job) is left to
-  ``rga_pbuf`` and ``rga_map``.
+  the page-buffer result and the map entry, the read job) is done by the
+  front-end cluster of ``rga_top``, which resolves every read on the
+  stage-B port. The MSHR resolution port is not used there.
 
 Known weaknesses
 ----------------

@@ -210,6 +210,14 @@ Ports
    * - ``map_top_ready``
      - out
      - The tag RAM has been cleared after reset (map_entries / 64 cycles)
+   * - ``top_map_clear``
+     - in
+     - Pulse from the init command: the tag RAM is cleared again, which
+       drops every line, dirty or not. Sent only with ``map_top_idle``.
+   * - ``map_top_idle``
+     - out
+     - No request in the pipeline, no MSHR, replay or install, and an
+       empty write-back buffer
    * - ``map_chan_read_valid``, ``_ready``, ``map_chan_read``
      - out/in/out
      - Per subchannel, ``chan_meta_read_t`` with the MSHR as id
@@ -306,7 +314,8 @@ Not built
 * Correction of map-table stripes (blind and with ``ERASED_DEVICE``
   erasures) and the second read before a stripe is declared
   uncorrectable. Any check-byte mismatch is treated as uncorrectable.
-* Flush, invalidate and init, and the scrub check of map-table stripes.
+* Flush and invalidate, and the scrub check of map-table stripes. Init only
+  clears the tags, and the front end writes the zeroed table.
 * An idle or dirty-line indication for ``STATUS``.
 * The Large and Small builds are linted and elaborated but only the
   reduced build is simulated.

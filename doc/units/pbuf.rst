@@ -219,6 +219,10 @@ Directions are seen from ``rga_pbuf``. Structs are in ``rga_pbuf_pkg``.
    * - ``alloc_pbuf_retry``
      - in
      - Pulse, clears every withdrawn flag
+   * - ``top_pbuf_clear``
+     - in
+     - Pulse from the init command: every frame becomes free and clean.
+       Sent only while nothing is in flight.
    * - ``pbuf_csr_free_frames``
      - out
      - ``FREE_FRAMES``
@@ -235,6 +239,11 @@ Directions are seen from ``rga_pbuf``. Structs are in ``rga_pbuf_pkg``.
      - in/out/in
      - Write (``pbuf_write_req_t``: page, line, tag, strobes); the
        handshake is the write's frame reservation
+   * - ``pbuf_haz_frame_ready``
+     - out
+     - Frame credit: a write presented in the next cycle finds a reserved
+       frame. It is high while the reserved frame is loaded and either
+       two frames are free or no write is at A.
    * - ``pbuf_host_wbuf_read``, ``pbuf_host_wbuf_tag``,
        ``host_pbuf_wbuf_data``
      - out/out/in
@@ -350,8 +359,9 @@ Results from one run (seed 11):
 Not built yet
 -------------
 
-* The ports are this unit's own and are reconciled with the hazard table
-  and the map cache when ``rga_top`` is built.
+* The write, fill and op readies are not used in ``rga_top``. The hazard
+  table places only requests that fit (see its Page-buffer rules), and the
+  cluster checker asserts that stage A is never refused.
 * Per-line poison is kept and streamed, but the raw line-poison mask is
   assembled by the encoder from the streamed poison bits.
 * No synthesis run has been made of this unit.

@@ -48,6 +48,8 @@ module rga_map_tb;
       .map_haz_result_valid (map_haz_result_valid),
       .map_haz_result       (map_haz_result),
       .map_top_ready        (map_top_ready),
+      .top_map_clear        (1'b0),
+      .map_top_idle         (),
       .map_chan_read_valid  (map_chan_read_valid),
       .map_chan_read_ready  (map_chan_read_ready),
       .map_chan_read        (map_chan_read),

@@ -88,6 +88,8 @@ module rga_host_hazard
   page_t recent_op_page_q[PIPE_STAGES];
   logic drop_h;
   logic recent_h;
+  logic zero_recent_h;
+  logic write_bank_clash_h;
 
   // Free slots
   logic any_free_h;
@@ -178,23 +180,34 @@ module rga_host_hazard
   end
 
   // Free slot pick, lowest for the read lane and highest for the op lane
-  always_comb begin
-    free_low_h  = '0;
-    free_high_h = '0;
-    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-      if (!live[slot]) begin
-        free_low_h = slot_t'(slot);
-      end
-    end
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (!live[slot]) begin
-        free_high_h = slot_t'(slot);
-      end
-    end
-  end
+  // We pick in a binary tree rather than a loop over the slots, because the
+  // loop maps to a chain of one gate per slot, which was the longest path
+  // of the table.
+  localparam int unsigned PICK_WIDTH = 1 << $clog2(SLOTS);
 
-  assign any_free_h = (live != '1);
-  assign two_free_h = any_free_h && (free_low_h != free_high_h);
+  function automatic slot_t pick_slot(input logic [SLOTS-1:0] candidates, input logic highest);
+    logic [PICK_WIDTH-1:0] valid;
+    slot_t index[PICK_WIDTH];
+    logic take_upper;
+    for (int slot = 0; slot < PICK_WIDTH; slot++) begin
+      valid[slot] = (slot < SLOTS) && candidates[slot%SLOTS];
+      index[slot] = slot_t'(slot);
+    end
+    for (int width = PICK_WIDTH; width > 1; width = width / 2) begin
+      for (int pair = 0; pair < width / 2; pair++) begin
+        take_upper  = highest ? valid[2*pair+1] : !valid[2*pair];
+        index[pair] = take_upper ? index[2*pair+1] : index[2*pair];
+        valid[pair] = valid[2*pair] || valid[2*pair+1];
+      end
+    end
+    return valid[0] ? index[0] : '0;
+  endfunction
+
+  assign free_low_h  = pick_slot(~live, 1'b0);
+  assign free_high_h = pick_slot(~live, 1'b1);
+
+  assign any_free_h  = (live != '1);
+  assign two_free_h  = any_free_h && (free_low_h != free_high_h);
 
   // Read lane lookup
   always_comb begin
@@ -318,7 +331,7 @@ module rga_host_hazard
       op_credit_h && pbuf_haz_frame_ready;
   assign zero_exec_h = !commit_exec_h && !poison_exec_h && zero_q.valid &&
       (zero_unresolved_h[zero_q.wait_generation] == '0) && !zero_evict_h &&
-      op_credit_h;
+      !zero_recent_h && op_credit_h;
   assign engine_exec_h = commit_exec_h || poison_exec_h || zero_exec_h;
 
   // Pages still in stages A to C
@@ -335,12 +348,33 @@ module rga_host_hazard
     end
   end
 
+  // A zero-range step drops the frame at stage A, which the page buffer can
+  // only take once no write of the page is left in its B and C stages. We
+  // wait for the recent ops of the page here, from registers only, so the
+  // page buffer never has to refuse the drop.
+  always_comb begin
+    zero_recent_h = 1'b0;
+    for (int stage = 0; stage < PIPE_STAGES; stage++) begin
+      if (recent_op_q[stage] && (recent_op_page_q[stage] == zero_q.page)) begin
+        zero_recent_h = 1'b1;
+      end
+    end
+  end
+
   assign drop_h = (pbuf_haz_victim.kind == VICTIM_DROP);
+
+  // A write waits a cycle when the read placed beside it uses the same
+  // page-buffer bank. Reads keep priority, and the front end only presents
+  // writes older than every waiting read, so writes cannot starve.
+  assign write_bank_clash_h = read_place_h &&
+      (host_haz_read.line[FRAME_BANK_WIDTH-1:0] == host_haz_write.line[FRAME_BANK_WIDTH-1:0]);
 
   // Candidate eligibility
   always_comb begin
     unique case (candidate_h)
-      SOURCE_WRITE: candidate_ok_h = !op_state_h.hold && op_credit_h && pbuf_haz_frame_ready;
+      SOURCE_WRITE:
+      candidate_ok_h = !op_state_h.hold && op_credit_h && pbuf_haz_frame_ready &&
+          !write_bank_clash_h;
       SOURCE_VICTIM:
       candidate_ok_h = (drop_h ? !recent_h : op_room_h) && !op_state_h.evict &&
           !op_state_h.no_evict && op_credit_h;

@@ -39,6 +39,8 @@ bind rga_host_hazard rga_host_hazard_checker #(
     .pbuf_haz_op_ready(pbuf_haz_op_ready),
     .map_haz_op_ready(map_haz_op_ready),
     .haz_pipe_read_valid_a(haz_pipe_read_valid_a),
+    .haz_pipe_read_a(haz_pipe_read_a),
+    .haz_pipe_op_a(haz_pipe_op_a),
     .haz_pipe_op_valid_a(haz_pipe_op_valid_a),
     .reader_alloc_enter(reader_alloc_enter),
     .reader_alloc_leave(reader_alloc_leave),

@@ -43,6 +43,8 @@ module rga_host_hazard_checker
     input logic                           pbuf_haz_op_ready,
     input logic                           map_haz_op_ready,
     input logic                           haz_pipe_read_valid_a,
+    input haz_read_t                      haz_pipe_read_a,
+    input haz_op_t                        haz_pipe_op_a,
     input logic                           haz_pipe_op_valid_a,
     input logic                           reader_alloc_enter,
     input logic                           reader_alloc_leave,
@@ -133,6 +135,33 @@ module rga_host_hazard_checker
   assert property (@(posedge clk) disable iff (!rst_n) haz_pipe_op_valid_a |-> $past(
       pbuf_haz_op_ready && map_haz_op_ready
   ));
+
+  // The page buffer never has to refuse stage A
+  page_buffer_banks_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      haz_pipe_read_valid_a && haz_pipe_op_valid_a && (haz_pipe_op_a.kind == HAZ_OP_WRITE) |->
+      (haz_pipe_read_a.line[FRAME_BANK_WIDTH-1:0] != haz_pipe_op_a.line[FRAME_BANK_WIDTH-1:0]));
+
+  logic [1:0] write_a_q;
+  page_t write_page_a_q[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_a_q <= '0;
+      write_page_a_q[0] <= '0;
+      write_page_a_q[1] <= '0;
+    end else begin
+      write_a_q <= {write_a_q[0], haz_pipe_op_valid_a && (haz_pipe_op_a.kind == HAZ_OP_WRITE)};
+      write_page_a_q[0] <= haz_pipe_op_a.page;
+      write_page_a_q[1] <= write_page_a_q[0];
+    end
+  end
+
+  zero_after_writes_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      haz_pipe_op_valid_a && (haz_pipe_op_a.kind == HAZ_OP_ZERO) |->
+      !(write_a_q[0] && (write_page_a_q[0] == haz_pipe_op_a.page)) &&
+      !(write_a_q[1] && (write_page_a_q[1] == haz_pipe_op_a.page)));
 
   one_epoch_entry_a :
   assert property (@(posedge clk) disable iff (!rst_n)

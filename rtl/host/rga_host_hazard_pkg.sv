@@ -11,6 +11,11 @@ package rga_host_hazard_pkg;
   localparam int unsigned UNRESOLVED_WIDTH = READER_WIDTH;
   localparam int unsigned GENERATIONS = 2;
 
+  // Line RAM banking of rga_pbuf (bank = line[2:0]). A read and a write
+  // placed in one cycle must not share a bank, because the page buffer
+  // gives a bank's read port to one of them only.
+  localparam int unsigned FRAME_BANK_WIDTH = 3;
+
   typedef logic [SLOT_INDEX_WIDTH-1:0] slot_t;
   typedef logic [READER_WIDTH-1:0] reader_t;
   typedef logic [UNRESOLVED_WIDTH-1:0] unresolved_t;

@@ -22,6 +22,8 @@ module rga_map
     output logic        map_haz_result_valid,
     output map_result_t map_haz_result,
     output logic        map_top_ready,
+    input  logic        top_map_clear,
+    output logic        map_top_idle,
 
     // Subchannel metadata queues
     output logic             map_chan_read_valid  [SUBS],
@@ -119,6 +121,9 @@ module rga_map
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      init_active_q <= 1'b1;
+      init_set_q <= '0;
+    end else if (top_map_clear) begin
       init_active_q <= 1'b1;
       init_set_q <= '0;
     end else if (init_active_q) begin
@@ -754,6 +759,10 @@ module rga_map
       .map_chan_write_ready(map_chan_write_ready),
       .map_chan_write      (map_chan_write)
   );
+
+  // Nothing parked, replayed, installed or waiting for its write-back
+  assign map_top_idle = !init_active_q && !valid_b && !valid_c && !valid_d &&
+      (mshr_valid_q == '0) && !install_queue_valid && !replay_active_q && (wb_map_valid == '0);
 
   // Error log
   always_ff @(posedge clk or negedge rst_n) begin

@@ -23,6 +23,7 @@ module rga_pbuf
     input  logic [FREE_LOW_WIDTH-1:0] csr_pbuf_free_low,
     input  logic                      csr_pbuf_flush,
     input  logic                      alloc_pbuf_retry,
+    input  logic                      top_pbuf_clear,
     output logic [FREE_LOW_WIDTH-1:0] pbuf_csr_free_frames,
 
     // Host reads
@@ -36,6 +37,7 @@ module rga_pbuf
     input  logic             haz_pbuf_write_valid,
     output logic             pbuf_haz_write_ready,
     input  pbuf_write_req_t  haz_pbuf_write,
+    output logic             pbuf_haz_frame_ready,
     output logic             pbuf_host_wbuf_read,
     output write_tag_t       pbuf_host_wbuf_tag,
     input  line_data_t       host_pbuf_wbuf_data,
@@ -531,6 +533,14 @@ module rga_pbuf
       drop_wanted_q    <= 1'b0;
       evict_wanted_q   <= 1'b0;
       write_age_q      <= '0;
+    end else if (top_pbuf_clear) begin
+      free_q           <= '1;
+      reserve_valid_q  <= 1'b0;
+      free_count_q     <= free_count_t'(FRAMES);
+      clean_count_q    <= '0;
+      evicting_count_q <= '0;
+      drop_wanted_q    <= 1'b0;
+      evict_wanted_q   <= 1'b0;
     end else begin
       for (int f = 0; f < FRAMES; f++) begin
         if ((refill && (refill_frame == frame_index_t'(f))) ||
@@ -565,6 +575,13 @@ module rga_pbuf
 
   assign pbuf_csr_free_frames = FREE_LOW_WIDTH'(free_count_q);
 
+  // Frame credit for a write placed now and presented next cycle. The
+  // reserved frame is still there next cycle when the write at A cannot
+  // take it, or when another free frame refills it, so the credit needs no
+  // tag compare.
+  assign pbuf_haz_frame_ready = !top_pbuf_clear && reserve_valid_q &&
+      ((free_count_q > free_count_t'(1)) || !haz_pbuf_write_valid);
+
   // Age clamp sweep keeps every age within a quarter of the range of the newest
   frame_index_t clamp_index_q;
   age_t         clamp_distance;
@@ -591,6 +608,15 @@ module rga_pbuf
         phase_q[f]      <= EVICT_NONE;
         full_lines_q[f] <= '0;
         age_q[f]        <= '0;
+      end
+    end else if (top_pbuf_clear) begin
+      tag_valid_q <= '0;
+      dirty_q     <= '0;
+      redirty_q   <= '0;
+      withdrawn_q <= '0;
+      for (int f = 0; f < FRAMES; f++) begin
+        phase_q[f]      <= EVICT_NONE;
+        full_lines_q[f] <= '0;
       end
     end else begin
       if (alloc_pbuf_retry) begin

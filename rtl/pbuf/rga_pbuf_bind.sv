@@ -13,6 +13,8 @@ bind rga_pbuf rga_pbuf_checker #(
     .pbuf_haz_rsp_valid_c_q(pbuf_haz_rsp_valid_c_q),
     .haz_pbuf_write_valid(haz_pbuf_write_valid),
     .pbuf_haz_write_ready(pbuf_haz_write_ready),
+    .pbuf_haz_frame_ready(pbuf_haz_frame_ready),
+    .top_pbuf_clear(top_pbuf_clear),
     .pbuf_host_done_valid_c_q(pbuf_host_done_valid_c_q),
     .fill_pbuf_valid(fill_pbuf_valid),
     .pbuf_fill_ready(pbuf_fill_ready),

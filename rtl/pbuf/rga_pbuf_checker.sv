@@ -17,6 +17,8 @@ module rga_pbuf_checker
     input logic                                     pbuf_haz_rsp_valid_c_q,
     input logic                                     haz_pbuf_write_valid,
     input logic                                     pbuf_haz_write_ready,
+    input logic                                     pbuf_haz_frame_ready,
+    input logic                                     top_pbuf_clear,
     input logic                                     pbuf_host_done_valid_c_q,
     input logic                                     fill_pbuf_valid,
     input logic                                     pbuf_fill_ready,
@@ -127,6 +129,12 @@ module rga_pbuf_checker
   assert property (@(posedge clk) disable iff (!rst_n) write_alloc_a |-> (tag_matches(
       haz_pbuf_write.page
   ) == 0));
+
+  // A frame credit given in one cycle holds for the write presented in the next
+  a_frame_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      pbuf_haz_frame_ready
+  ) |-> reserve_valid_q);
 
   // Free frames
   a_free_count :

@@ -1,0 +1,260 @@
+rga_top front-end cluster
+=========================
+
+``rga_top_front`` holds the host side of the block: the AXI4 slave
+(``rga_host_axi``), the hazard table (``rga_host_hazard``), the page buffer
+(``rga_pbuf``) and the map cache (``rga_map``), with the glue that lets them
+work as one pipeline. It completes host reads and writes, streams dirty
+frames to the compressors, applies commits and withdraws, runs fills, sends
+read and fill jobs to the memory cluster, and runs the init and zero-range
+commands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - File
+     - Contents
+   * - ``rga_top_front_pkg.sv``
+     - Map request owners, job source, fill and commit slots, queue sizes
+   * - ``rga_top_front.sv``
+     - Unit instances, stage-A routing, reader epochs, idle and statistics
+   * - ``rga_top_front_mapq.sv``
+     - Map request queue, two in and one out, with a credit for the hazard
+       table
+   * - ``rga_top_front_read.sv``
+     - Frame completions, read resolution, zero-page and poisoned-page
+       lines, read job requests, decoded lines to the host
+   * - ``rga_top_front_jobs.sv``, ``rga_top_front_build.sv``
+     - Read-job builder, read and fill job queues, the job port
+   * - ``rga_top_front_ramq.sv``
+     - Deep FIFO in a RAM wrapper with a fall-through head
+   * - ``rga_top_front_evict.sv``
+     - Victim offers, fill slots, commit holding, frees, entry statistics
+   * - ``rga_top_front_cmd.sv``
+     - Init, zero-range, flush and invalidate
+   * - ``rga_top_front_checker.sv``, ``rga_top_front_queue_checker.sv``,
+       ``rga_top_front_bind.sv``
+     - Assertions
+   * - ``front.f``, ``front_lint.f``
+     - File lists
+
+Pipeline
+--------
+
+The hazard table places a read and at most one page operation per cycle at
+stage H and registers them as stage A. The page buffer takes both at stage
+A without a ready, because the table places only what fits (see the
+Page-buffer rules of the hazard table chapter). The map cache takes one
+request per cycle, so the stage-A read and operation go into the map queue
+in page order, the read first. An empty queue passes the first of them to
+the map in the same cycle. The queue offers room to the hazard table only
+while four places are free, which covers what is at stage A and what is
+placed in the same cycle.
+
+.. list-table:: Stage-A operations
+   :header-rows: 1
+   :widths: 28 34 38
+
+   * - Operation
+     - Page buffer
+     - Map cache
+   * - Read
+     - Read lookup
+     - Lookup, owner read, index the read tag
+   * - Write
+     - Write, data from the host write buffer
+     - None
+   * - Eviction start
+     - None (taken at the victim handshake)
+     - Lookup, owner eviction, index the frame
+   * - Fill completion
+     - ``PBUF_OP_FILL_DONE``
+     - None
+   * - Withdraw
+     - ``PBUF_OP_WITHDRAW``
+     - None
+   * - Eviction commit
+     - ``PBUF_OP_COMMIT``
+     - Commit, owner commit, index the frame
+   * - Zero-range step
+     - ``PBUF_OP_DROP``
+     - Zero, owner zero
+
+The owner sits in bits 9:8 of the map request id and goes back with the
+result, so each final result reaches its owner without a search.
+
+Reads
+-----
+
+Every read gets its page-buffer result two cycles after stage A. It goes to
+``rga_host_axi`` as the frame completion, final when the line is full (a
+hit) or poisoned, and a per-tag flag remembers that. The map result comes at
+least three cycles after stage A and decides the rest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Map result
+     - Action
+   * - Frame completion was final
+     - Resolved with ``stored`` clear. Nothing else.
+   * - Zero mode, not poisoned
+     - Resolved with ``stored`` clear. A zero line with OKAY goes to the
+       host, which merges it under the frame mask.
+   * - ``poison`` set, mode not raw
+     - Resolved with ``stored`` clear. A line with ``error`` set goes to
+       the host, which answers SLVERR.
+   * - Stored mode (raw included)
+     - A read job request goes to the builder in the same cycle. The read
+       resolves with ``stored`` set a cycle later, which registers it as a
+       reader before its job can leave the builder.
+
+Lines the front end makes itself wait in a 256-entry queue and go to the
+host in cycles without a decoded line, because decoded lines have no
+ready. Every decoded line ends its reader's registration at the hazard
+table. A read that hits the map cache reaches the job port 8 cycles after
+its AR handshake.
+
+Read jobs
+^^^^^^^^^
+
+The builder works from the entry and the page line in two registered
+stages. Chunk c is 0 in the 4K modes and line[5:4] otherwise, with n =
+2^seg_log2 segments per chunk.
+
+* The chunk starts at expanded offset x = (sum of the lengths of the chunks
+  before c) + 4 n c, and the job covers len_c + 4 n bytes with the entry's
+  seg_log2.
+* For a host read of a raw page the job is the one CRC segment that holds
+  the line: segment i = (64 line[3:0]) / (1024 / n), at x + i (1024 / n +
+  4), 1024 / n bytes with seg_log2 0. A fill of a raw page reads whole
+  chunks.
+* ``first_stripe`` is start_stripe + floor(x / 80), ``first_offset`` is x
+  mod 80, and ``stripe_count`` runs to the stripe of the job's last byte.
+  ``skip_bytes`` and ``seg_first`` are zero. floor(x / 80) is
+  floor(floor(x / 16) 205 / 1024), exact below 16384.
+* ``decode.first_line`` is the first line the job decodes (16 c, or the
+  segment's first line), ``decode.chunk_len`` its uncompressed length
+  (4096, 1024 or the segment length), and ``tag`` the read tag, or the frame
+  for a fill.
+* ``accept_time`` and ``deadline`` are the read's stage-A time. The
+  dispatcher computes the real deadline from ``accept_time``. The front end
+  keeps its own cycle count, which starts at reset like the dispatcher's,
+  so both count alike.
+
+For example, an LZ4-1K entry with chunk lengths 300, 420, 250, 500 and n =
+4 has chunk 2 at x = 300 + 420 + 2 x 16 = 752. A read of line 37 gets
+first stripe start + 9, offset 32, and a job of 266 bytes that ends at byte
+1017 in stripe 12, so four stripes.
+
+Built read jobs queue by tag, 256 entries in a RAM. Fill jobs use a
+four-entry queue that is credited before a fill chunk enters the builder,
+and the two queues take turns at the port.
+
+Evictions
+---------
+
+Victim offers pass from the page buffer to the hazard table. An eviction of
+a frame that is not full takes one of four fill slots at the victim
+handshake, and is held back while none is free. No victim passes while the
+init command runs.
+
+The slot learns the entry from the eviction's map lookup. A zero-mode page
+completes the fill at once. A poisoned page (``poison`` set, mode not raw)
+writes 64 poisoned fill lines, which poison every line that is not full. A
+stored page registers the fill as a reader, sends one job per chunk,
+counts the 64 lines into the page buffer, leaves the epoch and completes
+with a fill completion at the hazard table. Fills register and leave in
+cycles the hazard table leaves free on the epoch port.
+
+A commit waits in a holding register for the hazard table and keeps one of
+four commit slots, with its frame and new mode, until its map result. That
+result names the slab the entry held before, which goes to
+``front_mem_free`` unless it was a zero-mode entry, and gives the
+statistics event. A commit is accepted only while no other commit of the
+same frame is waiting and the free queue has room for every free that can
+still come.
+
+Commands
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Command
+     - Work
+   * - Init
+     - Holds victims back and closes the host port, waits until the front
+       end is idle, pulses ``front_mem_alloc_init`` and clears the page
+       buffer and the map cache. It then writes zeroed map-table stripes
+       g = 0 to ceil(HOST_PAGES / 4) - 1, stripe g at index g / N_SUB of
+       subchannel g mod N_SUB, all subchannels in parallel, and completes
+       when the stripe ports have accepted every write, the allocator is
+       not busy and the map tags are clear. An all-zero stripe has zero
+       check bytes.
+   * - Zero-range
+     - One page step at a time through the hazard table. The step drops
+       the frame and zeroes the entry, and its map result frees the old
+       slab.
+   * - Flush, invalidate
+     - Complete in the cycle after they start and do nothing yet.
+
+Once the front end is idle, the init writer owns the map-table write ports
+and the map cache sees none of their completions. Until then the map cache
+keeps its ports, so that its write-back buffer can drain.
+
+Reset
+-----
+
+``front_top_ready`` rises once the map tags are clear after reset (1024
+cycles in Large, 256 in Small, 16 reduced) and stays high. The host port
+opens only with it.
+
+Test
+----
+
+``make test-front`` runs ``dv/front/tb_front.sv`` on the reduced build
+against stand-ins for the compressor, the decoders, the allocator and the
+map-table stripes. The test pages share one map-cache set, so map lines
+thrash through the walker and the write-back buffer. The compressor
+stand-in commits random raw, LZ4-4K, LZ4-1K and Deflate-1K entries (one in
+ten withdrawn), and the decoder stand-in answers every job from the page
+image it stored, after checking the job fields against its own reading of
+the Storage format chapter. Reads are checked against a byte model, with
+one line whose decoded lines fail. The phases are requests before init
+(DECERR), init, mixed traffic with zero-range commands, a read sweep, idle
+read misses for the latency, a map-table stripe with bad check bytes, an
+init over dirty frames and map lines, a reset in mid-traffic, and a third
+init, traffic and sweep.
+
+.. list-table:: Results (seed 7)
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - Reads, misses, writes
+     - 28,506, 26,841, 1,583
+   * - Commits, withdraws, frees, fill jobs
+     - 673, 79, 589, 1,913
+   * - Map-table reads and writes
+     - 7,093, 3,713
+   * - AR handshake to read job, map-cache hit, idle
+     - 8 cycles
+   * - Ready after reset (bound 8192)
+     - 18 cycles
+   * - Init of 1024 map-table stripes, from idle
+     - about 760 cycles
+
+Not built
+---------
+
+* Flush and invalidate do nothing.
+* The poison request, scrub and MSHR-resolution ports of the hazard table
+  have no source. A raw page's line-poison mask is not read, so a read or
+  fill of such a page sees only the chunk data.
+* A fill chunk competes with reads and writes for page-buffer banks and
+  can wait behind a read stream that keeps hitting its bank.

@@ -1,0 +1,1206 @@
+// Front-end cluster testbench: host traffic against behavioural stand-ins for
+// the compressors, the allocator, the decoders and the map-table stripes
+module tb_front;
+
+  import rga_pkg::*;
+  import rga_host_pkg::*;
+  import rga_pbuf_pkg::*;
+  import rga_map_pkg::*;
+  import rga_chan_pkg::*;
+  import rga_lzd_pkg::*;
+  import rga_csr_pkg::*;
+  import rga_top_pkg::*;
+
+  localparam rga_cfg_t CFG = CFG_REDUCED;
+  localparam int unsigned S = CFG.subchannels;
+  localparam int unsigned C = CFG.compressors;
+  localparam int unsigned A = CFG.host_addr_width;
+  localparam int unsigned HOST_PAGES = 1 << CFG.page_width;
+  localparam int unsigned PAGES = 28;
+  localparam int unsigned LINES = LINES_PER_PAGE;
+  localparam int unsigned IDS = 8;
+  localparam int unsigned TRAFFIC_CYCLES = 60000;
+  localparam int unsigned WATCHDOG_CYCLES = 20000;
+  localparam int unsigned SLAB_BASE = HOST_PAGES / (4 * S);
+
+  // Decoded host lines of this line come back with an error
+  localparam int ERROR_PAGE = 13;
+  localparam int ERROR_LINE = 7;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // DUT ports
+  axi_id_t s_axi_awid;
+  logic [A-1:0] s_axi_awaddr;
+  logic s_axi_awvalid;
+  logic s_axi_awready;
+  line_data_t s_axi_wdata;
+  line_mask_t s_axi_wstrb;
+  logic s_axi_wvalid;
+  logic s_axi_wready;
+  axi_id_t s_axi_bid;
+  logic [1:0] s_axi_bresp;
+  logic s_axi_bvalid;
+  logic s_axi_bready;
+  axi_id_t s_axi_arid;
+  logic [A-1:0] s_axi_araddr;
+  logic s_axi_arvalid;
+  logic s_axi_arready;
+  axi_id_t s_axi_rid;
+  line_data_t s_axi_rdata;
+  logic [1:0] s_axi_rresp;
+  logic s_axi_rlast;
+  logic s_axi_rvalid;
+  logic s_axi_rready;
+
+  csr_cfg_t csr_cfg;
+  logic csr_front_host_open;
+  logic csr_cmd_valid;
+  logic cmd_csr_ready;
+  csr_cmd_t csr_cmd;
+  logic cmd_csr_done;
+  logic front_mem_alloc_init;
+  logic mem_front_alloc_busy;
+  logic front_top_ready;
+  logic front_top_idle;
+  logic [15:0] front_csr_free_frames;
+  csr_stat_event_t front_csr_stat;
+  logic front_csr_map_error_valid;
+  map_error_t front_csr_map_error;
+  logic front_comp_line_valid[C];
+  logic comp_front_line_ready[C];
+  pbuf_stream_line_t front_comp_line[C];
+  logic comp_front_commit_valid;
+  logic front_comp_commit_ready;
+  evict_commit_t comp_front_commit;
+  logic comp_front_withdraw_valid;
+  logic front_comp_withdraw_ready;
+  evict_job_t comp_front_withdraw;
+  logic front_mem_read_valid;
+  logic mem_front_read_ready;
+  top_read_req_t front_mem_read;
+  logic mem_front_line_valid;
+  dec_line_t mem_front_line;
+  logic mem_front_fill_valid;
+  logic front_mem_fill_ready;
+  lzd_fill_line_t mem_front_fill;
+  logic front_mem_meta_read_valid[S];
+  logic mem_front_meta_read_ready[S];
+  chan_meta_read_t front_mem_meta_read[S];
+  logic mem_front_meta_rsp_valid[S];
+  logic front_mem_meta_rsp_ready[S];
+  chan_meta_rsp_t mem_front_meta_rsp[S];
+  logic front_mem_meta_write_valid[S];
+  logic mem_front_meta_write_ready[S];
+  stripe_write_t front_mem_meta_write[S];
+  logic mem_front_meta_done_valid[S];
+  chan_write_done_t mem_front_meta_done[S];
+  logic front_mem_free_valid;
+  logic mem_front_free_ready;
+  slab_free_t front_mem_free;
+  logic front_mem_reader_enter;
+  epoch_t mem_front_reader_epoch;
+  logic front_mem_reader_leave;
+  epoch_t front_mem_reader_leave_epoch;
+  logic mem_front_retry;
+
+  rga_top_front #(
+      .CFG(CFG)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axi_awid(s_axi_awid),
+      .s_axi_awaddr(s_axi_awaddr),
+      .s_axi_awlen(8'd0),
+      .s_axi_awsize(3'd6),
+      .s_axi_awburst(2'b01),
+      .s_axi_awlock(1'b0),
+      .s_axi_awcache(4'd0),
+      .s_axi_awprot(3'd0),
+      .s_axi_awqos(4'd0),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wdata(s_axi_wdata),
+      .s_axi_wstrb(s_axi_wstrb),
+      .s_axi_wlast(1'b1),
+      .s_axi_wvalid(s_axi_wvalid),
+      .s_axi_wready(s_axi_wready),
+      .s_axi_bid(s_axi_bid),
+      .s_axi_bresp(s_axi_bresp),
+      .s_axi_bvalid(s_axi_bvalid),
+      .s_axi_bready(s_axi_bready),
+      .s_axi_arid(s_axi_arid),
+      .s_axi_araddr(s_axi_araddr),
+      .s_axi_arlen(8'd0),
+      .s_axi_arsize(3'd6),
+      .s_axi_arburst(2'b01),
+      .s_axi_arlock(1'b0),
+      .s_axi_arcache(4'd0),
+      .s_axi_arprot(3'd0),
+      .s_axi_arqos(4'd0),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rid(s_axi_rid),
+      .s_axi_rdata(s_axi_rdata),
+      .s_axi_rresp(s_axi_rresp),
+      .s_axi_rlast(s_axi_rlast),
+      .s_axi_rvalid(s_axi_rvalid),
+      .s_axi_rready(s_axi_rready),
+      .csr_cfg(csr_cfg),
+      .csr_front_host_open(csr_front_host_open),
+      .csr_cmd_valid(csr_cmd_valid),
+      .cmd_csr_ready(cmd_csr_ready),
+      .csr_cmd(csr_cmd),
+      .cmd_csr_done(cmd_csr_done),
+      .front_mem_alloc_init(front_mem_alloc_init),
+      .mem_front_alloc_busy(mem_front_alloc_busy),
+      .front_top_ready(front_top_ready),
+      .front_top_idle(front_top_idle),
+      .front_csr_free_frames(front_csr_free_frames),
+      .front_csr_stat(front_csr_stat),
+      .front_csr_map_error_valid(front_csr_map_error_valid),
+      .front_csr_map_error(front_csr_map_error),
+      .front_comp_line_valid(front_comp_line_valid),
+      .comp_front_line_ready(comp_front_line_ready),
+      .front_comp_line(front_comp_line),
+      .comp_front_commit_valid(comp_front_commit_valid),
+      .front_comp_commit_ready(front_comp_commit_ready),
+      .comp_front_commit(comp_front_commit),
+      .comp_front_withdraw_valid(comp_front_withdraw_valid),
+      .front_comp_withdraw_ready(front_comp_withdraw_ready),
+      .comp_front_withdraw(comp_front_withdraw),
+      .front_mem_read_valid(front_mem_read_valid),
+      .mem_front_read_ready(mem_front_read_ready),
+      .front_mem_read(front_mem_read),
+      .mem_front_line_valid(mem_front_line_valid),
+      .mem_front_line(mem_front_line),
+      .mem_front_fill_valid(mem_front_fill_valid),
+      .front_mem_fill_ready(front_mem_fill_ready),
+      .mem_front_fill(mem_front_fill),
+      .front_mem_meta_read_valid(front_mem_meta_read_valid),
+      .mem_front_meta_read_ready(mem_front_meta_read_ready),
+      .front_mem_meta_read(front_mem_meta_read),
+      .mem_front_meta_rsp_valid(mem_front_meta_rsp_valid),
+      .front_mem_meta_rsp_ready(front_mem_meta_rsp_ready),
+      .mem_front_meta_rsp(mem_front_meta_rsp),
+      .front_mem_meta_write_valid(front_mem_meta_write_valid),
+      .mem_front_meta_write_ready(mem_front_meta_write_ready),
+      .front_mem_meta_write(front_mem_meta_write),
+      .mem_front_meta_done_valid(mem_front_meta_done_valid),
+      .mem_front_meta_done(mem_front_meta_done),
+      .front_mem_free_valid(front_mem_free_valid),
+      .mem_front_free_ready(mem_front_free_ready),
+      .front_mem_free(front_mem_free),
+      .front_mem_reader_enter(front_mem_reader_enter),
+      .mem_front_reader_epoch(mem_front_reader_epoch),
+      .front_mem_reader_leave(front_mem_reader_leave),
+      .front_mem_reader_leave_epoch(front_mem_reader_leave_epoch),
+      .mem_front_retry(mem_front_retry)
+  );
+
+  // Bookkeeping
+  int unsigned errors;
+  longint unsigned cycle;
+  longint unsigned last_progress;
+  bit traffic_on;
+  bit init_done;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= 20) begin
+      $display("[%0d] ERROR: %s", cycle, message);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // Host model: bytes and outstanding requests per line
+  logic [7:0] model_byte[PAGES][LINES][LINE_BYTES];
+  int unsigned line_reads[PAGES][LINES];
+  bit line_write[PAGES][LINES];
+
+  typedef struct {
+    int page;
+    int line;
+    line_data_t data;
+    logic [1:0] resp;
+    bit is_write;
+  } expect_t;
+
+  expect_t expect_read[IDS][$];
+  expect_t expect_write[IDS][$];
+  int unsigned reads_done;
+  int unsigned writes_done;
+  int unsigned hits_seen;
+  int unsigned decerr_seen;
+  int unsigned slverr_seen;
+
+  // Test pages share map-cache set 0, so the map lines thrash through the
+  // walker and the write-back buffer
+  function automatic int dut_page(input int page);
+    return page * 64 + (page % 4);
+  endfunction
+
+  function automatic line_data_t model_line(input int page, input int line);
+    line_data_t value;
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      value[8*b+:8] = model_byte[page][line][b];
+    end
+    return value;
+  endfunction
+
+  // Request generator
+  bit ar_pending;
+  bit aw_pending;
+  bit w_pending;
+  int unsigned request_rate;
+
+  task automatic issue_requests();
+    int page;
+    int line;
+    int id;
+    if (!ar_pending && ($urandom_range(99) < request_rate)) begin
+      page = $urandom_range(PAGES - 1);
+      line = $urandom_range(LINES - 1);
+      id   = $urandom_range(IDS - 1);
+      if (!line_write[page][line]) begin
+        expect_t entry;
+        entry.page = page;
+        entry.line = line;
+        entry.data = init_done ? model_line(page, line) : '0;
+        entry.resp = init_done ? 2'b00 : 2'b11;
+        entry.is_write = 1'b0;
+        expect_read[id].push_back(entry);
+        line_reads[page][line]++;
+        s_axi_arid <= axi_id_t'(id);
+        s_axi_araddr <= A'((dut_page(page) << PAGE_OFFSET_WIDTH) | (line << 6));
+        s_axi_arvalid <= 1'b1;
+        ar_pending = 1'b1;
+      end
+    end
+    if (!aw_pending && !w_pending && ($urandom_range(99) < request_rate)) begin
+      page = $urandom_range(PAGES - 1);
+      line = $urandom_range(LINES - 1);
+      id   = $urandom_range(IDS - 1);
+      if (!line_write[page][line] && (line_reads[page][line] == 0)) begin
+        expect_t entry;
+        line_data_t data;
+        line_mask_t strobe;
+        for (int b = 0; b < LINE_BYTES; b += 4) begin
+          data[8*b+:32] = $urandom;
+        end
+        case ($urandom_range(
+            3
+        ))
+          0: strobe = '1;
+          1: strobe = {$urandom, $urandom};
+          2: strobe = line_mask_t'({$urandom} & 32'h0000_ffff) << ($urandom_range(3) * 16);
+          default: strobe = '1;
+        endcase
+        if (init_done) begin
+          for (int b = 0; b < LINE_BYTES; b++) begin
+            if (strobe[b]) begin
+              model_byte[page][line][b] = data[8*b+:8];
+            end
+          end
+        end
+        entry.page = page;
+        entry.line = line;
+        entry.data = '0;
+        entry.resp = init_done ? 2'b00 : 2'b11;
+        entry.is_write = 1'b1;
+        expect_write[id].push_back(entry);
+        line_write[page][line] = 1'b1;
+        s_axi_awid <= axi_id_t'(id);
+        s_axi_awaddr <= A'((dut_page(page) << PAGE_OFFSET_WIDTH) | (line << 6));
+        s_axi_awvalid <= 1'b1;
+        s_axi_wdata <= data;
+        s_axi_wstrb <= strobe;
+        s_axi_wvalid <= 1'b1;
+        aw_pending = 1'b1;
+        w_pending  = 1'b1;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_pending = 1'b0;
+      aw_pending = 1'b0;
+      w_pending  = 1'b0;
+      s_axi_arvalid <= 1'b0;
+      s_axi_awvalid <= 1'b0;
+      s_axi_wvalid  <= 1'b0;
+    end else begin
+      if (s_axi_arvalid && s_axi_arready) begin
+        s_axi_arvalid <= 1'b0;
+        ar_pending = 1'b0;
+      end
+      if (s_axi_awvalid && s_axi_awready) begin
+        s_axi_awvalid <= 1'b0;
+        aw_pending = 1'b0;
+      end
+      if (s_axi_wvalid && s_axi_wready) begin
+        s_axi_wvalid <= 1'b0;
+        w_pending = 1'b0;
+      end
+      if (traffic_on) begin
+        issue_requests();
+      end
+    end
+  end
+
+  // Responses
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s_axi_rready <= 1'b0;
+      s_axi_bready <= 1'b0;
+    end else begin
+      s_axi_rready <= ($urandom_range(99) < 80);
+      s_axi_bready <= ($urandom_range(99) < 80);
+      if (s_axi_rvalid && s_axi_rready) begin
+        if (expect_read[s_axi_rid].size() == 0) begin
+          fail($sformatf("R with ID %0d and no read outstanding", s_axi_rid));
+        end else begin
+          expect_t entry;
+          entry = expect_read[s_axi_rid].pop_front();
+          if ((entry.page == ERROR_PAGE) && (entry.line == ERROR_LINE) &&
+              (s_axi_rresp == 2'b10) && (s_axi_rdata == '0)) begin
+            slverr_seen++;
+          end else if ((s_axi_rresp != entry.resp) || (s_axi_rdata != entry.data)) begin
+            fail($sformatf(
+                 "read page %0d line %0d: resp %0d data %h, expected resp %0d data %h",
+                 entry.page,
+                 entry.line,
+                 s_axi_rresp,
+                 s_axi_rdata[63:0],
+                 entry.resp,
+                 entry.data[63:0]
+                 ));
+          end
+          if (entry.resp == 2'b11) begin
+            decerr_seen++;
+          end
+          line_reads[entry.page][entry.line]--;
+          reads_done++;
+          last_progress <= cycle;
+        end
+      end
+      if (s_axi_bvalid && s_axi_bready) begin
+        if (expect_write[s_axi_bid].size() == 0) begin
+          fail($sformatf("B with ID %0d and no write outstanding", s_axi_bid));
+        end else begin
+          expect_t entry;
+          entry = expect_write[s_axi_bid].pop_front();
+          if (s_axi_bresp != entry.resp) begin
+            fail($sformatf(
+                 "write page %0d line %0d: resp %0d, expected %0d",
+                 entry.page,
+                 entry.line,
+                 s_axi_bresp,
+                 entry.resp
+                 ));
+          end
+          line_write[entry.page][entry.line] = 1'b0;
+          writes_done++;
+          last_progress <= cycle;
+        end
+      end
+    end
+  end
+
+  // Slabs written by the compressor stand-in, never reused
+  typedef struct {
+    int page;
+    map_entry_t entry;
+    line_data_t image[LINES];
+    bit freed;
+  } slab_t;
+
+  slab_t slabs[$];
+  stripe_addr_t next_stripe[S];
+  int unsigned commits;
+  int unsigned withdraws;
+  int unsigned frees;
+  int unsigned zero_commits;
+  int unsigned commits_applied;
+
+  function automatic int expanded_length(input map_entry_t entry);
+    int chunks;
+    int total;
+    chunks = ((entry.mode == MODE_LZ4_4K) || (entry.mode == MODE_DEFL_4K)) ? 1 : 4;
+    total  = 0;
+    for (int c = 0; c < chunks; c++) begin
+      total += int'(entry.chunk_len[c]) + 4 * (1 << entry.seg_log2);
+    end
+    return total;
+  endfunction
+
+  function automatic map_entry_t make_entry(input int page, input int sub);
+    map_entry_t entry;
+    int codewords;
+    int data_count;
+    int ecc_count;
+    entry = '0;
+    case ($urandom_range(
+        3
+    ))
+      0: begin
+        entry.mode = MODE_RAW;
+        entry.seg_log2 = 2'($urandom_range(2));
+        for (int c = 0; c < 4; c++) entry.chunk_len[c] = 13'd1024;
+      end
+      1: begin
+        entry.mode = MODE_LZ4_4K;
+        entry.seg_log2 = 2'd2;
+        entry.chunk_len[0] = 13'($urandom_range(3900, 20));
+      end
+      2: begin
+        entry.mode = MODE_LZ4_1K;
+        entry.seg_log2 = 2'($urandom_range(2));
+        for (int c = 0; c < 4; c++) entry.chunk_len[c] = 13'($urandom_range(960, 5));
+      end
+      default: begin
+        entry.mode = MODE_DEFL_1K;
+        entry.seg_log2 = 2'($urandom_range(2));
+        for (int c = 0; c < 4; c++) entry.chunk_len[c] = 13'($urandom_range(960, 5));
+      end
+    endcase
+    codewords = (expanded_length(entry) + 63) / 64;
+    data_count = (64 * codewords + 79) / 80;
+    ecc_count = (16 * codewords + 79) / 80;
+    entry.sub = sub_t'(sub);
+    entry.slab_class = slab_class_t'(data_count + ecc_count);
+    entry.start_stripe = next_stripe[sub];
+    next_stripe[sub] += stripe_addr_t'(data_count + ecc_count);
+    return entry;
+  endfunction
+
+  // Compressor stand-in: collect the page, then commit or withdraw it
+  line_data_t stream_image[LINES];
+  bit stream_done;
+  int stream_wait;
+  page_t stream_page;
+  frame_t stream_frame;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      comp_front_line_ready[0]  <= 1'b0;
+      comp_front_commit_valid   <= 1'b0;
+      comp_front_withdraw_valid <= 1'b0;
+      stream_done = 1'b0;
+    end else begin
+      comp_front_line_ready[0] <= !stream_done && ($urandom_range(99) < 70);
+      if (front_comp_line_valid[0] && comp_front_line_ready[0]) begin
+        stream_image[front_comp_line[0].line] = front_comp_line[0].data;
+        if (front_comp_line[0].poison) begin
+          fail("streamed line poisoned");
+        end
+        if (front_comp_line[0].last) begin
+          stream_done  = 1'b1;
+          stream_wait  = $urandom_range(200, 20);
+          stream_page  = front_comp_line[0].page;
+          stream_frame = front_comp_line[0].frame;
+          comp_front_line_ready[0] <= 1'b0;
+        end
+      end
+      if (comp_front_commit_valid && front_comp_commit_ready) begin
+        commits_applied++;
+        comp_front_commit_valid <= 1'b0;
+        stream_done = 1'b0;
+      end
+      if (comp_front_withdraw_valid && front_comp_withdraw_ready) begin
+        comp_front_withdraw_valid <= 1'b0;
+        stream_done = 1'b0;
+      end
+      if (stream_done && !comp_front_commit_valid && !comp_front_withdraw_valid) begin
+        if (stream_wait > 0) begin
+          stream_wait--;
+        end else if ($urandom_range(99) < 10) begin
+          comp_front_withdraw.page  <= stream_page;
+          comp_front_withdraw.frame <= stream_frame;
+          comp_front_withdraw_valid <= 1'b1;
+          withdraws++;
+        end else begin
+          slab_t slab;
+          bit zero_page;
+          zero_page = 1'b1;
+          for (int l = 0; l < LINES; l++) begin
+            if (stream_image[l] != '0) zero_page = 1'b0;
+          end
+          slab.page  = int'(stream_page);
+          slab.freed = 1'b0;
+          for (int l = 0; l < LINES; l++) slab.image[l] = stream_image[l];
+          if (zero_page) begin
+            slab.entry = '0;
+            zero_commits++;
+          end else begin
+            slab.entry = make_entry(int'(stream_page), $urandom_range(S - 1));
+          end
+          slabs.push_back(slab);
+          comp_front_commit.page  <= stream_page;
+          comp_front_commit.frame <= stream_frame;
+          comp_front_commit.entry <= slab.entry;
+          comp_front_commit_valid <= 1'b1;
+          commits++;
+        end
+      end
+    end
+  end
+
+  // Expected job fields, worked out from the Storage format chapter
+  function automatic bit find_slab(input sub_t sub, input stripe_addr_t stripe, output int index);
+    for (int k = slabs.size() - 1; k >= 0; k--) begin
+      if ((slabs[k].entry.mode != MODE_ZERO) && (slabs[k].entry.sub == sub) &&
+          (stripe >= slabs[k].entry.start_stripe) &&
+          (stripe < slabs[k].entry.start_stripe + stripe_addr_t'(slabs[k].entry.slab_class))) begin
+        index = k;
+        return 1'b1;
+      end
+    end
+    index = -1;
+    return 1'b0;
+  endfunction
+
+  task automatic check_job(input top_read_req_t job, input map_entry_t entry, input bit fill);
+    int chunk;
+    int n;
+    int offset;
+    int bytes;
+    int length;
+    int segment;
+    int first_line;
+    int out_len;
+    bit raw_line;
+    n = 1 << entry.seg_log2;
+    raw_line = !fill && (entry.mode == MODE_RAW);
+    chunk = ((entry.mode == MODE_LZ4_4K) || (entry.mode == MODE_DEFL_4K)) ? 0 :
+        int'(job.decode.req_line) / 16;
+    if (fill) chunk = int'(job.decode.first_line) / 16;
+    offset = 0;
+    for (int c = 0; c < chunk; c++) offset += int'(entry.chunk_len[c]) + 4 * n;
+    if (raw_line) begin
+      segment = (int'(job.decode.req_line) % 16) * 64 / (1024 / n);
+      offset += segment * (1024 / n + 4);
+      length = 1024 / n;
+      bytes = length + 4;
+      first_line = chunk * 16 + segment * (16 / n);
+      out_len = length;
+    end else begin
+      length = int'(entry.chunk_len[chunk]);
+      bytes = length + 4 * n;
+      first_line = chunk * 16;
+      out_len = ((entry.mode == MODE_LZ4_4K) || (entry.mode == MODE_DEFL_4K)) ? 4096 : 1024;
+    end
+    if ((job.disp.job.first_stripe != entry.start_stripe + stripe_addr_t'(offset / 80)) ||
+        (int'(job.disp.job.first_offset) != offset % 80) ||
+        (int'(job.disp.job.stripe_count) != (offset + bytes - 1) / 80 - offset / 80 + 1) ||
+        (int'(job.disp.job.chunk_len) != length) || (job.disp.job.skip_bytes != '0) ||
+        (job.disp.job.seg_log2 != (raw_line ? 2'd0 : entry.seg_log2)) ||
+        (int'(job.decode.first_line) != first_line) || (int'(job.decode.chunk_len) != out_len) ||
+        (job.disp.mode != entry.mode) || (job.disp.sub != entry.sub)) begin
+      fail($sformatf(
+           "job fields: mode %0d line %0d stripe %0d+%0d count %0d len %0d first_line %0d",
+           entry.mode,
+           job.decode.req_line,
+           job.disp.job.first_stripe,
+           job.disp.job.first_offset,
+           job.disp.job.stripe_count,
+           job.disp.job.chunk_len,
+           job.decode.first_line
+           ));
+    end
+  endtask
+
+  // Decoder stand-in: lines come back after a random delay
+  typedef struct {
+    longint unsigned due;
+    dec_line_t line;
+  } host_line_t;
+
+  typedef struct {
+    longint unsigned due;
+    lzd_fill_line_t  line;
+  } fill_line_t;
+
+  host_line_t host_lines[$];
+  fill_line_t fill_lines[$];
+  int unsigned host_jobs;
+  int unsigned fill_jobs;
+  int readers[16];
+  epoch_t epoch_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mem_front_read_ready <= 1'b0;
+      mem_front_line_valid <= 1'b0;
+      mem_front_fill_valid <= 1'b0;
+      host_lines.delete();
+      fill_lines.delete();
+    end else begin
+      mem_front_read_ready <= ($urandom_range(99) < 60);
+      if (front_mem_read_valid && mem_front_read_ready) begin
+        int index;
+        bit fill;
+        fill = (front_mem_read.disp.job.kind == JOB_FILL);
+        if (!find_slab(front_mem_read.disp.sub, front_mem_read.disp.job.first_stripe, index)) begin
+          fail($sformatf(
+               "job names no slab: sub %0d stripe %0d",
+               front_mem_read.disp.sub,
+               front_mem_read.disp.job.first_stripe
+               ));
+        end else begin
+          check_job(front_mem_read, slabs[index].entry, fill);
+          if (slabs[index].freed) begin
+            fail("job reads a freed slab");
+          end
+          if (fill) begin
+            int count;
+            fill_jobs++;
+            count = ((slabs[index].entry.mode == MODE_LZ4_4K) ||
+                     (slabs[index].entry.mode == MODE_DEFL_4K)) ? 64 : 16;
+            for (int l = 0; l < count; l++) begin
+              fill_line_t item;
+              item.due = cycle + 30 + l;
+              item.line.frame = front_mem_read.decode.frame;
+              item.line.line = line_t'(int'(front_mem_read.decode.first_line) + l);
+              item.line.data = slabs[index].image[int'(front_mem_read.decode.first_line)+l];
+              item.line.error = 1'b0;
+              fill_lines.push_back(item);
+            end
+          end else begin
+            host_line_t item;
+            host_jobs++;
+            item.due = cycle + $urandom_range(60, 20);
+            item.line.tag = front_mem_read.decode.tag;
+            item.line.line = front_mem_read.decode.req_line;
+            item.line.data = slabs[index].image[front_mem_read.decode.req_line];
+            item.line.error = 1'b0;
+            if ((slabs[index].page == dut_page(
+                    ERROR_PAGE
+                )) && (int'(front_mem_read.decode.req_line) == ERROR_LINE)) begin
+              item.line.data  = '0;
+              item.line.error = 1'b1;
+            end
+            host_lines.push_back(item);
+          end
+        end
+      end
+
+      mem_front_line_valid <= 1'b0;
+      for (int k = 0; k < host_lines.size(); k++) begin
+        if (host_lines[k].due <= cycle) begin
+          mem_front_line_valid <= 1'b1;
+          mem_front_line <= host_lines[k].line;
+          host_lines.delete(k);
+          break;
+        end
+      end
+
+      if (mem_front_fill_valid && front_mem_fill_ready) begin
+        mem_front_fill_valid <= 1'b0;
+        void'(fill_lines.pop_front());
+      end
+      if ((!mem_front_fill_valid || front_mem_fill_ready) && (fill_lines.size() > 0)) begin
+        if (fill_lines[0].due <= cycle) begin
+          mem_front_fill_valid <= 1'b1;
+          mem_front_fill <= fill_lines[0].line;
+        end
+      end
+    end
+  end
+
+  // Reader epochs and deferred frees
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_q <= '0;
+      mem_front_free_ready <= 1'b0;
+      for (int e = 0; e < 16; e++) readers[e] = 0;
+    end else begin
+      mem_front_free_ready <= ($urandom_range(99) < 50);
+      if (front_mem_reader_enter) begin
+        readers[epoch_q]++;
+      end
+      if (front_mem_reader_leave) begin
+        if (readers[front_mem_reader_leave_epoch] == 0) begin
+          fail("reader leaves an epoch without readers");
+        end else begin
+          readers[front_mem_reader_leave_epoch]--;
+        end
+      end
+      if (front_mem_free_valid && mem_front_free_ready) begin
+        int index;
+        frees++;
+        if (!find_slab(
+                front_mem_free.sub, front_mem_free.start_stripe, index
+            ) || (slabs[index].entry.start_stripe != front_mem_free.start_stripe) ||
+                (slabs[index].entry.slab_class != front_mem_free.slab_class)) begin
+          fail("free of an unknown slab");
+        end else if (slabs[index].freed) begin
+          fail("slab freed twice");
+        end else begin
+          slabs[index].freed = 1'b1;
+        end
+        epoch_q <= epoch_q + 1'b1;
+      end
+    end
+  end
+
+  assign mem_front_reader_epoch = epoch_q;
+
+  // Allocator stand-in
+  int alloc_busy_count;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_busy_count = 0;
+      mem_front_alloc_busy <= 1'b0;
+      mem_front_retry <= 1'b0;
+    end else begin
+      if (front_mem_alloc_init) begin
+        alloc_busy_count = 12;
+      end else if (alloc_busy_count > 0) begin
+        alloc_busy_count--;
+      end
+      mem_front_alloc_busy <= (alloc_busy_count > 0);
+      mem_front_retry <= ($urandom_range(999) < 5);
+    end
+  end
+
+  // Map-table stripes, answered in order per subchannel
+  stripe_data_t table_stripe[S][SLAB_BASE];
+  typedef struct {
+    longint unsigned due;
+    chan_meta_rsp_t  rsp;
+  } meta_rsp_t;
+  typedef struct {
+    longint unsigned  due;
+    chan_write_done_t done;
+  } meta_done_t;
+  meta_rsp_t meta_rsps[S][$];
+  meta_done_t meta_dones[S][$];
+  int unsigned meta_reads;
+  int unsigned meta_writes;
+
+  for (genvar sub = 0; sub < S; sub++) begin : g_meta
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        mem_front_meta_read_ready[sub]  <= 1'b0;
+        mem_front_meta_write_ready[sub] <= 1'b0;
+        mem_front_meta_rsp_valid[sub]   <= 1'b0;
+        mem_front_meta_done_valid[sub]  <= 1'b0;
+        meta_rsps[sub].delete();
+        meta_dones[sub].delete();
+      end else begin
+        mem_front_meta_read_ready[sub]  <= ($urandom_range(99) < 70);
+        mem_front_meta_write_ready[sub] <= ($urandom_range(99) < 70);
+        if (front_mem_meta_write_valid[sub] && mem_front_meta_write_ready[sub]) begin
+          meta_done_t item;
+          meta_writes++;
+          if (front_mem_meta_write[sub].addr >= SLAB_BASE) begin
+            fail("map-table write outside the table");
+          end else begin
+            table_stripe[sub][front_mem_meta_write[sub].addr] = front_mem_meta_write[sub].data;
+          end
+          item.due = cycle + $urandom_range(20, 2);
+          item.done.kind = front_mem_meta_write[sub].kind;
+          item.done.addr = front_mem_meta_write[sub].addr;
+          item.done.last = front_mem_meta_write[sub].last;
+          meta_dones[sub].push_back(item);
+        end
+        if (front_mem_meta_read_valid[sub] && mem_front_meta_read_ready[sub]) begin
+          meta_rsp_t item;
+          meta_reads++;
+          item.due = cycle + $urandom_range(60, 10);
+          item.rsp.id = front_mem_meta_read[sub].id;
+          item.rsp.data = table_stripe[sub][front_mem_meta_read[sub].addr];
+          meta_rsps[sub].push_back(item);
+        end
+        mem_front_meta_done_valid[sub] <= 1'b0;
+        if ((meta_dones[sub].size() > 0) && (meta_dones[sub][0].due <= cycle)) begin
+          mem_front_meta_done_valid[sub] <= 1'b1;
+          mem_front_meta_done[sub] <= meta_dones[sub].pop_front().done;
+        end
+        if (mem_front_meta_rsp_valid[sub] && front_mem_meta_rsp_ready[sub]) begin
+          mem_front_meta_rsp_valid[sub] <= 1'b0;
+          void'(meta_rsps[sub].pop_front());
+        end
+        if (!(mem_front_meta_rsp_valid[sub] && !front_mem_meta_rsp_ready[sub])) begin
+          if ((meta_rsps[sub].size() > 0) && (meta_rsps[sub][0].due <= cycle)) begin
+            mem_front_meta_rsp_valid[sub] <= 1'b1;
+            mem_front_meta_rsp[sub] <= meta_rsps[sub][0].rsp;
+          end
+        end
+      end
+    end
+  end
+
+  // Commands
+  task automatic run_command(input csr_cmd_e kind, input int start, input int count);
+    csr_cmd.kind <= kind;
+    csr_cmd.zero_start <= reg_t'(start);
+    csr_cmd.zero_count <= reg_t'(count);
+    csr_cmd_valid <= 1'b1;
+    @(posedge clk);
+    while (!cmd_csr_ready) @(posedge clk);
+    csr_cmd_valid <= 1'b0;
+    while (!cmd_csr_done) @(posedge clk);
+  endtask
+
+  task automatic wait_quiet();
+    int unsigned limit;
+    limit = 0;
+    while (ar_pending || aw_pending || w_pending || (outstanding() != 0)) begin
+      @(posedge clk);
+      limit++;
+      if (limit > WATCHDOG_CYCLES) begin
+        fail("requests did not drain");
+        break;
+      end
+    end
+  endtask
+
+  function automatic int outstanding();
+    int total;
+    total = 0;
+    for (int id = 0; id < IDS; id++) total += expect_read[id].size() + expect_write[id].size();
+    return total;
+  endfunction
+
+  // Stats of the run
+  int unsigned stat_reads[8];
+  int unsigned stat_entries;
+  int unsigned zero_steps;
+  always @(posedge clk) begin
+    if (rst_n && front_csr_stat.read_valid) begin
+      stat_reads[front_csr_stat.read_mode]++;
+    end
+    if (rst_n && front_csr_stat.entry_valid) begin
+      stat_entries++;
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (rst_n && traffic_on && (cycle - last_progress > WATCHDOG_CYCLES)) begin
+      fail("watchdog: no response for too long");
+      $display("FAIL: tb_front");
+      $finish;
+    end
+  end
+
+  task automatic reset_models();
+    for (int p = 0; p < PAGES; p++) begin
+      for (int l = 0; l < LINES; l++) begin
+        line_reads[p][l] = 0;
+        line_write[p][l] = 1'b0;
+        for (int b = 0; b < LINE_BYTES; b++) model_byte[p][l][b] = 8'h00;
+      end
+    end
+    for (int id = 0; id < IDS; id++) begin
+      expect_read[id].delete();
+      expect_write[id].delete();
+    end
+    slabs.delete();
+    for (int sub = 0; sub < S; sub++) begin
+      next_stripe[sub] = stripe_addr_t'(SLAB_BASE);
+      for (int g = 0; g < SLAB_BASE; g++) table_stripe[sub][g] = {$urandom, $urandom};
+    end
+  endtask
+
+  task automatic clear_host_model();
+    for (int p = 0; p < PAGES; p++) begin
+      for (int l = 0; l < LINES; l++) begin
+        for (int b = 0; b < LINE_BYTES; b++) model_byte[p][l][b] = 8'h00;
+      end
+    end
+  endtask
+
+  task automatic bring_up();
+    int unsigned ready_cycles;
+    ready_cycles = 0;
+    while (!front_top_ready) begin
+      @(posedge clk);
+      ready_cycles++;
+    end
+    $display("front: ready %0d cycles after reset (bound 8192)", ready_cycles);
+    csr_front_host_open <= 1'b1;
+  endtask
+
+  task automatic init_and_check();
+    longint unsigned start;
+    start = cycle;
+    run_command(CMD_INIT, 0, 0);
+    $display("front: init took %0d cycles for %0d map-table stripes", cycle - start,
+             HOST_PAGES / 4);
+    for (int sub = 0; sub < S; sub++) begin
+      for (int g = 0; g < SLAB_BASE; g++) begin
+        if (table_stripe[sub][g] != '0) begin
+          fail($sformatf("map-table stripe %0d of sub %0d not zeroed", g, sub));
+        end
+      end
+    end
+    csr_cfg.open_pages <= reg_t'(HOST_PAGES);
+    init_done = 1'b1;
+  endtask
+
+  // Read every line of the model once, with no other traffic
+  task automatic sweep_reads();
+    for (int p = 0; p < PAGES; p++) begin
+      for (int l = 0; l < LINES; l++) begin
+        expect_t entry;
+        entry.page = p;
+        entry.line = l;
+        entry.data = model_line(p, l);
+        entry.resp = 2'b00;
+        entry.is_write = 1'b0;
+        expect_read[0].push_back(entry);
+        line_reads[p][l]++;
+        s_axi_arid <= '0;
+        s_axi_araddr <= A'((dut_page(p) << PAGE_OFFSET_WIDTH) | (l << 6));
+        s_axi_arvalid <= 1'b1;
+        ar_pending = 1'b1;
+        @(posedge clk);
+        while (ar_pending) @(posedge clk);
+      end
+    end
+    wait_quiet();
+  endtask
+
+  task automatic zero_pages(input int first, input int count);
+    traffic_on = 1'b0;
+    wait_quiet();
+    for (int p = first; p < first + count; p++) begin
+      run_command(CMD_ZERO_RANGE, dut_page(p), 1);
+      zero_steps++;
+    end
+    for (int p = first; p < first + count; p++) begin
+      for (int l = 0; l < LINES; l++) begin
+        for (int b = 0; b < LINE_BYTES; b++) model_byte[p][l][b] = 8'h00;
+      end
+    end
+    traffic_on = 1'b1;
+  endtask
+
+  // One command over three pages, of which only the first is a test page
+  task automatic zero_range_around(input int page);
+    traffic_on = 1'b0;
+    wait_quiet();
+    run_command(CMD_ZERO_RANGE, dut_page(page), 3);
+    zero_steps += 3;
+    for (int l = 0; l < LINES; l++) begin
+      for (int b = 0; b < LINE_BYTES; b++) model_byte[page][l][b] = 8'h00;
+    end
+    traffic_on = 1'b1;
+  endtask
+
+  // Idle once the host is quiet and the evictions have settled
+  task automatic wait_idle();
+    int unsigned waited;
+    waited = 0;
+    while (!front_top_idle && (waited < WATCHDOG_CYCLES)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!front_top_idle) fail("front end not idle after the host went quiet");
+    $display("front: idle %0d cycles after the host went quiet", waited);
+  endtask
+
+  // Idle read misses: AR handshake to the read job at the port
+  int unsigned job_latency_min;
+  int unsigned job_latency_max;
+  int unsigned job_latency_count;
+
+  task automatic measure_job_latency();
+    longint unsigned start;
+    job_latency_min   = 1000;
+    job_latency_max   = 0;
+    job_latency_count = 0;
+    for (int k = 0; k < 2 * PAGES; k++) begin
+      expect_t entry;
+      int p;
+      p = k / 2;
+      entry.page = p;
+      entry.line = 1;
+      entry.data = model_line(p, 1);
+      entry.resp = 2'b00;
+      entry.is_write = 1'b0;
+      expect_read[0].push_back(entry);
+      line_reads[p][1]++;
+      s_axi_arid <= '0;
+      s_axi_araddr <= A'((dut_page(p) << PAGE_OFFSET_WIDTH) | (1 << 6));
+      s_axi_arvalid <= 1'b1;
+      ar_pending = 1'b1;
+      @(posedge clk);
+      while (ar_pending) @(posedge clk);
+      start = cycle - 1;
+      while ((outstanding() != 0) && !front_mem_read_valid) @(posedge clk);
+      if (front_mem_read_valid && (k % 2 == 1)) begin
+        int unsigned latency;
+        latency = int'(cycle - start);
+        job_latency_count++;
+        if (latency < job_latency_min) job_latency_min = latency;
+        if (latency > job_latency_max) job_latency_max = latency;
+      end
+      wait_quiet();
+    end
+    $display("front: AR handshake to read job, idle map hit: %0d to %0d cycles over %0d reads",
+             job_latency_min, job_latency_max, job_latency_count);
+  endtask
+
+  // A map-table stripe with bad check bytes poisons its four pages
+  task automatic check_bad_map_stripe();
+    int page;
+    page = HOST_PAGES - 1;
+    table_stripe[(page/4)%S][(page/4)/S] = {$urandom, $urandom, $urandom};
+    expect_read[1].push_back('{page: 0, line: 5, data: '0, resp: 2'b10, is_write: 1'b0});
+    s_axi_arid <= axi_id_t'(1);
+    s_axi_araddr <= A'((page << PAGE_OFFSET_WIDTH) | (5 << 6));
+    s_axi_arvalid <= 1'b1;
+    ar_pending = 1'b1;
+    @(posedge clk);
+    while (ar_pending) @(posedge clk);
+    wait_quiet();
+    if (map_errors == 0) fail("no map-table error reported");
+  endtask
+
+  int unsigned map_errors;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      map_errors <= 0;
+    end else if (front_csr_map_error_valid) begin
+      map_errors <= map_errors + 1;
+    end
+  end
+
+  task automatic report();
+    int unsigned misses;
+    misses = 0;
+    for (int m = 0; m < 8; m++) misses += stat_reads[m];
+    $display("front: reads %0d (misses %0d: zero %0d raw %0d lz4-4k %0d lz4-1k %0d defl-1k %0d)",
+             reads_done, misses, stat_reads[0], stat_reads[1], stat_reads[2], stat_reads[3],
+             stat_reads[5]);
+    $display("front: writes %0d, DECERR before init %0d, SLVERR of failed lines %0d", writes_done,
+             decerr_seen, slverr_seen);
+    $display("front: commits %0d (zero pages %0d), withdraws %0d, frees %0d", commits,
+             zero_commits, withdraws, frees);
+    $display("front: host jobs %0d, fill jobs %0d, map-table reads %0d, writes %0d", host_jobs,
+             fill_jobs, meta_reads, meta_writes);
+    $display(
+        "front: entry statistics events %0d since the last reset (commits %0d, zero steps %0d)",
+        stat_entries, commits_applied, zero_steps);
+  endtask
+
+  initial begin
+    errors = 0;
+    slverr_seen = 0;
+    stat_entries = 0;
+    zero_steps = 0;
+    commits_applied = 0;
+    cycle = 0;
+    last_progress = 0;
+    traffic_on = 1'b0;
+    init_done = 1'b0;
+    request_rate = 30;
+    rst_n = 1'b0;
+    csr_cfg = '0;
+    csr_cfg.host_pages = reg_t'(HOST_PAGES);
+    csr_cfg.open_pages = '0;
+    csr_cfg.free_frame_low = 16'd2;
+    csr_cfg.seg_log2 = 2'd2;
+    csr_front_host_open = 1'b0;
+    csr_cmd_valid = 1'b0;
+    csr_cmd = '0;
+    reset_models();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Requests before the first init get DECERR
+    bring_up();
+    traffic_on = 1'b1;
+    repeat (300) @(posedge clk);
+    traffic_on = 1'b0;
+    wait_quiet();
+    if (decerr_seen == 0) fail("no DECERR before init");
+
+    // Init, then traffic that evicts, fills and reads back
+    init_and_check();
+    last_progress <= cycle;
+    traffic_on = 1'b1;
+    repeat (TRAFFIC_CYCLES / 2) @(posedge clk);
+    zero_pages(3, 4);
+    zero_range_around(8);
+    repeat (TRAFFIC_CYCLES / 2) @(posedge clk);
+    traffic_on = 1'b0;
+    wait_quiet();
+    sweep_reads();
+    wait_idle();
+    measure_job_latency();
+    check_bad_map_stripe();
+
+    // Init again over dirty frames and dirty map lines, which it discards
+    traffic_on = 1'b1;
+    repeat (3000) @(posedge clk);
+    traffic_on = 1'b0;
+    wait_quiet();
+    clear_host_model();
+    init_and_check();
+    last_progress <= cycle;
+    traffic_on = 1'b1;
+    repeat (TRAFFIC_CYCLES / 8) @(posedge clk);
+    traffic_on = 1'b0;
+    wait_quiet();
+    sweep_reads();
+
+    // Reset in mid-traffic, then init again
+    traffic_on = 1'b1;
+    repeat (2000) @(posedge clk);
+    traffic_on = 1'b0;
+    rst_n <= 1'b0;
+    csr_front_host_open <= 1'b0;
+    csr_cfg.open_pages <= '0;
+    init_done = 1'b0;
+    repeat (3) @(posedge clk);
+    reset_models();
+    stat_entries = 0;
+    commits_applied = 0;
+    zero_steps = 0;
+    rst_n <= 1'b1;
+    bring_up();
+    init_and_check();
+    last_progress <= cycle;
+    traffic_on = 1'b1;
+    repeat (TRAFFIC_CYCLES / 4) @(posedge clk);
+    traffic_on = 1'b0;
+    wait_quiet();
+    sweep_reads();
+
+    wait_idle();
+    for (int e = 0; e < 16; e++) begin
+      if (readers[e] != 0) fail($sformatf("epoch %0d keeps %0d readers", e, readers[e]));
+    end
+    report();
+    if (slverr_seen == 0) fail("no failed decoded line reached the host");
+    if (stat_entries != commits_applied + zero_steps) begin
+      fail($sformatf(
+           "%0d entry statistics events for %0d commits and %0d zero-range steps",
+           stat_entries,
+           commits_applied,
+           zero_steps
+           ));
+    end
+    if (errors == 0) begin
+      $display("PASS: tb_front");
+    end else begin
+      $display("FAIL: tb_front (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+endmodule
