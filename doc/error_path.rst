@@ -111,3 +111,26 @@ ECC fetches and retries have their own reserved read credits in
 ``rga_chan`` and their own buffer in ``rga_integ``. Normal jobs can hold
 every other credit and still never block the error path. The latency
 bound of a single-device fault is in the Budgets chapter.
+
+What is built
+-------------
+
+Detection and the ECC fetch are built. The read side of ``rga_integ``
+raises one request per failing segment, with the segment's stored byte
+range and the job's slab, and the memory side turns it into a
+``JOB_ECC_FETCH`` for the ECC stripes of the segment's codewords. The
+returned stripes wait per subchannel with their job's ticket and are then
+released unused. ``ERR_ECC_FETCH`` counts the fetches, and the CRC
+failure's log entry is the only one made.
+
+These parts are not built yet:
+
+* the data stripes of a segment's first and last codewords that lie
+  outside the job's stripes, which the fetch does not read yet
+* the correction passes, the CRC recheck and the decoder restart, so a
+  failing segment still ends its job with error lines (SLVERR on a host
+  read, error lines on a fill)
+* the retry, the poison request, ``ERR_CORRECTED``,
+  ``ERR_UNCORRECTABLE``, ``ERR_RETRY`` and their log entries
+* the line-poison mask check and the inline-ECC decode of map-table and
+  free-list stripes

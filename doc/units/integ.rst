@@ -197,15 +197,22 @@ eight-entry queue until the decoder has been given every byte of that
 segment. A verdict therefore never overtakes its data. An empty segment's
 verdict follows the verdict before it.
 
-On the first failing segment of a job the unit queues one ECC-fetch request
-(``ecc_fetch_t``: kind, tag, failing segment, the stripe where that segment
-starts, and the job's first stripe). Every failing segment is also counted
-and logged with the subchannel, the stripe and the segment. When the job's
-last unit has been checked, one ``rd_status_t`` reports the job, with
-``error`` set if any segment failed. The correction path is not built yet,
-so a failing job ends with an error status. The status and ECC queues have
-four entries, and a new job starts only while fewer than four jobs are
-waiting for their status to be taken.
+Every failing segment queues one ECC-fetch request (``ecc_fetch_t``: kind,
+tag, failing segment, the stripe and lane where its stored bytes start,
+their count with the CRC, the job's first stripe and the job's slab). The
+slab (``rd_slab_t``, start stripe and class) arrives on ``chan_integ_slab``
+with the job and is only carried along. Every failing segment is also
+counted and logged with the subchannel, the stripe and the segment. When
+the job's last unit has been checked, one ``rd_status_t`` reports the job,
+with ``error`` set if any segment failed. The correction path is not built
+yet, so a failing job ends with an error status.
+
+The ECC queue has eight entries. A unit takes a slot when it enters the CRC
+check and gives it back when it passes or when its request leaves the
+queue, so a run of failing segments stalls the splitter rather than
+overflow the queue. The status queue has four entries, and a new job
+starts only while fewer than four jobs are waiting for their status to be
+taken.
 
 .. list-table:: ``rga_integ_rd`` ports
    :header-rows: 1
@@ -217,6 +224,9 @@ waiting for their status to be taken.
    * - ``chan_integ_job_valid``, ``_ready``, ``chan_integ_job``
      - in
      - ``read_job_t``; may run ahead of its beats by two jobs
+   * - ``chan_integ_slab``
+     - in
+     - ``rd_slab_t`` of the job, sampled with it
    * - ``chan_integ_beat_valid``, ``chan_integ_beat``,
        ``chan_integ_beat_ready``
      - in, out
@@ -234,7 +244,7 @@ waiting for their status to be taken.
      - ``seg_verdict_t``, one per segment of the job, no ready
    * - ``integ_chan_ecc_valid``, ``_ready``, ``integ_chan_ecc``
      - out
-     - ``ecc_fetch_t``, at most one per job
+     - ``ecc_fetch_t``, one per failing segment
    * - ``integ_dispatch_status_valid``, ``_ready``,
        ``integ_dispatch_status``
      - out
@@ -348,8 +358,9 @@ random flop values, has assertions on and stops on a cycle watchdog.
        from a later segment, raw one-segment jobs, skip bytes, extra
        trailing stripes, and bit flips in about a third of them. Checks the
        forwarded bytes and their flags, one verdict per segment after its
-       last byte, one ECC request per failing job and none for clean jobs,
-       the status and the log. Random gaps, decoder backpressure and a reset
+       last byte, one ECC request per failing segment (with its stored
+       byte range and the job's slab) and none for clean jobs, the status
+       and the log. Random gaps, decoder backpressure and a reset
        in mid-traffic
    * - rsdec
      - 900 codewords: clean, 1 to 8 blind errors, 9 to 14 blind errors,
@@ -388,9 +399,9 @@ Known limitations
   segments costs an extra cycle, and a segment's short tail beat costs the
   packer a cycle, so the sustained intake stays below 80 bytes a cycle. The
   decoder bus carries at most 64 bytes a cycle anyway.
-* The correction path (ECC buffer, decoder passes, CRC recheck, retry and
-  poison) is not built. A failing job ends with an error status after its
-  single ECC request.
+* The correction path (decoder passes, CRC recheck, retry and poison) is
+  not built. A failing job ends with an error status after the ECC
+  requests of its failing segments.
 * The read side does not read or check a raw page's line-poison mask.
 * Erasure mode corrects erasures only and does not use the leftover
   redundancy for extra errors.

@@ -3,9 +3,9 @@ Memory side (rga_top_memory)
 
 ``rga_top_memory`` is the part of ``rga_top`` below the front end and the
 compressors. It holds the slab allocator, the job dispatcher, one
-``rga_chan`` and one read-side ``rga_integ_rd`` per subchannel, the pool
-of ``rga_lzd`` decoders, a raw-line builder per subchannel and the
-crossbars between them. Read and fill jobs come in from the front end, and
+``rga_chan``, one read-side ``rga_integ_rd`` and one ECC fetch per
+subchannel, the pool of ``rga_lzd`` decoders, a raw-line builder per
+subchannel and the crossbars between them. Read and fill jobs come in from the front end, and
 decoded lines go back to it. Eviction stripes from the compressors and
 map-table stripes from the front end go out through the subchannel
 schedulers.
@@ -23,8 +23,11 @@ schedulers.
    * - ``rga_top_memory_jobs.sv``
      - Ticket pool and table, decoder job hand-over, job ends
    * - ``rga_top_memory_sub.sv``
-     - One subchannel: scheduler, read-side integrity, raw builder, write
-       completions by kind
+     - One subchannel: scheduler, read-side integrity, ECC fetch, raw
+       builder, write completions by kind
+   * - ``rga_top_memory_ecc.sv``
+     - ECC fetch: failing segment to scheduler request, queue of returned
+       ECC stripes
    * - ``rga_top_memory_raw.sv``
      - Raw-line builder
    * - ``rga_top_memory_xbar.sv``
@@ -34,7 +37,7 @@ schedulers.
    * - ``rga_top_memory_lines.sv``, ``rga_top_memory_arb.sv``
      - Host-line and fill-line merge, round-robin arbiter
    * - ``rga_top_memory_status.sv``
-     - CRC counts and log, retry hint, ready and idle
+     - CRC and ECC-fetch counts, log, retry hint, ready and idle
    * - ``*_checker.sv``, ``rga_top_memory_bind.sv``
      - Assertions
 
@@ -102,15 +105,68 @@ allocator ports. A write completion goes to the compressors for
 after init, which happens when a deferred free reaches a free stack or a
 slab limit is raised.
 
-Every failing CRC segment adds one to ``mem_csr_err.crc`` and makes one
-log entry (kind 1, device 15). The other error counts stay zero.
+ECC fetch
+---------
+
+Every segment that fails its CRC on a host read or a fill gets exactly one
+ECC fetch, and nothing else reads an ECC stripe, so an error-free run reads
+none. The job still ends with error lines as before, because the
+correction step is not built yet.
+
+``rga_integ_rd`` raises one ``ecc_fetch_t`` per failing segment. Besides
+the ticket it names where the segment's stored bytes start (stripe and
+lane), how many there are (data and CRC) and the job's slab
+(``rd_slab_t``: start stripe and class). The slab comes in on
+``front_mem_read_slab`` with the job and is kept in the ticket table. The
+subchannel reads it by ticket when the job enters integrity, and from
+there it travels with the job. We do not look the slab up when the fetch
+leaves, because by then the job may have ended and its ticket may belong
+to another job.
+
+``rga_top_memory_ecc`` turns the request into a ``chan_ecc_req_t`` for the
+ECC stripes only, in two registered stages:
+
+#. The expanded offset of the segment, 80 (stripe - start) + lane, where
+   the stripe distance is taken from the low 7 address bits because a slab
+   spans at most 65 stripes, and floor(class / 5) as ``class * 205 >> 10``.
+#. The codeword range, offset / 64 to (offset + bytes - 1) / 64, and the
+   codeword count. A class of 5k holds 5k codewords and any other class c
+   at most c - 1. Either value gives the scheduler the right data stripe
+   count D, which is all it uses the count for.
+
+The scheduler then reads ECC stripes ``start + D + j0 / 5`` to
+``start + D + j1 / 5``. For example, the LZ4-4K page of the test with a
+3330-byte chunk and n = 4 has segments of 833 bytes. Its class is 54
+(m_p = 53, D = 43), and a failure in segment 0 covers stored bytes 0 to
+836, codewords 0 to 13, so the fetch reads ECC stripes ``start + 43`` to
+``start + 45``. The test also corrupts segment 2 of that page (stored
+bytes 1674 to 2510, codewords 26 to 39), whose own fetch reads
+``start + 48`` to ``start + 50``.
+
+The returned stripes enter a four-entry queue per subchannel with their
+job's ticket (``ecc_sink_entry_t``). A full queue holds the scheduler's
+error output through its ready, so no stripe is dropped. Until the RS
+correction exists, each stripe is released as soon as it has been counted
+against its fetch. The subchannel is idle only when no fetch is queued,
+in flight or has stripes outstanding.
+
+Every failing segment adds one to ``mem_csr_err.crc`` and makes one log
+entry (kind 1, device 15). Every fetch taken by a scheduler adds one to
+``mem_csr_err.ecc_fetch``, so the two counts agree once the cluster is
+idle. A fetch makes no log entry of its own. The other error counts stay
+zero.
+
+``front_mem_read_slab`` is new on the cluster boundary. The front end
+must drive it with the start stripe and class of the map entry behind each
+job. ``rga_top`` does not connect it yet, and an open port reads as zero,
+which points the fetches of a failing segment at the wrong stripes (the
+counts stay right).
 
 Ports left idle
 ---------------
 
-Fault recovery and scrub are not built, so these unit ports are tied off.
-An error-free run therefore reads no ECC stripe, and a CRC failure ends
-its job with error lines.
+Scrub is not built and some unit outputs are not needed here, so these
+ports are tied off or left open.
 
 .. list-table::
    :header-rows: 1
@@ -118,15 +174,8 @@ its job with error lines.
 
    * - Port
      - State
-   * - ``rga_chan.integ_chan_ecc_*``
-     - Valid low. ``ecc_fetch_t`` and ``chan_ecc_req_t`` differ and the
-       RS correction sequencing is not built.
-   * - ``rga_chan.chan_integ_ecc_*``
-     - Ready high, outputs open. Nothing arrives without a fetch.
    * - ``rga_chan.scrub_chan_job_*``, ``scrub_chan_write_*``
      - Valid low. The scrub engine is not built.
-   * - ``rga_integ_rd.integ_chan_ecc_*``
-     - Ready high, request dropped (counted and logged as a CRC failure)
    * - ``rga_integ_rd.integ_dispatch_status_*``
      - Ready high, unused. Jobs end on their last beat and verdicts.
    * - ``rga_integ_rd.integ_chan_credit``
@@ -143,12 +192,31 @@ Tests
 ``make test-memory`` runs the cluster on the reduced build against two
 DDR5 models (L = 40). ``dv/memory/memory_cases.py`` stores ten corpus
 pages with the reference writer (LZ4-4K, LZ4-1K with n = 1, 2 and 4, raw
-with n = 4 and n = 1, Deflate-1K, and two pages with a corrupted stripe),
+with n = 4 and n = 1, Deflate-1K, an LZ4-4K page with two failing
+segments and a raw page with one),
 and the testbench reads every line of three pages one job at a time, then
-runs 203 mixed host reads and fills with fill backpressure, DRAM jitter
-and ready gaps, exercises the allocator, eviction, map-table and
-deferred-free ports, and resets in mid-traffic with a job offered in the
-first cycle after the reset. Expected lines come from the corpus page.
+sends the seven jobs with a failing segment one at a time, runs 203 mixed
+host reads and fills with fill backpressure, DRAM jitter and ready gaps,
+exercises the allocator, eviction, map-table and deferred-free ports, and
+resets in mid-traffic with a job offered in the first cycle after the
+reset. Expected lines come from the corpus page.
+
+The generator also works out, from the storage format alone, which
+segments of each job hold a corrupted byte and which ECC stripes hold the
+check bytes of those segments' codewords. The testbench watches every read
+command at the stripe ports and counts the reads of each ECC stripe of the
+stored slabs. After each of the jobs sent alone, the reads must equal
+that job's expected stripes exactly once and ``mem_csr_err.ecc_fetch``
+must have counted one fetch per failing segment. After the idle phase no
+ECC stripe may have been read, and at the end of the loaded phase and of
+the reset phase the reads per stripe and the fetch count must match the
+sum over the jobs sent. The cluster must be idle before each comparison,
+which includes every fetch having returned. The checker
+``rga_top_memory_ecc_checker``, bound to each subchannel, asserts that a
+fetch is sent only while a CRC failure of that subchannel is waiting for
+one, that none is waiting once the subchannel is idle, that error-class
+stripe reads and ECC beats occur only while a fetch is open, and that each
+fetch returns exactly the ECC stripes of its codeword range.
 
 .. list-table:: Measured (seed 5)
    :header-rows: 1
@@ -169,12 +237,18 @@ first cycle after the reset. Expected lines come from the corpus page.
    * - Job accepted to first stripe command
      - 5 cycles
      - part of the 12-cycle front-end share
-   * - ECC stripes read
+   * - ECC stripes read by error-free jobs
      - 0
      - 0
-   * - CRC failures counted and logged, loaded phase
-     - 7 and 7
-     - 7
+   * - ECC fetches per failing segment, jobs sent alone
+     - 1 (7 jobs, 11 segments, 30 stripe reads)
+     - 1
+   * - CRC failures, ECC fetches and log entries before the reset
+     - 22, 22 and 22
+     - 22
+   * - ECC stripe reads in the whole run
+     - 68
+     - 68 from the layout
 
 The 12 cycles taken off are the front-end share of the Budgets chapter.
 
@@ -190,3 +264,7 @@ Limitations
   which is already one of its longer paths.
 * The test target's Verilator build takes longer than 90 seconds on two
   cores.
+* Returned ECC stripes are counted and dropped until the RS correction is
+  built, and the fetch reads no data stripe.
+* Until ``rga_top`` drives ``front_mem_read_slab``, fetches at the top
+  level read the wrong stripes.

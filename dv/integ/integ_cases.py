@@ -328,7 +328,8 @@ def expected_rd(job):
         body = stream[position:position + b - a]
         stored = int.from_bytes(stream[position + b - a:position + b - a + 4], "little")
         result.append(dict(seg=seg, body=body, ok=crc32c.crc32c(body) == stored,
-                           stripe=job["first_stripe"] + position // STRIPE_BYTES))
+                           stripe=job["first_stripe"] + position // STRIPE_BYTES,
+                           lane=position % STRIPE_BYTES, stored=b - a + 4))
         position += b - a + 4
     return result
 
@@ -361,7 +362,7 @@ def check_rd(folder, jobs):
             entry.setdefault("early", []).append(
                 (seg, not any(b[0] == seg and b[1] for b in entry["beats"])))
         elif kind == "E":
-            entry["ecc"].append((int(row[2], 16), int(row[3], 16)))
+            entry["ecc"].append(tuple(int(x, 16) for x in row[2:8]))
         elif kind == "S":
             entry["status"].append(int(row[2], 16))
         elif kind == "L":
@@ -408,7 +409,9 @@ def check_rd(folder, jobs):
             print(f"{label}: verdicts {got['verdicts']}, wanted {verdicts}")
             errors += 1
         failing = [w for w in want if not w["ok"]]
-        want_ecc = [(failing[0]["seg"], failing[0]["stripe"])] if failing else []
+        # One request per failing segment, with the slab the testbench gave the job
+        slab = ((job["first_stripe"] - job["tag"]) & 0xFFFF_FFFF, (job["tag"] ^ 0x55) & 0x7F)
+        want_ecc = [(w["seg"], w["stripe"], w["lane"], w["stored"]) + slab for w in failing]
         if got["ecc"] != want_ecc:
             print(f"{label}: ECC requests {got['ecc']}, wanted {want_ecc}")
             errors += 1
@@ -420,7 +423,7 @@ def check_rd(folder, jobs):
             errors += 1
         failing_jobs += bool(failing)
     print(f"rd: {len(jobs)} jobs checked, {failing_jobs} with CRC failures "
-          f"(one ECC request each, none for clean jobs)")
+          f"(one ECC request per failing segment, none for clean jobs)")
     if throughput:
         beats, out_bytes, cycles = (sum(t[i] for t in throughput) for i in range(3))
         print(f"rd: fast phase took {beats} stripes ({80 * beats} B) in {cycles} cycles, "

@@ -107,6 +107,7 @@ module tb_integ;
   logic rd_job_valid;
   logic rd_job_ready;
   read_job_t rd_job;
+  rd_slab_t rd_slab;
   logic rd_beat_valid;
   logic rd_beat_ready;
   stripe_beat_t rd_beat;
@@ -136,6 +137,7 @@ module tb_integ;
       .chan_integ_job_valid(rd_job_valid),
       .chan_integ_job_ready(rd_job_ready),
       .chan_integ_job(rd_job),
+      .chan_integ_slab(rd_slab),
       .chan_integ_beat_valid(rd_beat_valid),
       .chan_integ_beat_ready(rd_beat_ready),
       .chan_integ_beat(rd_beat),
@@ -157,6 +159,10 @@ module tb_integ;
       .integ_csr_log(rd_log),
       .integ_csr_crc_fail_count(rd_fail_count)
   );
+
+  // A slab of its own for every job, so the ECC requests show whose slab they carry
+  assign rd_slab.start_stripe = rd_job.first_stripe - stripe_addr_t'(rd_job.tag);
+  assign rd_slab.slab_class   = slab_class_t'(rd_job.tag ^ 8'h55);
 
   // RS decoder
   logic dec_in_valid;
@@ -660,7 +666,9 @@ module tb_integ;
         rd_verdicts[int'(rd_verdict_route.tag)]++;
       end
       if (rd_ecc_valid && rd_ecc_ready) begin
-        $fdisplay(out_file, "E %h %h %h", rd_ecc.tag, rd_ecc.seg, rd_ecc.seg_stripe);
+        $fdisplay(out_file, "E %h %h %h %h %h %h %h", rd_ecc.tag, rd_ecc.seg, rd_ecc.seg_stripe,
+                  rd_ecc.seg_lane, rd_ecc.seg_bytes, rd_ecc.slab.start_stripe,
+                  rd_ecc.slab.slab_class);
       end
       if (rd_status_valid && rd_status_ready) begin
         $fdisplay(out_file, "S %h %h", rd_status.tag, rd_status.error);

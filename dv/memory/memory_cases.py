@@ -59,7 +59,15 @@ class Store:
         self.ecc.append((sub, start + data_count, len(stripes) - data_count))
         self.pages[name] = data
         self.slabs[name] = dict(sub=sub, start=start, mode=mode, seg_log2=seg_log2,
-                                lengths=[len(c) for c in chunks])
+                                lengths=[len(c) for c in chunks], slab_class=len(stripes),
+                                ecc_base=start + data_count)
+
+    def corrupt_byte(self, name, offset, pattern):
+        """Flip bits of one stored byte at an expanded offset of a page's slab."""
+        slab = self.slabs[name]
+        self.corrupt.append((slab["sub"], slab["start"] + offset // fmt.STRIPE_BYTES,
+                             offset % fmt.STRIPE_BYTES, pattern))
+        slab.setdefault("bad_offsets", []).append(offset)
 
 
 def chunk_jobs(slab, chunk):
@@ -74,6 +82,32 @@ def job_line(slab, offset, span):
     first = offset // fmt.STRIPE_BYTES
     last = (offset + span - 1) // fmt.STRIPE_BYTES
     return slab["start"] + first, last - first + 1, offset % fmt.STRIPE_BYTES
+
+
+def job_segments(offset, length, seg_log2):
+    """Expanded byte ranges of a job's segments, each with its CRC."""
+    ranges = []
+    for start, end in fmt.segment_ranges(length, seg_log2):
+        ranges.append((offset, offset + end - start + fmt.CRC_BYTES))
+        offset += end - start + fmt.CRC_BYTES
+    return ranges
+
+
+def ecc_reads(slab, segments):
+    """ECC stripes that hold the check bytes of every failing segment's codewords,
+    as a count per ECC stripe of the slab (one nibble each)."""
+    counts = [0] * 16
+    failures = 0
+    for begin, end in segments:
+        if not any(begin <= bad < end for bad in slab.get("bad_offsets", [])):
+            continue
+        failures += 1
+        first = begin // fmt.CODEWORD_BYTES
+        last = (end - 1) // fmt.CODEWORD_BYTES
+        per_stripe = fmt.STRIPE_BYTES // fmt.CHECK_BYTES
+        for stripe in range(first // per_stripe, last // per_stripe + 1):
+            counts[stripe] += 1
+    return failures, sum(count << (4 * index) for index, count in enumerate(counts))
 
 
 def make_job(store, name, kind, line, phase, bad_lines=0, crc_failures=0):
@@ -91,10 +125,13 @@ def make_job(store, name, kind, line, phase, bad_lines=0, crc_failures=0):
         offset += seg * (size_seg + 4)
         span, length, seg_log2 = size_seg + 4, size_seg, 0
     stripe, count, first_offset = job_line(slab, offset, span)
+    failures, reads = ecc_reads(slab, job_segments(offset, length, seg_log2))
+    assert failures == crc_failures, (name, kind, line, failures, crc_failures)
     return dict(kind=kind, sub=slab["sub"], mode=mode, stripe=stripe, count=count,
                 first_offset=first_offset, chunk_len=length, seg_log2=seg_log2,
                 req_line=line, first_line=first_line, size=size, page=name, phase=phase,
-                bad_lines=bad_lines, crc_failures=crc_failures)
+                bad_lines=bad_lines, crc_failures=crc_failures, slab_start=slab["start"],
+                slab_class=slab["slab_class"], ecc_base=slab["ecc_base"], ecc_reads=reads)
 
 
 def build(seed):
@@ -120,15 +157,13 @@ def build(seed):
               [rga_lz4.encode(q, fmt.CHUNK_1K_BYTES) for q in quarters], 0)
     store.put(7, 1, page[20], fmt.MODE_LZ4_4K, [rga_lz4.encode(page[20])], 2)
 
-    # Failing CRCs: LZ4-4K with segment 0 hit (every line fails), raw n = 4
-    # with segment 1 of chunk 2 hit (lines 36 to 39 fail)
+    # Failing CRCs: LZ4-4K with segments 0 and 2 hit (every line fails, two
+    # fetches a job), raw n = 4 with segment 1 of chunk 2 hit (lines 36 to 39 fail)
     store.put(8, 0, page[2], fmt.MODE_LZ4_4K, [rga_lz4.encode(page[2])], 2)
-    slab = store.slabs[8]
-    store.corrupt.append((slab["sub"], slab["start"], 3, 0x10))
+    store.corrupt_byte(8, 3, 0x10)
+    store.corrupt_byte(8, 2074, 0x40)
     store.put(9, 1, page[35], fmt.MODE_RAW, [page[35][q * 1024:(q + 1) * 1024] for q in range(4)], 2)
-    slab = store.slabs[9]
-    offset = 2 * (1024 + 16) + 256 + 4 + 100
-    store.corrupt.append((slab["sub"], slab["start"] + offset // 80, offset % 80, 0x01))
+    store.corrupt_byte(9, 2 * (1024 + 16) + 256 + 4 + 100, 0x01)
 
     jobs = []
     # Idle reads of every line of the LZ4 pages and of the raw page
@@ -148,9 +183,9 @@ def build(seed):
     loaded.append(make_job(store, 4, KIND_FILL, 32, PHASE_LOADED, bad_lines=0xFFFF << 32))
     for line in (1, 40, 63):
         loaded.append(make_job(store, 8, KIND_HOST, line, PHASE_LOADED, bad_lines=1 << line,
-                               crc_failures=1))
+                               crc_failures=2))
     loaded.append(make_job(store, 8, KIND_FILL, 0, PHASE_LOADED, bad_lines=(1 << 64) - 1,
-                           crc_failures=1))
+                           crc_failures=2))
     for line in (33, 36, 39, 40):
         bad = 1 << line if 36 <= line <= 39 else 0
         loaded.append(make_job(store, 9, KIND_HOST, line, PHASE_LOADED, bad_lines=bad,
@@ -179,11 +214,12 @@ def write(out_dir, seed):
                 out.write("P %x %x %s\n" % (name, line, le_hex(data[64 * line:64 * line + 64], 128)))
     with open(out_dir / "jobs.txt", "w") as out:
         for job in jobs:
-            out.write("J %x %x %x %x %x %x %x %x %x %x %x %x %x %016x %x\n" % (
+            out.write("J %x %x %x %x %x %x %x %x %x %x %x %x %x %016x %x %x %x %x %016x\n" % (
                 job["phase"], job["kind"], job["sub"], job["mode"], job["stripe"], job["count"],
                 job["first_offset"], job["chunk_len"], job["seg_log2"], job["req_line"],
                 job["first_line"], job["size"], job["page"], job["bad_lines"],
-                job["crc_failures"]))
+                job["crc_failures"], job["slab_start"], job["slab_class"], job["ecc_base"],
+                job["ecc_reads"]))
     print("memory cases: %d stripes, %d jobs in %s" % (len(store.stripes), len(jobs), out_dir))
 
 

@@ -180,6 +180,10 @@ module rga_top_memory_tb;
     int unsigned page;
     logic [63:0] bad_lines;
     int unsigned crc_failures;
+    stripe_addr_t slab_start;
+    int unsigned slab_class;
+    stripe_addr_t ecc_base;
+    logic [63:0] ecc_reads;
   } job_case_t;
 
   job_case_t jobs[MAX_JOBS];
@@ -203,6 +207,16 @@ module rga_top_memory_tb;
   int unsigned crc_seen;
   int unsigned logs_seen;
   int unsigned crc_expected;
+
+  // ECC stripes: every one the generator stored, the reads expected from the
+  // failing segments of the jobs sent, and the reads seen at the DDR5 models
+  bit ecc_stripe[longint];
+  int unsigned ecc_expected[longint];
+  int unsigned ecc_seen[longint];
+  int unsigned ecc_reads_seen;
+  int unsigned fetches_seen;
+  int unsigned fetches_expected;
+  int unsigned ecc_reads_all;
   longint stripe_cmd_first;
   longint last_accept;
   bit measure_first_cmd;
@@ -338,9 +352,14 @@ module rga_top_memory_tb;
   // Error reports and the first stripe command of an idle job
   always @(posedge clk) begin
     if (rst_n) begin
+      rga_csr_pkg::csr_err_incr_t others;
       crc_seen += int'(mem_csr_err.crc);
+      fetches_seen += int'(mem_csr_err.ecc_fetch);
       logs_seen += int'(mem_csr_log.valid);
-      if (mem_csr_err != '0 && (mem_csr_err.crc == '0)) fail("error count other than CRC");
+      others = mem_csr_err;
+      others.crc = '0;
+      others.ecc_fetch = '0;
+      if (others != '0) fail("error count other than CRC and ECC fetch");
       if (mem_csr_log.valid && ((mem_csr_log.kind != 4'd1) || (mem_csr_log.device != 4'd15) ||
                                 !(mem_csr_log.source inside {JOB_HOST_READ, JOB_FILL}))) begin
         fail($sformatf("log entry %p", mem_csr_log));
@@ -350,6 +369,18 @@ module rga_top_memory_tb;
             (stripe_cmd[sub].op == STRIPE_READ)) begin
           stripe_cmd_first  = cycle;
           measure_first_cmd = 1'b0;
+        end
+        if (stripe_cmd_valid[sub] && stripe_cmd_ready[sub] &&
+            (stripe_cmd[sub].op == STRIPE_READ) &&
+            ecc_stripe.exists(
+                stripe_key(sub, stripe_cmd[sub].addr)
+            )) begin
+          longint key;
+          key = stripe_key(sub, stripe_cmd[sub].addr);
+          if (!ecc_seen.exists(key)) ecc_seen[key] = 0;
+          ecc_seen[key]++;
+          ecc_reads_seen++;
+          ecc_reads_all++;
         end
       end
     end
@@ -398,6 +429,62 @@ module rga_top_memory_tb;
     front_mem_fill_ready <= ($urandom_range(99) < fill_ready_percent);
   end
 
+  function automatic longint stripe_key(int unsigned sub, stripe_addr_t addr);
+    return (longint'(sub) << 32) | longint'(addr);
+  endfunction
+
+  // Reads expected and seen must agree stripe by stripe
+  function automatic int unsigned ecc_compare(string where);
+    int unsigned wrong;
+    wrong = 0;
+    foreach (ecc_expected[key]) begin
+      int unsigned seen;
+      seen = ecc_seen.exists(key) ? ecc_seen[key] : 0;
+      if (seen != ecc_expected[key]) begin
+        wrong++;
+        fail($sformatf(
+             "%s: ECC stripe %0d of subchannel %0d read %0d times, expected %0d",
+             where,
+             key[31:0],
+             key >> 32,
+             seen,
+             ecc_expected[key]
+             ));
+      end
+    end
+    foreach (ecc_seen[key]) begin
+      if (!ecc_expected.exists(key) && (ecc_seen[key] != 0)) begin
+        wrong++;
+        fail($sformatf(
+             "%s: ECC stripe %0d of subchannel %0d read %0d times without a failure",
+             where,
+             key[31:0],
+             key >> 32,
+             ecc_seen[key]
+             ));
+      end
+    end
+    return wrong;
+  endfunction
+
+  function automatic void ecc_clear();
+    ecc_expected.delete();
+    ecc_seen.delete();
+    ecc_reads_seen = 0;
+    fetches_seen = 0;
+    fetches_expected = 0;
+  endfunction
+
+  // The cluster is idle once the error path has drained too
+  task automatic wait_idle();
+    int unsigned quiet;
+    quiet = 0;
+    while (quiet < 4) begin
+      @(posedge clk);
+      quiet = mem_top_idle ? quiet + 1 : 0;
+    end
+  endtask
+
   // Case files
   task automatic load_cases(string dir);
     int fd;
@@ -427,6 +514,9 @@ module rga_top_memory_tb;
         code = $fscanf(fd, "%h %h %h", sub, addr, count);
         if (sub == 0) g_ddr[0].model.add_ecc_region(addr, longint'(count));
         else g_ddr[1].model.add_ecc_region(addr, longint'(count));
+        for (int stripe = 0; stripe < int'(count); stripe++) begin
+          ecc_stripe[stripe_key(sub, addr+stripe_addr_t'(stripe))] = 1'b1;
+        end
       end else if (tag == "C") begin
         code = $fscanf(fd, "%h %h %h %h", sub, addr, byte_index, pattern);
         if (sub == 0) g_ddr[0].model.corrupt_symbol(addr, byte_index, 8'(pattern), 1'b1);
@@ -451,7 +541,7 @@ module rga_top_memory_tb;
       int unsigned mode;
       code = $fscanf(
           fd,
-          "%s %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+          "%s %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
           tag,
           job.phase,
           kind,
@@ -467,9 +557,13 @@ module rga_top_memory_tb;
           job.size,
           job.page,
           job.bad_lines,
-          job.crc_failures
+          job.crc_failures,
+          job.slab_start,
+          job.slab_class,
+          job.ecc_base,
+          job.ecc_reads
       );
-      if (code != 16) break;
+      if (code != 20) break;
       job.fill = (kind != 0);
       job.mode = rga_mode_e'(mode);
       jobs[job_total] = job;
@@ -507,6 +601,8 @@ module rga_top_memory_tb;
     request.decode.req_line = line_t'(job.req_line);
     request.decode.chunk_len = chunk_len_t'(job.size);
     request.decode.frame = frame_t'(slot);
+    request.slab.start_stripe = job.slab_start;
+    request.slab.slab_class = slab_class_t'(job.slab_class);
     if (!now) @(negedge clk);
     front_mem_read_valid = 1'b1;
     front_mem_read = request;
@@ -526,6 +622,16 @@ module rga_top_memory_tb;
       host_out++;
     end
     if (!in_reset) crc_expected += job.crc_failures;
+    fetches_expected += job.crc_failures;
+    for (int stripe = 0; stripe < 16; stripe++) begin
+      int unsigned reads;
+      longint key;
+      reads = int'(job.ecc_reads[4*stripe+:4]);
+      key   = stripe_key(job.sub, job.ecc_base + stripe_addr_t'(stripe));
+      if (reads == 0) continue;
+      if (!ecc_expected.exists(key)) ecc_expected[key] = 0;
+      ecc_expected[key] += reads;
+    end
     @(negedge clk);
     front_mem_read_valid = 1'b0;
   endtask
@@ -551,6 +657,7 @@ module rga_top_memory_tb;
     front_mem_read_valid = 1'b0;
     repeat (cycles) @(negedge clk);
     clear_scoreboard();
+    ecc_clear();
     rst_n = 1'b1;
   endtask
 
@@ -763,10 +870,12 @@ module rga_top_memory_tb;
     crc_seen = 0;
     logs_seen = 0;
     crc_expected = 0;
-    latency_4k_max = 0;
-    latency_1k_max = 0;
+    ecc_reads_all = 0;
+    ecc_clear();
+    latency_4k_max  = 0;
+    latency_1k_max  = 0;
     latency_raw_max = 0;
-    first_cmd_max = 0;
+    first_cmd_max   = 0;
     foreach (latency_4k_line_max[line]) latency_4k_line_max[line] = 0;
     fill_ready_percent = 100;
     measure_first_cmd = 1'b0;
@@ -796,6 +905,41 @@ module rga_top_memory_tb;
       repeat (4) @(posedge clk);
     end
     $display("idle phase done at cycle %0d, %0d lines", cycle, lines_host);
+    wait_idle();
+    void'(ecc_compare("idle phase"));
+    $display("idle phase: %0d ECC stripes read, %0d ECC fetches (target 0)", ecc_reads_seen,
+             fetches_seen);
+
+    // Jobs with a failing segment one at a time, so each one's ECC reads can
+    // be told apart: exactly the stripes of its codewords, once
+    begin
+      int unsigned failing;
+      int unsigned wrong;
+      failing = 0;
+      wrong   = 0;
+      for (int index = 0; index < int'(job_total); index++) begin
+        int unsigned fetches_before;
+        if (jobs[index].phase != PHASE_LOADED || jobs[index].crc_failures == 0) continue;
+        fetches_before = fetches_seen;
+        send_job(index);
+        wait_drained();
+        wait_idle();
+        failing++;
+        if (ecc_compare($sformatf("job %0d alone", index)) != 0) wrong++;
+        if (fetches_seen - fetches_before != jobs[index].crc_failures) begin
+          wrong++;
+          fail($sformatf(
+               "job %0d alone: %0d ECC fetches counted, expected %0d",
+               index,
+               fetches_seen - fetches_before,
+               jobs[index].crc_failures
+               ));
+        end
+      end
+      checks += failing;
+      $display("error phase: %0d failing jobs alone, %0d with wrong ECC reads, %0d stripe reads",
+               failing, wrong, ecc_reads_seen);
+    end
 
     // Loaded mix with fill backpressure and DRAM jitter
     fill_ready_percent = 60;
@@ -813,6 +957,14 @@ module rga_top_memory_tb;
     repeat (50) @(posedge clk);
     $display("loaded phase done at cycle %0d, %0d host and %0d fill lines", cycle, lines_host,
              lines_fill);
+    wait_idle();
+    void'(ecc_compare("loaded phase"));
+    checks++;
+    if ((fetches_seen != fetches_expected) || (fetches_seen != crc_expected)) begin
+      fail($sformatf("ECC fetches counted %0d, expected %0d", fetches_seen, fetches_expected));
+    end
+    $display("ECC fetches before the reset: %0d counted, %0d expected, %0d stripe reads",
+             fetches_seen, fetches_expected, ecc_reads_seen);
     if (crc_seen != crc_expected) begin
       fail($sformatf("CRC failures counted %0d, expected %0d", crc_seen, crc_expected));
     end
@@ -851,13 +1003,24 @@ module rga_top_memory_tb;
     wait_drained();
     repeat (50) @(posedge clk);
     if (!mem_top_idle) fail("cluster not idle after the reset phase");
+    wait_idle();
+    void'(ecc_compare("reset phase"));
+    checks++;
+    if (fetches_seen != fetches_expected) begin
+      fail($sformatf("ECC fetches after the reset %0d, expected %0d", fetches_seen, fetches_expected
+           ));
+    end
 
     // Results
     begin
       longint ecc_reads;
       ecc_reads = longint'(g_ddr[0].model.ecc_reads_total + g_ddr[1].model.ecc_reads_total);
-      if (ecc_reads != 0) fail($sformatf("%0d ECC stripes read", ecc_reads));
-      $display("ECC stripes read: %0d (target 0)", ecc_reads);
+      if (ecc_reads != longint'(ecc_reads_all)) begin
+        fail($sformatf(
+             "DDR5 models counted %0d ECC-stripe reads, testbench %0d", ecc_reads, ecc_reads_all));
+      end
+      $display("ECC stripes read: %0d, all for failing segments (0 for error-free jobs)",
+               ecc_reads);
     end
     $display("idle latency, job accepted to line (L = %0d):", LATENCY);
     $display("  LZ4-4K worst line %0d cycles, target L+168-12 = %0d", latency_4k_max, TARGET_4K);

@@ -58,7 +58,11 @@ bind rga_integ_rd rga_integ_rd_checker rd_checker (
     .beat(beat),
     .unit_phase(phase_q == RD_UNIT),
     .piece_job_end(piece_job_end),
-    .units_open_q(units_open_q)
+    .units_open_q(units_open_q),
+    .ecc_take(ecc_take),
+    .check_pass(check_pass),
+    .ecc_room_q(ecc_room_q),
+    .ecc_fifo_count(ecc_fifo_count)
 );
 
 bind rga_integ_rsdec rga_integ_rsdec_checker rsdec_checker (

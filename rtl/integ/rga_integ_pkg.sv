@@ -41,20 +41,32 @@ package rga_integ_pkg;
   localparam int unsigned STRIPE_LANE_WIDTH = 7;
   localparam int unsigned RD_BEAT_CREDITS = 6;
   localparam int unsigned RD_REPORT_DEPTH = 4;
+  localparam int unsigned RD_ECC_DEPTH = 8;
   localparam int unsigned RD_VERDICT_DEPTH = 8;
   localparam int unsigned RD_PACK_BYTES = DEC_BUS_BYTES + STRIPE_BYTES;
   localparam int unsigned RD_PACK_FILL_WIDTH = 8;
   localparam int unsigned SEG_INDEX_WIDTH = 2;
 
   typedef logic [SEG_INDEX_WIDTH-1:0] seg_index_t;
+  typedef logic [STRIPE_LANE_WIDTH-1:0] stripe_lane_t;
 
-  // One request to fetch ECC for the first failing segment of a job
+  // Slab of a read job, from its map entry
+  typedef struct packed {
+    stripe_addr_t start_stripe;
+    slab_class_t  slab_class;
+  } rd_slab_t;
+
+  // One ECC-fetch request per failing segment. The segment's stored bytes
+  // (data and CRC) start at lane seg_lane of stripe seg_stripe.
   typedef struct packed {
     job_kind_e kind;
     read_tag_t tag;
     seg_index_t seg;
     stripe_addr_t seg_stripe;
+    stripe_lane_t seg_lane;
+    chunk_len_t seg_bytes;
     stripe_addr_t first_stripe;
+    rd_slab_t slab;
   } ecc_fetch_t;
 
   typedef struct packed {
@@ -83,7 +95,10 @@ package rga_integ_pkg;
     read_tag_t tag;
     seg_index_t seg;
     stripe_addr_t seg_stripe;
+    stripe_lane_t seg_lane;
+    chunk_len_t seg_bytes;
     stripe_addr_t first_stripe;
+    rd_slab_t slab;
     chunk_len_t data_end;
     logic job_parity;
     logic job_last;
@@ -101,6 +116,7 @@ package rga_integ_pkg;
   // Job with its segment size and the data bytes from its first segment on
   typedef struct packed {
     read_job_t  job;
+    rd_slab_t   slab;
     chunk_len_t seg_size;
     chunk_len_t chunk_rest;
   } rd_job_prep_t;

@@ -2,8 +2,8 @@
 // beat FIFO, and the splitter takes one unit (a segment and its stored CRC)
 // per cycle, handing the lane range to the CRC check and the data bytes to
 // the decoder packer. Verdicts wait until the decoder has all of their
-// segment's bytes, and the first failing segment of a job raises the job's
-// only ECC-fetch request.
+// segment's bytes, and every failing segment raises one ECC-fetch request
+// that names the segment's stored bytes and the job's slab.
 module rga_integ_rd
   import rga_pkg::*;
   import rga_integ_pkg::*;
@@ -15,6 +15,7 @@ module rga_integ_rd
     input  logic                chan_integ_job_valid,
     output logic                chan_integ_job_ready,
     input  read_job_t           chan_integ_job,
+    input  rd_slab_t            chan_integ_slab,
     input  logic                chan_integ_beat_valid,
     output logic                chan_integ_beat_ready,
     input  stripe_beat_t        chan_integ_beat,
@@ -47,6 +48,7 @@ module rga_integ_rd
   localparam int unsigned REPORT_COUNT_WIDTH = $clog2(RD_REPORT_DEPTH + 1);
   localparam int unsigned VERDICT_COUNT_WIDTH = $clog2(RD_VERDICT_DEPTH + 1);
   localparam int unsigned BEAT_COUNT_WIDTH = $clog2(RD_BEAT_CREDITS + 1);
+  localparam int unsigned ECC_COUNT_WIDTH = $clog2(RD_ECC_DEPTH + 1);
 
   // Beat and job queues
   logic active_q;
@@ -70,6 +72,7 @@ module rga_integ_rd
   job_kind_e kind_q;
   rd_route_t route_q;
   stripe_addr_t first_stripe_q;
+  rd_slab_t slab_q;
   logic [SEG_LOG2_WIDTH-1:0] seg_log2_q;
   seg_index_t seg_q;
   chunk_len_t seg_size_q;
@@ -81,6 +84,8 @@ module rga_integ_rd
   chunk_len_t skip_left_q;
   stripe_addr_t beat_index_q;
   stripe_addr_t seg_stripe_q;
+  stripe_lane_t seg_lane_q;
+  chunk_len_t seg_bytes_q;
   chunk_len_t data_done_q;
   logic job_parity_q;
   logic next_parity_q;
@@ -115,7 +120,11 @@ module rga_integ_rd
   rd_status_t status_entry;
   logic ecc_fifo_in_ready;
   logic status_fifo_in_ready;
-  logic [REPORT_COUNT_WIDTH-1:0] ecc_fifo_count;
+  logic [ECC_COUNT_WIDTH-1:0] ecc_fifo_count;
+  logic [ECC_COUNT_WIDTH-1:0] ecc_room_q;
+  logic ecc_take;
+  logic ecc_give;
+  logic ecc_pop;
   logic [REPORT_COUNT_WIDTH-1:0] status_fifo_count;
   logic status_pop;
   logic [15:0] fail_count_q;
@@ -166,6 +175,7 @@ module rga_integ_rd
 
   // Segment size and the bytes ahead of the first segment, before queueing
   assign job_in.job = chan_integ_job;
+  assign job_in.slab = chan_integ_slab;
   assign job_in.seg_size = (chan_integ_job.chunk_len +
                             ((CHUNK_LEN_WIDTH'(1) << chan_integ_job.seg_log2) - 1'b1)) >>
       chan_integ_job.seg_log2;
@@ -219,7 +229,8 @@ module rga_integ_rd
   assign piece_job_end = piece_unit_end && (seg_q == ((2'd1 << seg_log2_q) - 2'd1));
   assign piece_seg_end = (piece_data_count != '0) &&
       (CHUNK_LEN_WIDTH'(piece_data_count) == unit_data_left_q);
-  assign unit_room = !piece_unit_end || (units_open_q != VERDICT_COUNT_WIDTH'(RD_VERDICT_DEPTH));
+  assign unit_room = !piece_unit_end ||
+      ((units_open_q != VERDICT_COUNT_WIDTH'(RD_VERDICT_DEPTH)) && (ecc_room_q != '0));
   assign piece_fire = (phase_q == RD_UNIT) && beat_valid && pack_ready && unit_room;
   assign next_unit_data = min_len(seg_size_q, chunk_left_q);
 
@@ -248,6 +259,8 @@ module rga_integ_rd
       skip_left_q      <= '0;
       beat_index_q     <= '0;
       seg_stripe_q     <= '0;
+      seg_lane_q       <= '0;
+      seg_bytes_q      <= '0;
       data_done_q      <= '0;
       job_parity_q     <= 1'b0;
       next_parity_q    <= 1'b0;
@@ -272,6 +285,8 @@ module rga_integ_rd
             data_done_q <= data_done_q + CHUNK_LEN_WIDTH'(piece_data_count);
             if (!unit_open_q) begin
               seg_stripe_q <= first_stripe_q + beat_index_q;
+              seg_lane_q   <= lane_q;
+              seg_bytes_q  <= unit_left;
             end
             if (piece_job_end) begin
               unit_open_q <= 1'b0;
@@ -322,6 +337,7 @@ module rga_integ_rd
       route_q.deflate <= job.job.decoder_deflate;
       route_q.tag     <= job.job.tag;
       first_stripe_q  <= job.job.first_stripe;
+      slab_q          <= job.slab;
     end
   end
 
@@ -330,7 +346,10 @@ module rga_integ_rd
   assign piece_meta.tag = route_q.tag;
   assign piece_meta.seg = seg_q;
   assign piece_meta.seg_stripe = unit_open_q ? seg_stripe_q : first_stripe_q + beat_index_q;
+  assign piece_meta.seg_lane = unit_open_q ? seg_lane_q : lane_q;
+  assign piece_meta.seg_bytes = unit_open_q ? seg_bytes_q : unit_left;
   assign piece_meta.first_stripe = first_stripe_q;
+  assign piece_meta.slab = slab_q;
   assign piece_meta.data_end = data_done_q + CHUNK_LEN_WIDTH'(piece_data_count);
   assign piece_meta.job_parity = job_parity_q;
   assign piece_meta.job_last = piece_job_end;
@@ -376,14 +395,17 @@ module rga_integ_rd
       .pack_progress_chunk_last(progress_chunk_last)
   );
 
-  // Job reports, one status per job and one ECC request per failing job
-  assign ecc_push = check_valid && !check_pass && !job_failed_q;
+  // Job reports, one status per job and one ECC request per failing segment
+  assign ecc_push = check_valid && !check_pass;
   assign status_push = check_valid && check_meta.job_last;
   assign ecc_entry.kind = check_meta.kind;
   assign ecc_entry.tag = check_meta.tag;
   assign ecc_entry.seg = check_meta.seg;
   assign ecc_entry.seg_stripe = check_meta.seg_stripe;
+  assign ecc_entry.seg_lane = check_meta.seg_lane;
+  assign ecc_entry.seg_bytes = check_meta.seg_bytes;
   assign ecc_entry.first_stripe = check_meta.first_stripe;
+  assign ecc_entry.slab = check_meta.slab;
   assign status_entry.kind = check_meta.kind;
   assign status_entry.tag = check_meta.tag;
   assign status_entry.error = job_failed_q || !check_pass;
@@ -406,8 +428,24 @@ module rga_integ_rd
     end
   end
 
+  // A unit takes an ECC slot when it enters the check and gives it back
+  // once it passes or its request has left, so a burst of failing
+  // segments stalls the splitter instead of overflowing the queue.
+  assign ecc_take = piece_fire && piece_unit_end;
+  assign ecc_pop  = integ_chan_ecc_valid && integ_chan_ecc_ready;
+  assign ecc_give = check_valid && check_pass;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_room_q <= ECC_COUNT_WIDTH'(RD_ECC_DEPTH);
+    end else if (ecc_take || ecc_give || ecc_pop) begin
+      ecc_room_q <= ecc_room_q - ECC_COUNT_WIDTH'(ecc_take) + ECC_COUNT_WIDTH'(ecc_give) +
+          ECC_COUNT_WIDTH'(ecc_pop);
+    end
+  end
+
   rga_fifo #(
-      .DEPTH (RD_REPORT_DEPTH),
+      .DEPTH (RD_ECC_DEPTH),
       .data_t(ecc_fetch_t)
   ) ecc_fifo (
       .clk(clk),

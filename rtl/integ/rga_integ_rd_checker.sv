@@ -27,10 +27,16 @@ module rga_integ_rd_checker
     input stripe_beat_t       beat,
     input logic               unit_phase,
     input logic               piece_job_end,
-    input logic         [3:0] units_open_q
+    input logic         [3:0] units_open_q,
+    input logic               ecc_take,
+    input logic               check_pass,
+    input logic         [3:0] ecc_room_q,
+    input logic         [3:0] ecc_fifo_count
 );
 
-  logic ecc_raised_q;
+  localparam int unsigned CHECK_WIDTH = 4;
+
+  logic [CHECK_WIDTH-1:0] units_checking_q;
 
   // A beat offered and refused stays offered
   beat_hold_a :
@@ -50,19 +56,22 @@ module rga_integ_rd_checker
   units_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) units_open_q <= 4'(RD_VERDICT_DEPTH));
 
-  // Exactly one ECC fetch per failing job
+  // One ECC request per failing segment, and the slots cover every unit in
+  // the check and every request queued
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ecc_raised_q <= 1'b0;
-    end else if (status_push) begin
-      ecc_raised_q <= 1'b0;
-    end else if (ecc_push) begin
-      ecc_raised_q <= 1'b1;
+      units_checking_q <= '0;
+    end else if (ecc_take != check_valid) begin
+      units_checking_q <= ecc_take ? units_checking_q + 1'b1 : units_checking_q - 1'b1;
     end
   end
 
-  one_ecc_per_job_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ecc_push |-> !ecc_raised_q);
+  ecc_per_failure_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_push == (check_valid && !check_pass));
+
+  ecc_slots_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(ecc_room_q) + 32'(units_checking_q) + 32'(ecc_fifo_count) == RD_ECC_DEPTH);
 
   // Every job carries data and ends where its stripes end
   job_has_data_a :

@@ -1,5 +1,5 @@
 `verilator_config
-// Error-path, scrub, credit and occupancy outputs of the units are left open until fault recovery and scrub exist
+// Scrub, credit, status and occupancy outputs of the units are left open until scrub and the correction step exist
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/rga_top_memory*.sv"
 // The cluster takes the whole register set and uses only the slab area, the limits and the warning level
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory.sv" -match "*csr_cfg*"
@@ -11,3 +11,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_deflate.sv" -match "*
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_raw.sv" -match "*integ_raw_beat_route*"
 // Checkers take whole structs and look at some of their fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory*_checker.sv"
+// The ECC fetch needs only the failing segment's position and slab from the request
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc.sv" -match "*integ_ecc_fetch*"
+// Returned ECC stripes are only counted until the correction step takes them with their tickets
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc.sv" -match "*sink_head*"
+// Only the ticket of a returned fetch is kept beside its stripes
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc.sv" -match "*chan_ecc_job*"

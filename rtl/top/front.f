@@ -15,6 +15,7 @@ rtl/pbuf/rga_pbuf.sv
 rtl/chan/rga_chan_pkg.sv
 rtl/map/rga_map_pkg.sv
 rtl/integ/rga_integ_table_pkg.sv
+rtl/integ/rga_integ_pkg.sv
 rtl/map/rga_map_rsenc.sv
 rtl/map/rga_map_walker.sv
 rtl/map/rga_map_wb.sv

@@ -22,6 +22,7 @@ rtl/integ/rga_integ_rd.sv
 rtl/top/rga_top_memory_arb.sv
 rtl/top/rga_top_memory_jobs.sv
 rtl/top/rga_top_memory_raw.sv
+rtl/top/rga_top_memory_ecc.sv
 rtl/top/rga_top_memory_deflate.sv
 rtl/top/rga_top_memory_sub.sv
 rtl/top/rga_top_memory_xbar.sv

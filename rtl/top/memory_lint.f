@@ -28,4 +28,5 @@ rtl/top/rga_top_memory_checker.sv
 rtl/top/rga_top_memory_jobs_checker.sv
 rtl/top/rga_top_memory_raw_checker.sv
 rtl/top/rga_top_memory_status_checker.sv
+rtl/top/rga_top_memory_ecc_checker.sv
 rtl/top/rga_top_memory_bind.sv

@@ -137,6 +137,8 @@ module rga_top_front_build
     job.decode.req_line = stage_1_q.src.line;
     job.decode.chunk_len = stage_1_q.out_len;
     job.decode.frame = stage_1_q.src.frame;
+    job.slab.start_stripe = entry.start_stripe;
+    job.slab.slab_class = entry.slab_class;
   end
 
   assign build_top_busy = valid_1_q || build_job_valid;

@@ -1,8 +1,8 @@
 // Memory side of the block: the slab allocator, the job dispatcher, one
-// scheduler with read-side integrity per subchannel and the LZ4 decoder
-// pool. Read and fill jobs take a ticket that follows them to the decoder,
-// raw chunks are cut into lines beside each subchannel, and decoded lines
-// are merged onto the host and fill outputs of the front end.
+// scheduler with read-side integrity and ECC fetch per subchannel and the
+// LZ4 decoder pool. Read and fill jobs take a ticket that follows them to the
+// decoder, raw chunks are cut into lines beside each subchannel, and decoded
+// lines are merged onto the host and fill outputs of the front end.
 module rga_top_memory
   import rga_pkg::*;
   import rga_chan_pkg::*;
@@ -126,6 +126,8 @@ module rga_top_memory
   ticket_entry_t jobs_raw_entry[SUBS];
   logic raw_jobs_release[SUBS];
   ticket_t raw_jobs_release_ticket[SUBS];
+  ticket_t sub_jobs_slab_ticket[SUBS];
+  rd_slab_t jobs_sub_slab[SUBS];
   logic jobs_top_idle;
 
   // Integrity to decoders
@@ -156,6 +158,7 @@ module rga_top_memory
   // Reports
   logic integ_csr_log_valid[SUBS];
   crc_log_t integ_csr_log[SUBS];
+  logic ecc_status_fetch[SUBS];
   logic sub_top_idle[SUBS];
 
   // Allocator
@@ -238,6 +241,8 @@ module rga_top_memory
       .jobs_raw_entry(jobs_raw_entry),
       .raw_jobs_release(raw_jobs_release),
       .raw_jobs_release_ticket(raw_jobs_release_ticket),
+      .sub_jobs_slab_ticket(sub_jobs_slab_ticket),
+      .jobs_sub_slab(jobs_sub_slab),
       .jobs_top_idle(jobs_top_idle)
   );
 
@@ -315,6 +320,8 @@ module rga_top_memory
         .jobs_raw_entry(jobs_raw_entry[sub]),
         .raw_jobs_release(raw_jobs_release[sub]),
         .raw_jobs_release_ticket(raw_jobs_release_ticket[sub]),
+        .sub_jobs_slab_ticket(sub_jobs_slab_ticket[sub]),
+        .jobs_sub_slab(jobs_sub_slab[sub]),
         .raw_host_line_valid(source_host_valid[LZ4_SLOTS+sub]),
         .host_raw_line_ready(host_source_ready[LZ4_SLOTS+sub]),
         .raw_host_line(source_host_line[LZ4_SLOTS+sub]),
@@ -323,6 +330,7 @@ module rga_top_memory
         .raw_fill_line(source_fill_line[LZ4_SLOTS+sub]),
         .integ_csr_log_valid(integ_csr_log_valid[sub]),
         .integ_csr_log(integ_csr_log[sub]),
+        .ecc_status_fetch(ecc_status_fetch[sub]),
         .sub_top_idle(sub_top_idle[sub])
     );
   end
@@ -421,6 +429,7 @@ module rga_top_memory
       .rst_n(rst_n),
       .integ_csr_log_valid(integ_csr_log_valid),
       .integ_csr_log(integ_csr_log),
+      .ecc_status_fetch(ecc_status_fetch),
       .alloc_csr_busy(alloc_busy),
       .alloc_csr_free_stripes(alloc_free_stripes),
       .jobs_top_idle(jobs_top_idle),

@@ -13,8 +13,6 @@ bind rga_top_memory rga_top_memory_checker #(
     .mem_front_meta_rsp_valid(mem_front_meta_rsp_valid),
     .front_mem_meta_rsp_ready(front_mem_meta_rsp_ready),
     .mem_front_meta_rsp(mem_front_meta_rsp),
-    .stripe_cmd_valid(stripe_cmd_valid),
-    .stripe_cmd(stripe_cmd),
     .sub_xbar_beat_valid(sub_xbar_beat_valid),
     .sub_xbar_beat_route(sub_xbar_beat_route),
     .jobs_lzd_valid(jobs_lzd_valid),
@@ -57,4 +55,23 @@ bind rga_top_memory_status rga_top_memory_status_checker #(
     .rst_n(rst_n),
     .integ_csr_log_valid(integ_csr_log_valid),
     .log_room(log_room)
+);
+
+bind rga_top_memory_sub rga_top_memory_ecc_checker ecc_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .integ_csr_log_valid(integ_csr_log_valid),
+    .integ_ecc_fetch_valid(integ_ecc_fetch_valid),
+    .ecc_integ_fetch_ready(ecc_integ_fetch_ready),
+    .ecc_chan_req_valid(ecc_chan_req_valid),
+    .chan_ecc_req_ready(chan_ecc_req_ready),
+    .ecc_chan_req(ecc_chan_req),
+    .chan_ecc_beat_valid(chan_ecc_beat_valid),
+    .ecc_chan_beat_ready(ecc_chan_beat_ready),
+    .chan_ecc_beat(chan_ecc_beat),
+    .chan_ecc_job(chan_ecc_job),
+    .stripe_cmd_valid(stripe_cmd_valid),
+    .stripe_cmd_ready(stripe_cmd_ready),
+    .stripe_cmd(stripe_cmd),
+    .sub_top_idle(sub_top_idle)
 );

@@ -1,4 +1,4 @@
-// Memory-side cluster checks: boundary handshakes, crossbar, no ECC reads
+// Memory-side cluster checks: boundary handshakes and crossbar
 module rga_top_memory_checker
   import rga_pkg::*;
   import rga_chan_pkg::*;
@@ -19,8 +19,6 @@ module rga_top_memory_checker
     input logic                                        mem_front_meta_rsp_valid[     SUBS],
     input logic                                        front_mem_meta_rsp_ready[     SUBS],
     input chan_meta_rsp_t                              mem_front_meta_rsp      [     SUBS],
-    input logic                                        stripe_cmd_valid        [     SUBS],
-    input stripe_cmd_t                                 stripe_cmd              [     SUBS],
     input logic                                        sub_xbar_beat_valid     [     SUBS],
     input rga_integ_pkg::rd_route_t                    sub_xbar_beat_route     [     SUBS],
     input logic                                        jobs_lzd_valid          [LZ4_SLOTS],
@@ -51,16 +49,12 @@ module rga_top_memory_checker
     logic rsp_valid;
     logic rsp_ready;
     chan_meta_rsp_t rsp;
-    logic cmd_valid;
-    stripe_cmd_t cmd;
     logic beat_valid;
     rga_integ_pkg::rd_route_t beat_route;
 
     assign rsp_valid = mem_front_meta_rsp_valid[sub];
     assign rsp_ready = front_mem_meta_rsp_ready[sub];
     assign rsp = mem_front_meta_rsp[sub];
-    assign cmd_valid = stripe_cmd_valid[sub];
-    assign cmd = stripe_cmd[sub];
     assign beat_valid = sub_xbar_beat_valid[sub];
     assign beat_route = sub_xbar_beat_route[sub];
 
@@ -69,12 +63,6 @@ module rga_top_memory_checker
         rsp_valid && !rsp_ready |=> rsp_valid && $stable(
         rsp
     ));
-
-    // Without the error path no read takes an error-ring tag, so no ECC
-    // stripe is fetched
-    no_ecc_read_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        cmd_valid && (cmd.op == STRIPE_READ) |-> (cmd.tag < stripe_tag_t'(ERR_TAG_BASE)));
 
     // A decoder beat names a decoder of the pool
     beat_decoder_a :

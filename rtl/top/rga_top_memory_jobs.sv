@@ -3,7 +3,8 @@
 // dispatcher, the subchannel and read-side integrity, and indexes a table
 // holding the decoder's half of the job. The table hands that half to the
 // LZ4 decoder or Deflate slot named by the dispatcher's assignment, and to
-// the raw builder of a subchannel when a raw job's first beat appears.
+// the raw builder of a subchannel when a raw job's first beat appears. The
+// job's slab goes to read-side integrity with the job, for its ECC fetches.
 module rga_top_memory_jobs
   import rga_pkg::*;
   import rga_chan_pkg::*;
@@ -47,6 +48,9 @@ module rga_top_memory_jobs
     output ticket_entry_t                              jobs_raw_entry         [     SUBS],
     input  logic                                       raw_jobs_release       [     SUBS],
     input  ticket_t                                    raw_jobs_release_ticket[     SUBS],
+    // Slabs of the jobs entering read-side integrity
+    input  ticket_t                                    sub_jobs_slab_ticket   [     SUBS],
+    output rga_integ_pkg::rd_slab_t                    jobs_sub_slab          [     SUBS],
     // Status
     output logic                                       jobs_top_idle
 );
@@ -68,6 +72,7 @@ module rga_top_memory_jobs
 
   // Table
   ticket_entry_t table_q[TICKETS];
+  rga_integ_pkg::rd_slab_t slab_q[TICKETS];
   ticket_entry_t accept_entry;
   line_t raw_lines;
   line_t raw_line_mask;
@@ -116,6 +121,7 @@ module rga_top_memory_jobs
   always_ff @(posedge clk) begin
     if (accept) begin
       table_q[next_q] <= accept_entry;
+      slab_q[next_q]  <= front_mem_read.slab;
     end
   end
 
@@ -243,9 +249,10 @@ module rga_top_memory_jobs
     end
   end
 
-  // Raw builders read the table directly
+  // Raw builders and read-side integrity read the tables directly
   for (genvar sub = 0; sub < SUBS; sub++) begin : g_raw
     assign jobs_raw_entry[sub] = table_q[raw_jobs_ticket[sub]];
+    assign jobs_sub_slab[sub]  = slab_q[sub_jobs_slab_ticket[sub]];
   end
 
   assign jobs_top_idle = (free_q == '1);

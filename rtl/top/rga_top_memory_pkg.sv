@@ -1,4 +1,4 @@
-// Memory-side cluster types: job tickets, line sources and the raw-job marker
+// Memory-side cluster types: job tickets, line sources, the raw-job marker and ECC stripes
 package rga_top_memory_pkg;
 
   import rga_pkg::*;
@@ -23,6 +23,14 @@ package rga_top_memory_pkg;
 
   typedef logic [TICKET_WIDTH-1:0] ticket_t;
   typedef logic [TICKETS-1:0] ticket_mask_t;
+
+  // ECC stripes held per subchannel for the correction step
+  localparam int unsigned ECC_SINK_DEPTH = 4;
+
+  typedef struct packed {
+    ticket_t ticket;
+    stripe_beat_t beat;
+  } ecc_sink_entry_t;
 
   // What a job needs after the dispatcher: the decoder's job and, for a raw
   // job, the page line of its first data byte

@@ -1,4 +1,4 @@
-// Memory-side reports: CRC failure counts and logs, the retry hint for
+// Memory-side reports: CRC failure and ECC fetch counts, logs, the retry hint for
 // withdrawn evictions, and the ready and idle flags
 module rga_top_memory_status
   import rga_pkg::*;
@@ -14,6 +14,8 @@ module rga_top_memory_status
     // CRC failures per subchannel
     input  logic                                   integ_csr_log_valid   [SUBS],
     input  crc_log_t                               integ_csr_log         [SUBS],
+    // ECC fetches sent to the schedulers
+    input  logic                                   ecc_status_fetch      [SUBS],
     // Allocator
     input  logic                                   alloc_csr_busy,
     input  free_count_t                 [SUBS-1:0] alloc_csr_free_stripes,
@@ -39,16 +41,19 @@ module rga_top_memory_status
   crc_log_t log_head[SUBS];
   crc_log_t log_pick;
   logic [rga_csr_pkg::INCR_WIDTH-1:0] crc_count;
+  logic [rga_csr_pkg::INCR_WIDTH-1:0] fetch_count;
   free_count_t free_last_q[SUBS];
   logic [SUBS-1:0] free_gain;
   logic ready_q;
   logic [SUBS-1:0] subs_idle;
 
-  // Failing segments this cycle
+  // Failing segments and ECC fetches this cycle
   always_comb begin
-    crc_count = '0;
+    crc_count   = '0;
+    fetch_count = '0;
     for (int sub = 0; sub < SUBS; sub++) begin
-      crc_count = crc_count + rga_csr_pkg::INCR_WIDTH'(integ_csr_log_valid[sub]);
+      crc_count   = crc_count + rga_csr_pkg::INCR_WIDTH'(integ_csr_log_valid[sub]);
+      fetch_count = fetch_count + rga_csr_pkg::INCR_WIDTH'(ecc_status_fetch[sub]);
     end
   end
 
@@ -58,6 +63,7 @@ module rga_top_memory_status
     end else begin
       mem_csr_err <= '0;
       mem_csr_err.crc <= crc_count;
+      mem_csr_err.ecc_fetch <= fetch_count;
     end
   end
 

@@ -1,8 +1,9 @@
-// One subchannel of the memory side: its scheduler, read-side integrity and
-// raw-line builder. Stripes of a read job leave the scheduler with the job
-// beside every beat, so the job goes to integrity together with its first
-// beat. Integrity output for raw jobs stays here, and everything else goes
-// to the decoder crossbar. Write completions are sorted by kind.
+// One subchannel of the memory side: its scheduler, read-side integrity,
+// ECC fetch and raw-line builder. Stripes of a read job leave the scheduler
+// with the job beside every beat, so the job goes to integrity together with
+// its first beat, along with its slab from the ticket table. Integrity output
+// for raw jobs stays here, and everything else goes to the decoder crossbar.
+// Write completions are sorted by kind.
 module rga_top_memory_sub
   import rga_pkg::*;
   import rga_chan_pkg::*;
@@ -65,6 +66,9 @@ module rga_top_memory_sub
     input  ticket_entry_t               jobs_raw_entry,
     output logic                        raw_jobs_release,
     output ticket_t                     raw_jobs_release_ticket,
+    // Slab of the job entering integrity
+    output ticket_t                     sub_jobs_slab_ticket,
+    input  rd_slab_t                    jobs_sub_slab,
     output logic                        raw_host_line_valid,
     input  logic                        host_raw_line_ready,
     output dec_line_t                   raw_host_line,
@@ -74,6 +78,7 @@ module rga_top_memory_sub
     // Errors and activity
     output logic                        integ_csr_log_valid,
     output crc_log_t                    integ_csr_log,
+    output logic                        ecc_status_fetch,
     output logic                        sub_top_idle
 );
 
@@ -102,6 +107,19 @@ module rga_top_memory_sub
   logic verdict_raw;
   logic raw_beat_ready;
 
+  // Error path
+  logic integ_ecc_fetch_valid;
+  logic ecc_integ_fetch_ready;
+  ecc_fetch_t integ_ecc_fetch;
+  logic ecc_chan_req_valid;
+  logic chan_ecc_req_ready;
+  chan_ecc_req_t ecc_chan_req;
+  logic chan_ecc_beat_valid;
+  logic ecc_chan_beat_ready;
+  stripe_beat_t chan_ecc_beat;
+  chan_ecc_req_t chan_ecc_job;
+  logic ecc_top_idle;
+
   // Activity
   logic [PENDING_WIDTH-1:0] pending_q;
   logic [2:0] pending_up;
@@ -113,9 +131,9 @@ module rga_top_memory_sub
       .disp_chan_job_valid(disp_chan_job_valid),
       .disp_chan_job_ready(disp_chan_job_ready),
       .disp_chan_job(disp_chan_job),
-      .integ_chan_ecc_valid(1'b0),
-      .integ_chan_ecc_ready(),
-      .integ_chan_ecc_req('0),
+      .integ_chan_ecc_valid(ecc_chan_req_valid),
+      .integ_chan_ecc_ready(chan_ecc_req_ready),
+      .integ_chan_ecc_req(ecc_chan_req),
       .map_chan_read_valid(front_mem_meta_read_valid),
       .map_chan_read_ready(mem_front_meta_read_ready),
       .map_chan_read(front_mem_meta_read),
@@ -147,10 +165,10 @@ module rga_top_memory_sub
       .chan_integ_ready(chan_integ_ready),
       .chan_integ_beat(chan_integ_beat),
       .chan_integ_job(chan_integ_job),
-      .chan_integ_ecc_valid(),
-      .chan_integ_ecc_ready(1'b1),
-      .chan_integ_ecc_beat(),
-      .chan_integ_ecc_job(),
+      .chan_integ_ecc_valid(chan_ecc_beat_valid),
+      .chan_integ_ecc_ready(ecc_chan_beat_ready),
+      .chan_integ_ecc_beat(chan_ecc_beat),
+      .chan_integ_ecc_job(chan_ecc_job),
       .chan_map_rsp_valid(mem_front_meta_rsp_valid),
       .chan_map_rsp_ready(front_mem_meta_rsp_ready),
       .chan_map_rsp(mem_front_meta_rsp),
@@ -179,6 +197,8 @@ module rga_top_memory_sub
     end
   end
 
+  assign sub_jobs_slab_ticket = ticket_t'(chan_integ_job.tag);
+
   rga_integ_rd #(
       .SUB(SUB)
   ) integ_rd (
@@ -187,6 +207,7 @@ module rga_top_memory_sub
       .chan_integ_job_valid(link_job_valid),
       .chan_integ_job_ready(link_job_ready),
       .chan_integ_job(chan_integ_job),
+      .chan_integ_slab(jobs_sub_slab),
       .chan_integ_beat_valid(link_beat_valid),
       .chan_integ_beat_ready(link_beat_ready),
       .chan_integ_beat(chan_integ_beat),
@@ -198,15 +219,33 @@ module rga_top_memory_sub
       .integ_dec_verdict_valid(integ_verdict_valid),
       .integ_dec_verdict(integ_verdict),
       .integ_dec_verdict_route(integ_verdict_route),
-      .integ_chan_ecc_valid(),
-      .integ_chan_ecc_ready(1'b1),
-      .integ_chan_ecc(),
+      .integ_chan_ecc_valid(integ_ecc_fetch_valid),
+      .integ_chan_ecc_ready(ecc_integ_fetch_ready),
+      .integ_chan_ecc(integ_ecc_fetch),
       .integ_dispatch_status_valid(),
       .integ_dispatch_status_ready(1'b1),
       .integ_dispatch_status(),
       .integ_csr_log_valid(integ_csr_log_valid),
       .integ_csr_log(integ_csr_log),
       .integ_csr_crc_fail_count()
+  );
+
+  // ECC fetches of failing segments
+  rga_top_memory_ecc ecc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .integ_ecc_fetch_valid(integ_ecc_fetch_valid),
+      .ecc_integ_fetch_ready(ecc_integ_fetch_ready),
+      .integ_ecc_fetch(integ_ecc_fetch),
+      .ecc_chan_req_valid(ecc_chan_req_valid),
+      .chan_ecc_req_ready(chan_ecc_req_ready),
+      .ecc_chan_req(ecc_chan_req),
+      .chan_ecc_beat_valid(chan_ecc_beat_valid),
+      .ecc_chan_beat_ready(ecc_chan_beat_ready),
+      .chan_ecc_beat(chan_ecc_beat),
+      .chan_ecc_job(chan_ecc_job),
+      .ecc_status_fetch(ecc_status_fetch),
+      .ecc_top_idle(ecc_top_idle)
   );
 
   // Raw jobs stay here
@@ -269,6 +308,7 @@ module rga_top_memory_sub
     end
   end
 
-  assign sub_top_idle = (pending_q == '0) && !chan_integ_valid && !integ_beat_valid;
+  assign sub_top_idle = (pending_q == '0) && !chan_integ_valid && !integ_beat_valid &&
+      !integ_ecc_fetch_valid && ecc_top_idle;
 
 endmodule

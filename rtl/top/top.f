@@ -19,6 +19,7 @@ rtl/pbuf/rga_pbuf.sv
 rtl/chan/rga_chan_pkg.sv
 rtl/map/rga_map_pkg.sv
 rtl/integ/rga_integ_table_pkg.sv
+rtl/integ/rga_integ_pkg.sv
 rtl/map/rga_map_rsenc.sv
 rtl/map/rga_map_walker.sv
 rtl/map/rga_map_wb.sv
@@ -52,7 +53,6 @@ rtl/enc/rga_enc_select.sv
 rtl/enc/rga_enc_pack.sv
 rtl/enc/rga_enc_ring.sv
 rtl/enc/rga_enc.sv
-rtl/integ/rga_integ_pkg.sv
 rtl/integ/rga_integ_crc.sv
 rtl/integ/rga_integ_rsenc.sv
 rtl/integ/rga_integ_wr_stripe.sv
@@ -90,6 +90,7 @@ rtl/integ/rga_integ_rd.sv
 rtl/top/rga_top_memory_arb.sv
 rtl/top/rga_top_memory_jobs.sv
 rtl/top/rga_top_memory_raw.sv
+rtl/top/rga_top_memory_ecc.sv
 rtl/top/rga_top_memory_deflate.sv
 rtl/top/rga_top_memory_sub.sv
 rtl/top/rga_top_memory_xbar.sv

@@ -19,6 +19,7 @@ rtl/pbuf/rga_pbuf.sv
 rtl/chan/rga_chan_pkg.sv
 rtl/map/rga_map_pkg.sv
 rtl/integ/rga_integ_table_pkg.sv
+rtl/integ/rga_integ_pkg.sv
 rtl/map/rga_map_rsenc.sv
 rtl/map/rga_map_walker.sv
 rtl/map/rga_map_wb.sv
@@ -78,7 +79,6 @@ rtl/enc/rga_enc.sv
 rtl/enc/rga_enc_checker.sv
 rtl/enc/rga_enc_ring_checker.sv
 rtl/enc/rga_enc_bind.sv
-rtl/integ/rga_integ_pkg.sv
 rtl/integ/rga_integ_crc.sv
 rtl/integ/rga_integ_rsenc.sv
 rtl/integ/rga_integ_wr_stripe.sv
@@ -129,6 +129,7 @@ rtl/chan/rga_chan.sv
 rtl/top/rga_top_memory_arb.sv
 rtl/top/rga_top_memory_jobs.sv
 rtl/top/rga_top_memory_raw.sv
+rtl/top/rga_top_memory_ecc.sv
 rtl/top/rga_top_memory_deflate.sv
 rtl/top/rga_top_memory_sub.sv
 rtl/top/rga_top_memory_xbar.sv
@@ -151,6 +152,7 @@ rtl/top/rga_top_memory_checker.sv
 rtl/top/rga_top_memory_jobs_checker.sv
 rtl/top/rga_top_memory_raw_checker.sv
 rtl/top/rga_top_memory_status_checker.sv
+rtl/top/rga_top_memory_ecc_checker.sv
 rtl/top/rga_top_memory_bind.sv
 rtl/csr/rga_csr_counters.sv
 rtl/csr/rga_csr_stats.sv

@@ -1,0 +1,108 @@
+// ECC fetch checks of one subchannel: one fetch per CRC failure, ECC stripes
+// read only for a fetch, request handshake
+module rga_top_memory_ecc_checker
+  import rga_pkg::*;
+  import rga_chan_pkg::*;
+  import rga_integ_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_n,
+    input logic          integ_csr_log_valid,
+    input logic          integ_ecc_fetch_valid,
+    input logic          ecc_integ_fetch_ready,
+    input logic          ecc_chan_req_valid,
+    input logic          chan_ecc_req_ready,
+    input chan_ecc_req_t ecc_chan_req,
+    input logic          chan_ecc_beat_valid,
+    input logic          ecc_chan_beat_ready,
+    input stripe_beat_t  chan_ecc_beat,
+    input chan_ecc_req_t chan_ecc_job,
+    input logic          stripe_cmd_valid,
+    input logic          stripe_cmd_ready,
+    input stripe_cmd_t   stripe_cmd,
+    input logic          sub_top_idle
+);
+
+  localparam int unsigned COUNT_WIDTH = 8;
+  localparam int unsigned PENDING_LIMIT = RD_ECC_DEPTH + 2;
+
+  typedef logic [COUNT_WIDTH-1:0] count_t;
+
+  logic   fetch_fire;
+  logic   beat_fire;
+  logic   error_read;
+  count_t failures_pending_q;
+  count_t fetches_open_q;
+  count_t beats_q;
+  count_t beats_wanted;
+
+  assign fetch_fire = ecc_chan_req_valid && chan_ecc_req_ready;
+  assign beat_fire = chan_ecc_beat_valid && ecc_chan_beat_ready;
+  assign error_read = stripe_cmd_valid && stripe_cmd_ready && (stripe_cmd.op == STRIPE_READ) &&
+      (stripe_cmd.tag >= stripe_tag_t'(ERR_TAG_BASE)) &&
+      (32'(stripe_cmd.tag) < ERR_TAG_BASE + ERR_SLOTS);
+
+  // Failures logged and not yet fetched, fetches sent and not yet back
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failures_pending_q <= '0;
+      fetches_open_q <= '0;
+      beats_q <= '0;
+    end else begin
+      failures_pending_q <= failures_pending_q + count_t'(integ_csr_log_valid) -
+          count_t'(fetch_fire);
+      fetches_open_q <= fetches_open_q + count_t'(fetch_fire) -
+          count_t'(beat_fire && chan_ecc_beat.last);
+      if (beat_fire) begin
+        beats_q <= chan_ecc_beat.last ? '0 : beats_q + 1'b1;
+      end
+    end
+  end
+
+  // Exactly one fetch per failure: never one without a failure waiting, and
+  // none left waiting once the subchannel is idle
+  fetch_needs_failure_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_fire |-> failures_pending_q != '0);
+
+  failures_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(failures_pending_q) <= PENDING_LIMIT);
+
+  idle_all_fetched_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sub_top_idle |-> (failures_pending_q == '0) && (fetches_open_q == '0));
+
+  // ECC stripes are read and returned only for a fetch
+  error_read_needs_fetch_a :
+  assert property (@(posedge clk) disable iff (!rst_n) error_read |-> fetches_open_q != '0);
+
+  beat_needs_fetch_a :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_ecc_beat_valid |-> fetches_open_q != '0);
+
+  // A fetch asks for ECC stripes only
+  fetch_shape_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ecc_chan_req_valid |-> (ecc_chan_req.kind == JOB_ECC_FETCH) && ecc_chan_req.fetch_ecc &&
+      !ecc_chan_req.fetch_data);
+
+  // Its beats are the ECC stripes of that range and no more
+  assign beats_wanted = count_t'(stripe_count_t'(
+      32'(chan_ecc_job.codeword_last) / CODEWORDS_PER_ECC_STRIPE) - stripe_count_t'(
+      32'(chan_ecc_job.codeword_first) / CODEWORDS_PER_ECC_STRIPE) + 1'b1);
+
+  fetch_beats_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_fire |-> (chan_ecc_beat.last == (beats_q + 1'b1 == beats_wanted)) &&
+      (beats_q < beats_wanted));
+
+  // Requests hold until taken
+  fetch_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ecc_chan_req_valid && !chan_ecc_req_ready |=> ecc_chan_req_valid && $stable(
+      ecc_chan_req
+  ));
+
+  integ_fetch_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      integ_ecc_fetch_valid && !ecc_integ_fetch_ready |=> integ_ecc_fetch_valid);
+
+endmodule
