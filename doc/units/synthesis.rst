@@ -1,42 +1,112 @@
 Synthesis and timing
 ====================
 
-We synthesize every unit top on its own and time it at the slow corner of
-ASAP7 against the 450 MHz core clock. The point is to find long paths while
-a unit is still small and its designer still remembers it, well before the
-layout flow runs on the whole block. The same script takes any top and file
-list, so the whole Large build goes through it once ``rga_top`` exists.
+We synthesize the Large build on ASAP7 and time it at the slow corner
+against the 450 MHz core clock (2220 ps). The flow runs before placement,
+so it steers the RTL: a path that misses here will miss in layout too, and
+the designer should pipeline it while the unit is still fresh. Sign-off
+belongs to ``make pnr``.
+
+The design is far too large to map and time as one netlist on a build
+machine (four compressors, eight decoders and eight subchannels come to
+several million cells), so the flow is hierarchical. Every unit top is a
+block. Each distinct block is synthesized and timed once, whatever the
+number of its instances, and the logic above the blocks is then timed
+against a boundary model of each block.
 
 Flow
 ----
 
-A unit goes through these steps (``syn/synth_unit.sh``):
+``syn/synth.sh`` takes a top, a file list and the build define, and runs
+these steps:
 
-#. Yosys reads the unit's synthesizable file list with ``read_slang``,
-   defining ``SYNTHESIS`` and the build (``RGA_BUILD_LARGE`` unless
-   ``SYNTH_BUILD`` says otherwise). The RAM wrappers ``rga_ram_1rw`` and
-   ``rga_ram_1r1w`` are black-boxed with ``--blackboxed-module``.
-#. Every RAM instance is cut out with ``expose -evert``. Its pins become
-   ports of the netlist named ``<instance>__<pin>``, for example
-   ``rd.line_ram__ram_rdata``.
-#. ``synth -flatten`` runs, flops are renamed after the signal they hold
-   (``<signal>_reg``), and ``dfflibmap`` and ABC map the design to the RVT
-   cells of the slow-corner (SS) Liberty with a 2220 ps delay target. The
-   platform's dont-use list is honoured.
-#. OpenROAD reads the technology and cell LEFs, the same Liberty, the
-   netlist and ``syn/rga_unit.sdc``. It builds a floorplan at 40 %
-   utilization only so that the resizer has rows, runs
-   ``repair_design -pre_placement`` with a fanout limit of 32, and reports.
+#. **Partition.** Yosys elaborates the top with ``read_slang``. The RAM
+   wrappers ``rga_ram_1rw`` and ``rga_ram_1r1w`` and every block module
+   (``SYNTH_BLOCKS``, by default every unit top in ``ELAB_TOPS``) are black
+   boxes. ``syn/partition.py`` groups the block instances by module and by
+   the values of the parameters a parent can set, so each group is one
+   block. For example the eight ``rga_lzd`` instances of the Large build
+   are one block, because they share one parameter set.
+#. **Blocks**, two at a time (``SYNTH_JOBS``). Each block is elaborated
+   alone with its parameter values (``read_slang -G``), flattened and
+   mapped: ``synth -noabc``, ``dfflibmap`` and one ABC pass onto the RVT
+   cells of the slow-corner (SS) Liberty with a 2220 ps delay target and
+   the platform's dont-use list. OpenROAD then buffers it
+   (``repair_design -pre_placement``, fanout limit 32) and reports it
+   against the block constraints below. From the same run it writes a
+   boundary model of the block: for every input the setup it needs before
+   the clock edge, and for every output the time it settles after the
+   edge. ``syn/model.py`` turns these figures into a Liberty cell and
+   ``syn/lef_stub.py`` writes a LEF macro for it, so that OpenROAD can link
+   the block as one cell.
+#. **Glue.** The top is mapped the same way with the blocks as black
+   boxes, and OpenROAD buffers and times it with every block instance
+   replaced by its boundary model. The worst paths of this step are the
+   paths between units and through the logic of ``rga_top`` and its
+   clusters. For example a path from a flop in ``rga_lzd`` through the
+   memory cluster's crossbar into ``rga_pbuf`` is timed as the settle time
+   of the ``rga_lzd`` output, plus the glue, plus the setup of the
+   ``rga_pbuf`` input.
+#. **Report.** ``syn/report.py`` prints one line per block and one for the
+   glue, and the totals, in ``build/syn/<top>/report.txt``.
 
-``read_slang`` elaborates the hierarchy itself and gives every instance of a
-black box the port widths of the first instance it meets. To avoid that, a
-short first Yosys pass dumps the RAM instances, ``syn/ram_stubs.py`` writes
-one black box per parameter set (``rga_ram_1r1w_256x512`` and so on), and
-the main pass retypes each instance to its own black box before cutting it
-out.
+A unit on its own (``make synth-unit-<unit>``) is a single block with no
+glue. A block whose elaborated design is unchanged since its last run keeps
+its result, so a second ``make synth`` after an edit of one unit only
+redoes that unit and the glue. ``SYNTH_REUSE`` names blocks (or ``all``)
+whose last result is kept without that check, which lets the glue be timed
+while a unit is still being edited.
+
+RAMs
+~~~~
+
+Each RAM parameter set gets its own black box
+(``rga_ram_1r1w_256x64`` and so on) and a Liberty cell with the
+clock-to-output delay (218 ps) and setup (50 ps) of the platform's
+``fakeram7_256x256`` model. The RAMs therefore stay in the netlist as
+cells, every RAM path is timed, and the ``macro2reg`` and ``reg2macro``
+groups show those paths apart from the rest. The stubs have no area.
+
+Note that ``read_slang`` gives every instance of a black box the port
+widths of the first instance it meets. The partition step retypes each
+instance before Yosys checks the hierarchy, which is why RAMs and blocks
+are renamed per parameter set.
+
+ABC script
+~~~~~~~~~~
+
+We map with ``strash; dc2; &get -n; &nf -D 2220; &put`` instead of ABC's
+default script, and we skip the generic ABC pass inside ``synth``. The
+default script sweeps with SAT (``&fraig -x``) and computes structural
+choices (``&dch -f``), and it used to run twice, once generic and once
+onto the Liberty. On two units those steps ran for the better part of an
+hour:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Unit
+     - AIG before mapping
+     - ABC step times
+   * - ``rga_integ_rsdec``
+     - 443,652 nodes, 145 levels, mostly XOR
+     - ``&fraig -x`` still running after 10 minutes
+   * - ``rga_pbuf``
+     - 674,917 nodes, 388 levels, mostly 256-way muxes
+     - ``&fraig -x`` 28 s, ``dc2`` 95 s, ``&dch -f`` still running after
+       8 minutes, ``&nf`` without choices 37 s
+
+The front end (``read_slang``, ``proc``, ``opt``, ``memory``, ``flatten``,
+``techmap``) took 1.5 to 4 minutes on both, so it was never the problem.
+Both units now map in about 2 to 3 minutes of ABC time. Without choices
+``&nf`` maps the structure it is given, so a long mux chain written as a
+priority loop stays a long chain (see ``rga_pbuf`` below).
 
 Constraints
 -----------
+
+``syn/rga_unit.sdc`` is used for every block and for the glue.
 
 .. list-table::
    :header-rows: 1
@@ -46,17 +116,14 @@ Constraints
      - Value
      - Reason
    * - ``clk``
-     - 2220 ps
+     - 2220 ps, ideal
      - The core clock (ASAP7 Liberty units are picoseconds)
-   * - Unit inputs and outputs
+   * - Inputs and outputs
      - 444 ps max, 0 min
-     - A fifth of the period for the neighbouring unit on each side
-   * - RAM read data (``*__ram_rdata``)
-     - arrives 218 ps after the edge
-     - Clock-to-output of the platform's ``fakeram7_256x256`` model
-   * - Other RAM pins (``*__ram_*``)
-     - 50 ps setup
-     - Setup of the same model
+     - A fifth of the period for the logic on the other side of the port
+   * - RAM stubs
+     - 218 ps clock to output, 50 ps setup
+     - ``fakeram7_256x256``
    * - ``rst_n``
      - false path
      - Reset is not buffered before placement, so only data pins are
@@ -65,9 +132,12 @@ Constraints
      - 32
      - Keeps unbuffered high-fanout nets from dominating the worst paths
 
-We treat the RAMs as ideal ports with fixed timing instead of giving them a
-Liberty stub. Every RAM path is still timed, and the ``ram2reg`` and
-``reg2ram`` groups show them apart from the rest.
+The port budget only applies where a port is the edge of the netlist being
+timed. When a block is timed alone its ports get 444 ps, so its ``in2reg``
+and ``reg2out`` figures assume a neighbour that leaves that much. In the
+glue run the blocks are boundary models, so a path from a flop in one unit
+to a flop in another is timed with the real delays on both sides, and only
+the ports of ``rga_top`` keep the budget.
 
 Paths are reported in these groups:
 
@@ -78,26 +148,28 @@ Paths are reported in these groups:
    * - Group
      - Paths
    * - ``reg2reg``
-     - Flop to flop inside the unit
-   * - ``ram2reg``
-     - From RAM read data, to a flop, a RAM pin or an output
-   * - ``reg2ram``
-     - To a RAM address, enable or write data pin
+     - Flop to flop inside the netlist
+   * - ``macro2reg``
+     - From a RAM stub or block model
+   * - ``reg2macro``
+     - To a RAM stub or block model
    * - ``in2reg``, ``reg2out``, ``in2out``
-     - Through the unit's own ports
+     - Through the ports of the netlist
 
 Running
 -------
 
 .. code-block:: sh
 
-   make -j4 synth-units                               # every ELAB_TOPS entry
-   make synth-unit TOP=rga_chan LIST=rtl/chan/chan.f  # one top
-   make synth SYNTH_BUILD=SMALL                       # rga_top, rtl/top/top.f
+   make synth                                 # rga_top, rtl/top/top.f, Large
+   make synth SYNTH_BUILD=SMALL               # the Small build
+   make -j2 synth-units                       # every ELAB_TOPS entry on its own
+   make synth-unit TOP=rga_top_memory LIST=rtl/top/memory.f
 
 ``FLOW_HOME`` must point at the OpenROAD flow scripts, whose
-``platforms/asap7`` directory supplies the LEFs and Liberty. Each top writes
-into ``build/syn/<top>/``:
+``platforms/asap7`` directory supplies the LEFs and Liberty. ``make synth``
+writes into ``build/syn/rga_top/`` and each block into
+``build/syn/rga_top/blocks/<block>/``:
 
 .. list-table::
    :header-rows: 1
@@ -105,33 +177,41 @@ into ``build/syn/<top>/``:
 
    * - File
      - Contents
-   * - ``<top>.v``
-     - Mapped netlist, RAMs cut out
+   * - ``report.txt``
+     - The results table (top directory only)
+   * - ``plan.json``
+     - Blocks, their parameter values and instance counts
+   * - ``<block>.v``
+     - Mapped netlist before buffering, RAMs as stub cells
+   * - ``<block>.ports``
+     - Setup of every input and settle time of every output
+   * - ``<block>.lib``, ``<block>.lef``
+     - Boundary model and LEF macro of the buffered block
    * - ``cells.rpt``
      - Yosys cell counts and area before buffering
    * - ``paths.rpt``
      - The five worst paths of every group after buffering
+   * - ``violators.rpt``
+     - Every failing endpoint, grouped by start and end register
    * - ``drv.rpt``
      - Slew, capacitance and fanout violations left after buffering
    * - ``summary.txt``
-     - One line: top, cells, area, worst slack, TNS, logic levels, worst
-       path start and end
+     - One line: cells, area, worst slack, TNS, logic levels, worst path
 
-``synth-units`` also gathers the summary lines in ``build/syn/summary.txt``.
-It fails when a unit does not synthesize or cannot be timed. Negative slack
-is reported, not failed, because this flow only steers the RTL and sign-off
-belongs to layout.
+``make synth`` fails when a block does not synthesize or cannot be timed.
+Negative slack is reported, not failed, because this flow only steers the
+RTL.
 
 Reading the results
 -------------------
 
 ABC maps for delay only until the 2220 ps target is met and then saves
 area, so a path that meets timing is often mapped as a ripple chain with
-many levels (a 48-bit counter shows about 47). Small positive slack
-therefore says little about depth. A unit with negative slack, however,
-has logic that ABC could not fit into one cycle even with no wires, and it
-must be pipelined in the RTL. Levels count every cell on the path,
-including the buffers that ``repair_design`` inserted.
+many levels. Small positive slack therefore says little about depth. A
+block with negative slack, however, has logic that ABC could not fit into
+one cycle even with no wires, and it must be pipelined in the RTL. Levels
+count every cell on the path, including the buffers that
+``repair_design`` inserted.
 
 What the flow leaves out
 ------------------------
@@ -141,190 +221,289 @@ What the flow leaves out
   keep a few hundred picoseconds of slack here.
 * No clock tree. The clock is ideal, with no skew or uncertainty.
 * The RAMs are black boxes with one fixed timing, not the macros the layout
-  flow would place. Large macros are slower than ``fakeram7_256x256``.
+  flow would place. Large macros are slower than ``fakeram7_256x256``, and
+  their area is not counted.
 * Only setup at the slow corner is checked. Hold, the fast corner and
   reset recovery are left to layout.
-* RVT cells only, and ABC mapping rather than the stock flow's synthesis
-  script, so cell counts and area differ from the layout flow's.
+* RVT cells only, ABC mapping without SAT sweeping or choices, and no
+  optimization across block boundaries, so cell counts and area differ
+  from the layout flow's.
+* A boundary model has no arcs from input to output. A path that passes
+  combinationally through a unit (a ready that depends on a valid, for
+  example) is timed inside the unit against the 444 ps budget on its far
+  port, and the glue run sees only the two halves. OpenSTA's
+  ``write_timing_model`` would keep those arcs, but it took more than
+  12 minutes on ``rga_pbuf`` alone, so we do not use it.
+* The models are taken at the slow corner with each block's own buffering
+  and a fixed 1 fF load on every input, so the glue run does not see how
+  hard a block's pins are to drive.
+* The eight ``rga_integ_rd`` instances differ only in their subchannel
+  index (``SUB``), which reaches nothing but the error log. They are timed
+  from one body (``SYNTH_MERGE``).
 
 Results
 -------
 
-Measured with ``make synth-units`` on the Large build. Slack is the worst
-setup slack over all groups, positive when met.
+Measured on the Large build before placement, at the slow corner. Slack
+is the worst setup slack of the block alone, positive when met, with the
+port budgets above. Cells and area are after buffering and leave out the
+RAMs. All rows except the last were measured by ``make synth``, which
+synthesizes each distinct block once, so the count column says how many
+instances of ``rga_top`` share the row. The units were still being edited
+while it ran. ``rtl/top/top.f`` lacked three new files at the time
+(``rga_lzd_mark``, ``rga_lzd_pick`` and ``rga_top_memory_ecc``), so the
+glue was timed from a copy of the list with them added, and with
+``SYNTH_REUSE=all`` against the block results of the previous run. Only
+``rga_chan`` and ``rga_integ_rd`` were synthesized again. The ``rga_lzd``
+row comes from RTL that has changed since (its marker and picker were
+being reworked), so it and the glue paths into ``rga_lzd`` must be
+measured again.
 
 .. list-table::
    :header-rows: 1
-   :widths: 17 9 9 8 7 6 44
+   :widths: 17 6 9 9 8 10 6 35
 
-   * - Top
+   * - Block
+     - Count
      - Cells
      - Area (µm²)
      - Slack (ps)
      - TNS (ps)
      - Levels
      - Worst path
-   * - ``rga_fifo``
-     - 621
-     - 94
-     - 1507
+   * - ``rga_csr``
+     - 1
+     - 16,392
+     - 2,378
+     - 99
      - 0
-     - 8
-     - ``in_valid`` to ``slots[1][11]``
-   * - ``rga_alloc``
-     - 49,685
-     - 7,230
-     - 192
+     - 50
+     - ``stats.g_mode[5].read_s2_q`` to ``stats.reads_q[287]``
+   * - ``rga_host_axi``
+     - 1
+     - 116,261
+     - 17,525
+     - 850
      - 0
-     - 36
-     - ``csr_alloc_limit[1]`` to ``limit_seen_q[240]``
-   * - ``rga_chan``
-     - 89,195
-     - 14,259
-     - 822
+     - 23
+     - ``csr_host_open_pages[0]`` to ``rd.req_queue.slots[0][32]``
+   * - ``rga_host_hazard``
+     - 1
+     - 54,970
+     - 8,128
+     - 39
      - 0
-     - 31
-     - ``return_side.err_ring.used_q[3]`` to ``meta_expand.next_addr_q[31]``
-   * - ``rga_chan_dispatch``
-     - 41,259
-     - 6,148
-     - 404
+     - 32
+     - ``host_haz_write[77]`` to ``haz_commit_ready``
+   * - ``rga_pbuf``
+     - 1
+     - 405,849
+     - 53,343
+     - -3,393
+     - -653,912
+     - 131
+     - ``phase_q[1]`` to ``queue_pick_q[0]``
+   * - ``rga_map``
+     - 1
+     - 100,484
+     - 15,361
+     - 463
+     - 0
+     - 44
+     - ``install_queue.read_index[0]`` to ``op_b[4]``
+   * - ``rga_lzc``
+     - 4
+     - 424,827
+     - 57,586
+     - 290
      - 0
      - 42
-     - ``lz4_pool.stage_deadline_q[1]`` to ``lz4_pool.winner_entry_q[129]``
-   * - ``rga_csr``
-     - 15,395
-     - 2,236
-     - 179
+     - ``hist_beat_h[45]`` to ``hist.count_1k.counter[5004]``
+   * - ``rga_enc``
+     - 4
+     - 52,183
+     - 6,909
+     - 596
+     - 0
+     - 33
+     - ``select.mu_blk_q[4]`` to ``select.blk_product_q[27]``
+   * - ``rga_integ_wr``
+     - 4
+     - 57,662
+     - 8,793
+     - 703
+     - 0
+     - 24
+     - ``enc_integ_chunk[2]`` to ``codeword_index_q[6]``
+   * - ``rga_alloc``
+     - 1
+     - 54,687
+     - 7,725
+     - 235
+     - 0
+     - 40
+     - ``sub_q[1]`` to ``free_q[197]``
+   * - ``rga_chan_dispatch``
+     - 1
+     - 43,525
+     - 6,457
+     - 253
      - 0
      - 47
-     - ``stats.reads_q[96]`` to ``stats.reads_q[143]``
-   * - ``rga_enc``
-     - 48,780
-     - 6,452
-     - 670
+     - ``deflate_pool.stage_deadline_q[32]`` to
+       ``deflate_pool.winner_entry_q[0]``
+   * - ``rga_chan``
+     - 8
+     - 91,359
+     - 14,712
+     - 729
      - 0
-     - 34
-     - ``select.mu_blk_q[3]`` to ``select.blk_product_q[27]``
-   * - ``rga_host_axi``
-     - 113,491
-     - 17,099
-     - 909
+     - 31
+     - ``return_side.meta_ring.used_q[3]`` to
+       ``meta_expand.next_addr_q[31]``
+   * - ``rga_integ_rd``
+     - 8
+     - 66,499
+     - 9,624
+     - -79
+     - -134
+     - 50
+     - ``unit_crc_left_q[0]`` to ``beat_index_q[31]``
+   * - ``rga_lzd``
+     - 8
+     - 678,086
+     - 84,344
+     - -3,213
+     - -8,075,475
+     - 134
+     - ``mark.window_mk[0]`` to ``mark.entry_mk[4]``
+   * - Glue of ``rga_top``
+     - 1
+     - 312,239
+     - 44,626
+     - -851
+     - -3,358,881
+     - 7
+     - ``u_memory.g_sub[3].slice.integ_rd`` (``integ_dec_beat_valid``) to
+       ``u_memory.g_lzd[5].lzd`` (``integ_lzd_beat[4]``)
+   * - ``rga_integ_rsdec``, ``make synth-unit-rga_integ_rsdec``
+     - not in ``rga_top``
+     - 239,628
+     - 33,483
+     - 744
      - 0
-     - 22
-     - ``csr_host_open_pages[0]`` to ``wr.resp_q[164]``
-   * - ``rga_host_hazard`` (provisional)
-     - 48,769
-     - 7,412
-     - -870
-     - -1479007
-     - 57
-     - ``pbuf_haz_victim_valid`` to ``reader_alloc_leave_epoch[0]``
-   * - ``rga_integ_wr`` (provisional)
-     - 57,132
-     - 8,638
-     - 707
-     - 0
-     - 25
-     - ``enc_integ_chunk[2]`` to ``codeword_index_q[6]``
-   * - ``rga_integ_rd`` (provisional)
-     - 59,881
-     - 8,514
-     - 307
-     - 0
-     - 37
-     - ``unit_data_left_q[0]`` to ``beat_index_q[31]``
-   * - ``rga_integ_rsdec`` (provisional)
-     -
-     -
-     -
-     -
-     -
-     - Did not finish, see below
-   * - ``rga_lzc`` (provisional)
-     - 377,525
-     - 51,712
-     - -120
-     - -121536
-     - 51
-     - ``out.buffer_ram__ram_rdata[12]`` to ``hist.count_1k.counter[155]``
-   * - ``rga_lzd`` (provisional)
-     - 292,244
-     - 36,525
-     - -419
-     - -44523
-     - 63
-     - ``parse.parse_pos_p[0]`` to ``parse.slow_literal_pos_p[3]``
-   * - ``rga_map`` (provisional)
-     - 99,699
-     - 15,122
-     - 144
-     - 0
-     - 36
-     - ``waiter_valid_q[61]`` to ``map_haz_req_ready``
-   * - ``rga_pbuf`` (provisional)
-     -
-     -
-     -
-     -
-     -
-     - Did not finish, see below
+     - 29
+     - ``root_s10[3]`` to ``out_data[270]``
 
-``rga_host_hazard`` was measured on the version of its RTL before the op
-lane's source was picked a cycle ahead. The two Large units that are
-instantiated most often are also the largest: four ``rga_lzc`` come to
-about 207,000 µm² and eight ``rga_lzd`` to about 292,000 µm² before any
-RAM macro is counted.
+The blocks of ``rga_top`` come to 9.93 million cells and 1,318,000 µm²
+with the glue, before any RAM macro is counted. The eight ``rga_lzd``
+alone are 5.4 million cells and 675,000 µm², more than half of the total.
 
 Paths to fix
 ------------
 
-``rga_host_hazard``
-   Stage H does the whole op lane in one cycle: it picks the source, muxes
-   its page, compares it against all 64 slots, muxes the hit slot's state,
-   checks eligibility and then updates the slot counters. About 57 levels
-   from ``pbuf_haz_victim_valid`` reach ``reader_alloc_leave_epoch``
-   combinationally, and the register path from the source rotation to
-   ``slot_q`` misses by about 300 ps. The CAM match vector should be
-   registered, with this cycle's slot update forwarded into the compare,
-   and the leave epoch should not depend on the op lane in the same cycle.
+Every group of failing endpoints is listed in the block's
+``violators.rpt``. The groups and what we would change:
 
-``rga_lzd``
-   The parse stage finds the second token of a cycle by a 512-way mux on
-   the first token's end, an add, and a second 512-way mux, all from
-   ``parse_pos_p`` and back to it. We would store a two-hop pointer per
-   position in the stream buffer (the end of the sequence after the one
-   starting there), written when the header summaries are built, so that
-   each cycle needs only one mux on ``parse_pos_p``.
-
-``rga_lzc``
-   The histogram counters take their increment straight from the output
-   buffer RAM's read data (``out.buffer_ram`` to ``hist.count_1k``). The
-   decoded record should be registered before the counter update, which
-   costs one cycle of latency in a stage that has 512 cycles per page.
-   The register path from ``out.record_held_4k`` into ``hist.count_4k``
-   keeps only 165 ps and should get the same stage.
+``rga_pbuf``, -3,393 ps, from ``phase_q`` to ``queue_pick_q``
+   The next frame to stream is found by a loop over all 256 frames that
+   keeps the lowest one in ``EVICT_QUEUED``. Written as a loop with the last
+   match winning, it becomes a chain of 256 muxes (131 levels). Frames
+   enter the queued phase one at a time, so a small FIFO of frame numbers,
+   pushed when a frame is queued and popped when a stream starts, removes
+   the search. A two-level search (16 groups of 16, group flags registered)
+   would also fit, with the queued phase checked again as the victim sweep
+   already does.
+``rga_pbuf``, -2,565 ps over 256 endpoints, from ``free_q`` to ``free_q`` and ``reserve_frame_q``
+   ``refill_frame`` is the lowest set bit of the 256-bit free map, and it is
+   decoded back into every ``free_q`` bit in the same cycle. The reserve
+   register already hides one cycle, so the search can take two (group
+   flags in the first), or the free frames can be kept in a FIFO of frame
+   numbers (256 entries of 8 bits, pushed on a drop and popped into the
+   reserve).
+``rga_lzd``, -3,213 ps, from ``mark.window_mk`` to ``mark.entry_mk``, ``mark.window_mk`` and ``mark.mark_pick_marks_mk``
+   The marker walks the token chain across all eight 8-byte groups of a
+   64-byte window in one cycle: the entry decode from ``entry_mk``, eight
+   dependent AND-OR steps over the group chains, and the exit position back
+   into ``entry_mk`` (134 levels). The walk should cover four groups per
+   cycle with the carried entry registered between the halves, which still
+   walks 32 stream bytes per cycle, at least the 32 bytes the decoder
+   emits. The group transfer could instead be composed as a prefix tree
+   (three levels instead of eight).
+``rga_lzd``, -2,166 to -1,748 ps, from ``mark.window_mk`` into ``pick.cursor_pk`` and ``parse.header_f``, ``parse.state_p``, ``parse.slow_*_p``
+   The new marks and ``mark_pick_limit_mk`` feed the picker and the parser
+   in the cycle they are made. Registering the marker's outputs costs one
+   cycle of look-ahead between marker and picker and cuts these paths at
+   the module edge.
+``rga_lzd``, -1,535 to -818 ps, from ``seq_queue.read_index`` to ``sched.out_pos_sc``, ``sched.sched_lanes_plan_sc``, ``sched.consumed_sc``, ``seq_queue.read_index``
+   The scheduler reads the queue head through the read-index mux and plans
+   the lanes in the same cycle, and its consumed count steps the index.
+   Keeping the next four head entries in registers (a prefetch stage in
+   ``rga_lzd_seq_queue``) lets the scheduler start from flops.
+``rga_lzd``, -924 ps over 9,216 endpoints, from ``stream.stream_write_pos`` and ``integ_lzd_beat`` to ``stream.stream_jump``
+   The group chain summaries are built from the incoming 64-byte beat and
+   written at its position in the arrival cycle. The beat and its position
+   should be registered first and the summaries built in the next cycle.
+``rga_lzd``, -799 to -368 ps, from ``parse.header_f`` to ``seq_queue.entries``, ``parse.parse_mark_resume_pos``, ``parse.open_literal_len_f`` and ``parse.out_len_f``
+   The decoded header feeds the length sums and the queue write in the same
+   cycle. A register on the decoded lengths before the queue write fixes
+   the queue side; the resume position can be taken from the registered
+   header.
+``rga_lzd``, -547 ps over 2,048 endpoints, from ``lanes.lanes_gather_far_base_ln`` and the history RAM read data to ``gather.recent_ga``
+   The far copy source is picked from the recent lines after the RAM read
+   and a base mux. The RAM read data should be registered before the
+   32-byte source select.
+``rga_integ_rd``, -79 ps, from ``unit_crc_left_q`` to ``beat_index_q``
+   ``unit_left`` (an add of the data and CRC bytes left) feeds the piece
+   size, the unit-end compare and the beat pop, which enables a 32-bit
+   increment. Keeping ``unit_left`` as its own register, updated with the
+   same decrements, takes the add out of the cycle, and ``beat_index_q``
+   only needs the slab width (65 stripes, 7 bits).
+Glue of ``rga_top``, -851 ps over 12,456 endpoints, from ``integ_rd`` (``integ_dec_beat_valid``) through the memory crossbar to ``lzd`` (``integ_lzd_beat``)
+   Most of this is the decoder's own input path (see ``stream_jump``
+   above), which needs the beat before the crossbar's delay is added. The
+   crossbar output should also be registered in ``rga_top_memory`` before
+   it enters ``rga_lzd``, as should the ready going back
+   (``lzd_integ_beat_ready`` to ``integ_dec_beat_ready``, -390 ps).
+Glue of ``rga_top``, -775 ps, from ``rga_pbuf`` (``pbuf_haz_victim``) to ``rga_host_hazard``
+   The victim offer is muxed from the frame tags after the sweep result in
+   the same cycle and goes straight into the hazard table's op lane. A
+   register on the offer in ``rga_pbuf`` (the sweep result is already one
+   cycle old, so one more is harmless) fixes both sides.
+Glue of ``rga_top``, -408 to -330 ps, from ``rga_chan`` to ``rga_integ_rd`` (``chan_integ_job``, ``chan_integ_beat``), ``rga_alloc`` (``chan_alloc_rsp``) and ``rga_map`` (``chan_map_rsp``)
+   The channel's outputs settle late and the receivers decode them in the
+   arrival cycle. Registering the job and response outputs of ``rga_chan``
+   (or the inputs of the receivers) fixes all of them.
+Glue of ``rga_top``, -310 to -287 ps, from the compress lane FIFOs (``chunk_fifo``, ``head_fifo``) to ``rga_integ_wr``, and from ``rga_lzc`` (``lzc_enc_beat``) to ``rga_enc``
+   The lane's FIFOs read out through their index mux into the integrity
+   unit's input logic. The FIFO outputs should be registered in
+   ``rga_top_compress_lane``, and ``lzc_enc_beat`` registered at the
+   ``rga_enc`` input.
+Glue of ``rga_top``, -176 to -59 ps, the line return (``mem_front_line_valid`` to ``dec_host_line``), the slab request merge to ``rga_alloc``, the CSR configuration to ``rga_enc`` and the write completions to ``rga_map``
+   Each is one cluster-level mux or merge after a late unit output. A
+   register stage in the cluster removes each of them. Only the line
+   return is on the read latency budget, so its stage costs a cycle of
+   every read and its owner should weigh where it goes.
+Glue of ``rga_top``, -444 ps, unused AXI and APB inputs (``s_axi_awqos``, ``s_axi_arcache``, ``apb_pprot`` and so on)
+   These are not real paths. A unit input that drives nothing reported a
+   slack of minus its input delay, and the boundary model turned that into
+   a setup of the whole period. ``syn/time_unit.tcl`` now writes no arc for
+   such inputs, but the run above predates the fix.
 
 Thin margins
 ------------
 
-These units meet timing here but keep less than 200 ps, which wires and
+These blocks meet timing here but keep less than 300 ps, which wires and
 the clock tree will take:
 
-* ``rga_map``: ``map_haz_req_ready`` is decoded from all 64 waiter valid
-  bits. A registered flag that a waiter is free would remove the scan.
-* ``rga_csr``: the 48-bit statistics counters ripple (``stats.reads_q``).
-  ABC chose the ripple chain because it met the target, so this is safe
-  once a timing-driven flow resizes it.
-* ``rga_alloc``: ``csr_alloc_limit`` feeds an add and compare chain into
-  ``limit_seen_q`` straight from the port. The limit is a register value
-  and can be registered at the input.
-
-Units that did not finish
--------------------------
-
-``rga_integ_rsdec`` and ``rga_pbuf`` did not get through Yosys's generic
-ABC pass in about 40 minutes on a loaded machine, so they have no result.
-They should be tried alone, and a unit that stays this slow should be
-split or have its widest combinational block reviewed before it grows
-further.
+* ``rga_host_hazard`` (39 ps): the write request port
+  (``host_haz_write``) reaches ``haz_commit_ready`` and the slot state
+  (``slot_q``) in one cycle. These are port paths with the 444 ps budget
+  on both ends, so the glue run gives the real figure.
+* ``rga_csr`` (99 ps): the 48-bit statistics counters (``stats.reads_q``)
+  ripple. ABC chose the ripple chain because it met the target, so this
+  is safe once a timing-driven flow resizes it.
+* ``rga_alloc`` (235 ps) and ``rga_chan_dispatch`` (253 ps): the free-map
+  update from ``sub_q`` and the deadline compare into the winning entry.
+* ``rga_lzc`` (290 ps): the histogram counters, now one stage after the
+  output record (``hist_beat_h``).
