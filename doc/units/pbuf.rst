@@ -242,8 +242,8 @@ Directions are seen from ``rga_pbuf``. Structs are in ``rga_pbuf_pkg``.
    * - ``pbuf_haz_frame_ready``
      - out
      - Frame credit: a write presented in the next cycle finds a reserved
-       frame. It is high while the reserved frame is loaded and either
-       two frames are free or no write is at A.
+       frame. It is high while the reserved frame is loaded and either a
+       spare frame is picked or no write is at A.
    * - ``pbuf_host_wbuf_read``, ``pbuf_host_wbuf_tag``,
        ``host_pbuf_wbuf_data``
      - out/out/in
@@ -287,8 +287,8 @@ Reset
 -----
 
 Every control flop has the asynchronous reset. After reset every frame is
-free. The reserved frame is loaded in the first cycle, so a write to a
-page without a frame is accepted from the second cycle on, while reads
+free. The reserved frame is loaded in the third cycle, so a write to a
+page without a frame is accepted from the fourth cycle on, while reads
 are accepted from the first. The RAMs are not cleared, because the
 live-line bits mark every word invalid.
 
@@ -364,4 +364,12 @@ Not built yet
   cluster checker asserts that stage A is never refused.
 * Per-line poison is kept and streamed, but the raw line-poison mask is
   assembled by the encoder from the streamed poison bits.
-* No synthesis run has been made of this unit.
+* The next free frame and the next queued frame are each picked in two
+  registered stages: the lowest two candidates of every group of 16
+  frames, then the lowest group. A frame freed or queued becomes eligible
+  about two cycles later, and a spare free frame refills the reserved one
+  in the cycle a write takes it. With this, ``make synth-unit`` of the
+  Large build meets 450 MHz before placement with 312 ps to spare (it
+  missed by 3366 ps with single-cycle 256-way picks).
+* ``rga_pbuf.sv`` holds about 670 lines of logic, past the 600-line limit
+  of the house rules. The two picks belong in a module of their own.

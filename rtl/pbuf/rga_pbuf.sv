@@ -14,7 +14,8 @@ module rga_pbuf
     localparam int unsigned STREAMS = CFG.compressors,
     localparam int unsigned FRAME_BITS = $clog2(FRAMES),
     localparam int unsigned STREAM_BITS = (STREAMS > 1) ? $clog2(STREAMS) : 1,
-    localparam int unsigned FREE_COUNT_WIDTH = FRAME_BITS + 1
+    localparam int unsigned FREE_COUNT_WIDTH = FRAME_BITS + 1,
+    localparam int unsigned PICK_GROUPS = FRAMES / PICK_GROUP
 ) (
     input logic clk,
     input logic rst_n,
@@ -70,6 +71,10 @@ module rga_pbuf
   typedef logic [FREE_COUNT_WIDTH-1:0] free_count_t;
   typedef logic [$clog2(STREAM_DEPTH+1)-1:0] credit_t;
 
+  localparam int unsigned PICKS = 2;
+  localparam int unsigned PICK_FREE = 0;
+  localparam int unsigned PICK_QUEUE = 1;
+
   typedef struct packed {
     logic active;
     frame_index_t frame;
@@ -105,8 +110,10 @@ module rga_pbuf
   frame_index_t              read_frame_a;
   logic                      write_hit_a;
   frame_index_t              write_frame_hit_a;
+  logic         [FRAMES-1:0] write_match_a;
   logic                      op_hit_a;
   frame_index_t              op_frame_hit_a;
+  logic         [FRAMES-1:0] op_match_a;
 
   always_comb begin
     read_hit_a        = 1'b0;
@@ -116,15 +123,17 @@ module rga_pbuf
     op_hit_a          = 1'b0;
     op_frame_hit_a    = '0;
     for (int f = 0; f < FRAMES; f++) begin
+      write_match_a[f] = tag_valid_q[f] && (tag_page_q[f] == haz_pbuf_write.page);
+      op_match_a[f] = tag_valid_q[f] && (tag_page_q[f] == haz_pbuf_op.page);
       if (tag_valid_q[f] && (tag_page_q[f] == haz_pbuf_read.page)) begin
         read_hit_a   = 1'b1;
         read_frame_a = read_frame_a | frame_index_t'(f);
       end
-      if (tag_valid_q[f] && (tag_page_q[f] == haz_pbuf_write.page)) begin
+      if (write_match_a[f]) begin
         write_hit_a       = 1'b1;
         write_frame_hit_a = write_frame_hit_a | frame_index_t'(f);
       end
-      if (tag_valid_q[f] && (tag_page_q[f] == haz_pbuf_op.page)) begin
+      if (op_match_a[f]) begin
         op_hit_a       = 1'b1;
         op_frame_hit_a = op_frame_hit_a | frame_index_t'(f);
       end
@@ -303,35 +312,123 @@ module rga_pbuf
     );
   end
 
-  // Next queued frame to stream
-  logic         queue_pick_valid_q;
-  frame_index_t queue_pick_q;
-  logic         queue_pick_valid;
-  frame_index_t queue_pick;
+  // Frame picks. The group stage registers the lowest two candidates in every
+  // group of sixteen frames, leaving out the frame held in the pick register,
+  // and the pick stage takes the lowest group. The group stage lags the
+  // bitmap by a cycle, so the pick stage skips an entry equal to the frame it
+  // holds, which may be taken in this cycle. A pick that is not taken is held,
+  // which is safe because only its take clears the frame's candidate bit.
+  typedef struct packed {
+    logic first_valid;
+    pick_index_t first;
+    logic second_valid;
+    pick_index_t second;
+  } pick_entry_t;
 
-  always_comb begin
-    queue_pick_valid = 1'b0;
-    queue_pick       = '0;
-    for (int f = FRAMES - 1; f >= 0; f--) begin
-      if (phase_q[f] == EVICT_QUEUED) begin
-        queue_pick_valid = 1'b1;
-        queue_pick       = frame_index_t'(f);
+  logic         [FRAMES-1:0] pick_candidate[PICKS];
+  logic                      pick_take     [PICKS];
+  logic                      pick_valid_q  [PICKS];
+  frame_index_t              pick_frame_q  [PICKS];
+
+  if ((PICK_GROUPS * PICK_GROUP != FRAMES) || (PICK_GROUPS > PICK_GROUP)) begin : g_pick_check
+    $error("rga_pbuf: the frame count must be a multiple of 16 up to 256");
+  end
+
+  function automatic frame_index_t pick_frame_of(input int group, input pick_index_t index);
+    return frame_index_t'(group * PICK_GROUP) | frame_index_t'(index);
+  endfunction
+
+  for (genvar k = 0; k < PICKS; k++) begin : g_pick
+    logic         [     FRAMES-1:0]                       held;
+    logic         [     FRAMES-1:0]                       open;
+    pick_group_t                                          group_rest;
+    pick_entry_t  [PICK_GROUPS-1:0]                       group_next;
+    pick_entry_t  [PICK_GROUPS-1:0]                       group_q;
+    logic                                                 valid_q;
+    frame_index_t                                         frame_q;
+    pick_group_t                                          group_usable;
+    logic         [ PICK_GROUP-1:0][PICK_INDEX_WIDTH-1:0] group_index;
+    pick_index_t                                          group_first;
+    logic                                                 pick_any;
+    frame_index_t                                         pick_next;
+
+    assign pick_valid_q[k] = valid_q;
+    assign pick_frame_q[k] = frame_q;
+
+    // Group stage
+    always_comb begin
+      held = '0;
+      held[frame_q] = valid_q;
+      open = pick_candidate[k] & ~held;
+      group_rest = '0;
+      for (int g = 0; g < PICK_GROUPS; g++) begin
+        group_next[g].first_valid = |open[g*PICK_GROUP+:PICK_GROUP];
+        group_next[g].first = first_of_group(open[g*PICK_GROUP+:PICK_GROUP]);
+        group_rest = open[g*PICK_GROUP+:PICK_GROUP];
+        group_rest[group_next[g].first] = 1'b0;
+        group_next[g].second_valid = |group_rest;
+        group_next[g].second = first_of_group(group_rest);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        group_q <= '0;
+      end else if (top_pbuf_clear) begin
+        group_q <= '0;
+      end else begin
+        group_q <= group_next;
+      end
+    end
+
+    // Pick stage
+    always_comb begin
+      group_usable = '0;
+      group_index  = '0;
+      for (int g = 0; g < PICK_GROUPS; g++) begin
+        if (valid_q && (frame_q == pick_frame_of(g, group_q[g].first))) begin
+          group_usable[g] = group_q[g].second_valid;
+          group_index[g]  = group_q[g].second;
+        end else begin
+          group_usable[g] = group_q[g].first_valid;
+          group_index[g]  = group_q[g].first;
+        end
+      end
+      group_first = first_of_group(group_usable);
+      pick_any    = |group_usable;
+      pick_next   = pick_frame_of(int'(group_first), group_index[group_first]);
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_q <= 1'b0;
+        frame_q <= '0;
+      end else if (top_pbuf_clear) begin
+        valid_q <= 1'b0;
+      end else if (pick_take[k] || !valid_q) begin
+        valid_q <= pick_any;
+        frame_q <= pick_next;
       end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_pick_valid_q <= 1'b0;
-      queue_pick_q       <= '0;
-    end else begin
-      queue_pick_valid_q <= queue_pick_valid;
-      queue_pick_q       <= queue_pick;
+  // Next queued frame to stream
+  logic         [FRAMES-1:0] queued;
+  logic                      queue_pick_valid_q;
+  frame_index_t              queue_pick_q;
+  logic                      stream_start;
+  stream_t                   stream_start_slot;
+
+  always_comb begin
+    for (int f = 0; f < FRAMES; f++) begin
+      queued[f] = (phase_q[f] == EVICT_QUEUED);
     end
   end
 
-  logic    stream_start;
-  stream_t stream_start_slot;
+  assign pick_candidate[PICK_QUEUE] = queued;
+  assign pick_take[PICK_QUEUE] = stream_start;
+  assign queue_pick_valid_q = pick_valid_q[PICK_QUEUE];
+  assign queue_pick_q = pick_frame_q[PICK_QUEUE];
 
   always_comb begin
     stream_start      = 1'b0;
@@ -342,7 +439,7 @@ module rga_pbuf
         stream_start_slot = stream_t'(s);
       end
     end
-    stream_start = stream_start && queue_pick_valid_q && (phase_q[queue_pick_q] == EVICT_QUEUED);
+    stream_start = stream_start && queue_pick_valid_q && !top_pbuf_clear;
   end
 
   logic         stream_done_b;
@@ -395,14 +492,17 @@ module rga_pbuf
   end
 
   // Page operations
-  logic         op_go_a;
-  logic         op_busy_a;
-  frame_index_t op_frame_a;
-  logic         commit_a;
-  logic         withdraw_a;
-  logic         fill_done_a;
-  logic         op_drop_a;
-  logic         commit_redirty_a;
+  logic                      op_go_a;
+  logic                      op_busy_a;
+  frame_index_t              op_frame_a;
+  logic                      commit_a;
+  logic                      withdraw_a;
+  logic                      fill_done_a;
+  logic                      op_drop_a;
+  logic                      op_page_dirty_a;
+  logic                      op_page_idle_a;
+  logic                      commit_redirty_a;
+  logic         [FRAMES-1:0] frame_idle;
 
   assign op_frame_a = (haz_pbuf_op.op == PBUF_OP_DROP || haz_pbuf_op.op == PBUF_OP_DROP_CLEAN) ?
       op_frame_hit_a : haz_pbuf_op.frame[FRAME_BITS-1:0];
@@ -419,10 +519,19 @@ module rga_pbuf
   assign commit_a = op_go_a && (haz_pbuf_op.op == PBUF_OP_COMMIT);
   assign withdraw_a = op_go_a && (haz_pbuf_op.op == PBUF_OP_WITHDRAW);
   assign fill_done_a = op_go_a && (haz_pbuf_op.op == PBUF_OP_FILL_DONE);
+  // Drops read the frame state through the tag match vector rather than the
+  // encoded frame, which keeps the frame counters short behind the op port
+  always_comb begin
+    for (int f = 0; f < FRAMES; f++) begin
+      frame_idle[f] = (phase_q[f] == EVICT_NONE);
+    end
+  end
+
+  assign op_page_dirty_a = |(op_match_a & dirty_q);
+  assign op_page_idle_a = |(op_match_a & frame_idle);
   assign op_drop_a = op_go_a && op_hit_a &&
       ((haz_pbuf_op.op == PBUF_OP_DROP) ||
-       ((haz_pbuf_op.op == PBUF_OP_DROP_CLEAN) && !dirty_q[op_frame_a] &&
-        (phase_q[op_frame_a] == EVICT_NONE)));
+       ((haz_pbuf_op.op == PBUF_OP_DROP_CLEAN) && !op_page_dirty_a && op_page_idle_a));
 
   // Writes still in flight after a finished stream re-dirty the frame they merge into
   assign commit_redirty_a = redirty_q[op_frame_a] ||
@@ -487,23 +596,18 @@ module rga_pbuf
   assign victim_drop_go = victim_go && offer_drop;
   assign victim_evict_go = victim_go && offer_evict;
 
-  // Free frames: a bitmap plus one frame reserved ahead for the next allocation
+  // Free frames: a bitmap, a spare picked from it in two stages, and the
+  // reserved frame, which the spare refills in the cycle it is taken
   logic         refill;
-  frame_index_t refill_frame;
-  logic         free_any;
+  logic         spare_valid_q;
+  frame_index_t spare_frame_q;
 
-  always_comb begin
-    free_any     = 1'b0;
-    refill_frame = '0;
-    for (int f = FRAMES - 1; f >= 0; f--) begin
-      if (free_q[f]) begin
-        free_any     = 1'b1;
-        refill_frame = frame_index_t'(f);
-      end
-    end
-  end
+  assign pick_candidate[PICK_FREE] = free_q;
+  assign pick_take[PICK_FREE] = refill;
+  assign spare_valid_q = pick_valid_q[PICK_FREE];
+  assign spare_frame_q = pick_frame_q[PICK_FREE];
 
-  assign refill = (!reserve_valid_q || write_alloc_a) && free_any;
+  assign refill = (!reserve_valid_q || write_alloc_a) && spare_valid_q && !top_pbuf_clear;
 
   // Frame counters
   logic        drop_same;
@@ -515,12 +619,12 @@ module rga_pbuf
 
   assign drop_same = victim_drop_go && op_drop_a && (victim_drop_index == op_frame_a);
   assign drops = free_count_t'(victim_drop_go) + free_count_t'(op_drop_a && !drop_same);
-  assign write_to_clean = write_go_a && write_hit_a && !dirty_q[write_frame_a];
+  assign write_to_clean = write_go_a && |(write_match_a & ~dirty_q);
   assign commit_clean = commit_a && !commit_redirty_a &&
       !(write_go_a && (write_frame_a == op_frame_a));
   assign clean_up = free_count_t'(commit_clean);
   assign clean_down = free_count_t'(write_to_clean) + free_count_t'(victim_drop_go) +
-      free_count_t'(op_drop_a && !drop_same && !dirty_q[op_frame_a]);
+      free_count_t'(op_drop_a && !drop_same && !op_page_dirty_a);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -543,14 +647,14 @@ module rga_pbuf
       evict_wanted_q   <= 1'b0;
     end else begin
       for (int f = 0; f < FRAMES; f++) begin
-        if ((refill && (refill_frame == frame_index_t'(f))) ||
+        if ((refill && (spare_frame_q == frame_index_t'(f))) ||
             (victim_drop_go && (victim_drop_index == frame_index_t'(f))) ||
-            (op_drop_a && (op_frame_a == frame_index_t'(f)))) begin
-          free_q[f] <= !(refill && (refill_frame == frame_index_t'(f)));
+            (op_drop_a && op_match_a[f])) begin
+          free_q[f] <= !(refill && (spare_frame_q == frame_index_t'(f)));
         end
       end
       if (refill) begin
-        reserve_frame_q <= refill_frame;
+        reserve_frame_q <= spare_frame_q;
       end
       if (refill || write_alloc_a) begin
         reserve_valid_q <= refill;
@@ -577,10 +681,10 @@ module rga_pbuf
 
   // Frame credit for a write placed now and presented next cycle. The
   // reserved frame is still there next cycle when the write at A cannot
-  // take it, or when another free frame refills it, so the credit needs no
-  // tag compare.
+  // take it, or when the spare refills it, so the credit needs no tag
+  // compare.
   assign pbuf_haz_frame_ready = !top_pbuf_clear && reserve_valid_q &&
-      ((free_count_q > free_count_t'(1)) || !haz_pbuf_write_valid);
+      (spare_valid_q || !haz_pbuf_write_valid);
 
   // Age clamp sweep keeps every age within a quarter of the range of the newest
   frame_index_t clamp_index_q;
@@ -686,7 +790,7 @@ module rga_pbuf
 
         // Drops
         if ((victim_drop_go && (victim_drop_index == frame_index_t'(f))) ||
-            (op_drop_a && (op_frame_a == frame_index_t'(f)))) begin
+            (op_drop_a && op_match_a[f])) begin
           tag_valid_q[f] <= 1'b0;
           dirty_q[f]     <= 1'b0;
           redirty_q[f]   <= 1'b0;

@@ -55,6 +55,10 @@ module rga_pbuf_checker
     input logic              [          FRAMES-1:0] free_q,
     input logic                                     reserve_valid_q,
     input logic              [      FRAME_BITS-1:0] reserve_frame_q,
+    input logic                                     spare_valid_q,
+    input logic              [      FRAME_BITS-1:0] spare_frame_q,
+    input logic                                     queue_pick_valid_q,
+    input logic              [      FRAME_BITS-1:0] queue_pick_q,
     input logic              [FREE_COUNT_WIDTH-1:0] free_count_q,
     input logic              [          FRAMES-1:0] dirty_q,
     input logic              [FREE_COUNT_WIDTH-1:0] clean_count_q,
@@ -144,6 +148,12 @@ module rga_pbuf_checker
   a_reserve_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       reserve_valid_q |-> !tag_valid_q[reserve_frame_q] && !free_q[reserve_frame_q]);
+  a_spare_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spare_valid_q |-> free_q[spare_frame_q] && !(reserve_valid_q && (reserve_frame_q == spare_frame_q)));
+  a_queue_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_pick_valid_q |-> (phase_q[queue_pick_q] == EVICT_QUEUED));
   a_clean_count :
   assert property (@(posedge clk) disable iff (!rst_n) int'(clean_count_q) == $countones(
       tag_valid_q & ~dirty_q

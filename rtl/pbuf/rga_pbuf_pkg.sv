@@ -13,6 +13,10 @@ package rga_pbuf_pkg;
   localparam int unsigned AGE_CLAMP_BIT = 14;
   localparam int unsigned SWEEP_GROUP = 16;
 
+  // Frame picks: find-first over groups of sixteen frames
+  localparam int unsigned PICK_GROUP = 16;
+  localparam int unsigned PICK_INDEX_WIDTH = $clog2(PICK_GROUP);
+
   // Per-stream output FIFO depth in lines
   localparam int unsigned STREAM_DEPTH = 2;
 
@@ -22,6 +26,8 @@ package rga_pbuf_pkg;
   typedef logic [BANK_WIDTH-1:0] bank_t;
   typedef logic [AGE_WIDTH-1:0] age_t;
   typedef logic [LINE_COUNT_WIDTH-1:0] line_count_t;
+  typedef logic [PICK_GROUP-1:0] pick_group_t;
+  typedef logic [PICK_INDEX_WIDTH-1:0] pick_index_t;
 
   // One line RAM word
   typedef struct packed {
@@ -135,6 +141,35 @@ package rga_pbuf_pkg;
       masked[8*b+:8] = keep[b] ? data[8*b+:8] : 8'h00;
     end
     return masked;
+  endfunction
+
+  // Lowest set bit of four, and of sixteen as a tree of fours. The top bit
+  // of four is never tested, because the index is 3 whether or not it is set.
+  function automatic logic [1:0] first_of_four(input logic [2:0] lower);
+    if (lower[0]) begin
+      return 2'd0;
+    end
+    if (lower[1]) begin
+      return 2'd1;
+    end
+    if (lower[2]) begin
+      return 2'd2;
+    end
+    return 2'd3;
+  endfunction
+
+  function automatic pick_index_t first_of_group(input pick_group_t bits);
+    logic [2:0]      quad_any;
+    logic [3:0][1:0] quad_first;
+    logic [1:0]      top;
+    for (int q = 0; q < 4; q++) begin
+      quad_first[q] = first_of_four(bits[4*q+:3]);
+    end
+    for (int q = 0; q < 3; q++) begin
+      quad_any[q] = |bits[4*q+:4];
+    end
+    top = first_of_four(quad_any);
+    return {top, quad_first[top]};
   endfunction
 
   // True when age a was written before age b (modular, ages kept within half the range)
