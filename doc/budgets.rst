@@ -128,7 +128,7 @@ Throughput
        14.4 GB/s in Large, half the host bandwidth, and two give a quarter
        in Small.
    * - LZ4 decoder
-     - 32 bytes per cycle out, at least two sequences per cycle
+     - 32 bytes per cycle out, at least four sequences per cycle
    * - Deflate decoder
      - Two symbols per cycle per lane after at most 160 cycles of header
        and tables

@@ -1,7 +1,7 @@
 LZ4 decoder cycle model
 =======================
 
-The LZ4 decoder produces 32 bytes per cycle but retires only two
+The LZ4 decoder produces 32 bytes per cycle but retires only four
 sequences per cycle, so a stream of short matches decodes slower than its
 length suggests. We pin this down with a cycle model that both sides
 share. The decoder promises to keep up with the model, and the
@@ -18,18 +18,18 @@ length. The final sequence has ML = 0.
 
 The model decoder emits the chunk's bytes in order, in cycles. In each
 cycle it emits at most 32 bytes (``LZD_BYTES_PER_CYCLE``), and the bytes of
-one cycle belong to at most two sequences
+one cycle belong to at most four sequences
 (``LZD_SEQUENCES_PER_CYCLE``). It is greedy, so each cycle takes as many
 of the following bytes as those two limits allow.
 
 C(p) is the 1-based number of the cycle that emits byte p, counting byte
 positions from 0.
 
-For example, take four sequences of 40, 4, 4 and 30 bytes. Cycle 1 emits
-bytes 0 to 31, all of sequence 0. Cycle 2 emits the last 8 bytes of
-sequence 0 and the 4 bytes of sequence 1, and stops there because it has
-used two sequences. Cycle 3 emits sequence 2 and 28 bytes of sequence 3,
-and cycle 4 the last 2 bytes.
+For example, take six sequences of 40, 4, 4, 4, 4 and 30 bytes. Cycle 1
+emits bytes 0 to 31, all of sequence 0. Cycle 2 emits the last 8 bytes of
+sequence 0 and sequences 1, 2 and 3, 20 bytes in all, and stops there
+because it has used four sequences. Cycle 3 emits sequence 4 and 28 bytes
+of sequence 5, and cycle 4 the last 2 bytes.
 
 .. code-block:: python
 
@@ -38,7 +38,7 @@ and cycle 4 the last 2 bytes.
        while seq < len(sizes):
            cycle += 1
            room, used = 32, 0
-           while room and used < 2 and seq < len(sizes):
+           while room and used < 4 and seq < len(sizes):
                take = min(room, sizes[seq] - offset)
                cycles += [cycle] * take
                room, offset, used = room - take, offset + take, used + 1
@@ -77,8 +77,9 @@ Worked example
 --------------
 
 A page of short repeats can produce a run of 4-byte matches with no
-literals between them (LL = 0, ML = 4). The model retires two of them per
-cycle, so 8 bytes per cycle, against the 32 that the bound assumes.
+literals between them (LL = 0, ML = 4). The model retires four of them per
+cycle, so 16 bytes per cycle, against the 32 that the bound assumes. The
+slack of 4 cycles lasts for 36 matches.
 
 .. list-table::
    :header-rows: 1
@@ -101,64 +102,71 @@ cycle, so 8 bytes per cycle, against the 32 that the bound assumes.
      - 1
      - 5
      - match
-   * - 11
+   * - 35
      - 0, 4
-     - 44
-     - 6
-     - 6
+     - 140
+     - 9
+     - 9
      - match
-   * - 12
+   * - 36
      - 0, 4
-     - 48
-     - 6
-     - 6
+     - 144
+     - 9
+     - 9
      - match
-   * - 13
+   * - 37
      - 0, 4
-     - 52
-     - 7
-     - 6
+     - 148
+     - 10
+     - 9
      - literals
-   * - 14
+   * - 38
      - 4, 4
-     - 56
-     - 7
-     - 6
+     - 152
+     - 10
+     - 9
      - literals
-   * - 15
+   * - 39
      - 8, 4
-     - 60
-     - 7
-     - 6
+     - 156
+     - 10
+     - 9
      - literals
-   * - 16
+   * - 40
      - 12, 4
-     - 64
-     - 7
-     - 6
+     - 160
+     - 10
+     - 9
      - literals
-   * - 17
+   * - 41
      - 16, 4
-     - 68
-     - 7
-     - 7
+     - 164
+     - 10
+     - 10
      - match
-   * - 18
+   * - 42
      - 0, 4
-     - 72
-     - 7
-     - 7
+     - 168
+     - 10
+     - 10
      - match
-   * - 19
+   * - 44
      - 0, 4
-     - 76
-     - 8
-     - 7
+     - 176
+     - 10
+     - 10
+     - match
+   * - 45
+     - 0, 4
+     - 180
+     - 11
+     - 10
      - literals
 
-Matches 13 to 16 become 16 literal bytes, which lets the model catch up,
-because a run of literals moves at the full 32 bytes per cycle. Match 17
-then carries those literals in its own sequence and passes. The shaped
+Matches 37 to 40 become 16 literal bytes, which lets the model catch up,
+because a run of literals moves at the full 32 bytes per cycle. Match 41
+then carries those literals in its own sequence and passes, and so do the
+three after it. The shaped
 stream is 5 bytes longer, because four 3-byte sequences give way to 16
 literal bytes and one extra literal-length byte.
 

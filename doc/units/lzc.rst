@@ -38,7 +38,7 @@ s4     history RAM read of 16 source bytes (3 words, 4 banks)
 s5     source byte alignment
 s6     far compare (16 rows), near window compare (8 x 256)
 s7     column hits registered
-s8     8-byte runs per lane and column, shortest matching distance
+s8     runs of 5 to 8 bytes per lane and column, shortest matching distance
 s9     distance and 1 KB bound per lane, for each stream
 s10    parser layouts for every possible entry lane
 s11    parser loop
@@ -48,7 +48,10 @@ s13    shaping verdict
 
 The output buffer is a 64-entry RAM. A beat leaves it once every match
 that starts in it has a shaping verdict, and then passes a 4-entry skid
-FIFO to the port. The admission credit counts beats from admission to
+FIFO to the port. The final lanes are registered once more on their way to
+the histogram counters, because the lane rewrite and the symbol counting do
+not fit in one cycle together. The admission credit counts beats from
+admission to
 the buffer read, so the buffer never overflows and the encoder can stall
 for as long as it likes.
 
@@ -93,19 +96,24 @@ Candidates and the two streams
 ------------------------------
 
 For each lane, stage s8 finds the shortest distance whose column matches
-the 8 bytes from that lane, looking into the next beat where needed. The
-4 KB stream takes it as is. The 1 KB stream takes it only when it does not
+the 8 bytes from that lane, looking into the next beat where needed. When
+no column matches all 8, it takes the shortest distance that matches at
+least the first 5 bytes, with a length of 5, 6 or 7. The 4 KB stream takes
+the candidate as is. The 1 KB stream takes it only when it does not
 reach before the lane's own 1 KB chunk, and then no longer distance can
-qualify either, so the one priority encoder per lane serves both
-streams. A candidate means "at least 8 bytes" and the parser extends it.
+qualify either, so the two priority encoders per lane serve both
+streams. An 8-byte candidate means "at least 8 bytes" and the parser
+extends it. A shorter one is final.
 
 Parsing
 -------
 
-Each stream has its own greedy parser. A match starts only where all 8
-lookahead bytes match (``PARSE_MIN_LEN``), because the shaping rule below
-undoes most shorter matches anyway and a started short match blocks a
-longer one behind it. A started match then grows beat by beat while its
+Each stream has its own greedy parser. A match starts only where at least
+5 bytes match (``PARSE_MIN_LEN``). A 4-byte match at the shortest distance
+so often blocks a longer match one or two bytes later that it costs more
+than it saves. Over the corpus, a Python model of this search gives 1.16
+times the lz4 default with a 4-byte minimum, 1.07 with 5 and 1.24 with 8.
+A started match then grows beat by beat while its
 column keeps matching, up to 258 bytes. Among the columns that match the
 first 8 bytes the parser takes the shortest distance, not the longest
 match, which keeps the extension to one column.
@@ -139,9 +147,11 @@ cycle boundary inside it, if at least 4 bytes remain. A cut there adds no
 idle decoder bytes. Otherwise the match becomes literals, which join the
 next sequence. Cut-off bytes become literals too.
 
-The shaper takes one match per beat. Two matches can only end in the
-same beat right at a block end, where the 12-byte start limit shortens a
-match to 7 bytes, and the second of them is always turned into literals.
+The shaper takes one match per beat. Two matches end in the same beat when
+a match carried in from the previous beat ends and a short match of the
+beat's own ends behind it, or at a block end, where the 12-byte start
+limit shortens a match. The second of them is always turned into
+literals.
 
 The model state is the cycle of the last kept byte, the position where
 that cycle ends, the number of sequences in it, and the end of the last
@@ -160,23 +170,23 @@ match number, and the output buffer rewrites lanes as it reads beats out.
 Ports
 -----
 
-======================== ===== ====================================================
-signal                   dir   meaning
-======================== ===== ====================================================
-clk, rst_n               in    clock, active-low asynchronous reset
-pbuf_lzc_job_valid/ready in/out page job handshake
-pbuf_lzc_job             in    ``rga_pkg::evict_job_t`` (page, frame)
-pbuf_lzc_line_valid/ready in/out line handshake
-pbuf_lzc_line            in    ``rga_pkg::evict_line_t``, lines 0 to 63, last on 63
-lzc_enc_beat_valid/ready out/in beat handshake
-lzc_enc_beat             out   ``rga_pkg::lz_beat_t``, beats 0 to 511, last on 511
-lzc_enc_side             out   ``rga_lzc_pkg::lzc_side_t`` (job, zero)
-enc_lzc_hist_read        in    histogram read enable
-enc_lzc_hist_addr        in    ``rga_lzc_pkg::hist_addr_t`` (page_select, set, word)
-lzc_enc_hist_counts      out   four 13-bit counts, one cycle after the read
-lzc_enc_hist_done_valid  out   one-cycle pulse per closed histogram
-lzc_enc_hist_done        out   ``rga_lzc_pkg::hist_done_t`` (page_select, set)
-======================== ===== ====================================================
+========================== ====== ====================================================
+signal                     dir    meaning
+========================== ====== ====================================================
+clk, rst_n                 in     clock, active-low asynchronous reset
+pbuf_lzc_job_valid/ready   in/out page job handshake
+pbuf_lzc_job               in     ``rga_pkg::evict_job_t`` (page, frame)
+pbuf_lzc_line_valid/ready  in/out line handshake
+pbuf_lzc_line              in     ``rga_pkg::evict_line_t``, lines 0 to 63, last on 63
+lzc_enc_beat_valid/ready   out/in beat handshake
+lzc_enc_beat               out    ``rga_pkg::lz_beat_t``, beats 0 to 511, last on 511
+lzc_enc_side               out    ``rga_lzc_pkg::lzc_side_t`` (job, zero)
+enc_lzc_hist_read          in     histogram read enable
+enc_lzc_hist_addr          in     ``rga_lzc_pkg::hist_addr_t`` (page_select, set, word)
+lzc_enc_hist_counts        out    four 13-bit counts, one cycle after the read
+lzc_enc_hist_done_valid    out    one-cycle pulse per closed histogram
+lzc_enc_hist_done          out    ``rga_lzc_pkg::hist_done_t`` (page_select, set)
+========================== ====== ====================================================
 
 A page's job must be accepted before its lines, and lines are refused
 until it is. Up to four jobs can be held. ``lzc_enc_side.job`` is valid
@@ -252,8 +262,8 @@ figure                              measured   target
 =================================== ========== ==========
 cycles per page taken in            511.9      512
 cycles per page, first to last out  512.6      512
-4 KB LZ4 size / lz4 default         1.388      1.15
-same, before shaping                1.290      none
+4 KB LZ4 size / lz4 default         1.115      1.15
+same, before shaping                1.078      none
 worst excess over ceil(E/32)        4          4
 =================================== ========== ==========
 
@@ -263,14 +273,10 @@ enough to cover the longest match waiting for its verdict. That lag is
 bounded by the longest match, so it does not grow with the number of
 pages.
 
-The corpus ratio misses its target mostly because of the shaping rule. A
-Python model with an ideal greedy search over the whole 4 KB window and a
-4-byte minimum gives 0.93 against lz4 without shaping and 1.56 with
-shaping that simply drops every match that breaks the rule. Cutting
-matches at a model cycle boundary and starting matches only at 8 bytes
-brings the same ideal search down to 1.30, which is the best policy we
-found. The rule allows roughly one sequence end per 32 output bytes once
-the 4 cycles of slack are spent, while text and records in the corpus
-have an LZ4 sequence every 10 to 15 bytes. The rest of the gap (1.30 to
-1.39) is the search: one far distance per beat, a 256-bucket far table,
-and the shortest rather than the longest near match.
+Shaping costs about 3 % over the corpus (1.078 to 1.115). With four
+sequences per decoder cycle the rule allows a sequence end every 8 output
+bytes, so it only bites on runs of very short matches. Most of the rest of
+the gap to the lz4 library is the search: one far distance per beat, a
+256-bucket far table, the shortest rather than the longest near match, and
+the second match end of a beat, which the shaper always turns into
+literals.

@@ -2,7 +2,7 @@ rga_lzd LZ4 decoder
 ===================
 
 ``rga_lzd`` decodes one LZ4 block per job, either a 1 KiB chunk or a whole
-4 KiB page, and emits up to 32 bytes per cycle from at most two sequences
+4 KiB page, and emits up to 32 bytes per cycle from at most four sequences
 per cycle. That is exactly the decoder cycle model, so the decoder keeps
 pace with the model whenever its parser stays ahead. Decoders are pooled,
 and a job arrives with its bytes through the crossbar from whichever
@@ -15,13 +15,13 @@ stops decoding. A fill releases every line of the chunk in order.
 
 .. code-block:: text
 
-   beats ─> stream buffer ─> parse ─> fetch ─> sequence queue
-            512 B, flops     2/cycle  offsets,  8 entries
-                 │                    checks        │
-                 │ literals                         v
-                 └──────────────────────────────> schedule ─> lanes ─> gather ─> write-back ─> release
-                                                  32 B,        copy     recent    history RAM   verdicts,
-                                                  2 sequences  sources  lines     line store    host or fill
+   beats ─> stream buffer ─> mark ────> pick + parse ─> fetch ─> sequence queue
+            512 B, flops     one 64 B   4 tokens/cycle  offsets,  16 entries
+            summaries,       window     from the marks  checks        │
+            classes, group   per cycle                                 v
+            chains                                  schedule ─> lanes ─> gather ─> write-back ─> release
+                 │ literals                         32 B,       copy     recent    history RAM   verdicts,
+                 └────────────────────────────────> 4 seqs      sources  lines     line store    host or fill
 
 Files
 -----
@@ -38,13 +38,17 @@ Files
    * - ``rga_lzd.sv``
      - Job control, input drain, stage wiring
    * - ``rga_lzd_stream.sv``
-     - Stream buffer, per-position header summaries, stream end and
-       segment ends
+     - Stream buffer, per-position header summaries, token classes and
+       group chains, stream end and segment ends
+   * - ``rga_lzd_mark.sv``
+     - Token marker, one 64-byte window per cycle
+   * - ``rga_lzd_pick.sv``
+     - First four marked tokens at the cursor, cursor update
    * - ``rga_lzd_parse.sv``
-     - Parse stage (two tokens per cycle, open sequences, extension scan)
+     - Parse stage (four tokens per cycle, open sequences, extension scan)
        and fetch stage (offsets, match lengths, format checks)
    * - ``rga_lzd_seq_queue.sv``
-     - Sequence queue with two pushes, two pops and a close per cycle
+     - Sequence queue with four pushes, four pops and a close per cycle
    * - ``rga_lzd_sched.sv``
      - Cycle scheduler
    * - ``rga_lzd_lanes.sv``
@@ -164,49 +168,97 @@ Pipeline
    * - Stage
      - Work
    * - stream
-     - Beat rotated into the 512-byte stream buffer at its stream position
-   * - head
-     - For every buffer position, the summary of a token starting there:
-       literal length (with one extension byte), sequence length, flags
+     - Beat rotated into the 512-byte stream buffer at its stream position.
+       In the same cycle every position is summarized as if a token
+       started there: header fields, class, and the chain through its
+       8-byte group.
+   * - mark
+     - One 64-byte window of the token chain, marking where tokens start
    * - parse
-     - Two token steps per cycle: read the summary at the parse position,
-       add the sequence length, read the next summary
+     - The first four marked tokens at the cursor become sequence headers
    * - fetch
      - Offsets and match-length extensions, running output count, format
        checks, push to the sequence queue
    * - schedule
-     - Up to 32 bytes from the head sequence and the next one, greedily
+     - Up to 32 bytes from up to four sequences, greedily
    * - lanes
      - Literal lanes from the stream buffer, copy sources per lane,
-       history RAM read
+       history RAM reads
    * - gather
-     - Two-pass gather, write into the recent lines
+     - Literals and far copies, then one pass per sequence slot for
+       short-distance copies, write into the recent lines
    * - write-back
      - Completed line to the history RAM and the line store, or straight
        to the output register
 
 With the input at full rate, a line leaves the decoder about C(p) + 7
-cycles after the first beat, where p is its last byte. The parse stage
-keeps up with two sequences per cycle because every
-sequence length comes from a table. The table entry for position j is
-computed from bytes j and j+1 only, and a sequence is parsed this way
-when it is complete in the buffer and its literal run is below 128 bytes.
+cycles after the first beat, where p is its last byte.
+
+Finding the tokens
+------------------
+
+A parser that steps from token to token has to read a sequence's header
+before it knows where the next one starts, and four such steps do not fit
+in a cycle. We split the work instead. The marker walks the token chain
+ahead of the parser, one 64-byte window of the stream per cycle, and sets a
+mark bit at every position where a token starts. The parser then takes the
+first four marks at its cursor. Neither loop reads a position out of the
+512-byte buffer.
+
+The marker can cover a window in one cycle because the stream buffer has
+already done most of the walk. A sequence takes at least three bytes, so an
+8-byte group holds at most three tokens. For every position the buffer
+keeps the chain that a token there would start inside its group: the marks
+it sets in the group and the window offset where it leaves. The marker then
+takes the window's eight groups in order. It carries the position one-hot,
+so each step is an AND-OR of the group's eight chains with the carried
+bits, with no compare or add. For example, a token at window offset
+2 with a 3-byte sequence (LL = 0, match nibble below 15) leads to offsets 5
+and then, say, 9. The group chain at offset 2 marks 2 and 5 and leaves at
+9, and the next step takes the group chain at offset 9.
+
+The walk holds at the first token whose header bytes (the token and, with
+a literal-length extension, the next byte) have not arrived, and takes that
+window again in the next cycle. The mark bits only ever hold final marks.
+The walk writes nothing at or beyond its hold position, a window's bits are
+cleared a cycle after the cursor leaves it, and all of them are cleared when
+the chain restarts, so the pick needs no compare against the walk's
+progress. The marker stays at most six windows ahead of the parser's
+cursor, so a mark slot is never reused under it.
+
+Each position also carries its class against the bytes written so far:
+complete, final (the literals end exactly at the stream end), open (a
+long literal run whose tail has not arrived), a literal length with more
+than one extension byte, or an error. The classes are worked out from the
+buffer's next state. The pick works out how many of its four tokens the
+parser will take from the same classes, beside the find-first-four rather
+than behind it, and moves the cursor with that count. An assertion checks
+that the parser's own count agrees.
+
+Slow paths
+----------
+
 A sequence with a literal run of 32 bytes or more whose offset has not yet
 arrived is queued open. The scheduler then emits its literals as they
 arrive, and the parser closes the entry once the offset and match length
-are in. Literal and match lengths with more than one extension byte are
-summed 16 extension bytes per cycle. A match-length extension of 255 is
-only noticed in the fetch stage (matches of 274 bytes or more, which the
-shaped streams never contain), so the parse stage's work of that cycle is
-discarded and parsing resumes after the extension.
+are in. Literal runs of 128 bytes or more always go this way, because
+their tail may not fit in the buffer.
+
+Literal and match lengths with more than one extension byte are summed 16
+extension bytes per cycle. The marker cannot see past a literal length of
+270 bytes or more, so it stops on such a token, and the parser names the
+next token position once the length is summed. A match-length extension
+of 255 is only noticed in the fetch stage (matches of 274 bytes or more,
+which the shaped streams never contain). By then the marker has walked on
+with a wrong sequence length, so the parse stage's work of that cycle is
+discarded, the marks are flushed, and marking resumes after the extension.
 
 Copies
 ------
 
-Each cycle covers up to four lane ranges: the current sequence's
-literals, its match, the next sequence's literals and its match. Match
-lane i copies output byte o + i - d, where o is the cycle's first output
-position and d the offset.
+Each cycle covers up to eight lane ranges, the literals and the match of
+each of up to four sequences. Match lane i copies output byte o + i - d,
+where o is the cycle's first output position and d the offset.
 
 * For d of 32 or more the source range lies entirely before o. It is read
   from the four recent lines in flops when it is within three lines of the
@@ -218,17 +270,18 @@ position and d the offset.
   lane of the match. The (j mod d) values come from a 32 by 32 constant
   table built at elaboration.
 
-The gather works in two passes in one cycle. The first pass fills the
-literal lanes and the current sequence's match. The second fills the next
-sequence's match, which may copy lanes of the first pass. For example,
-literals ``ab`` followed by a match with d = 2 and length 6 give
-``abababab`` in one cycle, and a next sequence with d = 1 can copy the last
-of those lanes in the same cycle.
+The gather fills the literal lanes and every far copy first, because none
+of them depends on the cycle's own lanes. It then runs one pass per
+sequence slot for the copies with d below 32, in slot order, and each pass
+may copy lanes that an earlier pass produced. For example, literals ``ab``
+followed by a match with d = 2 and length 6 give ``abababab`` in one cycle,
+and a next sequence with d = 1 can copy the last of those lanes in the
+same cycle.
 
 The history RAM holds a chunk's 64 lines as 16 banks of 4-byte words, so
 any 32-byte range takes one word from each of at most 9 banks. It is written one
 whole line at a time, one cycle after the line completes, and it exists
-twice, once for each match of a cycle. A line leaves the recent lines
+four times, once for each sequence slot of a cycle. A line leaves the recent lines
 only after three more lines have been produced, at least six cycles
 later, so every byte the gather takes from the RAM has been written.
 
@@ -242,20 +295,23 @@ Storage
    * - Storage
      - Size
      - Kind
-   * - Stream buffer and header summaries
-     - 512 bytes, 512 summaries
+   * - Stream buffer, header summaries, classes and group chains
+     - 512 bytes, 512 of each
+     - Flops
+   * - Token marks
+     - 512 bits
      - Flops
    * - Recent lines
      - 256 bytes
      - Flops
-   * - History, two copies
-     - 2 × 16 banks of 64 × 32 bits
+   * - History, four copies
+     - 4 × 16 banks of 64 × 32 bits
      - ``rga_ram_1r1w``
    * - Line store
      - 64 × 512 bits
      - ``rga_ram_1r1w``
    * - Sequence queue
-     - 8 entries
+     - 16 entries
      - Flops
 
 Format errors
@@ -319,7 +375,8 @@ the first beat and no backpressure, and they measure the cycle each line
 is released against C(p) + 10 for its last byte. A watchdog fails any job
 that runs past 30,000 cycles. Assertions cover the handshakes, the job
 kind of each output, the order of fill lines, one host line per job, the
-stream buffer bound and the sequence queue bounds.
+stream buffer bound, the sequence queue bounds and the lane count of every
+cycle plan.
 
 .. list-table:: Results (``make test-lzd``)
    :header-rows: 1
@@ -336,7 +393,7 @@ stream buffer bound and the sequence queue bounds.
      - 0 or more
    * - Lines later than C(p) + 10, lz4 library streams at full rate
        (6,144 lines)
-     - 0 (worst margin 0)
+     - 0 (worst margin 1)
      - none, figure only
    * - Lines later than C(p) + 10, directed streams at full rate
        (1,792 lines)
@@ -362,21 +419,58 @@ Timing
 
 These are the paths we expect to be longest at 450 MHz.
 
-* Parse recurrence: two reads of a 512-entry summary table by a computed
-  position and two 14-bit adds per cycle.
-* Gather: a 256-byte window read of the recent lines, two 64-to-1 byte
-  selections and the write rotation back into the recent lines, in one
-  cycle, because a copy with offset 1 needs the previous cycle's last byte.
-* Schedule: remaining-length subtract, two compares and the two-entry pop
-  feeding back through the queue read.
+* Marker recurrence: the window select, eight AND-OR steps on the one-hot
+  position, the hold search over 64 marks and the next entry. Each entry
+  bit is one AND-OR over the entries of the earlier groups, because a group
+  chain always leaves its own group.
+* Pick recurrence: the cursor's two windows of marks, the count of marks
+  before every position in seven doubling steps, the position of the first
+  token that stops the parse step, and the cursor select.
+* Stream input: the beat rotation, the header summary, the token class and
+  the group chain of every position, all in the cycle the beat is
+  accepted. This assumes that the beat comes straight from a register.
+* Gather: a 256-byte window read of the recent lines, four 64-to-1 byte
+  selections in series and the write rotation back into the recent lines,
+  in one cycle, because a copy with offset 1 needs the previous cycle's
+  last byte.
+* Schedule: four remaining-length compares in series and the four-entry
+  pop feeding back through the queue read.
 * Fetch: three byte reads from the stream buffer per sequence feeding a
-  chained output count and its compares.
+  chained output count over four sequences and its compares.
 
-Each stage module has been synthesized alone with ``syn/synth_unit.sh``
-(Yosys and ABC, ASAP7 slow corner, no buffering) and timed with OpenSTA.
-Only the scheduler gives a usable figure so far, 429 ps of slack on its
-own recurrence. It had -494 ps until the plan register's enable was moved
-off the late fire decision. The parse, lanes and gather stages are
-dominated by select nets with hundreds of loads, which only placement-based
-buffering can judge, so their timing is still open.
+Neither recurrence of the token search reads a position out of the
+512-byte buffer, which was the limit of the earlier parser (two such reads
+per cycle, 419 ps short before placement).
+
+The marker alone, and the pick with the parse and fetch stages, have been
+synthesized with ``syn/synth.sh`` (Yosys and ABC, ASAP7 slow corner) and
+timed in OpenROAD after pre-placement buffering, with a fifth of the period
+on every port. Timing is not closed.
+
+.. list-table:: Slack at 450 MHz before placement
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Path
+     - Slack
+     - Block
+   * - Marker, window register to mark bits
+     - -221 ps
+     - marker, 16,426 cells
+   * - Fetch stage to parse state (format error and redirect)
+     - -572 ps
+     - pick, parse and fetch,
+       104,373 cells
+   * - Fetch stage to sequence queue entries (output)
+     - -747 ps
+     - same block
+   * - Pick cursor loop
+     - not among the five worst paths of any group
+     - same block
+
+The fetch stage's error and redirect can act one cycle later, with the
+parse stage dropping that cycle's work, and its output count can be formed
+as a prefix sum over the four slots. We have not done either yet. The
+marker's window select can move a cycle ahead, because the walk only holds
+its window or moves to the next one.
 

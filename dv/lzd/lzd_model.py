@@ -1,7 +1,7 @@
 """LZ4 block reference for the rga_lzd testbench: parser, cycle model and shaped encoder."""
 
 BYTES_PER_CYCLE = 32
-SEQUENCES_PER_CYCLE = 2
+SEQUENCES_PER_CYCLE = 4
 PIPELINE_CYCLES = 10
 SHAPE_SLACK_CYCLES = 4
 MATCH_MIN = 4
@@ -113,7 +113,7 @@ def parse_block(block, out_len):
 
 
 def cycle_model(lengths):
-    """C(p) for every output byte: 32 bytes and two sequences per cycle, greedy."""
+    """C(p) for every output byte: 32 bytes and four sequences per cycle, greedy."""
     cycles = []
     cycle = 1
     used = 0

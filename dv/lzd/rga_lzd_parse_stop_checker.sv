@@ -2,14 +2,14 @@
 module rga_lzd_parse_stop_checker
   import rga_lzd_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-    input logic           job_parse_clear,
-    input logic           job_parse_stop,
-    input logic     [1:0] parse_queue_push_f,
-    input lzd_seq_t [1:0] parse_queue_entry_f,
-    input logic           parse_queue_close_f,
-    input logic           parse_queue_close_error_f
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 job_parse_clear,
+    input logic                 job_parse_stop,
+    input logic     [SLOTS-1:0] parse_queue_push_f,
+    input lzd_seq_t [SLOTS-1:0] parse_queue_entry_f,
+    input logic                 parse_queue_close_f,
+    input logic                 parse_queue_close_error_f
 );
 
   logic error_queued_now;
@@ -19,9 +19,12 @@ module rga_lzd_parse_stop_checker
   // Read by the testbench summary, so that a run with no format error is caught
   int unsigned format_errors;
 
-  assign error_queued_now = (parse_queue_push_f[0] && parse_queue_entry_f[0].error) ||
-      (parse_queue_push_f[1] && parse_queue_entry_f[1].error) ||
-      (parse_queue_close_f && parse_queue_close_error_f);
+  always_comb begin
+    error_queued_now = parse_queue_close_f && parse_queue_close_error_f;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      error_queued_now = error_queued_now || (parse_queue_push_f[slot] && parse_queue_entry_f[slot].error);
+    end
+  end
   assign queue_write = (parse_queue_push_f != '0) || parse_queue_close_f;
 
   // First format error of the job

@@ -113,11 +113,11 @@ module rga_lzd_tb;
   always @(negedge clk) begin
     if ($test$plusargs("trace_cycles") && job_live) begin
       $display(
-          "c%0d in=%0d/%0d wp=%0d rel=%0d pp=%0d st=%0d q=%0d fire=%0d pos=%0d la=%0d ma=%0d lb=%0d mb=%0d",
+          "c%0d in=%0d/%0d wp=%0d rel=%0d mk=%0d cur=%0d take=%0d st=%0d q=%0d fire=%0d pos=%0d lanes=%0d pop=%0d",
           cycle - first_beat_cycle, integ_lzd_beat_valid, lzd_integ_beat_ready,
-          dut.stream_write_pos, dut.release_pos, dut.parse.parse_pos_p, dut.parse.state_p,
-          dut.queue_count, dut.sched.fire, dut.sched.out_pos_sc, dut.sched.lit_a,
-          dut.sched.take_a - dut.sched.lit_a, dut.sched.lit_b, dut.sched.take_b - dut.sched.lit_b);
+          dut.stream_write_pos, dut.release_pos, dut.mark_pick_limit_mk, dut.pick_parse_cursor,
+          dut.parse_pick_take, dut.parse.state_p, dut.queue_count, dut.sched.fire,
+          dut.sched.out_pos_sc, dut.sched.total_take, dut.sched_queue_pop);
     end
   end
 

@@ -4,7 +4,7 @@ MATCH_MAX = 258
 LAST_LITERALS = 5
 MFLIMIT = 12
 BYTES_PER_CYCLE = 32
-SEQUENCES_PER_CYCLE = 2
+SEQUENCES_PER_CYCLE = 4
 SHAPE_SLACK_CYCLES = 4
 MAX_OFFSET_4K = 4095
 
@@ -95,7 +95,7 @@ def rule_errors(block, size, max_offset):
 
 
 class CycleModel:
-    """The decoder cycle model: greedy, 32 bytes and two sequences per cycle."""
+    """The decoder cycle model: greedy, 32 bytes and four sequences per cycle."""
 
     def __init__(self):
         self.cycle = 0

@@ -137,19 +137,19 @@ def test_mode_rule():
 
 def test_cycle_model():
     model = rga_lz4.CycleModel()
-    expect([model.advance(n) for n in (40, 8, 8, 8)] == [2, 2, 3, 3], "cycle model: 40, 8, 8, 8")
+    expect([model.advance(n) for n in (40, 8, 8, 8)] == [2, 2, 2, 2], "cycle model: 40, 8, 8, 8")
     model = rga_lz4.CycleModel()
-    expect([model.advance(n) for n in (4,) * 6] == [1, 1, 2, 2, 3, 3], "two sequences per cycle")
+    expect([model.advance(n) for n in (4,) * 6] == [1, 1, 1, 1, 2, 2], "four sequences per cycle")
     model = rga_lz4.CycleModel()
     expect([model.advance(n) for n in (31, 1, 1)] == [1, 1, 2], "32 bytes per cycle")
     model = rga_lz4.CycleModel()
-    expect([model.advance(n) for n in (40, 4, 4, 30)] == [2, 2, 3, 4], "worked example 40, 4, 4, 30")
+    expect([model.advance(n) for n in (40, 4, 4, 30)] == [2, 2, 2, 3], "worked example 40, 4, 4, 30")
 
     # Shaping decisions of the worked example: a run of 4-byte matches
     model = rga_lz4.CycleModel()
     pending = 0
     decisions = []
-    for _ in range(19):
+    for _ in range(45):
         if model.allows(pending + 4):
             model.advance(pending + 4)
             pending = 0
@@ -157,7 +157,7 @@ def test_cycle_model():
         else:
             pending += 4
             decisions.append("literals")
-    expected = ["match"] * 12 + ["literals"] * 4 + ["match"] * 2 + ["literals"]
+    expected = ["match"] * 36 + ["literals"] * 4 + ["match"] * 4 + ["literals"]
     expect(decisions == expected, "shaping decisions of the worked example")
 
     # The byte-by-byte form of the model, against our sequence-at-a-time one
@@ -166,7 +166,7 @@ def test_cycle_model():
         while seq < len(sizes):
             cycle += 1
             room, used = 32, 0
-            while room and used < 2 and seq < len(sizes):
+            while room and used < 4 and seq < len(sizes):
                 take = min(room, sizes[seq] - offset)
                 cycles += [cycle] * take
                 room, offset, used = room - take, offset + take, used + 1

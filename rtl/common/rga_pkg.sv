@@ -118,7 +118,7 @@ package rga_pkg;
 
   // LZ4 decoder cycle model and stream shaping
   localparam int unsigned LZD_BYTES_PER_CYCLE = 32;
-  localparam int unsigned LZD_SEQUENCES_PER_CYCLE = 2;
+  localparam int unsigned LZD_SEQUENCES_PER_CYCLE = 4;
   localparam int unsigned LZD_PIPELINE_CYCLES = 10;
   localparam int unsigned SHAPE_SLACK_CYCLES = 4;
 

@@ -366,12 +366,30 @@ module rga_lzc
       .lzc_enc_side(lzc_enc_side)
   );
 
-  // Deflate histograms
+  // Deflate histograms. The final beat is registered first, because the lane
+  // rewrite and the symbol counters do not fit in one cycle together.
+  logic hist_beat_valid_h;
+  rga_pkg::lz_beat_t hist_beat_h;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_beat_valid_h <= 1'b0;
+    end else begin
+      hist_beat_valid_h <= out_final_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_final_valid) begin
+      hist_beat_h <= out_final_beat;
+    end
+  end
+
   rga_lzc_hist hist (
       .clk(clk),
       .rst_n(rst_n),
-      .beat_valid(out_final_valid),
-      .beat(out_final_beat),
+      .beat_valid(hist_beat_valid_h),
+      .beat(hist_beat_h),
       .enc_lzc_hist_read(enc_lzc_hist_read),
       .enc_lzc_hist_addr(enc_lzc_hist_addr),
       .lzc_enc_hist_counts(lzc_enc_hist_counts),

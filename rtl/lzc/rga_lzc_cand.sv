@@ -1,7 +1,8 @@
 // Match candidate per lane for both streams: the shortest distance whose
-// column matches the 8 bytes from the lane, looking into the next beat. The
-// 1 KB stream takes it only when it stays inside the lane's own 1 KB chunk;
-// no longer distance can then qualify, because the shortest one does not.
+// column matches the 8 bytes from the lane, looking into the next beat, or
+// failing that the shortest one that matches at least 5 bytes. The 1 KB
+// stream takes it only when it stays inside the lane's own 1 KB chunk; no
+// longer distance can then qualify, because the shortest one does not.
 module rga_lzc_cand
   import rga_lzc_pkg::*;
 (
@@ -29,30 +30,71 @@ module rga_lzc_cand
     end
   end
 
-  // Shortest distance matching all 8 bytes
+  // Shortest distance matching all 8 bytes, and the shortest matching the
+  // first 5, 6 and 7
+  localparam int unsigned SHORT_RUNS = LANES - PARSE_MIN_LEN;
+
   logic [LANES-1:0][COLUMNS-1:0] run_columns_s8;
+  logic [LANES-1:0][SHORT_RUNS-1:0][COLUMNS-1:0] short_columns_s8;
+  logic [LANES-1:0] long_found_s8;
+  logic [LANES-1:0][COLUMN_WIDTH-1:0] long_column_s8;
+  logic [LANES-1:0] short_found_s8;
+  logic [LANES-1:0][COLUMN_WIDTH-1:0] short_column_s8;
   logic [LANES-1:0] run_found_s8;
   logic [LANES-1:0][COLUMN_WIDTH-1:0] run_column_s8;
+  logic [LANES-1:0][CAND_LEN_WIDTH-1:0] run_len_s8;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     always_comb begin
-      run_columns_s8[lane] = '1;
-      for (int offset = 0; offset < PARSE_MIN_LEN; offset++) begin
-        run_columns_s8[lane] = run_columns_s8[lane] & column_hits_s8[lane+offset];
+      logic [COLUMNS-1:0] running;
+      running = '1;
+      short_columns_s8[lane] = '0;
+      for (int offset = 0; offset < LANES; offset++) begin
+        running = running & column_hits_s8[lane+offset];
+        if (offset >= PARSE_MIN_LEN - 1 && offset < LANES - 1) begin
+          short_columns_s8[lane][offset-(PARSE_MIN_LEN-1)] = running;
+        end
       end
+      run_columns_s8[lane] = running;
     end
 
     rga_lzc_first #(
         .WIDTH(COLUMNS)
     ) shortest (
         .first_bits (run_columns_s8[lane]),
-        .first_found(run_found_s8[lane]),
-        .first_index(run_column_s8[lane])
+        .first_found(long_found_s8[lane]),
+        .first_index(long_column_s8[lane])
     );
+
+    rga_lzc_first #(
+        .WIDTH(COLUMNS)
+    ) shortest_short (
+        .first_bits (short_columns_s8[lane][0]),
+        .first_found(short_found_s8[lane]),
+        .first_index(short_column_s8[lane])
+    );
+
+    // Length of the short candidate: how many of the longer runs its column
+    // is also in
+    always_comb begin
+      run_len_s8[lane] = CAND_LEN_WIDTH'(PARSE_MIN_LEN);
+      for (int extra = 1; extra < SHORT_RUNS; extra++) begin
+        if (short_columns_s8[lane][extra][short_column_s8[lane]]) begin
+          run_len_s8[lane] = CAND_LEN_WIDTH'(PARSE_MIN_LEN + extra);
+        end
+      end
+      if (long_found_s8[lane]) begin
+        run_len_s8[lane] = CAND_LEN_WIDTH'(LANES);
+      end
+    end
+
+    assign run_found_s8[lane] = long_found_s8[lane] || short_found_s8[lane];
+    assign run_column_s8[lane] = long_found_s8[lane] ? long_column_s8[lane] : short_column_s8[lane];
   end
 
   logic [LANES-1:0] run_found_s9;
   logic [LANES-1:0][COLUMN_WIDTH-1:0] run_column_s9;
+  logic [LANES-1:0][CAND_LEN_WIDTH-1:0] run_len_s9;
   dist_t far_dist_s9;
   beat_info_t beat_info_s9;
 
@@ -60,6 +102,7 @@ module rga_lzc_cand
     if (pipe_advance) begin
       run_found_s9  <= run_found_s8;
       run_column_s9 <= run_column_s8;
+      run_len_s9    <= run_len_s8;
       far_dist_s9   <= far_dist_s8;
       beat_info_s9  <= beat_info_s8;
     end
@@ -82,7 +125,7 @@ module rga_lzc_cand
       cand_1k_s9[lane] = '0;
       if (run_found_s9[lane]) begin
         cand_4k_s9[lane] = '{
-            len: CAND_LEN_WIDTH'(PARSE_MIN_LEN),
+            len: run_len_s9[lane],
             distance: distance,
             column: run_column_s9[lane]
         };

@@ -38,10 +38,11 @@ package rga_lzc_pkg;
   // Shaping model cycle counter
   localparam int unsigned SHAPE_CYCLE_WIDTH = 9;
 
-  // The parsers start a match only where all 8 lookahead bytes match. Under the
-  // decoder cycle model a short sequence costs a decoder cycle that the
-  // shaping slack soon runs out of, so short matches would mostly be undone.
-  localparam int unsigned PARSE_MIN_LEN = LANES;
+  // A candidate that matches all 8 lookahead bytes wins over a shorter
+  // distance that matches fewer. Below that a match needs 5 bytes, because a
+  // 4-byte match at the shortest distance so often blocks a longer one behind
+  // it that it costs more than it saves.
+  localparam int unsigned PARSE_MIN_LEN = 5;
 
   typedef logic [POS_WIDTH-1:0] pos_t;
   typedef logic [rga_pkg::MATCH_DIST_WIDTH-1:0] dist_t;

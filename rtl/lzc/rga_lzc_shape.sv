@@ -25,19 +25,21 @@ module rga_lzc_shape
   localparam int unsigned SLACK = rga_pkg::SHAPE_SLACK_CYCLES;
   localparam int unsigned CYCLE_SHIFT = $clog2(BYTES_PER_CYCLE);
   localparam int unsigned SIZE_WIDTH = POS_WIDTH + 1;
+  localparam int unsigned SEQUENCE_COUNT_WIDTH = $clog2(SEQUENCES_PER_CYCLE + 1);
 
   typedef logic [SHAPE_CYCLE_WIDTH-1:0] cycle_t;
   typedef logic [SIZE_WIDTH-1:0] size_t;
+  typedef logic [SEQUENCE_COUNT_WIDTH-1:0] sequence_count_t;
 
   // Model decoder after the last kept sequence. The open cycle ends at
   // boundary, and ceil((boundary - base) / 32) is kept beside it.
   typedef struct packed {
-    cycle_t     cycle;
-    size_t      boundary;
-    cycle_t     boundary_cycles;
-    logic [1:0] sequences;
-    size_t      last_end;
-    cycle_t     last_end_cycles;
+    cycle_t          cycle;
+    size_t           boundary;
+    cycle_t          boundary_cycles;
+    sequence_count_t sequences;
+    size_t           last_end;
+    cycle_t          last_end_cycles;
   } model_t;
 
   typedef struct packed {
@@ -68,10 +70,10 @@ module rga_lzc_shape
     };
   endfunction
 
-  // A new cycle opens when the last one is full or has its two sequences
+  // A new cycle opens when the last one is full or has all its sequences
   function automatic model_t open_cycle(input model_t model);
     open_cycle = model;
-    if (model.last_end == model.boundary || model.sequences == 2'(SEQUENCES_PER_CYCLE)) begin
+    if (model.last_end == model.boundary || model.sequences == sequence_count_t'(SEQUENCES_PER_CYCLE)) begin
       open_cycle.cycle = model.cycle + 1'b1;
       open_cycle.boundary = model.last_end + size_t'(BYTES_PER_CYCLE);
       open_cycle.boundary_cycles = model.last_end_cycles + 1'b1;
@@ -96,7 +98,7 @@ module rga_lzc_shape
     whole.cycle = opened.cycle + steps;
     whole.boundary = opened.boundary + (size_t'(steps) << CYCLE_SHIFT);
     whole.boundary_cycles = opened.boundary_cycles + steps;
-    whole.sequences = (steps == '0) ? opened.sequences + 1'b1 : 2'd1;
+    whole.sequences = (steps == '0) ? opened.sequences + 1'b1 : sequence_count_t'(1);
     whole.last_end = finish;
     whole.last_end_cycles = finish_cycles;
 
@@ -107,7 +109,7 @@ module rga_lzc_shape
     part.cycle = whole.cycle - 1'b1;
     part.boundary = cut;
     part.boundary_cycles = whole.boundary_cycles - 1'b1;
-    part.sequences = 2'd1;
+    part.sequences = sequence_count_t'(1);
     part.last_end = cut;
     part.last_end_cycles = whole.boundary_cycles - 1'b1;
 

@@ -1,6 +1,8 @@
 -f rtl/common/common.f
 rtl/lzd/rga_lzd_pkg.sv
 rtl/lzd/rga_lzd_stream.sv
+rtl/lzd/rga_lzd_mark.sv
+rtl/lzd/rga_lzd_pick.sv
 rtl/lzd/rga_lzd_parse.sv
 rtl/lzd/rga_lzd_seq_queue.sv
 rtl/lzd/rga_lzd_sched.sv

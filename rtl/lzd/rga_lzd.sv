@@ -1,8 +1,9 @@
 // LZ4 decoder, one block per job at 32 output bytes per cycle
 //
-// Compressed bytes go into a stream buffer, a parser turns them into sequences
-// two per cycle, and an executor emits each cycle up to 32 bytes from at most
-// two sequences, copying matches from four recent lines in flops or from a 4 KB
+// Compressed bytes go into a stream buffer, a marker walks the token chain one
+// 64-byte window per cycle, and a parser turns the marked tokens into sequences
+// four per cycle. An executor emits each cycle up to 32 bytes from at most four
+// sequences, copying matches from four recent lines in flops or from a 4 KB
 // banked history RAM. Lines are kept until the CRC segments they depend on have
 // passed, so the decode itself never waits for a verdict. While no job is
 // active every stage is held clear.
@@ -84,9 +85,10 @@ module rga_lzd
 
   // Stream buffer
   byte_t [STREAM_BYTES-1:0] stream_data;
-  lzd_head_t [STREAM_BYTES-1:0] stream_parse_head_hd;
-  pos_t stream_parse_write_pos_hd;
-  logic stream_parse_total_known_hd;
+  lzd_head_t [STREAM_BYTES-1:0] stream_head;
+  lzd_class_t [STREAM_BYTES-1:0] stream_class;
+  lzd_jump_t [STREAM_BYTES-1:0] stream_jump;
+  logic stream_total_known;
   pos_t stream_total_pos;
   logic [SEGMENTS-1:0] stream_seg_end_valid;
   pos_t [SEGMENTS-1:0] stream_seg_end_pos;
@@ -98,23 +100,74 @@ module rga_lzd
       .in_stream_write(stream_write),
       .in_stream_beat(integ_lzd_beat),
       .stream_data(stream_data),
-      .stream_parse_head_hd(stream_parse_head_hd),
+      .stream_head(stream_head),
+      .stream_class(stream_class),
+      .stream_jump(stream_jump),
       .stream_write_pos(stream_write_pos),
-      .stream_parse_write_pos_hd(stream_parse_write_pos_hd),
-      .stream_parse_total_known_hd(stream_parse_total_known_hd),
+      .stream_total_known(stream_total_known),
       .stream_total_pos(stream_total_pos),
       .stream_seg_end_valid(stream_seg_end_valid),
       .stream_seg_end_pos(stream_seg_end_pos)
   );
 
+  // Token marks and picks
+  logic [WINDOWS-1:0][WINDOW_BYTES-1:0] mark_pick_marks_mk;
+  pos_t mark_pick_limit_mk;
+  window_t pick_mark_window;
+  logic parse_mark_flush;
+  logic parse_mark_resume;
+  pos_t parse_mark_resume_pos;
+  slot_count_t parse_pick_take;
+  logic parse_pick_enable;
+  slot_count_t pick_parse_take;
+  lzd_pick_t [SLOTS-1:0] pick_parse_token;
+  logic pick_parse_waiting;
+  pos_t pick_parse_cursor;
+
+  rga_lzd_mark mark (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_mark_clear(job_clear),
+      .stream_head(stream_head),
+      .stream_jump(stream_jump),
+      .stream_write_pos(stream_write_pos),
+      .stream_total_known(stream_total_known),
+      .stream_total_pos(stream_total_pos),
+      .pick_mark_window(pick_mark_window),
+      .parse_mark_flush(parse_mark_flush),
+      .parse_mark_resume(parse_mark_resume),
+      .parse_mark_resume_pos(parse_mark_resume_pos),
+      .mark_pick_marks_mk(mark_pick_marks_mk),
+      .mark_pick_limit_mk(mark_pick_limit_mk)
+  );
+
+  rga_lzd_pick pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_pick_clear(job_clear),
+      .stream_head(stream_head),
+      .stream_class(stream_class),
+      .mark_pick_marks_mk(mark_pick_marks_mk),
+      .mark_pick_limit_mk(mark_pick_limit_mk),
+      .parse_mark_flush(parse_mark_flush),
+      .parse_mark_resume(parse_mark_resume),
+      .parse_mark_resume_pos(parse_mark_resume_pos),
+      .parse_pick_enable(parse_pick_enable),
+      .pick_mark_window(pick_mark_window),
+      .pick_parse_take(pick_parse_take),
+      .pick_parse_token(pick_parse_token),
+      .pick_parse_waiting(pick_parse_waiting),
+      .pick_parse_cursor(pick_parse_cursor)
+  );
+
   // Parser and sequence queue
   logic [SEQ_COUNT_WIDTH-1:0] queue_count;
-  logic [1:0] parse_queue_push_f;
-  lzd_seq_t [1:0] parse_queue_entry_f;
+  logic [SLOTS-1:0] parse_queue_push_f;
+  lzd_seq_t [SLOTS-1:0] parse_queue_entry_f;
   logic parse_queue_close_f;
   lzd_close_t parse_queue_close_data_f;
-  logic [1:0] sched_queue_pop;
-  lzd_seq_t [1:0] queue_sched_head;
+  slot_count_t sched_queue_pop;
+  lzd_seq_t [SLOTS-1:0] queue_sched_head;
 
   rga_lzd_parse parse (
       .clk(clk),
@@ -123,13 +176,19 @@ module rga_lzd
       .job_parse_stop(job_stop),
       .job_parse_chunk_len(job.chunk_len),
       .stream_data(stream_data),
-      .stream_parse_head_hd(stream_parse_head_hd),
       .stream_write_pos(stream_write_pos),
-      .stream_parse_write_pos_hd(stream_parse_write_pos_hd),
-      .stream_parse_total_known_hd(stream_parse_total_known_hd),
+      .stream_total_known(stream_total_known),
       .stream_total_pos(stream_total_pos),
       .stream_seg_end_valid(stream_seg_end_valid),
       .stream_seg_end_pos(stream_seg_end_pos),
+      .pick_parse_token(pick_parse_token),
+      .pick_parse_waiting(pick_parse_waiting),
+      .pick_parse_cursor(pick_parse_cursor),
+      .parse_pick_take(parse_pick_take),
+      .parse_pick_enable(parse_pick_enable),
+      .parse_mark_flush(parse_mark_flush),
+      .parse_mark_resume(parse_mark_resume),
+      .parse_mark_resume_pos(parse_mark_resume_pos),
       .queue_parse_count(queue_count),
       .parse_queue_push_f(parse_queue_push_f),
       .parse_queue_entry_f(parse_queue_entry_f),
@@ -171,8 +230,7 @@ module rga_lzd
   );
 
   logic [BANKS-1:0] lanes_history_read;
-  logic [HISTORY_ROW_WIDTH-1:0] lanes_history_row_a[BANKS];
-  logic [HISTORY_ROW_WIDTH-1:0] lanes_history_row_b[BANKS];
+  logic [SLOTS-1:0][BANKS-1:0][HISTORY_ROW_WIDTH-1:0] lanes_history_row;
   logic lanes_gather_valid_ln;
   logic lanes_gather_error_ln;
   logic lanes_gather_last_ln;
@@ -180,12 +238,9 @@ module rga_lzd
   lane_count_t lanes_gather_count_ln;
   seg_t lanes_gather_line_seg_ln;
   byte_t [LANES-1:0] lanes_gather_literal_ln;
-  lzd_lane_sel_t [LANES-1:0] lanes_gather_first_sel_ln;
-  lzd_lane_sel_t [LANES-1:0] lanes_gather_second_sel_ln;
-  logic [RECENT_INDEX_WIDTH-1:0] lanes_gather_far_base_a_ln;
-  logic [RECENT_INDEX_WIDTH-1:0] lanes_gather_far_base_b_ln;
-  logic [LANES-1:0] lanes_gather_far_recent_a_ln;
-  logic [LANES-1:0] lanes_gather_far_recent_b_ln;
+  lzd_lane_sel_t [LANES-1:0] lanes_gather_sel_ln;
+  logic [SLOTS-1:0][RECENT_INDEX_WIDTH-1:0] lanes_gather_far_base_ln;
+  logic [SLOTS-1:0][LANES-1:0] lanes_gather_far_recent_ln;
 
   rga_lzd_lanes lanes (
       .clk(clk),
@@ -197,8 +252,7 @@ module rga_lzd
       .stream_seg_end_valid(stream_seg_end_valid),
       .stream_seg_end_pos(stream_seg_end_pos),
       .lanes_history_read(lanes_history_read),
-      .lanes_history_row_a(lanes_history_row_a),
-      .lanes_history_row_b(lanes_history_row_b),
+      .lanes_history_row(lanes_history_row),
       .lanes_stream_release_pos_ln(release_pos),
       .lanes_gather_valid_ln(lanes_gather_valid_ln),
       .lanes_gather_error_ln(lanes_gather_error_ln),
@@ -207,12 +261,9 @@ module rga_lzd
       .lanes_gather_count_ln(lanes_gather_count_ln),
       .lanes_gather_line_seg_ln(lanes_gather_line_seg_ln),
       .lanes_gather_literal_ln(lanes_gather_literal_ln),
-      .lanes_gather_first_sel_ln(lanes_gather_first_sel_ln),
-      .lanes_gather_second_sel_ln(lanes_gather_second_sel_ln),
-      .lanes_gather_far_base_a_ln(lanes_gather_far_base_a_ln),
-      .lanes_gather_far_base_b_ln(lanes_gather_far_base_b_ln),
-      .lanes_gather_far_recent_a_ln(lanes_gather_far_recent_a_ln),
-      .lanes_gather_far_recent_b_ln(lanes_gather_far_recent_b_ln)
+      .lanes_gather_sel_ln(lanes_gather_sel_ln),
+      .lanes_gather_far_base_ln(lanes_gather_far_base_ln),
+      .lanes_gather_far_recent_ln(lanes_gather_far_recent_ln)
   );
 
   logic gather_out_line_valid_wb;
@@ -226,8 +277,7 @@ module rga_lzd
       .rst_n(rst_n),
       .job_gather_clear(job_clear),
       .lanes_history_read(lanes_history_read),
-      .lanes_history_row_a(lanes_history_row_a),
-      .lanes_history_row_b(lanes_history_row_b),
+      .lanes_history_row(lanes_history_row),
       .lanes_gather_valid_ln(lanes_gather_valid_ln),
       .lanes_gather_error_ln(lanes_gather_error_ln),
       .lanes_gather_last_ln(lanes_gather_last_ln),
@@ -235,12 +285,9 @@ module rga_lzd
       .lanes_gather_count_ln(lanes_gather_count_ln),
       .lanes_gather_line_seg_ln(lanes_gather_line_seg_ln),
       .lanes_gather_literal_ln(lanes_gather_literal_ln),
-      .lanes_gather_first_sel_ln(lanes_gather_first_sel_ln),
-      .lanes_gather_second_sel_ln(lanes_gather_second_sel_ln),
-      .lanes_gather_far_base_a_ln(lanes_gather_far_base_a_ln),
-      .lanes_gather_far_base_b_ln(lanes_gather_far_base_b_ln),
-      .lanes_gather_far_recent_a_ln(lanes_gather_far_recent_a_ln),
-      .lanes_gather_far_recent_b_ln(lanes_gather_far_recent_b_ln),
+      .lanes_gather_sel_ln(lanes_gather_sel_ln),
+      .lanes_gather_far_base_ln(lanes_gather_far_base_ln),
+      .lanes_gather_far_recent_ln(lanes_gather_far_recent_ln),
       .gather_out_line_valid_wb(gather_out_line_valid_wb),
       .gather_out_line_wb(gather_out_line_wb),
       .gather_out_abort_wb(gather_out_abort_wb),

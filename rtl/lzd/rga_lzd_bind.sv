@@ -22,5 +22,8 @@ bind rga_lzd rga_lzd_checker lzd_checker (
     .parse_queue_push_f(parse_queue_push_f),
     .sched_queue_pop(sched_queue_pop),
     .sched_lanes_valid_sc(sched_lanes_valid_sc),
-    .sched_lanes_plan_sc(sched_lanes_plan_sc)
+    .sched_lanes_plan_sc(sched_lanes_plan_sc),
+    .pick_parse_token(pick_parse_token),
+    .parse_pick_take(parse_pick_take),
+    .pick_parse_take(pick_parse_take)
 );

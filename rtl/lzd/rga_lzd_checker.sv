@@ -21,11 +21,16 @@ module rga_lzd_checker
     input pos_t                                     stream_write_pos,
     input pos_t                                     release_pos,
     input logic               [SEQ_COUNT_WIDTH-1:0] queue_count,
-    input logic               [                1:0] parse_queue_push_f,
-    input logic               [                1:0] sched_queue_pop,
+    input logic               [          SLOTS-1:0] parse_queue_push_f,
+    input slot_count_t                              sched_queue_pop,
     input logic                                     sched_lanes_valid_sc,
-    input lzd_plan_t                                sched_lanes_plan_sc
+    input lzd_plan_t                                sched_lanes_plan_sc,
+    input lzd_pick_t          [          SLOTS-1:0] pick_parse_token,
+    input slot_count_t                              parse_pick_take,
+    input slot_count_t                              pick_parse_take
 );
+
+  int unsigned plan_lanes;
 
   // Partners hold a request until it is taken
   job_held_a :
@@ -109,20 +114,52 @@ module rga_lzd_checker
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= SEQ_COUNT_WIDTH'(SEQ_QUEUE_DEPTH));
 
   queue_pop_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (32'(sched_queue_pop[0]) + 32'(sched_queue_pop[1])) <= 32'(queue_count));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(sched_queue_pop) <= 32'(queue_count));
 
   queue_push_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (32'(queue_count) + 32'(parse_queue_push_f[0]) + 32'(parse_queue_push_f[1])) <= SEQ_QUEUE_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) (32'(queue_count) + 32'($countones(
+      parse_queue_push_f
+  ))) <= SEQ_QUEUE_DEPTH);
 
+  // Pushes fill the lowest slots
   push_in_order_a :
-  assert property (@(posedge clk) disable iff (!rst_n) parse_queue_push_f[1] |-> parse_queue_push_f[0]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((parse_queue_push_f + 1'b1) & parse_queue_push_f) == '0);
+
+  // Picked tokens come in stream order, and the parser takes only those
+  logic picks_ordered;
+
+  always_comb begin
+    picks_ordered = 1'b1;
+    for (int slot = 1; slot < SLOTS; slot++) begin
+      if (pick_parse_token[slot].valid && (!pick_parse_token[slot-1].valid ||
+                                           pick_parse_token[slot].pos <= pick_parse_token[slot-1].pos)) begin
+        picks_ordered = 1'b0;
+      end
+    end
+  end
+
+  picks_ordered_a :
+  assert property (@(posedge clk) disable iff (!rst_n) picks_ordered);
+
+  take_offered_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      parse_pick_take != '0 |-> pick_parse_token[parse_pick_take-1'b1].valid);
+
+  // The pick's copy of the take, which moves the cursor, is the parser's
+  take_agrees_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_parse_take == parse_pick_take);
 
   // A cycle plan never exceeds the cycle model's limits
+  always_comb begin
+    plan_lanes = 0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      plan_lanes = plan_lanes + 32'(sched_lanes_plan_sc.slot[slot].lit) +
+          32'(sched_lanes_plan_sc.slot[slot].match);
+    end
+  end
+
   plan_width_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sched_lanes_valid_sc |-> (32'(sched_lanes_plan_sc.lit_a) + 32'(sched_lanes_plan_sc.match_a) +
-                                32'(sched_lanes_plan_sc.lit_b) + 32'(sched_lanes_plan_sc.match_b)) <= LANES);
+  assert property (@(posedge clk) disable iff (!rst_n) sched_lanes_valid_sc |-> plan_lanes <= LANES);
 
 endmodule

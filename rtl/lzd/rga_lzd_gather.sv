@@ -1,85 +1,71 @@
 // LZ4 decoder gather stage and history
 //
-// Builds the cycle's output bytes in two passes: the first fills the literal
-// lanes and the current sequence's match, the second the next sequence's
-// match, which may copy lanes the first pass produced. The bytes land in four
-// recent lines held in flops. A completed line is copied to the history RAM
-// one cycle later and handed to the line release.
+// Builds the cycle's output bytes: literal lanes and far copies first, then
+// one pass per sequence slot for the short-distance matches, each of which may
+// copy lanes an earlier pass produced. The bytes land in four recent lines held
+// in flops. A completed line is copied to the history RAM one cycle later and
+// handed to the line release.
 module rga_lzd_gather
   import rga_lzd_pkg::*;
 (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   job_gather_clear,
-    input  logic          [             BANKS-1:0] lanes_history_read,
-    input  logic          [ HISTORY_ROW_WIDTH-1:0] lanes_history_row_a         [BANKS],
-    input  logic          [ HISTORY_ROW_WIDTH-1:0] lanes_history_row_b         [BANKS],
-    input  logic                                   lanes_gather_valid_ln,
-    input  logic                                   lanes_gather_error_ln,
-    input  logic                                   lanes_gather_last_ln,
-    input  pos_t                                   lanes_gather_out_pos_ln,
-    input  lane_count_t                            lanes_gather_count_ln,
-    input  seg_t                                   lanes_gather_line_seg_ln,
-    input  byte_t         [             LANES-1:0] lanes_gather_literal_ln,
-    input  lzd_lane_sel_t [             LANES-1:0] lanes_gather_first_sel_ln,
-    input  lzd_lane_sel_t [             LANES-1:0] lanes_gather_second_sel_ln,
-    input  logic          [RECENT_INDEX_WIDTH-1:0] lanes_gather_far_base_a_ln,
-    input  logic          [RECENT_INDEX_WIDTH-1:0] lanes_gather_far_base_b_ln,
-    input  logic          [             LANES-1:0] lanes_gather_far_recent_a_ln,
-    input  logic          [             LANES-1:0] lanes_gather_far_recent_b_ln,
-    output logic                                   gather_out_line_valid_wb,
-    output lzd_out_line_t                          gather_out_line_wb,
-    output logic                                   gather_out_abort_wb,
-    output logic          [                   6:0] gather_out_abort_line_wb,
-    output logic                                   gather_out_final_wb
+    input logic clk,
+    input logic rst_n,
+    input logic job_gather_clear,
+    input logic [BANKS-1:0] lanes_history_read,
+    input logic [SLOTS-1:0][BANKS-1:0][HISTORY_ROW_WIDTH-1:0] lanes_history_row,
+    input logic lanes_gather_valid_ln,
+    input logic lanes_gather_error_ln,
+    input logic lanes_gather_last_ln,
+    input pos_t lanes_gather_out_pos_ln,
+    input lane_count_t lanes_gather_count_ln,
+    input seg_t lanes_gather_line_seg_ln,
+    input byte_t [LANES-1:0] lanes_gather_literal_ln,
+    input lzd_lane_sel_t [LANES-1:0] lanes_gather_sel_ln,
+    input logic [SLOTS-1:0][RECENT_INDEX_WIDTH-1:0] lanes_gather_far_base_ln,
+    input logic [SLOTS-1:0][LANES-1:0] lanes_gather_far_recent_ln,
+    output logic gather_out_line_valid_wb,
+    output lzd_out_line_t gather_out_line_wb,
+    output logic gather_out_abort_wb,
+    output logic [6:0] gather_out_abort_line_wb,
+    output logic gather_out_final_wb
 );
 
   localparam int unsigned LINE_BYTES = rga_pkg::LINE_BYTES;
 
   logic [RECENT_BYTES*8-1:0] recent_ga;
-  logic [BANKS-1:0][BANK_BYTES*8-1:0] history_data_a;
-  logic [BANKS-1:0][BANK_BYTES*8-1:0] history_data_b;
+  logic [SLOTS-1:0][BANKS-1:0][BANK_BYTES*8-1:0] history_data;
 
   logic line_done_wb;
   logic [5:0] line_index_wb;
   seg_t line_seg_wb;
 
   // ---------------------------------------------------------------------------
-  // History RAM, written a whole line at a time
+  // History RAM, written a whole line at a time, one copy per sequence slot
 
   logic [BANK_BYTES*8-1:0] history_write_word[BANKS];
   rga_pkg::line_data_t line_data_wb;
 
   assign line_data_wb = recent_ga[line_index_wb[1:0]*LINE_BYTES*8+:LINE_BYTES*8];
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_history
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     assign history_write_word[bank] = line_data_wb[bank*BANK_BYTES*8+:BANK_BYTES*8];
+  end
 
-    rga_ram_1r1w #(
-        .DEPTH(HISTORY_LINES),
-        .WIDTH(BANK_BYTES * 8)
-    ) history_a (
-        .clk(clk),
-        .ram_read(lanes_history_read[bank]),
-        .ram_read_addr(lanes_history_row_a[bank]),
-        .ram_rdata(history_data_a[bank]),
-        .ram_write(line_done_wb),
-        .ram_write_addr(line_index_wb),
-        .ram_wdata(history_write_word[bank])
-    );
-
-    rga_ram_1r1w #(
-        .DEPTH(HISTORY_LINES),
-        .WIDTH(BANK_BYTES * 8)
-    ) history_b (
-        .clk(clk),
-        .ram_read(lanes_history_read[bank]),
-        .ram_read_addr(lanes_history_row_b[bank]),
-        .ram_rdata(history_data_b[bank]),
-        .ram_write(line_done_wb),
-        .ram_write_addr(line_index_wb),
-        .ram_wdata(history_write_word[bank])
-    );
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_copy
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_history
+      rga_ram_1r1w #(
+          .DEPTH(HISTORY_LINES),
+          .WIDTH(BANK_BYTES * 8)
+      ) history (
+          .clk(clk),
+          .ram_read(lanes_history_read[bank]),
+          .ram_read_addr(lanes_history_row[slot][bank]),
+          .ram_rdata(history_data[slot][bank]),
+          .ram_write(line_done_wb),
+          .ram_write_addr(line_index_wb),
+          .ram_wdata(history_write_word[bank])
+      );
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -87,60 +73,49 @@ module rga_lzd_gather
 
   pos_t out_pos;
   byte_t [LANES-1:0] near;
-  byte_t [LANES-1:0] recent_a;
-  byte_t [LANES-1:0] recent_b;
-  byte_t [LANES-1:0] history_a;
-  byte_t [LANES-1:0] history_b;
-  byte_t [LANES-1:0] far_a;
-  byte_t [LANES-1:0] far_b;
-  byte_t [LANES-1:0] first_pass;
-  byte_t [LANES-1:0] second_pass;
+  byte_t [SLOTS-1:0][LANES-1:0] far;
+  byte_t [SLOTS:0][LANES-1:0] pass;
   byte_t [LANES-1:0] write_rotated;
-  logic [4*LANES*8-1:0] history_span_a;
-  logic [4*LANES*8-1:0] history_span_b;
   logic [RECENT_INDEX_WIDTH-1:0] write_start;
   logic line_done;
 
   assign out_pos = lanes_gather_out_pos_ln;
   assign near = recent_window(recent_ga, RECENT_INDEX_WIDTH'(out_pos - pos_t'(LANES)));
-  assign recent_a = recent_window(recent_ga, lanes_gather_far_base_a_ln);
-  assign recent_b = recent_window(recent_ga, lanes_gather_far_base_b_ln);
 
   // The RAM returns the 64-byte span holding the range, rotated by its start
-  assign history_span_a = {history_data_a, history_data_a} >> {lanes_gather_far_base_a_ln[5:0], 3'b000};
-  assign history_span_b = {history_data_b, history_data_b} >> {lanes_gather_far_base_b_ln[5:0], 3'b000};
-  assign history_a = history_span_a[LANES*8-1:0];
-  assign history_b = history_span_b[LANES*8-1:0];
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_far
+    byte_t [LANES-1:0] recent_range;
+    logic [4*LANES*8-1:0] history_span;
 
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      far_a[lane] = lanes_gather_far_recent_a_ln[lane] ? recent_a[lane] : history_a[lane];
-      far_b[lane] = lanes_gather_far_recent_b_ln[lane] ? recent_b[lane] : history_b[lane];
+    assign recent_range = recent_window(recent_ga, lanes_gather_far_base_ln[slot]);
+    assign history_span = {history_data[slot], history_data[slot]} >>
+        {lanes_gather_far_base_ln[slot][5:0], 3'b000};
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign far[slot][lane] = lanes_gather_far_recent_ln[slot][lane] ? recent_range[lane] :
+          history_span[lane*8+:8];
     end
   end
 
-  // First pass: literals and the current sequence's match
+  // Literals and far copies, which never depend on this cycle's lanes
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      case (lanes_gather_first_sel_ln[lane].source)
-        SOURCE_INDEX:
-        first_pass[lane] =
-            pick(near, lanes_gather_literal_ln, lanes_gather_first_sel_ln[lane].index);
-        SOURCE_FAR: first_pass[lane] = far_a[lane];
-        default: first_pass[lane] = lanes_gather_literal_ln[lane];
-      endcase
+      if (lanes_gather_sel_ln[lane].source == SOURCE_FAR) begin
+        pass[0][lane] = far[lanes_gather_sel_ln[lane].slot][lane];
+      end else begin
+        pass[0][lane] = lanes_gather_literal_ln[lane];
+      end
     end
   end
 
-  // Second pass: the next sequence's match
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      case (lanes_gather_second_sel_ln[lane].source)
-        SOURCE_INDEX:
-        second_pass[lane] = pick(near, first_pass, lanes_gather_second_sel_ln[lane].index);
-        SOURCE_FAR: second_pass[lane] = far_b[lane];
-        default: second_pass[lane] = first_pass[lane];
-      endcase
+  // One pass per slot for the short-distance matches
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_pass
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign pass[slot+1][lane] = ((lanes_gather_sel_ln[lane].source == SOURCE_INDEX) &&
+                                   (lanes_gather_sel_ln[lane].slot == SLOT_WIDTH'(slot))) ?
+          pick(
+          near, pass[slot], lanes_gather_sel_ln[lane].index
+      ) : pass[slot][lane];
     end
   end
 
@@ -149,7 +124,7 @@ module rga_lzd_gather
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      write_rotated[lane] = second_pass[LANE_WIDTH'(lane-int'(out_pos[LANE_WIDTH-1:0]))];
+      write_rotated[lane] = pass[SLOTS][LANE_WIDTH'(lane-int'(out_pos[LANE_WIDTH-1:0]))];
     end
   end
 

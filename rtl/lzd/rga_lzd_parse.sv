@@ -1,7 +1,8 @@
 // LZ4 decoder sequence parser
 //
-// The parse stage walks the token chain two sequences per cycle, reading each
-// token's header summary and adding its length to find the next token. A
+// The parse stage takes up to four marked tokens per cycle, each with its
+// header summary and class, and turns every complete one into a sequence
+// header. A
 // sequence with a long literal run whose tail has not arrived is queued open,
 // so its literals are executed while the parser waits for the offset, and
 // multi-byte length extensions are summed sixteen bytes per cycle. The fetch
@@ -10,24 +11,30 @@
 module rga_lzd_parse
   import rga_lzd_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             job_parse_clear,
-    input  logic                             job_parse_stop,
-    input  length_t                          job_parse_chunk_len,
-    input  byte_t      [   STREAM_BYTES-1:0] stream_data,
-    input  lzd_head_t  [   STREAM_BYTES-1:0] stream_parse_head_hd,
-    input  pos_t                             stream_write_pos,
-    input  pos_t                             stream_parse_write_pos_hd,
-    input  logic                             stream_parse_total_known_hd,
-    input  pos_t                             stream_total_pos,
-    input  logic       [       SEGMENTS-1:0] stream_seg_end_valid,
-    input  pos_t       [       SEGMENTS-1:0] stream_seg_end_pos,
-    input  logic       [SEQ_COUNT_WIDTH-1:0] queue_parse_count,
-    output logic       [                1:0] parse_queue_push_f,
-    output lzd_seq_t   [                1:0] parse_queue_entry_f,
-    output logic                             parse_queue_close_f,
-    output lzd_close_t                       parse_queue_close_data_f
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              job_parse_clear,
+    input  logic                              job_parse_stop,
+    input  length_t                           job_parse_chunk_len,
+    input  byte_t       [   STREAM_BYTES-1:0] stream_data,
+    input  pos_t                              stream_write_pos,
+    input  logic                              stream_total_known,
+    input  pos_t                              stream_total_pos,
+    input  logic        [       SEGMENTS-1:0] stream_seg_end_valid,
+    input  pos_t        [       SEGMENTS-1:0] stream_seg_end_pos,
+    input  lzd_pick_t   [          SLOTS-1:0] pick_parse_token,
+    input  logic                              pick_parse_waiting,
+    input  pos_t                              pick_parse_cursor,
+    output slot_count_t                       parse_pick_take,
+    output logic                              parse_pick_enable,
+    output logic                              parse_mark_flush,
+    output logic                              parse_mark_resume,
+    output pos_t                              parse_mark_resume_pos,
+    input  logic        [SEQ_COUNT_WIDTH-1:0] queue_parse_count,
+    output logic        [          SLOTS-1:0] parse_queue_push_f,
+    output lzd_seq_t    [          SLOTS-1:0] parse_queue_entry_f,
+    output logic                              parse_queue_close_f,
+    output lzd_close_t                        parse_queue_close_data_f
 );
 
   typedef enum logic [2:0] {
@@ -39,16 +46,16 @@ module rga_lzd_parse
   } parse_state_e;
 
   parse_state_e state_p;
-  pos_t parse_pos_p;
   pos_t slow_pos_p;
   length_t slow_len_p;
   pos_t slow_literal_pos_p;
   pos_t slow_offset_pos_p;
   logic slow_match_ext_p;
   logic [3:0] slow_match_nibble_p;
+  logic slow_resume_p;
 
-  lzd_header_t [1:0] header_f;
-  logic [1:0] header_valid_f;
+  lzd_header_t [SLOTS-1:0] header_f;
+  logic [SLOTS-1:0] header_valid_f;
   length_t out_len_f;
   length_t open_literal_len_f;
 
@@ -62,67 +69,55 @@ module rga_lzd_parse
   // ---------------------------------------------------------------------------
   // Parse stage
 
-  pos_t write_pos_hd;
   pos_t total_pos;
   logic total_known_hd;
-  lzd_head_t head_first;
-  lzd_head_t head_second;
-  pos_t literal_end_first;
-  pos_t literal_end_second;
-  pos_t seq_end_first;
-  pos_t seq_end_second;
-  logic full_first;
-  logic full_second;
-  logic final_first;
-  logic final_second;
-  logic error_first;
-  logic error_second;
   logic queue_room;
+  logic tokens_exhausted;
   pos_t tail_end;
 
-  lzd_header_t [1:0] header_next;
-  logic [1:0] header_valid_next;
-  parse_state_e state_next;
-  pos_t parse_pos_next;
-  pos_t slow_pos_next;
-  length_t slow_len_next_value;
-  pos_t slow_literal_pos_next;
-  pos_t slow_offset_pos_next;
-  logic slow_match_ext_next;
-  logic [3:0] slow_match_nibble_next;
-  logic open_first;
-  logic open_second;
-  logic multi_first;
-
-  assign write_pos_hd = stream_parse_write_pos_hd;
   assign total_pos = stream_total_pos;
-  assign total_known_hd = stream_parse_total_known_hd;
+  assign total_known_hd = stream_total_known;
 
-  // Two tokens per cycle
-  assign head_first = stream_parse_head_hd[parse_pos_p[STREAM_INDEX_WIDTH-1:0]];
-  assign literal_end_first = parse_pos_p + pos_t'(head_first.literal_len) + pos_t'(head_first.literal_ext) + 1'b1;
-  assign seq_end_first = parse_pos_p + pos_t'(head_first.seq_len);
-  assign final_first = total_known_hd && !head_first.long_literals && (literal_end_first == total_pos);
-  assign full_first = !head_first.long_literals && (seq_end_first <= write_pos_hd) && !final_first;
-  assign open_first = !full_first && !final_first && head_first.open_literals && !head_first.multi_ext &&
-      (parse_pos_p + pos_t'(2) <= write_pos_hd);
-  assign multi_first = head_first.multi_ext && (parse_pos_p + pos_t'(2) <= write_pos_hd);
-  assign error_first = total_known_hd && !final_first &&
-      (head_first.long_literals ? (parse_pos_p + pos_t'(2) > total_pos) : (seq_end_first > total_pos));
+  // The chain has ended without a final sequence
+  assign tokens_exhausted = total_known_hd && !pick_parse_waiting && (pick_parse_cursor >= total_pos);
 
-  assign head_second = stream_parse_head_hd[seq_end_first[STREAM_INDEX_WIDTH-1:0]];
-  assign literal_end_second = seq_end_first + pos_t'(head_second.literal_len) + pos_t'(head_second.literal_ext) + 1'b1;
-  assign seq_end_second = seq_end_first + pos_t'(head_second.seq_len);
-  assign final_second = total_known_hd && !head_second.long_literals && (literal_end_second == total_pos);
-  assign full_second = !head_second.long_literals && (seq_end_second <= write_pos_hd) && !final_second;
-  assign open_second = !full_second && !final_second && head_second.open_literals &&
-      !head_second.multi_ext && (seq_end_first + pos_t'(2) <= write_pos_hd);
-  assign error_second = total_known_hd && !final_second &&
-      (head_second.long_literals ? (seq_end_first + pos_t'(2) > total_pos) : (seq_end_second > total_pos));
+  // Room for four entries beyond those in the fetch stage
+  always_comb begin
+    int unsigned pending;
+    pending = 32'(queue_parse_count);
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      pending = pending + 32'(header_valid_f[slot]);
+    end
+    queue_room = (pending + SLOTS) <= SEQ_QUEUE_DEPTH;
+  end
 
-  // Room for two entries beyond those in the fetch stage
-  assign queue_room = (32'(queue_parse_count) + 32'(header_valid_f[0]) + 32'(header_valid_f[1]) + 2)
-      <= SEQ_QUEUE_DEPTH;
+  // Tokens on offer, classed against the bytes written so far
+  logic [SLOTS-1:0] token_valid;
+  pos_t [SLOTS-1:0] token_pos;
+  lzd_head_t [SLOTS-1:0] token_head;
+  pos_t [SLOTS-1:0] literal_end;
+  pos_t [SLOTS-1:0] seq_end;
+  logic [SLOTS-1:0] token_final;
+  logic [SLOTS-1:0] token_full;
+  logic [SLOTS-1:0] token_open;
+  logic [SLOTS-1:0] token_multi;
+  logic [SLOTS-1:0] token_error;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      token_valid[slot] = pick_parse_token[slot].valid;
+      token_pos[slot] = pick_parse_token[slot].pos;
+      token_head[slot] = pick_parse_token[slot].head;
+      literal_end[slot] = token_pos[slot] + pos_t'(token_head[slot].literal_len) +
+          pos_t'(token_head[slot].literal_ext) + 1'b1;
+      seq_end[slot] = token_pos[slot] + pos_t'(token_head[slot].hop);
+      token_final[slot] = pick_parse_token[slot].class_bits.final_seq;
+      token_full[slot] = pick_parse_token[slot].class_bits.full;
+      token_open[slot] = pick_parse_token[slot].class_bits.open;
+      token_multi[slot] = pick_parse_token[slot].class_bits.multi;
+      token_error[slot] = pick_parse_token[slot].class_bits.error;
+    end
+  end
 
   // Length extension scan, sixteen bytes per cycle from the live buffer: the
   // run of 255 bytes adds 255 each, and the first other byte ends the length
@@ -163,81 +158,99 @@ module rga_lzd_parse
 
   assign tail_end = slow_literal_pos_p + pos_t'(slow_len_p) + pos_t'(slow_match_ext_p) + pos_t'(2);
 
+  lzd_header_t [SLOTS-1:0] header_next;
+  logic [SLOTS-1:0] header_valid_next;
+  parse_state_e state_next;
+  slot_count_t pop_next;
+  pos_t slow_pos_next;
+  length_t slow_len_next_value;
+  pos_t slow_literal_pos_next;
+  pos_t slow_offset_pos_next;
+  logic slow_match_ext_next;
+  logic [3:0] slow_match_nibble_next;
+  logic slow_resume_next;
+  logic resume_next;
+  pos_t resume_pos_next;
+  logic flush_next;
+  logic header_load;
+  logic resume_load;
+
   always_comb begin
+    logic go;
+    go = 1'b0;
     header_next = '0;
     header_valid_next = '0;
     state_next = state_p;
-    parse_pos_next = parse_pos_p;
+    pop_next = '0;
     slow_pos_next = slow_pos_p;
     slow_len_next_value = slow_len_p;
     slow_literal_pos_next = slow_literal_pos_p;
     slow_offset_pos_next = slow_offset_pos_p;
     slow_match_ext_next = slow_match_ext_p;
     slow_match_nibble_next = slow_match_nibble_p;
+    slow_resume_next = slow_resume_p;
+    resume_next = 1'b0;
+    resume_pos_next = '0;
+    flush_next = 1'b0;
 
     case (state_p)
       PARSE_FAST: begin
-        if (queue_room) begin
-          if (error_first) begin
-            header_next[0].kind = HEADER_ERROR;
-            header_valid_next[0] = 1'b1;
-            state_next = PARSE_DONE;
-          end else if (final_first || full_first) begin
-            header_next[0] = full_header(
-              parse_pos_p + 1'b1 + pos_t'(head_first.literal_ext),
-              head_first.literal_len,
-              head_first.match_ext,
-              head_first.match_nibble,
-              final_first,
-              literal_end_first,
-              seq_end_first
-            );
-            header_valid_next[0] = 1'b1;
-            parse_pos_next = final_first ? literal_end_first : seq_end_first;
-            if (final_first) begin
+        go = queue_room;
+        if (go && !token_valid[0] && tokens_exhausted) begin
+          header_next[0].kind = HEADER_ERROR;
+          header_valid_next[0] = 1'b1;
+          state_next = PARSE_DONE;
+          go = 1'b0;
+        end
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (go && token_valid[slot]) begin
+            if (token_error[slot]) begin
+              header_next[slot].kind = HEADER_ERROR;
+              header_valid_next[slot] = 1'b1;
+              pop_next = slot_count_t'(slot + 1);
               state_next = PARSE_DONE;
-            end else if (error_second) begin
-              header_next[1].kind = HEADER_ERROR;
-              header_valid_next[1] = 1'b1;
-              state_next = PARSE_DONE;
-            end else if (final_second || full_second) begin
-              header_next[1] = full_header(
-                seq_end_first + 1'b1 + pos_t'(head_second.literal_ext),
-                head_second.literal_len,
-                head_second.match_ext,
-                head_second.match_nibble,
-                final_second,
-                literal_end_second,
-                seq_end_second
+              go = 1'b0;
+            end else if (token_final[slot] || token_full[slot]) begin
+              header_next[slot] = full_header(
+                token_pos[slot] + 1'b1 + pos_t'(token_head[slot].literal_ext),
+                token_head[slot].literal_len,
+                token_head[slot].match_ext,
+                token_head[slot].match_nibble,
+                token_final[slot],
+                literal_end[slot],
+                seq_end[slot]
               );
-              header_valid_next[1] = 1'b1;
-              parse_pos_next = final_second ? literal_end_second : seq_end_second;
-              if (final_second) begin
+              header_valid_next[slot] = 1'b1;
+              pop_next = slot_count_t'(slot + 1);
+              if (token_final[slot]) begin
                 state_next = PARSE_DONE;
+                go = 1'b0;
               end
-            end else if (open_second) begin
-              header_next[1] = open_header(seq_end_first, head_second.literal_len);
-              header_valid_next[1] = 1'b1;
+            end else if (token_open[slot]) begin
+              header_next[slot] = open_header(token_pos[slot], token_head[slot].literal_len);
+              header_valid_next[slot] = 1'b1;
+              pop_next = slot_count_t'(slot + 1);
               state_next = PARSE_TAIL;
-              slow_len_next_value = length_t'(head_second.literal_len);
-              slow_literal_pos_next = seq_end_first + pos_t'(2);
-              slow_match_ext_next = head_second.match_ext;
-              slow_match_nibble_next = head_second.match_nibble;
+              slow_len_next_value = length_t'(token_head[slot].literal_len);
+              slow_literal_pos_next = token_pos[slot] + pos_t'(2);
+              slow_match_ext_next = token_head[slot].match_ext;
+              slow_match_nibble_next = token_head[slot].match_nibble;
+              slow_resume_next = 1'b0;
+              go = 1'b0;
+            end else if (token_multi[slot] && (slot == 0)) begin
+              pop_next = slot_count_t'(1);
+              state_next = PARSE_LONG_LITERALS;
+              slow_pos_next = token_pos[slot] + 1'b1;
+              slow_len_next_value = length_t'(15);
+              slow_match_ext_next = token_head[slot].match_ext;
+              slow_match_nibble_next = token_head[slot].match_nibble;
+              slow_resume_next = 1'b1;
+              go = 1'b0;
+            end else begin
+              go = 1'b0;
             end
-          end else if (open_first) begin
-            header_next[0] = open_header(parse_pos_p, head_first.literal_len);
-            header_valid_next[0] = 1'b1;
-            state_next = PARSE_TAIL;
-            slow_len_next_value = length_t'(head_first.literal_len);
-            slow_literal_pos_next = parse_pos_p + pos_t'(2);
-            slow_match_ext_next = head_first.match_ext;
-            slow_match_nibble_next = head_first.match_nibble;
-          end else if (multi_first) begin
-            state_next = PARSE_LONG_LITERALS;
-            slow_pos_next = parse_pos_p + 1'b1;
-            slow_len_next_value = length_t'(15);
-            slow_match_ext_next = head_first.match_ext;
-            slow_match_nibble_next = head_first.match_nibble;
+          end else begin
+            go = 1'b0;
           end
         end
       end
@@ -279,8 +292,9 @@ module rga_lzd_parse
           header_next[0].offset_pos = slow_literal_pos_p + pos_t'(slow_len_p);
           header_next[0].end_pos = tail_end;
           header_valid_next[0] = 1'b1;
-          parse_pos_next = tail_end;
           state_next = PARSE_FAST;
+          resume_next = slow_resume_p;
+          resume_pos_next = tail_end;
         end else if (total_known_hd) begin
           header_next[0].kind = HEADER_CLOSE;
           header_next[0].close_error = 1'b1;
@@ -304,8 +318,9 @@ module rga_lzd_parse
             header_next[0].offset_pos = slow_offset_pos_p;
             header_next[0].end_pos = scan_end;
             header_valid_next[0] = 1'b1;
-            parse_pos_next = scan_end;
             state_next = PARSE_FAST;
+            resume_next = 1'b1;
+            resume_pos_next = scan_end;
           end else if (scan_full) begin
             slow_pos_next = slow_pos_p + pos_t'(EXT_SCAN_BYTES);
             slow_len_next_value = length_t'(scan_len);
@@ -317,77 +332,100 @@ module rga_lzd_parse
       end
     endcase
 
-    // The fetch stage overrides this cycle's work
+    header_load = (header_valid_next != '0);
+    resume_load = resume_next;
+
+    // The fetch stage overrides this cycle's work. A match extension of 255
+    // means the marks beyond it are wrong, so the token chain is flushed.
     if (fetch_error || job_parse_stop) begin
       header_valid_next = '0;
       state_next = PARSE_DONE;
+      resume_next = 1'b0;
     end else if (fetch_redirect) begin
       header_valid_next = '0;
       state_next = PARSE_MATCH_EXT;
       slow_pos_next = fetch_redirect_pos;
       slow_len_next_value = fetch_redirect_len;
       slow_offset_pos_next = fetch_redirect_offset_pos;
+      resume_next = 1'b0;
+      flush_next = 1'b1;
     end
   end
 
+  // The take is not held back by the fetch stage, because a redirect or an
+  // error discards the cursor anyway. The pick works out the same take from
+  // the same classes, beside the picks, and moves the cursor with its copy.
+  assign parse_pick_take   = pop_next;
+  assign parse_pick_enable = (state_p == PARSE_FAST) && queue_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_p <= PARSE_FAST;
-      parse_pos_p <= '0;
       slow_pos_p <= '0;
       slow_len_p <= '0;
       slow_literal_pos_p <= '0;
       slow_offset_pos_p <= '0;
       slow_match_ext_p <= 1'b0;
       slow_match_nibble_p <= '0;
+      slow_resume_p <= 1'b0;
       header_valid_f <= '0;
+      parse_mark_flush <= 1'b0;
+      parse_mark_resume <= 1'b0;
     end else if (job_parse_clear) begin
       state_p <= PARSE_FAST;
-      parse_pos_p <= '0;
       slow_pos_p <= '0;
       slow_len_p <= '0;
       slow_literal_pos_p <= '0;
       slow_offset_pos_p <= '0;
       slow_match_ext_p <= 1'b0;
       slow_match_nibble_p <= '0;
+      slow_resume_p <= 1'b0;
       header_valid_f <= '0;
+      parse_mark_flush <= 1'b0;
+      parse_mark_resume <= 1'b0;
     end else begin
       state_p <= state_next;
-      parse_pos_p <= parse_pos_next;
       slow_pos_p <= slow_pos_next;
       slow_len_p <= slow_len_next_value;
       slow_literal_pos_p <= slow_literal_pos_next;
       slow_offset_pos_p <= slow_offset_pos_next;
       slow_match_ext_p <= slow_match_ext_next;
       slow_match_nibble_p <= slow_match_nibble_next;
+      slow_resume_p <= slow_resume_next;
       header_valid_f <= header_valid_next;
+      parse_mark_flush <= flush_next;
+      parse_mark_resume <= resume_next;
     end
   end
 
+  // The data registers load on this stage's own decision, not on the late
+  // fetch override, which only clears the valid bits
   always_ff @(posedge clk) begin
-    if (header_valid_next != '0) begin
+    if (header_load) begin
       header_f <= header_next;
+    end
+    if (resume_load) begin
+      parse_mark_resume_pos <= resume_pos_next;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Fetch stage
 
-  logic [1:0][15:0] offset_raw;
-  byte_t [1:0] match_ext_byte;
-  length_t [1:0] match_len;
-  logic [1:0] continues;
-  seg_t [1:0] seg;
-  logic [1:0][LENGTH_WIDTH:0] literal_out;
-  logic [1:0][LENGTH_WIDTH:0] seq_out;
-  logic [1:0] check_error;
+  logic [SLOTS-1:0][15:0] offset_raw;
+  byte_t [SLOTS-1:0] match_ext_byte;
+  length_t [SLOTS-1:0] match_len;
+  logic [SLOTS-1:0] continues;
+  seg_t [SLOTS-1:0] seg;
+  logic [SLOTS-1:0][LENGTH_WIDTH:0] literal_out;
+  logic [SLOTS-1:0][LENGTH_WIDTH:0] seq_out;
+  logic [SLOTS-1:0] check_error;
   logic [LENGTH_WIDTH:0] chunk_len_wide;
 
   assign chunk_len_wide = {1'b0, job_parse_chunk_len};
 
   always_comb begin
-    for (int slot = 0; slot < 2; slot++) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
       offset_raw[slot] = {
         stream_data[STREAM_INDEX_WIDTH'(header_f[slot].offset_pos+1'b1)],
         stream_data[header_f[slot].offset_pos[STREAM_INDEX_WIDTH-1:0]]
@@ -404,15 +442,14 @@ module rga_lzd_parse
   end
 
   // Output count before and after each header, in order
-  logic [LENGTH_WIDTH:0] out_second_before;
-
-  assign out_second_before = seq_out[0];
-
   always_comb begin
-    for (int slot = 0; slot < 2; slot++) begin
-      literal_out[slot] = ((slot == 0) ? {1'b0, out_len_f} : out_second_before) +
+    logic [LENGTH_WIDTH:0] running;
+    running = {1'b0, out_len_f};
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      literal_out[slot] = running +
           ((header_f[slot].kind == HEADER_CLOSE) ? '0 : (LENGTH_WIDTH + 1)'(header_f[slot].literal_len));
       seq_out[slot] = literal_out[slot] + (continues[slot] ? '0 : (LENGTH_WIDTH + 1)'(match_len[slot]));
+      running = seq_out[slot];
       case (header_f[slot].kind)
         HEADER_OPEN:  check_error[slot] = literal_out[slot] > chunk_len_wide;
         HEADER_ERROR: check_error[slot] = 1'b1;
@@ -431,15 +468,19 @@ module rga_lzd_parse
     end
   end
 
+  // A slot goes ahead only while every slot before it is clean
+  logic [SLOTS-1:0] slot_done;
+
+  always_comb begin
+    logic clean;
+    clean = !job_parse_stop;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_done[slot] = header_valid_f[slot] && clean;
+      clean = clean && !check_error[slot] && !continues[slot];
+    end
+  end
+
   // Pushes, close and redirect
-  logic first_live;
-  logic second_live;
-  logic [1:0] slot_done;
-
-  assign first_live  = header_valid_f[0] && !job_parse_stop;
-  assign second_live = header_valid_f[1] && !job_parse_stop && !check_error[0] && !continues[0];
-  assign slot_done   = {second_live, first_live};
-
   always_comb begin
     parse_queue_push_f = '0;
     parse_queue_entry_f = '0;
@@ -450,7 +491,7 @@ module rga_lzd_parse
     fetch_redirect_len = '0;
     fetch_redirect_offset_pos = '0;
     fetch_error = 1'b0;
-    for (int slot = 0; slot < 2; slot++) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
       if (slot_done[slot]) begin
         if (check_error[slot]) begin
           fetch_error = 1'b1;
@@ -499,12 +540,10 @@ module rga_lzd_parse
       out_len_f <= '0;
       open_literal_len_f <= '0;
     end else begin
-      if (slot_done[1]) begin
-        out_len_f <= length_t'(seq_out[1]);
-      end else if (slot_done[0]) begin
-        out_len_f <= length_t'(seq_out[0]);
-      end
-      for (int slot = 0; slot < 2; slot++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (slot_done[slot]) begin
+          out_len_f <= length_t'(seq_out[slot]);
+        end
         if (slot_done[slot] && ((header_f[slot].kind == HEADER_OPEN) || continues[slot]) &&
             (header_f[slot].kind != HEADER_CLOSE)) begin
           open_literal_len_f <= header_f[slot].literal_len;
@@ -517,19 +556,19 @@ module rga_lzd_parse
     return length_t'(nibble) + length_t'(rga_pkg::MATCH_MIN);
   endfunction
 
-  function automatic lzd_header_t open_header(input pos_t token_pos, input logic [8:0] literal_len);
+  function automatic lzd_header_t open_header(input pos_t start, input logic [8:0] literal_len);
     lzd_header_t header;
     header = '0;
     header.kind = HEADER_OPEN;
     header.literal_len = length_t'(literal_len);
-    header.literal_pos = token_pos + pos_t'(2);
+    header.literal_pos = start + pos_t'(2);
     return header;
   endfunction
 
   function automatic lzd_header_t full_header(input pos_t literal_pos,
                                               input logic [8:0] literal_len, input logic match_ext,
                                               input logic [3:0] match_nibble, input logic final_seq,
-                                              input pos_t literal_end, input pos_t seq_end);
+                                              input pos_t literals_end, input pos_t sequence_end);
     lzd_header_t header;
     header = '0;
     header.kind = HEADER_FULL;
@@ -538,8 +577,8 @@ module rga_lzd_parse
     header.literal_len = length_t'(literal_len);
     header.match_len = match_base(match_nibble);
     header.literal_pos = literal_pos;
-    header.offset_pos = literal_end;
-    header.end_pos = final_seq ? literal_end : seq_end;
+    header.offset_pos = literals_end;
+    header.end_pos = final_seq ? literals_end : sequence_end;
     return header;
   endfunction
 

@@ -5,6 +5,9 @@ package rga_lzd_pkg;
   localparam int unsigned LANES = rga_pkg::LZD_BYTES_PER_CYCLE;
   localparam int unsigned LANE_WIDTH = $clog2(LANES);
   localparam int unsigned LANE_COUNT_WIDTH = LANE_WIDTH + 1;
+  localparam int unsigned SLOTS = rga_pkg::LZD_SEQUENCES_PER_CYCLE;
+  localparam int unsigned SLOT_WIDTH = $clog2(SLOTS);
+  localparam int unsigned SLOT_COUNT_WIDTH = SLOT_WIDTH + 1;
 
   // Stream buffer and recent-line buffer, both indexed by position modulo their size
   localparam int unsigned STREAM_BYTES = 512;
@@ -20,13 +23,29 @@ package rga_lzd_pkg;
   localparam int unsigned BANK_BYTES = rga_pkg::LINE_BYTES / BANKS;
   localparam int unsigned BANK_WIDTH = $clog2(BANKS);
 
+  // Token marks: the stream buffer seen as 64-byte windows of 8-byte groups
+  localparam int unsigned WINDOW_BYTES = 64;
+  localparam int unsigned WINDOW_OFFSET_WIDTH = $clog2(WINDOW_BYTES);
+  localparam int unsigned WINDOWS = STREAM_BYTES / WINDOW_BYTES;
+  localparam int unsigned WINDOW_SLOT_WIDTH = $clog2(WINDOWS);
+  localparam int unsigned GROUP_BYTES = 8;
+  localparam int unsigned GROUPS = WINDOW_BYTES / GROUP_BYTES;
+  localparam int unsigned GROUP_OFFSET_WIDTH = $clog2(GROUP_BYTES);
+  localparam int unsigned REGION_BYTES = 2 * WINDOW_BYTES;
+  localparam int unsigned REGION_INDEX_WIDTH = $clog2(REGION_BYTES);
+
+  // Window-relative token positions reach past the window by one sequence
+  localparam int unsigned REACH_WIDTH = 10;
+  localparam int unsigned HOP_WIDTH = 9;
+
   // Queues
-  localparam int unsigned SEQ_QUEUE_DEPTH = 8;
+  localparam int unsigned SEQ_QUEUE_DEPTH = 16;
   localparam int unsigned SEQ_INDEX_WIDTH = $clog2(SEQ_QUEUE_DEPTH);
   localparam int unsigned SEQ_COUNT_WIDTH = SEQ_INDEX_WIDTH + 1;
 
   // Positions within one job, in the compressed stream and in the output
   localparam int unsigned POS_WIDTH = 14;
+  localparam int unsigned WINDOW_WIDTH = POS_WIDTH - WINDOW_OFFSET_WIDTH;
   localparam int unsigned LENGTH_WIDTH = 13;
   localparam int unsigned SEG_WIDTH = 2;
   localparam int unsigned SEGMENTS = 4;
@@ -48,6 +67,10 @@ package rga_lzd_pkg;
   typedef logic [LANE_COUNT_WIDTH-1:0] lane_count_t;
   typedef logic [LANE_WIDTH-1:0] lane_t;
   typedef logic [SEG_WIDTH-1:0] seg_t;
+  typedef logic [WINDOW_WIDTH-1:0] window_t;
+  typedef logic [REACH_WIDTH-1:0] reach_t;
+  typedef logic [HOP_WIDTH-1:0] hop_t;
+  typedef logic [SLOT_COUNT_WIDTH-1:0] slot_count_t;
   typedef logic [7:0] byte_t;
 
   typedef enum logic {
@@ -82,8 +105,34 @@ package rga_lzd_pkg;
     logic literal_ext;
     logic [3:0] match_nibble;
     logic [8:0] literal_len;
-    logic [7:0] seq_len;
+    hop_t hop;
   } lzd_head_t;
+
+  // Token chain through one 8-byte group from a token at a given offset:
+  // the tokens it marks, where it leaves the group (window-relative), and
+  // whether it stops at a literal length with more than one extension byte
+  typedef struct packed {
+    logic halt;
+    logic [GROUP_BYTES-1:0] marks;
+    reach_t target;
+  } lzd_jump_t;
+
+  // Token classes at one stream position, against the bytes written so far
+  typedef struct packed {
+    logic full;
+    logic final_seq;
+    logic open;
+    logic multi;
+    logic error;
+  } lzd_class_t;
+
+  // Token taken by the parser
+  typedef struct packed {
+    logic valid;
+    pos_t pos;
+    lzd_head_t head;
+    lzd_class_t class_bits;
+  } lzd_pick_t;
 
   // Header from the parse stage to the fetch stage
   typedef enum logic [1:0] {
@@ -127,21 +176,21 @@ package rga_lzd_pkg;
     length_t offset;
   } lzd_close_t;
 
-  // One executor cycle: lanes of the current (a) and next (b) sequence
+  // One executor cycle: lanes of up to four sequences, the first one
+  // possibly partly done in earlier cycles
+  typedef struct packed {
+    lane_count_t lit;
+    lane_count_t match;
+    pos_t literal_pos;
+    length_t offset;
+    seg_t seg;
+  } lzd_slot_plan_t;
+
   typedef struct packed {
     logic error;
     logic last;
     pos_t out_pos;
-    lane_count_t lit_a;
-    lane_count_t match_a;
-    lane_count_t lit_b;
-    lane_count_t match_b;
-    pos_t literal_pos_a;
-    pos_t literal_pos_b;
-    length_t offset_a;
-    length_t offset_b;
-    seg_t seg_a;
-    seg_t seg_b;
+    lzd_slot_plan_t [SLOTS-1:0] slot;
     pos_t release_pos;
   } lzd_plan_t;
 
@@ -154,6 +203,7 @@ package rga_lzd_pkg;
 
   typedef struct packed {
     lzd_source_e source;
+    logic [SLOT_WIDTH-1:0] slot;
     logic [LANE_WIDTH:0] index;
   } lzd_lane_sel_t;
 

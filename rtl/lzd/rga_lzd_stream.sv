@@ -1,9 +1,11 @@
 // LZ4 decoder stream buffer
 //
 // Compressed bytes are written into a 512-byte circular buffer at their stream
-// position. Every cycle the buffer is summarized into one header record per
-// position, as if a token started there, so the parser can step from token to
-// token with one table read and one add per sequence.
+// position. Every position is also summarized as if a token started there: its
+// header fields, its class against the bytes written so far, and the token
+// chain through its 8-byte group, which lets the marker cross a 64-byte window
+// in eight steps. The summaries are built from the buffer's next state, so
+// they describe the same bytes as the buffer in every cycle.
 module rga_lzd_stream
   import rga_lzd_pkg::*;
 (
@@ -13,10 +15,11 @@ module rga_lzd_stream
     input  logic                                  in_stream_write,
     input  rga_pkg::dec_beat_t                    in_stream_beat,
     output byte_t              [STREAM_BYTES-1:0] stream_data,
-    output lzd_head_t          [STREAM_BYTES-1:0] stream_parse_head_hd,
+    output lzd_head_t          [STREAM_BYTES-1:0] stream_head,
+    output lzd_class_t         [STREAM_BYTES-1:0] stream_class,
+    output lzd_jump_t          [STREAM_BYTES-1:0] stream_jump,
     output pos_t                                  stream_write_pos,
-    output pos_t                                  stream_parse_write_pos_hd,
-    output logic                                  stream_parse_total_known_hd,
+    output logic                                  stream_total_known,
     output pos_t                                  stream_total_pos,
     output logic               [    SEGMENTS-1:0] stream_seg_end_valid,
     output pos_t               [    SEGMENTS-1:0] stream_seg_end_pos
@@ -25,7 +28,6 @@ module rga_lzd_stream
   byte_t [BEAT_BYTES-1:0] beat_bytes;
   byte_t [BEAT_BYTES-1:0] beat_rotated;
   pos_t beat_end_pos;
-  logic total_known;
 
   assign beat_bytes   = in_stream_beat.data;
   assign beat_end_pos = stream_write_pos + pos_t'(in_stream_beat.count);
@@ -38,64 +40,105 @@ module rga_lzd_stream
   end
 
   // Buffer bytes
+  logic  [STREAM_BYTES-1:0] slot_write;
+  byte_t [STREAM_BYTES-1:0] data_next;
+
+  always_comb begin
+    for (int slot = 0; slot < STREAM_BYTES; slot++) begin
+      slot_write[slot] = in_stream_write &&
+          (STREAM_INDEX_WIDTH'(slot - int'(stream_write_pos[STREAM_INDEX_WIDTH-1:0])) <
+           STREAM_INDEX_WIDTH'(in_stream_beat.count)) && (in_stream_beat.count != '0);
+      data_next[slot] = slot_write[slot] ? beat_rotated[slot%BEAT_BYTES] : stream_data[slot];
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < STREAM_BYTES; slot++) begin
-      if (in_stream_write && (STREAM_INDEX_WIDTH'(slot - int'(stream_write_pos[STREAM_INDEX_WIDTH-1:0]))
-                              < STREAM_INDEX_WIDTH'(in_stream_beat.count))
-          && (in_stream_beat.count != '0)) begin
-        stream_data[slot] <= beat_rotated[slot%BEAT_BYTES];
+      if (slot_write[slot]) begin
+        stream_data[slot] <= data_next[slot];
       end
     end
   end
 
   // Write pointer, stream end and segment ends
+  pos_t write_pos_next;
+  logic total_known_next;
+  pos_t total_pos_next;
+
+  always_comb begin
+    write_pos_next   = stream_write_pos;
+    total_known_next = stream_total_known;
+    total_pos_next   = stream_total_pos;
+    if (job_stream_clear) begin
+      write_pos_next   = '0;
+      total_known_next = 1'b0;
+      total_pos_next   = '0;
+    end else if (in_stream_write) begin
+      write_pos_next = beat_end_pos;
+      if (in_stream_beat.chunk_last) begin
+        total_known_next = 1'b1;
+        total_pos_next   = beat_end_pos;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stream_write_pos <= '0;
-      total_known <= 1'b0;
+      stream_total_known <= 1'b0;
       stream_total_pos <= '0;
       stream_seg_end_valid <= '0;
       stream_seg_end_pos <= '0;
-    end else if (job_stream_clear) begin
-      stream_write_pos <= '0;
-      total_known <= 1'b0;
-      stream_total_pos <= '0;
-      stream_seg_end_valid <= '0;
-      stream_seg_end_pos <= '0;
-    end else if (in_stream_write) begin
-      stream_write_pos <= beat_end_pos;
-      if (in_stream_beat.chunk_last) begin
-        total_known <= 1'b1;
-        stream_total_pos <= beat_end_pos;
-      end
-      if (in_stream_beat.seg_last) begin
+    end else begin
+      stream_write_pos   <= write_pos_next;
+      stream_total_known <= total_known_next;
+      stream_total_pos   <= total_pos_next;
+      if (job_stream_clear) begin
+        stream_seg_end_valid <= '0;
+        stream_seg_end_pos   <= '0;
+      end else if (in_stream_write && in_stream_beat.seg_last) begin
         stream_seg_end_valid[in_stream_beat.seg] <= 1'b1;
         stream_seg_end_pos[in_stream_beat.seg]   <= beat_end_pos;
       end
     end
   end
 
-  // Header summaries, recomputed every cycle so that a summary is never older
-  // than its bytes, even in the first cycle of a job
-  always_ff @(posedge clk) begin
+  // Header summaries, classes and group chains of the next buffer state
+  lzd_head_t  [STREAM_BYTES-1:0] head_next;
+  lzd_class_t [STREAM_BYTES-1:0] class_next;
+  lzd_jump_t  [STREAM_BYTES-1:0] jump_next;
+
+  always_comb begin
     for (int slot = 0; slot < STREAM_BYTES; slot++) begin
-      stream_parse_head_hd[slot] <=
-          summarize(stream_data[slot], stream_data[(slot+1)%STREAM_BYTES]);
+      head_next[slot] = summarize(data_next[slot], data_next[(slot+1)%STREAM_BYTES]);
+      class_next[slot] = classify(
+        head_next[slot],
+        STREAM_INDEX_WIDTH'(slot),
+        write_pos_next[STREAM_INDEX_WIDTH-1:0],
+        total_known_next,
+        total_pos_next[STREAM_INDEX_WIDTH-1:0]
+      );
     end
   end
 
-  // The summaries describe the buffer as it was one cycle ago
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stream_parse_write_pos_hd   <= '0;
-      stream_parse_total_known_hd <= 1'b0;
-    end else if (job_stream_clear) begin
-      stream_parse_write_pos_hd   <= '0;
-      stream_parse_total_known_hd <= 1'b0;
-    end else begin
-      stream_parse_write_pos_hd   <= stream_write_pos;
-      stream_parse_total_known_hd <= total_known;
+  for (genvar group = 0; group < STREAM_BYTES / GROUP_BYTES; group++) begin : g_group
+    lzd_head_t [GROUP_BYTES-1:0] group_head;
+    reach_t group_base;
+
+    assign group_head = head_next[group*GROUP_BYTES+:GROUP_BYTES];
+    assign group_base = reach_t'((group % GROUPS) * GROUP_BYTES);
+
+    for (genvar start = 0; start < GROUP_BYTES; start++) begin : g_start
+      assign jump_next[group*GROUP_BYTES+start] = chain(
+          group_head, GROUP_OFFSET_WIDTH'(start), group_base
+      );
     end
+  end
+
+  always_ff @(posedge clk) begin
+    stream_head  <= head_next;
+    stream_class <= class_next;
+    stream_jump  <= jump_next;
   end
 
   function automatic lzd_head_t summarize(input byte_t token, input byte_t extension);
@@ -109,8 +152,59 @@ module rga_lzd_stream
     head.long_literals = head.literal_ext && (literal_len >= 9'(LONG_LITERALS));
     head.open_literals = head.literal_ext && (literal_len >= 9'(OPEN_LITERALS));
     head.multi_ext = head.literal_ext && (extension == 8'hff);
-    head.seq_len = 8'(literal_len) + 8'd3 + 8'(head.literal_ext) + 8'(head.match_ext);
+    head.hop = hop_t'(literal_len) + hop_t'(3) + hop_t'(head.literal_ext) + hop_t'(head.match_ext);
     return head;
+  endfunction
+
+  // A token's distance to the write position and to the stream end. Every
+  // written position lies less than 512 bytes behind the write position, so
+  // the distance is taken modulo 512 in the range 1 to 512.
+  function automatic lzd_class_t classify(
+      input lzd_head_t head, input logic [STREAM_INDEX_WIDTH-1:0] slot,
+      input logic [STREAM_INDEX_WIDTH-1:0] write_index, input logic total_known,
+      input logic [STREAM_INDEX_WIDTH-1:0] total_index);
+    lzd_class_t token_class;
+    logic [STREAM_INDEX_WIDTH:0] written;
+    logic [STREAM_INDEX_WIDTH:0] to_end;
+    logic [STREAM_INDEX_WIDTH:0] literal_span;
+    written = {1'b0, STREAM_INDEX_WIDTH'(write_index - slot - 1'b1)} + 1'b1;
+    to_end = {1'b0, STREAM_INDEX_WIDTH'(total_index - slot - 1'b1)} + 1'b1;
+    literal_span = (STREAM_INDEX_WIDTH + 1)'(head.literal_len) +
+        (STREAM_INDEX_WIDTH + 1)'(head.literal_ext) + 1'b1;
+    token_class.final_seq = total_known && !head.long_literals && (literal_span == to_end);
+    token_class.full = !head.long_literals && ((STREAM_INDEX_WIDTH + 1)'(head.hop) <= written) &&
+        !token_class.final_seq;
+    token_class.open = !token_class.full && !token_class.final_seq && head.open_literals &&
+        !head.multi_ext && (written >= (STREAM_INDEX_WIDTH + 1)'(2));
+    token_class.multi = head.multi_ext && (written >= (STREAM_INDEX_WIDTH + 1)'(2));
+    token_class.error = total_known && !token_class.final_seq &&
+        (head.long_literals ? (to_end < (STREAM_INDEX_WIDTH + 1)'(2)) :
+                              ((STREAM_INDEX_WIDTH + 1)'(head.hop) > to_end));
+    return token_class;
+  endfunction
+
+  // A sequence takes at least three bytes, so at most three tokens start in
+  // one group, and the third always leaves it
+  function automatic lzd_jump_t chain(input lzd_head_t [GROUP_BYTES-1:0] heads,
+                                      input logic [GROUP_OFFSET_WIDTH-1:0] start,
+                                      input reach_t base);
+    lzd_jump_t jump;
+    reach_t position;
+    jump = '0;
+    position = reach_t'(start);
+    for (int step = 0; step < 3; step++) begin
+      if (!jump.halt && (position < reach_t'(GROUP_BYTES))) begin
+        jump.marks[position[GROUP_OFFSET_WIDTH-1:0]] = 1'b1;
+        if (heads[position[GROUP_OFFSET_WIDTH-1:0]].multi_ext) begin
+          jump.halt = 1'b1;
+          position  = position + 1'b1;
+        end else begin
+          position = position + reach_t'(heads[position[GROUP_OFFSET_WIDTH-1:0]].hop);
+        end
+      end
+    end
+    jump.target = base + position;
+    return jump;
   endfunction
 
 endmodule
