@@ -33,8 +33,18 @@ Checks in every top-level test
 Top-level tests
 ---------------
 
-None of these exists yet. They are run by ``make test`` once ``rga_top``
-is in place.
+``make test-top`` runs the CI set, which needs only what the first release
+builds (the LZ4 path, eviction under pressure and the init command) and
+takes about two and a half minutes on two cores after the build:
+``top_write_read``, ``top_partial_write``, ``top_read_after_partial_write``,
+``top_evict_pressure``, ``top_map_thrash``, ``top_backpressure``,
+``top_axi_errors``, ``top_reset_alone``, ``top_reset_mid_traffic``,
+``top_reset_first_cycle`` and ``top_idle_latency``. ``make test-top-all``
+runs every test that is written, including those that need flush,
+invalidate, zero-range, fault recovery, scrub or Deflate. The tests of the
+table that ``dv/top/unit.mk`` does not name are not written yet.
+``test-top`` joins ``make test`` once the top level runs it. What was run,
+and the results, are in the Verification environment chapter.
 
 .. list-table::
    :header-rows: 1
@@ -74,6 +84,10 @@ is in place.
    * - ``top_zero_range_during_evict``
      - Zero-range over pages under eviction and fill.
      - R2
+   * - ``top_evict_pressure``
+     - Writes more than twice as many pages as there are frames, with reads of
+       earlier pages and a partial write to every page, then reads back.
+     - Eviction under pressure, fills
    * - ``top_map_thrash``
      - Evicts and re-reads pages whose map lines conflict in one set, with
        the DDR5 model slowed so write-backs queue.
@@ -274,7 +288,7 @@ Targets and how they are measured
      - Measured by
    * - Idle read, LZ4-1K, LZ4-4K, Deflate-1K
      - L + 72, L + 168, L + 720
-     - ``make test`` (``top_idle_latency``)
+     - ``make test-top`` (``top_idle_latency``)
    * - Loaded read
      - four times the idle bound
      - ``make test`` (``top_loaded_latency``)
@@ -283,7 +297,7 @@ Targets and how they are measured
      - ``make test`` (``top_fault_latency``)
    * - ECC stripes on error-free reads
      - 0
-     - ``make test`` (every top-level test)
+     - ``make test-top`` (every top-level test without faults)
    * - 4 KiB LZ4 output over the corpus
      - at most 1.15 times the lz4 library
      - ``make test`` (``test-lzc``)

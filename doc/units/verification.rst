@@ -10,13 +10,13 @@ reference libraries. All of it is written from the Interface, Storage
 format, Mode selection and LZ4 decoder cycle model chapters, never from
 the RTL.
 
-``rga_top`` does not exist yet, so the top-level testbench has not been
-run against the design. It compiles against the port list of the
-Interface chapter, and its host-side flow (bus masters, page model, dump)
-was only tried against a throwaway behavioural stand-in that is not part
-of the repository. Its tests are kept out of ``make test`` until the top
-level lands. The DDR5 model and the Python checker have self-tests of
-their own, which do run in ``make test``.
+The top-level testbench was first run against the assembled ``rga_top``
+with the LZ4 path, which has no Deflate, fault recovery or scrub yet and
+whose flush and invalidate commands do not act yet. ``make test-top`` runs
+the CI set of eleven tests and ``make test-top-all`` runs every written
+test. ``test-top`` is not yet part of ``make test``. The DDR5 model and the
+Python checker have self-tests of their own, which do run in
+``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -261,13 +261,16 @@ and connects every port by name. It contains:
 * an AXI4 master with single-beat reads and writes, any strobes, random
   IDs, random VALID and READY gaps on all five channels, W before its AW
   on request, and malformed requests
-* an APB4 master that flags more than two wait states
+* an APB4 master that flags more than two wait states and runs the
+  accesses of all tests from one queue, which keeps the build small
 * a link-side traffic generator that issues 64-byte reads and writes
   like the CXL link controller, within a credit limit
 * one DDR5 model per stripe port, with controls posted per subchannel
 * a snoop of map-table stripe writes, which keeps a copy of every entry
   and declares each slab's ECC region to its DDR5 model
-* the page model, per-ID order checks and a cycle watchdog
+* the page model, per-ID order checks, a cycle watchdog and a hang check
+  that stops the test when requests are pending and no AXI channel has
+  had a handshake for 50,000 cycles, listing what is outstanding
 * bound assertions that every port is quiet during reset, that B and R
   hold until taken, that EXOKAY never appears and that outputs are never
   X
@@ -289,22 +292,36 @@ and B, but not the line before A. Writes leave the log once their B is
 in and no read of the page is open.
 
 Every accepted request must get exactly one response, with the expected
-RESP, in order per ID. At the end of each test the bench flushes, checks
-that no ECC stripe was read and that ``ERR_ECC_FETCH`` is zero (tests
-without faults), and writes ``<test>.dump`` and one ``.trace`` file per
-subchannel for the reference checker.
+RESP, in order per ID. At the end of each test the bench drains the block
+(below), checks that the DDR5 models counted no read inside a declared
+ECC region and that ``ERR_ECC_FETCH`` is zero (tests without faults), and
+writes ``<test>.dump`` and one ``.trace`` file per subchannel for the
+reference checker.
 
-.. list-table:: Top-level tests (none has been run)
+Until flush works, the bench drains by pressure. It writes zero pages
+into the last FRAMES + 2 pages of the capacity, which pushes every other
+page out of the page buffer, and then reads one line in each of 40 map
+lines per map-cache set at the top of the capacity, which pushes every
+dirty map line out to its stripe. The scratch pages stay dirty in their
+frames, but their stored entries are zero, so the DRAM image is complete.
+Tests keep their own pages below the last 2560 pages (reduced build)
+for this reason. The map snoop sees each entry only when its line is
+written back, so an ECC read of a slab whose entry never left the cache is
+missed by the model counter. The reference checker adds a second count
+from the traces, of reads of a live slab's ECC stripes after their last
+write.
+
+.. list-table:: Top-level tests
    :header-rows: 1
    :widths: 32 68
 
    * - Test
      - Stimulus
    * - ``top_write_read``
-     - Three frames' worth of pages of six content kinds, read back before
-       and after flush and invalidate
+     - FRAMES + 8 pages of six content kinds, four lines of each read back
+       while resident, every line after a drain
    * - ``top_partial_write``
-     - 2000 writes with no, all or random strobes over resident and
+     - 120 writes with no, all or random strobes over resident and
        evicted pages
    * - ``top_read_after_partial_write``
      - Partial write of line 0 of a stored page, then an idle read of line
@@ -314,7 +331,8 @@ subchannel for the reference checker.
        AW/W often meet in one cycle
    * - ``top_write_waits_frame``
      - Every frame made dirty while the stripe ports accept nothing, then a
-       write and a read of a new page, then four frames' worth of pages
+       write and a read of a new page, then four frames' worth of pages,
+       four lines of each read back before and after a drain
    * - ``top_evict_write_race``
      - A write to page P at 15 delays (0 to 3000 cycles) after the write
        that starts P's eviction
@@ -324,9 +342,12 @@ subchannel for the reference checker.
        pages are stored
    * - ``top_zero_range_during_evict``
      - Zero-range over pages whose evictions are in flight
+   * - ``top_evict_pressure``
+     - 2 FRAMES + 8 pages written with reads of earlier pages between them,
+       a partial write to each page, then reads before and after a drain
    * - ``top_map_thrash``
-     - Pages one map set apart, more than the ways, with L = 150 and 50 %
-       stripe-port ready
+     - 20 pages one map set apart (more than the 16 ways), in two rounds,
+       with L = 150 and 50 % stripe-port ready
    * - ``top_crc_stripe_boundary``
      - 64 pages of four equal quarters with random prefixes of 17p + 3
        bytes, counting CRC pushes and empty segments
@@ -343,10 +364,10 @@ subchannel for the reference checker.
    * - ``top_axi_errors``
      - Malformed, out-of-range and exclusive requests, W before AW
    * - ``top_backpressure``
-     - 6000 link requests with 40 % VALID and READY, W first half the
-       time, 30 % stripe-port ready and jitter
+     - 500 link requests with 40 % VALID and READY on all five channels, W
+       first half the time, 40 % stripe-port ready and 16 cycles of jitter
    * - ``top_idle_latency``
-     - Every line of LZ4-1K, LZ4-4K and raw pages at L = 40 and L = 120,
+     - Every line of one LZ4-1K and one LZ4-4K page at L = 40 and L = 120,
        printed beside L+72 and L+168
    * - ``top_loaded_latency``
      - 16 reads outstanding and writes at half the host bandwidth, worst
@@ -386,18 +407,171 @@ subchannel for the reference checker.
    * - ``top_reset_mid_traffic``
      - The same, with link traffic in flight
 
-``make test-top`` builds the bench with ``rtl/top/top.f`` (the name is an
-assumption until the top-level file list exists), runs each test on a
-fixed seed and then runs the checker on its dump, with ``--error-free``
-except for the fault and scrub tests. Fault tests mark the pages they
-may poison, together with the rest of their map-table group, so the
-checker verifies their storage but not their content. Mode records
-cannot be written yet, because no port or register shows an eviction's
-candidate sizes, so the top-level run checks storage and data but not
-the mode rule.
+``make test-top`` builds the bench with ``rtl/top/top.f`` and
+``+define+RGA_BUILD_REDUCED``, runs the CI set two tests at a time on
+seed 1 and then runs the checker on each dump, with ``--error-free``
+except for the fault and scrub tests. ``make test-top-all`` does the same
+for every test. Logs and one result line per test stay in ``build/top``.
+``TOP_RTL_LIST``, ``TOP_SEED`` and ``TOP_JOBS`` override the file list,
+the seed and the parallelism. Fault tests mark the pages they may
+poison, together with the rest of their map-table group, so the checker
+verifies their storage but not their content. Mode records cannot be
+written yet, because no port or register shows an eviction's candidate
+sizes, so the top-level run checks storage and data but not the mode
+rule.
+
+The idle latency test writes six candidate pages, drains, and takes the
+first page stored as LZ4-1K and the first stored as LZ4-4K (from the
+snooped map entries). For each value of L it reads line 1 of the page to
+bring its map line into the cache, then reads every line alone with
+RREADY held high, and counts the cycles from the AR handshake to the R
+handshake. Each timed read must read at least one slab stripe (so the
+page has no frame) and no map-table stripe (so the entry was cached).
 
 Results
 -------
+
+The CI set was run on seed 1 against ``rga_top`` as first assembled
+(reduced build, LZ4 path only). Every test passed, and the reference
+checker accepted every dump with no ECC stripe read. Two jobs took 318
+seconds on a machine shared with other builds (load between 12 and 20 on
+8 cores). The simulations used 284 CPU seconds at about 2,200 cycles per
+second and the checker about 3 seconds per test, so the set needs about
+two and a half minutes on two free cores. The build takes 10 to 15
+minutes on such a machine, most of it in the C++ compiler on the
+testbench's test sequence. An earlier run through ``make test-top``
+itself, with larger ``top_partial_write`` and ``top_backpressure``, also
+passed.
+
+.. list-table:: CI set, seed 1
+   :header-rows: 1
+   :widths: 40 15 20 25
+
+   * - Test
+     - Result
+     - Cycles
+     - CPU seconds
+   * - ``top_write_read``
+     - pass
+     - 85,878
+     - 37
+   * - ``top_partial_write``
+     - pass
+     - 135,868
+     - 57
+   * - ``top_read_after_partial_write``
+     - pass
+     - 25,316
+     - 11
+   * - ``top_evict_pressure``
+     - pass
+     - 79,748
+     - 35
+   * - ``top_map_thrash``
+     - pass
+     - 96,892
+     - 42
+   * - ``top_backpressure``
+     - pass
+     - 122,010
+     - 54
+   * - ``top_axi_errors``
+     - pass
+     - 13,278
+     - 6
+   * - ``top_reset_alone``
+     - pass
+     - 9,904
+     - 4
+   * - ``top_reset_mid_traffic``
+     - pass
+     - 11,574
+     - 5
+   * - ``top_reset_first_cycle``
+     - pass
+     - 9,904
+     - 4
+   * - ``top_idle_latency``
+     - pass
+     - 66,846
+     - 29
+
+Idle reads take L + 35 + 2j cycles for line j of an LZ4-4K page and
+L + 34 + 2k to L + 36 + 2k for line k of its 1 KB chunk on an LZ4-1K page,
+the same at both values of L. ``STATUS.READY`` rose 63 cycles after
+reset.
+
+.. list-table:: Idle read latency (``top_idle_latency``)
+   :header-rows: 1
+   :widths: 30 25 25 20
+
+   * - Case
+     - Measured, all 64 lines
+     - Target
+     - Margin
+   * - LZ4-1K, L = 40
+     - 74 to 106 cycles
+     - 112 (L + 72)
+     - 6
+   * - LZ4-4K, L = 40
+     - 75 to 201 cycles
+     - 208 (L + 168)
+     - 7
+   * - LZ4-1K, L = 120
+     - 154 to 186 cycles
+     - 192 (L + 72)
+     - 6
+   * - LZ4-4K, L = 120
+     - 155 to 281 cycles
+     - 288 (L + 168)
+     - 7
+   * - LZ4-1K line 63 after a partial write of line 0, L = 40
+     - 105 cycles
+     - 112
+     - 7
+
+The other tests were run on seed 1, two at a time, each stopped after 400
+seconds. Four that ran out of time or failed were run again without a
+limit on a later build: ``top_loaded_latency``, ``top_fill_starvation``,
+``top_same_line_order`` (after the page-model fix) and
+``top_write_waits_frame`` (with its read-back cut to four lines a page).
+Tests that need features not built yet fail as expected. Two fault tests
+pass only because their checks are weak without fault recovery
+(``top_two_device_fault`` asks for at least one SLVERR,
+``top_poison_raw_page`` for clean lines 16 to 63).
+
+.. list-table:: Other tests, seed 1
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Result
+     - Tests
+   * - pass
+     - ``top_same_line_order``, ``top_write_waits_frame``,
+       ``top_old_slab_read``, ``top_zero_range_during_evict``,
+       ``top_evict_write_race``, ``top_capacity_exhausted``,
+       ``top_crc_stripe_boundary``, ``top_fill_starvation``, ``top_csr``,
+       ``top_two_device_fault``, ``top_poison_raw_page``
+   * - fail, feature not built
+     - ``top_fault_device_sweep``, ``top_fault_latency``,
+       ``top_fault_misnamed_device``, ``top_fault_under_load``,
+       ``top_poisoned_page_write``, ``top_map_stripe_fault`` (fault
+       recovery: a failing CRC gives SLVERR), ``top_scrub`` (scrub),
+       ``top_deflate_single_symbol`` (Deflate)
+   * - fail, target missed
+     - ``top_loaded_latency``: worst read 1,373 cycles for LZ4-1K (bound
+       448) and LZ4-4K (bound 832), and 1,072 for raw, with correct data.
+       This is the reduced build with two LZ4 decoders and one compressor.
+       The raw bound of L + 72 is the testbench's own, as the
+       specification gives none.
+   * - no verdict within 400 seconds
+     - ``top_commands`` (flush and invalidate)
+
+``top_same_line_order`` first failed because the page model offered a
+read only the values before and after all the writes that may be placed
+ahead of it, not those in between. The model was fixed and the test
+passes. In ``top_fill_starvation`` the slowest partial write took 28,148
+cycles from AW to B under full read load.
 
 .. list-table::
    :header-rows: 1

@@ -19,8 +19,8 @@ module rga_top_apb_master
 
   localparam int unsigned MAX_WAIT_STATES = 2;
 
-  int unsigned errors;
-  int unsigned longest_wait;
+  int unsigned errors = 0;
+  int unsigned longest_wait = 0;
 
   initial begin
     apb_psel <= 1'b0;
@@ -67,14 +67,60 @@ module rga_top_apb_master
     @(posedge clk);
   endtask
 
+  // Register accesses from the tests queue up here and one process runs
+  // them, which keeps the testbench build small
+  class apb_request;
+    logic write;
+    logic [APB_ADDR_WIDTH-1:0] addr;
+    logic [APB_DATA_WIDTH-1:0] data;
+    logic slverr;
+    bit done;
+  endclass
+
+  apb_request requests[$];
+
+  initial begin
+    apb_request request;
+    forever begin
+      while (requests.size() == 0) @(posedge clk);
+      request = requests.pop_front();
+      transfer(request.write, request.addr, request.data, request.write ? 4'b1111 : 4'b0000,
+               request.data, request.slverr);
+      request.done = 1'b1;
+    end
+  end
+
+  task automatic access (input logic write, input logic [APB_ADDR_WIDTH-1:0] addr,
+                         inout logic [APB_DATA_WIDTH-1:0] data, output logic slverr);
+    apb_request request;
+    request = new();
+    request.write = write;
+    request.addr = addr;
+    request.data = data;
+    requests.push_back(request);
+    while (!request.done) @(posedge clk);
+    data   = request.data;
+    slverr = request.slverr;
+  endtask
+
   task automatic write(input logic [APB_ADDR_WIDTH-1:0] addr, input logic [APB_DATA_WIDTH-1:0] data,
                        output logic slverr);
-    logic [APB_DATA_WIDTH-1:0] unused;
-    transfer(1'b1, addr, data, 4'b1111, unused, slverr);
+    logic [APB_DATA_WIDTH-1:0] value;
+    value = data;
+    access (1'b1, addr, value, slverr);
   endtask
 
   task automatic read(input logic [APB_ADDR_WIDTH-1:0] addr, output logic [APB_DATA_WIDTH-1:0] data,
                       output logic slverr);
+    logic [APB_DATA_WIDTH-1:0] value;
+    value = '0;
+    access (1'b0, addr, value, slverr);
+    data = value;
+  endtask
+
+  // A read that starts in the calling cycle, for the first cycle after reset
+  task automatic read_now(input logic [APB_ADDR_WIDTH-1:0] addr,
+                          output logic [APB_DATA_WIDTH-1:0] data, output logic slverr);
     transfer(1'b0, addr, '0, 4'b0000, data, slverr);
   endtask
 

@@ -71,18 +71,39 @@ module rga_top_axi_master
   rga_write_txn write_fifo[IDS][$];
   rga_write_txn w_beat_order[$];
 
-  longint unsigned cycle;
-  longint unsigned serial;
-  int unsigned reads_outstanding;
-  int unsigned writes_outstanding;
-  int unsigned reads_pending;
-  int unsigned writes_pending;
-  int unsigned peak_reads_outstanding;
-  int unsigned peak_writes_outstanding;
-  longint unsigned reads_completed;
-  longint unsigned writes_completed;
-  longint unsigned w_before_aw;
-  int unsigned errors;
+  longint unsigned cycle = 0;
+  longint unsigned serial = 0;
+  int unsigned reads_outstanding = 0;
+  int unsigned writes_outstanding = 0;
+  int unsigned reads_pending = 0;
+  int unsigned writes_pending = 0;
+  int unsigned peak_reads_outstanding = 0;
+  int unsigned peak_writes_outstanding = 0;
+  longint unsigned reads_completed = 0;
+  longint unsigned writes_completed = 0;
+  longint unsigned w_before_aw = 0;
+  int unsigned errors = 0;
+
+  // Hang check: requests pending and no handshake on any channel
+  localparam longint unsigned STALL_CYCLES = 50000;
+  longint unsigned last_progress_cycle = 0;
+
+  function automatic void report_stall();
+    foreach (read_fifo[i]) begin
+      foreach (read_fifo[i][j]) begin
+        $display("stall: read %0d of %h, ID %0h, AR at %0d", read_fifo[i][j].serial,
+                 read_fifo[i][j].addr, read_fifo[i][j].id, read_fifo[i][j].ar_cycle);
+      end
+    end
+    foreach (write_fifo[i]) begin
+      foreach (write_fifo[i][j]) begin
+        $display("stall: write %0d to %h, ID %0h, AW at %0d, W at %0d", write_fifo[i][j].serial,
+                 write_fifo[i][j].addr, write_fifo[i][j].id, write_fifo[i][j].aw_cycle,
+                 write_fifo[i][j].w_cycle);
+      end
+    end
+    $display("stall: %0d reads and %0d writes not yet accepted", ar_queue.size(), aw_queue.size());
+  endfunction
 
   function automatic bit chance(int unsigned percent);
     return ($urandom() % 100) < percent;
@@ -91,6 +112,7 @@ module rga_top_axi_master
   function automatic void fail(string text);
     errors++;
     $display("FAIL: axi @%0d: %s", cycle, text);
+    $fflush();
   endfunction
 
   // Request issue, non-blocking; the handle completes later
@@ -245,6 +267,20 @@ module rga_top_axi_master
       s_axi_bready  <= 1'b0;
     end else begin
       cycle++;
+      if ((s_axi_arvalid && s_axi_arready) || (s_axi_awvalid && s_axi_awready) ||
+          (s_axi_wvalid && s_axi_wready) || (s_axi_bvalid && s_axi_bready) ||
+          (s_axi_rvalid && s_axi_rready) || (reads_pending == 0 && writes_pending == 0)) begin
+        last_progress_cycle = cycle;
+      end else if (cycle - last_progress_cycle > STALL_CYCLES) begin
+        fail($sformatf(
+             "no handshake for %0d cycles with %0d reads and %0d writes pending",
+             STALL_CYCLES,
+             reads_pending,
+             writes_pending
+             ));
+        report_stall();
+        $fatal(1);
+      end
 
       if (s_axi_bvalid && s_axi_bready) take_b();
       if (s_axi_rvalid && s_axi_rready) take_r();

@@ -350,19 +350,37 @@ module rga_top_tb
     end
   endfunction
 
+  // Stripe reads seen at the ports, map table and slab areas apart
+  longint unsigned map_stripe_reads [N_SUB];
+  longint unsigned slab_stripe_reads[N_SUB];
+
   for (genvar s = 0; s < N_SUB; s++) begin : g_snoop
     always @(posedge clk) begin
-      if (rst_n && stripe_cmd_valid[s] && stripe_cmd_ready[s] &&
-          stripe_cmd[s].op == STRIPE_WRITE && stripe_cmd[s].addr < SLAB_BASE) begin
-        snoop_map_write(s, stripe_cmd[s].addr, stripe_cmd_wdata[s]);
+      if (rst_n && stripe_cmd_valid[s] && stripe_cmd_ready[s]) begin
+        if (stripe_cmd[s].op == STRIPE_WRITE && stripe_cmd[s].addr < SLAB_BASE) begin
+          snoop_map_write(s, stripe_cmd[s].addr, stripe_cmd_wdata[s]);
+        end
+        if (stripe_cmd[s].op == STRIPE_READ && stripe_cmd[s].addr < SLAB_BASE) begin
+          map_stripe_reads[s] <= map_stripe_reads[s] + 1;
+        end
+        if (stripe_cmd[s].op == STRIPE_READ && stripe_cmd[s].addr >= SLAB_BASE) begin
+          slab_stripe_reads[s] <= slab_stripe_reads[s] + 1;
+        end
       end
     end
   end
 
+  function automatic longint unsigned stripe_reads_total(bit map_table);
+    longint unsigned total;
+    total = 0;
+    for (int s = 0; s < N_SUB; s++) total += map_table ? map_stripe_reads[s] : slab_stripe_reads[s];
+    return total;
+  endfunction
+
   // Clock, watchdog
-  longint unsigned cycle;
-  int unsigned errors;
-  bit faults_injected;
+  longint unsigned cycle = 0;
+  int unsigned errors = 0;
+  bit faults_injected = 0;
 
   // The clock starts late so that rst_n has a falling edge before the first
   // rising one, to avoid relying on the reset value at time zero
@@ -383,6 +401,7 @@ module rga_top_tb
   function automatic void fail(string text);
     errors++;
     $display("FAIL: %s", text);
+    $fflush();
   endfunction
 
   // Stripe ports quiet in reset; the host and register ports are checked

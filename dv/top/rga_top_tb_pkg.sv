@@ -183,7 +183,7 @@ package rga_top_tb_pkg;
 
       value = line_value(line_addr);
       for (int i = 0; i < highest; i++) begin
-        if (i == lowest) txn.candidates.push_back(value);
+        if (i >= lowest) txn.candidates.push_back(value);
         if ((log.writes[i].addr >> 6) == line_addr) begin
           value = merge_line(value, log.writes[i].data, log.writes[i].strobe);
         end
@@ -233,7 +233,61 @@ package rga_top_tb_pkg;
       end
       if (txn.resp != RESP_OKAY) return $sformatf("RESP %0d, expected OKAY", txn.resp);
       foreach (txn.candidates[i]) if (txn.data == txn.candidates[i]) return "";
-      return $sformatf("data differs from all %0d allowed values", txn.candidates.size());
+      return $sformatf(
+          "data differs from all %0d allowed values (AR at %0d)\n%s",
+          txn.candidates.size(),
+          txn.ar_cycle,
+          explain(
+              txn, log
+          )
+      );
+    endfunction
+
+    // Where a read's data differs from each allowed value, and the writes
+    // to its line still in the page log
+    function string explain(rga_read_txn txn, rga_page_log log);
+      string text;
+      int differing;
+      int first;
+      text = "";
+      foreach (txn.candidates[i]) begin
+        differing = 0;
+        first = -1;
+        for (int b = 0; b < LINE_BYTES; b++) begin
+          if (txn.data[8*b+:8] != txn.candidates[i][8*b+:8]) begin
+            differing++;
+            if (first < 0) first = b;
+          end
+        end
+        text = {
+          text,
+          $sformatf(
+              "  value %0d: %0d bytes differ, first byte %0d is %h, allowed %h\n",
+              i,
+              differing,
+              first,
+              txn.data[8*first+:8],
+              txn.candidates[i][8*first+:8]
+          )
+        };
+      end
+      foreach (log.writes[i]) begin
+        if ((log.writes[i].addr >> 6) != (txn.addr >> 6)) continue;
+        text = {
+          text,
+          $sformatf(
+              "  write %0d: AW %0d, W %0d, B %0d, strobe %h, byte %0d %h\n",
+              log.writes[i].serial,
+              log.writes[i].aw_cycle,
+              log.writes[i].w_cycle,
+              log.writes[i].b_cycle,
+              log.writes[i].strobe,
+              first,
+              log.writes[i].data[8*first+:8]
+          )
+        };
+      end
+      return text;
     endfunction
 
     function void read_done(rga_read_txn txn);

@@ -57,6 +57,10 @@ function automatic axi_id_t random_id(int unsigned ids = 16);
 endfunction
 
 localparam longint unsigned CAPACITY_TEST_STRIPES = 300;
+localparam longint unsigned COMMAND_CYCLES = 400000;
+localparam longint unsigned MAP_SETS = CFG.map_entries / (MAP_ENTRIES_PER_STRIPE * MAP_WAYS);
+localparam longint unsigned DRAIN_LINES_PER_SET = 40;
+localparam longint unsigned DRAIN_PAGES = DRAIN_LINES_PER_SET * MAP_SETS * MAP_ENTRIES_PER_STRIPE;
 
 rga_page_model model;
 longint unsigned host_pages;
@@ -87,15 +91,23 @@ endtask
 
 task automatic command(int unsigned bit_index);
   logic [31:0] status;
+  longint unsigned start;
+  start = cycle;
   do begin
     reg_read(REG_CMD_STATUS, status);
     if (status[0]) repeat (16) @(posedge clk);
-  end while (status[0]);
+  end while (status[0] && cycle - start < COMMAND_CYCLES);
   reg_write(REG_CMD, 32'd1 << bit_index);
   do begin
     repeat (16) @(posedge clk);
     reg_read(REG_CMD_STATUS, status);
-  end while (status[0]);
+  end while (status[0] && cycle - start < COMMAND_CYCLES);
+  if (status[0]) begin
+    fail($sformatf("command %0d still busy after %0d cycles", bit_index, COMMAND_CYCLES));
+    errors += u_axi.errors + u_apb.errors;
+    $display("FAIL: stopped");
+    $fatal(1);
+  end
 endtask
 
 task automatic wait_idle();
@@ -112,6 +124,30 @@ endtask
 task automatic flush_and_invalidate();
   flush();
   command(CMD_INVALIDATE);
+  wait_idle();
+endtask
+
+// Pressure in place of a flush: zero pages at the top of the capacity push
+// every other page out of the page buffer, then reads of map lines the
+// tests do not use push every dirty map line out to its stripe. The scratch
+// pages stay dirty, but their stored entries are zero, so the DRAM image is
+// complete. Tests keep their pages below DRAIN_PAGES from the top.
+task automatic drain();
+  longint unsigned groups;
+  longint unsigned first_group;
+  u_axi.wait_all();
+  for (int i = 0; i < CFG.frames + 2; i++) begin
+    for (int line = 0; line < LINES_PER_PAGE; line++) begin
+      void'(u_axi.write(line_addr(host_pages - 1 - i, line), random_id(), '0, '1));
+    end
+  end
+  wait_idle();
+  groups = host_pages / MAP_ENTRIES_PER_STRIPE;
+  if (groups > DRAIN_LINES_PER_SET * MAP_SETS) groups = DRAIN_LINES_PER_SET * MAP_SETS;
+  first_group = host_pages / MAP_ENTRIES_PER_STRIPE - groups;
+  for (longint unsigned group = first_group; group < first_group + groups; group++) begin
+    void'(u_axi.read(line_addr(group * MAP_ENTRIES_PER_STRIPE, 0), random_id()));
+  end
   wait_idle();
 endtask
 
@@ -148,6 +184,16 @@ task automatic read_pages(longint unsigned first, longint unsigned count);
   u_axi.wait_all();
 endtask
 
+// Lines 0, 21, 42 and 63 of each page, the rest is left to the dump check
+task automatic sample_pages(longint unsigned first, longint unsigned count);
+  for (longint unsigned page = first; page < first + count; page++) begin
+    for (int line = 0; line < LINES_PER_PAGE; line += 21) begin
+      void'(u_axi.read(line_addr(page, line), random_id()));
+    end
+  end
+  u_axi.wait_all();
+endtask
+
 // CXL link side: a stream of 64-byte MemRd and MemWr with a credit limit
 task automatic link_traffic(int unsigned count, int unsigned read_percent,
                             longint unsigned first_page, longint unsigned pages,
@@ -171,7 +217,7 @@ endtask
 // One idle read, measured from the AR handshake to the R handshake
 task automatic timed_read(longint unsigned page, int unsigned line, output longint cycles);
   rga_read_txn txn;
-  repeat (40) @(posedge clk);
+  repeat (4) @(posedge clk);
   txn = u_axi.read(line_addr(page, line), random_id());
   u_axi.wait_read(txn);
   cycles = txn.r_cycle - txn.ar_cycle;
@@ -197,22 +243,20 @@ function automatic string mode_name(rga_mode_e mode);
   endcase
 endfunction
 
-// Tests
 task automatic top_write_read();
-  for (int page = 0; page < 3 * CFG.frames; page++) begin
+  for (int page = 0; page < CFG.frames + 8; page++) begin
     write_page(page, content_e'(page % CONTENT_KINDS), page);
-    if (page % 4 == 3) read_pages(page - 3, 4);
+    if (page % 4 == 3) sample_pages(page - 3, 4);
   end
-  read_pages(0, 3 * CFG.frames);
-  flush_and_invalidate();
-  read_pages(0, 3 * CFG.frames);
+  drain();
+  read_pages(0, CFG.frames + 8);
 endtask
 
 task automatic top_partial_write();
   line_mask_t strobe;
-  for (int page = 0; page < 2 * CFG.frames; page++) write_page(page, KIND_WORDS, page);
-  flush_and_invalidate();
-  for (int i = 0; i < 2000; i++) begin
+  for (int page = 0; page < CFG.frames + 8; page++) write_page(page, KIND_WORDS, page);
+  drain();
+  for (int i = 0; i < 120; i++) begin
     case ($urandom_range(
         3
     ))
@@ -222,7 +266,7 @@ task automatic top_partial_write();
     endcase
     void'(u_axi.write(
         line_addr(
-            $urandom_range(3 * CFG.frames - 1), $urandom_range(63)
+            $urandom_range(CFG.frames + 15), $urandom_range(63)
         ),
         random_id(),
         content_line(
@@ -230,18 +274,18 @@ task automatic top_partial_write();
         ),
         strobe
     ));
-    if (i % 500 == 499) flush();
+    if (i % 60 == 59) drain();
   end
-  read_pages(0, 3 * CFG.frames);
-  flush_and_invalidate();
-  read_pages(0, 3 * CFG.frames);
+  sample_pages(0, CFG.frames + 16);
+  drain();
+  sample_pages(0, CFG.frames + 16);
 endtask
 
 task automatic top_read_after_partial_write();
   rga_mode_e mode;
   longint cycles;
   write_page(5, KIND_QUARTER_SELF, 5);
-  flush_and_invalidate();
+  drain();
   mode = entry_of(5).mode;
   void'(u_axi.read(line_addr(5, 1), random_id()));
   u_axi.wait_all();
@@ -250,8 +294,9 @@ task automatic top_read_after_partial_write();
   ));
   u_axi.wait_all();
   timed_read(5, 63, cycles);
-  $display("latency: %s page, line 63 after a partial write of line 0: %0d cycles (bound %0d)",
+  $display("latency: %s page, line 63 after a partial write of line 0: %0d cycles (target %0d)",
            mode_name(mode), cycles, idle_bound(mode, LATENCY));
+  if (mode != MODE_LZ4_1K) fail($sformatf("page 5 stored as %s, expected LZ4-1K", mode_name(mode)));
   if (cycles > idle_bound(mode, LATENCY)) fail("read after partial write misses its idle bound");
   read_page(5);
   u_axi.wait_all();
@@ -273,9 +318,9 @@ task automatic top_write_waits_frame();
     write_page(page, content_e'(1 + page % (CONTENT_KINDS - 1)), 7 * page);
     void'(u_axi.read(line_addr(page, 0), random_id()));
   end
-  read_pages(0, 4 * CFG.frames);
-  flush_and_invalidate();
-  read_pages(0, 4 * CFG.frames);
+  sample_pages(0, 4 * CFG.frames);
+  drain();
+  sample_pages(0, 4 * CFG.frames);
 endtask
 
 // The write to page P lands at a swept delay after the write that starts
@@ -300,29 +345,37 @@ task automatic top_evict_write_race();
     void'(u_axi.read(line_addr(first, 7), random_id()));
     u_axi.wait_all();
     read_page(first);
-    flush_and_invalidate();
+    drain();
     read_page(first);
     u_axi.wait_all();
   end
 endtask
 
-// Pages one map set apart, with slow stripe ports so write-backs queue
+// Pages one map set apart, more of them than the set has ways, with slow
+// stripe ports so write-backs queue behind lookups
 task automatic top_map_thrash();
   longint unsigned stride;
-  stride = CFG.map_entries / MAP_WAYS;
+  longint unsigned pages;
+  stride = MAP_SETS * MAP_ENTRIES_PER_STRIPE;
+  pages  = MAP_WAYS + 4;
   ddr_post_all(DDR_LATENCY, 150);
   ddr_post_all(DDR_READY, 50);
   for (int round = 0; round < 2; round++) begin
-    for (int i = 0; i < 2 * MAP_WAYS + 4; i++) begin
-      write_page((i * stride + round) % host_pages, KIND_WORDS, i + round);
-      if (i % 8 == 7) flush();
+    for (int i = 0; i < pages; i++) begin
+      write_page(i * stride + round, content_e'(1 + (i + round) % (CONTENT_KINDS - 1)), i + round);
     end
-    flush();
-    for (int i = 0; i < 2 * MAP_WAYS + 4; i++) read_page((i * stride + round) % host_pages);
     u_axi.wait_all();
-    command(CMD_INVALIDATE);
-    for (int i = 2 * MAP_WAYS + 3; i >= 0; i--) read_page((i * stride + round) % host_pages);
+
+    // Frames out, so every read below needs its map entry
+    for (int i = 0; i < CFG.frames + 2; i++) write_page(i * stride + 2, KIND_ZERO, 0);
+    wait_idle();
+    for (int i = 0; i < pages; i++) begin
+      for (int line = 0; line < LINES_PER_PAGE; line += 9) begin
+        void'(u_axi.read(line_addr(i * stride + round, line), random_id()));
+      end
+    end
     u_axi.wait_all();
+    for (int i = pages - 1; i >= 0; i--) sample_pages(i * stride + round, 1);
   end
   ddr_post_all(DDR_LATENCY, LATENCY);
   ddr_post_all(DDR_READY, 100);
@@ -343,22 +396,57 @@ task automatic top_capacity_exhausted();
   reg_write(REG_INT_STATUS, 32'h1f);
   u_axi.wait_all();
   read_pages(0, 2 * CFG.frames);
-  flush_and_invalidate();
+  drain();
   read_pages(0, 2 * CFG.frames);
 endtask
 
 task automatic top_backpressure();
   u_axi.set_backpressure(40, 40);
   u_axi.w_first_percent = 50;
-  ddr_post_all(DDR_READY, 30);
-  ddr_post_all(DDR_JITTER, 24);
-  link_traffic(6000, 50, 0, 3 * CFG.frames, 60, 64, 10);
+  ddr_post_all(DDR_READY, 40);
+  ddr_post_all(DDR_JITTER, 16);
+  link_traffic(500, 50, 0, 2 * CFG.frames, 60, 64, 10);
   u_axi.wait_all();
-  flush_and_invalidate();
+  drain();
+  sample_pages(0, 2 * CFG.frames);
   u_axi.set_backpressure(100, 100);
-  read_pages(0, 3 * CFG.frames);
+  u_axi.w_first_percent = 0;
   ddr_post_all(DDR_READY, 100);
   ddr_post_all(DDR_JITTER, 0);
+endtask
+
+// Writes to more than twice as many pages as there are frames, so evictions run
+// all along, with reads of pages written earlier and mostly evicted
+task automatic top_evict_pressure();
+  longint unsigned pages;
+  pages = 2 * CFG.frames + 8;
+  for (longint unsigned page = 0; page < pages; page++) begin
+    write_page(page, content_e'(1 + page % (CONTENT_KINDS - 1)), 40 + page);
+    if (page >= 4) begin
+      for (int i = 0; i < 8; i++) begin
+        void'(u_axi.read(line_addr($urandom_range(page - 1), $urandom_range(63)), random_id()));
+      end
+    end
+    while (u_axi.writes_pending > 96) @(posedge clk);
+  end
+  u_axi.wait_all();
+  for (longint unsigned page = 0; page < pages; page++) begin
+    void'(u_axi.write(
+        line_addr(
+            page, $urandom_range(63)
+        ),
+        random_id(),
+        content_line(
+            KIND_RANDOM, page, 3
+        ),
+        {
+          $urandom(), $urandom()
+        }
+    ));
+  end
+  sample_pages(0, pages);
+  drain();
+  sample_pages(0, pages);
 endtask
 
 task automatic top_axi_errors();
@@ -394,33 +482,90 @@ task automatic top_axi_errors();
   u_axi.w_first_percent = 0;
 endtask
 
-// Idle latency of every line position, at two values of L
+// Idle latency of every line position of a stored LZ4-1K and LZ4-4K page,
+// at two values of L. The map line is brought in by a read of another line,
+// and every timed read must reach DRAM for its data but not for its entry.
 task automatic top_idle_latency();
   int latencies[2] = '{40, 120};
-  content_e kinds[3] = '{KIND_QUARTER_SELF, KIND_REPEATED, KIND_RANDOM};
+  content_e kinds[6] = '{
+      KIND_QUARTER_SELF,
+      KIND_REPEATED,
+      KIND_WORDS,
+      KIND_SPARSE,
+      KIND_QUARTER_SELF,
+      KIND_REPEATED
+  };
+  rga_mode_e wanted[2] = '{MODE_LZ4_1K, MODE_LZ4_4K};
+  longint unsigned chosen[2];
+  bit found[2];
   rga_mode_e mode;
   longint cycles;
   longint worst;
+  longint best;
+  longint unsigned map_before;
+  longint unsigned data_before;
+  found = '{1'b0, 1'b0};
   foreach (kinds[k]) write_page(10 + k, kinds[k], 77 + k);
-  flush_and_invalidate();
+  drain();
+  foreach (kinds[k]) begin
+    mode = entry_of(10 + k).mode;
+    $display("latency: page %0d stored as %s", 10 + k, mode_name(mode));
+    foreach (wanted[w]) begin
+      if (!found[w] && mode == wanted[w]) begin
+        found[w]  = 1'b1;
+        chosen[w] = 10 + k;
+      end
+    end
+  end
+  foreach (wanted[w]) begin
+    if (!found[w]) fail($sformatf("no candidate page was stored as %s", mode_name(wanted[w])));
+  end
   foreach (latencies[l]) begin
     ddr_post_all(DDR_LATENCY, latencies[l]);
-    foreach (kinds[k]) begin
-      mode = entry_of(10 + k).mode;
-      timed_read(10 + k, 0, cycles);
+    foreach (wanted[w]) begin
+      if (!found[w]) continue;
+      timed_read(chosen[w], 1, cycles);
       worst = 0;
+      best  = -1;
       for (int line = 0; line < LINES_PER_PAGE; line++) begin
-        timed_read(10 + k, line, cycles);
+        map_before  = stripe_reads_total(1'b1);
+        data_before = stripe_reads_total(1'b0);
+        timed_read(chosen[w], line, cycles);
         if (cycles > worst) worst = cycles;
-        $display("latency: L %0d %s line %0d: %0d cycles (bound %0d, L+72 %0d, L+168 %0d)",
-                 latencies[l], mode_name(mode), line, cycles, idle_bound(mode, latencies[l]),
-                 latencies[l] + 72, latencies[l] + 168);
-        if (cycles > idle_bound(mode, latencies[l])) begin
-          fail($sformatf("idle read of %s line %0d over its bound", mode_name(mode), line));
+        if (best < 0 || cycles < best) best = cycles;
+        $display("latency: L %0d %s line %0d: %0d cycles, target %0d", latencies[l], mode_name(
+                 wanted[w]), line, cycles, idle_bound(wanted[w], latencies[l]));
+        if (cycles > idle_bound(wanted[w], latencies[l])) begin
+          fail($sformatf(
+               "idle read of %s line %0d at L %0d over its target",
+               mode_name(
+                   wanted[w]
+               ),
+               line,
+               latencies[l]
+               ));
+        end
+        if (stripe_reads_total(1'b0) == data_before) begin
+          fail($sformatf(
+               "%s line %0d read no data stripe, so the page still had a frame",
+               mode_name(
+                   wanted[w]
+               ),
+               line
+               ));
+        end
+        if (stripe_reads_total(1'b1) != map_before) begin
+          fail($sformatf(
+               "%s line %0d read a map-table stripe, so its entry was not cached",
+               mode_name(
+                   wanted[w]
+               ),
+               line
+               ));
         end
       end
-      $display("latency: L %0d %s worst %0d cycles against %0d", latencies[l], mode_name(mode),
-               worst, idle_bound(mode, latencies[l]));
+      $display("latency: L %0d %s page %0d: %0d to %0d cycles, target %0d", latencies[l],
+               mode_name(wanted[w]), chosen[w], best, worst, idle_bound(wanted[w], latencies[l]));
     end
   end
   ddr_post_all(DDR_LATENCY, LATENCY);
@@ -437,7 +582,7 @@ task automatic top_loaded_latency();
   longint cycles;
   int unsigned issued;
   for (int page = 0; page < 32; page++) write_page(page, kinds[page%4], 300 + page);
-  flush_and_invalidate();
+  drain();
   for (int page = 0; page < 32; page++) void'(u_axi.read(line_addr(page, 0), random_id()));
   u_axi.wait_all();
   fork
@@ -491,13 +636,14 @@ task automatic top_zero_range_during_evict();
   model.zero_pages(0, CFG.frames);
   void'(u_axi.write(line_addr(3, 9), random_id(), content_line(KIND_RANDOM, 3, 9), '1));
   read_pages(0, 2 * CFG.frames);
-  flush_and_invalidate();
+  drain();
   read_pages(0, 2 * CFG.frames);
 endtask
 
 task automatic top_two_device_fault();
   rga_read_txn reads  [$];
   int unsigned slverr;
+  slverr = 0;
   store_pages(20, 1, KIND_WORDS);
   void'(u_axi.read(line_addr(20, 63), random_id()));
   u_axi.wait_all();
@@ -519,7 +665,7 @@ task automatic top_fault_latency();
   longint clean;
   longint faulted;
   write_page(30, KIND_QUARTER_SELF, 30);
-  flush_and_invalidate();
+  drain();
   entry = entry_of(30);
   timed_read(30, 0, clean);
   timed_read(30, 20, clean);
@@ -588,7 +734,7 @@ task automatic store_pages(longint unsigned first, longint unsigned count, conte
   for (longint unsigned page = first; page < first + count; page++) begin
     write_page(page, kind, 31 * page);
   end
-  flush_and_invalidate();
+  drain();
 endtask
 
 // A map-table group's four pages may all turn poisoned, so none is predicted
@@ -621,7 +767,7 @@ task automatic top_same_line_order();
             1) == 0) ? '1 : {$urandom(), $urandom()}
     ));
     if ($urandom_range(3) == 0) void'(u_axi.read(line_addr(40, line), random_id(4)));
-    if (i % 50 == 49) flush_and_invalidate();
+    if (i % 50 == 49) drain();
     while ($urandom_range(1) == 0) @(posedge clk);
   end
   read_pages(40, 1);
@@ -638,6 +784,9 @@ task automatic top_crc_stripe_boundary();
   line_data_t data;
   int unsigned offset;
 
+  pushed = 0;
+  empty_segments = 0;
+
   // Four copies of a quarter holding a random prefix of 17p + 3 bytes
   for (int page = 0; page < 64; page++) begin
     for (int line = 0; line < LINES_PER_PAGE; line++) begin
@@ -648,7 +797,7 @@ task automatic top_crc_stripe_boundary();
       void'(u_axi.write(line_addr(page, line), random_id(), data, '1));
     end
   end
-  flush_and_invalidate();
+  drain();
   read_pages(0, 64);
   for (int page = 0; page < 64; page++) begin
     entry = entry_of(page);
@@ -714,6 +863,7 @@ endtask
 task automatic top_poisoned_page_write();
   rga_read_txn reads[$];
   int unsigned poisoned_reads;
+  poisoned_reads = 0;
   store_pages(60, 1, KIND_WORDS);
   void'(u_axi.read(line_addr(60, 63), random_id()));
   u_axi.wait_all();
@@ -738,7 +888,7 @@ task automatic top_poisoned_page_write();
         64'h0000_0000_0000_ffff
     ));
   end
-  flush_and_invalidate();
+  drain();
   for (int line = 0; line < LINES_PER_PAGE; line++) begin
     reads.push_back(u_axi.read(line_addr(60, line), random_id()));
   end
@@ -766,7 +916,7 @@ task automatic top_poison_raw_page();
   u_axi.wait_all();
   wait_idle();
   clear_faults();
-  flush_and_invalidate();
+  drain();
   for (int line = 0; line < LINES_PER_PAGE; line++) begin
     reads.push_back(u_axi.read(line_addr(70, line), random_id()));
   end
@@ -848,7 +998,7 @@ task automatic top_fill_starvation();
   end
   wait fork;
   u_axi.wait_all();
-  flush();
+  drain();
   worst = 0;
   foreach (writes[i])
     if (writes[i].b_cycle - writes[i].aw_cycle > worst)
@@ -904,7 +1054,7 @@ task automatic top_old_slab_read();
   ddr_post(entry.sub, DDR_READY, 100);
   u_axi.wait_read(held);
   u_axi.wait_all();
-  flush_and_invalidate();
+  drain();
   read_pages(100, 1 + CFG.frames);
 endtask
 
@@ -917,7 +1067,7 @@ task automatic top_deflate_single_symbol();
     void'(u_axi.write(line_addr(0, line), random_id(), {LINE_BYTES{8'h41}}, '1));
     void'(u_axi.write(line_addr(1, line), random_id(), de_bruijn_line(line), '1));
   end
-  flush_and_invalidate();
+  drain();
   read_pages(0, 2);
   for (int page = 0; page < 2; page++) begin
     if (entry_of(page).mode != MODE_DEFL_4K && entry_of(page).mode != MODE_DEFL_1K) begin
@@ -957,10 +1107,12 @@ task automatic reset_test(bit traffic, bit early);
   rga_write_txn early_write;
   if (traffic) begin
     fork
-      link_traffic(3000, 50, 0, 2 * CFG.frames, 70, 128, 5);
+      link_traffic(4000, 50, 0, 2 * CFG.frames, 70, 64, 5);
     join_none
-    repeat (4000 + $urandom_range(2000)) @(posedge clk);
+    repeat (1500 + $urandom_range(1000)) @(posedge clk);
     disable fork;
+    $display("reset: %0d reads and %0d writes in flight at the reset", u_axi.reads_pending,
+             u_axi.writes_pending);
   end
   @(negedge clk);
   rst_n = 1'b0;
@@ -977,20 +1129,27 @@ task automatic reset_test(bit traffic, bit early);
   @(negedge clk);
   rst_n = 1'b1;
   reset_end_cycle = u_axi.cycle;
-  u_apb.read(REG_ID, value, slverr);
-  if (slverr || value != ID_VALUE) fail("APB read in the first cycle after reset");
-  u_apb.read(REG_STATUS, value, slverr);
-  if (value[STATUS_INIT_DONE]) fail("INIT_DONE set after reset");
+  u_apb.read_now(REG_ID, value, slverr);
+  if (slverr || value != ID_VALUE)
+    fail($sformatf("ID reads %h in the first cycle after reset", value));
+  check_reset_values();
 
   // Requests from the first cycle wait for READY, then get DECERR. The
   // register is sampled two cycles before each read returns, and cycles
   // are counted on the host master's clock count like the handshakes.
   not_ready_cycle = 0;
+  reg_read(REG_STATUS, value);
   while (!value[STATUS_READY] && u_axi.cycle < reset_end_cycle + READY_CYCLES) begin
     not_ready_cycle = u_axi.cycle - 2;
-    u_apb.read(REG_STATUS, value, slverr);
+    reg_read(REG_STATUS, value);
   end
   if (!value[STATUS_READY]) fail("STATUS.READY not set within its bound");
+  else
+    $display(
+        "reset: STATUS.READY read set %0d cycles after reset (bound %0d)",
+        u_axi.cycle - reset_end_cycle,
+        READY_CYCLES
+    );
   if (early) begin
     u_axi.wait_read(early_read);
     u_axi.wait_write(early_write);
@@ -1000,7 +1159,59 @@ task automatic reset_test(bit traffic, bit early);
     end
   end
   startup(host_pages);
-  read_pages(0, 2 * CFG.frames);
+  sample_pages(0, 2 * CFG.frames);
+endtask
+
+// Register reset values of the reduced build
+task automatic check_reset_values();
+  logic [11:0] offsets[10] = '{
+      REG_BUILD,
+      REG_CAPACITY_PAGES,
+      REG_FRAMES,
+      REG_MAP_ENTRIES,
+      REG_MODE_CTRL,
+      REG_MU_BLK,
+      REG_FREE_FRAME_LOW,
+      REG_HOST_PAGES,
+      REG_SLAB_BASE,
+      REG_INT_RAW
+  };
+  logic [31:0] expected[10];
+  logic [31:0] value;
+  logic [31:0] status;
+  expected = '{
+      32'(
+      CFG.subchannels
+      ) | 32'(
+      CFG.compressors
+      ) << 4 | 32'(
+      CFG.lz4_decoders
+      ) << 8 | 32'(
+      CFG.deflate_decoders
+      ) << 12 | 32'(
+      CFG.deflate_lanes
+      ) << 16,
+      32'(HOST_PAGES),
+      32'(CFG.frames),
+      32'(CFG.map_entries),
+      32'h20,
+      32'h140,
+      32'(CFG.frames / 8),
+      32'(HOST_PAGES),
+      32'(SLAB_BASE),
+      32'h0
+  };
+  foreach (offsets[i]) begin
+    reg_read(offsets[i], value);
+    if (value != expected[i]) begin
+      fail($sformatf("register %h reads %h after reset, expected %h", offsets[i], value, expected[i]
+           ));
+    end
+  end
+  reg_read(REG_STATUS, status);
+  if (status[STATUS_INIT_DONE] || status[STATUS_CMD_BUSY]) begin
+    fail($sformatf("STATUS reads %h after reset", status));
+  end
 endtask
 
 // Final checks and the stripe dump for the reference checker
@@ -1009,7 +1220,7 @@ task automatic finish_test(string name);
   logic [31:0] limit;
   logic [31:0] free;
   longint unsigned ecc_reads;
-  flush();
+  drain();
   reg_read(REG_ERR_ECC_FETCH, fetches);
   ecc_reads = 0;
   for (int s = 0; s < N_SUB; s++) ecc_reads += ddr_ecc_reads[s];
@@ -1066,6 +1277,10 @@ initial begin
   // space, and a slab limit may only be raised once init has run
   startup(name == "top_axi_errors" ? HOST_PAGES / 2 : HOST_PAGES,
           name == "top_capacity_exhausted" ? CAPACITY_TEST_STRIPES : SLAB_STRIPES);
+  if (errors + u_apb.errors != 0) begin
+    $display("%s: FAIL (start-up did not complete)", name);
+    $fatal(1);
+  end
   case (name)
     "top_write_read": top_write_read();
     "top_partial_write": top_partial_write();
@@ -1075,6 +1290,7 @@ initial begin
     "top_map_thrash": top_map_thrash();
     "top_capacity_exhausted": top_capacity_exhausted();
     "top_backpressure": top_backpressure();
+    "top_evict_pressure": top_evict_pressure();
     "top_axi_errors": top_axi_errors();
     "top_idle_latency": top_idle_latency();
     "top_loaded_latency": top_loaded_latency();

@@ -1,36 +1,71 @@
-# Top-level tests. They join UNIT_TESTS once rga_top and its file list exist.
-TOP_BUILD_DIR := $(BUILD_DIR)/top
-TOP_RTL_LIST ?= rtl/top/top.f
+# Top-level tests on the reduced build, with every unit's bound checkers
+UNIT_TESTS += test-top
+LINT_TOPS += rga_top:rtl/top/top_lint.f
+ELAB_TOPS += rga_top:rtl/top/top.f
+
+TOP_BUILD_DIR ?= $(BUILD_DIR)/top
+TOP_RTL_LIST ?= rtl/top/top_lint.f
 TOP_SEED ?= 1
-TOP_TESTS := top_write_read top_partial_write top_read_after_partial_write \
-  top_same_line_order top_write_waits_frame top_evict_write_race top_old_slab_read \
-  top_zero_range_during_evict top_map_thrash top_crc_stripe_boundary top_capacity_exhausted \
-  top_fill_starvation top_commands top_csr top_axi_errors top_backpressure top_idle_latency \
-  top_loaded_latency top_fault_device_sweep top_fault_latency top_fault_misnamed_device \
-  top_fault_under_load top_two_device_fault top_poisoned_page_write top_poison_raw_page \
-  top_map_stripe_fault top_scrub top_deflate_single_symbol top_reset_alone \
-  top_reset_mid_traffic top_reset_first_cycle
+TOP_JOBS ?= $(TEST_JOBS)
+TOP_TIMEOUT ?= 900
+
+# The CI set needs only the LZ4 path, eviction under pressure and init
+TOP_CI_TESTS := top_write_read top_partial_write top_read_after_partial_write \
+  top_evict_pressure top_map_thrash top_backpressure top_axi_errors top_reset_alone \
+  top_reset_mid_traffic top_reset_first_cycle top_idle_latency
+
+# The rest, some of which need flush, invalidate, zero-range, fault recovery,
+# scrub or Deflate
+TOP_OTHER_TESTS := top_same_line_order top_write_waits_frame top_evict_write_race \
+  top_old_slab_read top_zero_range_during_evict top_crc_stripe_boundary top_capacity_exhausted \
+  top_fill_starvation top_commands top_csr top_loaded_latency top_fault_device_sweep \
+  top_fault_latency top_fault_misnamed_device top_fault_under_load top_two_device_fault \
+  top_poisoned_page_write top_poison_raw_page top_map_stripe_fault top_scrub \
+  top_deflate_single_symbol
 TOP_FAULT_TESTS := top_fault_device_sweep top_fault_latency top_fault_misnamed_device \
   top_fault_under_load top_two_device_fault top_poisoned_page_write top_poison_raw_page \
   top_map_stripe_fault top_scrub
 
-.PHONY: test-top build-top
+.PHONY: build-top test-top test-top-all top-report
 
 build-top:
-	@test -f $(TOP_RTL_LIST) || { echo "test-top: $(TOP_RTL_LIST) not found"; exit 1; }
+	@test -f $(TOP_RTL_LIST) || { echo "build-top: $(TOP_RTL_LIST) not found"; exit 1; }
 	@mkdir -p $(TOP_BUILD_DIR)
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Idv/top --top-module rga_top_tb -Mdir $(TOP_BUILD_DIR) \
-	  -o rga_top_tb -f $(TOP_RTL_LIST) -f dv/top/top.f > $(TOP_BUILD_DIR)/build.log 2>&1 || \
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) +define+RGA_BUILD_REDUCED -Idv/top \
+	  --top-module rga_top_tb -Mdir $(TOP_BUILD_DIR) -o rga_top_tb -f $(TOP_RTL_LIST) \
+	  -f dv/top/top.f > $(TOP_BUILD_DIR)/build.log 2>&1 || \
 	  { tail -40 $(TOP_BUILD_DIR)/build.log; exit 1; }
 
-# Each test runs alone, then the reference checker decodes its stripe dump
-test-top: build-top
-	@status=0; for test in $(TOP_TESTS); do \
-	  echo "== $$test"; \
-	  $(TOP_BUILD_DIR)/rga_top_tb +TEST=$$test +DUMP=$(TOP_BUILD_DIR)/$$test \
-	    +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) || { status=1; continue; }; \
-	  flags=--error-free; \
-	  case " $(TOP_FAULT_TESTS) " in *" $$test "*) flags=;; esac; \
-	  $(PYTHON) dv/ref/rga_check.py $$flags $(TOP_BUILD_DIR)/$$test.dump \
-	    $(TOP_BUILD_DIR)/$$test.trace* || status=1; \
+# One test, then the reference checker on its stripe dump. The log and a
+# one-line result stay in the build folder.
+top-run-%:
+	@flags=--error-free; \
+	case " $(TOP_FAULT_TESTS) " in *" $* "*) flags=;; esac; \
+	rm -f $(TOP_BUILD_DIR)/$*.dump $(TOP_BUILD_DIR)/$*.trace* $(TOP_BUILD_DIR)/$*.result; \
+	start=$$(date +%s); \
+	{ timeout $(TOP_TIMEOUT) $(TOP_BUILD_DIR)/rga_top_tb +TEST=$* +DUMP=$(TOP_BUILD_DIR)/$* \
+	    +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) && \
+	  $(PYTHON) dv/ref/rga_check.py $$flags $(TOP_BUILD_DIR)/$*.dump \
+	    $(TOP_BUILD_DIR)/$*.trace*; } > $(TOP_BUILD_DIR)/$*.log 2>&1; \
+	status=$$?; \
+	result=PASS; test $$status -eq 0 || result=FAIL; \
+	echo "$* $$result $$(( $$(date +%s) - start )) s" > $(TOP_BUILD_DIR)/$*.result; \
+	cat $(TOP_BUILD_DIR)/$*.log; echo "== $* $$result"
+
+top-report:
+	@status=0; for test in $(TOP_SELECTED); do \
+	  if test -f $(TOP_BUILD_DIR)/$$test.result; then cat $(TOP_BUILD_DIR)/$$test.result; \
+	  else echo "$$test FAIL (no result)"; status=1; fi; \
+	  grep -q " PASS " $(TOP_BUILD_DIR)/$$test.result 2> /dev/null || status=1; \
 	done; exit $$status
+
+test-top: build-top
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j $(TOP_JOBS) $(addprefix top-run-,$(TOP_CI_TESTS)); \
+	echo "test-top: $$(( $$(date +%s) - start )) s on $(TOP_JOBS) jobs"; \
+	$(MAKE) --no-print-directory top-report TOP_SELECTED="$(TOP_CI_TESTS)"
+
+test-top-all: build-top
+	@$(MAKE) --no-print-directory -k -j $(TOP_JOBS) \
+	  $(addprefix top-run-,$(TOP_CI_TESTS) $(TOP_OTHER_TESTS)); \
+	$(MAKE) --no-print-directory top-report TOP_SELECTED="$(TOP_CI_TESTS) $(TOP_OTHER_TESTS)"

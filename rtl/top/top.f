@@ -65,6 +65,8 @@ rtl/top/rga_top_compress_slab.sv
 rtl/top/rga_top_compress_lane.sv
 rtl/top/rga_top_compress.sv
 rtl/lzd/rga_lzd_stream.sv
+rtl/lzd/rga_lzd_mark.sv
+rtl/lzd/rga_lzd_pick.sv
 rtl/lzd/rga_lzd_parse.sv
 rtl/lzd/rga_lzd_seq_queue.sv
 rtl/lzd/rga_lzd_sched.sv
