@@ -31,12 +31,15 @@ include $(sort $(wildcard dv/*/unit.mk))
 include formal/formal.mk
 include syn/synth.mk
 
+# The top-level suite takes longest, so it starts first
+UNIT_TESTS := $(filter test-top,$(UNIT_TESTS)) $(filter-out test-top,$(UNIT_TESTS))
+
 SV_SOURCES := $(shell find rtl dv formal -name '*.sv' -not -path '*/$(BUILD_DIR)/*' | sort)
 
-.PHONY: help lint lint-format test elab model mutants clean
+.PHONY: help lint lint-format test elab elab-units model mutants clean
 
 help:
-	@echo "targets: lint elab test model formal synth-units mutants clean"
+	@echo "targets: lint elab elab-units test model formal synth-units synth mutants clean"
 
 # Verilator -Wall and slang on every lint top, for each shipped build
 top_list = $(word 2,$(subst :, ,$(filter $(1):%,$(2))))
@@ -62,7 +65,14 @@ lint-format:
 # Yosys elaboration: no latch, loop, undriven or multiply driven net.
 # read_slang runs single-threaded because its threaded elaboration has
 # crashed at random on the larger units.
-elab: $(addprefix elab-top-,$(ELAB_NAMES))
+# rga_top contains every unit below, so make elab runs it and the registered
+# tops it does not contain, and make elab-units runs every registered top
+ELAB_IN_TOP := rga_alloc rga_chan rga_chan_dispatch rga_fifo rga_csr rga_enc rga_host_hazard \
+  rga_host_axi rga_integ_wr rga_integ_rd rga_lzc rga_lzd rga_map rga_pbuf rga_top_front \
+  rga_top_compress rga_top_memory
+elab: $(addprefix elab-top-,$(filter-out $(ELAB_IN_TOP),$(ELAB_NAMES)))
+
+elab-units: $(addprefix elab-top-,$(ELAB_NAMES))
 
 elab-top-%:
 	@mkdir -p $(BUILD_DIR)/elab
