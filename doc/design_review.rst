@@ -5,11 +5,11 @@ The plan was reviewed twice before design work, by reviewers who had only
 the requirements and the plan and who worked concrete failing cases
 through it. Every case below was confirmed against the plan, and the fix
 is part of this specification. All eleven faults of the first review and
-all six cases of the second held for the plan as written. No top-level
-test exists yet, so every top-level test named here is planned and has
-not been run. Later work that
-changes the architecture gets the same review, and its cases are added to
-this table.
+all six cases of the second held for the plan as written. The top-level
+tests run on the reduced build at seed 1. ``make test-top`` runs the CI
+set and ``make test-top-all`` runs every top-level test, outside CI. Later
+work that changes the architecture gets the same review, and its cases are
+added to this table.
 
 .. list-table::
    :header-rows: 1
@@ -29,8 +29,8 @@ this table.
      - Ordering rule 9: lookups and MSHRs see the write-back buffer until
        the write is accepted, and no read passes a queued write to the same
        stripe.
-     - ``top_map_thrash`` (not yet run), formal "no range allocated
-       twice" (not yet in place), page-lifecycle model variant
+     - ``top_map_thrash`` (passing, ``make test-top``), formal "no range
+       allocated twice" (not yet in place), page-lifecycle model variant
        ``r1_stale_map_read``, ``test-chan`` (passing: reads held behind a
        queued write to their stripe), ``test-map`` (passing: set thrash
        with lookups hitting the write-back buffer and no stripe read while
@@ -43,7 +43,8 @@ this table.
      - Command steps wait for the page's eviction or fill. A frame under
        eviction or fill is never dropped. A commit frees the slab named at
        commit time.
-     - ``top_zero_range_during_evict`` (not yet run), page-lifecycle model
+     - ``top_zero_range_during_evict`` (passing, ``make test-top-all``),
+       page-lifecycle model
    * - R3
      - A read after a partial write of the page waited for a whole-page
        fill (about L + 216 against L + 72), and a later write to the line
@@ -51,8 +52,9 @@ this table.
      - high
      - Reads never wait for fills. A line not held whole takes the miss
        path with the frame's bytes copied at the read's place.
-     - ``top_read_after_partial_write``, ``top_same_line_order`` (not yet
-       run)
+     - ``top_read_after_partial_write`` (passing, ``make test-top``: line 63
+       after a partial write of line 0 in 105 cycles against L + 72 = 112),
+       ``top_same_line_order`` (passing, ``make test-top-all``)
    * - R4
      - With decoders tied to subchannels, five random Deflate reads on one
        pair take about L + 3412 against 4L + 2880, and long fills hold
@@ -61,7 +63,8 @@ this table.
      - Pooled decoders behind a crossbar, oldest deadline first, one fill
        job per chunk, double-buffered Deflate tables, early stop of host
        decodes.
-     - ``top_loaded_latency`` on both builds (not yet run)
+     - ``top_loaded_latency`` (failing on the reduced build, see the
+       known-issues list; not run on the shipped builds)
    * - R5
      - A write lands after the eviction stream read its line but before the
        commit. The commit cleans the frame and the acknowledged write is
@@ -69,8 +72,8 @@ this table.
      - high
      - Lines stream atomically, and any write after the stream read the
        line, up to the commit, re-dirties the frame.
-     - ``top_evict_write_race`` at every phase (not yet run), page-lifecycle
-       model,
+     - ``top_evict_write_race`` at every phase (passing,
+       ``make test-top-all``), page-lifecycle model,
        ``test-pbuf`` (passing: writes during fill, stream and encode, and no
        frame dropped with unsaved bytes)
    * - R6
@@ -89,13 +92,14 @@ this table.
      - A codeword failing blind with no device named is decoded with each
        of its two check-byte devices erased, and the CRC picks.
      - ``top_fault_device_sweep`` over every device and chunk sizes from
-       one codeword up (not yet run)
+       one codeword up (failing, fault recovery is not built)
    * - R8
      - Read credits are all held by a second job's beats while the first
        waits for its ECC fetch, which can never issue. Both hang.
      - high
      - Error-path reads have reserved credits and their own buffer.
-     - ``top_fault_under_load`` with a cycle watchdog (not yet run),
+     - ``top_fault_under_load`` with a cycle watchdog (failing, fault recovery
+       is not built),
        ``test-chan`` (passing: error-path fetches progress with every
        normal credit in use)
    * - R9
@@ -106,7 +110,8 @@ this table.
      - Failed fills mark unfilled lines poisoned, the eviction goes on and
        stores the page raw with a line-poison mask. A whole-line write
        clears a line's poison.
-     - ``top_poisoned_page_write`` (not yet run), page-lifecycle model
+     - ``top_poisoned_page_write`` (failing, fault recovery is not built),
+       page-lifecycle model
    * - R10
      - A 4000-byte LZ4-4K chunk with one CRC segment learns of the failure
        only at its end, so a fault costs about L + 59 plus RS time, over
@@ -115,7 +120,8 @@ this table.
      - 4K modes always use four segments, and RS passes take at most 12
        cycles at one codeword per cycle. The rule of going straight to
        erasures once a device is named was replaced by S2.
-     - ``top_fault_latency`` on 1K and 4K LZ4 pages (not yet run),
+     - ``top_fault_latency`` on 1K and 4K LZ4 pages (failing, fault recovery is
+       not built),
        ``test-integ`` (passing: RS decoder at 12 cycles, one codeword per
        cycle)
    * - R11
@@ -137,7 +143,8 @@ this table.
      - A poison request on a raw page becomes a fill and an eviction that
        store it raw with n = 1 and a mask, and the mask carries its own
        CRC-32C, checked on every read.
-     - ``top_poison_raw_page`` with a mask fault (not yet run)
+     - ``top_poison_raw_page`` with a mask fault (passes, but its check means
+       little until fault recovery is built)
    * - S2
      - Once a device is named, every further codeword goes straight to
        erasure decoding. A transient error names the wrong device, and
@@ -146,7 +153,7 @@ this table.
      - Every codeword is decoded blind first. Erasures are used only for
        codewords that fail blind, and the check-byte devices are tried only
        when no device is named. The passes are pipelined to keep L + 48.
-     - ``top_fault_misnamed_device`` (not yet run)
+     - ``top_fault_misnamed_device`` (failing, fault recovery is not built)
    * - S3
      - No slab of the needed class is free. The waiting eviction holds its
        compressor and the page, so a zero-range step that would free space
@@ -155,7 +162,8 @@ this table.
      - The eviction is withdrawn. Compressor and page are released, the
        frame stays dirty, the capacity interrupt is raised and the
        eviction is retried later.
-     - ``top_capacity_exhausted`` (not yet run), page-lifecycle model
+     - ``top_capacity_exhausted`` (passing, ``make test-top-all``),
+       page-lifecycle model
        variant ``case3_evict_holds_page``; ``test-alloc`` (refusal with
        ``granted`` low and recovery after frees) and ``test-enc`` (withdraw
        on refusal), both passing
@@ -168,8 +176,8 @@ this table.
        assignment in every 8 on its pool goes to it, sized so that the
        loaded read bound still holds.
      - ``test-dispatch`` (passing: a starving fill waits behind at most 7
-       reads), ``top_fill_starvation`` and ``top_loaded_latency`` (not yet
-       run)
+       reads), ``top_fill_starvation`` (passing, ``make test-top-all``) and
+       ``top_loaded_latency`` (failing, see the known-issues list)
    * - S5
      - Small has two Deflate decoders. Sixteen loaded reads of last lines
        of Deflate-1K chunks need about L + 4300 against 4L + 2880.
@@ -185,7 +193,8 @@ this table.
      - high
      - A write takes its place when its frame is reserved. Reads accepted
        before that go first, which AXI allows because B has not been sent.
-     - ``top_write_waits_frame`` (not yet run), page-lifecycle model,
+     - ``top_write_waits_frame`` (passing, ``make test-top-all``),
+       page-lifecycle model,
        ``test-hazard`` (passing: writes placed at frame reservation, reads
        placed first in a cycle)
    * - M1

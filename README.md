@@ -28,21 +28,16 @@ The design, as specified in `doc/`:
 
 ## Status
 
-The block does not yet run end to end: `rga_top` is not built, the ports of the hazard table, page buffer and map still have to be reconciled, and the Deflate decoder and encoder and the fault-recovery path are not built. These units are built and pass their own tests under `make test`, which lint and elaborate cleanly for both builds:
+The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. The top-level suite (`make test-top`) runs it on the reduced build against a page model and a Python decode of every stored page. The Deflate decoder and encoder are not built, fault recovery stops after the ECC fetch (a failing CRC segment gives SLVERR), and flush and invalidate do nothing yet.
 
-| Unit | What is built |
+| Part | What is built |
 |---|---|
-| `rga_lzc` | Fused dual-stream compressor, shaping, Deflate histograms |
-| `rga_enc` | Token buffers, LZ4 serializer, mode selection |
-| `rga_integ` | CRC-32C, RS(80,64) encoder and errors-and-erasures decoder, write side, read side |
-| `rga_lzd` | LZ4 decoder |
-| `rga_chan`, `rga_chan_dispatch` | Subchannel scheduler and decoder dispatcher |
-| `rga_alloc` | Slab allocator with deferred free |
-| `rga_map` | Map cache, write-back buffer, walker |
-| `rga_pbuf` | Page buffer: frames, merges, fills, victims, eviction streams |
-| `rga_host_hazard` | Hazard table of `rga_host`: per-page order, waits, reader epochs |
+| `rga_top` | Register block, front end, compression path and memory side |
+| Front end | AXI4 front end and hazard table of `rga_host`, `rga_pbuf`, `rga_map`, read completion, read jobs, fills, commits, init and zero-range |
+| Compression path | Per compressor `rga_lzc`, `rga_enc` and write-side `rga_integ`, slab requests, commits held until their stripes are written |
+| Memory side | `rga_alloc`, `rga_chan_dispatch`, `rga_chan` and read-side `rga_integ` per subchannel, the `rga_lzd` pool, raw-line builders, one ECC fetch per failing segment |
+| `rga_integ` | CRC-32C, RS(80,64) encoder and errors-and-erasures decoder (the decoder is tested alone and not yet connected) |
 | `rga_csr` | APB4 registers |
-| `rga_host_axi` | AXI4 front end of `rga_host` |
 
 The known-issues list, [doc/known_issues.rst](doc/known_issues.rst), names every missing part, failing test and missed target.
 
@@ -55,30 +50,37 @@ The specification is in `doc/`, starting at `doc/index.rst`. Ports, registers an
 | Command | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each lint top for the Large and Small builds, and the Verible format check |
-| `make elab` | Yosys elaboration of each top, failing on latches, loops, undriven or multiply driven nets |
-| `make test` | Every registered unit test, self-checking, from random initial state with assertions on |
+| `make elab` | Yosys elaboration of `rga_top` (Large build) and of the units it does not contain, failing on latches, loops, undriven or multiply driven nets; `make elab-units` elaborates every registered top |
+| `make test` | Every registered unit, cluster and top-level test, self-checking, from random initial state with assertions on |
+| `make test-top-all` | Every top-level test, including those that need parts not yet built (outside CI) |
 | `make model` | The page-lifecycle models in rumur (outside CI) |
 | `make formal` | Bounded SymbiYosys proofs on the landed units and the same properties in Verilator (outside CI) |
 | `make mutants` | The planted one-line faults of `dv/mutants/mutants.tsv`, each run against its test |
-| `make synth-units` | Unit synthesis on ASAP7 and slow-corner timing (outside CI) |
+| `make synth`, `make synth-units` | Synthesis of the whole Large build or of each unit on ASAP7, with slow-corner timing (outside CI) |
 | `.ci/run` | The CI entry, which installs what it needs and then runs `make lint`, `make elab`, `make test` and `make mutants` |
 
 The Python checks use lz4, reedsolo and crc32c, which `.ci/run` installs with pip, and zlib from the standard library.
 
 ## Measured results
 
-No figure has been measured at the top level yet. These come from the unit tests, each named by the make target that printed it.
+Each figure names the make target that printed it. Top-level figures are from the reduced build.
 
 | Figure | Measured | Target | Target of |
 |---|---|---|---|
+| Idle read, 1 KiB LZ4 page, map-cache hit, every line | L + 34 to L + 66 cycles (L = 40 and 120) | L + 72 | `make test-top` |
+| Idle read, 4 KiB LZ4 page, map-cache hit, every line | L + 35 to L + 161 cycles (L = 40 and 120) | L + 168 | `make test-top` |
+| ECC stripes read in error-free top-level tests | 0 | 0 | `make test-top` |
+| Read after a partial write of the page, line 63 | L + 65 cycles | L + 72 | `make test-top` |
+| 4 KB LZ4 output over the corpus | 1.115 times lz4's default | at most 1.15 | `make test-lzc-ratio` |
 | Compressor throughput, back to back | 511.9 cycles per page | 512 | `make test-lzc` |
-| 4 KB LZ4 output over the corpus | 1.388 times lz4's default | at most 1.15 (missed) | `make test-lzc` |
+| Compression path, commits per compressor, steady state | 512 cycles per page | 512 | `make test-compress` |
 | Encoder throughput in every built mode | 512 cycles per page | 512 | `make test-enc` |
-| LZ4 decoder on shaped streams, worst line | 1 cycle inside C(p) + 10 | within C(p) + 10 | `make test-lzd` |
+| LZ4 decoder on shaped streams, four sequences per cycle, worst line | 1 cycle inside C(p) + 10 | within C(p) + 10 | `make test-lzd` |
 | Write-side integrity, worst page (raw) | one page every 326 cycles | 512 | `make test-integ` |
 | RS decoder latency | 12 cycles, one codeword per cycle | 12 | `make test-integ` |
 | Subchannel read rate at the port | 0.875 stripes per cycle | 0.889 | `make test-chan` |
 | Write wait under saturated reads | 259 cycles | 296 (design bound) | `make test-chan` |
 | Map-cache hit result | 3 cycles | 3 | `make test-map` |
+| Loaded read, 16 outstanding with writes | 1,373 cycles worst (missed) | 4 times the idle bound | `make test-top-all` |
 
-Unit synthesis at the slow corner is reported by `make synth-units` in the Synthesis chapter.
+Synthesis at the slow corner before placement is reported by `make synth` and `make synth-units` in the Synthesis chapter. Timing at 450 MHz is not yet closed.
