@@ -36,25 +36,39 @@ UNIT_TESTS := $(filter test-top,$(UNIT_TESTS)) $(filter-out test-top,$(UNIT_TEST
 
 SV_SOURCES := $(shell find rtl dv formal -name '*.sv' -not -path '*/$(BUILD_DIR)/*' | sort)
 
-.PHONY: help lint lint-format test elab elab-units model mutants clean
+.PHONY: help lint lint-units lint-format test elab elab-units model mutants clean
 
 help:
-	@echo "targets: lint elab elab-units test model formal synth-units synth mutants clean"
+	@echo "targets: lint lint-units elab elab-units test model formal synth-units synth mutants clean"
 
 # Verilator -Wall and slang on every lint top, for each shipped build
 top_list = $(word 2,$(subst :, ,$(filter $(1):%,$(2))))
 LINT_NAMES := $(foreach entry,$(LINT_TOPS),$(firstword $(subst :, ,$(entry))))
 ELAB_NAMES := $(foreach entry,$(ELAB_TOPS),$(firstword $(subst :, ,$(entry))))
 
-lint: lint-format $(addprefix lint-top-,$(LINT_NAMES))
+# rga_top contains every unit below, so make lint and make elab run it and the
+# registered tops it does not contain; make lint-units and make elab-units
+# run every registered top
+IN_TOP := rga_alloc rga_chan rga_chan_dispatch rga_fifo rga_csr rga_enc rga_host_hazard \
+  rga_host_axi rga_integ_wr rga_integ_rd rga_lzc rga_lzd rga_map rga_pbuf rga_top_front \
+  rga_top_compress rga_top_memory
+LINT_CI_NAMES := $(filter-out $(IN_TOP),$(LINT_NAMES))
 
-lint-top-%:
-	@set -e; for build in LARGE SMALL; do \
-	  echo "lint $* ($$build)"; \
-	  $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) +define+RGA_BUILD_$$build \
-	    -f $(call top_list,$*,$(LINT_TOPS)) --top-module $*; \
-	  $(SLANG) -q --error-limit=20 -D RGA_BUILD_$$build -f $(call top_list,$*,$(LINT_TOPS)) --top $*; \
-	done
+lint: lint-format $(foreach name,$(LINT_CI_NAMES),lint-LARGE-$(name) lint-SMALL-$(name))
+
+lint-units: lint-format $(addprefix lint-top-,$(LINT_NAMES))
+
+lint-top-%: lint-LARGE-% lint-SMALL-%
+	@true
+
+define LINT_BUILD_RULE
+lint-$(1)-%:
+	@echo "lint $$* ($(1))"
+	@$$(VERILATOR) --lint-only -Wall $$(LINT_WAIVERS) +define+RGA_BUILD_$(1) \
+	  -f $$(call top_list,$$*,$$(LINT_TOPS)) --top-module $$*
+	@$$(SLANG) -q --error-limit=20 -D RGA_BUILD_$(1) -f $$(call top_list,$$*,$$(LINT_TOPS)) --top $$*
+endef
+$(foreach build,LARGE SMALL,$(eval $(call LINT_BUILD_RULE,$(build))))
 
 lint-format:
 	@status=0; for file in $(SV_SOURCES); do \
@@ -65,12 +79,7 @@ lint-format:
 # Yosys elaboration: no latch, loop, undriven or multiply driven net.
 # read_slang runs single-threaded because its threaded elaboration has
 # crashed at random on the larger units.
-# rga_top contains every unit below, so make elab runs it and the registered
-# tops it does not contain, and make elab-units runs every registered top
-ELAB_IN_TOP := rga_alloc rga_chan rga_chan_dispatch rga_fifo rga_csr rga_enc rga_host_hazard \
-  rga_host_axi rga_integ_wr rga_integ_rd rga_lzc rga_lzd rga_map rga_pbuf rga_top_front \
-  rga_top_compress rga_top_memory
-elab: $(addprefix elab-top-,$(filter-out $(ELAB_IN_TOP),$(ELAB_NAMES)))
+elab: $(addprefix elab-top-,$(filter-out $(IN_TOP),$(ELAB_NAMES)))
 
 elab-units: $(addprefix elab-top-,$(ELAB_NAMES))
 
