@@ -113,7 +113,7 @@ module rga_lzd_gather
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       assign pass[slot+1][lane] = ((lanes_gather_sel_ln[lane].source == SOURCE_INDEX) &&
                                    (lanes_gather_sel_ln[lane].slot == SLOT_WIDTH'(slot))) ?
-          pick(
+          select_byte(
           near, pass[slot], lanes_gather_sel_ln[lane].index
       ) : pass[slot][lane];
     end
@@ -177,8 +177,8 @@ module rga_lzd_gather
   end
 
   // Byte from {earlier lanes, last 32 bytes} by gather index
-  function automatic byte_t pick(input byte_t [LANES-1:0] low, input byte_t [LANES-1:0] high,
-                                 input logic [LANE_WIDTH:0] index);
+  function automatic byte_t select_byte(input byte_t [LANES-1:0] low, input byte_t [LANES-1:0] high,
+                                        input logic [LANE_WIDTH:0] index);
     logic [2*LANES*8-1:0] both;
     both = {high, low};
     return both[index*8+:8];
