@@ -146,9 +146,22 @@ Weaknesses
        ``ERR_FORMAT`` stays 0.
      - The log takes what ``rga_integ_rd`` reports.
    * - A full CI run (``.ci/run``) is over its ten-minute aim.
-     - Most of the time is Verilator C++ builds: the top-level testbench
-       and the cluster tests each take minutes to build, and the mutant
-       copies rebuild their units.
+     - Most of the time is Verilator: the C++ build of the top-level
+       testbench takes about ten minutes, the cluster tests several each,
+       and Verilator's lint of ``rga_top`` about five minutes per build,
+       most of it spent converting the four-sequence decoder's marker and
+       picker loops.
+   * - The top-level suite runs on the reduced build. On the Small build
+       only ``top_write_read`` and ``top_idle_latency`` have been run
+       (``make test-top TOP_BUILD=SMALL TOP_ARGS=+PAGES=4096``), and both
+       passed with the same latency figures. The Large build has not been
+       run at the top level.
+     - A shipped build needs a small ``HOST_PAGES`` (``+PAGES``), because
+       init over the full capacity takes millions of cycles, and its
+       testbench build takes longer than the reduced one.
+   * - ``rga_pbuf.sv`` holds about 670 lines of logic, past the 600-line
+       limit of the house rules.
+     - The two-stage frame picks belong in a module of their own.
    * - Two surviving mutants are waived as equivalent (``dv/mutants``).
      - Each adds one pass to a constant loop that only indexes past an
        array.

@@ -43,8 +43,10 @@ takes about two and a half minutes on two cores after the build:
 runs every test that is written, including those that need flush,
 invalidate, zero-range, fault recovery, scrub or Deflate. The tests of the
 table that ``dv/top/unit.mk`` does not name are not written yet.
-``test-top`` joins ``make test`` once the top level runs it. What was run,
-and the results, are in the Verification environment chapter.
+``test-top`` is part of ``make test``. ``TOP_BUILD=SMALL`` or
+``TOP_BUILD=LARGE`` builds the testbench on a shipped build, where
+``TOP_ARGS=+PAGES=4096`` keeps init short. What was run, and the results,
+are in the Verification environment chapter and the known-issues list.
 
 .. list-table::
    :header-rows: 1

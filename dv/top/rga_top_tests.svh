@@ -1258,6 +1258,7 @@ endtask
 
 initial begin
   string name;
+  longint unsigned run_pages;
   if (!$value$plusargs("TEST=%s", name)) name = "top_write_read";
   if (!$value$plusargs("DUMP=%s", run_name)) run_name = name;
   model = new(HOST_PAGES);
@@ -1274,8 +1275,10 @@ initial begin
   ddr_post_all(DDR_TRACE_OPEN);
 
   // Out-of-range requests need a configured capacity below the address
-  // space, and a slab limit may only be raised once init has run
-  startup(name == "top_axi_errors" ? HOST_PAGES / 2 : HOST_PAGES,
+  // space, and a slab limit may only be raised once init has run. On the
+  // shipped builds +PAGES keeps init short.
+  if (!$value$plusargs("PAGES=%d", run_pages)) run_pages = HOST_PAGES;
+  startup(name == "top_axi_errors" ? run_pages / 2 : run_pages,
           name == "top_capacity_exhausted" ? CAPACITY_TEST_STRIPES : SLAB_STRIPES);
   if (errors + u_apb.errors != 0) begin
     $display("%s: FAIL (start-up did not complete)", name);

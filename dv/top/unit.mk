@@ -1,4 +1,6 @@
-# Top-level tests on the reduced build, with every unit's bound checkers
+# Top-level tests with every unit's bound checkers, on the reduced build unless
+# TOP_BUILD names a shipped one (LARGE or SMALL, with +PAGES in TOP_ARGS to keep
+# init short)
 UNIT_TESTS += test-top
 LINT_TOPS += rga_top:rtl/top/top_lint.f
 ELAB_TOPS += rga_top:rtl/top/top.f
@@ -6,6 +8,8 @@ ELAB_TOPS += rga_top:rtl/top/top.f
 TOP_BUILD_DIR ?= $(BUILD_DIR)/top
 TOP_RTL_LIST ?= rtl/top/top_lint.f
 TOP_SEED ?= 1
+TOP_BUILD ?= REDUCED
+TOP_ARGS ?=
 TOP_JOBS ?= $(TEST_JOBS)
 TOP_TIMEOUT ?= 900
 
@@ -31,7 +35,7 @@ TOP_FAULT_TESTS := top_fault_device_sweep top_fault_latency top_fault_misnamed_d
 build-top:
 	@test -f $(TOP_RTL_LIST) || { echo "build-top: $(TOP_RTL_LIST) not found"; exit 1; }
 	@mkdir -p $(TOP_BUILD_DIR)
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) +define+RGA_BUILD_REDUCED -Idv/top \
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) +define+RGA_BUILD_$(TOP_BUILD) -Idv/top \
 	  --top-module rga_top_tb -Mdir $(TOP_BUILD_DIR) -o rga_top_tb -f $(TOP_RTL_LIST) \
 	  -f dv/top/top.f > $(TOP_BUILD_DIR)/build.log 2>&1 || \
 	  { tail -40 $(TOP_BUILD_DIR)/build.log; exit 1; }
@@ -44,7 +48,7 @@ top-run-%:
 	rm -f $(TOP_BUILD_DIR)/$*.dump $(TOP_BUILD_DIR)/$*.trace* $(TOP_BUILD_DIR)/$*.result; \
 	start=$$(date +%s); \
 	{ timeout $(TOP_TIMEOUT) $(TOP_BUILD_DIR)/rga_top_tb +TEST=$* +DUMP=$(TOP_BUILD_DIR)/$* \
-	    +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) && \
+	    +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) $(TOP_ARGS) && \
 	  $(PYTHON) dv/ref/rga_check.py $$flags $(TOP_BUILD_DIR)/$*.dump \
 	    $(TOP_BUILD_DIR)/$*.trace*; } > $(TOP_BUILD_DIR)/$*.log 2>&1; \
 	status=$$?; \
