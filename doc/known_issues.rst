@@ -84,6 +84,14 @@ Missed targets and failing tests
        outputs are not registered. The Synthesis chapter gives a fix for
        each path. The ``rga_lzd`` figure is from a revision just before
        the last marker change and must be measured again.
+   * - Read-side integrity takes 56.2 bytes per cycle of stripe data over
+       a run of jobs (``make test-integ``), against the full 80 bytes per
+       cycle of a stripe port.
+     - It checks one unit a cycle, so a stripe holding parts of two
+       segments and a segment's short tail each cost a cycle. The decoder
+       bus carries at most 64 bytes a cycle, so the idle latency targets
+       are met, but a stripe port can deliver more than the read side
+       takes.
    * - ``top_loaded_latency`` fails: with 16 random reads outstanding and
        writes at half the host bandwidth the worst read takes 1,373 cycles
        on the reduced build, against four times the idle bound (448 for
