@@ -84,6 +84,14 @@ Missed targets and failing tests
        outputs are not registered. The Synthesis chapter gives a fix for
        each path. The ``rga_lzd`` figure is from a revision just before
        the last marker change and must be measured again.
+   * - ``test-top-meta`` fails: ``top_backpressure`` and ``top_axi_errors``
+       trip the memory side's assertion that a map-table response held by
+       backpressure stays stable (``meta_held_a``). The data they read
+       back was correct in runs without the unit checkers.
+     - The response comes straight from ``rga_chan``'s return stage, which
+       changes it while the front end holds it off. Found when the unit
+       checkers were bound into the top-level testbench, and not yet
+       traced to its cause.
    * - Read-side integrity takes 56.2 bytes per cycle of stripe data over
        a run of jobs (``make test-integ``), against the full 80 bytes per
        cycle of a stripe port.
