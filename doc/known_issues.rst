@@ -167,14 +167,11 @@ Weaknesses
        and Verilator's lint of ``rga_top`` about five minutes per build,
        most of it spent converting the four-sequence decoder's marker and
        picker loops.
-   * - The top-level suite runs on the reduced build. On the Small build
-       only ``top_write_read`` and ``top_idle_latency`` have been run
-       (``make test-top TOP_BUILD=SMALL TOP_ARGS=+PAGES=4096``), and both
-       passed with the same latency figures. The Large build has not been
-       run at the top level.
-     - A shipped build needs a small ``HOST_PAGES`` (``+PAGES``), because
-       init over the full capacity takes millions of cycles, and its
-       testbench build takes longer than the reduced one.
+   * - The top-level tests have run on the reduced build only.
+     - ``make test-top TOP_BUILD=SMALL TOP_ARGS=+PAGES=4096`` (or
+       ``LARGE``) builds the testbench on a shipped build with a small
+       configured capacity, because init over the full capacity takes
+       millions of cycles, but no run on a shipped build has been made.
    * - ``rga_pbuf.sv`` holds about 670 lines of logic, past the 600-line
        limit of the house rules.
      - The two-stage frame picks belong in a module of their own.

@@ -3,7 +3,7 @@ module rga_top_tb
   import rga_pkg::*;
   import rga_top_tb_pkg::*;
 #(
-    parameter rga_cfg_t CFG = CFG_REDUCED,
+    parameter rga_cfg_t CFG = CFG_DEFAULT,
     parameter int unsigned LATENCY = 40,
     parameter longint unsigned WATCHDOG_CYCLES = 2_000_000
 );

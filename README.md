@@ -28,7 +28,7 @@ The design, as specified in `doc/`:
 
 ## Status
 
-The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. The top-level suite (`make test-top`) runs it on the reduced build against a page model and a Python decode of every stored page, and two of its tests have also been run on the Small build (`TOP_BUILD=SMALL`). The Deflate decoder and encoder are not built, fault recovery stops after the ECC fetch (a failing CRC segment gives SLVERR), and flush and invalidate do nothing yet.
+The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. The top-level suite (`make test-top`) runs it on the reduced build against a page model and a Python decode of every stored page. It has not yet been run on the shipped builds. The Deflate decoder and encoder are not built, fault recovery stops after the ECC fetch (a failing CRC segment gives SLVERR), and flush and invalidate do nothing yet.
 
 | Part | What is built |
 |---|---|
