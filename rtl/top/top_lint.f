@@ -1,41 +1,5 @@
-// rga_top with the checkers of every unit inside it, each file once
-rtl/common/rga_pkg.sv
-rtl/common/rga_ram_1rw.sv
-rtl/common/rga_ram_1r1w.sv
-rtl/common/rga_fifo.sv
-rtl/host/rga_host_pkg.sv
-rtl/host/rga_host_hazard_pkg.sv
-rtl/host/rga_host_pick.sv
-rtl/host/rga_host_order.sv
-rtl/host/rga_host_rd.sv
-rtl/host/rga_host_wr.sv
-rtl/host/rga_host_axi.sv
-rtl/host/rga_host_hazard_readers.sv
-rtl/host/rga_host_hazard.sv
-rtl/pbuf/rga_pbuf_pkg.sv
-rtl/pbuf/rga_pbuf_victim.sv
-rtl/pbuf/rga_pbuf_lines.sv
-rtl/pbuf/rga_pbuf.sv
-rtl/chan/rga_chan_pkg.sv
-rtl/map/rga_map_pkg.sv
-rtl/integ/rga_integ_table_pkg.sv
-rtl/integ/rga_integ_pkg.sv
-rtl/map/rga_map_rsenc.sv
-rtl/map/rga_map_walker.sv
-rtl/map/rga_map_wb.sv
-rtl/map/rga_map.sv
-rtl/lzd/rga_lzd_pkg.sv
-rtl/csr/rga_csr_pkg.sv
-rtl/top/rga_top_pkg.sv
-rtl/top/rga_top_front_pkg.sv
-rtl/top/rga_top_front_mapq.sv
-rtl/top/rga_top_front_ramq.sv
-rtl/top/rga_top_front_build.sv
-rtl/top/rga_top_front_jobs.sv
-rtl/top/rga_top_front_read.sv
-rtl/top/rga_top_front_evict.sv
-rtl/top/rga_top_front_cmd.sv
-rtl/top/rga_top_front.sv
+// rga_top with the checkers of every unit inside it
+-f rtl/top/top.f
 rtl/common/rga_fifo_checker.sv
 rtl/common/rga_common_bind.sv
 rtl/host/rga_host_rd_checker.sv
@@ -54,38 +18,14 @@ rtl/map/rga_map_bind.sv
 rtl/top/rga_top_front_checker.sv
 rtl/top/rga_top_front_queue_checker.sv
 rtl/top/rga_top_front_bind.sv
-rtl/lzc/rga_lzc_pkg.sv
-rtl/lzc/rga_lzc_first.sv
-rtl/lzc/rga_lzc_near.sv
-rtl/lzc/rga_lzc_far.sv
-rtl/lzc/rga_lzc_cand.sv
-rtl/lzc/rga_lzc_parse.sv
-rtl/lzc/rga_lzc_shape.sv
-rtl/lzc/rga_lzc_out.sv
-rtl/lzc/rga_lzc_hist_count.sv
-rtl/lzc/rga_lzc_hist.sv
-rtl/lzc/rga_lzc.sv
 rtl/lzc/rga_lzc_checker.sv
 rtl/lzc/rga_lzc_out_checker.sv
 rtl/lzc/rga_lzc_parse_checker.sv
 rtl/lzc/rga_lzc_hist_checker.sv
 rtl/lzc/rga_lzc_bind.sv
-rtl/enc/rga_enc_pkg.sv
-rtl/enc/rga_enc_size.sv
-rtl/enc/rga_enc_select.sv
-rtl/enc/rga_enc_pack.sv
-rtl/enc/rga_enc_ring.sv
-rtl/enc/rga_enc.sv
 rtl/enc/rga_enc_checker.sv
 rtl/enc/rga_enc_ring_checker.sv
 rtl/enc/rga_enc_bind.sv
-rtl/integ/rga_integ_crc.sv
-rtl/integ/rga_integ_rsenc.sv
-rtl/integ/rga_integ_wr_stripe.sv
-rtl/integ/rga_integ_wr.sv
-rtl/integ/rga_integ_crc_check.sv
-rtl/integ/rga_integ_rd_pack.sv
-rtl/integ/rga_integ_rd.sv
 rtl/integ/rga_integ_rsdec_bm.sv
 rtl/integ/rga_integ_rsdec_forney.sv
 rtl/integ/rga_integ_rsdec.sv
@@ -94,50 +34,11 @@ rtl/integ/rga_integ_rsenc_checker.sv
 rtl/integ/rga_integ_rd_checker.sv
 rtl/integ/rga_integ_rsdec_checker.sv
 rtl/integ/rga_integ_bind.sv
-rtl/top/rga_top_compress_pkg.sv
-rtl/top/rga_top_compress_merge.sv
-rtl/top/rga_top_compress_stream.sv
-rtl/top/rga_top_compress_hold.sv
-rtl/top/rga_top_compress_slab.sv
-rtl/top/rga_top_compress_lane.sv
-rtl/top/rga_top_compress.sv
 rtl/top/rga_top_compress_checker.sv
 rtl/top/rga_top_compress_lane_checker.sv
 rtl/top/rga_top_compress_hold_checker.sv
 rtl/top/rga_top_compress_slab_checker.sv
 rtl/top/rga_top_compress_bind.sv
-rtl/lzd/rga_lzd_stream.sv
-rtl/lzd/rga_lzd_mark.sv
-rtl/lzd/rga_lzd_pick.sv
-rtl/lzd/rga_lzd_parse.sv
-rtl/lzd/rga_lzd_seq_queue.sv
-rtl/lzd/rga_lzd_sched.sv
-rtl/lzd/rga_lzd_lanes.sv
-rtl/lzd/rga_lzd_gather.sv
-rtl/lzd/rga_lzd_out.sv
-rtl/lzd/rga_lzd.sv
-rtl/alloc/rga_alloc_pkg.sv
-rtl/top/rga_top_memory_pkg.sv
-rtl/alloc/rga_alloc_epoch.sv
-rtl/alloc/rga_alloc.sv
-rtl/chan/rga_chan_dispatch_pool.sv
-rtl/chan/rga_chan_dispatch.sv
-rtl/chan/rga_chan_expand.sv
-rtl/chan/rga_chan_ring.sv
-rtl/chan/rga_chan_wq.sv
-rtl/chan/rga_chan_ecc_addr.sv
-rtl/chan/rga_chan_return.sv
-rtl/chan/rga_chan.sv
-rtl/top/rga_top_memory_arb.sv
-rtl/top/rga_top_memory_jobs.sv
-rtl/top/rga_top_memory_raw.sv
-rtl/top/rga_top_memory_ecc.sv
-rtl/top/rga_top_memory_deflate.sv
-rtl/top/rga_top_memory_sub.sv
-rtl/top/rga_top_memory_xbar.sv
-rtl/top/rga_top_memory_lines.sv
-rtl/top/rga_top_memory_status.sv
-rtl/top/rga_top_memory.sv
 rtl/alloc/rga_alloc_checker.sv
 rtl/alloc/rga_alloc_epoch_checker.sv
 rtl/alloc/rga_alloc_bind.sv
@@ -156,10 +57,5 @@ rtl/top/rga_top_memory_raw_checker.sv
 rtl/top/rga_top_memory_status_checker.sv
 rtl/top/rga_top_memory_ecc_checker.sv
 rtl/top/rga_top_memory_bind.sv
-rtl/csr/rga_csr_counters.sv
-rtl/csr/rga_csr_stats.sv
-rtl/csr/rga_csr_log.sv
-rtl/csr/rga_csr.sv
 rtl/csr/rga_csr_checker.sv
 rtl/csr/rga_csr_bind.sv
-rtl/top/rga_top.sv
