@@ -41,7 +41,7 @@ SV_SOURCES := $(shell find rtl dv formal -name '*.sv' -not -path '*/$(BUILD_DIR)
 help:
 	@echo "targets: lint lint-units elab elab-units test model formal synth-units synth mutants clean"
 
-# Verilator -Wall and slang on every lint top, for each shipped build
+# File list of a registered top, from its top:list entry
 top_list = $(word 2,$(subst :, ,$(filter $(1):%,$(2))))
 LINT_NAMES := $(foreach entry,$(LINT_TOPS),$(firstword $(subst :, ,$(entry))))
 ELAB_NAMES := $(foreach entry,$(ELAB_TOPS),$(firstword $(subst :, ,$(entry))))
