@@ -334,11 +334,17 @@ package rga_pkg;
     logic [1:0] seg;
     logic seg_last;
     logic chunk_last;
+    // First beat of a resend after correction: the bytes restart at the
+    // failed segment's first byte and run to the end of the chunk
+    logic restart;
   } dec_beat_t;
 
+  // A failed segment under correction is resent and judged again, while a
+  // failure without correcting set is final
   typedef struct packed {
     logic [1:0] seg;
     logic pass;
+    logic correcting;
   } seg_verdict_t;
 
   // Decoder to host read-data buffer or page buffer

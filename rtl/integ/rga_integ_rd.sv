@@ -537,8 +537,9 @@ module rga_integ_rd
   end
 
   assign integ_dec_verdict_valid = verdict_release;
-  assign integ_dec_verdict.seg   = verdict_head.seg;
-  assign integ_dec_verdict.pass  = verdict_head.pass;
+  assign integ_dec_verdict.seg = verdict_head.seg;
+  assign integ_dec_verdict.pass = verdict_head.pass;
+  assign integ_dec_verdict.correcting = 1'b0;
   assign integ_dec_verdict_route = verdict_head.route;
 
 endmodule

@@ -112,6 +112,7 @@ module rga_integ_rd_pack
   assign pack_dec_beat.seg = seg_q;
   assign pack_dec_beat.seg_last = last_beat;
   assign pack_dec_beat.chunk_last = last_beat && pend_chunk_end_q;
+  assign pack_dec_beat.restart = 1'b0;
   assign pack_dec_route = route_q;
 
   assign pack_progress_valid = transfer;
