@@ -13,15 +13,21 @@ JOBS ?= $(shell nproc)
 # Test targets run side by side, at most four at a time
 TEST_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
 
-# Verilator's C++ builds go through ccache when it is installed, so mutant copies reuse them
+# Verilator's C++ builds go through ccache when it is installed, so mutant copies reuse them.
+# The base directory is this tree and not /, because ccache rewrites paths below it as
+# relative ones and a copy at another depth would then miss on the Verilator include path.
 export OBJCACHE ?= $(shell command -v ccache 2> /dev/null)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
-export CCACHE_BASEDIR ?= /
+export CCACHE_BASEDIR := $(CURDIR)
 export CCACHE_NOHASHDIR ?= true
 
 LINT_WAIVERS := $(sort $(wildcard rtl/lint/*.vlt))
-VERILATOR_SIM_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -O2 -j $(JOBS) -CFLAGS -O1
+VERILATOR_BASE_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -O2 -j $(JOBS)
+VERILATOR_SIM_FLAGS := $(VERILATOR_BASE_FLAGS) -CFLAGS -O1
+# Unit testbenches run for a few seconds, so their C++ is built unoptimized to
+# halve the compile time; the top level and long unit runs keep -O1
+VERILATOR_UNIT_FLAGS := $(VERILATOR_BASE_FLAGS) -CFLAGS -O0
 
 # Each unit registers its test target, lint tops and elaboration tops here
 UNIT_TESTS :=

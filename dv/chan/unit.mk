@@ -8,7 +8,7 @@ CHAN_BUILD_DIR := $(BUILD_DIR)/chan
 .PHONY: build-chan test-chan
 build-chan:
 	@mkdir -p $(CHAN_BUILD_DIR)
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(LINT_WAIVERS) --top-module rga_chan_tb -Mdir $(CHAN_BUILD_DIR) \
+	@$(VERILATOR) $(VERILATOR_UNIT_FLAGS) $(LINT_WAIVERS) --top-module rga_chan_tb -Mdir $(CHAN_BUILD_DIR) \
 	  -o rga_chan_tb -f rtl/chan/chan_lint.f -f dv/ddr5/ddr5.f dv/chan/rga_chan_tb.sv \
 	  > $(CHAN_BUILD_DIR)/build.log 2>&1 || { tail -40 $(CHAN_BUILD_DIR)/build.log; exit 1; }
 
@@ -26,7 +26,7 @@ DISPATCH_BUILD_DIR := $(BUILD_DIR)/chan/dispatch
 .PHONY: build-dispatch test-dispatch
 build-dispatch:
 	@mkdir -p $(DISPATCH_BUILD_DIR)
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(LINT_WAIVERS) --top-module rga_chan_dispatch_tb \
+	@$(VERILATOR) $(VERILATOR_UNIT_FLAGS) $(LINT_WAIVERS) --top-module rga_chan_dispatch_tb \
 	  -Mdir $(DISPATCH_BUILD_DIR) -o rga_chan_dispatch_tb -f rtl/chan/dispatch_lint.f \
 	  dv/chan/rga_chan_dispatch_tb.sv > $(DISPATCH_BUILD_DIR)/build.log 2>&1 || \
 	  { tail -40 $(DISPATCH_BUILD_DIR)/build.log; exit 1; }

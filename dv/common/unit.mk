@@ -8,7 +8,7 @@ COMMON_BUILD := $(BUILD_DIR)/common
 .PHONY: build-common test-common
 build-common:
 	@mkdir -p $(COMMON_BUILD)
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Mdir $(COMMON_BUILD) -o tb_rga_common \
+	@$(VERILATOR) $(VERILATOR_UNIT_FLAGS) -Mdir $(COMMON_BUILD) -o tb_rga_common \
 	  -f rtl/common/common_lint.f dv/common/tb_rga_common.sv --top-module tb_rga_common \
 	  > $(COMMON_BUILD)/build.log 2>&1 || { cat $(COMMON_BUILD)/build.log; exit 1; }
 

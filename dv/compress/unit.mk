@@ -10,7 +10,7 @@ build-compress:
 	@mkdir -p $(COMPRESS_BUILD)/run
 	@$(PYTHON) dv/compress/compress_cases.py --corpus dv/tests/cases/corpus/pages.bin \
 	  --out $(COMPRESS_BUILD)/run
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Mdir $(COMPRESS_BUILD)/obj --top-module tb_compress \
+	@$(VERILATOR) $(VERILATOR_UNIT_FLAGS) -Mdir $(COMPRESS_BUILD)/obj --top-module tb_compress \
 	  +incdir+$(COMPRESS_BUILD)/run -f rtl/top/compress_lint.f dv/compress/tb_compress.sv \
 	  -o tb_compress > $(COMPRESS_BUILD)/build.log 2>&1 || { tail -40 $(COMPRESS_BUILD)/build.log; exit 1; }
 

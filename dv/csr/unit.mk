@@ -11,7 +11,7 @@ build-csr:
 	@mkdir -p $(CSR_BUILD_DIR)
 	@set -e; for build in $(CSR_BUILDS); do \
 	  define=RGA_BUILD_$$(echo $$build | tr a-z A-Z); \
-	  $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(LINT_WAIVERS) +define+$$define --top-module tb_csr \
+	  $(VERILATOR) $(VERILATOR_UNIT_FLAGS) $(LINT_WAIVERS) +define+$$define --top-module tb_csr \
 	    -Mdir $(CSR_BUILD_DIR)/$$build -o tb_csr -f rtl/csr/csr_lint.f dv/csr/tb_csr.sv \
 	    > $(CSR_BUILD_DIR)/build_$$build.log 2>&1 || { tail -40 $(CSR_BUILD_DIR)/build_$$build.log; exit 1; }; \
 	done

@@ -7,7 +7,7 @@ DDR5_TB_SOURCES := rtl/common/rga_pkg.sv $(shell cat dv/ddr5/ddr5.f) dv/ddr5/rga
 .PHONY: build-ddr5 test-ddr5
 build-ddr5:
 	@mkdir -p $(DDR5_BUILD_DIR)
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module rga_ddr5_tb -Mdir $(DDR5_BUILD_DIR) \
+	@$(VERILATOR) $(VERILATOR_UNIT_FLAGS) --top-module rga_ddr5_tb -Mdir $(DDR5_BUILD_DIR) \
 	  -o rga_ddr5_tb $(DDR5_TB_SOURCES) > $(DDR5_BUILD_DIR)/build.log 2>&1 || \
 	  { tail -40 $(DDR5_BUILD_DIR)/build.log; exit 1; }
 

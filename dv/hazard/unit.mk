@@ -8,7 +8,7 @@ HAZARD_BUILD_DIR := $(BUILD_DIR)/hazard
 .PHONY: build-hazard test-hazard
 build-hazard:
 	@mkdir -p $(HAZARD_BUILD_DIR)
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(LINT_WAIVERS) --top-module tb_hazard \
+	@$(VERILATOR) $(VERILATOR_UNIT_FLAGS) $(LINT_WAIVERS) --top-module tb_hazard \
 	  -Mdir $(HAZARD_BUILD_DIR) -o tb_hazard -f rtl/host/hazard_lint.f dv/hazard/tb_hazard.sv \
 	  > $(HAZARD_BUILD_DIR)/build.log 2>&1 || { tail -40 $(HAZARD_BUILD_DIR)/build.log; exit 1; }
 

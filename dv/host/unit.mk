@@ -8,7 +8,7 @@ HOST_BUILD_DIR := $(BUILD_DIR)/host
 .PHONY: build-host test-host
 build-host:
 	@mkdir -p $(HOST_BUILD_DIR)
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(LINT_WAIVERS) --top-module tb_host -Mdir $(HOST_BUILD_DIR) \
+	@$(VERILATOR) $(VERILATOR_UNIT_FLAGS) $(LINT_WAIVERS) --top-module tb_host -Mdir $(HOST_BUILD_DIR) \
 	  -o tb_host -f rtl/host/host_lint.f dv/host/tb_host.sv \
 	  > $(HOST_BUILD_DIR)/build.log 2>&1 || { tail -40 $(HOST_BUILD_DIR)/build.log; exit 1; }
 

@@ -12,7 +12,7 @@ ELAB_TOPS += rga_integ_wr:rtl/integ/integ.f rga_integ_rd:rtl/integ/integ.f \
 build-integ:
 	@mkdir -p $(INTEG_BUILD)
 	@$(PYTHON) dv/integ/integ_cases.py gen $(INTEG_BUILD)
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Mdir $(INTEG_BUILD)/obj --top-module tb_integ \
+	@$(VERILATOR) $(VERILATOR_UNIT_FLAGS) -Mdir $(INTEG_BUILD)/obj --top-module tb_integ \
 	  -f rtl/integ/integ_lint.f dv/integ/tb_integ.sv -o tb_integ > $(INTEG_BUILD)/build.log 2>&1 || \
 	  { tail -40 $(INTEG_BUILD)/build.log; exit 1; }
 

@@ -9,7 +9,7 @@ MAP_BUILD_DIR := $(BUILD_DIR)/map
 build-map:
 	@mkdir -p $(MAP_BUILD_DIR)
 	@$(PYTHON) dv/map/map_stripes.py gen $(MAP_BUILD_DIR)/table.hex --seed 11
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(LINT_WAIVERS) --top-module rga_map_tb -Mdir $(MAP_BUILD_DIR)/obj \
+	@$(VERILATOR) $(VERILATOR_UNIT_FLAGS) $(LINT_WAIVERS) --top-module rga_map_tb -Mdir $(MAP_BUILD_DIR)/obj \
 	  -o rga_map_tb -f rtl/map/map_lint.f dv/map/rga_map_tb.sv \
 	  > $(MAP_BUILD_DIR)/build.log 2>&1 || { tail -40 $(MAP_BUILD_DIR)/build.log; exit 1; }
 
