@@ -3,6 +3,9 @@ module rga_formal_tb;
   import rga_pkg::*;
   import rga_chan_pkg::*;
   import rga_alloc_pkg::*;
+  import rga_integ_pkg::*;
+  import rga_host_pkg::*;
+  import rga_host_hazard_pkg::*;
 
   localparam int unsigned CYCLES = 200000;
   localparam int unsigned RESET_INTERVAL = 5000;
@@ -79,6 +82,38 @@ module rga_formal_tb;
   logic [1:0] host_line_slot;
   logic host_line_error;
 
+  // Hazard table harness inputs
+  logic hazard_read_valid;
+  logic [1:0] hazard_read_page;
+  line_t hazard_read_line;
+  logic [1:0] hazard_read_tag;
+  logic hazard_write_valid;
+  logic [1:0] hazard_write_page;
+  host_write_req_t hazard_write;
+  logic hazard_victim_valid;
+  logic [1:0] hazard_victim_page;
+  frame_t hazard_victim_frame;
+  logic hazard_commit_valid;
+  logic [1:0] hazard_commit_page;
+  map_entry_t hazard_commit_entry;
+  logic hazard_zero_valid;
+  logic [1:0] hazard_zero_page;
+  logic [4:0] hazard_ready;
+  logic hazard_resolve_at_b;
+  logic hazard_resolve_pick;
+  logic [1:0] hazard_resolve_tag;
+  epoch_t hazard_epoch;
+
+  // Read-side integrity harness inputs
+  logic integ_job_valid;
+  read_job_t integ_job;
+  rd_slab_t integ_slab;
+  logic integ_beat_valid;
+  stripe_data_t integ_beat_data;
+  logic integ_dec_ready;
+  logic integ_ecc_ready;
+  logic integ_status_ready;
+
   rga_formal_host host_harness (
       .clk(clk),
       .rst_n(rst_n),
@@ -153,6 +188,48 @@ module rga_formal_tb;
       .env_ecc_ready(chan_ecc_ready),
       .env_map_rsp_ready(chan_map_rsp_ready),
       .env_alloc_rsp_ready(chan_alloc_rsp_ready)
+  );
+
+  rga_formal_hazard hazard_harness (
+      .clk(clk),
+      .rst_n(rst_n),
+      .env_read_valid(hazard_read_valid),
+      .env_read_page(hazard_read_page),
+      .env_read_line(hazard_read_line),
+      .env_read_tag(hazard_read_tag),
+      .env_write_valid(hazard_write_valid),
+      .env_write_page(hazard_write_page),
+      .env_write(hazard_write),
+      .env_victim_valid(hazard_victim_valid),
+      .env_victim_page(hazard_victim_page),
+      .env_victim_frame(hazard_victim_frame),
+      .env_commit_valid(hazard_commit_valid),
+      .env_commit_page(hazard_commit_page),
+      .env_commit_entry(hazard_commit_entry),
+      .env_zero_valid(hazard_zero_valid),
+      .env_zero_page(hazard_zero_page),
+      .env_pbuf_read_ready(hazard_ready[0]),
+      .env_map_read_ready(hazard_ready[1]),
+      .env_pbuf_op_ready(hazard_ready[2]),
+      .env_map_op_ready(hazard_ready[3]),
+      .env_frame_ready(hazard_ready[4]),
+      .env_resolve_at_b(hazard_resolve_at_b),
+      .env_resolve_pick(hazard_resolve_pick),
+      .env_resolve_tag(hazard_resolve_tag),
+      .env_epoch(hazard_epoch)
+  );
+
+  rga_formal_integ integ_harness (
+      .clk(clk),
+      .rst_n(rst_n),
+      .env_job_valid(integ_job_valid),
+      .env_job(integ_job),
+      .env_slab(integ_slab),
+      .env_beat_valid(integ_beat_valid),
+      .env_beat_data(integ_beat_data),
+      .env_dec_ready(integ_dec_ready),
+      .env_ecc_ready(integ_ecc_ready),
+      .env_status_ready(integ_status_ready)
   );
 
   function automatic logic chance(input int unsigned percent);
@@ -255,6 +332,46 @@ module rga_formal_tb;
     host_line_error = chance(5);
   endtask
 
+  // Hazard table stimulus on four pages, with reads parked in the map
+  // stand-in about half of the time
+  task automatic drive_hazard();
+    hazard_read_valid = chance(50);
+    hazard_read_page = 2'($urandom);
+    hazard_read_line = line_t'($urandom);
+    hazard_read_tag = 2'($urandom);
+    hazard_write_valid = chance(30);
+    hazard_write_page = 2'($urandom);
+    hazard_write = host_write_req_t'({$urandom, $urandom, $urandom});
+    hazard_victim_valid = chance(10);
+    hazard_victim_page = 2'($urandom);
+    hazard_victim_frame = frame_t'($urandom);
+    hazard_commit_valid = chance(10);
+    hazard_commit_page = 2'($urandom);
+    hazard_commit_entry = map_entry_t'({$urandom, $urandom, $urandom, $urandom});
+    hazard_zero_valid = chance(5);
+    hazard_zero_page = 2'($urandom);
+    hazard_ready = 5'($urandom) | 5'($urandom);
+    hazard_resolve_at_b = chance(50);
+    hazard_resolve_pick = chance(30);
+    hazard_resolve_tag = 2'($urandom);
+    hazard_epoch = epoch_t'($urandom);
+  endtask
+
+  // Read-side integrity stimulus. Random stripe data fails its CRC, so
+  // nearly every unit asks for an ECC fetch.
+  task automatic drive_integ();
+    integ_job_valid = chance(30);
+    integ_job = read_job_t'({$urandom, $urandom, $urandom, $urandom});
+    integ_slab = rd_slab_t'({$urandom, $urandom});
+    integ_beat_valid = chance(80);
+    for (int word = 0; word < STRIPE_BYTES / 4; word++) begin
+      integ_beat_data[word*32+:32] = $urandom;
+    end
+    integ_dec_ready = chance(80);
+    integ_ecc_ready = chance(30);
+    integ_status_ready = chance(70);
+  endtask
+
   // Watched stripes are chosen afresh in every reset
   task automatic pick_watch();
     alloc_watch_sub  = sub_t'($urandom_range(1));
@@ -268,6 +385,8 @@ module rga_formal_tb;
     drive_alloc();
     drive_chan();
     drive_host();
+    drive_integ();
+    drive_hazard();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     while (cycle < CYCLES) begin
@@ -283,11 +402,16 @@ module rga_formal_tb;
       drive_alloc();
       drive_chan();
       drive_host();
+      drive_integ();
+      drive_hazard();
     end
     $display("watched grants %0d, stripe reads %0d, frees released %0d, read responses %0d",
              grant_count, read_count, release_count, response_count);
+    $display("ECC fetches %0d, commits %0d, zero-range steps %0d", fetch_count, commit_count,
+             zero_count);
     if ((grant_count == 0) || (read_count == 0) || (release_count == 0) ||
-        (response_count == 0)) begin
+        (response_count == 0) || (fetch_count == 0) || (commit_count == 0) ||
+        (zero_count == 0)) begin
       $display("FAIL rga_formal_tb: stimulus did not reach the properties");
       $fatal(1);
     end
@@ -300,6 +424,9 @@ module rga_formal_tb;
   int unsigned read_count = 0;
   int unsigned release_count = 0;
   int unsigned response_count = 0;
+  int unsigned fetch_count = 0;
+  int unsigned commit_count = 0;
+  int unsigned zero_count = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -307,6 +434,9 @@ module rga_formal_tb;
       read_count += int'(chan_harness.port_read);
       release_count += int'(epoch_harness.release_fire);
       response_count += int'(host_harness.r_fire);
+      fetch_count += int'(integ_harness.fetch);
+      commit_count += int'(hazard_harness.commit_at_a);
+      zero_count += int'(hazard_harness.zero_at_a);
     end
   end
 

@@ -1,0 +1,225 @@
+// Same-page order at the ports of the hazard table: an eviction commit,
+// zero-range step or poison request reaches stage A only after every read
+// of its page placed before it has resolved, and nothing of a page is
+// placed while its zero-range step waits
+module rga_host_hazard_order_checker
+  import rga_pkg::*;
+  import rga_host_pkg::*;
+  import rga_host_hazard_pkg::*;
+#(
+    parameter  int unsigned READER_COUNT = READERS,
+    localparam int unsigned ENGINES      = 3
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic            host_haz_read_valid,
+    input logic            haz_host_read_ready,
+    input host_read_req_t  host_haz_read,
+    input logic            host_haz_write_valid,
+    input logic            haz_host_write_ready,
+    input host_write_req_t host_haz_write,
+    input logic            pbuf_haz_victim_valid,
+    input logic            haz_pbuf_victim_ready,
+    input haz_victim_t     pbuf_haz_victim,
+    input logic            commit_haz_valid,
+    input logic            haz_commit_ready,
+    input evict_commit_t   commit_haz,
+    input logic            csr_haz_zero_valid,
+    input logic            haz_csr_zero_ready,
+    input page_t           csr_haz_zero_page,
+    input logic            integ_haz_poison_valid,
+    input logic            haz_integ_poison_ready,
+    input haz_poison_req_t integ_haz_poison,
+    input logic            chan_haz_scrub_valid,
+    input logic            haz_chan_scrub_ready,
+    input page_t           chan_haz_scrub_page,
+    input logic            haz_pipe_op_valid_a,
+    input haz_op_t         haz_pipe_op_a,
+    input logic            map_haz_resolve_valid_b,
+    input haz_resolve_t    map_haz_resolve_b,
+    input logic            map_haz_resolve_valid,
+    input logic            haz_map_resolve_ready,
+    input haz_resolve_t    map_haz_resolve
+);
+
+  typedef logic [READER_COUNT-1:0] reader_mask_t;
+
+  localparam int unsigned COMMIT = 0;
+  localparam int unsigned ZERO = 1;
+  localparam int unsigned POISON = 2;
+
+  // Placements at H and resolutions from rga_map
+  logic read_place;
+  logic scrub_place;
+  logic [ENGINES-1:0] engine_place;
+  page_t engine_page[ENGINES];
+  logic [ENGINES-1:0] engine_at_a;
+  reader_mask_t resolved;
+  reader_mask_t unresolved_now;
+  reader_mask_t unresolved_q;
+  page_t reader_page_q[READER_COUNT];
+
+  assign read_place = host_haz_read_valid && haz_host_read_ready;
+  assign scrub_place = chan_haz_scrub_valid && haz_chan_scrub_ready;
+  assign engine_place = {
+    integ_haz_poison_valid && haz_integ_poison_ready,
+    csr_haz_zero_valid && haz_csr_zero_ready,
+    commit_haz_valid && haz_commit_ready
+  };
+  assign engine_page[COMMIT] = commit_haz.page;
+  assign engine_page[ZERO] = csr_haz_zero_page;
+  assign engine_page[POISON] = integ_haz_poison.page;
+  assign engine_at_a = {
+    haz_pipe_op_valid_a && (haz_pipe_op_a.kind == HAZ_OP_POISON),
+    haz_pipe_op_valid_a && (haz_pipe_op_a.kind == HAZ_OP_ZERO),
+    haz_pipe_op_valid_a && (haz_pipe_op_a.kind == HAZ_OP_EVICT_COMMIT)
+  };
+
+  always_comb begin
+    resolved = '0;
+    for (int reader = 0; reader < READER_COUNT; reader++) begin
+      if ((map_haz_resolve_valid_b && (map_haz_resolve_b.reader == reader_t'(reader))) ||
+          (map_haz_resolve_valid && haz_map_resolve_ready &&
+           (map_haz_resolve.reader == reader_t'(reader)))) begin
+        resolved[reader] = 1'b1;
+      end
+    end
+  end
+
+  // A read placed in the cycle of an engine's placement is ahead of it
+  always_comb begin
+    unresolved_now = unresolved_q & ~resolved;
+    for (int reader = 0; reader < READER_COUNT; reader++) begin
+      if (read_place && (host_haz_read.tag == read_tag_t'(reader))) begin
+        unresolved_now[reader] = 1'b1;
+      end
+      if (scrub_place && (reader_t'(reader) == SCRUB_READER)) begin
+        unresolved_now[reader] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int reader = 0; reader < READER_COUNT; reader++) begin
+      if (read_place && (host_haz_read.tag == read_tag_t'(reader))) begin
+        reader_page_q[reader] <= host_haz_read.page;
+      end else if (scrub_place && (reader_t'(reader) == SCRUB_READER)) begin
+        reader_page_q[reader] <= chan_haz_scrub_page;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unresolved_q <= '0;
+    end else begin
+      unresolved_q <= unresolved_now;
+    end
+  end
+
+  // Reads each engine waits for, one engine of each kind in flight
+  reader_mask_t before_q[ENGINES];
+  reader_mask_t before_now[ENGINES];
+  logic [ENGINES-1:0] waiting_q;
+  page_t zero_page_q;
+  logic zero_late;
+
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      before_now[engine] = before_q[engine] & ~resolved;
+      if (engine_place[engine]) begin
+        before_now[engine] = '0;
+        for (int reader = 0; reader < READER_COUNT; reader++) begin
+          if (read_place && (host_haz_read.tag == read_tag_t'(reader))) begin
+            before_now[engine][reader] = (host_haz_read.page == engine_page[engine]);
+          end else if (scrub_place && (reader_t'(reader) == SCRUB_READER)) begin
+            before_now[engine][reader] = (chan_haz_scrub_page == engine_page[engine]);
+          end else begin
+            before_now[engine][reader] = unresolved_now[reader] &&
+                (reader_page_q[reader] == engine_page[engine]);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        before_q[engine] <= '0;
+      end
+      waiting_q <= '0;
+    end else begin
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        before_q[engine] <= before_now[engine];
+        if (engine_place[engine]) begin
+          waiting_q[engine] <= 1'b1;
+        end else if (engine_at_a[engine]) begin
+          waiting_q[engine] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (engine_place[ZERO]) begin
+      zero_page_q <= csr_haz_zero_page;
+    end
+  end
+
+  // The zero-range step leaves H a cycle before it shows at stage A, so a
+  // request placed in that cycle is already behind it
+  assign zero_late = waiting_q[ZERO] && !engine_at_a[ZERO] && (
+      (read_place && (host_haz_read.page == zero_page_q)) ||
+      (host_haz_write_valid && haz_host_write_ready && (host_haz_write.page == zero_page_q)) ||
+      (pbuf_haz_victim_valid && haz_pbuf_victim_ready && (pbuf_haz_victim.page == zero_page_q)) ||
+      (scrub_place && (chan_haz_scrub_page == zero_page_q)));
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n) begin
+      commit_after_reads_a : assert (!engine_at_a[COMMIT] || (before_q[COMMIT] == '0));
+      zero_after_reads_a : assert (!engine_at_a[ZERO] || (before_q[ZERO] == '0));
+      poison_after_reads_a : assert (!engine_at_a[POISON] || (before_q[POISON] == '0));
+      zero_holds_page_a : assert (!zero_late);
+    end
+  end
+
+  // The depth must reach a commit and a zero-range step that each waited
+  // for an earlier read of the page
+  logic [ENGINES-1:0] waited_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waited_q <= '0;
+    end else begin
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        waited_q[engine] <= waited_q[engine] || (before_q[engine] != '0);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      commit_waited_c : cover (engine_at_a[COMMIT] && waited_q[COMMIT]);
+      zero_waited_c : cover (engine_at_a[ZERO] && waited_q[ZERO]);
+    end
+  end
+`else
+  commit_after_reads_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_at_a[COMMIT] |-> before_q[COMMIT] == '0);
+
+  zero_after_reads_a :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_at_a[ZERO] |-> before_q[ZERO] == '0);
+
+  poison_after_reads_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_at_a[POISON] |-> before_q[POISON] == '0);
+
+  zero_holds_page_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      waiting_q[ZERO] && !engine_at_a[ZERO] |-> !zero_late);
+`endif
+
+endmodule
