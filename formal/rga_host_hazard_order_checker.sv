@@ -90,7 +90,7 @@ module rga_host_hazard_order_checker
   always_comb begin
     unresolved_now = unresolved_q & ~resolved;
     for (int reader = 0; reader < READER_COUNT; reader++) begin
-      if (read_place && (host_haz_read.tag == read_tag_t'(reader))) begin
+      if (read_place && (reader_t'(host_haz_read.tag) == reader_t'(reader))) begin
         unresolved_now[reader] = 1'b1;
       end
       if (scrub_place && (reader_t'(reader) == SCRUB_READER)) begin
@@ -101,7 +101,7 @@ module rga_host_hazard_order_checker
 
   always_ff @(posedge clk) begin
     for (int reader = 0; reader < READER_COUNT; reader++) begin
-      if (read_place && (host_haz_read.tag == read_tag_t'(reader))) begin
+      if (read_place && (reader_t'(host_haz_read.tag) == reader_t'(reader))) begin
         reader_page_q[reader] <= host_haz_read.page;
       end else if (scrub_place && (reader_t'(reader) == SCRUB_READER)) begin
         reader_page_q[reader] <= chan_haz_scrub_page;
@@ -130,7 +130,7 @@ module rga_host_hazard_order_checker
       if (engine_place[engine]) begin
         before_now[engine] = '0;
         for (int reader = 0; reader < READER_COUNT; reader++) begin
-          if (read_place && (host_haz_read.tag == read_tag_t'(reader))) begin
+          if (read_place && (reader_t'(host_haz_read.tag) == reader_t'(reader))) begin
             before_now[engine][reader] = (host_haz_read.page == engine_page[engine]);
           end else if (scrub_place && (reader_t'(reader) == SCRUB_READER)) begin
             before_now[engine][reader] = (chan_haz_scrub_page == engine_page[engine]);
