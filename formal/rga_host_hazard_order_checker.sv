@@ -10,6 +10,8 @@ module rga_host_hazard_order_checker
     parameter  int unsigned READER_COUNT = READERS,
     localparam int unsigned ENGINES      = 3
 ) (
+    // A checker reads only some fields of each port struct
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic            clk,
     input logic            rst_n,
     input logic            host_haz_read_valid,
@@ -40,6 +42,7 @@ module rga_host_hazard_order_checker
     input logic            map_haz_resolve_valid,
     input logic            haz_map_resolve_ready,
     input haz_resolve_t    map_haz_resolve
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   typedef logic [READER_COUNT-1:0] reader_mask_t;

@@ -8,6 +8,8 @@ module rga_integ_rd_fetch_checker
     localparam int unsigned EXPECT_WIDTH  = $clog2(EXPECT_DEPTH + 1),
     localparam int unsigned INDEX_WIDTH   = $clog2(EXPECT_DEPTH)
 ) (
+    // A checker reads only some fields of each port struct
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic       clk,
     input logic       rst_n,
     input logic       integ_chan_ecc_valid,
@@ -15,6 +17,7 @@ module rga_integ_rd_fetch_checker
     input ecc_fetch_t integ_chan_ecc,
     input logic       integ_csr_log_valid,
     input crc_log_t   integ_csr_log
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   typedef logic [EXPECT_WIDTH-1:0] expect_count_t;
@@ -36,7 +39,9 @@ module rga_integ_rd_fetch_checker
   logic expect_valid;
   logic head_match;
   logic fetch;
-  logic [$clog2(FETCH_LATENCY + 2)-1:0] wait_q;
+  localparam int unsigned WAIT_WIDTH = $clog2(FETCH_LATENCY + 2);
+
+  logic [WAIT_WIDTH-1:0] wait_q;
 
   assign failure = '{
           kind: integ_csr_log.kind,
@@ -90,7 +95,7 @@ module rga_integ_rd_fetch_checker
     if (rst_n) begin
       fetch_has_failure_a : assert (!integ_chan_ecc_valid || expect_valid);
       fetch_matches_a : assert (!integ_chan_ecc_valid || head_match);
-      failure_fetched_a : assert (wait_q <= FETCH_LATENCY);
+      failure_fetched_a : assert (wait_q <= WAIT_WIDTH'(FETCH_LATENCY));
       backlog_bounded_a : assert (pending_q <= expect_count_t'(RD_ECC_DEPTH + 1));
     end
   end
@@ -110,7 +115,7 @@ module rga_integ_rd_fetch_checker
   assert property (@(posedge clk) disable iff (!rst_n) integ_chan_ecc_valid |-> head_match);
 
   failure_fetched_a :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_q <= FETCH_LATENCY);
+  assert property (@(posedge clk) disable iff (!rst_n) wait_q <= WAIT_WIDTH'(FETCH_LATENCY));
 
   backlog_bounded_a :
   assert property (@(posedge clk) disable iff (!rst_n)
