@@ -25,8 +25,9 @@ LINT_WAIVERS := $(sort $(wildcard rtl/lint/*.vlt))
 VERILATOR_BASE_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -j $(JOBS)
 VERILATOR_SIM_FLAGS := $(VERILATOR_BASE_FLAGS) -CFLAGS -O1
-# Unit testbenches run for a few seconds, so their C++ is built unoptimized to
-# halve the compile time; the top level and long unit runs keep -O1
+# Unit testbenches that run for a few seconds build their C++ unoptimized,
+# which saves more compile time than their runs lose. The top level and the
+# units with longer runs (lzd, lzc, enc, front, memory, pbuf) keep -O1.
 VERILATOR_UNIT_FLAGS := $(VERILATOR_BASE_FLAGS) -CFLAGS -O0
 
 # Each unit registers its test target, lint tops and elaboration tops here

@@ -10,7 +10,7 @@ build-enc:
 	@mkdir -p $(ENC_BUILD)/run
 	@cd dv/enc && $(PYTHON) enc_cases.py --cases ../tests/cases/enc/enc_cases.txt \
 	  --corpus ../tests/cases/corpus/pages.bin --out $(abspath $(ENC_BUILD))/run
-	@$(VERILATOR) $(VERILATOR_UNIT_FLAGS) --Mdir $(ENC_BUILD)/obj -Wno-fatal \
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(ENC_BUILD)/obj -Wno-fatal \
 	  +incdir+$(ENC_BUILD)/run -f rtl/enc/enc_lint.f dv/enc/tb_enc.sv --top-module tb_enc \
 	  -o tb_enc > $(ENC_BUILD)/build.log 2>&1 || { tail -40 $(ENC_BUILD)/build.log; exit 1; }
 

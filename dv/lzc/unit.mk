@@ -9,7 +9,7 @@ LZC_BUILD := $(BUILD_DIR)/lzc
 build-lzc:
 	@mkdir -p $(LZC_BUILD)
 	@$(PYTHON) dv/tests/cases/lzc/gen_pages.py --out $(LZC_BUILD) > $(LZC_BUILD)/page_count
-	@$(VERILATOR) $(VERILATOR_UNIT_FLAGS) -Mdir $(LZC_BUILD)/obj --top-module tb_lzc \
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Mdir $(LZC_BUILD)/obj --top-module tb_lzc \
 	  -f rtl/lzc/lzc_lint.f dv/lzc/tb_lzc.sv -o tb_lzc > $(LZC_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(LZC_BUILD)/build.log; exit 1; }
 

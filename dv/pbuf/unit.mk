@@ -8,7 +8,7 @@ PBUF_BUILD_DIR := $(BUILD_DIR)/pbuf
 .PHONY: build-pbuf test-pbuf
 build-pbuf:
 	@mkdir -p $(PBUF_BUILD_DIR)
-	@$(VERILATOR) $(VERILATOR_UNIT_FLAGS) --unroll-count 4 $(LINT_WAIVERS) --top-module tb_pbuf -Mdir $(PBUF_BUILD_DIR) \
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --unroll-count 4 $(LINT_WAIVERS) --top-module tb_pbuf -Mdir $(PBUF_BUILD_DIR) \
 	  -o tb_pbuf -f rtl/pbuf/pbuf_lint.f dv/pbuf/tb_pbuf.sv \
 	  > $(PBUF_BUILD_DIR)/build.log 2>&1 || { tail -40 $(PBUF_BUILD_DIR)/build.log; exit 1; }
 
