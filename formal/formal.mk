@@ -1,8 +1,9 @@
 # SymbiYosys proofs on the landed units and the same properties in Verilator
 SBY ?= sby
 FORMAL_BUILD := $(abspath $(BUILD_DIR))/formal
-FORMAL_BOUNDED := alloc_epoch:bmc alloc:bmc chan:bmc host:bmc
-FORMAL_UNBOUNDED := alloc_epoch:prove chan:prove
+FORMAL_BOUNDED := alloc_epoch:bmc alloc:bmc chan:bmc host:bmc hazard:bmc hazard:cover integ:bmc \
+  integ:cover
+FORMAL_UNBOUNDED := alloc_epoch:prove chan:prove hazard:prove integ:prove
 FORMAL_SIM_SOURCES := -f rtl/common/common.f rtl/integ/rga_integ_table_pkg.sv \
   rtl/integ/rga_integ_pkg.sv rtl/integ/rga_integ_crc_check.sv rtl/integ/rga_integ_rd_pack.sv \
   rtl/integ/rga_integ_rd.sv rtl/chan/rga_chan_pkg.sv rtl/chan/rga_chan_expand.sv \

@@ -5,14 +5,14 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 8
 cover: mode cover
 cover: depth 12
 prove: mode prove
 prove: timeout 900
 
 [engines]
-bmc: abc bmc3
+bmc: smtbmc yices
 cover: smtbmc yices
 prove: abc pdr
 
