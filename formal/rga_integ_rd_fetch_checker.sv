@@ -34,6 +34,7 @@ module rga_integ_rd_fetch_checker
   expect_index_t expect_head_q;
   expect_index_t expect_tail_q;
   expect_count_t pending_q;
+  logic counted;
   failure_t failure;
   failure_t head;
   logic expect_valid;
@@ -48,14 +49,18 @@ module rga_integ_rd_fetch_checker
           seg: integ_csr_log.seg,
           stripe: integ_csr_log.stripe
       };
-  assign expect_valid = (pending_q != '0) || integ_csr_log_valid;
+  // Only a failure on a host read or a fill asks for a fetch. A failure of
+  // a resend or an ECC fetch itself is logged but fetches nothing.
+  assign counted = integ_csr_log_valid &&
+      ((integ_csr_log.kind == JOB_HOST_READ) || (integ_csr_log.kind == JOB_FILL));
+  assign expect_valid = (pending_q != '0) || counted;
   assign head = (pending_q != '0) ? expect_q[expect_head_q] : failure;
   assign head_match = (integ_chan_ecc.kind == head.kind) && (integ_chan_ecc.seg == head.seg) &&
       (integ_chan_ecc.seg_stripe == head.stripe);
   assign fetch = integ_chan_ecc_valid && integ_chan_ecc_ready;
 
   always_ff @(posedge clk) begin
-    if (integ_csr_log_valid) begin
+    if (counted) begin
       expect_q[expect_tail_q] <= failure;
     end
   end
@@ -66,14 +71,13 @@ module rga_integ_rd_fetch_checker
       expect_tail_q <= '0;
       pending_q     <= '0;
     end else begin
-      if (integ_csr_log_valid) begin
+      if (counted) begin
         expect_tail_q <= expect_tail_q + 1'b1;
       end
       if (fetch) begin
         expect_head_q <= expect_head_q + 1'b1;
       end
-      pending_q <= pending_q + expect_count_t'(integ_csr_log_valid) -
-          expect_count_t'(fetch && expect_valid);
+      pending_q <= pending_q + expect_count_t'(counted) - expect_count_t'(fetch && expect_valid);
     end
   end
 
