@@ -10,7 +10,10 @@ run in Verilator under random stimulus, where each property is written as
 concurrent SVA, so every proved property has a simulation counterpart.
 
 The harnesses only drive and observe the unit's ports. No RTL or unit
-checker is changed for a proof.
+checker is changed for a proof. The hazard and integrity properties live
+in checker modules of their own that see only the unit's ports, so the
+same checker is instantiated by the harness and bound into the unit in
+the top-level testbench.
 
 .. list-table::
    :header-rows: 1
@@ -26,8 +29,16 @@ checker is changed for a proof.
      - Stripe tags and read-after-write order in ``rga_chan``
    * - ``formal/rga_formal_host.sv``, ``host.sby``
      - Read responses of ``rga_host_axi``
+   * - ``formal/rga_formal_hazard.sv``, ``hazard.sby``
+     - Same-page order in ``rga_host_hazard``
+   * - ``formal/rga_host_hazard_order_checker.sv``
+     - The order properties at the ports of ``rga_host_hazard``, bindable
+   * - ``formal/rga_formal_integ.sv``, ``integ.sby``
+     - ECC fetches of read-side ``rga_integ``
+   * - ``formal/rga_integ_rd_fetch_checker.sv``
+     - The fetch properties at the ports of ``rga_integ_rd``, bindable
    * - ``formal/rga_formal_tb.sv``
-     - Random-stimulus run of all four harnesses in Verilator
+     - Random-stimulus run of all six harnesses in Verilator
    * - ``formal/formal.mk``
      - Make targets
 
@@ -43,15 +54,15 @@ Running the proofs
    * - ``formal``
      - ``formal-bounded`` and ``formal-sim``
    * - ``formal-bounded``
-     - The bounded proofs below, each to its stated depth
+     - The bounded proofs below, each to its stated depth, and the cover
+       tasks that show each depth reaches the case it is there for
    * - ``formal-unbounded``
      - The unbounded attempts with ``abc pdr`` (see Results)
    * - ``formal-sim``
      - The harnesses in Verilator, 200,000 cycles on seed 7 with a reset
        every 5,000 cycles, assertions on
 
-Until the top Makefile includes the fragment, run
-``make -f Makefile -f formal/formal.mk formal``. Every task writes to
+Every task writes to
 ``build/formal/<proof>_<task>/``. A task passes only when SymbiYosys
 reports PASS, so a timeout, an unknown result or a tool error fails the
 target.
@@ -76,6 +87,29 @@ slots that hold granted slabs. The memory side of ``rga_chan`` answers a
 tag only while it is outstanding. The hazard table side of
 ``rga_host_axi`` names requests in AR order and completes each read with
 a frame and, when the frame is not final, one decoded line.
+
+The hazard harness runs ``rga_host_hazard`` with four slots on four
+pages and four read tags. A read tag is offered only while it is free.
+The map stand-in resolves a read at stage B or parks it until a free
+input picks it, and never reports a stored entry, so no reader registers
+and no leave is needed. A victim is always an eviction, at most one per
+page, and a page gets one commit once its eviction has been accepted.
+One zero-range step is offered at a time. The order checker keeps, for
+each of the three engines (commit, zero-range step, poison request), the
+set of reads of its page placed before it and not yet resolved. A read
+placed in the same cycle as the engine counts as earlier, because the
+read lane comes first.
+
+The integrity harness gives read-side ``rga_integ`` host reads and fills
+of one to 128 bytes in one, two or four segments, with the first offset,
+the skip and the first segment free. It works out the stripe count from the
+chunk layout (first offset, skip, then every segment followed by its four
+CRC bytes), sends the job's beats before the next job, and cuts the CRC result (``check_pass``) to a free
+input, so the solver picks which units fail. The fetch checker queues
+every CRC failure of a host read or a fill logged on ``integ_csr_log``
+and matches each fetch against the oldest one. Failures of other job
+kinds (a resend or an ECC fetch itself) fetch nothing, so they are not
+queued.
 
 Properties
 ----------
@@ -130,6 +164,39 @@ Properties
      - host
      - A complete read at the head of its ID is answered within 16 cycles
        of R ready, so no accepted read is left without a response.
+   * - ``commit_after_reads_a``
+     - hazard
+     - An eviction commit reaches stage A only after every read of its
+       page placed before or with it has resolved.
+   * - ``zero_after_reads_a``
+     - hazard
+     - The same for a zero-range step.
+   * - ``poison_after_reads_a``
+     - hazard
+     - The same for a poison request (tied off in the proof, checked at the
+       top level).
+   * - ``zero_holds_page_a``
+     - hazard
+     - While a zero-range step waits, no read, write, victim or scrub step
+       of its page is placed.
+   * - ``zero_without_evict_a``
+     - hazard
+     - A zero-range step reaches stage A only with no eviction of its page
+       in flight (harness only).
+   * - ``fetch_has_failure_a``
+     - integ
+     - An ECC fetch is offered only while a logged CRC failure of a host
+       read or fill has no fetch yet.
+   * - ``fetch_matches_a``
+     - integ
+     - The fetch names the kind, segment and stripe of the oldest such
+       failure, so failures and fetches pair one for one and in order.
+   * - ``failure_fetched_a``
+     - integ
+     - A failure without a fetch sees one offered within 4 cycles.
+   * - ``backlog_bounded_a``
+     - integ
+     - At most 9 failures wait for their fetch.
 
 Results
 -------
@@ -177,6 +244,26 @@ clock on a shared 8-core machine.
      - unbounded
      - undecided (frame 9)
      - stopped after 20 min
+   * - ``hazard bmc``
+     - ``smtbmc yices``
+     - 8
+     - PASS
+     - 219 s (90 s CPU)
+   * - ``hazard cover``
+     - ``smtbmc yices``
+     - 12
+     - both reached (steps 6 and 7)
+     - 36 s
+   * - ``integ bmc``
+     - ``smtbmc yices``
+     - 20
+     - PASS
+     - 1,015 s (567 s CPU)
+   * - ``integ cover``
+     - ``smtbmc yices``
+     - 20
+     - both reached (step 16)
+     - 40 s
    * - ``formal-sim``
      - Verilator
      - 200,000 cycles
@@ -184,8 +271,21 @@ clock on a shared 8-core machine.
      - 20 s after a build of about 2 minutes
 
 The random run checks every property on every cycle. On seed 7 it sees
-696 grants of a watched stripe, 25,368 stripe reads, 37,172 released
-frees and 39,307 read responses, with a reset every 5,000 cycles.
+606 grants of a watched stripe, 25,174 stripe reads, 37,337 released
+frees, 39,511 read responses, 33,667 ECC fetches, 901 eviction commits
+and 584 zero-range steps at stage A, with a reset every 5,000 cycles.
+Random stripe data nearly always fails its CRC, so in this run almost
+every unit asks for a fetch and the passing branch is left to the proof.
+
+The depths of the two new proofs come from their cover tasks. The
+integrity harness first fills the eight-entry ECC queue, and takes a
+fetch from the full queue, at step 16. Depth 20 covers that and the
+splitter stalling on ECC room behind it. The hazard harness first
+executes a commit and a zero-range step that each waited for an earlier
+read of their page at steps 7 and 6, so depth 8 reaches exactly those
+first cases and nothing longer. Longer waits, such as reads parked in the map
+for several cycles ahead of a commit, are beyond it. Step 8 did not finish in 25 minutes with
+either yices or ``abc bmc3``.
 
 Every proof is bounded. The solvers slow down sharply after a few steps,
 so the depths are small and miss some of the interesting cases, as listed
@@ -222,11 +322,28 @@ What the proofs leave out
   same holds for ``response_bounded_a``, whose 16 cycles cannot elapse
   within the depth, so only the random run checks it.
 
+* ``rga_host_hazard``: withdraws, fill completions, drops, poison
+  requests and scrub steps are tied off, and no resolution reports a
+  stored entry, so reader registration, leaves and epochs are out of the
+  proof. Poison requests and scrub steps are checked only where the
+  checker is bound in simulation. The page-buffer half of same-page order
+  (a read at stage A sees every write placed before it) is not proved.
+* Read-side ``rga_integ``: only host reads and fills are driven, because
+  the specification asks for a fetch only when they fail. The CRC result
+  is free, so the proof says nothing about which units fail, only what
+  follows a failure. The decoder side is free-running and jobs span at
+  most three stripes.
+
 Not proved yet
 --------------
 
-* Same-page order needs the hazard table, which is not built.
-* One ECC fetch per CRC failure needs read-side integrity to land.
+* Every accepted request gets exactly one response. ``host.sby`` covers
+  single-beat reads only, and the write side of ``rga_host_axi`` (B
+  responses) has no proof.
 * Reads granted within a bound. The read priority and the write-drain
   limit of ``rga_chan`` need a depth of several hundred cycles for the
-  age limit, which the bounded engines cannot reach.
+  age limit, which the bounded engines cannot reach, and no inductive
+  proof of it has been attempted.
+* No proof is unbounded. ``abc pdr`` on the integrity harness was stopped
+  undecided after about 5 minutes, with the same frame count growing as
+  in the other harnesses.

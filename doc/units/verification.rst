@@ -608,3 +608,218 @@ In the worst case line j leaves the model decoder (C(64j + 63) plus the
 output, against 0.931 without shaping. This is our simple greedy
 encoder, not ``rga_lzc``, but it shows that the shaping rule as written
 leaves little room for the 1.15 compression target.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the packages it needs, then runs four steps, and a
+failure in any of them fails the run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - What it runs
+   * - ``make lint elab``
+     - One make for both, so that the single-threaded slang and Yosys
+       runs overlap with the Verilator lint. Lint covers ``rga_top`` on
+       the Large and Small builds and the tops ``rga_top`` does not
+       contain, elab covers ``rga_top`` and the same extra tops.
+   * - ``make test``
+     - Every registered unit and top-level test target through
+       ``dv/run_tests.py``, the top-level build first because it takes
+       longest
+   * - ``make mutants``
+     - Every row of ``dv/mutants/mutants.tsv`` on its own copy of the tree,
+       against its test
+
+Every unit testbench is compiled with ``-CFLAGS -O0``
+(``VERILATOR_UNIT_FLAGS``). A unit run takes a few seconds, so the
+slower simulation costs less than the optimizer would. The top-level
+testbench, whose CI set simulates for minutes, and ``formal-sim`` keep
+``-O1``. All Verilator builds go through ccache with the tree as its base
+directory. The Verilator runtime (``verilated.cpp`` and its timing and
+thread files) is then compiled once per run and per optimization level
+instead of once per build, and a mutant copy rebuilds only the C++ files
+that its changed line touches. Before, ccache rewrote every path below
+``/`` relative to the build folder, so the include path differed between
+build folders and nothing hit.
+
+Where the time goes
+^^^^^^^^^^^^^^^^^^^
+
+Each target was run alone with ``make JOBS=2 TEST_JOBS=2`` under
+``/usr/bin/time`` on the shared 8-core machine, with a load average of 20
+to 30 from other builds. Wall-clock time meant little under that load,
+so the table gives user plus system CPU seconds, which are still noisy
+by about a third between repeated builds. Before is the tree as it was,
+after is the tree with the build changes above, each with an empty
+ccache at the start.
+
+.. list-table:: CPU seconds per CI target (user plus system)
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Target
+     - Before
+     - After
+     - Flags after
+   * - ``lint-format``
+     - 6
+     - 6
+     -
+   * - ``lint-SMALL-rga_top``
+     - 371
+     - 371
+     -
+   * - ``lint-LARGE-rga_top``
+     - not measured
+     - not measured
+     -
+   * - ``lint-*-rga_integ_rsdec`` (both builds)
+     - 36
+     - 36
+     -
+   * - ``elab-top-rga_top``
+     - 836
+     - 836
+     -
+   * - ``elab-top-rga_integ_rsdec``
+     - 21
+     - 21
+     -
+   * - ``build-top``
+     - 1,535
+     - 1,535
+     - ``-O1``
+   * - ``top-run-top_write_read``
+     - 53
+     - 53
+     - ``-O1``
+   * - ``top-run-top_partial_write``
+     - 78
+     - 78
+     - ``-O1``
+   * - ``top-run-top_read_after_partial_write``
+     - 15
+     - 15
+     - ``-O1``
+   * - ``top-run-top_evict_pressure``
+     - 52
+     - 52
+     - ``-O1``
+   * - ``test-alloc``
+     - 32
+     - 26
+     - ``-O0``
+   * - ``test-chan``
+     - 50
+     - 45
+     - ``-O0``
+   * - ``test-dispatch``
+     - 30
+     - 9
+     - ``-O0``
+   * - ``test-common``
+     - 6
+     - 5
+     - ``-O0``
+   * - ``test-csr`` (Large and Small)
+     - 36
+     - 43
+     - ``-O0``
+   * - ``test-ddr5``
+     - 71
+     - 35
+     - ``-O0``
+   * - ``test-hazard``
+     - 31
+     - 35
+     - ``-O0``
+   * - ``test-host``
+     - 109
+     - 68
+     - ``-O0``
+   * - ``test-integ``
+     - 187
+     - 109
+     - ``-O0``
+   * - ``test-map``
+     - 63
+     - 27
+     - ``-O0``
+   * - ``test-compress``
+     - 168
+     - not measured
+     - ``-O0``
+   * - ``test-enc``
+     - 206
+     - 206
+     - ``-O1``
+   * - ``test-front``
+     - 154
+     - 154
+     - ``-O1``
+   * - ``test-lzc`` and ``test-lzc-ratio``
+     - 77
+     - 77
+     - ``-O1``
+   * - ``test-lzd``
+     - 314
+     - 314
+     - ``-O1``
+   * - ``test-pbuf``
+     - not measured
+     - not measured
+     - ``-O1``
+   * - ``test-memory``
+     - not measured
+     - not measured
+     - ``-O1``
+   * - Mutant M04 (``test-alloc``)
+     - 33
+     - 9
+     - ``-O0``
+   * - Mutant M01 (``test-chan``)
+     -
+     - 22
+     - ``-O0``
+   * - Mutant M11 (``test-host``)
+     -
+     - 61
+     - ``-O0``
+   * - Mutant M29 (``test-hazard``)
+     -
+     - 18
+     - ``-O0``
+   * - Mutant M23 (``test-map``)
+     -
+     - 90
+     - ``-O0``
+
+
+Targets whose recipe did not change were measured once, and the same
+figure stands in both columns. They still gain from the shared Verilator
+runtime, which was not measured separately. The mutant figures are whole
+``dv/mutants/run.py`` runs of one row, copy, build and test, with the
+unmutated unit already in the cache as it is after ``make test``. Before
+the change a mutant cost about as much as its unit's own build and run,
+because nothing hit in ccache.
+
+The figures are far from a two-core run of ``.ci/run``, which was not
+measured. Adding up every target, with the missing top-level runs and
+mutants taken at the figure of their test, gives about 8,900 CPU seconds
+before and about 7,700 after. The steps run two jobs at a time and keep
+both cores busy, so on two cores this is at least 74 minutes before and
+64 minutes after. The same ``top_write_read`` took 37 CPU seconds under a
+lighter load (Results above) against 53 here, so a free two-core machine
+should need about 40% less, near 45 minutes after the change. That is a
+reasoned estimate, not a measurement.
+
+About 70% of what is left is in the full design and the largest units:
+the two top-level lints, the Yosys elaboration (836 CPU seconds and 5 GB
+of memory), the top-level build (1,535, of which about 500 in Verilator
+itself) and the lzd, enc and integ mutants. None of these got cheaper
+here. The smaller ``rga_lzd`` now being written cuts the first three and
+the lzd mutants.
