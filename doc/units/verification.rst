@@ -709,6 +709,22 @@ ccache at the start.
      - 52
      - 52
      - ``-O1``
+   * - ``top-run-top_map_thrash``
+     - 62
+     - 62
+     - ``-O1``
+   * - ``top-run-top_reset_alone``, ``_mid_traffic``, ``_first_cycle``
+     - 23
+     - 23
+     - ``-O1``
+   * - ``top-run-top_idle_latency``
+     - 42
+     - 42
+     - ``-O1``
+   * - ``top-run-top_backpressure``, ``top_axi_errors`` (``test-top-meta``)
+     - 6
+     - 6
+     - ``-O1``
    * - ``test-alloc``
      - 32
      - 26
@@ -807,15 +823,16 @@ unmutated unit already in the cache as it is after ``make test``. Before
 the change a mutant cost about as much as its unit's own build and run,
 because nothing hit in ccache.
 
-The figures are far from a two-core run of ``.ci/run``, which was not
-measured. Adding up every target, with the missing top-level runs and
-mutants taken at the figure of their test, gives about 8,900 CPU seconds
-before and about 7,700 after. The steps run two jobs at a time and keep
-both cores busy, so on two cores this is at least 74 minutes before and
-64 minutes after. The same ``top_write_read`` took 37 CPU seconds under a
-lighter load (Results above) against 53 here, so a free two-core machine
-should need about 40% less, near 45 minutes after the change. That is a
-reasoned estimate, not a measurement.
+A two-core run of ``.ci/run`` was not measured. Adding up every target
+gives about 8,700 CPU seconds before and 8,100 after, with the Large lint
+taken at the Small figure, ``test-memory`` and ``test-pbuf`` at 200 and
+70, and every mutant without a figure of its own at the figure of its
+test. The steps run two jobs at a time and keep both cores busy, so on
+two cores this is at least 73 minutes before and 67 minutes after. The
+same ``top_write_read`` took 37 CPU seconds under a lighter load (Results
+above) against 53 here, so a free two-core machine should need about 30%
+less, near 47 minutes after the change. That is a reasoned estimate, not
+a measurement, and the ten-minute aim is far off.
 
 About 70% of what is left is in the full design and the largest units:
 the two top-level lints, the Yosys elaboration (836 CPU seconds and 5 GB
