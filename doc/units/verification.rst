@@ -824,15 +824,16 @@ the change a mutant cost about as much as its unit's own build and run,
 because nothing hit in ccache.
 
 A two-core run of ``.ci/run`` was not measured. Adding up every target
-gives about 8,700 CPU seconds before and 8,100 after, with the Large lint
-taken at the Small figure, ``test-memory`` and ``test-pbuf`` at 200 and
-70, and every mutant without a figure of its own at the figure of its
-test. The steps run two jobs at a time and keep both cores busy, so on
-two cores this is at least 73 minutes before and 67 minutes after. The
-same ``top_write_read`` took 37 CPU seconds under a lighter load (Results
-above) against 53 here, so a free two-core machine should need about 30%
-less, near 47 minutes after the change. That is a reasoned estimate, not
-a measurement, and the ten-minute aim is far off.
+gives about 8,200 CPU seconds before and 7,600 after, with the Large lint
+taken at the Small figure and every mutant without a figure of its own at
+the figure of its test. ``test-memory`` and ``test-pbuf`` and their three
+pbuf mutants are missing from both. The steps run two jobs at a time and
+keep both cores busy, so on two cores this is at least 69 minutes before
+and 63 minutes after. The same ``top_write_read`` took 37 CPU seconds
+under a lighter load (Results above) against 53 here, so a free two-core
+machine should need about 30% less, near 45 minutes after the change
+plus the missing pbuf and memory targets. That is a reasoned estimate,
+not a measurement, and the ten-minute aim is far off.
 
 About 70% of what is left is in the full design and the largest units:
 the two top-level lints, the Yosys elaboration (836 CPU seconds and 5 GB
