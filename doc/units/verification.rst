@@ -674,8 +674,8 @@ ccache at the start.
      - 371
      -
    * - ``lint-LARGE-rga_top``
-     - not measured
-     - not measured
+     - 634
+     - 634
      -
    * - ``lint-*-rga_integ_rsdec`` (both builds)
      - 36
@@ -786,8 +786,8 @@ ccache at the start.
      - 314
      - ``-O1``
    * - ``test-pbuf``
-     - not measured
-     - not measured
+     - 42
+     - 42
      - ``-O1``
    * - ``test-memory``
      - not measured
@@ -813,6 +813,10 @@ ccache at the start.
      -
      - 90
      - ``-O0``
+   * - Mutant M15 (``test-lzd``)
+     -
+     - 315
+     - ``-O1``
 
 
 Targets whose recipe did not change were measured once, and the same
@@ -824,16 +828,17 @@ the change a mutant cost about as much as its unit's own build and run,
 because nothing hit in ccache.
 
 A two-core run of ``.ci/run`` was not measured. Adding up every target
-gives about 8,200 CPU seconds before and 7,600 after, with the Large lint
-taken at the Small figure and every mutant without a figure of its own at
-the figure of its test. ``test-memory`` and ``test-pbuf`` and their three
-pbuf mutants are missing from both. The steps run two jobs at a time and
-keep both cores busy, so on two cores this is at least 69 minutes before
-and 63 minutes after. The same ``top_write_read`` took 37 CPU seconds
-under a lighter load (Results above) against 53 here, so a free two-core
-machine should need about 30% less, near 45 minutes after the change
-plus the missing pbuf and memory targets. That is a reasoned estimate,
-not a measurement, and the ten-minute aim is far off.
+gives about 8,700 CPU seconds before and 8,000 after, with every mutant
+without a figure of its own taken at the figure of its test.
+``test-memory`` is missing from both. The steps run two jobs at a time
+and keep both cores busy, so on two cores this is at least 72 minutes
+before and 67 minutes after. The same ``top_write_read`` took 37 CPU
+seconds under a lighter load (Results above) against 53 here, so a free
+two-core machine should need about 30% less, near 47 minutes after the
+change plus ``test-memory``. That is a reasoned estimate, not a
+measurement, and the ten-minute aim is far off. An lzd mutant gains
+little from ccache (315 CPU seconds against 343 for ``test-lzd`` itself),
+because the changed line reaches most of its generated C++.
 
 About 70% of what is left is in the full design and the largest units:
 the two top-level lints, the Yosys elaboration (836 CPU seconds and 5 GB
