@@ -838,7 +838,7 @@ two-core machine should need about 30% less, near 47 minutes after the
 change plus ``test-memory``. That is a reasoned estimate, not a
 measurement, and the ten-minute aim is far off. An lzd mutant gains
 little from ccache (315 CPU seconds against 343 for ``test-lzd`` itself),
-because the changed line reaches most of its generated C++.
+so the three lzd mutants cost about what they did.
 
 About 70% of what is left is in the full design and the largest units:
 the two top-level lints, the Yosys elaboration (836 CPU seconds and 5 GB
