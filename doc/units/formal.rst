@@ -258,7 +258,7 @@ clock on a shared 8-core machine.
      - ``smtbmc yices``
      - 20
      - PASS
-     - 1,015 s (567 s CPU)
+     - 1,462 s (685 s CPU)
    * - ``integ cover``
      - ``smtbmc yices``
      - 20
