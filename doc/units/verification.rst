@@ -790,9 +790,13 @@ ccache at the start.
      - 42
      - ``-O1``
    * - ``test-memory``
-     - not measured
-     - not measured
+     - 821
+     - 821
      - ``-O1``
+   * - ``test-ref``
+     - 4
+     - 4
+     -
    * - Mutant M04 (``test-alloc``)
      - 33
      - 9
@@ -813,9 +817,9 @@ ccache at the start.
      -
      - 90
      - ``-O0``
-   * - Mutant M15 (``test-lzd``)
+   * - Mutants M15 and M31 (``test-lzd``)
      -
-     - 315
+     - 315 and 276
      - ``-O1``
 
 
@@ -828,21 +832,21 @@ the change a mutant cost about as much as its unit's own build and run,
 because nothing hit in ccache.
 
 A two-core run of ``.ci/run`` was not measured. Adding up every target
-gives about 8,700 CPU seconds before and 8,000 after, with every mutant
-without a figure of its own taken at the figure of its test.
-``test-memory`` is missing from both. The steps run two jobs at a time
-and keep both cores busy, so on two cores this is at least 72 minutes
-before and 67 minutes after. The same ``top_write_read`` took 37 CPU
-seconds under a lighter load (Results above) against 53 here, so a free
-two-core machine should need about 30% less, near 47 minutes after the
-change plus ``test-memory``. That is a reasoned estimate, not a
-measurement, and the ten-minute aim is far off. An lzd mutant gains
+gives about 9,500 CPU seconds before and 8,800 after, with every mutant
+without a figure of its own taken at the figure of its test. The steps
+run two jobs at a time and keep both cores busy, so on two cores this is
+at least 79 minutes before and 73 minutes after. The same
+``top_write_read`` took 37 CPU seconds under a lighter load (Results
+above) against 53 here, so a free two-core machine should need about 30%
+less, near 52 minutes after the change. That is a reasoned estimate, not
+a measurement, and the ten-minute aim is far off. An lzd mutant gains
 little from ccache (315 CPU seconds against 343 for ``test-lzd`` itself),
 so the three lzd mutants cost about what they did.
 
 About 70% of what is left is in the full design and the largest units:
 the two top-level lints, the Yosys elaboration (836 CPU seconds and 5 GB
 of memory), the top-level build (1,535, of which about 500 in Verilator
-itself) and the lzd, enc and integ mutants. None of these got cheaper
+itself), the memory-cluster build (811) and the lzd, enc and integ
+mutants. None of these got cheaper
 here. The smaller ``rga_lzd`` now being written cuts the first three and
 the lzd mutants.
