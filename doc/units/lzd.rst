@@ -57,6 +57,8 @@ Files
      - Two-pass gather, recent lines, history RAM
    * - ``rga_lzd_out.sv``
      - Line store, verdicts, release to the host or the page buffer
+   * - ``rga_lzd_restart.sv``
+     - Segment checkpoints and the rewind after a corrected segment
    * - ``rga_lzd_checker.sv``, ``rga_lzd_bind.sv``
      - Assertions
 
@@ -82,10 +84,11 @@ All transfers are valid/ready except the verdict, which has no ready.
        ``integ_lzd_beat``
      - in
      - Chunk bytes (``rga_pkg::dec_beat_t``), packed from byte 0 of the
-       beat, 0 to 64 per beat
+       beat, 0 to 64 per beat. ``restart`` marks the first beat of a resend
    * - ``integ_lzd_verdict_valid``, ``integ_lzd_verdict``
      - in
-     - CRC verdict of one segment (``rga_pkg::seg_verdict_t``)
+     - CRC verdict of one segment (``rga_pkg::seg_verdict_t``). A failure
+       with ``correcting`` set will be followed by a resend
    * - ``lzd_host_line_valid``, ``host_lzd_line_ready``,
        ``lzd_host_line``
      - out
@@ -129,7 +132,8 @@ segment may be empty, in which case its beat has a count of zero and
 The decoder goes back to idle once all three of these hold:
 
 * The beat with ``chunk_last`` has been accepted.
-* A verdict has arrived for every segment up to that beat's segment.
+* A passing or final verdict has arrived for every segment up to that
+  beat's segment.
 * Every line the job owes has been released (one for a host read, all of
   them for a fill).
 
@@ -313,6 +317,9 @@ Storage
    * - Sequence queue
      - 16 entries
      - Flops
+   * - Restart checkpoints and saved boundary bytes
+     - 3 × 59 bits, 3 × 32 bytes
+     - Flops
 
 Format errors
 -------------
@@ -335,15 +342,85 @@ decoder handles.
 Restart
 -------
 
-The error path's restart, which re-sends corrected bytes from the last
-sequence boundary before a failed segment, is not built. There is no
-restart port yet. A failed verdict releases the affected lines with
-``error``, and the error path has to re-issue the whole job.
+When a segment fails its CRC and the error path can correct it, the
+decoder keeps the job and decodes the corrected bytes again from the
+segment's first byte. Lines that were released stay released, and lines
+that depend on the failed segment wait for its new verdict.
+
+Beat and verdict sequence
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The error path must produce this sequence for a failed segment s:
+
+#. The first pass is sent in full, up to its ``chunk_last`` beat, and
+   every segment of it gets its verdict. Segment s gets ``pass`` = 0 with
+   ``correcting`` = 1.
+#. The resend starts with a beat that has ``restart`` set and carries the
+   first bytes of segment s. It runs to the end of the chunk, with ``seg``,
+   ``seg_last`` and ``chunk_last`` as in the first pass. It may start only
+   after every verdict of the pass before it.
+#. Every segment from s to the last gets a new verdict after its last byte
+   of the resend. Verdicts of segments before s are kept.
+
+A resent segment may fail under correction again, and the sequence then
+repeats from step 2. A failure with ``correcting`` = 0 is final, and the
+lines that depend on that segment are released with ``error``. When more
+than one segment fails under correction, the resend starts at the lowest
+of them.
+
+For example, a 4 KiB page in four segments whose segment 2 fails is sent
+as segments 0 to 3, with verdicts pass, pass, correcting, pass. The resend
+is segments 2 and 3 with ``restart`` on its first beat, followed by two
+new verdicts. A correcting verdict never ends the job, so a job whose
+error path gives up must still send a final verdict.
+
+Rewind
+~~~~~~
+
+For every segment boundary the restart unit keeps a checkpoint of the
+sequence that contains the boundary, as the fetch stage finishes it: the
+token and literal positions, the literal length, the match nibble and the
+output count at the token. It also keeps the 32 stream bytes before each
+boundary, because their buffer slots may hold later bytes by the time the
+resend arrives. A sequence header or tail that straddles a boundary is
+at most 19 bytes long, so 32 bytes always cover it.
+
+The restart beat is held while the decoder rewinds:
+
+#. The executor runs on until it has produced the output up to the
+   checkpoint, or until it halts or the job has stopped.
+#. The scheduler is held for four cycles, so that the lanes, gather and
+   write-back stages drain.
+#. The decoder is loaded in one cycle. The stream write position goes back
+   to the boundary and the saved bytes are written back. If the bytes from
+   the token on are still in the stream buffer, or the boundary lies
+   inside the token's header, the parser starts again at the token (token
+   restart). Otherwise the boundary lies inside the literal run or the
+   tail. The literals already produced up to the boundary are kept, and
+   the rest of the run is queued open at its first byte not produced, so
+   the parser waits for the tail as it does for any open run (open
+   restart). The scheduler, the output count, the completed-line count and
+   the verdicts of segments s and later are set back to match.
+#. The history RAM copies are read at the three lines before the rewind
+   line, and at that line too when it had been completed, and the next
+   cycle writes them into the recent lines. A line that was never
+   completed is still intact in the recent lines.
+
+The restart beat is then accepted. With the first pass already decoded
+to the checkpoint, the restart beat is accepted 8 cycles after it is
+presented. A host
+read whose requested line lies before the rewind point needs no rewind,
+and its resend is accepted and dropped.
+
+A format error during a pass that still has a segment without a final
+verdict may come from corrupted bytes, so the error lines wait until
+every segment of the pass has a final verdict. A restart clears the
+error.
 
 Verification
 ------------
 
-The testbench (``dv/lzd``) runs 1,104 jobs generated with a fixed seed by
+The testbench (``dv/lzd``) runs 1,228 jobs generated with a fixed seed by
 ``gen_vectors.py``. Expected data comes from ``lz4.block.decompress`` and
 from a reference parser in ``lzd_model.py``, and the cycle model there is
 written from the rule text. The jobs are:
@@ -367,6 +444,17 @@ written from the rule text. The jobs are:
   and the decoder must neither release the last line early nor hang.
 * Six jobs reset in the middle, each followed by a job that starts in the
   first cycle after reset.
+* Restarts. The first pass carries three corrupted bytes in the restart
+  segment, whose verdict fails with ``correcting`` set, and the resend
+  follows the beat and verdict sequence of the Restart section after a
+  random gap of up to 40 cycles. Every fourth corpus page is restarted at
+  each of its four segments. Shaped 4 KiB blocks and 1 KiB chunks in two
+  or four segments are restarted at a random segment, and long literal
+  runs, all-literal chunks, 258-byte matches and short-distance copies
+  are restarted once and twice. Sixteen more pages either fail twice
+  under correction and then pass, or fail once under correction and then
+  fail for good, with the resend corrupted again. The jobs are host reads
+  and fills at random.
 
 Jobs not at full rate get random beat sizes and gaps, verdicts 0 to 30
 cycles after their segment's last beat, and random backpressure on both
@@ -386,7 +474,10 @@ cycle plan.
      - Measured
      - Target
    * - Lines checked, all jobs
-     - 21,744, no failure
+     - 24,499, no failure
+     - all correct
+   * - Restarts, in 124 jobs with a corrected segment
+     - 150, every line correct
      - all correct
    * - Worst margin against C(p) + 10, shaped streams (6,192 lines)
      - 1 cycle
@@ -400,8 +491,8 @@ cycle plan.
      - 0 (worst margin 1)
      - none, figure only
 
-The test passes with the random initial states of seeds 1, 2, 3, 5, 7 and
-11.
+The test passes with the random initial state of seed 5, which
+``make test-lzd`` uses.
 For streams that are not shaped the bound is not promised, because long
 literal runs and matches of 274 bytes or more go through the parser's
 slower paths. On this corpus none of them missed it.

@@ -19,6 +19,13 @@ NO_FAIL = 4
 KIND_HOST = 0
 KIND_FILL = 1
 
+# Restart plans: the restart segment fails under correction once or twice
+# and then passes, or fails under correction and then fails for good
+RESTART_NONE = 0
+RESTART_ONCE = 1
+RESTART_TWICE = 2
+RESTART_FINAL = 3
+
 
 def segment_ends(length, count):
     size = -(-length // count) if length else 0
@@ -33,7 +40,7 @@ def segment_of(position, ends, count):
 class Job:
     def __init__(self, block, chunk, kind=KIND_FILL, first_line=0, req_line=0, mode=0,
                  segments=None, fail_seg=NO_FAIL, reset_cycle=0, label="", check_lz4=True,
-                 tail_delay=0):
+                 tail_delay=0, restart_seg=0, restart_plan=RESTART_NONE):
         self.block = bytes(block)
         self.chunk = bytes(chunk)
         self.kind = kind
@@ -46,6 +53,11 @@ class Job:
         self.label = label
         self.check_lz4 = check_lz4
         self.tail_delay = tail_delay
+        self.restart_seg = restart_seg
+        self.restart_plan = restart_plan
+        # A final failure gives the same lines as a plain failing segment
+        if restart_plan == RESTART_FINAL:
+            self.fail_seg = restart_seg
 
 
 def line_table(job):
@@ -303,6 +315,47 @@ def main():
                         reset_cycle=rng.randint(3, 60), label="reset-%d" % index))
         jobs.append(Job(block, page, label="after-reset-%d" % index))
 
+    # Corrected segments: the first pass carries corrupted bytes in the
+    # restart segment, and the resend starts at that segment's first byte
+    for number in range(0, len(pages), 4):
+        page = pages[number]
+        block = lz4.block.compress(page, store_size=False)
+        for seg in range(4):
+            jobs.append(Job(block, page, kind=rng.choice([KIND_HOST, KIND_FILL]),
+                            req_line=rng.randrange(64), restart_seg=seg,
+                            restart_plan=RESTART_ONCE, label="restart-page-%d-seg-%d" % (number, seg)))
+    for number in range(2, len(pages), 4):
+        page = pages[number]
+        shaped = model.shaped_compress(page)
+        jobs.append(Job(shaped, page, kind=rng.choice([KIND_HOST, KIND_FILL]),
+                        req_line=rng.randrange(64), restart_seg=rng.randrange(4),
+                        restart_plan=RESTART_ONCE, label="restart-shaped-%d" % number))
+        quarter = rng.randrange(4)
+        chunk = page[quarter * 1024:(quarter + 1) * 1024]
+        segments = rng.choice([2, 4])
+        jobs.append(Job(lz4.block.compress(chunk, store_size=False), chunk,
+                        kind=rng.choice([KIND_HOST, KIND_FILL]), first_line=16 * quarter,
+                        req_line=16 * quarter + rng.randrange(16), segments=segments,
+                        restart_seg=rng.randrange(segments), restart_plan=RESTART_ONCE,
+                        label="restart-1k-%d" % number))
+    for label, block, chunk in directed_blocks(rng):
+        if not label.startswith(("all-literals", "literal-run-5", "literal-run-9", "match-258-1",
+                                 "dense-0", "copy-distance-1")):
+            continue
+        for plan in (RESTART_ONCE, RESTART_TWICE):
+            segments = 4 if len(chunk) == 4096 else 2
+            jobs.append(Job(block, chunk, kind=rng.choice([KIND_HOST, KIND_FILL]),
+                            req_line=rng.randrange(len(chunk) // 64), segments=segments,
+                            restart_seg=rng.randrange(segments), restart_plan=plan,
+                            label="restart-" + label))
+    for index in range(16):
+        page = pages[rng.randrange(len(pages))]
+        block = lz4.block.compress(page, store_size=False, acceleration=rng.choice([1, 4]))
+        plan = RESTART_TWICE if index % 2 else RESTART_FINAL
+        jobs.append(Job(block, page, kind=KIND_HOST if index % 4 < 2 else KIND_FILL,
+                        req_line=rng.randrange(64), restart_seg=rng.randrange(4),
+                        restart_plan=plan, label="restart-plan-%d-%d" % (plan, index)))
+
     # Bad offsets at full rate, so the parser is well ahead of the faulty
     # sequence when it is found. The host reads ask for the last line, which
     # is only decided by the final sequence, so they always reach the fault.
@@ -326,7 +379,8 @@ def main():
             tag = number & 255
             fields = [job.kind, len(job.chunk), job.first_line, job.req_line, frame, tag,
                       len(block_bytes), len(job.block), len(expect_bytes), job.segments] + ends + \
-                     [job.mode, job.fail_seg, job.reset_cycle, job.tail_delay]
+                     [job.mode, job.fail_seg, job.reset_cycle, job.tail_delay, job.restart_seg,
+                      job.restart_plan]
             jobs_file.write(" ".join(str(value) for value in fields) + "\n")
             labels_file.write(job.label + "\n")
             for line in range(64):

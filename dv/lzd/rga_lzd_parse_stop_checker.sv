@@ -6,6 +6,7 @@ module rga_lzd_parse_stop_checker
     input logic                 rst_n,
     input logic                 job_parse_clear,
     input logic                 job_parse_stop,
+    input logic                 restart_parse_load,
     input logic     [SLOTS-1:0] parse_queue_push_f,
     input lzd_seq_t [SLOTS-1:0] parse_queue_entry_f,
     input logic                 parse_queue_close_f,
@@ -31,7 +32,7 @@ module rga_lzd_parse_stop_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       error_queued_q <= 1'b0;
-    end else if (job_parse_clear) begin
+    end else if (job_parse_clear || restart_parse_load) begin
       error_queued_q <= 1'b0;
     end else if (error_queued_now) begin
       error_queued_q <= 1'b1;
@@ -47,7 +48,8 @@ module rga_lzd_parse_stop_checker
     end
   end
 
-  // The parser falls silent at the first format error of a job. Nothing behind
+  // The parser falls silent at the first format error of a job, until a
+  // restart decodes the corrected bytes again. Nothing behind
   // the faulty entry is ever executed, so this is the only place it shows.
   quiet_after_error_a :
   assert property (@(posedge clk) disable iff (!rst_n) error_queued_q |-> !queue_write);

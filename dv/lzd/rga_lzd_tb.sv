@@ -9,7 +9,7 @@ module rga_lzd_tb;
   localparam int MAX_JOBS = 2048;
   localparam int MAX_BLOCK_BYTES = 2 * 1024 * 1024;
   localparam int MAX_EXPECT_BYTES = 4 * 1024 * 1024;
-  localparam int JOB_FIELDS = 18;
+  localparam int JOB_FIELDS = 20;
   localparam int JOB_WATCHDOG_CYCLES = 30000;
   localparam int CODE_DATA = 0;
   localparam int CODE_ERROR = 1;
@@ -35,6 +35,17 @@ module rga_lzd_tb;
   localparam int F_FAIL_SEG = 15;
   localparam int F_RESET_CYCLE = 16;
   localparam int F_TAIL_DELAY = 17;
+  localparam int F_RESTART_SEG = 18;
+  localparam int F_RESTART_PLAN = 19;
+
+  // Restart plans: how often the restart segment fails under correction
+  // before it passes, or before it fails for good
+  localparam int RESTART_NONE = 0;
+  localparam int RESTART_ONCE = 1;
+  localparam int RESTART_TWICE = 2;
+  localparam int RESTART_FINAL = 3;
+  localparam int MAX_PASSES = 3;
+  localparam int CORRUPT_BYTES = 3;
 
   logic clk;
   logic rst_n;
@@ -90,6 +101,13 @@ module rga_lzd_tb;
   logic first_beat_seen;
   logic [3:0] seg_sent;
   logic [3:0] verdict_sent;
+  int passes;
+  int input_pass;
+  int verdict_passes_done;
+  int restarts_done;
+  int restart_jobs;
+  int corrupt_pos[MAX_PASSES][CORRUPT_BYTES];
+  logic [7:0] corrupt_value[MAX_PASSES][CORRUPT_BYTES];
   int fill_next;
   int host_seen;
   int failures;
@@ -250,76 +268,155 @@ module rga_lzd_tb;
     pbuf_lzd_fill_ready <= timing_mode ? 1'b1 : ($urandom_range(0, 99) < 70);
   end
 
-  // Compressed bytes in beats that never cross a segment end
+  // Stream byte as sent in one pass, with the planned corruption
+  function automatic logic [7:0] sent_byte(int pass, int position);
+    logic [7:0] value;
+    value = block_mem[field(F_BLOCK_OFFSET)+position];
+    for (int index = 0; index < CORRUPT_BYTES; index++) begin
+      if (corrupt_pos[pass][index] == position) value = value ^ corrupt_value[pass][index];
+    end
+    return value;
+  endfunction
+
+  // Segment 0 starts at byte 0
+  function automatic int seg_start(int seg);
+    return (seg == 0) ? 0 : field(F_SEG_END + seg - 1);
+  endfunction
+
+  // Every pass but the last of a restart plan corrupts the restart segment,
+  // and a final failure corrupts the last pass too
+  task automatic plan_corruption();
+    int seg;
+    int start;
+    int finish;
+    for (int pass = 0; pass < MAX_PASSES; pass++) begin
+      for (int index = 0; index < CORRUPT_BYTES; index++) begin
+        corrupt_pos[pass][index]   = -1;
+        corrupt_value[pass][index] = '0;
+      end
+    end
+    if (field(F_RESTART_PLAN) == RESTART_NONE) return;
+    seg = field(F_RESTART_SEG);
+    start = seg_start(seg);
+    finish = field(F_SEG_END + seg);
+    if (finish == start) return;
+    for (int pass = 0; pass < passes; pass++) begin
+      if (pass == passes - 1 && field(F_RESTART_PLAN) != RESTART_FINAL) break;
+      for (int index = 0; index < CORRUPT_BYTES; index++) begin
+        corrupt_pos[pass][index]   = $urandom_range(start, finish - 1);
+        corrupt_value[pass][index] = 8'($urandom_range(1, 255));
+      end
+    end
+  endtask
+
+  // Compressed bytes in beats that never cross a segment end. A resend
+  // starts at the restart segment once every verdict of the pass before it
+  // is out.
   task automatic drive_input();
     int segments;
     int start;
     int finish;
     int position;
     int count;
+    int first_seg;
     segments = field(F_SEGMENTS);
-    for (int seg = 0; seg < segments; seg++) begin
-      start = (seg == 0) ? 0 : field(F_SEG_END + seg - 1);
-      finish = field(F_SEG_END + seg);
-      position = start;
-      do begin
-        count = finish - position;
-        if (count > 64) count = 64;
-        if (!timing_mode && count > 1) count = $urandom_range(1, count);
-        // A tail delay holds back the chunk's last byte on its own
-        if (field(
-                F_TAIL_DELAY
-            ) != 0 && seg == segments - 1 && position + count == finish && count > 1) begin
-          count--;
-        end
-        integ_lzd_beat = '0;
-        for (int index = 0; index < count; index++) begin
-          integ_lzd_beat.data[index*8+:8] = block_mem[field(F_BLOCK_OFFSET)+position+index];
-        end
-        integ_lzd_beat.count = 7'(count);
-        integ_lzd_beat.seg = 2'(seg);
-        integ_lzd_beat.seg_last = (position + count == finish);
-        integ_lzd_beat.chunk_last = integ_lzd_beat.seg_last && (seg == segments - 1);
-        if (integ_lzd_beat.chunk_last && field(F_TAIL_DELAY) != 0) begin
-          repeat (field(F_TAIL_DELAY)) @(negedge clk);
-        end
-        integ_lzd_beat_valid = 1'b1;
-        #0.5;
-        while (!lzd_integ_beat_ready && !abandon) settle();
+    for (int pass = 0; pass < passes; pass++) begin
+      first_seg = (pass == 0) ? 0 : field(F_RESTART_SEG);
+      if (pass != 0) begin
+        while (verdict_passes_done < pass && !abandon) @(negedge clk);
+        repeat ($urandom_range(0, 40)) @(negedge clk);
         if (abandon) return;
-        if (!first_beat_seen) begin
-          first_beat_seen  = 1'b1;
-          first_beat_cycle = cycle;
-        end
-        if (integ_lzd_beat.seg_last) seg_sent[seg] = 1'b1;
-        @(negedge clk);
-        integ_lzd_beat_valid = 1'b0;
-        position += count;
-        if (!timing_mode && $urandom_range(0, 99) < 25) begin
-          repeat ($urandom_range(1, 6)) @(negedge clk);
-        end
-      end while (position < finish);
+        for (int seg = first_seg; seg < segments; seg++) seg_sent[seg] = 1'b0;
+      end
+      input_pass = pass;
+      for (int seg = first_seg; seg < segments; seg++) begin
+        start = seg_start(seg);
+        finish = field(F_SEG_END + seg);
+        position = start;
+        do begin
+          count = finish - position;
+          if (count > 64) count = 64;
+          if (!timing_mode && count > 1) count = $urandom_range(1, count);
+          // A tail delay holds back the chunk's last byte on its own
+          if (field(
+                  F_TAIL_DELAY
+              ) != 0 && seg == segments - 1 && position + count == finish && count > 1) begin
+            count--;
+          end
+          integ_lzd_beat = '0;
+          for (int index = 0; index < count; index++) begin
+            integ_lzd_beat.data[index*8+:8] = sent_byte(pass, position + index);
+          end
+          integ_lzd_beat.count = 7'(count);
+          integ_lzd_beat.seg = 2'(seg);
+          integ_lzd_beat.seg_last = (position + count == finish);
+          integ_lzd_beat.chunk_last = integ_lzd_beat.seg_last && (seg == segments - 1);
+          integ_lzd_beat.restart = (pass != 0) && (seg == first_seg) && (position == start);
+          if (integ_lzd_beat.chunk_last && field(F_TAIL_DELAY) != 0) begin
+            repeat (field(F_TAIL_DELAY)) @(negedge clk);
+          end
+          integ_lzd_beat_valid = 1'b1;
+          #0.5;
+          while (!lzd_integ_beat_ready && !abandon) settle();
+          if (abandon) return;
+          if (!first_beat_seen) begin
+            first_beat_seen  = 1'b1;
+            first_beat_cycle = cycle;
+          end
+          // The segments of a resend are judged again
+          if (integ_lzd_beat.restart) begin
+            restarts_done++;
+            for (int later = first_seg; later < 4; later++) verdict_sent[later] = 1'b0;
+          end
+          if (integ_lzd_beat.seg_last) seg_sent[seg] = 1'b1;
+          @(negedge clk);
+          integ_lzd_beat_valid = 1'b0;
+          position += count;
+          if (!timing_mode && $urandom_range(0, 99) < 25) begin
+            repeat ($urandom_range(1, 6)) @(negedge clk);
+          end
+        end while (position < finish);
+      end
     end
   endtask
 
-  // One verdict per segment, after its last byte, in order
+  // One verdict per segment and pass, after its last byte, in order
   task automatic drive_verdicts();
-    int segments;
+    int   segments;
+    int   first_seg;
+    logic passed;
+    logic correcting;
     segments = field(F_SEGMENTS);
-    for (int seg = 0; seg < segments; seg++) begin
-      if (timing_mode) begin
-        while (!first_beat_seen && !abandon) @(negedge clk);
-      end else begin
-        while (!seg_sent[seg] && !abandon) @(negedge clk);
-        repeat ($urandom_range(0, 30)) @(negedge clk);
+    for (int pass = 0; pass < passes; pass++) begin
+      first_seg = (pass == 0) ? 0 : field(F_RESTART_SEG);
+      while (input_pass < pass && !abandon) @(negedge clk);
+      for (int seg = first_seg; seg < segments; seg++) begin
+        if (timing_mode) begin
+          while (!first_beat_seen && !abandon) @(negedge clk);
+        end else begin
+          while (!seg_sent[seg] && !abandon) @(negedge clk);
+          repeat ($urandom_range(0, 30)) @(negedge clk);
+        end
+        if (abandon) return;
+        passed = 1'b1;
+        correcting = 1'b0;
+        if (field(F_RESTART_PLAN) == RESTART_NONE) begin
+          passed = (seg != field(F_FAIL_SEG));
+        end else if (seg == field(F_RESTART_SEG) && pass < passes - 1) begin
+          passed = 1'b0;
+          correcting = 1'b1;
+        end else if (seg == field(F_RESTART_SEG) && field(F_RESTART_PLAN) == RESTART_FINAL) begin
+          passed = 1'b0;
+        end
+        integ_lzd_verdict_valid = 1'b1;
+        integ_lzd_verdict.seg = 2'(seg);
+        integ_lzd_verdict.pass = passed;
+        integ_lzd_verdict.correcting = correcting;
+        @(negedge clk);
+        if (!correcting) verdict_sent[seg] = 1'b1;
+        integ_lzd_verdict_valid = 1'b0;
       end
-      if (abandon) return;
-      integ_lzd_verdict_valid = 1'b1;
-      integ_lzd_verdict.seg   = 2'(seg);
-      integ_lzd_verdict.pass  = (seg != field(F_FAIL_SEG));
-      @(negedge clk);
-      verdict_sent[seg] = 1'b1;
-      integ_lzd_verdict_valid = 1'b0;
+      verdict_passes_done = pass + 1;
     end
   endtask
 
@@ -332,6 +429,18 @@ module rga_lzd_tb;
     first_beat_seen = 1'b0;
     seg_sent = '0;
     verdict_sent = '0;
+    input_pass = 0;
+    verdict_passes_done = 0;
+    case (field(
+        F_RESTART_PLAN
+    ))
+      RESTART_ONCE:  passes = 2;
+      RESTART_TWICE: passes = 3;
+      RESTART_FINAL: passes = 2;
+      default:       passes = 1;
+    endcase
+    if (passes > 1) restart_jobs++;
+    plan_corruption();
     fill_next = 0;
     host_seen = 0;
     abandon = 1'b0;
@@ -411,6 +520,8 @@ module rga_lzd_tb;
     timing_mode = 1'b0;
     cycle = 0;
     failures = 0;
+    restarts_done = 0;
+    restart_jobs = 0;
     lines_checked = 0;
     shaped_lines = 0;
     worst_shaped_margin = 1 << 30;
@@ -465,7 +576,8 @@ module rga_lzd_tb;
     $display(
         "lzd: parser stopped at each of %0d format errors (target: no queue write after the error)",
         dut.parse.parse_stop_checker.format_errors);
-    if (failures == 0 && job_count > 0 && shaped_lines > 0 &&
+    $display("lzd: %0d restarts in %0d jobs with a corrected segment", restarts_done, restart_jobs);
+    if (failures == 0 && job_count > 0 && shaped_lines > 0 && restarts_done > 0 &&
         dut.parse.parse_stop_checker.format_errors > 0) begin
       $display("lzd: PASS");
       $finish;

@@ -9,4 +9,5 @@ rtl/lzd/rga_lzd_sched.sv
 rtl/lzd/rga_lzd_lanes.sv
 rtl/lzd/rga_lzd_gather.sv
 rtl/lzd/rga_lzd_out.sv
+rtl/lzd/rga_lzd_restart.sv
 rtl/lzd/rga_lzd.sv

@@ -45,15 +45,43 @@ module rga_lzd
 
   pos_t stream_write_pos;
   pos_t release_pos;
+  logic job_judged;
+
+  // Restart control
+  logic restart_beat;
+  logic restart_request;
+  logic restart_hold;
+  logic restart_sched_hold;
+  logic restart_taken;
+  logic restart_clear;
+  seg_t restart_seg;
+  logic restart_load;
+  lzd_rewind_t restart_rewind;
+  pos_t restart_release_pos;
+  logic [6:0] restart_lines_complete;
+  logic restart_restore_read;
+  logic [RECENT_LINES-1:0][HISTORY_ROW_WIDTH-1:0] restart_restore_row;
+  logic restart_restore_write;
+  logic [RECENT_LINES-1:0] restart_restore_enable;
+  logic [RECENT_LINES-1:0][HISTORY_ROW_WIDTH-1:0] restart_restore_line;
+  logic [6:0] out_lines_complete;
+  lzd_seq_span_t [SLOTS-1:0] parse_restart_span_f;
+  logic [SEGMENTS-1:0] stream_seg_end_valid;
+  pos_t [SEGMENTS-1:0] stream_seg_end_pos;
 
   assign job_clear = !job_active;
   assign lzd_disp_job_ready = !job_active;
   assign verdicts_needed = SEGMENTS'((1 << (int'(last_seg) + 1)) - 1);
-  assign job_done = job_active && out_done && chunk_last_seen && ((verdict_seen & verdicts_needed) == verdicts_needed);
+  assign job_judged = chunk_last_seen && ((verdict_seen & verdicts_needed) == verdicts_needed);
+  assign job_done = job_active && out_done && job_judged;
 
-  // Input: stored while decoding, dropped once the decode has stopped
+  // Input: stored while decoding, dropped once the decode has stopped. A
+  // restart beat waits until the decoder has been rewound.
+  assign restart_beat = integ_lzd_beat.restart && !restart_taken;
+  assign restart_request = job_active && integ_lzd_beat_valid && restart_beat;
   assign stream_room = (stream_write_pos - release_pos) <= pos_t'(STREAM_BYTES - BEAT_BYTES);
-  assign lzd_integ_beat_ready = job_active && !chunk_last_seen && (job_stop || stream_room);
+  assign lzd_integ_beat_ready = job_active && !restart_hold && !restart_beat &&
+      (!chunk_last_seen || restart_taken) && (job_stop || stream_room);
   assign beat_accept = integ_lzd_beat_valid && lzd_integ_beat_ready;
   assign stream_write = beat_accept && !job_stop;
 
@@ -70,7 +98,9 @@ module rga_lzd
       end else if (job_done) begin
         job_active <= 1'b0;
       end
-      if (beat_accept && integ_lzd_beat.chunk_last) begin
+      if (restart_clear) begin
+        chunk_last_seen <= 1'b0;
+      end else if (beat_accept && integ_lzd_beat.chunk_last) begin
         chunk_last_seen <= 1'b1;
         last_seg <= integ_lzd_beat.seg;
       end
@@ -90,15 +120,19 @@ module rga_lzd
   lzd_jump_t [STREAM_BYTES-1:0] stream_jump;
   logic stream_total_known;
   pos_t stream_total_pos;
-  logic [SEGMENTS-1:0] stream_seg_end_valid;
-  pos_t [SEGMENTS-1:0] stream_seg_end_pos;
 
   rga_lzd_stream stream (
       .clk(clk),
       .rst_n(rst_n),
       .job_stream_clear(job_clear),
       .in_stream_write(stream_write),
-      .in_stream_beat(integ_lzd_beat),
+      .in_stream_data(integ_lzd_beat.data),
+      .in_stream_count(integ_lzd_beat.count),
+      .in_stream_seg(integ_lzd_beat.seg),
+      .in_stream_seg_last(integ_lzd_beat.seg_last),
+      .in_stream_chunk_last(integ_lzd_beat.chunk_last),
+      .restart_stream_load(restart_load),
+      .restart_stream_seg(restart_seg),
       .stream_data(stream_data),
       .stream_head(stream_head),
       .stream_class(stream_class),
@@ -115,6 +149,7 @@ module rga_lzd
   pos_t mark_pick_limit_mk;
   window_t pick_mark_window;
   logic parse_mark_flush;
+  logic mark_flush;
   logic parse_mark_resume;
   pos_t parse_mark_resume_pos;
   slot_count_t parse_pick_take;
@@ -123,6 +158,9 @@ module rga_lzd
   lzd_pick_t [SLOTS-1:0] pick_parse_token;
   logic pick_parse_waiting;
   pos_t pick_parse_cursor;
+
+  // A restart stops the token walk until the parser names where it resumes
+  assign mark_flush = parse_mark_flush || restart_load;
 
   rga_lzd_mark mark (
       .clk(clk),
@@ -134,7 +172,7 @@ module rga_lzd
       .stream_total_known(stream_total_known),
       .stream_total_pos(stream_total_pos),
       .pick_mark_window(pick_mark_window),
-      .parse_mark_flush(parse_mark_flush),
+      .parse_mark_flush(mark_flush),
       .parse_mark_resume(parse_mark_resume),
       .parse_mark_resume_pos(parse_mark_resume_pos),
       .mark_pick_marks_mk(mark_pick_marks_mk),
@@ -149,7 +187,7 @@ module rga_lzd
       .stream_class(stream_class),
       .mark_pick_marks_mk(mark_pick_marks_mk),
       .mark_pick_limit_mk(mark_pick_limit_mk),
-      .parse_mark_flush(parse_mark_flush),
+      .parse_mark_flush(mark_flush),
       .parse_mark_resume(parse_mark_resume),
       .parse_mark_resume_pos(parse_mark_resume_pos),
       .parse_pick_enable(parse_pick_enable),
@@ -193,8 +231,22 @@ module rga_lzd
       .parse_queue_push_f(parse_queue_push_f),
       .parse_queue_entry_f(parse_queue_entry_f),
       .parse_queue_close_f(parse_queue_close_f),
-      .parse_queue_close_data_f(parse_queue_close_data_f)
+      .parse_queue_close_data_f(parse_queue_close_data_f),
+      .restart_parse_load(restart_load),
+      .restart_parse_rewind(restart_rewind),
+      .parse_restart_span_f(parse_restart_span_f)
   );
+
+  // Open entry of a restart inside a literal run
+  lzd_seq_t restart_entry;
+
+  always_comb begin
+    restart_entry = '0;
+    restart_entry.open = 1'b1;
+    restart_entry.literal_pos = restart_rewind.resume_pos;
+    restart_entry.literal_len = restart_rewind.open_len;
+    restart_entry.total_len = restart_rewind.open_len;
+  end
 
   rga_lzd_seq_queue seq_queue (
       .clk(clk),
@@ -205,6 +257,9 @@ module rga_lzd
       .parse_queue_close_f(parse_queue_close_f),
       .parse_queue_close_data_f(parse_queue_close_data_f),
       .sched_queue_pop(sched_queue_pop),
+      .restart_queue_load(restart_load),
+      .restart_queue_open(restart_rewind.open),
+      .restart_queue_entry(restart_entry),
       .queue_count(queue_count),
       .queue_sched_head(queue_sched_head)
   );
@@ -212,19 +267,25 @@ module rga_lzd
   // Executor, stopped once the decode is no longer needed
   logic out_sched_enable;
 
-  assign out_sched_enable = !job_stop;
+  assign out_sched_enable = !job_stop && !restart_sched_hold;
   logic sched_lanes_valid_sc;
   lzd_plan_t sched_lanes_plan_sc;
+  pos_t sched_restart_out_pos;
+  logic sched_restart_halted;
 
   rga_lzd_sched sched (
       .clk(clk),
       .rst_n(rst_n),
       .job_sched_clear(job_clear),
       .out_sched_enable(out_sched_enable),
+      .restart_sched_load(restart_load),
+      .restart_sched_out_len(restart_rewind.out_len),
       .stream_write_pos(stream_write_pos),
       .queue_count(queue_count),
       .queue_sched_head(queue_sched_head),
       .sched_queue_pop(sched_queue_pop),
+      .sched_restart_out_pos(sched_restart_out_pos),
+      .sched_restart_halted(sched_restart_halted),
       .sched_lanes_valid_sc(sched_lanes_valid_sc),
       .sched_lanes_plan_sc(sched_lanes_plan_sc)
   );
@@ -249,6 +310,10 @@ module rga_lzd
       .sched_lanes_valid_sc(sched_lanes_valid_sc),
       .sched_lanes_plan_sc(sched_lanes_plan_sc),
       .stream_data(stream_data),
+      .restart_lanes_load(restart_load),
+      .restart_lanes_release_pos(restart_release_pos),
+      .restart_lanes_restore(restart_restore_read),
+      .restart_lanes_restore_row(restart_restore_row),
       .stream_seg_end_valid(stream_seg_end_valid),
       .stream_seg_end_pos(stream_seg_end_pos),
       .lanes_history_read(lanes_history_read),
@@ -278,6 +343,9 @@ module rga_lzd
       .job_gather_clear(job_clear),
       .lanes_history_read(lanes_history_read),
       .lanes_history_row(lanes_history_row),
+      .restart_gather_restore(restart_restore_write),
+      .restart_gather_restore_enable(restart_restore_enable),
+      .restart_gather_restore_row(restart_restore_line),
       .lanes_gather_valid_ln(lanes_gather_valid_ln),
       .lanes_gather_error_ln(lanes_gather_error_ln),
       .lanes_gather_last_ln(lanes_gather_last_ln),
@@ -308,6 +376,12 @@ module rga_lzd
       .gather_out_final_wb(gather_out_final_wb),
       .in_out_verdict_valid(integ_lzd_verdict_valid),
       .in_out_verdict(integ_lzd_verdict),
+      .job_out_judged(job_judged),
+      .restart_out_clear(restart_clear),
+      .restart_out_load(restart_load),
+      .restart_out_seg(restart_seg),
+      .restart_out_lines_complete(restart_lines_complete),
+      .out_lines_complete(out_lines_complete),
       .out_verdict_seen(verdict_seen),
       .out_job_stop(job_stop),
       .out_job_done(out_done),
@@ -317,6 +391,40 @@ module rga_lzd
       .out_fill_valid(lzd_pbuf_fill_valid),
       .out_fill_ready(pbuf_lzd_fill_ready),
       .out_fill_line(lzd_pbuf_fill)
+  );
+
+  // Restart
+  rga_lzd_restart restart (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_restart_clear(job_clear),
+      .job_restart_host(job.kind == LZD_HOST_READ),
+      .job_restart_req_line(6'(job.req_line - job.first_line)),
+      .in_restart_request(restart_request),
+      .in_restart_seg(integ_lzd_beat.seg),
+      .in_restart_accept(beat_accept),
+      .parse_restart_span_f(parse_restart_span_f),
+      .stream_seg_end_valid(stream_seg_end_valid),
+      .stream_seg_end_pos(stream_seg_end_pos),
+      .sched_restart_out_pos(sched_restart_out_pos),
+      .sched_restart_halted(sched_restart_halted),
+      .job_restart_stop(job_stop),
+      .lanes_restart_release_pos(release_pos),
+      .out_restart_lines_complete(out_lines_complete),
+      .restart_hold(restart_hold),
+      .restart_sched_hold(restart_sched_hold),
+      .restart_taken(restart_taken),
+      .restart_clear(restart_clear),
+      .restart_seg(restart_seg),
+      .restart_load(restart_load),
+      .restart_rewind(restart_rewind),
+      .restart_release_pos(restart_release_pos),
+      .restart_lines_complete(restart_lines_complete),
+      .restart_restore_read(restart_restore_read),
+      .restart_restore_row(restart_restore_row),
+      .restart_restore_write(restart_restore_write),
+      .restart_restore_enable(restart_restore_enable),
+      .restart_restore_line(restart_restore_line)
   );
 
 endmodule

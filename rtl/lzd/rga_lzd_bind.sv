@@ -25,5 +25,10 @@ bind rga_lzd rga_lzd_checker lzd_checker (
     .sched_lanes_plan_sc(sched_lanes_plan_sc),
     .pick_parse_token(pick_parse_token),
     .parse_pick_take(parse_pick_take),
-    .pick_parse_take(pick_parse_take)
+    .pick_parse_take(pick_parse_take),
+    .lanes_gather_valid_ln(lanes_gather_valid_ln),
+    .gather_out_line_valid_wb(gather_out_line_valid_wb),
+    .restart_hold(restart_hold),
+    .restart_taken(restart_taken),
+    .restart_load(restart_load)
 );

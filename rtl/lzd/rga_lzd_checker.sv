@@ -27,7 +27,12 @@ module rga_lzd_checker
     input lzd_plan_t                                sched_lanes_plan_sc,
     input lzd_pick_t          [          SLOTS-1:0] pick_parse_token,
     input slot_count_t                              parse_pick_take,
-    input slot_count_t                              pick_parse_take
+    input slot_count_t                              pick_parse_take,
+    input logic                                     lanes_gather_valid_ln,
+    input logic                                     gather_out_line_valid_wb,
+    input logic                                     restart_hold,
+    input logic                                     restart_taken,
+    input logic                                     restart_load
 );
 
   int unsigned plan_lanes;
@@ -149,6 +154,19 @@ module rga_lzd_checker
   // The pick's copy of the take, which moves the cursor, is the parser's
   take_agrees_a :
   assert property (@(posedge clk) disable iff (!rst_n) pick_parse_take == parse_pick_take);
+
+  // A restart beat is taken only after the rewind, and the rewind loads the
+  // decoder only once the executor pipeline is empty
+  restart_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n) restart_hold |-> !lzd_integ_beat_ready);
+
+  restart_beat_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      integ_lzd_beat_valid && lzd_integ_beat_ready && integ_lzd_beat.restart |-> restart_taken);
+
+  restart_drained_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restart_load |-> !sched_lanes_valid_sc && !lanes_gather_valid_ln && !gather_out_line_valid_wb);
 
   // A cycle plan never exceeds the cycle model's limits
   always_comb begin

@@ -13,6 +13,9 @@ module rga_lzd_gather
     input logic job_gather_clear,
     input logic [BANKS-1:0] lanes_history_read,
     input logic [SLOTS-1:0][BANKS-1:0][HISTORY_ROW_WIDTH-1:0] lanes_history_row,
+    input logic restart_gather_restore,
+    input logic [RECENT_LINES-1:0] restart_gather_restore_enable,
+    input logic [RECENT_LINES-1:0][HISTORY_ROW_WIDTH-1:0] restart_gather_restore_row,
     input logic lanes_gather_valid_ln,
     input logic lanes_gather_error_ln,
     input logic lanes_gather_last_ln,
@@ -128,7 +131,26 @@ module rga_lzd_gather
     end
   end
 
+  // Recent-line refill after a restart, one line from each history copy
+  logic [RECENT_LINES-1:0][RECENT_LINES-1:0] restore_hit;
+
+  always_comb begin
+    for (int line = 0; line < RECENT_LINES; line++) begin
+      for (int copy = 0; copy < RECENT_LINES; copy++) begin
+        restore_hit[line][copy] = restart_gather_restore && restart_gather_restore_enable[copy] &&
+            (restart_gather_restore_row[copy][1:0] == 2'(line));
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
+    for (int line = 0; line < RECENT_LINES; line++) begin
+      for (int copy = 0; copy < RECENT_LINES; copy++) begin
+        if (restore_hit[line][copy]) begin
+          recent_ga[line*LINE_BYTES*8+:LINE_BYTES*8] <= history_data[copy];
+        end
+      end
+    end
     for (int slot = 0; slot < RECENT_BYTES; slot++) begin
       if (lanes_gather_valid_ln &&
           ((RECENT_INDEX_WIDTH'(slot - int'(write_start))) < RECENT_INDEX_WIDTH'(lanes_gather_count_ln))) begin

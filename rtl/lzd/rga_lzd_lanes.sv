@@ -15,6 +15,10 @@ module rga_lzd_lanes
     input logic sched_lanes_valid_sc,
     input lzd_plan_t sched_lanes_plan_sc,
     input logic [STREAM_BYTES*8-1:0] stream_data,
+    input logic restart_lanes_load,
+    input pos_t restart_lanes_release_pos,
+    input logic restart_lanes_restore,
+    input logic [RECENT_LINES-1:0][HISTORY_ROW_WIDTH-1:0] restart_lanes_restore_row,
     input logic [SEGMENTS-1:0] stream_seg_end_valid,
     input pos_t [SEGMENTS-1:0] stream_seg_end_pos,
     output logic [BANKS-1:0] lanes_history_read,
@@ -115,12 +119,14 @@ module rga_lzd_lanes
     end
   end
 
-  // History reads, one word per bank and copy
+  // History reads, one word per bank and copy. A restart reads one whole
+  // line per copy to refill the recent lines.
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      lanes_history_read[bank] = sched_lanes_valid_sc;
+      lanes_history_read[bank] = sched_lanes_valid_sc || restart_lanes_restore;
       for (int slot = 0; slot < SLOTS; slot++) begin
-        lanes_history_row[slot][bank] = bank_row(far_base[slot][11:2], BANK_WIDTH'(bank));
+        lanes_history_row[slot][bank] = restart_lanes_restore ? restart_lanes_restore_row[slot] :
+            bank_row(far_base[slot][11:2], BANK_WIDTH'(bank));
       end
     end
   end
@@ -155,6 +161,9 @@ module rga_lzd_lanes
     end else if (job_lanes_clear) begin
       lanes_gather_valid_ln <= 1'b0;
       lanes_stream_release_pos_ln <= '0;
+    end else if (restart_lanes_load) begin
+      lanes_gather_valid_ln <= 1'b0;
+      lanes_stream_release_pos_ln <= restart_lanes_release_pos;
     end else begin
       lanes_gather_valid_ln <= sched_lanes_valid_sc;
       if (sched_lanes_valid_sc && !plan.error) begin

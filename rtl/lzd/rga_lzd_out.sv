@@ -20,6 +20,12 @@ module rga_lzd_out
     input  logic                                 gather_out_final_wb,
     input  logic                                 in_out_verdict_valid,
     input  rga_pkg::seg_verdict_t                in_out_verdict,
+    input  logic                                 job_out_judged,
+    input  logic                                 restart_out_clear,
+    input  logic                                 restart_out_load,
+    input  seg_t                                 restart_out_seg,
+    input  logic                  [         6:0] restart_out_lines_complete,
+    output logic                  [         6:0] out_lines_complete,
     output logic                  [SEGMENTS-1:0] out_verdict_seen,
     output logic                                 out_job_stop,
     output logic                                 out_job_done,
@@ -105,7 +111,7 @@ module rga_lzd_out
 
   assign store_ready = !released_all &&
       ((release_complete && (store_failed || (store_passed && (!release_last || final_now || aborted)))) ||
-       (!release_complete && aborted && (release_line >= abort_line)));
+       (!release_complete && aborted && job_out_judged && (release_line >= abort_line)));
   assign store_error = !release_complete || store_failed || (release_last && !final_now);
 
   assign bypass = gather_out_line_valid_wb && !released_all && !aborted &&
@@ -182,6 +188,11 @@ module rga_lzd_out
       lines_complete <= '0;
       release_count <= '0;
       released_all <= 1'b0;
+    end else if (restart_out_load) begin
+      final_seen <= 1'b0;
+      aborted <= 1'b0;
+      abort_line <= '0;
+      lines_complete <= restart_out_lines_complete;
     end else begin
       if (gather_out_final_wb) begin
         final_seen <= 1'b1;
@@ -218,15 +229,28 @@ module rga_lzd_out
       verdict_pass <= '0;
       verdict_fail <= '0;
       out_verdict_seen <= '0;
+    end else if (restart_out_clear) begin
+      for (int seg = 0; seg < SEGMENTS; seg++) begin
+        if (seg_t'(seg) >= restart_out_seg) begin
+          verdict_pass[seg] <= 1'b0;
+          verdict_fail[seg] <= 1'b0;
+          out_verdict_seen[seg] <= 1'b0;
+        end
+      end
     end else if (in_out_verdict_valid) begin
-      out_verdict_seen[in_out_verdict.seg] <= 1'b1;
+      // A failure under correction is neither a pass nor a final failure, so
+      // the lines that depend on it wait for the restart
       if (in_out_verdict.pass) begin
         verdict_pass[in_out_verdict.seg] <= 1'b1;
-      end else begin
+        out_verdict_seen[in_out_verdict.seg] <= 1'b1;
+      end else if (!in_out_verdict.correcting) begin
         verdict_fail[in_out_verdict.seg] <= 1'b1;
+        out_verdict_seen[in_out_verdict.seg] <= 1'b1;
       end
     end
   end
+
+  assign out_lines_complete = lines_complete;
 
   function automatic logic [SEGMENTS-1:0] segments_through(input seg_t seg);
     return SEGMENTS'((1 << (int'(seg) + 1)) - 1);

@@ -11,30 +11,33 @@
 module rga_lzd_parse
   import rga_lzd_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              job_parse_clear,
-    input  logic                              job_parse_stop,
-    input  length_t                           job_parse_chunk_len,
-    input  byte_t       [   STREAM_BYTES-1:0] stream_data,
-    input  pos_t                              stream_write_pos,
-    input  logic                              stream_total_known,
-    input  pos_t                              stream_total_pos,
-    input  logic        [       SEGMENTS-1:0] stream_seg_end_valid,
-    input  pos_t        [       SEGMENTS-1:0] stream_seg_end_pos,
-    input  lzd_pick_t   [          SLOTS-1:0] pick_parse_token,
-    input  logic                              pick_parse_waiting,
-    input  pos_t                              pick_parse_cursor,
-    output slot_count_t                       parse_pick_take,
-    output logic                              parse_pick_enable,
-    output logic                              parse_mark_flush,
-    output logic                              parse_mark_resume,
-    output pos_t                              parse_mark_resume_pos,
-    input  logic        [SEQ_COUNT_WIDTH-1:0] queue_parse_count,
-    output logic        [          SLOTS-1:0] parse_queue_push_f,
-    output lzd_seq_t    [          SLOTS-1:0] parse_queue_entry_f,
-    output logic                              parse_queue_close_f,
-    output lzd_close_t                        parse_queue_close_data_f
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                job_parse_clear,
+    input  logic                                job_parse_stop,
+    input  length_t                             job_parse_chunk_len,
+    input  byte_t         [   STREAM_BYTES-1:0] stream_data,
+    input  pos_t                                stream_write_pos,
+    input  logic                                stream_total_known,
+    input  pos_t                                stream_total_pos,
+    input  logic          [       SEGMENTS-1:0] stream_seg_end_valid,
+    input  pos_t          [       SEGMENTS-1:0] stream_seg_end_pos,
+    input  lzd_pick_t     [          SLOTS-1:0] pick_parse_token,
+    input  logic                                pick_parse_waiting,
+    input  pos_t                                pick_parse_cursor,
+    output slot_count_t                         parse_pick_take,
+    output logic                                parse_pick_enable,
+    output logic                                parse_mark_flush,
+    output logic                                parse_mark_resume,
+    output pos_t                                parse_mark_resume_pos,
+    input  logic          [SEQ_COUNT_WIDTH-1:0] queue_parse_count,
+    output logic          [          SLOTS-1:0] parse_queue_push_f,
+    output lzd_seq_t      [          SLOTS-1:0] parse_queue_entry_f,
+    output logic                                parse_queue_close_f,
+    output lzd_close_t                          parse_queue_close_data_f,
+    input  logic                                restart_parse_load,
+    input  lzd_rewind_t                         restart_parse_rewind,
+    output lzd_seq_span_t [          SLOTS-1:0] parse_restart_span_f
 );
 
   typedef enum logic [2:0] {
@@ -53,6 +56,8 @@ module rga_lzd_parse
   logic slow_match_ext_p;
   logic [3:0] slow_match_nibble_p;
   logic slow_resume_p;
+  pos_t slow_token_pos_p;
+  lzd_check_t open_check_f;
 
   lzd_header_t [SLOTS-1:0] header_f;
   logic [SLOTS-1:0] header_valid_f;
@@ -169,6 +174,7 @@ module rga_lzd_parse
   logic slow_match_ext_next;
   logic [3:0] slow_match_nibble_next;
   logic slow_resume_next;
+  pos_t slow_token_pos_next;
   logic resume_next;
   pos_t resume_pos_next;
   logic flush_next;
@@ -189,6 +195,7 @@ module rga_lzd_parse
     slow_match_ext_next = slow_match_ext_p;
     slow_match_nibble_next = slow_match_nibble_p;
     slow_resume_next = slow_resume_p;
+    slow_token_pos_next = slow_token_pos_p;
     resume_next = 1'b0;
     resume_pos_next = '0;
     flush_next = 1'b0;
@@ -198,6 +205,7 @@ module rga_lzd_parse
         go = queue_room;
         if (go && !token_valid[0] && tokens_exhausted) begin
           header_next[0].kind = HEADER_ERROR;
+          header_next[0].token_pos = pick_parse_cursor;
           header_valid_next[0] = 1'b1;
           state_next = PARSE_DONE;
           go = 1'b0;
@@ -205,6 +213,16 @@ module rga_lzd_parse
         for (int slot = 0; slot < SLOTS; slot++) begin
           if (go && token_valid[slot]) begin
             if (token_error[slot]) begin
+              header_next[slot] = full_header(
+                token_pos[slot],
+                token_pos[slot] + 1'b1 + pos_t'(token_head[slot].literal_ext),
+                token_head[slot].literal_len,
+                token_head[slot].match_ext,
+                token_head[slot].match_nibble,
+                1'b0,
+                literal_end[slot],
+                seq_end[slot]
+              );
               header_next[slot].kind = HEADER_ERROR;
               header_valid_next[slot] = 1'b1;
               pop_next = slot_count_t'(slot + 1);
@@ -212,6 +230,7 @@ module rga_lzd_parse
               go = 1'b0;
             end else if (token_final[slot] || token_full[slot]) begin
               header_next[slot] = full_header(
+                token_pos[slot],
                 token_pos[slot] + 1'b1 + pos_t'(token_head[slot].literal_ext),
                 token_head[slot].literal_len,
                 token_head[slot].match_ext,
@@ -227,7 +246,12 @@ module rga_lzd_parse
                 go = 1'b0;
               end
             end else if (token_open[slot]) begin
-              header_next[slot] = open_header(token_pos[slot], token_head[slot].literal_len);
+              header_next[slot] = open_header(
+                token_pos[slot],
+                token_head[slot].literal_len,
+                token_head[slot].match_ext,
+                token_head[slot].match_nibble
+              );
               header_valid_next[slot] = 1'b1;
               pop_next = slot_count_t'(slot + 1);
               state_next = PARSE_TAIL;
@@ -241,6 +265,7 @@ module rga_lzd_parse
               pop_next = slot_count_t'(1);
               state_next = PARSE_LONG_LITERALS;
               slow_pos_next = token_pos[slot] + 1'b1;
+              slow_token_pos_next = token_pos[slot];
               slow_len_next_value = length_t'(15);
               slow_match_ext_next = token_head[slot].match_ext;
               slow_match_nibble_next = token_head[slot].match_nibble;
@@ -258,8 +283,12 @@ module rga_lzd_parse
       // Multi-byte literal length
       PARSE_LONG_LITERALS: begin
         if (queue_room) begin
+          header_next[0].token_pos = slow_token_pos_p;
+          header_next[0].match_ext = slow_match_ext_p;
+          header_next[0].match_nibble = slow_match_nibble_p;
           if (scan_too_long || scan_truncated) begin
             header_next[0].kind = HEADER_ERROR;
+            header_next[0].literal_pos = slow_pos_p;
             header_valid_next[0] = 1'b1;
             state_next = PARSE_DONE;
           end else if (scan_found) begin
@@ -350,6 +379,22 @@ module rga_lzd_parse
       resume_next = 1'b0;
       flush_next = 1'b1;
     end
+
+    // A restart replaces all of it. A token restart names the token to the
+    // marker, and an open restart waits for the tail like an open run.
+    if (restart_parse_load) begin
+      header_valid_next = '0;
+      state_next = restart_parse_rewind.open ? PARSE_TAIL : PARSE_FAST;
+      slow_literal_pos_next = restart_parse_rewind.resume_pos;
+      slow_len_next_value = restart_parse_rewind.open_len;
+      slow_match_ext_next = restart_parse_rewind.check.match_ext;
+      slow_match_nibble_next = restart_parse_rewind.check.match_nibble;
+      slow_resume_next = 1'b1;
+      resume_next = !restart_parse_rewind.open;
+      resume_pos_next = restart_parse_rewind.resume_pos;
+      resume_load = 1'b1;
+      flush_next = 1'b0;
+    end
   end
 
   // The take is not held back by the fetch stage, because a redirect or an
@@ -368,6 +413,7 @@ module rga_lzd_parse
       slow_match_ext_p <= 1'b0;
       slow_match_nibble_p <= '0;
       slow_resume_p <= 1'b0;
+      slow_token_pos_p <= '0;
       header_valid_f <= '0;
       parse_mark_flush <= 1'b0;
       parse_mark_resume <= 1'b0;
@@ -380,6 +426,7 @@ module rga_lzd_parse
       slow_match_ext_p <= 1'b0;
       slow_match_nibble_p <= '0;
       slow_resume_p <= 1'b0;
+      slow_token_pos_p <= '0;
       header_valid_f <= '0;
       parse_mark_flush <= 1'b0;
       parse_mark_resume <= 1'b0;
@@ -392,6 +439,7 @@ module rga_lzd_parse
       slow_match_ext_p <= slow_match_ext_next;
       slow_match_nibble_p <= slow_match_nibble_next;
       slow_resume_p <= slow_resume_next;
+      slow_token_pos_p <= slow_token_pos_next;
       header_valid_f <= header_valid_next;
       parse_mark_flush <= flush_next;
       parse_mark_resume <= resume_next;
@@ -417,6 +465,7 @@ module rga_lzd_parse
   length_t [SLOTS-1:0] match_len;
   logic [SLOTS-1:0] continues;
   seg_t [SLOTS-1:0] seg;
+  logic [SLOTS-1:0][LENGTH_WIDTH:0] start_out;
   logic [SLOTS-1:0][LENGTH_WIDTH:0] literal_out;
   logic [SLOTS-1:0][LENGTH_WIDTH:0] seq_out;
   logic [SLOTS-1:0] check_error;
@@ -434,7 +483,9 @@ module rga_lzd_parse
       continues[slot] = !header_f[slot].final_seq && !header_f[slot].match_len_known &&
           header_f[slot].match_ext && (match_ext_byte[slot] == 8'hff) &&
           (header_f[slot].kind != HEADER_OPEN) && (header_f[slot].kind != HEADER_ERROR);
-      match_len[slot] = header_f[slot].final_seq ? '0 :
+      // An open header keeps its match fields for a restart, but its match
+      // length only counts once the close arrives
+      match_len[slot] = (header_f[slot].final_seq || (header_f[slot].kind == HEADER_OPEN)) ? '0 :
           (header_f[slot].match_len + ((header_f[slot].match_ext && !header_f[slot].match_len_known) ?
                                        length_t'(match_ext_byte[slot]) : '0));
       seg[slot] = seg_of(header_f[slot].end_pos - 1'b1, stream_seg_end_valid, stream_seg_end_pos);
@@ -446,6 +497,7 @@ module rga_lzd_parse
     logic [LENGTH_WIDTH:0] running;
     running = {1'b0, out_len_f};
     for (int slot = 0; slot < SLOTS; slot++) begin
+      start_out[slot] = running;
       literal_out[slot] = running +
           ((header_f[slot].kind == HEADER_CLOSE) ? '0 : (LENGTH_WIDTH + 1)'(header_f[slot].literal_len));
       seq_out[slot] = literal_out[slot] + (continues[slot] ? '0 : (LENGTH_WIDTH + 1)'(match_len[slot]));
@@ -531,14 +583,44 @@ module rga_lzd_parse
     end
   end
 
+  // Sequences finished this cycle, for the restart checkpoints. A sequence
+  // whose end is not known yet is kept as the open one until its close.
+  lzd_check_t [SLOTS-1:0] slot_check;
+  logic [SLOTS-1:0] slot_pending;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_check[slot].token_pos = header_f[slot].token_pos;
+      slot_check[slot].literal_pos = header_f[slot].literal_pos;
+      slot_check[slot].literal_len = header_f[slot].literal_len;
+      slot_check[slot].match_ext = header_f[slot].match_ext;
+      slot_check[slot].match_nibble = header_f[slot].match_nibble;
+      slot_check[slot].out_len = length_t'(start_out[slot]);
+      slot_pending[slot] = !check_error[slot] && (header_f[slot].kind != HEADER_ERROR) &&
+          ((header_f[slot].kind == HEADER_OPEN) || continues[slot]);
+      parse_restart_span_f[slot].valid = slot_done[slot] && !slot_pending[slot];
+      parse_restart_span_f[slot].unbounded = (header_f[slot].kind == HEADER_ERROR) ||
+          (header_f[slot].kind == HEADER_OPEN) || header_f[slot].close_error;
+      parse_restart_span_f[slot].end_pos = header_f[slot].end_pos;
+      parse_restart_span_f[slot].check = (header_f[slot].kind == HEADER_CLOSE) ? open_check_f :
+          slot_check[slot];
+    end
+  end
+
   // Output count and the literal length of the open entry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_len_f <= '0;
       open_literal_len_f <= '0;
+      open_check_f <= '0;
     end else if (job_parse_clear) begin
       out_len_f <= '0;
       open_literal_len_f <= '0;
+      open_check_f <= '0;
+    end else if (restart_parse_load) begin
+      out_len_f <= restart_parse_rewind.out_len + restart_parse_rewind.open_len;
+      open_literal_len_f <= restart_parse_rewind.open_len;
+      open_check_f <= restart_parse_rewind.check;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (slot_done[slot]) begin
@@ -547,6 +629,7 @@ module rga_lzd_parse
         if (slot_done[slot] && ((header_f[slot].kind == HEADER_OPEN) || continues[slot]) &&
             (header_f[slot].kind != HEADER_CLOSE)) begin
           open_literal_len_f <= header_f[slot].literal_len;
+          open_check_f <= slot_check[slot];
         end
       end
     end
@@ -556,16 +639,21 @@ module rga_lzd_parse
     return length_t'(nibble) + length_t'(rga_pkg::MATCH_MIN);
   endfunction
 
-  function automatic lzd_header_t open_header(input pos_t start, input logic [8:0] literal_len);
+  function automatic lzd_header_t open_header(input pos_t start, input logic [8:0] literal_len,
+                                              input logic match_ext,
+                                              input logic [3:0] match_nibble);
     lzd_header_t header;
     header = '0;
     header.kind = HEADER_OPEN;
+    header.match_ext = match_ext;
+    header.match_nibble = match_nibble;
     header.literal_len = length_t'(literal_len);
+    header.token_pos = start;
     header.literal_pos = start + pos_t'(2);
     return header;
   endfunction
 
-  function automatic lzd_header_t full_header(input pos_t literal_pos,
+  function automatic lzd_header_t full_header(input pos_t start, input pos_t literal_pos,
                                               input logic [8:0] literal_len, input logic match_ext,
                                               input logic [3:0] match_nibble, input logic final_seq,
                                               input pos_t literals_end, input pos_t sequence_end);
@@ -574,8 +662,10 @@ module rga_lzd_parse
     header.kind = HEADER_FULL;
     header.final_seq = final_seq;
     header.match_ext = match_ext;
+    header.match_nibble = match_nibble;
     header.literal_len = length_t'(literal_len);
     header.match_len = match_base(match_nibble);
+    header.token_pos = start;
     header.literal_pos = literal_pos;
     header.offset_pos = literals_end;
     header.end_pos = final_seq ? literals_end : sequence_end;

@@ -148,12 +148,42 @@ package rga_lzd_pkg;
     logic final_seq;
     logic match_ext;
     logic match_len_known;
+    logic [3:0] match_nibble;
     length_t literal_len;
     length_t match_len;
+    pos_t token_pos;
     pos_t literal_pos;
     pos_t offset_pos;
     pos_t end_pos;
   } lzd_header_t;
+
+  // Where a sequence sits in the stream and the output, kept for a restart
+  typedef struct packed {
+    pos_t token_pos;
+    pos_t literal_pos;
+    length_t literal_len;
+    logic match_ext;
+    logic [3:0] match_nibble;
+    length_t out_len;
+  } lzd_check_t;
+
+  // A sequence as the fetch stage finishes it: its checkpoint and where it
+  // ends (unbounded for a sequence that stops the parse)
+  typedef struct packed {
+    logic valid;
+    logic unbounded;
+    pos_t end_pos;
+    lzd_check_t check;
+  } lzd_seq_span_t;
+
+  // Decoder state to load at a restart
+  typedef struct packed {
+    logic open;
+    pos_t resume_pos;
+    length_t out_len;
+    length_t open_len;
+    lzd_check_t check;
+  } lzd_rewind_t;
 
   // Sequence queue entry
   typedef struct packed {

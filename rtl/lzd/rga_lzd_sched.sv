@@ -12,10 +12,14 @@ module rga_lzd_sched
     input  logic                              rst_n,
     input  logic                              job_sched_clear,
     input  logic                              out_sched_enable,
+    input  logic                              restart_sched_load,
+    input  length_t                           restart_sched_out_len,
     input  pos_t                              stream_write_pos,
     input  logic        [SEQ_COUNT_WIDTH-1:0] queue_count,
     input  lzd_seq_t    [          SLOTS-1:0] queue_sched_head,
     output slot_count_t                       sched_queue_pop,
+    output pos_t                              sched_restart_out_pos,
+    output logic                              sched_restart_halted,
     output logic                              sched_lanes_valid_sc,
     output lzd_plan_t                         sched_lanes_plan_sc
 );
@@ -120,6 +124,8 @@ module rga_lzd_sched
   assign fire = valid[0] && out_sched_enable && !halted_sc &&
       ((take[0] != '0) || done[0] || seq[0].error);
   assign sched_queue_pop = fire ? done_count : '0;
+  assign sched_restart_out_pos = out_pos_sc;
+  assign sched_restart_halted = halted_sc;
 
   // Plan for the lanes stage
   always_comb begin
@@ -156,6 +162,11 @@ module rga_lzd_sched
     end else if (job_sched_clear) begin
       consumed_sc <= '0;
       out_pos_sc <= '0;
+      halted_sc <= 1'b0;
+      sched_lanes_valid_sc <= 1'b0;
+    end else if (restart_sched_load) begin
+      consumed_sc <= '0;
+      out_pos_sc <= pos_t'(restart_sched_out_len);
       halted_sc <= 1'b0;
       sched_lanes_valid_sc <= 1'b0;
     end else begin

@@ -10,6 +10,9 @@ module rga_lzd_seq_queue
     input  logic                              parse_queue_close_f,
     input  lzd_close_t                        parse_queue_close_data_f,
     input  slot_count_t                       sched_queue_pop,
+    input  logic                              restart_queue_load,
+    input  logic                              restart_queue_open,
+    input  lzd_seq_t                          restart_queue_entry,
     output logic        [SEQ_COUNT_WIDTH-1:0] queue_count,
     output lzd_seq_t    [          SLOTS-1:0] queue_sched_head
 );
@@ -38,7 +41,9 @@ module rga_lzd_seq_queue
 
   // Entries
   always_ff @(posedge clk) begin
-    if (parse_queue_close_f) begin
+    if (restart_queue_load) begin
+      entries[0] <= restart_queue_entry;
+    end else if (parse_queue_close_f) begin
       entries[newest_index].open <= 1'b0;
       entries[newest_index].error <= parse_queue_close_data_f.error;
       entries[newest_index].final_seq <= parse_queue_close_data_f.final_seq;
@@ -47,7 +52,7 @@ module rga_lzd_seq_queue
       entries[newest_index].offset <= parse_queue_close_data_f.offset;
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (parse_queue_push_f[slot]) begin
+      if (parse_queue_push_f[slot] && !restart_queue_load) begin
         entries[write_index+SEQ_INDEX_WIDTH'(slot)] <= parse_queue_entry_f[slot];
       end
     end
@@ -63,6 +68,10 @@ module rga_lzd_seq_queue
       read_index  <= '0;
       write_index <= '0;
       queue_count <= '0;
+    end else if (restart_queue_load) begin
+      read_index  <= '0;
+      write_index <= SEQ_INDEX_WIDTH'(restart_queue_open);
+      queue_count <= SEQ_COUNT_WIDTH'(restart_queue_open);
     end else begin
       write_index <= write_index + SEQ_INDEX_WIDTH'(push_count);
       read_index <= read_index + SEQ_INDEX_WIDTH'(sched_queue_pop);

@@ -9,28 +9,34 @@
 module rga_lzd_stream
   import rga_lzd_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  job_stream_clear,
-    input  logic                                  in_stream_write,
-    input  rga_pkg::dec_beat_t                    in_stream_beat,
-    output byte_t              [STREAM_BYTES-1:0] stream_data,
-    output lzd_head_t          [STREAM_BYTES-1:0] stream_head,
-    output lzd_class_t         [STREAM_BYTES-1:0] stream_class,
-    output lzd_jump_t          [STREAM_BYTES-1:0] stream_jump,
-    output pos_t                                  stream_write_pos,
-    output logic                                  stream_total_known,
-    output pos_t                                  stream_total_pos,
-    output logic               [    SEGMENTS-1:0] stream_seg_end_valid,
-    output pos_t               [    SEGMENTS-1:0] stream_seg_end_pos
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          job_stream_clear,
+    input  logic                          in_stream_write,
+    input  logic       [BEAT_BYTES*8-1:0] in_stream_data,
+    input  logic       [             6:0] in_stream_count,
+    input  seg_t                          in_stream_seg,
+    input  logic                          in_stream_seg_last,
+    input  logic                          in_stream_chunk_last,
+    input  logic                          restart_stream_load,
+    input  seg_t                          restart_stream_seg,
+    output byte_t      [STREAM_BYTES-1:0] stream_data,
+    output lzd_head_t  [STREAM_BYTES-1:0] stream_head,
+    output lzd_class_t [STREAM_BYTES-1:0] stream_class,
+    output lzd_jump_t  [STREAM_BYTES-1:0] stream_jump,
+    output pos_t                          stream_write_pos,
+    output logic                          stream_total_known,
+    output pos_t                          stream_total_pos,
+    output logic       [    SEGMENTS-1:0] stream_seg_end_valid,
+    output pos_t       [    SEGMENTS-1:0] stream_seg_end_pos
 );
 
   byte_t [BEAT_BYTES-1:0] beat_bytes;
   byte_t [BEAT_BYTES-1:0] beat_rotated;
   pos_t beat_end_pos;
 
-  assign beat_bytes   = in_stream_beat.data;
-  assign beat_end_pos = stream_write_pos + pos_t'(in_stream_beat.count);
+  assign beat_bytes   = in_stream_data;
+  assign beat_end_pos = stream_write_pos + pos_t'(in_stream_count);
 
   // Rotate the beat to its place modulo the beat width
   always_comb begin
@@ -39,22 +45,72 @@ module rga_lzd_stream
     end
   end
 
+  // Bytes saved before each segment boundary, written back at a restart
+  // because their slots may hold later bytes by then
+  byte_t [SEGMENTS-1:0][LANES-1:0] saved_bytes;
+  logic saved_capture;
+  seg_t saved_seg;
+  logic [STREAM_INDEX_WIDTH-1:0] saved_start;
+  logic [STREAM_INDEX_WIDTH-1:0] restore_start;
+  byte_t [LANES-1:0] restore_rotated;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      saved_capture <= 1'b0;
+      saved_seg <= '0;
+    end else begin
+      saved_capture <= in_stream_write && in_stream_seg_last && !job_stream_clear &&
+          (in_stream_seg != seg_t'(SEGMENTS - 1));
+      saved_seg <= in_stream_seg + 1'b1;
+    end
+  end
+
+  assign saved_start = STREAM_INDEX_WIDTH'(stream_write_pos - pos_t'(LANES));
+
+  always_ff @(posedge clk) begin
+    if (saved_capture) begin
+      saved_bytes[saved_seg] <= stream_window(stream_data, saved_start);
+    end
+  end
+
+  assign restore_start = STREAM_INDEX_WIDTH'(stream_seg_end_pos[restart_stream_seg-1'b1] - pos_t'(LANES));
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      restore_rotated[lane] =
+          saved_bytes[restart_stream_seg][LANE_WIDTH'(lane - int'(restore_start[LANE_WIDTH-1:0]))];
+    end
+  end
+
   // Buffer bytes
-  logic  [STREAM_BYTES-1:0] slot_write;
+  logic restore;
+  logic [STREAM_BYTES-1:0] slot_write;
+  logic [STREAM_BYTES-1:0] slot_restore;
   byte_t [STREAM_BYTES-1:0] data_next;
+
+  assign restore = restart_stream_load && (restart_stream_seg != '0);
 
   always_comb begin
     for (int slot = 0; slot < STREAM_BYTES; slot++) begin
       slot_write[slot] = in_stream_write &&
           (STREAM_INDEX_WIDTH'(slot - int'(stream_write_pos[STREAM_INDEX_WIDTH-1:0])) <
-           STREAM_INDEX_WIDTH'(in_stream_beat.count)) && (in_stream_beat.count != '0);
-      data_next[slot] = slot_write[slot] ? beat_rotated[slot%BEAT_BYTES] : stream_data[slot];
+           STREAM_INDEX_WIDTH'(in_stream_count)) && (in_stream_count != '0);
+      slot_restore[slot] = restore &&
+          (STREAM_INDEX_WIDTH'(slot - int'(restore_start)) <
+           STREAM_INDEX_WIDTH'(LANES));
+      if (slot_write[slot]) begin
+        data_next[slot] = beat_rotated[slot%BEAT_BYTES];
+      end else if (slot_restore[slot]) begin
+        data_next[slot] = restore_rotated[slot%LANES];
+      end else begin
+        data_next[slot] = stream_data[slot];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < STREAM_BYTES; slot++) begin
-      if (slot_write[slot]) begin
+      if (slot_write[slot] || slot_restore[slot]) begin
         stream_data[slot] <= data_next[slot];
       end
     end
@@ -73,9 +129,13 @@ module rga_lzd_stream
       write_pos_next   = '0;
       total_known_next = 1'b0;
       total_pos_next   = '0;
+    end else if (restart_stream_load) begin
+      write_pos_next   = (restart_stream_seg == '0) ? '0 : stream_seg_end_pos[restart_stream_seg-1'b1];
+      total_known_next = 1'b0;
+      total_pos_next = '0;
     end else if (in_stream_write) begin
       write_pos_next = beat_end_pos;
-      if (in_stream_beat.chunk_last) begin
+      if (in_stream_chunk_last) begin
         total_known_next = 1'b1;
         total_pos_next   = beat_end_pos;
       end
@@ -96,9 +156,15 @@ module rga_lzd_stream
       if (job_stream_clear) begin
         stream_seg_end_valid <= '0;
         stream_seg_end_pos   <= '0;
-      end else if (in_stream_write && in_stream_beat.seg_last) begin
-        stream_seg_end_valid[in_stream_beat.seg] <= 1'b1;
-        stream_seg_end_pos[in_stream_beat.seg]   <= beat_end_pos;
+      end else if (restart_stream_load) begin
+        for (int seg = 0; seg < SEGMENTS; seg++) begin
+          if (seg_t'(seg) >= restart_stream_seg) begin
+            stream_seg_end_valid[seg] <= 1'b0;
+          end
+        end
+      end else if (in_stream_write && in_stream_seg_last) begin
+        stream_seg_end_valid[in_stream_seg] <= 1'b1;
+        stream_seg_end_pos[in_stream_seg]   <= beat_end_pos;
       end
     end
   end
