@@ -408,9 +408,16 @@ The restart beat is held while the decoder rewinds:
 
 The restart beat is then accepted. With the first pass already decoded
 to the checkpoint, the restart beat is accepted 8 cycles after it is
-presented. A host
-read whose requested line lies before the rewind point needs no rewind,
-and its resend is accepted and dropped.
+presented (one to see it, one to find the checkpoint reached, four to
+drain, one to load and one to refill). In the unit test the resend follows
+the verdicts by at most 40 cycles, so the wait for the first pass to reach
+the checkpoint dominates the figure measured there.
+
+No rewind is needed when a host read's requested line lies before the
+rewind point, or when the decode stopped before it reached the boundary
+(the job has stopped, or the executor halted at a format error or at the
+final sequence). Only the verdicts are then set back, and the resend is
+accepted and dropped.
 
 A format error during a pass that still has a segment without a final
 verdict may come from corrupted bytes, so the error lines wait until
@@ -477,8 +484,12 @@ cycle plan.
      - 24,499, no failure
      - all correct
    * - Restarts, in 124 jobs with a corrected segment
-     - 150, every line correct
+     - 150 (72 at a token, 49 inside a literal run, 29 without a rewind),
+       every line correct
      - all correct
+   * - Worst cycles from a restart beat to its acceptance
+     - 93, figure only
+     - none
    * - Worst margin against C(p) + 10, shaped streams (6,192 lines)
      - 1 cycle
      - 0 or more
@@ -507,6 +518,17 @@ the scheduler halts on the error entry, so this check is white-box.
 
 Timing
 ------
+
+Timing is not closed, and the decoder is well over its area budget of
+200,000 cells. ``make synth`` (hierarchical, Large build, slow corner
+before placement) measured it at about 678,000 cells per instance, with
+a worst slack of -3,213 ps at 450 MHz. That run predates the restart.
+The restart's own logic is small next to it: three checkpoints, 96 saved
+bytes, one 32-byte rotation into the stream buffer and a four-line refill
+path. Its rewind arithmetic is registered during the drain, and the
+checkpoint compares take the fetch stage's outputs a cycle late. The one
+addition to an existing long path is the third input of every stream
+buffer byte select, ahead of the header summaries.
 
 These are the paths we expect to be longest at 450 MHz.
 

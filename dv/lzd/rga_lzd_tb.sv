@@ -106,6 +106,11 @@ module rga_lzd_tb;
   int verdict_passes_done;
   int restarts_done;
   int restart_jobs;
+  int token_restarts;
+  int open_restarts;
+  int kept_restarts;
+  int worst_restart_wait;
+  int restart_offered;
   int corrupt_pos[MAX_PASSES][CORRUPT_BYTES];
   logic [7:0] corrupt_value[MAX_PASSES][CORRUPT_BYTES];
   int fill_next;
@@ -127,6 +132,16 @@ module rga_lzd_tb;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // How each restart was taken: at a token, inside a literal run, or with
+  // no rewind at all
+  always @(posedge clk) begin
+    if (rst_n && dut.restart_clear) begin
+      if (!dut.restart_load) kept_restarts++;
+      else if (dut.restart_rewind.open) open_restarts++;
+      else token_restarts++;
+    end
+  end
 
   always @(negedge clk) begin
     if ($test$plusargs("trace_cycles") && job_live) begin
@@ -356,9 +371,13 @@ module rga_lzd_tb;
             repeat (field(F_TAIL_DELAY)) @(negedge clk);
           end
           integ_lzd_beat_valid = 1'b1;
+          restart_offered = cycle;
           #0.5;
           while (!lzd_integ_beat_ready && !abandon) settle();
           if (abandon) return;
+          if (integ_lzd_beat.restart && cycle - restart_offered > worst_restart_wait) begin
+            worst_restart_wait = cycle - restart_offered;
+          end
           if (!first_beat_seen) begin
             first_beat_seen  = 1'b1;
             first_beat_cycle = cycle;
@@ -522,6 +541,10 @@ module rga_lzd_tb;
     failures = 0;
     restarts_done = 0;
     restart_jobs = 0;
+    token_restarts = 0;
+    open_restarts = 0;
+    kept_restarts = 0;
+    worst_restart_wait = 0;
     lines_checked = 0;
     shaped_lines = 0;
     worst_shaped_margin = 1 << 30;
@@ -577,7 +600,12 @@ module rga_lzd_tb;
         "lzd: parser stopped at each of %0d format errors (target: no queue write after the error)",
         dut.parse.parse_stop_checker.format_errors);
     $display("lzd: %0d restarts in %0d jobs with a corrected segment", restarts_done, restart_jobs);
-    if (failures == 0 && job_count > 0 && shaped_lines > 0 && restarts_done > 0 &&
+    $display("lzd: restarts at a token %0d, inside a literal run %0d, without a rewind %0d",
+             token_restarts, open_restarts, kept_restarts);
+    $display("lzd: restart beat accepted at most %0d cycles after it was offered",
+             worst_restart_wait);
+    if (failures == 0 && job_count > 0 && shaped_lines > 0 && token_restarts > 0 &&
+        open_restarts > 0 &&
         dut.parse.parse_stop_checker.format_errors > 0) begin
       $display("lzd: PASS");
       $finish;

@@ -59,6 +59,25 @@ module rga_lzd_restart
   logic [SEGMENTS-1:0] check_valid_rs;
   lzd_check_t [SEGMENTS-1:0] check_rs;
   logic [RECENT_LINES-1:0] restore_enable_rs;
+  lzd_seq_span_t [SLOTS-1:0] span_rs;
+  lzd_rewind_t rewind_rs;
+  logic [6:0] rewind_line_rs;
+  logic rewind_needed_rs;
+
+  // Finished sequences are compared a cycle later, off the fetch stage's
+  // late paths. Those of the cycle the decoder is loaded are dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_rs <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        span_rs[slot] <= parse_restart_span_f[slot];
+        if (restart_clear || job_restart_clear) begin
+          span_rs[slot].valid <= 1'b0;
+        end
+      end
+    end
+  end
 
   // Checkpoints: the first sequence that ends after each boundary. Segment 0
   // always restarts at the first token.
@@ -70,12 +89,11 @@ module rga_lzd_restart
     capture_check = '0;
     for (int seg = 1; seg < SEGMENTS; seg++) begin
       for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-        if (stream_seg_end_valid[seg-1] && parse_restart_span_f[slot].valid &&
-            (parse_restart_span_f[slot].check.token_pos <= stream_seg_end_pos[seg-1]) &&
-            (parse_restart_span_f[slot].unbounded ||
-             (stream_seg_end_pos[seg-1] < parse_restart_span_f[slot].end_pos))) begin
+        if (stream_seg_end_valid[seg-1] && span_rs[slot].valid &&
+            (span_rs[slot].check.token_pos <= stream_seg_end_pos[seg-1]) &&
+            (span_rs[slot].unbounded || (stream_seg_end_pos[seg-1] < span_rs[slot].end_pos))) begin
           capture[seg] = 1'b1;
-          capture_check[seg] = parse_restart_span_f[slot].check;
+          capture_check[seg] = span_rs[slot].check;
         end
       end
     end
@@ -111,29 +129,44 @@ module rga_lzd_restart
       sched_restart_out_pos - pos_t'(check.out_len) : '0;
   assign kept = (executed < literal_reach) ? executed : literal_reach;
 
+  lzd_rewind_t rewind;
+
   always_comb begin
-    restart_rewind = '0;
-    restart_rewind.check = check;
+    rewind = '0;
+    rewind.check = check;
     if (token_restart) begin
-      restart_rewind.resume_pos = check.token_pos;
-      restart_rewind.out_len = check.out_len;
+      rewind.resume_pos = check.token_pos;
+      rewind.out_len = check.out_len;
     end else begin
-      restart_rewind.open = 1'b1;
-      restart_rewind.resume_pos = check.literal_pos + kept;
-      restart_rewind.out_len = check.out_len + length_t'(kept);
-      restart_rewind.open_len = check.literal_len - length_t'(kept);
+      rewind.open = 1'b1;
+      rewind.resume_pos = check.literal_pos + kept;
+      rewind.out_len = check.out_len + length_t'(kept);
+      rewind.open_len = check.literal_len - length_t'(kept);
     end
   end
-
-  assign restart_release_pos = restart_rewind.resume_pos;
 
   // A host read whose line lies before the rewind point needs no rewind
   logic [6:0] rewind_line;
   logic rewind_needed;
 
-  assign rewind_line = restart_rewind.out_len[LENGTH_WIDTH-1:6];
+  assign rewind_line = rewind.out_len[LENGTH_WIDTH-1:6];
   assign rewind_needed = check_valid && (!job_restart_host || ({1'b0, job_restart_req_line} >= rewind_line));
-  assign restart_lines_complete = rewind_line;
+
+  // The rewind is worked out while the pipeline drains and loaded from
+  // registers, because its adds and compares in series do not fit in the
+  // cycle that also loads every stage. The executor is held, so the inputs
+  // have settled by the last drain cycle.
+  always_ff @(posedge clk) begin
+    if ((state_rs == RESTART_WAIT) || (state_rs == RESTART_DRAIN)) begin
+      rewind_rs <= rewind;
+      rewind_line_rs <= rewind_line;
+      rewind_needed_rs <= rewind_needed;
+    end
+  end
+
+  assign restart_rewind = rewind_rs;
+  assign restart_release_pos = rewind_rs.resume_pos;
+  assign restart_lines_complete = rewind_line_rs;
 
   // The executor has reached the checkpoint, or can go no further
   logic reached;
@@ -168,7 +201,7 @@ module rga_lzd_restart
           if (reached) begin
             state_rs <= RESTART_DRAIN;
             drain_rs <= DRAIN_WIDTH'(DRAIN_CYCLES);
-          end else if (!check_valid && job_restart_stop) begin
+          end else if (!check_valid && (job_restart_stop || sched_restart_halted)) begin
             state_rs <= RESTART_LOAD;
           end
         end
@@ -179,7 +212,7 @@ module rga_lzd_restart
           end
         end
         RESTART_LOAD: begin
-          if (rewind_needed) begin
+          if (rewind_needed_rs) begin
             state_rs <= RESTART_RESTORE;
           end else begin
             state_rs <= RESTART_IDLE;
@@ -203,7 +236,7 @@ module rga_lzd_restart
   assign restart_taken = taken_rs;
   assign restart_seg = seg_rs;
   assign restart_clear = (state_rs == RESTART_LOAD);
-  assign restart_load = (state_rs == RESTART_LOAD) && rewind_needed;
+  assign restart_load = (state_rs == RESTART_LOAD) && rewind_needed_rs;
 
   // Checkpoints of later segments came from bytes that are being replaced
   always_ff @(posedge clk or negedge rst_n) begin
@@ -230,7 +263,7 @@ module rga_lzd_restart
   // in the recent lines.
   always_comb begin
     for (int row = 0; row < RECENT_LINES; row++) begin
-      restart_restore_row[row] = HISTORY_ROW_WIDTH'(rewind_line + 7'(row) - 7'(RECENT_LINES - 1));
+      restart_restore_row[row] = HISTORY_ROW_WIDTH'(rewind_line_rs + 7'(row) - 7'(RECENT_LINES - 1));
     end
   end
 
@@ -247,8 +280,8 @@ module rga_lzd_restart
       restore_enable_rs <= '0;
     end else begin
       for (int row = 0; row < RECENT_LINES; row++) begin
-        restore_enable_rs[row] <= restart_load && (rewind_line + 7'(row) >= 7'(RECENT_LINES - 1)) &&
-            ((row < RECENT_LINES - 1) || (out_restart_lines_complete > rewind_line));
+        restore_enable_rs[row] <= restart_load && (rewind_line_rs + 7'(row) >= 7'(RECENT_LINES - 1)) &&
+            ((row < RECENT_LINES - 1) || (out_restart_lines_complete > rewind_line_rs));
       end
     end
   end
