@@ -164,8 +164,11 @@ Not connected
 -------------
 
 The Deflate histogram port of ``rga_lzc`` has no reader until the Deflate
-encoder is built. ``enc_lzc_hist_read`` is tied low, the address to zero,
-and the counts and close pulses are left open.
+encoder is built. ``enc_lzc_hist_read`` is tied low and the address to
+zero, and the counts are left open. Because ``rga_lzc`` will not copy a
+page's histograms into a page slot that is still held, each lane releases
+a page (``enc_lzc_hist_release``) in the cycle its 4 KB set is announced,
+so the compressor never holds its beats back for histograms.
 
 Reset
 -----

@@ -185,7 +185,9 @@ enc_lzc_hist_read          in     histogram read enable
 enc_lzc_hist_addr          in     ``rga_lzc_pkg::hist_addr_t`` (page_select, set, word)
 lzc_enc_hist_counts        out    four 13-bit counts, one cycle after the read
 lzc_enc_hist_done_valid    out    one-cycle pulse per closed histogram
-lzc_enc_hist_done          out    ``rga_lzc_pkg::hist_done_t`` (page_select, set)
+lzc_enc_hist_done          out    ``rga_lzc_pkg::hist_done_t`` (page_select, set,
+                                  totals)
+enc_lzc_hist_release       in     one-cycle pulse, frees the oldest held page slot
 ========================== ====== ====================================================
 
 A page's job must be accepted before its lines, and lines are refused
@@ -201,31 +203,60 @@ Deflate histograms
 The final lanes of each stream are counted as RFC 1951 symbols: literal
 bytes and length codes 257 to 285 as symbols 0 to 285, and distance codes
 0 to 29 as symbols 286 to 315. The 4 KB stream is counted per page
-(set 0) and the 1 KB stream per chunk (sets 1 to 4). Each stream has two
-counter banks that take turns, and a closed bank is copied into a RAM
-that holds two pages, four counts per word and 80 words per set.
+(set 0) and the 1 KB stream per chunk (sets 1 to 4).
+
+The counters live in RAM. Each lane counts its literal or length symbol
+in its own counter RAM (72 words of four 10-bit counters), and the first
+and second match of a beat count their distance symbols in two more
+(8 words each), so every RAM sees at most one read-modify-write per cycle.
+The increment is written one cycle after the read. A RAM returns the old
+word when the address it reads is written in the same cycle, so the
+counter written in the previous cycle is forwarded when the next beat hits
+the same word. Each stream has two banks of these ten RAMs. One bank
+counts the open block while the other is drained: one word per cycle is
+read from all ten RAMs, the four counts are summed over the lanes, the sum
+is written one cycle later into the histogram RAM (two pages, four 13-bit
+counts per word, 80 words per set), and the word is cleared behind the
+read. After reset both banks are cleared before the first line is taken,
+which takes 79 cycles, so ``pbuf_lzc_line_ready`` stays low until then.
 
 =========== ======================================================
 field       meaning
 =========== ======================================================
-page_select which of the two page buffers, alternating per page
+page_select which of the two page slots, alternating per page
             from 0 after reset
 set         0 for the 4 KB stream, 1 + chunk for the 1 KB stream
 word        symbols 4 * word to 4 * word + 3, words 0 to 78
+totals      number of literal and length symbols, and of distance
+            symbols, in the set (``hist_totals_t``)
 =========== ======================================================
 
-Once a set is copied, ``lzc_enc_hist_done_valid`` pulses with its page
-and set. Within a page the order is chunks 0 to 3 and then the 4 KB set.
-A set stays readable until the same set of the page after next is copied
-over it, which is at least 1024 cycles later at full rate. The 1 KB copy
-has priority over the 4 KB copy, so a chunk bank is always free again
-within 80 cycles.
+Once a set is copied, ``lzc_enc_hist_done_valid`` pulses with its page,
+set and totals. Within a page the order is chunks 0 to 3 and then the 4 KB
+set, and the sets of two pages can interleave, because chunk 0 of the next
+page may close before the 4 KB copy of the page before it is done. The
+1 KB copy has priority over the 4 KB copy.
+
+A page slot is held from the copy of its 4 KB set until the encoder
+pulses ``enc_lzc_hist_release``. Releases free the slots in page order,
+and a release while no slot is held is an error. A set is never copied
+into a held slot, so the encoder can read a page's sets for as long as it
+needs. When the copy has to wait, the drained bank is not cleared in time
+for the next block, and the compressor holds its beats back:
+``lzc_enc_beat_valid`` drops between transfers once a stream is within
+eight beats of closing its block while its other bank is still busy. Eight
+beats covers the output skid buffer and the reads in flight that are
+counted before the hold can stop them. At full rate with a prompt release
+the hold never engages.
+
+Until the encoder reads the histograms, the compression lane releases each
+page as soon as its 4 KB set is copied.
 
 Reset
 -----
 
-Reset clears every control flop, the hash table valid bits, the counters
-and the output buffer pointers. Beats in flight are dropped, and the
+Reset clears every control flop, the hash table valid bits and the output
+buffer pointers, and starts the clearing sweep of the counter RAMs. Beats in flight are dropped, and the
 first page after reset starts with its job. The RAM contents are never
 relied on.
 
@@ -244,13 +275,18 @@ two-symbol page and a period of 257. The test has three phases:
 #. every page back to back at full rate with valid in the first cycle
    after reset, which gives the throughput figure,
 #. the first 16 pages with random gaps on the inputs and random ready on
-   the output.
+   the output, with each page's histogram slot released up to 1500
+   cycles after its 4 KB set is read, so the beat hold engages.
 
 For every page and stream the checker rebuilds the page from the lanes,
 checks the token rules above, serializes each block to LZ4 and decodes it
 with ``lz4.block.decompress``, runs its own decoder cycle model against
 the shaping rule, checks the zero flag and the job sideband, and
-compares every histogram set with counts taken from the lanes.
+compares every histogram set and its totals with counts taken from the
+lanes. The bound checkers assert that no block closes before its next bank
+is clean, that at most two distances are counted per beat, that copies
+never overlap or land in a held slot, and that a release always frees a
+held slot.
 
 Results
 -------
@@ -266,6 +302,13 @@ cycles per page, first to last out  512.6      512
 same, before shaping                1.078      none
 worst excess over ceil(E/32)        4          4
 =================================== ========== ==========
+
+``make synth-unit-rga_lzc`` maps the unit to 296,879 cells with 315.8 ps
+of slack at 2220 ps, RAMs excluded. The worst path is in the 4 KB parser.
+The histogram RAM paths have at least 761 ps of slack. Moving the
+histogram counters from flops into RAM took the unit from about 425,000
+cells. That figure was measured before the per-set totals were added to
+the histogram close, which adds four 13-bit counters per stream.
 
 Pages are taken in at one beat per cycle. The output side falls behind
 by 33 cycles in total over the run, while the output buffer fills far

@@ -20,7 +20,8 @@ DECODER_SEQUENCES = 4
 SHAPE_SLACK = 4
 RATIO_TARGET = 1.15
 CYCLES_TARGET = 512
-HIST_SYMBOLS = 286 + 30
+HIST_LITLEN_SYMBOLS = 286
+HIST_SYMBOLS = HIST_LITLEN_SYMBOLS + 30
 HIST_WORDS = (HIST_SYMBOLS + 3) // 4
 
 LITERAL, MATCH, COVERED = 0, 1, 2
@@ -315,6 +316,9 @@ def check_histograms(phase_data, streams, fail, where):
                 fail.add(f"{where}: histogram read out of sequence")
             counts += record[3:7]
         counts = counts[:HIST_SYMBOLS]
+        totals = (sum(counts[:HIST_LITLEN_SYMBOLS]), sum(counts[HIST_LITLEN_SYMBOLS:]))
+        if tuple(block[0][7:9]) != totals:
+            fail.add(f"{where}: set {set_index} totals {block[0][7:9]}, counts sum to {totals}")
         page_index = seen.get(set_index, 0)
         seen[set_index] = page_index + 1
         if page_index >= len(streams):

@@ -30,6 +30,7 @@ module tb_lzc;
   hist_counts_t hist_counts;
   logic hist_done_valid;
   hist_done_t hist_done;
+  logic hist_release;
 
   rga_lzc dut (
       .clk(clk),
@@ -48,7 +49,8 @@ module tb_lzc;
       .enc_lzc_hist_addr(hist_addr),
       .lzc_enc_hist_counts(hist_counts),
       .lzc_enc_hist_done_valid(hist_done_valid),
-      .lzc_enc_hist_done(hist_done)
+      .lzc_enc_hist_done(hist_done),
+      .enc_lzc_hist_release(hist_release)
   );
 
   // Test pages and phase settings
@@ -145,26 +147,46 @@ module tb_lzc;
     end
   end
 
-  // Histogram reader: every closed histogram is read whole, one word per cycle
+  // Histogram reader: every closed histogram is read whole, one word per cycle,
+  // and a page is released once its 4 KB set has been read, after a random
+  // delay of up to release_delay cycles
   hist_done_t done_queue[$];
   logic reading;
   logic read_data_valid;
   hist_addr_t read_addr_q;
+  hist_totals_t read_totals;
+  int release_delay;
+  int release_wait[$];
+  int release_stalls;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_queue.delete();
+      release_wait.delete();
       reading <= 1'b0;
       hist_read <= 1'b0;
+      hist_release <= 1'b0;
       read_data_valid <= 1'b0;
     end else begin
       if (hist_done_valid) done_queue.push_back(hist_done);
       read_data_valid <= hist_read;
       read_addr_q <= hist_addr;
       if (read_data_valid) begin
-        $fwrite(dump, "H %0d %0d %0d %0d %0d %0d %0d %0d\n", phase, read_addr_q.page_select,
+        $fwrite(dump, "H %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", phase, read_addr_q.page_select,
                 read_addr_q.set, read_addr_q.word, hist_counts[0], hist_counts[1], hist_counts[2],
-                hist_counts[3]);
+                hist_counts[3], read_totals.litlen, read_totals.distance);
+        if (read_addr_q.set == 0 && read_addr_q.word == HIST_WORD_WIDTH'(HIST_WORDS - 1)) begin
+          release_wait.push_back(release_delay == 0 ? 0 : $urandom_range(release_delay));
+        end
+      end
+      hist_release <= 1'b0;
+      if (release_wait.size() != 0) begin
+        if (release_wait[0] == 0) begin
+          void'(release_wait.pop_front());
+          hist_release <= 1'b1;
+        end else begin
+          release_wait[0]--;
+        end
       end
       hist_read <= 1'b0;
       if (reading) begin
@@ -176,8 +198,18 @@ module tb_lzc;
         next_done = done_queue.pop_front();
         hist_read <= 1'b1;
         hist_addr <= '{page_select: next_done.page_select, set: next_done.set, word: '0};
-        reading   <= 1'b1;
+        read_totals <= next_done.totals;
+        reading <= 1'b1;
       end
+    end
+  end
+
+  // Cycles in which the histogram counters held the beats back
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      release_stalls <= 0;
+    end else if (dut.hist_hold_q && dut.hist.count_1k.counting_q) begin
+      release_stalls <= release_stalls + 1;
     end
   end
 
@@ -193,12 +225,13 @@ module tb_lzc;
     repeat (800) @(posedge clk);
     $fwrite(dump, "T %0d %0d %0d %0d %0d %0d\n", phase, pages, first_beat_cycle, last_beat_cycle,
             first_line_cycle, last_line_cycle);
-    $display("tb_lzc: phase %s: %0d pages out, %0d cycles from first to last beat", name, pages,
-             last_beat_cycle - first_beat_cycle + 1);
+    $display(
+        "tb_lzc: phase %s: %0d pages out, %0d cycles from first to last beat, %0d held by histograms",
+        name, pages, last_beat_cycle - first_beat_cycle + 1, release_stalls);
   endtask
 
   task automatic restart(input int next_phase, input int pages, input int job_percent,
-                         input int line_percent, input int ready_percent);
+                         input int line_percent, input int ready_percent, input int delay);
     @(negedge clk);
     rst_n = 1'b0;
     $fwrite(dump, "R %0d\n", next_phase);
@@ -208,6 +241,7 @@ module tb_lzc;
     job_rate = job_percent;
     line_rate = line_percent;
     ready_rate = ready_percent;
+    release_delay = delay;
     beats_seen = 0;
     lines_seen = 0;
     rst_n = 1'b1;
@@ -237,16 +271,17 @@ module tb_lzc;
     ready_rate = 100;
 
     // Reset in mid-traffic, during the third page
-    restart(0, RESET_PAGES, 80, 70, 60);
+    restart(0, RESET_PAGES, 80, 70, 60, 0);
     repeat (1500) @(posedge clk);
     $display("tb_lzc: reset after %0d beats out", beats_seen);
 
     // Full rate, valid in the first cycle after reset
-    restart(1, page_total, 100, 100, 100);
+    restart(1, page_total, 100, 100, 100, 0);
     run_phase(page_total, "full-rate");
 
-    // Random gaps on every interface, over the first pages only to keep the run short
-    restart(2, backpressure_pages, 60, 70, 55);
+    // Random gaps on every interface and late histogram releases, over the
+    // first pages only to keep the run short
+    restart(2, backpressure_pages, 60, 70, 55, 1500);
     run_phase(backpressure_pages, "backpressure");
 
     $fwrite(dump, "E\n");

@@ -23,7 +23,8 @@ module rga_lzc
     input  hist_addr_t           enc_lzc_hist_addr,
     output hist_counts_t         lzc_enc_hist_counts,
     output logic                 lzc_enc_hist_done_valid,
-    output hist_done_t           lzc_enc_hist_done
+    output hist_done_t           lzc_enc_hist_done,
+    input  logic                 enc_lzc_hist_release
 );
 
   localparam int unsigned STAGES = 13;
@@ -57,13 +58,15 @@ module rga_lzc
       .fifo_count(job_count)
   );
 
-  // Lines are taken only for a page whose job is in
+  // Lines are taken only for a page whose job is in, and only once the
+  // histogram counter RAMs have been cleared after reset
+  logic hist_cleared;
   logic [JOB_COUNT_WIDTH-1:0] pages_open;
   logic line_push;
   logic line_fifo_ready;
   logic line_page_done;
 
-  assign pbuf_lzc_line_ready = line_fifo_ready && (pages_open != '0);
+  assign pbuf_lzc_line_ready = line_fifo_ready && (pages_open != '0) && hist_cleared;
   assign line_push = pbuf_lzc_line_valid && pbuf_lzc_line_ready;
   assign line_page_done = line_push && pbuf_lzc_line.last;
 
@@ -86,7 +89,7 @@ module rga_lzc
   ) line_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(pbuf_lzc_line_valid && (pages_open != '0)),
+      .in_valid(pbuf_lzc_line_valid && (pages_open != '0) && hist_cleared),
       .in_ready(line_fifo_ready),
       .in_data(pbuf_lzc_line),
       .out_valid(line_valid),
@@ -331,6 +334,23 @@ module rga_lzc
   logic [OUT_COUNT_WIDTH-1:0] out_count;
   logic out_final_valid;
   rga_pkg::lz_beat_t out_final_beat;
+  logic out_beat_valid;
+  logic out_beat_ready;
+  logic hist_room;
+  logic hist_hold_q;
+
+  // Beats stop while the histogram counters have no bank for them. The hold
+  // changes only between transfers, so an offered beat stays offered.
+  assign lzc_enc_beat_valid = out_beat_valid && !hist_hold_q;
+  assign out_beat_ready = lzc_enc_beat_ready && !hist_hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_hold_q <= 1'b1;
+    end else if (!(lzc_enc_beat_valid && !lzc_enc_beat_ready)) begin
+      hist_hold_q <= !hist_room;
+    end
+  end
 
   assign entry_s12 = '{
           data: beat_data_s[12],
@@ -360,8 +380,8 @@ module rga_lzc
       .out_count(out_count),
       .out_final_valid(out_final_valid),
       .out_final_beat(out_final_beat),
-      .lzc_enc_beat_valid(lzc_enc_beat_valid),
-      .lzc_enc_beat_ready(lzc_enc_beat_ready),
+      .lzc_enc_beat_valid(out_beat_valid),
+      .lzc_enc_beat_ready(out_beat_ready),
       .lzc_enc_beat(lzc_enc_beat),
       .lzc_enc_side(lzc_enc_side)
   );
@@ -390,11 +410,14 @@ module rga_lzc
       .rst_n(rst_n),
       .beat_valid(hist_beat_valid_h),
       .beat(hist_beat_h),
+      .hist_room(hist_room),
+      .hist_cleared(hist_cleared),
       .enc_lzc_hist_read(enc_lzc_hist_read),
       .enc_lzc_hist_addr(enc_lzc_hist_addr),
       .lzc_enc_hist_counts(lzc_enc_hist_counts),
       .lzc_enc_hist_done_valid(lzc_enc_hist_done_valid),
-      .lzc_enc_hist_done(lzc_enc_hist_done)
+      .lzc_enc_hist_done(lzc_enc_hist_done),
+      .enc_lzc_hist_release(enc_lzc_hist_release)
   );
 
 endmodule

@@ -49,6 +49,25 @@ bind rga_lzc_parse rga_lzc_parse_checker #(
 bind rga_lzc_hist_count rga_lzc_hist_checker hist_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .beat_valid(beat_valid),
+    .beat_lanes(beat_lanes),
     .block_close(block_close),
-    .drain_valid(drain_valid)
+    .counting_q(counting_q),
+    .active_bank_q(active_bank_q),
+    .bank_clean_q(bank_clean_q),
+    .close_c2(close_c2),
+    .drain_valid(drain_valid),
+    .drain_grant(drain_grant)
+);
+
+bind rga_lzc_hist rga_lzc_hist_slot_checker hist_slot_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .copy_valid_1k(copy_valid_1k),
+    .copy_valid_4k(copy_valid_4k),
+    .copy_page_1k(copy_page_1k),
+    .copy_page_4k(copy_page_4k),
+    .slot_held_q(slot_held_q),
+    .release_slot_q(release_slot_q),
+    .enc_lzc_hist_release(enc_lzc_hist_release)
 );

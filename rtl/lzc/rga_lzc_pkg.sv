@@ -112,6 +112,8 @@ package rga_lzc_pkg;
   localparam int unsigned HIST_WORD_COUNTS = 4;
   localparam int unsigned HIST_WORDS = (HIST_SYMBOLS + HIST_WORD_COUNTS - 1) / HIST_WORD_COUNTS;
   localparam int unsigned HIST_WORD_WIDTH = $clog2(HIST_WORDS);
+  localparam int unsigned HIST_DIST_BASE_WORD = HIST_LITLEN_SYMBOLS / HIST_WORD_COUNTS;
+  localparam int unsigned HIST_LANE_COUNT_WIDTH = 10;
 
   typedef logic [HIST_WORD_COUNTS-1:0][HIST_COUNT_WIDTH-1:0] hist_counts_t;
 
@@ -122,9 +124,16 @@ package rga_lzc_pkg;
     logic [HIST_WORD_WIDTH-1:0] word;
   } hist_addr_t;
 
+  // Symbol totals of a closed histogram: literals plus matches, and matches
+  typedef struct packed {
+    logic [HIST_COUNT_WIDTH-1:0] litlen;
+    logic [HIST_COUNT_WIDTH-1:0] distance;
+  } hist_totals_t;
+
   typedef struct packed {
     logic                      page_select;
     logic [HIST_SET_WIDTH-1:0] set;
+    hist_totals_t              totals;
   } hist_done_t;
 
 endpackage

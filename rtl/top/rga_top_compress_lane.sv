@@ -76,8 +76,14 @@ module rga_top_compress_lane
   lz_beat_t lzc_enc_beat;
   rga_lzc_pkg::lzc_side_t lzc_enc_side;
 
-  // The Deflate encoder that reads the histograms is not built yet, so the
-  // read port stays idle and the counts and close pulses are left open.
+  // Nothing reads the histograms yet, so each page's slot is released as soon
+  // as its last set (the 4 KB set 0) has been copied.
+  logic lzc_enc_hist_done_valid;
+  rga_lzc_pkg::hist_done_t lzc_enc_hist_done;
+  logic enc_lzc_hist_release;
+
+  assign enc_lzc_hist_release = lzc_enc_hist_done_valid && (lzc_enc_hist_done.set == '0);
+
   rga_lzc lzc (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -94,8 +100,9 @@ module rga_top_compress_lane
       .enc_lzc_hist_read      (1'b0),
       .enc_lzc_hist_addr      ('0),
       .lzc_enc_hist_counts    (),
-      .lzc_enc_hist_done_valid(),
-      .lzc_enc_hist_done      ()
+      .lzc_enc_hist_done_valid(lzc_enc_hist_done_valid),
+      .lzc_enc_hist_done      (lzc_enc_hist_done),
+      .enc_lzc_hist_release   (enc_lzc_hist_release)
   );
 
   // Job and mask ride with the last beat

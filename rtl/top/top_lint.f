@@ -22,6 +22,7 @@ rtl/lzc/rga_lzc_checker.sv
 rtl/lzc/rga_lzc_out_checker.sv
 rtl/lzc/rga_lzc_parse_checker.sv
 rtl/lzc/rga_lzc_hist_checker.sv
+rtl/lzc/rga_lzc_hist_slot_checker.sv
 rtl/lzc/rga_lzc_bind.sv
 rtl/enc/rga_enc_checker.sv
 rtl/enc/rga_enc_ring_checker.sv
