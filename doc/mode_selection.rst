@@ -29,9 +29,11 @@ Inputs
    * - S1
      - s_0 + s_1 + s_2 + s_3
    * - Z4
-     - Size of the Deflate-4K stream
+     - Size in bytes of the Deflate-4K stream, one dynamic block with the
+       codes of the "rga_enc page encoder" chapter, section "Deflate code
+       construction": header and symbol bits, rounded up to a whole byte
    * - Z1
-     - Sum of the four Deflate-1K stream sizes
+     - Sum of the four Deflate-1K stream sizes, each rounded up alone
    * - mu_blk
      - ``MU_BLK`` register, unsigned 8.8
    * - mu_huff

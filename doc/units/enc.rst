@@ -28,8 +28,11 @@ enter every 512 cycles in every mode.
      - Serializer lanes: one beat of tokens into one byte packet
    * - ``rga_enc_ring.sv``
      - Output ring: packets into 16-byte chunk beats
+   * - ``rga_enc_code.sv``
+     - Deflate code lengths and coded body size of one histogram set
    * - ``rga_enc_checker.sv``, ``rga_enc_ring_checker.sv``,
-       ``rga_enc_bind.sv``
+       ``rga_enc_code_checker.sv``, ``rga_enc_bind.sv``,
+       ``rga_enc_code_bind.sv``
      - Assertions
 
 Ports
@@ -209,6 +212,91 @@ LZ4 output averages about 8 bytes per beat while the ring drains 16 per
 cycle. The scan therefore stops only when ``rga_integ`` holds the output
 back.
 
+Deflate code construction
+-------------------------
+
+``rga_enc_code`` turns one histogram set of ``rga_lzc`` (the 4 KB stream of
+a page, or one 1 KB chunk) into the code lengths of its literal/length and
+distance alphabets, and adds up how many bits the symbols of the set take
+with those codes. It is built and tested on its own. It is not yet
+instantiated in ``rga_enc``, because the header writer and the Deflate
+serializer that would use its lengths do not exist yet.
+
+The codes are not Huffman codes. A sort of 286 symbols does not fit the
+budget, so we give every symbol its Shannon length and then shorten some
+of them until the code is complete. The result is never longer than 15
+bits and is within one bit per symbol of the entropy.
+
+The rule
+~~~~~~~~
+
+For one alphabet with counts f (end-of-block counts once, on top of the
+histogram) and T the sum of the counts:
+
+#. If fewer than two symbols have a nonzero count, the used symbol (or
+   symbol 0 when none is used) gets length 1, and so does the lowest other
+   symbol. Every other symbol gets 0. The code is complete, which zlib
+   requires of every alphabet but a lone length-1 code.
+#. Otherwise each used symbol gets its Shannon length s, the smallest
+   s >= 1 with f x 2^s >= T. With at most 4097 symbols in a set, s is at
+   most 13.
+#. The used symbols are ranked by (s, symbol number). Let C(l) be the
+   number of symbols with s <= l and U the number of used symbols.
+#. The fill walks the levels l = 1 to 15 with `a` open codes (a = 2 at
+   level 1) and P symbols placed so far. Level l takes
+   max(C(l) - P, 2a - (U - P)) symbols, then a becomes 2(a - taken) and P
+   grows by the number taken. Let F(l) be P after level l.
+#. The symbol of rank r gets the smallest level l with F(l) > r.
+
+The first term places the symbols whose Shannon length is l. The second
+one shortens the next symbols in rank order when the open codes would
+otherwise outnumber the symbols left to fill them. From then on every
+remaining symbol lands on the next level, so no length grows and the
+Kraft sum ends at exactly 1. For example, counts 5, 3 and 1 (T = 9) give
+Shannon lengths 1, 2 and 4. Level 1 takes one symbol, level 2 has two
+open codes and two symbols left, so it takes both, and the lengths are 1,
+2 and 2.
+
+For the code-length alphabet (19 symbols, 7 bits at most) every used
+count is first raised by T / 64 + 1 (T of the code-length symbols,
+truncated). That bounds the Shannon length at 7 bits whatever the
+distribution.
+
+Code lengths run-length code with 16, 17 and 18 as zlib does: a run of
+zeros of 11 or more takes 18s of at most 138, a rest of 3 to 10 one 17,
+and a shorter rest plain zeros. A run of a nonzero length is one plain
+length followed by 16s of at most 6 repeats, and a rest below 3 goes out
+plain. HLIT and HDIST cover up to the last nonzero length, at least 257
+and 1, and HCLEN covers up to the last nonzero code-length length in the
+RFC 1951 order, at least 4.
+
+Pipeline
+~~~~~~~~
+
+A set queue (ten entries, two pages of sets) takes the
+``lzc_enc_hist_done`` pulses. The unit has three stages:
+
+#. **Read.** The ceilings of T / 2^s for s = 1 to 15 are computed once per
+   set. Then the 79 words are read, one per cycle, and each of the four
+   counts is compared with the ceilings, so its Shannon length is a count
+   of the comparisons it fails. Counts and lengths go into one bank of a
+   158-word buffer RAM, and per-level symbol counts are kept in flops.
+   The page's histogram slot is released when its 4 KB set has been read.
+#. **Fill.** One level per cycle for both alphabets at once, 15 cycles,
+   which gives the first rank of each level and F(l).
+#. **Rank.** The buffer is read again, one word per cycle. A symbol's rank
+   is the first rank of its level plus the symbols of that level seen
+   before it, and its length is one plus the number of levels with
+   F(l) <= rank. Lengths leave four per cycle on ``code_top_lengths``.
+   Count x (length + extra bits) is summed into the body size, which
+   leaves on ``code_top_sizes`` after the last word.
+
+Read works on the next set while fill and rank finish the previous one.
+With sets queued back to back a set takes 98.8 cycles (``make
+test-enc-code``), so the five sets of a page take 494 cycles against the
+512 of a page. Nothing waits on a search, and no step divides: the
+ceilings are a shift and an add.
+
 Throughput and latency
 ----------------------
 
@@ -315,6 +403,38 @@ each chunk with the expected block and decodes it with the lz4 library.
      - 512.0 in, 512.0 out
      - 512
 
+``make test-enc-code`` runs ``dv/enc/tb_enc_code.sv``, which plays the
+compressor's histogram RAM and its page slots, announces a page only once
+the page two before it has been released, and resets the unit in the
+middle of a run. ``dv/enc/code_cases.py`` makes 110 sets: the five sets of
+every fourth corpus page and of six made-up pages (one byte repeated,
+random, two symbols, literals only, minimum-length matches, a skewed
+literal distribution) as tokenized by the encoder model, and 20 made-up
+histograms (geometric, flat, one symbol, only the last distance code).
+``dv/enc/code_check.py`` compares every length and body size with
+``dv/enc/deflate_model.py``, which implements the rule above. For every
+set that comes from tokens it then writes a raw Deflate block with the
+unit's lengths and the model's header and decodes it with
+``zlib.decompress(stream, -15)``. It also checks that the model's header
+and body sizes add up to the length of the written stream.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Result (seed 7)
+     - Measured
+     - Target
+   * - Sets checked against the model, two phases
+     - 110 and 110
+     - all
+   * - Streams decoded by zlib
+     - 90
+     - all
+   * - Cycles per set, back to back
+     - 98.8 (494 per page)
+     - 512 per page
+
 The back-to-back LZ4 phases use pages made only of minimum-length matches,
 which give the most sequences per beat, and pages with long literal runs.
 The whole target runs in about a minute on two cores, most of it the
@@ -349,6 +469,15 @@ not synthesized.
    * - ``rga_enc_size``
      - 943 ps
      - Literal prefix counts to the literal count add
+   * - ``rga_enc_code``
+     - 311.7 ps
+     - Level counts of the read stage (``make synth-unit-rga_enc_code``,
+       25,281 cells)
+
+``make synth-unit-rga_enc`` maps the whole unit to 52,183 cells with
+596 ps of slack at 2220 ps (RAMs excluded, before placement). The worst
+path is one multiply step of the mode rule. This figure does not include
+``rga_enc_code``, which is not instantiated yet.
 
 The two tight paths are set by fanout rather than logic depth, so they
 depend on how placement buffers them. If they fail after placement, the

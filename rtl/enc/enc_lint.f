@@ -1,5 +1,7 @@
 -f rtl/enc/enc.f
 -f rtl/common/common_sva.f
 rtl/enc/rga_enc_checker.sv
+rtl/enc/rga_enc_code_checker.sv
 rtl/enc/rga_enc_ring_checker.sv
 rtl/enc/rga_enc_bind.sv
+rtl/enc/rga_enc_code_bind.sv

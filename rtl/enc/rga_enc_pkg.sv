@@ -34,6 +34,26 @@ package rga_enc_pkg;
   localparam int unsigned CLASS_CALC_WIDTH = 7;
   localparam int unsigned CSR_WIDTH = 16;
 
+  // Deflate code construction
+  localparam int unsigned CODE_MAX_BITS = 15;
+  localparam int unsigned CODE_LEN_WIDTH = 4;
+  localparam int unsigned CODE_BITS_WIDTH = 17;
+
+  // Code lengths of four consecutive symbols of one histogram set
+  typedef struct packed {
+    logic page_select;
+    logic [rga_lzc_pkg::HIST_SET_WIDTH-1:0] set;
+    logic [rga_lzc_pkg::HIST_WORD_WIDTH-1:0] word;
+    logic [rga_lzc_pkg::HIST_WORD_COUNTS-1:0][CODE_LEN_WIDTH-1:0] lengths;
+  } code_word_t;
+
+  // Bits of a set's symbols and extra bits, end-of-block included
+  typedef struct packed {
+    logic page_select;
+    logic [rga_lzc_pkg::HIST_SET_WIDTH-1:0] set;
+    logic [CODE_BITS_WIDTH-1:0] body_bits;
+  } code_sizes_t;
+
   // Sent by rga_lzc with the transfer of beat 511 (lz_beat_t.last)
   typedef struct packed {logic zero_page;} lz_page_end_t;
 

@@ -1,0 +1,164 @@
+// rga_enc_code testbench: plays the compressor's histogram RAM and records
+// code lengths and sizes for code_check.py
+module tb_enc_code;
+  import rga_lzc_pkg::*;
+  import rga_enc_pkg::*;
+
+  localparam int unsigned MAX_SETS = 256;
+  localparam int unsigned WATCHDOG = 200000;
+  localparam int unsigned SET_ORDER[5] = '{1, 2, 3, 4, 0};
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = !clk;
+
+  logic done_valid;
+  hist_done_t done;
+  logic hist_read;
+  hist_addr_t hist_addr;
+  hist_counts_t hist_counts;
+  logic hist_release;
+  logic lengths_valid;
+  code_word_t lengths;
+  logic sizes_valid;
+  code_sizes_t sizes;
+
+  rga_enc_code dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .lzc_code_done_valid   (done_valid),
+      .lzc_code_done         (done),
+      .code_lzc_hist_read    (hist_read),
+      .code_lzc_hist_addr    (hist_addr),
+      .lzc_code_hist_counts  (hist_counts),
+      .code_lzc_hist_release (hist_release),
+      .code_top_lengths_valid(lengths_valid),
+      .code_top_lengths      (lengths),
+      .code_top_sizes_valid  (sizes_valid),
+      .code_top_sizes        (sizes)
+  );
+
+  // Histogram sets, 79 words each, and their totals
+  hist_counts_t set_words[MAX_SETS*HIST_WORDS];
+  logic [15:0] set_totals[MAX_SETS*2];
+  int set_total;
+  int dump;
+  int phase;
+  int gap_percent;
+  longint cycle;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Page slots of the histogram RAM: page p may be announced once page p - 2
+  // has been released
+  int issued;
+  int released;
+  int slot_set [2][5];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid <= 1'b0;
+      issued <= 0;
+      released <= 0;
+    end else begin
+      done_valid <= 1'b0;
+      if (hist_release) released <= released + 1;
+      if (issued < set_total && (issued / 5) < released + 2 && $urandom_range(
+              99
+          ) >= gap_percent) begin
+        done_valid <= 1'b1;
+        done.page_select <= 1'((issued / 5) % 2);
+        done.set <= HIST_SET_WIDTH'(SET_ORDER[issued%5]);
+        done.totals.litlen <= HIST_COUNT_WIDTH'(set_totals[2*issued]);
+        done.totals.distance <= HIST_COUNT_WIDTH'(set_totals[2*issued+1]);
+        slot_set[(issued/5)%2][SET_ORDER[issued%5]] <= issued;
+        issued <= issued + 1;
+      end
+    end
+  end
+
+  // Reads answer one cycle later
+  always @(posedge clk) begin
+    if (hist_read) begin
+      hist_counts <= set_words[slot_set[hist_addr.page_select][hist_addr.set]*HIST_WORDS+
+          int'(hist_addr.word)];
+    end
+  end
+
+  // Outputs arrive in set order
+  int lengths_seen;
+  int sizes_seen;
+  longint first_done_cycle;
+  longint last_sizes_cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lengths_seen <= 0;
+      sizes_seen   <= 0;
+    end else begin
+      if (done_valid && issued == 1) first_done_cycle = cycle;
+      if (lengths_valid) begin
+        $fwrite(dump, "L %0d %0d %0d %0d %0d %0d %0d %0d\n", phase, sizes_seen, lengths.set,
+                lengths.word, lengths.lengths[0], lengths.lengths[1], lengths.lengths[2],
+                lengths.lengths[3]);
+        lengths_seen <= lengths_seen + 1;
+      end
+      if (sizes_valid) begin
+        $fwrite(dump, "S %0d %0d %0d %0d\n", phase, sizes_seen, sizes.set, sizes.body_bits);
+        sizes_seen <= sizes_seen + 1;
+        last_sizes_cycle = cycle;
+      end
+    end
+  end
+
+  task automatic run_phase(input int next_phase, input int gaps, input string name);
+    longint start;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    phase = next_phase;
+    gap_percent = gaps;
+    rst_n = 1'b1;
+    start = cycle;
+    while (sizes_seen < set_total) begin
+      @(posedge clk);
+      if (cycle - start > WATCHDOG) $fatal(1, "tb_enc_code: watchdog in phase %s", name);
+    end
+    repeat (4) @(posedge clk);
+    if (released != set_total / 5) begin
+      $fatal(1, "tb_enc_code: %0d releases for %0d pages", released, set_total / 5);
+    end
+    $fwrite(dump, "T %0d %0d %0d %0d\n", phase, set_total, first_done_cycle, last_sizes_cycle);
+    $display("tb_enc_code: phase %s: %0d sets in %0d cycles", name, set_total,
+             last_sizes_cycle - first_done_cycle + 1);
+  endtask
+
+  initial begin
+    string dir;
+    if (!$value$plusargs("dir=%s", dir)) $fatal(1, "tb_enc_code: needs +dir=");
+    void'($fscanf($fopen({dir, "/code_count"}, "r"), "%d", set_total));
+    if (set_total > MAX_SETS || set_total % 5 != 0) $fatal(1, "tb_enc_code: bad set count");
+    $readmemh({dir, "/code_sets.hex"}, set_words, 0, set_total * HIST_WORDS - 1);
+    $readmemh({dir, "/code_totals.hex"}, set_totals, 0, set_total * 2 - 1);
+    dump = $fopen({dir, "/code_out.log"}, "w");
+    cycle = 0;
+    gap_percent = 0;
+
+    // Reset in the middle of a run, with sets queued and in every stage
+    phase = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (700) @(posedge clk);
+
+    // Back to back for the rate, then with random gaps
+    run_phase(1, 0, "back-to-back");
+    run_phase(2, 60, "gaps");
+
+    $fwrite(dump, "E\n");
+    $fclose(dump);
+    $display("tb_enc_code: simulation finished");
+    $finish;
+  end
+
+endmodule
