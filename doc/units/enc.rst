@@ -242,7 +242,7 @@ histogram) and T the sum of the counts:
    most 13.
 #. The used symbols are ranked by (s, symbol number). Let C(l) be the
    number of symbols with s <= l and U the number of used symbols.
-#. The fill walks the levels l = 1 to 15 with `a` open codes (a = 2 at
+#. The fill walks the levels l = 1 to 15 with a open codes (a = 2 at
    level 1) and P symbols placed so far. Level l takes
    max(C(l) - P, 2a - (U - P)) symbols, then a becomes 2(a - taken) and P
    grows by the number taken. Let F(l) be P after level l.
@@ -292,9 +292,10 @@ A set queue (ten entries, two pages of sets) takes the
    leaves on ``code_top_sizes`` after the last word.
 
 Read works on the next set while fill and rank finish the previous one.
-With sets queued back to back a set takes 98.8 cycles (``make
-test-enc-code``), so the five sets of a page take 494 cycles against the
-512 of a page. Nothing waits on a search, and no step divides: the
+With sets queued back to back a set takes 99.8 cycles (``make
+test-enc-code``), so the five sets of a page take 499 cycles against the
+512 of a page. The next set's fill starts as soon as the last word has
+been ranked, while its products are still being summed. Nothing waits on a search, and no step divides: the
 ceilings are a shift and an add.
 
 Throughput and latency
@@ -432,7 +433,7 @@ and body sizes add up to the length of the written stream.
      - 90
      - all
    * - Cycles per set, back to back
-     - 98.8 (494 per page)
+     - 99.8 (499 per page)
      - 512 per page
 
 The back-to-back LZ4 phases use pages made only of minimum-length matches,
