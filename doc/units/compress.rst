@@ -238,6 +238,17 @@ the last stripe, that each commit comes after the completion of its last
 stripe, that each lane commits in stream order and that no stripe is
 written outside a committed slab.
 
+Candidate sizes are taken from the encoder itself. The testbench watches
+the select handshake of every lane's ``rga_enc`` (``top_select_valid`` and
+``top_select_ready``) through hierarchical references and logs the page,
+the zero flag, the LZ4-4K size, the four LZ4-1K sizes and the register
+values that the rule sees. For every stored page without poisoned lines the
+checker applies the mode rule of ``dv/enc/enc_model.py`` to those sizes and
+compares mode, segments, class and chunk lengths with the committed entry.
+The chosen chunk lengths are then checked against the stored chunks by the
+decode. The same references can serve the top-level testbench. There are
+no Deflate candidates yet, so only the LZ4 and raw branches are exercised.
+
 .. list-table:: Results (seed 7)
    :header-rows: 1
    :widths: 50 25 25
@@ -247,6 +258,9 @@ written outside a committed slab.
      - Target
    * - Pages checked, stripes decoded
      - 46, 1662
+     - all
+   * - Stored pages whose mode was checked against the rule
+     - 40
      - all
    * - Cycles per page taken in, per lane
      - 511.5

@@ -303,12 +303,11 @@ same, before shaping                1.078      none
 worst excess over ceil(E/32)        4          4
 =================================== ========== ==========
 
-``make synth-unit-rga_lzc`` maps the unit to 296,879 cells with 315.8 ps
-of slack at 2220 ps, RAMs excluded. The worst path is in the 4 KB parser.
-The histogram RAM paths have at least 761 ps of slack. Moving the
-histogram counters from flops into RAM took the unit from about 425,000
-cells. That figure was measured before the per-set totals were added to
-the histogram close, which adds four 13-bit counters per stream.
+``make synth-unit-rga_lzc`` maps the unit to 298,301 cells with 366.4 ps
+of slack at 2220 ps, RAMs excluded and before placement. The worst path
+is in the 4 KB parser, and the histogram RAM paths have at least 753 ps of
+slack. With the histogram counters in flops the unit was about 425,000
+cells.
 
 Pages are taken in at one beat per cycle. The output side falls behind
 by 33 cycles in total over the run, while the output buffer fills far

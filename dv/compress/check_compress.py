@@ -3,6 +3,7 @@
 withdrawn once, stored slabs decoded back to the page with lz4, crc32c and
 reedsolo, commits after the last write done and in page order per lane."""
 import argparse
+import os
 import sys
 
 import crc32c
@@ -10,6 +11,9 @@ import lz4.block
 import reedsolo
 
 import compress_cases as cases
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "enc"))
+from enc_model import choose_mode  # noqa: E402
 
 STRIPE = 80
 CODEWORD = 64
@@ -149,6 +153,7 @@ def check(args):
     grants = {}
     commits = {}
     withdraws = {}
+    candidates = {}
     writes = {}
     dones = {}
     for fields in events:
@@ -172,9 +177,17 @@ def check(args):
                 (cycle, int(fields[3]), unpack_entry(int(fields[4], 16))))
         elif kind == "X":
             withdraws.setdefault(int(fields[2]), []).append((cycle, int(fields[3])))
+        elif kind == "K":
+            values = [int(value) for value in fields[2:]]
+            candidates.setdefault(values[1], []).append({
+                "lane": values[0], "zero": values[2], "size_4k": values[3],
+                "sizes_1k": values[4:8], "csr": {"mu_blk": values[8], "mu_huff": values[9],
+                                                  "phi": values[10], "seg_log2": values[11],
+                                                  "deflate_enable": values[12]}})
 
     used = set()
     modes = {}
+    rule_checked = 0
     for entry in checked:
         page = entry["page"]
         name = "page %d" % page
@@ -216,6 +229,19 @@ def check(args):
         elif fields["mode"] not in (MODE_RAW, MODE_LZ4_4K, MODE_LZ4_1K) or fields["poison"]:
             report.fail("%s: mode %d" % (name, fields["mode"]))
             continue
+        else:
+            seen = candidates.get(page, [])
+            if len(seen) != 1:
+                report.fail("%s: %d candidate records, expected one" % (name, len(seen)))
+                continue
+            record = seen[0]
+            expected = choose_mode(record["zero"], record["size_4k"], record["sizes_1k"],
+                                   record["csr"])
+            got = (fields["mode"], fields["seg_log2"], fields["class"], fields["chunk_len"])
+            if record["zero"] or tuple(expected[:3]) != got[:3] or list(expected[3]) != list(got[3]):
+                report.fail("%s: mode rule on candidates %r gives %r, entry has %r" % (
+                    name, record, expected, got))
+            rule_checked += 1
         grant = grants.get(page, [None])[0]
         if grant is None or grant[0] != 1 or (grant[1], grant[2], grant[3]) != (
                 fields["sub"], fields["start"], fields["class"]):
@@ -279,6 +305,7 @@ def check(args):
                                                     len(done) - half, RATE_TARGET))
 
     print("modes: " + ", ".join("%s %d" % item for item in sorted(modes.items())))
+    print("mode rule checked on the candidate sizes of %d stored pages" % rule_checked)
     print("pages checked: %d, stripes decoded: %d" % (len(checked), len(used)))
     if report.errors:
         print("FAIL: %d errors" % len(report.errors))
