@@ -62,7 +62,11 @@ bind rga_integ_rd rga_integ_rd_checker rd_checker (
     .ecc_take(ecc_take),
     .check_pass(check_pass),
     .ecc_room_q(ecc_room_q),
-    .ecc_fifo_count(ecc_fifo_count)
+    .ecc_fifo_count(ecc_fifo_count),
+    .check_out_valid(check_out_valid),
+    .second_take(second_take),
+    .first_seg_end(first_seg_end),
+    .first_has_data(first_data != '0)
 );
 
 bind rga_integ_rsdec rga_integ_rsdec_checker rsdec_checker (

@@ -45,6 +45,7 @@ package rga_integ_pkg;
   localparam int unsigned RD_VERDICT_DEPTH = 8;
   localparam int unsigned RD_PACK_BYTES = DEC_BUS_BYTES + STRIPE_BYTES;
   localparam int unsigned RD_PACK_FILL_WIDTH = 8;
+  localparam int unsigned RD_SPLIT_DEPTH = 2;
   localparam int unsigned SEG_INDEX_WIDTH = 2;
 
   typedef logic [SEG_INDEX_WIDTH-1:0] seg_index_t;
@@ -121,16 +122,23 @@ package rga_integ_pkg;
     chunk_len_t chunk_rest;
   } rd_job_prep_t;
 
-  // Data part of one piece on its way to the decoder packer
+  // Data part of one unit piece, still at its stripe lanes
   typedef struct packed {
-    stripe_data_t data;
     logic [STRIPE_LANE_WIDTH-1:0] lo;
     logic [STRIPE_LANE_WIDTH-1:0] count;
     seg_index_t seg;
     logic seg_end;
     logic chunk_end;
+  } rd_part_t;
+
+  // One splitter cycle for the decoder packer: the current unit's bytes in
+  // the stripe, then the start of the next unit when the current one ends
+  typedef struct packed {
+    stripe_data_t data;
+    rd_part_t first;
+    rd_part_t second;
     rd_route_t route;
-  } rd_piece_t;
+  } rd_split_t;
 
   // RS decoder
   localparam int unsigned RS_SYMBOLS = CODEWORD_DATA_BYTES + CODEWORD_CHECK_BYTES;

@@ -1,9 +1,10 @@
 // Read-side integrity for one subchannel. Stripes of a job go through a small
-// beat FIFO, and the splitter takes one unit (a segment and its stored CRC)
-// per cycle, handing the lane range to the CRC check and the data bytes to
-// the decoder packer. Verdicts wait until the decoder has all of their
-// segment's bytes, and every failing segment raises one ECC-fetch request
-// that names the segment's stored bytes and the job's slab.
+// beat FIFO, and the splitter takes a whole stripe a cycle: the rest of the
+// current unit (a segment and its stored CRC) and, when that ends, the start
+// of the next one. Two CRC checks take units in turn, so a stripe that holds
+// parts of two units costs no extra cycle. Verdicts wait until the decoder
+// has all of their segment's bytes, and every failing segment raises one
+// ECC-fetch request that names the segment's stored bytes and the job's slab.
 module rga_integ_rd
   import rga_pkg::*;
   import rga_integ_pkg::*;
@@ -64,8 +65,15 @@ module rga_integ_rd
   rd_job_prep_t job_in;
   rd_job_prep_t job;
   chunk_len_t job_in_offset;
-  chunk_len_t job_first_data;
   logic [1:0] job_fifo_count;
+
+  // First units of a popped job
+  logic [CHUNK_LEN_WIDTH:0] job_seg_twice;
+  logic job_over_one;
+  logic job_over_two;
+  chunk_len_t job_first_data;
+  chunk_len_t job_next_data;
+  chunk_len_t job_chunk_left;
 
   // Job state
   rd_phase_e phase_q;
@@ -73,16 +81,18 @@ module rga_integ_rd
   rd_route_t route_q;
   stripe_addr_t first_stripe_q;
   rd_slab_t slab_q;
-  logic [SEG_LOG2_WIDTH-1:0] seg_log2_q;
+  seg_index_t last_seg_q;
   seg_index_t seg_q;
   chunk_len_t seg_size_q;
-  chunk_len_t chunk_left_q;
+  chunk_len_t unit_left_q;
   chunk_len_t unit_data_left_q;
-  logic [2:0] unit_crc_left_q;
+  chunk_len_t next_data_q;
+  chunk_len_t chunk_left_q;
   logic unit_open_q;
-  logic [STRIPE_LANE_WIDTH-1:0] lane_q;
+  logic engine_q;
+  stripe_lane_t lane_q;
   chunk_len_t skip_left_q;
-  stripe_addr_t beat_index_q;
+  stripe_addr_t beat_stripe_q;
   stripe_addr_t seg_stripe_q;
   stripe_lane_t seg_lane_q;
   chunk_len_t seg_bytes_q;
@@ -91,21 +101,37 @@ module rga_integ_rd
   logic next_parity_q;
 
   // Splitter decode
-  logic [STRIPE_LANE_WIDTH-1:0] lane_avail;
-  chunk_len_t unit_left;
-  logic [STRIPE_LANE_WIDTH-1:0] piece_count;
-  logic [STRIPE_LANE_WIDTH-1:0] piece_data_count;
-  logic [STRIPE_LANE_WIDTH-1:0] skip_count;
-  logic [STRIPE_LANE_WIDTH-1:0] lane_end;
+  stripe_lane_t lane_avail;
   logic piece_unit_end;
+  stripe_lane_t first_count;
+  stripe_lane_t first_data;
+  stripe_lane_t first_end_lane;
+  stripe_lane_t rest_lanes;
+  logic first_seg_end;
   logic piece_job_end;
-  logic piece_seg_end;
+  chunk_len_t next_left;
+  logic second_take;
+  stripe_lane_t second_data;
+  logic second_seg_end;
+  logic next_over;
+  chunk_len_t advance_next_data;
+  chunk_len_t advance_chunk_left;
+  stripe_lane_t skip_count;
   logic unit_room;
   logic piece_fire;
-  chunk_len_t next_unit_data;
   unit_meta_t piece_meta;
-  rd_piece_t pack_piece;
-  logic pack_ready;
+  rd_split_t split;
+  logic split_ready;
+
+  // CRC checks, taking units in turn
+  logic [1:0] check_in_valid;
+  stripe_lane_t [1:0] check_in_lo;
+  stripe_lane_t [1:0] check_in_hi;
+  logic [1:0] check_in_first;
+  logic [1:0] check_in_last;
+  logic [1:0] check_out_valid;
+  logic [1:0] check_out_pass;
+  unit_meta_t [1:0] check_out_meta;
 
   // Reports
   logic [REPORT_COUNT_WIDTH-1:0] jobs_open_q;
@@ -142,10 +168,6 @@ module rga_integ_rd
   chunk_len_t out_done_q;
   logic out_parity_q;
 
-  function automatic chunk_len_t min_len(input chunk_len_t left, input chunk_len_t right);
-    return (left < right) ? left : right;
-  endfunction
-
   // Neither queue takes a transfer in reset or in the cycle it ends
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,7 +195,7 @@ module rga_integ_rd
       .fifo_count(beat_fifo_count)
   );
 
-  // Segment size and the bytes ahead of the first segment, before queueing
+  // Segment size and the bytes from the first segment on, before queueing
   assign job_in.job = chan_integ_job;
   assign job_in.slab = chan_integ_slab;
   assign job_in.seg_size = (chan_integ_job.chunk_len +
@@ -209,37 +231,58 @@ module rga_integ_rd
   end
 
   // Job start, straight after the previous job's last beat when one waits
-  assign job_done = ((phase_q == RD_UNIT) && piece_fire && piece_job_end && beat_pop && beat.last) ||
+  assign job_done = ((phase_q == RD_UNIT) && piece_fire && piece_job_end && beat.last) ||
       ((phase_q == RD_DRAIN) && beat_valid && beat.last);
   assign job_pop = ((phase_q == RD_IDLE) || job_done) && job_valid &&
       (jobs_open_q != REPORT_COUNT_WIDTH'(RD_REPORT_DEPTH));
-  assign job_first_data = min_len(job.seg_size, job.chunk_rest);
 
-  // Piece of the current unit in the head beat
+  // The first two segments' data counts, from one compare each
+  assign job_seg_twice = {job.seg_size, 1'b0};
+  assign job_over_one = (job.chunk_rest > job.seg_size);
+  assign job_over_two = ({1'b0, job.chunk_rest} > job_seg_twice);
+  assign job_first_data = job_over_one ? job.seg_size : job.chunk_rest;
+  assign job_next_data = job_over_two ? job.seg_size :
+      (job_over_one ? job.chunk_rest - job.seg_size : '0);
+  assign job_chunk_left = job_over_two ? CHUNK_LEN_WIDTH'({1'b0, job.chunk_rest} - job_seg_twice) :
+      '0;
+
+  // Rest of the current unit in the head beat
   assign lane_avail = STRIPE_LANE_WIDTH'(STRIPE_BYTES) - lane_q;
-  assign unit_left = unit_data_left_q + CHUNK_LEN_WIDTH'(unit_crc_left_q);
-  assign piece_count = (CHUNK_LEN_WIDTH'(lane_avail) < unit_left) ?
-      lane_avail : STRIPE_LANE_WIDTH'(unit_left);
-  assign piece_data_count = (CHUNK_LEN_WIDTH'(piece_count) < unit_data_left_q) ?
-      piece_count : STRIPE_LANE_WIDTH'(unit_data_left_q);
-  assign skip_count = (CHUNK_LEN_WIDTH'(lane_avail) < skip_left_q) ?
-      lane_avail : STRIPE_LANE_WIDTH'(skip_left_q);
-  assign lane_end = lane_q + piece_count;
-  assign piece_unit_end = (CHUNK_LEN_WIDTH'(piece_count) == unit_left);
-  assign piece_job_end = piece_unit_end && (seg_q == ((2'd1 << seg_log2_q) - 2'd1));
-  assign piece_seg_end = (piece_data_count != '0) &&
-      (CHUNK_LEN_WIDTH'(piece_data_count) == unit_data_left_q);
+  assign piece_unit_end = (unit_left_q <= CHUNK_LEN_WIDTH'(lane_avail));
+  assign first_count = piece_unit_end ? STRIPE_LANE_WIDTH'(unit_left_q) : lane_avail;
+  assign first_data = (CHUNK_LEN_WIDTH'(first_count) < unit_data_left_q) ? first_count :
+      STRIPE_LANE_WIDTH'(unit_data_left_q);
+  assign first_end_lane = lane_q + first_count;
+  assign rest_lanes = lane_avail - first_count;
+  assign first_seg_end = (first_data != '0) && (CHUNK_LEN_WIDTH'(first_data) == unit_data_left_q);
+  assign piece_job_end = piece_unit_end && (seg_q == last_seg_q);
+
+  // Start of the next unit, taken only when it runs past this stripe, so
+  // that at most one unit ends a cycle
+  assign next_left = next_data_q + CHUNK_LEN_WIDTH'(CRC_BYTES);
+  assign second_take = piece_unit_end && !piece_job_end && (rest_lanes != '0) &&
+      (next_left > CHUNK_LEN_WIDTH'(rest_lanes));
+  assign second_data = (CHUNK_LEN_WIDTH'(rest_lanes) < next_data_q) ? rest_lanes :
+      STRIPE_LANE_WIDTH'(next_data_q);
+  assign second_seg_end = (next_data_q != '0) && (next_data_q <= CHUNK_LEN_WIDTH'(rest_lanes));
+
+  // Segment after the next one
+  assign next_over = (chunk_left_q > seg_size_q);
+  assign advance_next_data = next_over ? seg_size_q : chunk_left_q;
+  assign advance_chunk_left = next_over ? chunk_left_q - seg_size_q : '0;
+
+  assign skip_count = (CHUNK_LEN_WIDTH'(lane_avail) < skip_left_q) ? lane_avail :
+      STRIPE_LANE_WIDTH'(skip_left_q);
   assign unit_room = !piece_unit_end ||
       ((units_open_q != VERDICT_COUNT_WIDTH'(RD_VERDICT_DEPTH)) && (ecc_room_q != '0));
-  assign piece_fire = (phase_q == RD_UNIT) && beat_valid && pack_ready && unit_room;
-  assign next_unit_data = min_len(seg_size_q, chunk_left_q);
+  assign piece_fire = (phase_q == RD_UNIT) && beat_valid && split_ready && unit_room;
 
   always_comb begin
     unique case (phase_q)
       RD_SKIP: beat_pop = beat_valid && (lane_q + skip_count == STRIPE_LANE_WIDTH'(STRIPE_BYTES));
       RD_UNIT:
-      beat_pop = piece_fire && ((lane_end == STRIPE_LANE_WIDTH'(STRIPE_BYTES)) ||
-                                         (piece_job_end && beat.last));
+      beat_pop = piece_fire && (!piece_unit_end || second_take || piece_job_end ||
+                                (rest_lanes == '0));
       RD_DRAIN: beat_pop = beat_valid;
       default: beat_pop = 1'b0;
     endcase
@@ -248,16 +291,18 @@ module rga_integ_rd
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q          <= RD_IDLE;
+      last_seg_q       <= '0;
       seg_q            <= '0;
-      seg_log2_q       <= '0;
       seg_size_q       <= '0;
-      chunk_left_q     <= '0;
+      unit_left_q      <= '0;
       unit_data_left_q <= '0;
-      unit_crc_left_q  <= '0;
+      next_data_q      <= '0;
+      chunk_left_q     <= '0;
       unit_open_q      <= 1'b0;
+      engine_q         <= 1'b0;
       lane_q           <= '0;
       skip_left_q      <= '0;
-      beat_index_q     <= '0;
+      beat_stripe_q    <= '0;
       seg_stripe_q     <= '0;
       seg_lane_q       <= '0;
       seg_bytes_q      <= '0;
@@ -266,7 +311,7 @@ module rga_integ_rd
       next_parity_q    <= 1'b0;
     end else begin
       if (beat_pop) begin
-        beat_index_q <= beat_index_q + 1'b1;
+        beat_stripe_q <= beat_stripe_q + 1'b1;
       end
       unique case (phase_q)
         RD_IDLE: ;
@@ -281,26 +326,40 @@ module rga_integ_rd
         end
         RD_UNIT: begin
           if (piece_fire) begin
-            lane_q <= (lane_end == STRIPE_LANE_WIDTH'(STRIPE_BYTES)) ? '0 : lane_end;
-            data_done_q <= data_done_q + CHUNK_LEN_WIDTH'(piece_data_count);
-            if (!unit_open_q) begin
-              seg_stripe_q <= first_stripe_q + beat_index_q;
-              seg_lane_q   <= lane_q;
-              seg_bytes_q  <= unit_left;
-            end
-            if (piece_job_end) begin
+            data_done_q <= data_done_q + CHUNK_LEN_WIDTH'(first_data) +
+                (second_take ? CHUNK_LEN_WIDTH'(second_data) : '0);
+            if (!piece_unit_end) begin
+              unit_left_q      <= unit_left_q - CHUNK_LEN_WIDTH'(first_count);
+              unit_data_left_q <= unit_data_left_q - CHUNK_LEN_WIDTH'(first_data);
+              lane_q           <= '0;
+              unit_open_q      <= 1'b1;
+              if (!unit_open_q) begin
+                seg_stripe_q <= beat_stripe_q;
+                seg_lane_q   <= lane_q;
+                seg_bytes_q  <= unit_left_q;
+              end
+            end else if (piece_job_end) begin
               unit_open_q <= 1'b0;
-              phase_q <= (beat_pop && beat.last) ? RD_IDLE : RD_DRAIN;
-            end else if (piece_unit_end) begin
-              seg_q            <= seg_q + 1'b1;
-              unit_data_left_q <= next_unit_data;
-              chunk_left_q     <= chunk_left_q - next_unit_data;
-              unit_crc_left_q  <= 3'(CRC_BYTES);
-              unit_open_q      <= 1'b0;
+              phase_q     <= beat.last ? RD_IDLE : RD_DRAIN;
             end else begin
-              unit_open_q <= 1'b1;
-              unit_data_left_q <= unit_data_left_q - CHUNK_LEN_WIDTH'(piece_data_count);
-              unit_crc_left_q <= unit_crc_left_q - 3'(piece_count - piece_data_count);
+              seg_q        <= seg_q + 1'b1;
+              engine_q     <= !engine_q;
+              next_data_q  <= advance_next_data;
+              chunk_left_q <= advance_chunk_left;
+              if (second_take) begin
+                unit_left_q      <= next_left - CHUNK_LEN_WIDTH'(rest_lanes);
+                unit_data_left_q <= next_data_q - CHUNK_LEN_WIDTH'(second_data);
+                lane_q           <= '0;
+                unit_open_q      <= 1'b1;
+                seg_stripe_q     <= beat_stripe_q;
+                seg_lane_q       <= first_end_lane;
+                seg_bytes_q      <= next_left;
+              end else begin
+                unit_left_q      <= next_left;
+                unit_data_left_q <= next_data_q;
+                lane_q           <= (rest_lanes == '0) ? '0 : first_end_lane;
+                unit_open_q      <= 1'b0;
+              end
             end
           end
         end
@@ -312,16 +371,17 @@ module rga_integ_rd
         default: phase_q <= RD_IDLE;
       endcase
       if (job_pop) begin
-        seg_log2_q       <= job.job.seg_log2;
+        last_seg_q       <= SEG_INDEX_WIDTH'((3'd1 << job.job.seg_log2) - 3'd1);
         seg_q            <= job.job.seg_first[SEG_INDEX_WIDTH-1:0];
         seg_size_q       <= job.seg_size;
         lane_q           <= job.job.first_offset;
         skip_left_q      <= job.job.skip_bytes;
+        unit_left_q      <= job_first_data + CHUNK_LEN_WIDTH'(CRC_BYTES);
         unit_data_left_q <= job_first_data;
-        chunk_left_q     <= job.chunk_rest - job_first_data;
-        unit_crc_left_q  <= 3'(CRC_BYTES);
+        next_data_q      <= job_next_data;
+        chunk_left_q     <= job_chunk_left;
         unit_open_q      <= 1'b0;
-        beat_index_q     <= '0;
+        beat_stripe_q    <= job.job.first_stripe;
         data_done_q      <= '0;
         job_parity_q     <= next_parity_q;
         next_parity_q    <= !next_parity_q;
@@ -341,51 +401,83 @@ module rga_integ_rd
     end
   end
 
-  // Piece fan-out
+  // Unit bookkeeping, for the unit that may end this cycle
   assign piece_meta.kind = kind_q;
   assign piece_meta.tag = route_q.tag;
   assign piece_meta.seg = seg_q;
-  assign piece_meta.seg_stripe = unit_open_q ? seg_stripe_q : first_stripe_q + beat_index_q;
+  assign piece_meta.seg_stripe = unit_open_q ? seg_stripe_q : beat_stripe_q;
   assign piece_meta.seg_lane = unit_open_q ? seg_lane_q : lane_q;
-  assign piece_meta.seg_bytes = unit_open_q ? seg_bytes_q : unit_left;
+  assign piece_meta.seg_bytes = unit_open_q ? seg_bytes_q : unit_left_q;
   assign piece_meta.first_stripe = first_stripe_q;
   assign piece_meta.slab = slab_q;
-  assign piece_meta.data_end = data_done_q + CHUNK_LEN_WIDTH'(piece_data_count);
+  assign piece_meta.data_end = data_done_q + CHUNK_LEN_WIDTH'(first_data);
   assign piece_meta.job_parity = job_parity_q;
   assign piece_meta.job_last = piece_job_end;
   assign piece_meta.route = route_q;
 
-  rga_integ_crc_check #(
-      .meta_t(unit_meta_t)
-  ) check (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(piece_fire),
-      .in_data(beat.data),
-      .in_lo(lane_q),
-      .in_hi(lane_end),
-      .in_first(!unit_open_q),
-      .in_last(piece_unit_end),
-      .in_meta(piece_meta),
-      .out_valid(check_valid),
-      .out_pass(check_pass),
-      .out_meta(check_meta)
-  );
+  // The current unit goes to check engine_q and the next one to the other
+  always_comb begin
+    for (int index = 0; index < 2; index++) begin
+      if (engine_q == 1'(index)) begin
+        check_in_valid[index] = piece_fire;
+        check_in_lo[index]    = lane_q;
+        check_in_hi[index]    = first_end_lane;
+        check_in_first[index] = !unit_open_q;
+        check_in_last[index]  = piece_unit_end;
+      end else begin
+        check_in_valid[index] = piece_fire && second_take;
+        check_in_lo[index]    = first_end_lane;
+        check_in_hi[index]    = STRIPE_LANE_WIDTH'(STRIPE_BYTES);
+        check_in_first[index] = 1'b1;
+        check_in_last[index]  = 1'b0;
+      end
+    end
+  end
 
-  assign pack_piece.data = beat.data;
-  assign pack_piece.lo = lane_q;
-  assign pack_piece.count = piece_data_count;
-  assign pack_piece.seg = seg_q;
-  assign pack_piece.seg_end = piece_seg_end;
-  assign pack_piece.chunk_end = piece_seg_end && (chunk_left_q == '0);
-  assign pack_piece.route = route_q;
+  for (genvar index = 0; index < 2; index++) begin : g_check
+    rga_integ_crc_check #(
+        .meta_t(unit_meta_t)
+    ) check (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(check_in_valid[index]),
+        .in_data(beat.data),
+        .in_lo(check_in_lo[index]),
+        .in_hi(check_in_hi[index]),
+        .in_first(check_in_first[index]),
+        .in_last(check_in_last[index]),
+        .in_meta(piece_meta),
+        .out_valid(check_out_valid[index]),
+        .out_pass(check_out_pass[index]),
+        .out_meta(check_out_meta[index])
+    );
+  end
+
+  // Both checks have one latency and only one unit ends a cycle
+  assign check_valid = check_out_valid[0] || check_out_valid[1];
+  assign check_pass = check_out_valid[0] ? check_out_pass[0] : check_out_pass[1];
+  assign check_meta = check_out_valid[0] ? check_out_meta[0] : check_out_meta[1];
+
+  // Data parts for the decoder packer
+  assign split.data = beat.data;
+  assign split.first.lo = lane_q;
+  assign split.first.count = first_data;
+  assign split.first.seg = seg_q;
+  assign split.first.seg_end = first_seg_end;
+  assign split.first.chunk_end = first_seg_end && (next_data_q == '0);
+  assign split.second.lo = first_end_lane;
+  assign split.second.count = second_take ? second_data : '0;
+  assign split.second.seg = seg_q + 1'b1;
+  assign split.second.seg_end = second_seg_end;
+  assign split.second.chunk_end = second_seg_end && (chunk_left_q == '0);
+  assign split.route = route_q;
 
   rga_integ_rd_pack pack (
       .clk(clk),
       .rst_n(rst_n),
-      .split_pack_valid(piece_fire && (piece_data_count != '0)),
-      .split_pack_ready(pack_ready),
-      .split_pack_piece(pack_piece),
+      .split_pack_valid(piece_fire && ((first_data != '0) || (second_take && (second_data != '0)))),
+      .split_pack_ready(split_ready),
+      .split_pack_split(split),
       .pack_dec_valid(integ_dec_beat_valid),
       .pack_dec_ready(integ_dec_beat_ready),
       .pack_dec_beat(integ_dec_beat),

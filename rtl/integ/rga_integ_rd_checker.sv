@@ -31,7 +31,11 @@ module rga_integ_rd_checker
     input logic               ecc_take,
     input logic               check_pass,
     input logic         [3:0] ecc_room_q,
-    input logic         [3:0] ecc_fifo_count
+    input logic         [3:0] ecc_fifo_count,
+    input logic         [1:0] check_out_valid,
+    input logic               second_take,
+    input logic               first_seg_end,
+    input logic               first_has_data
 );
 
   localparam int unsigned CHECK_WIDTH = 4;
@@ -80,6 +84,14 @@ module rga_integ_rd_checker
   job_not_short_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       unit_phase && beat_pop && beat.last |-> piece_job_end);
+
+  // Units alternate between the two checks and end one a cycle
+  one_unit_end_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(&check_out_valid));
+
+  second_after_end_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      second_take |-> !first_has_data || first_seg_end);
 
   // Outputs hold until taken
   dec_stable_a :

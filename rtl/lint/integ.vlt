@@ -10,3 +10,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/integ/rga_integ_*_checker.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/integ/rga_integ_wr.sv" -match "*enc_integ_c*"
 // The decoder carries one struct down its pipeline, and the evaluator stage no longer needs the syndromes
 lint_off -rule UNUSEDSIGNAL -file "*rtl/integ/rga_integ_rsdec.sv" -match "*carry_s9*"
+// The split FIFO's count is not needed because its ready alone gates the splitter
+lint_off -rule PINCONNECTEMPTY -file "*rtl/integ/rga_integ_rd_pack.sv" -match "*fifo_count*"
