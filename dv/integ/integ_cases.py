@@ -531,6 +531,205 @@ def check_rsdec(folder, cases):
     return errors
 
 
+# ---------------------------------------------------------------- segment correction
+FIX_SHAPES = ["clean", "soft", "device", "device", "device_named", "check_device", "misnamed",
+              "two_devices", "soft_over"]
+
+
+def fix_segment(rng, length, nseg):
+    """A page's segment with its stored bytes and the codewords that hold it."""
+    chunk = bytes(rng.getrandbits(8) for _ in range(length))
+    prefix = rng.randrange(0, 200)
+    chunks = [bytes(rng.getrandbits(8) for _ in range(prefix)), chunk] if prefix else [chunk]
+    expanded, stripes, data, _ = ref.slab(chunks, nseg)
+    seg = rng.randrange(nseg)
+    start = chunk_starts(chunks, nseg)[-1]
+    for a, b in ref.segments(length, nseg)[:seg]:
+        start += b - a + 4
+    a, b = ref.segments(length, nseg)[seg]
+    stored = b - a + 4
+    first, last = start // 64, (start + stored - 1) // 64
+    region = b"".join(stripes[:data])
+    checks = b"".join(stripes[data:])
+    words = [bytearray(region[64 * j:64 * j + 64] + checks[16 * j:16 * j + 16])
+             for j in range(first, last + 1)]
+    return dict(first=first, lane=start % 64, stored=stored, words=words)
+
+
+def fix_case(rng, shape):
+    length = rng.choice([1, 20, 40, 56, 60, 100, 250, 700, 1024, rng.randint(1, 1024), 4000])
+    nseg = 4 if length > 1024 else (rng.choice([1, 2, 4]) if length > 8 else 1)
+    case = fix_segment(rng, length, nseg)
+    clean = [bytes(w) for w in case["words"]]
+    groups = [(case["first"] + k) % 5 for k in range(len(clean))]
+    device, named, erase = rng.randrange(10), 0, 0
+    if shape == "check_device":
+        # A device that holds the check bytes of one of the segment's codewords
+        device = 2 * rng.choice(groups) + rng.randrange(2)
+    hit = []
+    for k, word in enumerate(case["words"]):
+        if shape == "soft":
+            positions = rng.sample(range(80), rng.randint(0, 8))
+        elif shape == "soft_over":
+            positions = rng.sample(range(80), rng.randint(9, 12)) if k == 0 else []
+        elif shape in ("device", "device_named", "check_device", "misnamed"):
+            positions = [p for p in range(80) if device_of(groups[k], p) == device
+                         and rng.random() < 0.85]
+        elif shape == "two_devices":
+            other = (device + 1 + rng.randrange(9)) % 10
+            positions = [p for p in range(80) if device_of(groups[k], p) in (device, other)
+                         and rng.random() < 0.85]
+        else:
+            positions = []
+        for p in positions:
+            word[p] ^= rng.randint(1, 255)
+        hit.append(sorted(positions))
+    if shape == "device_named":
+        erase, named = 1, device
+    elif shape == "misnamed":
+        erase, named = 1, (device + 1 + rng.randrange(9)) % 10
+    return dict(shape=shape, codewords=len(clean), lane=case["lane"], stored=case["stored"],
+                group=groups[0], erase=erase, named=named, device=device, hit=hit, clean=clean,
+                words=[bytes(w) for w in case["words"]])
+
+
+def gen_fix(rng, folder):
+    cases = [fix_case(rng, shape) for shape in FIX_SHAPES for _ in range(14)]
+    # The one-codeword chunk whose check bytes sit on the failed device
+    for device in range(10):
+        case = fix_case(rng, "clean")
+        while case["codewords"] != 1:
+            case = fix_case(rng, "clean")
+        group = case["group"]
+        case["device"] = 2 * group + device % 2
+        word = bytearray(case["words"][0])
+        case["hit"] = [[p for p in range(80) if device_of(group, p) == case["device"]]]
+        for p in case["hit"][0]:
+            word[p] ^= rng.randint(1, 255)
+        case["words"], case["shape"] = [bytes(word)], "one_codeword"
+        cases.append(case)
+    # Every device, data and check-byte positions
+    for device in range(10):
+        case = fix_case(rng, "clean")
+        while case["codewords"] < 5:
+            case = fix_case(rng, "clean")
+        words = []
+        hit = []
+        for k, word in enumerate(case["words"]):
+            word = bytearray(word)
+            group = (case["group"] + k) % 5
+            positions = [p for p in range(80) if device_of(group, p) == device]
+            for p in positions:
+                word[p] ^= rng.randint(1, 255)
+            words.append(bytes(word))
+            hit.append(positions)
+        case.update(words=words, hit=hit, device=device, shape="device_sweep")
+        cases.append(case)
+    rng.shuffle(cases)
+    with open(f"{folder}/fix_cases.txt", "w", encoding="utf-8") as out:
+        out.write(f"{len(cases):x}\n")
+        for case in cases:
+            out.write(f"{case['codewords']:x} {case['lane']:x} {case['stored']:x} "
+                      f"{case['group']:x} {case['erase']:x} {case['named']:x}\n")
+            for word in case["words"]:
+                out.write(hexbytes(word) + "\n")
+    return cases
+
+
+def fix_reachable(case):
+    """Whether one blind pass or one erased device can restore every codeword."""
+    if case["shape"] in ("two_devices", "soft_over"):
+        return False
+    return True
+
+
+def fix_explains(case, device):
+    """Whether erasing `device` in every codeword restores the segment as well,
+    which happens when none of its bytes lie on either device."""
+    rs = reedsolo.RSCodec(16)
+    words = []
+    for k, word in enumerate(case["words"]):
+        group = (case["group"] + k) % 5
+        erased = [p for p in range(80) if device_of(group, p) == device]
+        try:
+            words.append(bytes(rs.decode(word, erase_pos=erased)[0]))
+        except reedsolo.ReedSolomonError:
+            return False
+    span = slice(case["lane"], case["lane"] + case["stored"])
+    return b"".join(words)[span] == b"".join(w[:64] for w in case["clean"])[span]
+
+
+def check_fix(folder, cases):
+    errors = 0
+    results = {}
+    order = []
+    latency = {}
+    for row in read_tokens(f"{folder}/fix_out.txt"):
+        if row[0] == "R":
+            # The segment in progress is dropped by the reset and sent again
+            for key in [k for k, v in results.items() if not v[-1][3]]:
+                del results[key]
+            continue
+        if row[0] == "T":
+            latency[int(row[1])] = int(row[2])
+            continue
+        index = int(row[1])
+        if index not in results or results[index][-1][3]:
+            results[index] = []
+            order.append(index)
+        corrected, device, fixed, last = (int(x, 16) for x in row[2:6])
+        data = int(row[6], 16).to_bytes(64, "little")
+        results[index].append((corrected, device, fixed, last, data))
+    tally = {}
+    ambiguous = 0
+    for index, case in enumerate(cases):
+        label = f"fix: segment {index} ({case['shape']}, {case['codewords']} codewords)"
+        beats = results.get(index)
+        if not beats:
+            print(f"{label}: no result")
+            errors += 1
+            continue
+        corrected = beats[0][0]
+        tally.setdefault(case["shape"], [0, 0])
+        tally[case["shape"]][corrected] += 1
+        if corrected:
+            # Only the segment's own bytes are judged by its CRC
+            got = b"".join(b[4] for b in beats)[case["lane"]:case["lane"] + case["stored"]]
+            want = b"".join(w[:64] for w in case["clean"])[case["lane"]:case["lane"] + case["stored"]]
+            if len(beats) != case["codewords"] or got != want:
+                print(f"{label}: corrected segment differs from the stored one")
+                errors += 1
+                continue
+            damaged = sum(1 for h in case["hit"] if h)
+            if beats[0][2] != damaged:
+                print(f"{label}: {beats[0][2]} codewords reported fixed, {damaged} were damaged")
+                errors += 1
+            devices = {device_of((case["group"] + k) % 5, p)
+                       for k, h in enumerate(case["hit"]) for p in h}
+            if len(devices) == 1 and beats[0][1] != min(devices):
+                if fix_explains(case, beats[0][1]):
+                    ambiguous += 1
+                else:
+                    print(f"{label}: device {beats[0][1]} reported")
+                    errors += 1
+        else:
+            if len(beats) != 1 or not beats[0][3]:
+                print(f"{label}: an uncorrected result must be one last beat")
+                errors += 1
+            if fix_reachable(case):
+                print(f"{label}: not corrected")
+                errors += 1
+    for shape, (failed, fixed) in sorted(tally.items()):
+        print(f"fix: {shape:<13} {fixed} corrected, {failed} uncorrectable")
+    print(f"fix: {ambiguous} segments named another device whose erasure also restores them")
+    if latency:
+        single = [latency[i] for i, c in enumerate(cases)
+                  if i in latency and c["shape"] in ("device", "device_sweep")]
+        print(f"fix: single-device segment from request to last beat, worst "
+              f"{max(single) if single else 'none'} cycles (with testbench gaps)")
+    return errors
+
+
 def main():
     command, folder = sys.argv[1], sys.argv[2]
     rng = random.Random(SEED)
@@ -538,6 +737,7 @@ def main():
     pages = gen_wr(rng, folder)
     jobs = gen_rd(rng, folder)
     codewords = gen_rsdec(rng, folder)
+    segments = gen_fix(rng, folder)
     if command == "gen":
         return 0
     errors = 0
@@ -549,6 +749,8 @@ def main():
         errors += check_rd(folder, jobs)
     if "rsdec" in sys.argv[3:] or len(sys.argv) == 3:
         errors += check_rsdec(folder, codewords)
+    if "fix" in sys.argv[3:] or len(sys.argv) == 3:
+        errors += check_fix(folder, segments)
     print(f"integ check: {'PASS' if errors == 0 else 'FAIL'} ({errors} errors)")
     return 1 if errors else 0
 

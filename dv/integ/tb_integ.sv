@@ -756,6 +756,118 @@ module tb_integ;
     end
   end
 
+  // ------------------------------------------------------------ segment correction
+  typedef struct {
+    fix_req_t req;
+    int first_word;
+  } fix_case_t;
+
+  logic fix_req_valid;
+  logic fix_req_ready;
+  fix_req_t fix_req;
+  logic fix_word_valid;
+  logic fix_word_ready;
+  logic [RS_SYMBOLS*8-1:0] fix_word;
+  logic fix_beat_valid;
+  logic fix_beat_ready;
+  fix_beat_t fix_beat;
+
+  rga_integ_fix fix (
+      .clk(clk),
+      .rst_n(rst_n),
+      .path_fix_req_valid(fix_req_valid),
+      .path_fix_req_ready(fix_req_ready),
+      .path_fix_req(fix_req),
+      .path_fix_codeword_valid(fix_word_valid),
+      .path_fix_codeword_ready(fix_word_ready),
+      .path_fix_codeword(fix_word),
+      .fix_path_beat_valid(fix_beat_valid),
+      .fix_path_beat_ready(fix_beat_ready),
+      .fix_path_beat(fix_beat)
+  );
+
+  fix_case_t fix_cases[$];
+  logic [RS_SYMBOLS*8-1:0] fix_words[$];
+  int fix_sent;
+  int fix_words_left;
+  int fix_word_next;
+  bit fix_busy;
+  int fix_done;
+  longint unsigned fix_start;
+
+  task automatic load_fix();
+    int count;
+    case_file = $fopen({folder, "/fix_cases.txt"}, "r");
+    count = read_hex();
+    for (int index = 0; index < count; index++) begin
+      fix_case_t entry;
+      entry.req.codewords = fix_index_t'(read_hex());
+      entry.req.seg_lane = CODEWORD_LANE_WIDTH'(read_hex());
+      entry.req.seg_bytes = chunk_len_t'(read_hex());
+      entry.req.group = RS_GROUP_WIDTH'(read_hex());
+      entry.req.erase_valid = read_hex() != 0;
+      entry.req.erase_device = DEVICE_WIDTH'(read_hex());
+      entry.first_word = fix_words.size();
+      for (int word = 0; word < int'(entry.req.codewords); word++) begin
+        logic [RS_SYMBOLS*8-1:0] value;
+        for (int position = 0; position < RS_SYMBOLS; position++) begin
+          value[position*8+:8] = 8'(read_hex());
+        end
+        fix_words.push_back(value);
+      end
+      fix_cases.push_back(entry);
+    end
+    $fclose(case_file);
+  endtask
+
+  // One segment at a time, codewords with random gaps, results with random
+  // backpressure. A reset drops the segment in progress, which is sent again.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_req_valid  <= 1'b0;
+      fix_word_valid <= 1'b0;
+      fix_sent = fix_done;
+      fix_words_left = 0;
+      fix_busy = 1'b0;
+    end else if (test_name == "fix") begin
+      if (fix_req_valid && fix_req_ready) begin
+        fix_req_valid <= 1'b0;
+      end
+      if (!fix_req_valid && !fix_busy && fix_sent < fix_cases.size()) begin
+        fix_req_valid <= 1'b1;
+        fix_req <= fix_cases[fix_sent].req;
+        fix_word_next = fix_cases[fix_sent].first_word;
+        fix_words_left = int'(fix_cases[fix_sent].req.codewords);
+        fix_start = cycle;
+        fix_busy = 1'b1;
+        fix_sent++;
+      end
+      if (fix_word_valid && fix_word_ready) begin
+        fix_words_left--;
+        fix_word_next++;
+      end
+      if (!fix_word_valid || fix_word_ready) begin
+        fix_word_valid <= (fix_words_left > 0) && ($urandom_range(3) != 0);
+        if (fix_words_left > 0) begin
+          fix_word <= fix_words[fix_word_next];
+        end
+      end
+      fix_beat_ready <= $urandom_range(3) != 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (test_name == "fix" && rst_n && fix_beat_valid && fix_beat_ready) begin
+      $fdisplay(out_file, "F %0d %h %h %h %h %h", fix_done, fix_beat.corrected, fix_beat.device,
+                fix_beat.fixed_codewords, fix_beat.last, fix_beat.data);
+      if (fix_beat.last) begin
+        $fdisplay(out_file, "T %0d %0d", fix_done, cycle - fix_start);
+        fix_done <= fix_done + 1;
+        fix_busy = 1'b0;
+      end
+    end
+  end
+
   // ------------------------------------------------------------ sequencing
   task automatic pulse_reset(int cycles);
     rst_n = 1'b0;
@@ -781,6 +893,8 @@ module tb_integ;
       load_rd();
     end else if (test_name == "rsdec") begin
       load_rsdec();
+    end else if (test_name == "fix") begin
+      load_fix();
     end
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -810,6 +924,13 @@ module tb_integ;
       pulse_reset(2);
       wait (dec_received == dec_cases.size());
       $fdisplay(out_file, "T %0d", dec_latency);
+    end else if (test_name == "fix") begin
+      wait (fix_done == 20);
+      repeat ($urandom_range(1, 30)) @(posedge clk);
+      $fdisplay(out_file, "R");
+      pulse_reset(2);
+      wait (fix_done == fix_cases.size());
+      repeat (5) @(posedge clk);
     end
     $fclose(out_file);
     $display("tb_integ: %s finished after %0d cycles", test_name, cycle);

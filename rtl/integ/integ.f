@@ -11,3 +11,4 @@ rtl/integ/rga_integ_rd.sv
 rtl/integ/rga_integ_rsdec_bm.sv
 rtl/integ/rga_integ_rsdec_forney.sv
 rtl/integ/rga_integ_rsdec.sv
+rtl/integ/rga_integ_fix.sv

@@ -7,7 +7,8 @@ module rga_integ_crc_check
   import rga_pkg::*;
   import rga_integ_pkg::*;
 #(
-    parameter type meta_t = logic
+    parameter type meta_t = logic,
+    parameter int unsigned BLOCK_BYTES = STRIPE_BYTES
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -25,6 +26,7 @@ module rga_integ_crc_check
 
   localparam int unsigned PARTS = 5;
   localparam int unsigned PART_BITS = STRIPE_BITS / PARTS;
+  localparam int unsigned BLOCK_LANE = STRIPE_BYTES - BLOCK_BYTES;
 
   logic valid_s1;
   logic first_s1;
@@ -44,6 +46,7 @@ module rga_integ_crc_check
   logic [31:0] init_term_s2;
   logic [31:0] residue_s2;
 
+  logic [31:0][31:0] advance;
   logic [31:0] state_q;
   logic [31:0] state_advanced;
   logic [31:0] state_next;
@@ -101,10 +104,14 @@ module rga_integ_crc_check
     end
   end
 
-  // State loop
+  // State loop. A shorter block sits in the top lanes of the stripe, and
+  // for a reflected CRC its advance equals the tree over its first four lanes.
   always_comb begin
     for (int bit_index = 0; bit_index < 32; bit_index++) begin
-      state_advanced[bit_index] = ^(state_q & rga_integ_table_pkg::CRC_ADVANCE_STRIPE[bit_index]);
+      advance[bit_index] = (BLOCK_BYTES == STRIPE_BYTES) ?
+          rga_integ_table_pkg::CRC_ADVANCE_STRIPE[bit_index] :
+          rga_integ_table_pkg::CRC_TREE_STRIPE[bit_index][BLOCK_LANE*8+:32];
+      state_advanced[bit_index] = ^(state_q & advance[bit_index]);
     end
   end
 

@@ -179,6 +179,35 @@ package rga_integ_pkg;
     logic [RS_SYMBOLS*8-1:0] codeword;
   } rs_carry_t;
 
+  // Segment correction. A segment of up to 1,040 stored bytes starting
+  // anywhere in a codeword spans at most 18 codewords.
+  localparam int unsigned FIX_MAX_CODEWORDS = 18;
+  localparam int unsigned FIX_RAM_DEPTH = 32;
+  localparam int unsigned FIX_INDEX_WIDTH = 5;
+  localparam int unsigned CODEWORD_LANE_WIDTH = 6;
+  localparam logic [DEVICE_WIDTH-1:0] DEVICE_SPREAD = 4'd15;
+
+  typedef logic [FIX_INDEX_WIDTH-1:0] fix_index_t;
+
+  // Codewords of one failing segment, codeword 0 in group `group`
+  typedef struct packed {
+    fix_index_t codewords;
+    logic [CODEWORD_LANE_WIDTH-1:0] seg_lane;
+    chunk_len_t seg_bytes;
+    logic [RS_GROUP_WIDTH-1:0] group;
+    logic erase_valid;
+    logic [DEVICE_WIDTH-1:0] erase_device;
+  } fix_req_t;
+
+  // Corrected codewords in order, or one beat saying the segment failed
+  typedef struct packed {
+    logic corrected;
+    logic [DEVICE_WIDTH-1:0] device;
+    fix_index_t fixed_codewords;
+    logic [CODEWORD_BITS-1:0] data;
+    logic last;
+  } fix_beat_t;
+
   // GF(2^8) product: carry-less multiply, then the generated reduction
   function automatic gf_t gf_mul(input gf_t left, input gf_t right);
     logic [14:0] convolution;

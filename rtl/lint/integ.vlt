@@ -12,3 +12,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/integ/rga_integ_wr.sv" -match "*enc_inte
 lint_off -rule UNUSEDSIGNAL -file "*rtl/integ/rga_integ_rsdec.sv" -match "*carry_s9*"
 // The split FIFO's count is not needed because its ready alone gates the splitter
 lint_off -rule PINCONNECTEMPTY -file "*rtl/integ/rga_integ_rd_pack.sv" -match "*fifo_count*"
+// Segment correction reports codewords, not symbols, and its CRC recheck carries no side data
+lint_off -rule UNUSEDSIGNAL -file "*rtl/integ/rga_integ_fix.sv" -match "*dec_out_count*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/integ/rga_integ_fix.sv" -match "*check_out_meta*"

@@ -1,0 +1,54 @@
+// Segment correction handshakes and pass bookkeeping
+module rga_integ_fix_checker
+  import rga_pkg::*;
+  import rga_integ_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+    input logic            path_fix_req_valid,
+    input logic            path_fix_req_ready,
+    input fix_req_t        path_fix_req,
+    input logic            path_fix_codeword_valid,
+    input logic            path_fix_codeword_ready,
+    input logic            fix_path_beat_valid,
+    input logic            fix_path_beat_ready,
+    input fix_beat_t       fix_path_beat,
+    input logic      [4:0] inflight_q,
+    input logic            out_push,
+    input logic            out_ready
+);
+
+  // A request names 1 to 18 codewords that hold the whole segment
+  req_size_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      path_fix_req_valid |-> path_fix_req.codewords != '0 &&
+      32'(path_fix_req.codewords) <= FIX_MAX_CODEWORDS &&
+      32'(path_fix_req.seg_lane) + 32'(path_fix_req.seg_bytes) <=
+      32'(path_fix_req.codewords) * CODEWORD_DATA_BYTES &&
+      32'(path_fix_req.seg_lane) + 32'(path_fix_req.seg_bytes) >
+      (32'(path_fix_req.codewords) - 1) * CODEWORD_DATA_BYTES);
+
+  req_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      path_fix_req_valid && !path_fix_req_ready |=> path_fix_req_valid && $stable(
+      path_fix_req
+  ));
+
+  codeword_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      path_fix_codeword_valid && !path_fix_codeword_ready |=> path_fix_codeword_valid);
+
+  beat_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fix_path_beat_valid && !fix_path_beat_ready |=> fix_path_beat_valid && $stable(
+      fix_path_beat
+  ));
+
+  // The read-ahead credit keeps the result queue from overflowing
+  out_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_ready);
+
+  inflight_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(inflight_q) <= FIX_MAX_CODEWORDS);
+
+endmodule
