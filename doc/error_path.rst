@@ -123,13 +123,26 @@ returned stripes wait per subchannel with their job's ticket and are then
 released unused. ``ERR_ECC_FETCH`` counts the fetches, and the CRC
 failure's log entry is the only one made.
 
+The correction passes and the CRC recheck are built as their own block
+(``rga_integ_fix``, described in the integrity unit's chapter) and tested
+on their own against ``reedsolo`` and ``crc32c``. Given a failing segment's
+codewords it runs the blind pass, the erasure passes in the order given
+under Correction, and the CRC recheck, and returns either the corrected
+codewords or an uncorrected result. It differs from the steps above in one
+point. When the named device does not give a codeword set that passes the
+CRC, the two check-byte devices are tried after it, so a wrongly named
+``ERASED_DEVICE`` still ends in a correction.
+
 These parts are not built yet:
 
-* the data stripes of a segment's first and last codewords that lie
-  outside the job's stripes, which the fetch does not read yet
-* the correction passes, the CRC recheck and the decoder restart, so a
-  failing segment still ends its job with error lines (SLVERR on a host
-  read, error lines on a fill)
+* the error-path buffer that gathers a failing segment's data stripes and
+  ECC stripes into codewords for ``rga_integ_fix``, and the data stripes of
+  a segment's first and last codewords that lie outside the job, which the
+  fetch does not read yet
+* the connection of ``rga_integ_fix`` to the subchannels (arbitration for
+  the shared decoder, reserved buffers), the verdict with ``correcting``
+  set and the resend with ``restart``, so a failing segment still ends its
+  job with error lines (SLVERR on a host read, error lines on a fill)
 * the retry, the poison request, ``ERR_CORRECTED``,
   ``ERR_UNCORRECTABLE``, ``ERR_RETRY`` and their log entries
 * the line-poison mask check and the inline-ECC decode of map-table and

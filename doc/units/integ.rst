@@ -36,6 +36,9 @@ checks it.
    * - ``rga_integ_rd.sv``, ``rga_integ_rd_pack.sv``
      - Read side: beat queue, splitter, reports, verdict release, decoder
        packer
+   * - ``rga_integ_fix.sv``
+     - Correction of one failing segment: blind and erasure passes on the RS
+       decoder, device choice and the CRC recheck
    * - ``rga_integ_rsdec.sv``, ``rga_integ_rsdec_bm.sv``,
        ``rga_integ_rsdec_forney.sv``
      - RS decoder, its Berlekamp-Massey stages and the per-byte Forney
@@ -182,15 +185,35 @@ Beats go into a six-entry FIFO. The subchannel can send against credits
 or on ``chan_integ_beat_ready``, which is the FIFO's ready. Either way the
 subchannel must reserve six beats for this unit.
 
-The splitter takes one unit piece per cycle from the head beat, so a stripe
-that holds the end of one segment and the start of the next takes two
-cycles. The next job is loaded in the cycle its predecessor's last beat
-leaves the FIFO. Every piece goes to the CRC check with its lane range. Its data part
-(the piece minus any CRC bytes) goes through a two-stage aligner into the
-decoder packer, which emits 64-byte ``dec_beat_t`` beats. A beat holds bytes
-of one segment only, so a segment's tail leaves as a short beat with
-``seg_last`` set, and ``chunk_last`` marks the job's last data byte. Bytes
-go to the decoder before their CRC is known.
+The splitter takes the head beat whole in one cycle. It cuts two pieces out
+of it: the rest of the current unit and, when that unit ends inside the
+stripe, the start of the next unit up to the end of the stripe. The second
+piece is taken only if the next unit runs past the stripe, so at most one
+unit ends per cycle. When it would end inside the stripe too, the beat stays
+for another cycle. That only happens for segments shorter than a stripe,
+where the decoder bus needs a beat per segment anyway. The next job is
+loaded in the cycle its predecessor's last beat leaves the FIFO.
+
+Units alternate between two CRC checks, so the unit that ends and the unit
+that starts in one stripe are checked side by side. Both checks have the
+same latency, and their results merge into one stream in unit order.
+
+The data parts of both pieces go, as one entry with the stripe, into a
+two-entry queue in front of the decoder packer. The splitter sees only that
+queue's registered ready, which keeps the decoder's ready off its paths.
+The packer shifts both parts to lane zero and appends them to two
+accumulators of 144 bytes that take segments in turn. While one
+accumulator drains a segment's short tail beat, the other already gathers
+the next segment, so the tail costs no input cycle. It emits 64-byte
+``dec_beat_t`` beats. A beat holds bytes of one segment only, so a
+segment's tail leaves as a short beat with ``seg_last`` set, and
+``chunk_last`` marks the job's last data byte. Bytes go to the decoder
+before their CRC is known.
+
+The decoder bus bounds the intake. Every segment costs at least one beat
+and a long one ``ceil(bytes / 64)`` beats, so a stripe port's 80 bytes a
+cycle can only be taken while a queue has room. Sustained, the read side
+takes stripes as fast as the bus drains their data.
 
 The CRC result of each unit becomes a verdict, which waits in an
 eight-entry queue until the decoder has been given every byte of that
@@ -311,6 +334,72 @@ Symbol p of codeword j lies on device ``((64 * (j mod 5) + p) mod 80) / 8``
 for a data byte and ``2 * (j mod 5) + (p - 64) / 8`` for a check byte. So
 in any codeword two devices hold 16 symbols, six hold 8 and two hold none.
 
+Segment correction
+------------------
+
+``rga_integ_fix`` corrects one failing segment on its own copy of the
+decoder. It takes a request (``fix_req_t``) and then the segment's
+codewords in order, each as 64 data bytes followed by 16 check bytes. The
+request names the codeword count (1 to 18), the lane of the segment's
+first stored byte in codeword 0, the stored byte count (data and CRC), the
+group of codeword 0 and the device from ``ERASED_DEVICE`` if one is valid.
+The codewords are kept in a RAM for the later passes.
+
+#. Every codeword is decoded blind as it arrives. The first blind
+   correction whose symbols all lie on one device names that device.
+#. If any codeword failed blind, only those codewords are decoded again
+   with one device erased. The candidates are tried in this order: the
+   ``ERASED_DEVICE`` device, else the device named by a blind correction,
+   then the two check-byte devices ``2g`` and ``2g + 1`` of the first
+   codeword that failed blind (group ``g``).
+#. When no codeword fails, the decoded codewords of the candidate are run
+   through a CRC check over the segment's stored bytes. A pass sends the
+   codewords out. A failure moves on to the next candidate.
+#. When the candidates are used up, or the blind pass left nothing to
+   erase but the CRC still fails, one beat with ``corrected`` low is sent.
+
+A single-device fault therefore ends in one of the candidates, including a
+wrongly named device and the one-codeword chunk whose check bytes sit on
+the failed device. The exception is a codeword that the blind pass
+miscorrects while no codeword fails blind. Nothing is erased then, and the
+segment is reported uncorrected. With a fault on two devices a candidate
+either restores the segment's bytes or fails, so the segment is never
+returned with wrong bytes unless they pass CRC-32C by chance.
+
+The CRC recheck reuses ``rga_integ_crc_check`` with 64-byte blocks. A
+codeword sits in the top 64 lanes of a stripe-wide check. For a reflected
+CRC the 64-byte state advance equals the tree over the block's first four
+lanes, so no other table is needed.
+
+.. list-table:: ``rga_integ_fix`` ports
+   :header-rows: 1
+   :widths: 36 10 54
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``path_fix_req_valid``, ``_ready``, ``path_fix_req``
+     - in
+     - ``fix_req_t``, taken only while no segment is in progress
+   * - ``path_fix_codeword_valid``, ``_ready``, ``path_fix_codeword``
+     - in
+     - The request's codewords in order, data bytes first
+   * - ``fix_path_beat_valid``, ``_ready``, ``fix_path_beat``
+     - out
+     - ``fix_beat_t``. Corrected: one beat per codeword with its 64 data
+       bytes, ``last`` on the last. Uncorrected: one beat with ``last``
+
+Only the segment's own stored bytes are judged by the CRC, so bytes of the
+first and last codewords outside the segment can come back wrong and must
+not be used. For the same reason the device can be ambiguous. When none of
+the segment's bytes lie on the failed device or on the other check-byte
+device of a one-codeword segment, both candidates restore the segment and
+the first one tried is reported.
+
+Every beat also carries the device (the erased device if an erasure pass
+was used, the single device of all blind corrections, or 15 when they
+spread) and the number of codewords that were changed.
+
 Reset
 -----
 
@@ -327,7 +416,7 @@ Verification
 ------------
 
 ``make test-integ`` builds one Verilator testbench (``dv/integ/tb_integ.sv``)
-and runs it four times. The seeded generator ``dv/integ/integ_cases.py``
+and runs it five times. The seeded generator ``dv/integ/integ_cases.py``
 writes the inputs into the build folder and checks the dumps afterwards.
 Its reference (``dv/integ/integ_ref.py``) is written from the storage format
 and uses the ``crc32c`` and ``reedsolo`` packages. Every run starts from
@@ -362,6 +451,18 @@ random flop values, has assertions on and stops on a cycle watchdog.
        byte range and the job's slab) and none for clean jobs, the status
        and the log. Random gaps, decoder backpressure and a reset
        in mid-traffic
+   * - fix
+     - 146 failing segments from 1 to 18 codewords, cut from pages built
+       by the reference with 1, 2 and 4 segments per chunk: clean, blind soft
+       errors, single-device faults with and without ``ERASED_DEVICE``,
+       faults on a codeword's check-byte devices, a wrongly named device,
+       two-device faults and a codeword with 9 to 12 errors. One sweep puts
+       every symbol of each device 0 to 9 in error over at least five
+       codewords, and one case per device is a one-codeword chunk whose
+       check bytes sit on it. A corrected result must equal the stored data
+       and name the device and the changed codewords, and every case within
+       reach must be corrected. Random gaps and backpressure, and a reset
+       in mid-segment
    * - rsdec
      - 900 codewords: clean, 1 to 8 blind errors, 9 to 14 blind errors,
        single-device faults with and without erasure, two-device faults and
@@ -380,11 +481,15 @@ random flop values, has assertions on and stops on a cycle watchdog.
      - one page every 326 cycles
      - 512
    * - Read side, input stripes over a run of 24 jobs
-     - 56.2 B per cycle
+     - 60.1 B per cycle (64.0 if the bus were never idle)
      - 80
    * - Read side, bytes to the decoder
-     - 51.5 B per cycle
+     - 55.4 B per cycle
      - 64 (bus)
+   * - ``rga_integ_rd`` before placement, slow corner
+       (``make synth-unit-rga_integ_rd``)
+     - slack +610 ps, 115,306 cells
+     - slack of at least +150 ps
    * - RS decoder latency and rate
      - 12 cycles, one codeword per cycle
      - 12
@@ -395,17 +500,29 @@ random flop values, has assertions on and stops on a cycle watchdog.
 Known limitations
 -----------------
 
-* The read side checks one unit a cycle. A stripe that holds parts of two
-  segments costs an extra cycle, and a segment's short tail beat costs the
-  packer a cycle, so the sustained intake stays below 80 bytes a cycle. The
-  decoder bus carries at most 64 bytes a cycle anyway.
+* The sustained intake stays below a stripe port's 80 bytes a cycle
+  because the decoder bus carries at most 64 bytes of one segment a beat.
+  The 24-job run of the ``rd`` test needs at least 306 beats for its 245
+  stripes (64.0 B per cycle) and takes 326 cycles. The rest is lost where a
+  job's first bytes have not yet reached the packer when the previous job's
+  last beat leaves.
+* ``rga_integ_fix`` runs its passes one after another on one segment at a
+  time: blind pass, erasure pass and CRC recheck each take about one cycle
+  per codeword plus the decoder's or the check's latency, and the segment
+  leaves only after the recheck. A 17-codeword segment with one erasure
+  pass takes about 4 x 17 + 28 cycles, well over the single-device budget,
+  which needs the passes to overlap. The block has its own decoder, not the
+  one shared decoder of the plan, and it is not connected to the
+  subchannels yet.
+* Taking a whole stripe a cycle costs area. The second CRC check, the
+  second accumulator and the split queue bring ``rga_integ_rd`` from 66,738
+  to 115,306 cells, once per subchannel.
 * The correction path (decoder passes, CRC recheck, retry and poison) is
   not built. A failing job ends with an error status after the ECC
   requests of its failing segments.
 * The read side does not read or check a raw page's line-poison mask.
 * Erasure mode corrects erasures only and does not use the leftover
   redundancy for extra errors.
-* No timing run has been made. The longest paths we expect are the two
-  Berlekamp-Massey steps per cycle, the Forney stage (table inverse and two
-  multipliers), the read-side packer's ready chain from the decoder back to
-  the beat FIFO, and the 640-input CRC trees.
+* Of the integrity tops only ``rga_integ_rd`` has been timed. The longest
+  paths we expect elsewhere are the two Berlekamp-Massey steps per cycle and
+  the Forney stage (table inverse and two multipliers).
