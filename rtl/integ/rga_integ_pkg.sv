@@ -45,6 +45,7 @@ package rga_integ_pkg;
   localparam int unsigned RD_VERDICT_DEPTH = 8;
   localparam int unsigned RD_PACK_BYTES = DEC_BUS_BYTES + STRIPE_BYTES;
   localparam int unsigned RD_PACK_FILL_WIDTH = 8;
+  localparam int unsigned RD_SPLIT_DEPTH = 2;
   localparam int unsigned SEG_INDEX_WIDTH = 2;
 
   typedef logic [SEG_INDEX_WIDTH-1:0] seg_index_t;
@@ -121,16 +122,23 @@ package rga_integ_pkg;
     chunk_len_t chunk_rest;
   } rd_job_prep_t;
 
-  // Data part of one piece on its way to the decoder packer
+  // Data part of one unit piece, still at its stripe lanes
   typedef struct packed {
-    stripe_data_t data;
     logic [STRIPE_LANE_WIDTH-1:0] lo;
     logic [STRIPE_LANE_WIDTH-1:0] count;
     seg_index_t seg;
     logic seg_end;
     logic chunk_end;
+  } rd_part_t;
+
+  // One splitter cycle for the decoder packer: the current unit's bytes in
+  // the stripe, then the start of the next unit when the current one ends
+  typedef struct packed {
+    stripe_data_t data;
+    rd_part_t first;
+    rd_part_t second;
     rd_route_t route;
-  } rd_piece_t;
+  } rd_split_t;
 
   // RS decoder
   localparam int unsigned RS_SYMBOLS = CODEWORD_DATA_BYTES + CODEWORD_CHECK_BYTES;
@@ -170,6 +178,35 @@ package rga_integ_pkg;
     gf_t [RS_ROOTS-1:0] syndrome;
     logic [RS_SYMBOLS*8-1:0] codeword;
   } rs_carry_t;
+
+  // Segment correction. A segment of up to 1,040 stored bytes starting
+  // anywhere in a codeword spans at most 18 codewords.
+  localparam int unsigned FIX_MAX_CODEWORDS = 18;
+  localparam int unsigned FIX_RAM_DEPTH = 32;
+  localparam int unsigned FIX_INDEX_WIDTH = 5;
+  localparam int unsigned CODEWORD_LANE_WIDTH = 6;
+  localparam logic [DEVICE_WIDTH-1:0] DEVICE_SPREAD = 4'd15;
+
+  typedef logic [FIX_INDEX_WIDTH-1:0] fix_index_t;
+
+  // Codewords of one failing segment, codeword 0 in group `group`
+  typedef struct packed {
+    fix_index_t codewords;
+    logic [CODEWORD_LANE_WIDTH-1:0] seg_lane;
+    chunk_len_t seg_bytes;
+    logic [RS_GROUP_WIDTH-1:0] group;
+    logic erase_valid;
+    logic [DEVICE_WIDTH-1:0] erase_device;
+  } fix_req_t;
+
+  // Corrected codewords in order, or one beat saying the segment failed
+  typedef struct packed {
+    logic corrected;
+    logic [DEVICE_WIDTH-1:0] device;
+    fix_index_t fixed_codewords;
+    logic [CODEWORD_BITS-1:0] data;
+    logic last;
+  } fix_beat_t;
 
   // GF(2^8) product: carry-less multiply, then the generated reduction
   function automatic gf_t gf_mul(input gf_t left, input gf_t right);
