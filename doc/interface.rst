@@ -894,14 +894,107 @@ interrupt event of the command is raised.
   pages 0 to ``HOST_PAGES - 1`` and sets ``STATUS.INIT_DONE``. Afterwards
   every page reads as zero, and each ``FREE_STRIPES[s]`` holds the size of
   its slab area.
-* Flush completes when every frame that was dirty when it started has
-  been committed and every map line that was dirty when it started has
-  been accepted by its stripe port. Frames dirtied again meanwhile may
-  remain dirty.
+* Flush writes the page buffer and the map cache back to DRAM while host
+  traffic continues (see Flush below).
 * Invalidate drops clean frames and clean map lines that no request is
-  waiting on. Dirty ones stay.
+  waiting on. Dirty ones stay (see Invalidate below).
 * Zero-range sets each page of the range to zero mode, drops its frame
-  and releases its slab through the deferred free.
+  and releases its slab through the deferred free. With ``ZERO_COUNT``
+  zero it completes without a page step.
+
+Flush
+"""""
+
+When the ``CMD`` write is accepted, flush marks every frame that is dirty
+at that moment, including frames under eviction and frames whose eviction
+is waiting for a slab. The marked frames are then evicted, oldest write
+first, ahead of any unmarked frame. A marked frame is finished when one of
+these happens:
+
+* an eviction of the frame that started after the mark commits,
+* an eviction that was already running at the mark commits and leaves the
+  frame clean,
+* the frame is dropped, or
+* an eviction of the frame is withdrawn because no slab of its class is
+  available.
+
+Once every marked frame is finished, the map cache is scanned set by set
+and every dirty map line is written to its map-table stripe. The scan
+starts only after the frames, so the map lines dirtied by the flush's own
+commits are written as well. Flush completes, ``BUSY`` clears and
+``CMD_DONE`` is raised once every one of these stripe writes has been
+accepted by its stripe port.
+
+After a flush that saw no withdrawal, every write whose B response was
+sent before the ``CMD`` write is in DRAM: the page is stored in a slab,
+and the map-table stripe of the page holds the entry that names that slab.
+For example, if the host writes line 3 of page 7, receives B and then
+starts a flush, the testbench finds the line in the slab named by the
+map-table stripe of page 7 once ``CMD_DONE`` is raised.
+
+Invalidate
+""""""""""
+
+Invalidate walks the frames in index order and the map-cache sets in set
+order, one per cycle when nothing else holds the lookup. It drops a frame
+that is clean and not under eviction or fill, if the hazard table takes
+the drop within 16 cycles of the walk reaching the frame. The hazard table
+refuses the drop while a request of the page is between the table and the
+page buffer, so a frame of a page with host traffic in flight may stay. It
+drops every clean map line. Dirty frames and dirty map lines stay. The next
+read of a dropped page misses the page buffer and, if its map line was
+dropped too, reads the map table.
+
+On an idle block, a flush followed by an invalidate leaves no frame and no
+map line holding a page. ``FREE_FRAMES`` then equals the build's frame
+count, and the next read of any page reads its map-table stripe.
+
+Flush and invalidate against other activity
+"""""""""""""""""""""""""""""""""""""""""""
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 37 37
+
+   * - Case
+     - Flush
+     - Invalidate
+   * - Write to a page while the command runs
+     - The write completes with OKAY and is never lost. If it merges into a
+       marked frame before the frame's eviction streams that line, the
+       flush writes it back. Otherwise it may stay in a dirty frame after
+       the flush completes.
+     - A write placed at the hazard table before the drop makes the frame
+       dirty, so the frame stays. A write placed after the drop allocates a
+       new frame. Reads return the same data in both cases.
+   * - Eviction or fill of a page in flight when the command is accepted
+     - The frame is marked. The flush waits for the commit, and if a write
+       merged behind the stream, the frame is evicted once more.
+     - The frame is skipped, because it is dirty or under eviction.
+   * - No slab of the needed class (full slab area)
+     - Every marked frame gets one attempt, including frames that were
+       already waiting for a slab. A withdrawn frame stays dirty, the
+       withdrawal raises ``CAPACITY_LOW``, and the flush completes without
+       it. Software should check ``INT_RAW.CAPACITY_LOW`` after a flush.
+     - No effect.
+   * - Zero-range or init command
+     - One command runs at a time. A ``CMD`` write while ``BUSY`` is set
+       is refused with PSLVERR.
+     - Same as flush.
+   * - Poison request
+     - Ordered with the flush's evictions at the hazard table. The flush
+       does not wait for it. Its change to the map entry is written by the
+       flush only if the map line is dirty when the scan reaches its set.
+     - A frame under a poison request's fill or eviction is skipped.
+   * - Reset while the command runs
+     - The command ends with no ``CMD_DONE``, ``BUSY`` reads 0, and the
+       frames and map lines are lost. DRAM holds the stripe writes accepted
+       before the reset. Software must run init.
+     - Same as flush.
+   * - ``CMD`` write in the first cycle after reset
+     - Refused with PSLVERR, because ``STATUS.READY`` is clear and no init
+       has completed.
+     - Same as flush.
 
 Status and interrupts
 ^^^^^^^^^^^^^^^^^^^^^
@@ -1267,7 +1360,7 @@ Ordering chapter.
        eviction or fill of the page in flight. Writes placed before the
        step are discarded with their frame.
    * - Flush or invalidate and host requests
-     - No effect on data. Requests run normally.
+     - No effect on data. Requests run normally (see Commands).
    * - Init and host requests
      - No overlap. Init starts when no request is outstanding and keeps the
        host port closed until it is done.

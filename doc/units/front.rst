@@ -199,8 +199,14 @@ Commands
      - One page step at a time through the hazard table. The step drops
        the frame and zeroes the entry, and its map result frees the old
        slab.
-   * - Flush, invalidate
-     - Complete in the cycle after they start and do nothing yet.
+   * - Flush
+     - Pulses ``cmd_pbuf_flush_start`` and waits until the page buffer has
+       no marked frame left. It then starts the map cache's flush scan
+       and completes when the scan and the write-backs it marked are done,
+       so the map lines dirtied by the flush's own commits are written too.
+   * - Invalidate
+     - Starts the page buffer's frame walk and the map cache's invalidate
+       scan in the same cycle and completes when both are done.
 
 Once the front end is idle, the init writer owns the map-table write ports
 and the map cache sees none of their completions. Until then the map cache
@@ -228,7 +234,13 @@ one line whose decoded lines fail. The phases are requests before init
 (DECERR), init, mixed traffic with zero-range commands, a read sweep, idle
 read misses for the latency, a map-table stripe with bad check bytes, an
 init over dirty frames and map lines, a reset in mid-traffic, and a third
-init, traffic and sweep.
+init, traffic and sweep. In the middle of the mixed traffic the host goes
+quiet, withdraws are turned off and a flush runs. Every page's entry in
+the map-table model must then name the slab whose stored image equals the
+byte model. An invalidate follows, after which ``FREE_FRAMES`` must equal
+the frame count, and a read of page 0 must read one map-table stripe and
+send a read job. A flush and an invalidate are then run again under
+traffic, and the later reads check the data.
 
 .. list-table:: Results (seed 7)
    :header-rows: 1
@@ -252,7 +264,6 @@ init, traffic and sweep.
 Not built
 ---------
 
-* Flush and invalidate do nothing.
 * The poison request, scrub and MSHR-resolution ports of the hazard table
   have no source. A raw page's line-poison mask is not read, so a read or
   fill of such a page sees only the chunk data.

@@ -28,6 +28,10 @@ completion ports below.
      - Per-ID response order, used by both sides
    * - ``rga_host_pick.sv``
      - Round-robin pick of the next response
+   * - ``rga_host_queue.sv``
+     - FIFO with its entries in an ``rga_ram_1r1w`` and the two oldest in
+       flops, used for the free-tracker, pairing and join queues. It shows
+       a push into an empty queue in the next cycle, like ``rga_fifo``.
    * - ``*_checker.sv``, ``rga_host_bind.sv``
      - Assertions
 

@@ -21,7 +21,9 @@ port has accepted the write.
    * - ``rga_map.sv``
      - Pipeline, tag and entry RAMs, MSHRs, waiter lists, replay
    * - ``rga_map_wb.sv``
-     - Write-back buffer, send order, write completions
+     - Write-back buffer, send order, write completions, flush marks
+   * - ``rga_map_scan.sv``
+     - Set scan of the flush and invalidate commands, with its retry queue
    * - ``rga_map_walker.sv``
      - Stripe reads per subchannel, check-byte test of returning stripes,
        write-back encoder
@@ -29,15 +31,18 @@ port has accepted the write.
      - RS(80,64) check bytes as a GF(2) matrix, taken from the integrity
        unit's table package
    * - ``rga_map_checker.sv``, ``rga_map_walker_checker.sv``,
-       ``rga_map_wb_checker.sv``, ``rga_map_bind.sv``
+       ``rga_map_wb_checker.sv``, ``rga_map_scan_checker.sv``,
+       ``rga_map_bind.sv``
      - Assertions
 
 Pipeline
 --------
 
 One op enters stage A per cycle. It is a new request from the hazard
-table, a replayed request (see MSHRs) or an install of a fetched line.
-Replays come first, then installs, then new requests.
+table, a replayed request (see MSHRs), an install of a fetched line or a
+scan op of a flush or invalidate. Replays come first, then installs, then
+new requests and scan ops in turn (a scan op also goes whenever no request
+is offered).
 
 .. list-table::
    :header-rows: 1
@@ -117,7 +122,35 @@ never reads a stripe that the buffer holds, and the subchannel never holds
 two writes of one map line.
 
 An install needs a free write-back entry before it enters stage A, and
-only one install is in the pipeline at a time.
+only one install is in the pipeline at a time. It also waits while a flush
+op is in stage B, because that op may take the last free entry.
+
+Flush and invalidate
+--------------------
+
+``rga_map_scan`` walks the sets from 0 up and sends one scan op per set
+into stage A. A scan op reads the tag word like any other op and writes it
+back at stage D, so the same-set hold orders it with requests.
+
+* A flush op picks the lowest dirty way of its set at stage B, reserves a
+  write-back entry, reads the line and fills the entry at stage C, and
+  clears the way's dirty bit at stage D. The line then leaves through the
+  write-back buffer like an evicted one but stays valid in the cache. A set
+  with another dirty way, or a flush op that found the buffer full, goes
+  into a four-entry retry queue and is scanned again. A new set is sent
+  only while the queue has room for the op in stage B and for the new one.
+* An invalidate op clears the valid bit of every clean way of its set at
+  stage D.
+
+A flush first waits for every MSHR that holds a dirty line (a line taken
+back from the write-back buffer) to install it, so no dirty line can slip
+into a set behind the walk. When it starts, the write-back buffer marks
+every entry it holds, and while the walk runs it marks every new entry.
+A marked entry that becomes a ghost is still written, because its line may
+be installed again in a set the walk has passed. ``map_top_scan_busy``
+stays high until the walk is done, the retry queue is empty, no scan op is
+in the pipeline and, for a flush, every marked entry has been accepted by
+its stripe port.
 
 Walker
 ------
@@ -216,8 +249,15 @@ Ports
        drops every line, dirty or not. Sent only with ``map_top_idle``.
    * - ``map_top_idle``
      - out
-     - No request in the pipeline, no MSHR, replay or install, and an
+     - No request in the pipeline, no MSHR, replay, install or scan, and an
        empty write-back buffer
+   * - ``top_map_scan_start``, ``top_map_scan_mode``
+     - in
+     - Pulse that starts a flush or invalidate scan (``map_scan_mode_e``).
+       Sent only while ``map_top_scan_busy`` is low.
+   * - ``map_top_scan_busy``
+     - out
+     - A scan runs, from the cycle after its start
    * - ``map_chan_read_valid``, ``_ready``, ``map_chan_read``
      - out/in/out
      - Per subchannel, ``chan_meta_read_t`` with the MSHR as id
@@ -261,9 +301,11 @@ stalled (so lines are taken back before their write is sent), a thrash
 with writes held 300 cycles in the subchannel, a line evicted dirty a
 second time while its first write is still queued, a long latency that
 fills the MSHRs, a reset in mid-traffic, an uncorrectable stripe read
-right after reset, and a final lookup of every page. The first request is
-offered in the first cycle after reset. Every stripe the cache wrote is
-then checked against reedsolo.
+right after reset, a flush on a quiet cache followed by a flush and an
+invalidate under traffic, and a final lookup of every page. After the
+quiet flush every entry of the DRAM table model must equal the page model.
+The first request is offered in the first cycle after reset. Every stripe
+the cache wrote is then checked against reedsolo.
 
 .. list-table:: Measured (seed 9)
    :header-rows: 1
@@ -273,7 +315,7 @@ then checked against reedsolo.
      - Measured
      - Expected
    * - Requests, final results (5 cut off by the reset)
-     - 23830, 23825
+     - 28830, 28825
      - one final result each
    * - Hit result latency
      - 3 cycles
@@ -282,20 +324,23 @@ then checked against reedsolo.
      - 32, 64
      - 32, 64
    * - Requests met in the write-back buffer
-     - 519
+     - 652
      - above 0
    * - Unsent write-backs dropped, cycles a write-back waited for an
        older one of its line
-     - 116, 878
+     - 116, 888
      - above 0
    * - Stripes written, check bytes equal to reedsolo
-     - 2950, 2950
+     - 4162, 4162
      - all
+   * - Flush scan on a quiet cache, invalidate scan (16 sets)
+     - 95 cycles, 20 cycles
+     - entries in DRAM equal the model
    * - Uncorrectable stripe events
      - 1
      - 1
 
-Seeds 1 to 8 pass as well.
+Seeds 1 to 8 passed before the scans were added and were not run again.
 
 Timing
 ------
@@ -314,8 +359,8 @@ Not built
 * Correction of map-table stripes (blind and with ``ERASED_DEVICE``
   erasures) and the second read before a stripe is declared
   uncorrectable. Any check-byte mismatch is treated as uncorrectable.
-* Flush and invalidate, and the scrub check of map-table stripes. Init only
-  clears the tags, and the front end writes the zeroed table.
+* The scrub check of map-table stripes. Init only clears the tags, and the
+  front end writes the zeroed table.
 * An idle or dirty-line indication for ``STATUS``.
 * The Large and Small builds are linted and elaborated but only the
   reduced build is simulated.

@@ -24,11 +24,19 @@ order, and the page buffer executes it in that order.
      - Frame tags and state, bank arbitration, free frames, victim offers,
        page operations, eviction streams
    * - ``rga_pbuf_lines.sv``
-     - Line RAM banks, forwarding overlay, merges, live-line bits, read
+     - Line RAM banks, forwarding overlay, merges, wipe writes, read
        results and write completions
    * - ``rga_pbuf_victim.sv``
      - Least-recently-written search over the frame registers
-   * - ``rga_pbuf_checker.sv``, ``rga_pbuf_bind.sv``
+   * - ``rga_pbuf_pick.sv``
+     - Two-stage find-first over a frame bitmap, used for the free, queued
+       and to-be-wiped frames
+   * - ``rga_pbuf_wipe.sv``
+     - Zeroes the line RAM words of dropped frames
+   * - ``rga_pbuf_cmd.sv``
+     - Frame marks of the flush command and the frame walk of invalidate
+   * - ``rga_pbuf_checker.sv``, ``rga_pbuf_cmd_checker.sv``,
+       ``rga_pbuf_bind.sv``
      - Assertions
 
 Pipeline
@@ -45,7 +53,9 @@ and the map cache.
      - Work
    * - A
      - The request is accepted, which is its place in page order. The page
-       is compared with all frame tags, which are flops. A write to a page
+       is compared with all frame tags, which are flops. Host writes and
+       page operations arrive on the hazard table's op lane, one per cycle,
+       so they share one compare. A write to a page
        without a frame takes the reserved free frame. The line RAM bank is
        read, and a write also asks the host write buffer for its data.
    * - B
@@ -106,10 +116,6 @@ Frame state
    * - full lines
      - Count of lines with every mask bit set, which decides whether an
        eviction needs a fill.
-   * - live lines
-     - One bit per line. A frame's 64 bits are cleared when it is
-       allocated, so a RAM word of the previous page reads as invalid
-       without clearing the RAM.
    * - write age
      - Value of a write counter at the frame's latest write.
 
@@ -125,7 +131,12 @@ filled it. The completion ``pbuf_host_done`` goes out at C with OKAY.
 One free frame is kept reserved in a register, and the free bitmap
 refills it from a priority encoder that looks at registers only, so one
 allocation per cycle is possible without a long path behind the tag
-compare.
+compare. Every free frame has all its line RAM words zero (see Wipe), so
+a new page starts from empty lines.
+
+The page of every frame is also written into a small RAM when the frame is
+allocated. The stream lane reads it beside the line RAM, so a stream beat
+carries its page without a 256-way select of the tag flops.
 
 Reads
 -----
@@ -149,8 +160,8 @@ Eviction
 
 The page buffer keeps ``FREE_FRAME_LOW`` frames free. While fewer are free
 it offers the least recently written clean frame to the hazard table for a
-drop. While free, clean and evicting frames together are fewer (or while
-``csr_pbuf_flush`` is high) it offers the least recently written dirty
+drop. While free, clean and evicting frames together are fewer (or while a
+flush has marked frames left) it offers the least recently written dirty
 frame for eviction. The offer is a valid/ready handshake with the hazard
 table, which takes a drop only when nothing of the page waits on the
 frame. The offer may change or fall without being taken, because the
@@ -186,6 +197,48 @@ clean and not under eviction. A drop of a page without a frame does
 nothing. Both wait with ready low while a write or fill of the frame is
 still at B or C, so a frame is never reused under a merge in flight.
 
+Wipe
+----
+
+A dropped frame is not free at once. Its bit goes into a to-be-wiped
+bitmap, and ``rga_pbuf_wipe`` takes one frame at a time and writes a zero
+word into each of its 64 lines, eight banks side by side. A bank is written
+only when no host write or fill takes it at stage A, so its write port is
+free when the wipe word reaches stage C two cycles later. The check uses
+the lanes that go, not the ones that wait, because a write waiting for a
+free frame would otherwise hold off the wipe it waits for. An idle frame
+therefore takes 8 cycles plus 3 of pipeline and hand-over. The frame is
+set free in the cycle its last words are written. Frames being wiped count
+as free in ``FREE_FRAMES``. Without the wipe the buffer would need a valid
+bit per line (16,384 flops in Large) to hide the previous page's words.
+
+Flush and invalidate
+--------------------
+
+``rga_pbuf_cmd`` serves both commands. A flush start marks every dirty
+frame and clears every withdrawn flag, so frames waiting for a slab are
+tried again. While any frame is marked, the eviction sweep sees only marked
+frames and eviction is wanted whatever the free-frame count. A mark is
+cleared by the commit of an eviction that started after the mark, by a
+commit of an older eviction that leaves the frame clean, by a withdraw
+and by a drop. ``pbuf_cmd_flush_busy`` is high from the cycle after the
+start until the registered group flags of the marks are all clear.
+
+Invalidate walks the frames one per cycle. A frame that is clean and not
+under eviction is offered for a drop ahead of the sweep's own offers, for
+at most 16 cycles, and the walk moves on when the drop is taken or the
+time runs out. ``pbuf_cmd_invalidate_busy`` is high until the walk has
+passed the last frame.
+
+Frame picks
+-----------
+
+The next free frame, the next queued frame and the next frame to wipe are
+each picked in two registered stages (``rga_pbuf_pick``): the lowest two
+candidates of every group of 16 frames, then the lowest group. A frame
+freed or queued becomes eligible about two cycles later, and a spare free
+frame refills the reserved one in the cycle a write takes it.
+
 Victim order
 ------------
 
@@ -213,16 +266,20 @@ Directions are seen from ``rga_pbuf``. Structs are in ``rga_pbuf_pkg``.
    * - ``csr_pbuf_free_low``
      - in
      - ``FREE_FRAME_LOW``
-   * - ``csr_pbuf_flush``
+   * - ``cmd_pbuf_flush_start``, ``cmd_pbuf_invalidate_start``
      - in
-     - Evict every dirty frame while high
+     - Command start pulses, one at a time and only while both busy
+       outputs are low
+   * - ``pbuf_cmd_flush_busy``, ``pbuf_cmd_invalidate_busy``
+     - out
+     - The command's frame work runs, from the cycle after its start
    * - ``alloc_pbuf_retry``
      - in
      - Pulse, clears every withdrawn flag
    * - ``top_pbuf_clear``
      - in
-     - Pulse from the init command: every frame becomes free and clean.
-       Sent only while nothing is in flight.
+     - Pulse from the init command: every frame is dropped and wiped
+       again. Sent only while nothing is in flight.
    * - ``pbuf_csr_free_frames``
      - out
      - ``FREE_FRAMES``
@@ -274,6 +331,7 @@ must not make its valid outputs depend on these readies.
 Rules for the hazard table
 --------------------------
 
+* A write and a page operation are never presented in the same cycle.
 * A drop (offer or op) and a write of the same page are never taken in
   the same cycle, and neither are an eviction offer and a drop of one
   page.
@@ -286,11 +344,12 @@ The checker asserts each of these.
 Reset
 -----
 
-Every control flop has the asynchronous reset. After reset every frame is
-free. The reserved frame is loaded in the third cycle, so a write to a
-page without a frame is accepted from the fourth cycle on, while reads
-are accepted from the first. The RAMs are not cleared, because the
-live-line bits mark every word invalid.
+Every control flop has the asynchronous reset. After reset and after init
+every frame is wiped before it becomes free, so the first free frame is
+ready about 14 cycles after reset and all of them after about 11 cycles per
+frame (about 2,800 cycles in Large). A write to a page without a frame
+waits for the first wiped frame, while reads are accepted from the first
+cycle.
 
 Test
 ----
@@ -304,7 +363,8 @@ withdraws (15%), zero-range drops and invalidate drops over 24 pages, with
 random ready on the streams and the victim offers and writes held while
 no frame is free. A directed part first writes 16 pages in order, then
 rewrites the first one, and checks that the first four eviction offers are
-pages 1 to 4. The random part runs 200,000 cycles, is reset in mid-traffic
+pages 1 to 4. Halfway through the first random part a flush and then an
+invalidate are started, and both must finish while the traffic runs. The random part runs 200,000 cycles, is reset in mid-traffic
 with a read and a write waiting as reset ends, and runs 200,000 more with
 slower streams.
 
@@ -342,19 +402,37 @@ Results from one run (seed 11):
    * - Figure
      - Value
    * - Reads (hits), writes
-     - 199,970 (66,225), 9,901
+     - 200,084 (100,307), 25,513
    * - Fill lines, streamed lines
-     - 146,944, 183,130
+     - 96,083, 195,779
    * - Commits, withdraws, drops, zero-range drops
-     - 2,428, 429, 1,382, 1,022
+     - 2,608, 448, 443, 945
    * - Writes during fill, stream, encode
-     - 1,020, 2,071, 1,058
+     - 1,721, 7,746, 3,836
    * - Cycles with all four lanes
-     - 514
+     - 887
    * - Ordered evictions checked
      - 4 of 4
+   * - Flush and invalidate under traffic
+     - 1,308 and 17 cycles
    * - Read result latency
      - 2 cycles from stage A
+
+The testbench presents a write and a page operation in different cycles,
+as the hazard table does. A write that waits for a frame gives way to an
+operation and is dropped, which the model allows because it updates only
+at acceptance.
+
+Synthesis
+---------
+
+``make synth-unit-rga_pbuf`` (Large build) mapped the unit to 202,576
+cells before buffering (``cells.rpt``), down from 363,973 with the
+per-line valid bits and three tag compares. The timing step did not finish
+in the time available, so no slack figure is given here. The budget is
+150,000 cells after buffering, so the unit is still over it. The tag
+compares (two 256-way compares of the page), the 256-way selects of the
+frame tags for the victim offer and the age flops are the next candidates.
 
 Not built yet
 -------------
@@ -364,12 +442,3 @@ Not built yet
   cluster checker asserts that stage A is never refused.
 * Per-line poison is kept and streamed, but the raw line-poison mask is
   assembled by the encoder from the streamed poison bits.
-* The next free frame and the next queued frame are each picked in two
-  registered stages: the lowest two candidates of every group of 16
-  frames, then the lowest group. A frame freed or queued becomes eligible
-  about two cycles later, and a spare free frame refills the reserved one
-  in the cycle a write takes it. With this, ``make synth-unit`` of the
-  Large build meets 450 MHz before placement with 312 ps to spare (it
-  missed by 3366 ps with single-cycle 256-way picks).
-* ``rga_pbuf.sv`` holds about 670 lines of logic, past the 600-line limit
-  of the house rules. The two picks belong in a module of their own.

@@ -424,6 +424,8 @@ module tb_front;
   } slab_t;
 
   slab_t slabs[$];
+  map_entry_t last_entry[int];
+  int last_image[int];
   stripe_addr_t next_stripe[S];
   int unsigned commits;
   int unsigned withdraws;
@@ -483,6 +485,7 @@ module tb_front;
   endfunction
 
   // Compressor stand-in: collect the page, then commit or withdraw it
+  bit allow_withdraw;
   line_data_t stream_image[LINES];
   bit stream_done;
   int stream_wait;
@@ -511,6 +514,8 @@ module tb_front;
         end
       end
       if (comp_front_commit_valid && front_comp_commit_ready) begin
+        last_entry[int'(comp_front_commit.page)] = comp_front_commit.entry;
+        last_image[int'(comp_front_commit.page)] = slabs.size() - 1;
         commits_applied++;
         comp_front_commit_valid <= 1'b0;
         stream_done = 1'b0;
@@ -522,7 +527,7 @@ module tb_front;
       if (stream_done && !comp_front_commit_valid && !comp_front_withdraw_valid) begin
         if (stream_wait > 0) begin
           stream_wait--;
-        end else if ($urandom_range(99) < 10) begin
+        end else if (allow_withdraw && ($urandom_range(99) < 10)) begin
           comp_front_withdraw.page  <= stream_page;
           comp_front_withdraw.frame <= stream_frame;
           comp_front_withdraw_valid <= 1'b1;
@@ -908,6 +913,8 @@ module tb_front;
       expect_write[id].delete();
     end
     slabs.delete();
+    last_entry.delete();
+    last_image.delete();
     for (int sub = 0; sub < S; sub++) begin
       next_stripe[sub] = stripe_addr_t'(SLAB_BASE);
       for (int g = 0; g < SLAB_BASE; g++) table_stripe[sub][g] = {$urandom, $urandom};
@@ -978,6 +985,7 @@ module tb_front;
     wait_quiet();
     for (int p = first; p < first + count; p++) begin
       run_command(CMD_ZERO_RANGE, dut_page(p), 1);
+      last_entry[dut_page(p)] = '0;
       zero_steps++;
     end
     for (int p = first; p < first + count; p++) begin
@@ -993,12 +1001,117 @@ module tb_front;
     traffic_on = 1'b0;
     wait_quiet();
     run_command(CMD_ZERO_RANGE, dut_page(page), 3);
+    for (int k = 0; k < 3; k++) last_entry[dut_page(page)+k] = '0;
     zero_steps += 3;
     for (int l = 0; l < LINES; l++) begin
       for (int b = 0; b < LINE_BYTES; b++) model_byte[page][l][b] = 8'h00;
     end
     traffic_on = 1'b1;
   endtask
+
+  // After a flush on a quiet host, the map table and the slabs hold every page
+  task automatic check_flushed();
+    for (int p = 0; p < PAGES; p++) begin
+      int page;
+      int line_number;
+      map_entry_t expected;
+      map_entry_t stored;
+      page = dut_page(p);
+      line_number = page / 4;
+      expected = last_entry.exists(page) ? last_entry[page] : '0;
+      stored = map_entry_t'(table_stripe[line_number%S][line_number/S][128*(page%4)+:128]);
+      if (stored != expected) begin
+        fail($sformatf(
+             "flush: map-table entry of page %0d is mode %0d stripe %0d, expected %0d %0d",
+             p,
+             stored.mode,
+             stored.start_stripe,
+             expected.mode,
+             expected.start_stripe
+             ));
+      end
+      for (int l = 0; l < LINES; l++) begin
+        line_data_t stored_line;
+        stored_line = '0;
+        if ((expected.mode != MODE_ZERO) && last_image.exists(page)) begin
+          stored_line = slabs[last_image[page]].image[l];
+        end
+        if (stored_line != model_line(p, l)) begin
+          fail($sformatf("flush: page %0d line %0d not written back", p, l));
+          break;
+        end
+      end
+    end
+  endtask
+
+  task automatic flush_and_invalidate();
+    longint unsigned start;
+    int unsigned commits_before;
+    int unsigned reads_before;
+    int unsigned jobs_before;
+    expect_t entry;
+    traffic_on = 1'b0;
+    wait_quiet();
+    allow_withdraw = 1'b0;
+    commits_before = commits;
+    start = cycle;
+    run_command(CMD_FLUSH, 0, 0);
+    $display("front: flush took %0d cycles and %0d commits", cycle - start,
+             commits - commits_before);
+    check_flushed();
+    start = cycle;
+    run_command(CMD_INVALIDATE, 0, 0);
+    $display("front: invalidate took %0d cycles", cycle - start);
+    if (front_csr_free_frames != 16'(CFG.frames)) begin
+      fail($sformatf("invalidate left %0d of %0d frames free", front_csr_free_frames, CFG.frames));
+    end
+
+    // The next read of page 0 misses the page buffer and walks the map table
+    reads_before = meta_reads;
+    jobs_before = host_jobs;
+    entry.page = 0;
+    entry.line = 0;
+    entry.data = model_line(0, 0);
+    entry.resp = 2'b00;
+    entry.is_write = 1'b0;
+    expect_read[0].push_back(entry);
+    line_reads[0][0]++;
+    s_axi_arid <= '0;
+    s_axi_araddr <= A'(dut_page(0) << PAGE_OFFSET_WIDTH);
+    s_axi_arvalid <= 1'b1;
+    ar_pending = 1'b1;
+    @(posedge clk);
+    while (ar_pending) @(posedge clk);
+    wait_quiet();
+    if (meta_reads != reads_before + 1) begin
+      fail($sformatf(
+           "read after invalidate made %0d map-table reads, expected 1", meta_reads - reads_before
+           ));
+    end
+    if ((last_entry.exists(
+            dut_page(0)
+        ) && (last_entry[dut_page(
+            0
+        )].mode != MODE_ZERO)) && (host_jobs != jobs_before + 1)) begin
+      fail("read after invalidate did not miss the page buffer");
+    end
+    allow_withdraw = 1'b1;
+    traffic_on = 1'b1;
+  endtask
+
+  // Both commands under traffic; the data checks of later reads cover them
+  task automatic commands_under_traffic();
+    longint unsigned start;
+    start = cycle;
+    run_command(CMD_FLUSH, 0, 0);
+    $display("front: flush under traffic took %0d cycles", cycle - start);
+    start = cycle;
+    run_command(CMD_INVALIDATE, 0, 0);
+    $display("front: invalidate under traffic took %0d cycles", cycle - start);
+    flush_commands += 2;
+  endtask
+
+  int unsigned flush_commands;
 
   // Idle once the host is quiet and the evictions have settled
   task automatic wait_idle();
@@ -1107,6 +1220,8 @@ module tb_front;
     last_progress = 0;
     traffic_on = 1'b0;
     init_done = 1'b0;
+    allow_withdraw = 1'b1;
+    flush_commands = 0;
     request_rate = 30;
     rst_n = 1'b0;
     csr_cfg = '0;
@@ -1136,7 +1251,11 @@ module tb_front;
     repeat (TRAFFIC_CYCLES / 2) @(posedge clk);
     zero_pages(3, 4);
     zero_range_around(8);
-    repeat (TRAFFIC_CYCLES / 2) @(posedge clk);
+    repeat (TRAFFIC_CYCLES / 4) @(posedge clk);
+    flush_and_invalidate();
+    repeat (TRAFFIC_CYCLES / 8) @(posedge clk);
+    commands_under_traffic();
+    repeat (TRAFFIC_CYCLES / 8) @(posedge clk);
     traffic_on = 1'b0;
     wait_quiet();
     sweep_reads();

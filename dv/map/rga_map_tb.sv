@@ -50,6 +50,9 @@ module rga_map_tb;
       .map_top_ready        (map_top_ready),
       .top_map_clear        (1'b0),
       .map_top_idle         (),
+      .top_map_scan_start   (scan_start),
+      .top_map_scan_mode    (scan_mode),
+      .map_top_scan_busy    (scan_busy),
       .map_chan_read_valid  (map_chan_read_valid),
       .map_chan_read_ready  (map_chan_read_ready),
       .map_chan_read        (map_chan_read),
@@ -75,6 +78,40 @@ module rga_map_tb;
   longint unsigned cycle;
   stripe_data_t dram[LINES];
   map_entry_t model[PAGES];
+
+  // Flush and invalidate scans
+  logic scan_start;
+  map_scan_mode_e scan_mode;
+  logic scan_busy;
+  int unsigned scan_cycles[2];
+
+  task automatic run_scan(input map_scan_mode_e mode);
+    int unsigned waited;
+    @(negedge clk);
+    scan_start = 1'b1;
+    scan_mode  = mode;
+    @(negedge clk);
+    scan_start = 1'b0;
+    waited = 1;
+    while (scan_busy && (waited < 200000)) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (scan_busy) fail("scan did not finish");
+    scan_cycles[int'(mode)] = waited;
+  endtask
+
+  // After a flush every entry in DRAM matches the model
+  task automatic check_flushed();
+    int unsigned mismatches;
+    mismatches = 0;
+    for (int unsigned page = 0; page < PAGES; page++) begin
+      if (line_entry(dram[page/4], page % 4) != model[page]) begin
+        mismatches++;
+      end
+    end
+    if (mismatches != 0) fail($sformatf("%0d entries not written back by the flush", mismatches));
+  endtask
   string write_log_path;
   int write_log;
 
@@ -610,6 +647,8 @@ module rga_map_tb;
     rst_n = 1'b1;
     haz_map_req_valid = 1'b0;
     haz_map_req = '0;
+    scan_start = 1'b0;
+    scan_mode = MAP_SCAN_FLUSH;
     #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -713,6 +752,25 @@ module rga_map_tb;
     pick = PICK_THRASH;
     drive(3000, 5, 40);
     drain(20000);
+
+    $display("map: phase flush on a quiet cache, then both scans under traffic");
+    pick = PICK_THRASH;
+    drive(2000, 5, 40);
+    drain(20000);
+    run_scan(MAP_SCAN_FLUSH);
+    drain(20000);
+    check_flushed();
+    fork
+      drive(3000, 5, 40);
+      begin
+        run_scan(MAP_SCAN_FLUSH);
+        run_scan(MAP_SCAN_INVALIDATE);
+      end
+    join
+    drain(20000);
+    run_scan(MAP_SCAN_INVALIDATE);
+    $display("map: flush scan %0d cycles, invalidate scan %0d cycles over %0d sets",
+             scan_cycles[0], scan_cycles[1], SETS);
 
     $display("map: final sweep of every page");
     sweep();

@@ -3,4 +3,5 @@
 rtl/host/rga_host_rd_checker.sv
 rtl/host/rga_host_wr_checker.sv
 rtl/host/rga_host_order_checker.sv
+rtl/host/rga_host_queue_checker.sv
 rtl/host/rga_host_bind.sv

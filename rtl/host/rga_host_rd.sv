@@ -185,7 +185,7 @@ module rga_host_rd
     end
   end
 
-  rga_fifo #(
+  rga_host_queue #(
       .DEPTH (READ_TRACKERS),
       .data_t(index_t)
   ) free_queue (

@@ -198,7 +198,7 @@ module rga_host_wr
   assign aw_index = pair_has_w ? pair_head : new_index;
   assign w_index = w_burst_q ? w_burst_index_q : (pair_has_aw ? pair_head : new_index);
 
-  rga_fifo #(
+  rga_host_queue #(
       .DEPTH (WRITE_TRACKERS),
       .data_t(index_t)
   ) pair_queue (
@@ -257,7 +257,7 @@ module rga_host_wr
     end
   end
 
-  rga_fifo #(
+  rga_host_queue #(
       .DEPTH (WRITE_TRACKERS),
       .data_t(index_t)
   ) free_queue (
@@ -413,7 +413,7 @@ module rga_host_wr
 
   assign wr_rd_seq = seq_q;
 
-  rga_fifo #(
+  rga_host_queue #(
       .DEPTH (WRITE_TRACKERS),
       .data_t(join_entry_t)
   ) join_queue (

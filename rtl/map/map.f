@@ -5,4 +5,5 @@ rtl/integ/rga_integ_table_pkg.sv
 rtl/map/rga_map_rsenc.sv
 rtl/map/rga_map_walker.sv
 rtl/map/rga_map_wb.sv
+rtl/map/rga_map_scan.sv
 rtl/map/rga_map.sv

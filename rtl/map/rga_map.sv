@@ -25,6 +25,11 @@ module rga_map
     input  logic        top_map_clear,
     output logic        map_top_idle,
 
+    // Flush and invalidate scans
+    input  logic           top_map_scan_start,
+    input  map_scan_mode_e top_map_scan_mode,
+    output logic           map_top_scan_busy,
+
     // Subchannel metadata queues
     output logic             map_chan_read_valid  [SUBS],
     input  logic             map_chan_read_ready  [SUBS],
@@ -72,19 +77,21 @@ module rga_map
   typedef enum logic [1:0] {
     SOURCE_REQUEST = 2'd0,
     SOURCE_REPLAY  = 2'd1,
-    SOURCE_INSTALL = 2'd2
+    SOURCE_INSTALL = 2'd2,
+    SOURCE_SCAN    = 2'd3
   } source_e;
 
   // Stage A to B
   typedef struct packed {
-    source_e   source;
-    map_req_t  req;
-    logic      writes;
-    mshr_t     install_mshr;
-    logic      mshr_match;
-    mshr_t     match_mshr;
-    logic      wb_match;
-    wb_index_t wb_match_index;
+    source_e        source;
+    map_req_t       req;
+    logic           writes;
+    mshr_t          install_mshr;
+    logic           mshr_match;
+    mshr_t          match_mshr;
+    logic           wb_match;
+    wb_index_t      wb_match_index;
+    map_scan_mode_e scan_mode;
   } op_b_t;
 
   // Stage B to C
@@ -100,6 +107,8 @@ module rga_map
     mshr_t     install_mshr;
     logic      victim_dirty;
     wb_index_t victim_wb;
+    logic      scan_clean;
+    logic      scan_drop;
     tag_word_t tag_word;
   } op_c_t;
 
@@ -191,8 +200,10 @@ module rga_map
   assign install_line = mshr_line_q[install_queue_mshr];
   assign install_in_flight = (valid_b && (op_b.source == SOURCE_INSTALL)) ||
       (valid_c && (op_c.source == SOURCE_INSTALL)) || (valid_d && install_d);
+  // A flush op in stage B may take the last free write-back entry
   assign install_go = !init_active_q && !replay_active_q && install_queue_valid &&
-      !install_in_flight && !(&wb_map_valid) && !set_busy(
+      !install_in_flight && !(&wb_map_valid) && !(valid_b && (op_b.source == SOURCE_SCAN)) &&
+      !set_busy(
       line_set(install_line)
   );
 
@@ -225,7 +236,29 @@ module rga_map
       (waiter_free_count > WAITER_COUNT_WIDTH'(request_in_b));
   assign replay_go = replay_payload_q && !set_busy(line_set(page_line(waiter_rdata.page)));
 
-  assign map_haz_req_ready = !init_active_q && !replay_active_q && !install_go &&
+  // Scan ops alternate with requests, and take stage A when no request waits
+  logic scan_valid;
+  set_t scan_set;
+  map_scan_mode_e scan_mode;
+  logic scan_turn_q;
+  logic scan_go;
+
+  assign scan_go = scan_valid && (scan_turn_q || !haz_map_req_valid) && !init_active_q &&
+      !replay_active_q && !install_go && !set_busy(
+      scan_set
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_turn_q <= 1'b0;
+    end else if (scan_go) begin
+      scan_turn_q <= 1'b0;
+    end else if (scan_valid && haz_map_req_valid && map_haz_req_ready) begin
+      scan_turn_q <= 1'b1;
+    end
+  end
+
+  assign map_haz_req_ready = !init_active_q && !replay_active_q && !install_go && !scan_go &&
       request_credit && !set_busy(
       line_set(page_line(haz_map_req.page))
   );
@@ -239,7 +272,7 @@ module rga_map
   logic alloc_b;
   mshr_t alloc_mshr_b;
 
-  assign accept_a = replay_go || install_go || (haz_map_req_valid && map_haz_req_ready);
+  assign accept_a = replay_go || install_go || scan_go || (haz_map_req_valid && map_haz_req_ready);
 
   always_comb begin
     op_a = '0;
@@ -252,6 +285,12 @@ module rga_map
       op_a.req.page = {install_line, ENTRY_INDEX_WIDTH'(0)};
       op_a.writes = 1'b1;
       op_a.install_mshr = install_queue_mshr;
+    end else if (scan_go) begin
+      op_a.source = SOURCE_SCAN;
+      op_a.req.op = MAP_OP_LOOKUP;
+      op_a.req.page = page_t'({scan_set, ENTRY_INDEX_WIDTH'(0)});
+      op_a.writes = 1'b1;
+      op_a.scan_mode = scan_mode;
     end else begin
       op_a.source = SOURCE_REQUEST;
       op_a.req = haz_map_req;
@@ -366,6 +405,34 @@ module rga_map
     victim_dirty_b = tag_rdata.way[victim_way_b].valid && tag_rdata.way[victim_way_b].dirty;
   end
 
+  // Scan op: the lowest dirty way for a flush, every clean way for an invalidate
+  logic scan_b;
+  logic scan_flush_b;
+  logic [MAP_WAYS-1:0] scan_dirty_b;
+  way_t scan_way_b;
+  logic scan_found_b;
+  logic scan_clean_b;
+  logic scan_again_b;
+
+  always_comb begin
+    scan_way_b = '0;
+    for (int way = 0; way < MAP_WAYS; way++) begin
+      scan_dirty_b[way] = tag_rdata.way[way].valid && tag_rdata.way[way].dirty;
+    end
+    for (int way = MAP_WAYS - 1; way >= 0; way--) begin
+      if (scan_dirty_b[way]) begin
+        scan_way_b = way_t'(way);
+      end
+    end
+  end
+
+  assign scan_b = valid_b && (op_b.source == SOURCE_SCAN);
+  assign scan_flush_b = scan_b && (op_b.scan_mode == MAP_SCAN_FLUSH);
+  assign scan_found_b = (scan_dirty_b != '0);
+  assign scan_clean_b = scan_flush_b && scan_found_b && !(&wb_map_valid);
+  assign scan_again_b = scan_flush_b &&
+      ((scan_found_b && (&wb_map_valid)) || ((scan_dirty_b & (scan_dirty_b - 1'b1)) != '0));
+
   // Free slots, lowest first
   always_comb begin
     alloc_mshr_b = '0;
@@ -419,6 +486,13 @@ module rga_map
       op_next_c.way = victim_way_b;
       op_next_c.victim_dirty = victim_dirty_b;
       op_next_c.victim_wb = wb_free_b;
+    end else if (op_b.source == SOURCE_SCAN) begin
+      read_data_b = scan_clean_b;
+      op_next_c.way = scan_way_b;
+      op_next_c.victim_dirty = scan_clean_b;
+      op_next_c.victim_wb = wb_free_b;
+      op_next_c.scan_clean = scan_clean_b;
+      op_next_c.scan_drop = (op_b.scan_mode == MAP_SCAN_INVALIDATE);
     end else begin
       read_data_b   = hit_b && !attach_b;
       op_next_c.way = hit_way_b;
@@ -485,7 +559,7 @@ module rga_map
 
   assign words_c = line_words_t'(data_rdata);
   assign entry_c = map_entry_t'(words_c[op_c.req.page[ENTRY_INDEX_WIDTH-1:0]]);
-  assign final_c = (op_c.source != SOURCE_INSTALL) && !op_c.pending;
+  assign final_c = (op_c.source != SOURCE_INSTALL) && (op_c.source != SOURCE_SCAN) && !op_c.pending;
   assign location_match_c = (entry_c.mode != MODE_ZERO) &&
       (entry_c.sub == op_c.req.entry.sub) &&
       (entry_c.start_stripe == op_c.req.entry.start_stripe);
@@ -518,7 +592,8 @@ module rga_map
     new_words_c[op_c.req.page[ENTRY_INDEX_WIDTH-1:0]] = new_entry_c;
   end
 
-  assign wb_fill_c = valid_c && (op_c.source == SOURCE_INSTALL) && op_c.victim_dirty;
+  assign wb_fill_c = valid_c && ((op_c.source == SOURCE_INSTALL) || (op_c.source == SOURCE_SCAN)) &&
+      op_c.victim_dirty;
 
   // Stage C to D
   map_result_t result_d;
@@ -529,6 +604,9 @@ module rga_map
   tag_word_t tag_word_d;
   way_t way_d;
   logic install_dirty_d;
+  logic scan_d;
+  logic scan_clean_d;
+  logic scan_drop_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -540,7 +618,10 @@ module rga_map
 
   always_ff @(posedge clk) begin
     if (valid_c) begin
-      result_valid_d <= (op_c.source != SOURCE_INSTALL);
+      result_valid_d <= (op_c.source != SOURCE_INSTALL) && (op_c.source != SOURCE_SCAN);
+      scan_d <= (op_c.source == SOURCE_SCAN);
+      scan_clean_d <= op_c.scan_clean;
+      scan_drop_d <= op_c.scan_drop;
       result_d.op <= op_c.req.op;
       result_d.id <= op_c.req.id;
       result_d.page <= op_c.req.page;
@@ -572,6 +653,17 @@ module rga_map
       tag_next_d.way[way_d].dirty = install_dirty_d;
       tag_next_d.way[way_d].tag = line_tag(page_line(result_d.page));
       tag_next_d.pointer = way_d + 1'b1;
+    end else if (scan_d) begin
+      if (scan_clean_d) begin
+        tag_next_d.way[way_d].dirty = 1'b0;
+      end
+      if (scan_drop_d) begin
+        for (int way = 0; way < MAP_WAYS; way++) begin
+          if (!tag_word_d.way[way].dirty) begin
+            tag_next_d.way[way].valid = 1'b0;
+          end
+        end
+      end
     end else begin
       tag_next_d.way[way_d].dirty = 1'b1;
     end
@@ -581,7 +673,7 @@ module rga_map
   assign data_write_addr = data_addr_d;
   assign data_wdata = install_d ? install_words : words_d;
 
-  assign tag_write = init_active_q || (valid_d && (install_d || entry_write_d));
+  assign tag_write = init_active_q || (valid_d && (install_d || entry_write_d || scan_d));
   assign tag_write_set = init_active_q ? init_set_q : set_d;
   assign tag_wdata = init_active_q ? '0 : tag_next_d;
 
@@ -700,6 +792,21 @@ module rga_map
   end
 
   // Write-back buffer
+  logic wb_reserve_b;
+  way_t wb_reserve_way_b;
+  line_number_t wb_reserve_line_b;
+  logic wb_flush_pending;
+  logic scan_wb_mark;
+  logic scan_start;
+
+  assign wb_reserve_b = (valid_b && (op_b.source == SOURCE_INSTALL) && victim_dirty_b) ||
+      scan_clean_b;
+  assign wb_reserve_way_b = (op_b.source == SOURCE_SCAN) ? scan_way_b : victim_way_b;
+  assign wb_reserve_line_b = line_number_t'({
+    tag_rdata.way[wb_reserve_way_b].tag, line_set(line_b)
+  });
+  assign scan_start = top_map_scan_start && !init_active_q;
+
   logic wb_write_valid;
   logic wb_write_ready;
   line_number_t wb_write_line;
@@ -715,14 +822,17 @@ module rga_map
       .wb_map_ghost         (wb_map_ghost),
       .wb_map_line          (wb_map_line),
       .wb_map_data          (wb_map_data),
-      .map_wb_reserve       (valid_b && (op_b.source == SOURCE_INSTALL) && victim_dirty_b),
+      .map_wb_reserve       (wb_reserve_b),
       .map_wb_reserve_index (wb_free_b),
-      .map_wb_reserve_line  (line_number_t'({tag_rdata.way[victim_way_b].tag, line_set(line_b)})),
+      .map_wb_reserve_line  (wb_reserve_line_b),
       .map_wb_fill          (wb_fill_c),
       .map_wb_fill_index    (op_c.victim_wb),
       .map_wb_fill_data     (data_rdata),
       .map_wb_ghost         (valid_b && alloc_wb_b),
       .map_wb_ghost_index   (op_b.wb_match_index),
+      .map_wb_flush_start   (scan_start && (top_map_scan_mode == MAP_SCAN_FLUSH)),
+      .map_wb_flush_mark    (scan_wb_mark),
+      .wb_map_flush_pending (wb_flush_pending),
       .wb_walk_write_valid  (wb_write_valid),
       .walk_wb_write_ready  (wb_write_ready),
       .wb_walk_write_line   (wb_write_line),
@@ -760,9 +870,31 @@ module rga_map
       .map_chan_write      (map_chan_write)
   );
 
-  // Nothing parked, replayed, installed or waiting for its write-back
+  // Flush and invalidate scans
+  rga_map_scan #(
+      .SETS(SETS)
+  ) scan (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .top_scan_start       (scan_start),
+      .top_scan_mode        (top_map_scan_mode),
+      .scan_top_busy        (map_top_scan_busy),
+      .map_scan_mshr_dirty  (mshr_valid_q & mshr_dirty_q),
+      .scan_map_valid       (scan_valid),
+      .map_scan_go          (scan_go),
+      .scan_map_set         (scan_set),
+      .scan_map_mode        (scan_mode),
+      .map_scan_again       (valid_b && scan_again_b),
+      .map_scan_again_set   (line_set(line_b)),
+      .map_scan_in_flight   ((valid_c && (op_c.source == SOURCE_SCAN)) || (valid_d && scan_d)),
+      .wb_scan_flush_pending(wb_flush_pending),
+      .scan_wb_mark         (scan_wb_mark)
+  );
+
+  // Nothing parked, replayed, installed, scanned or waiting for its write-back
   assign map_top_idle = !init_active_q && !valid_b && !valid_c && !valid_d &&
-      (mshr_valid_q == '0) && !install_queue_valid && !replay_active_q && (wb_map_valid == '0);
+      (mshr_valid_q == '0) && !install_queue_valid && !replay_active_q && (wb_map_valid == '0) &&
+      !map_top_scan_busy;
 
   // Error log
   always_ff @(posedge clk or negedge rst_n) begin

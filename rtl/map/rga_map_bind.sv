@@ -63,3 +63,14 @@ bind rga_map_wb rga_map_wb_checker wb_checker (
     .walk_wb_write_ready(walk_wb_write_ready),
     .send_index(send_index)
 );
+
+bind rga_map_scan rga_map_scan_checker scan_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .top_scan_start(top_scan_start),
+    .scan_top_busy(scan_top_busy),
+    .scan_map_valid(scan_map_valid),
+    .map_scan_go(map_scan_go),
+    .map_scan_again(map_scan_again),
+    .retry_room(retry_room)
+);

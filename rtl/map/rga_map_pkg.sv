@@ -65,6 +65,12 @@ package rga_map_pkg;
     map_entry_t  entry;
   } map_result_t;
 
+  // Set scan of the flush and invalidate commands
+  typedef enum logic {
+    MAP_SCAN_FLUSH      = 1'b0,
+    MAP_SCAN_INVALIDATE = 1'b1
+  } map_scan_mode_e;
+
   // Uncorrectable map-table stripe, for the error log
   typedef struct packed {
     sub_t         sub;

@@ -31,6 +31,11 @@ module rga_map_wb
     input logic      map_wb_ghost,
     input wb_index_t map_wb_ghost_index,
 
+    // Flush marks
+    input  logic map_wb_flush_start,
+    input  logic map_wb_flush_mark,
+    output logic wb_map_flush_pending,
+
     // Toward the walker's encoder
     output logic         wb_walk_write_valid,
     input  logic         walk_wb_write_ready,
@@ -44,6 +49,7 @@ module rga_map_wb
   localparam int unsigned SUB_BITS = $clog2(SUBS);
 
   logic [MAP_WB_DEPTH-1:0] sent_q;
+  logic [MAP_WB_DEPTH-1:0] flush_q;
   logic send_valid;
   wb_index_t send_index;
   logic send_blocked;
@@ -78,8 +84,10 @@ module rga_map_wb
     end
   end
 
-  // An entry taken back before it was sent is dropped at the head
-  assign send_cancel = send_valid && wb_map_ghost[send_index];
+  // An entry taken back before it was sent is dropped at the head. A flush
+  // still writes an entry it has marked, because the copy taken back may be
+  // installed in a set the flush has already passed.
+  assign send_cancel = send_valid && wb_map_ghost[send_index] && !flush_q[send_index];
   assign send_go = send_valid && !send_cancel && !send_blocked && walk_wb_write_ready;
 
   assign wb_walk_write_valid = send_valid && !send_cancel && !send_blocked;
@@ -108,8 +116,10 @@ module rga_map_wb
       wb_map_full  <= '0;
       wb_map_ghost <= '0;
       sent_q       <= '0;
+      flush_q      <= '0;
       wb_map_line  <= '0;
     end else begin
+      flush_q <= (map_wb_flush_start ? wb_map_valid : flush_q) & wb_map_valid & ~write_done;
       wb_map_valid <= wb_map_valid & ~write_done;
       if (map_wb_reserve) begin
         wb_map_valid[map_wb_reserve_index] <= 1'b1;
@@ -117,6 +127,7 @@ module rga_map_wb
         wb_map_ghost[map_wb_reserve_index] <= 1'b0;
         sent_q[map_wb_reserve_index]       <= 1'b0;
         wb_map_line[map_wb_reserve_index]  <= map_wb_reserve_line;
+        flush_q[map_wb_reserve_index]      <= map_wb_flush_mark;
       end
       if (map_wb_fill) begin
         wb_map_full[map_wb_fill_index] <= 1'b1;
@@ -132,6 +143,8 @@ module rga_map_wb
       end
     end
   end
+
+  assign wb_map_flush_pending = (flush_q != '0);
 
   always_ff @(posedge clk) begin
     if (map_wb_fill) begin

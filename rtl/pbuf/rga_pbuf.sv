@@ -14,18 +14,22 @@ module rga_pbuf
     localparam int unsigned STREAMS = CFG.compressors,
     localparam int unsigned FRAME_BITS = $clog2(FRAMES),
     localparam int unsigned STREAM_BITS = (STREAMS > 1) ? $clog2(STREAMS) : 1,
-    localparam int unsigned FREE_COUNT_WIDTH = FRAME_BITS + 1,
-    localparam int unsigned PICK_GROUPS = FRAMES / PICK_GROUP
+    localparam int unsigned FREE_COUNT_WIDTH = FRAME_BITS + 1
 ) (
     input logic clk,
     input logic rst_n,
 
     // Configuration and status
     input  logic [FREE_LOW_WIDTH-1:0] csr_pbuf_free_low,
-    input  logic                      csr_pbuf_flush,
     input  logic                      alloc_pbuf_retry,
     input  logic                      top_pbuf_clear,
     output logic [FREE_LOW_WIDTH-1:0] pbuf_csr_free_frames,
+
+    // Flush and invalidate
+    input  logic cmd_pbuf_flush_start,
+    input  logic cmd_pbuf_invalidate_start,
+    output logic pbuf_cmd_flush_busy,
+    output logic pbuf_cmd_invalidate_busy,
 
     // Host reads
     input  logic           haz_pbuf_read_valid,
@@ -71,14 +75,15 @@ module rga_pbuf
   typedef logic [FREE_COUNT_WIDTH-1:0] free_count_t;
   typedef logic [$clog2(STREAM_DEPTH+1)-1:0] credit_t;
 
-  localparam int unsigned PICKS = 2;
+  localparam int unsigned PICKS = 3;
   localparam int unsigned PICK_FREE = 0;
   localparam int unsigned PICK_QUEUE = 1;
+  localparam int unsigned PICK_WIPE = 2;
+  localparam int unsigned ROW_WIDTH = LINE_INDEX_WIDTH - BANK_WIDTH;
 
   typedef struct packed {
     logic active;
     frame_index_t frame;
-    page_t page;
     line_count_t issued;
     line_count_t read;
     credit_t outstanding;
@@ -95,6 +100,7 @@ module rga_pbuf
   age_t                      age_q             [ FRAMES];
 
   logic         [FRAMES-1:0] free_q;
+  logic         [FRAMES-1:0] wipe_q;
   logic                      reserve_valid_q;
   frame_index_t              reserve_frame_q;
   free_count_t               free_count_q;
@@ -103,11 +109,23 @@ module rga_pbuf
   age_t                      write_age_q;
 
   logic                      write_redirty_c;
+
+  // Frame picks
+  logic         [FRAMES-1:0] pick_candidate    [  PICKS];
+  logic                      pick_take         [  PICKS];
+  logic                      pick_valid_q      [  PICKS];
+  frame_index_t              pick_frame_q      [  PICKS];
+
   stream_slot_t              slot_q            [STREAMS];
 
-  // Tag lookups
+  // Tag lookups. Host writes and page operations share the hazard table's
+  // op lane, which issues one of them per cycle, so they share one lookup.
   logic                      read_hit_a;
   frame_index_t              read_frame_a;
+  page_t                     lane_page_a;
+  logic         [FRAMES-1:0] lane_match_a;
+  logic                      lane_hit_a;
+  frame_index_t              lane_frame_a;
   logic                      write_hit_a;
   frame_index_t              write_frame_hit_a;
   logic         [FRAMES-1:0] write_match_a;
@@ -115,30 +133,32 @@ module rga_pbuf
   frame_index_t              op_frame_hit_a;
   logic         [FRAMES-1:0] op_match_a;
 
+  assign lane_page_a = haz_pbuf_write_valid ? haz_pbuf_write.page : haz_pbuf_op.page;
+
   always_comb begin
-    read_hit_a        = 1'b0;
-    read_frame_a      = '0;
-    write_hit_a       = 1'b0;
-    write_frame_hit_a = '0;
-    op_hit_a          = 1'b0;
-    op_frame_hit_a    = '0;
+    read_hit_a   = 1'b0;
+    read_frame_a = '0;
+    lane_hit_a   = 1'b0;
+    lane_frame_a = '0;
     for (int f = 0; f < FRAMES; f++) begin
-      write_match_a[f] = tag_valid_q[f] && (tag_page_q[f] == haz_pbuf_write.page);
-      op_match_a[f] = tag_valid_q[f] && (tag_page_q[f] == haz_pbuf_op.page);
+      lane_match_a[f] = tag_valid_q[f] && (tag_page_q[f] == lane_page_a);
       if (tag_valid_q[f] && (tag_page_q[f] == haz_pbuf_read.page)) begin
         read_hit_a   = 1'b1;
         read_frame_a = read_frame_a | frame_index_t'(f);
       end
-      if (write_match_a[f]) begin
-        write_hit_a       = 1'b1;
-        write_frame_hit_a = write_frame_hit_a | frame_index_t'(f);
-      end
-      if (op_match_a[f]) begin
-        op_hit_a       = 1'b1;
-        op_frame_hit_a = op_frame_hit_a | frame_index_t'(f);
+      if (lane_match_a[f]) begin
+        lane_hit_a   = 1'b1;
+        lane_frame_a = lane_frame_a | frame_index_t'(f);
       end
     end
   end
+
+  assign write_match_a = lane_match_a;
+  assign write_hit_a = lane_hit_a;
+  assign write_frame_hit_a = lane_frame_a;
+  assign op_match_a = lane_match_a;
+  assign op_hit_a = lane_hit_a;
+  assign op_frame_hit_a = lane_frame_a;
 
   // Bank arbitration, reads first
   logic         read_go_a;
@@ -205,11 +225,25 @@ module rga_pbuf
   end
 
   line_t        stream_line_a;
-  page_t        stream_page_a;
+  page_t        stream_page_b;
   frame_index_t stream_frame_a;
 
-  assign stream_line_a  = slot_q[stream_pick_a].issued[LINE_INDEX_WIDTH-1:0];
-  assign stream_page_a  = slot_q[stream_pick_a].page;
+  assign stream_line_a = slot_q[stream_pick_a].issued[LINE_INDEX_WIDTH-1:0];
+
+  // Frame pages for the stream beats, written when a frame is allocated and
+  // read beside the line RAM at stage A
+  rga_ram_1r1w #(
+      .DEPTH(FRAMES),
+      .WIDTH($bits(page_t))
+  ) page_ram (
+      .clk(clk),
+      .ram_read(stream_go_a),
+      .ram_read_addr(stream_frame_a),
+      .ram_rdata(stream_page_b),
+      .ram_write(write_alloc_a),
+      .ram_write_addr(reserve_frame_q),
+      .ram_wdata(haz_pbuf_write.page)
+  );
   assign stream_frame_a = slot_q[stream_pick_a].frame;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -223,6 +257,46 @@ module rga_pbuf
   // Write data from the host write buffer arrives at B
   assign pbuf_host_wbuf_read = write_go_a;
   assign pbuf_host_wbuf_tag  = haz_pbuf_write.tag;
+
+  // Wipe of dropped frames
+  logic [LINE_BANKS-1:0] lane_bank_busy_a;
+  logic [LINE_BANKS-1:0] wipe_go_a;
+  frame_index_t wipe_frame_a;
+  logic [LINE_BANKS-1:0][ROW_WIDTH-1:0] wipe_row_a;
+  logic wipe_take;
+  logic wipe_free_valid;
+  logic wipe_busy;
+  frame_index_t wipe_free_frame;
+
+  // Only lanes that go take a write port. A write held for a free frame
+  // must not block the wipe of the frame it is waiting for.
+  always_comb begin
+    lane_bank_busy_a = '0;
+    if (write_go_a) begin
+      lane_bank_busy_a[line_bank(haz_pbuf_write.line)] = 1'b1;
+    end
+    if (fill_go_a) begin
+      lane_bank_busy_a[line_bank(fill_pbuf_line.line)] = 1'b1;
+    end
+  end
+
+  rga_pbuf_wipe #(
+      .FRAMES(FRAMES)
+  ) wipe (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .top_pbuf_clear       (top_pbuf_clear),
+      .pick_wipe_valid      (pick_valid_q[PICK_WIPE]),
+      .pick_wipe_frame      (pick_frame_q[PICK_WIPE]),
+      .wipe_pick_take       (wipe_take),
+      .lane_wipe_bank_busy_a(lane_bank_busy_a),
+      .wipe_lines_go_a      (wipe_go_a),
+      .wipe_lines_frame_a   (wipe_frame_a),
+      .wipe_lines_row_a     (wipe_row_a),
+      .wipe_free_valid      (wipe_free_valid),
+      .wipe_busy            (wipe_busy),
+      .wipe_free_frame      (wipe_free_frame)
+  );
 
   // Line store
   logic              stream_b_valid;
@@ -260,10 +334,11 @@ module rga_pbuf
       .stream_go_a(stream_go_a),
       .stream_pick_a(stream_pick_a),
       .stream_frame_a(stream_frame_a),
-      .stream_page_a(stream_page_a),
+      .stream_page_b(stream_page_b),
       .stream_line_a(stream_line_a),
-      .alloc_a(write_alloc_a),
-      .alloc_frame_a(reserve_frame_q),
+      .wipe_go_a(wipe_go_a),
+      .wipe_frame_a(wipe_frame_a),
+      .wipe_row_a(wipe_row_a),
       .host_pbuf_wbuf_data(host_pbuf_wbuf_data),
       .stream_b_valid(stream_b_valid),
       .stream_b_stream(stream_b_stream),
@@ -312,104 +387,20 @@ module rga_pbuf
     );
   end
 
-  // Frame picks. The group stage registers the lowest two candidates in every
-  // group of sixteen frames, leaving out the frame held in the pick register,
-  // and the pick stage takes the lowest group. The group stage lags the
-  // bitmap by a cycle, so the pick stage skips an entry equal to the frame it
-  // holds, which may be taken in this cycle. A pick that is not taken is held,
-  // which is safe because only its take clears the frame's candidate bit.
-  typedef struct packed {
-    logic first_valid;
-    pick_index_t first;
-    logic second_valid;
-    pick_index_t second;
-  } pick_entry_t;
-
-  logic         [FRAMES-1:0] pick_candidate[PICKS];
-  logic                      pick_take     [PICKS];
-  logic                      pick_valid_q  [PICKS];
-  frame_index_t              pick_frame_q  [PICKS];
-
-  if ((PICK_GROUPS * PICK_GROUP != FRAMES) || (PICK_GROUPS > PICK_GROUP)) begin : g_pick_check
-    $error("rga_pbuf: the frame count must be a multiple of 16 up to 256");
-  end
-
-  function automatic frame_index_t pick_frame_of(input int group, input pick_index_t index);
-    return frame_index_t'(group * PICK_GROUP) | frame_index_t'(index);
-  endfunction
+  // Frame picks, one for free frames and one for frames queued to stream
 
   for (genvar k = 0; k < PICKS; k++) begin : g_pick
-    logic         [     FRAMES-1:0]                       held;
-    logic         [     FRAMES-1:0]                       open;
-    pick_group_t                                          group_rest;
-    pick_entry_t  [PICK_GROUPS-1:0]                       group_next;
-    pick_entry_t  [PICK_GROUPS-1:0]                       group_q;
-    logic                                                 valid_q;
-    frame_index_t                                         frame_q;
-    pick_group_t                                          group_usable;
-    logic         [ PICK_GROUP-1:0][PICK_INDEX_WIDTH-1:0] group_index;
-    pick_index_t                                          group_first;
-    logic                                                 pick_any;
-    frame_index_t                                         pick_next;
-
-    assign pick_valid_q[k] = valid_q;
-    assign pick_frame_q[k] = frame_q;
-
-    // Group stage
-    always_comb begin
-      held = '0;
-      held[frame_q] = valid_q;
-      open = pick_candidate[k] & ~held;
-      group_rest = '0;
-      for (int g = 0; g < PICK_GROUPS; g++) begin
-        group_next[g].first_valid = |open[g*PICK_GROUP+:PICK_GROUP];
-        group_next[g].first = first_of_group(open[g*PICK_GROUP+:PICK_GROUP]);
-        group_rest = open[g*PICK_GROUP+:PICK_GROUP];
-        group_rest[group_next[g].first] = 1'b0;
-        group_next[g].second_valid = |group_rest;
-        group_next[g].second = first_of_group(group_rest);
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        group_q <= '0;
-      end else if (top_pbuf_clear) begin
-        group_q <= '0;
-      end else begin
-        group_q <= group_next;
-      end
-    end
-
-    // Pick stage
-    always_comb begin
-      group_usable = '0;
-      group_index  = '0;
-      for (int g = 0; g < PICK_GROUPS; g++) begin
-        if (valid_q && (frame_q == pick_frame_of(g, group_q[g].first))) begin
-          group_usable[g] = group_q[g].second_valid;
-          group_index[g]  = group_q[g].second;
-        end else begin
-          group_usable[g] = group_q[g].first_valid;
-          group_index[g]  = group_q[g].first;
-        end
-      end
-      group_first = first_of_group(group_usable);
-      pick_any    = |group_usable;
-      pick_next   = pick_frame_of(int'(group_first), group_index[group_first]);
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        valid_q <= 1'b0;
-        frame_q <= '0;
-      end else if (top_pbuf_clear) begin
-        valid_q <= 1'b0;
-      end else if (pick_take[k] || !valid_q) begin
-        valid_q <= pick_any;
-        frame_q <= pick_next;
-      end
-    end
+    rga_pbuf_pick #(
+        .FRAMES(FRAMES)
+    ) pick (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .top_pick_clear      (top_pbuf_clear),
+        .frame_pick_candidate(pick_candidate[k]),
+        .frame_pick_take     (pick_take[k]),
+        .pick_frame_valid_q  (pick_valid_q[k]),
+        .pick_frame_q        (pick_frame_q[k])
+    );
   end
 
   // Next queued frame to stream
@@ -458,7 +449,6 @@ module rga_pbuf
         if (stream_start && (int'(stream_start_slot) == s)) begin
           slot_q[s].active <= 1'b1;
           slot_q[s].frame  <= queue_pick_q;
-          slot_q[s].page   <= tag_page_q[queue_pick_q];
           slot_q[s].issued <= '0;
           slot_q[s].read   <= '0;
         end
@@ -551,6 +541,12 @@ module rga_pbuf
   frame_index_t              victim_drop_index;
   logic                      offer_drop;
   logic                      offer_evict;
+  logic                      offer_scan;
+  frame_index_t              drop_frame;
+  logic                      sweep_flush;
+  logic         [FRAMES-1:0] sweep_evict_mask;
+  logic                      scan_offer_valid;
+  frame_index_t              scan_offer_frame;
   logic                      victim_go;
   logic                      victim_drop_go;
   logic                      victim_evict_go;
@@ -568,7 +564,7 @@ module rga_pbuf
   ) victim (
       .clk(clk),
       .rst_n(rst_n),
-      .frame_victim_evict_ok(evict_ok),
+      .frame_victim_evict_ok(evict_ok & sweep_evict_mask),
       .frame_victim_drop_ok(drop_ok),
       .frame_victim_age(age_q),
       .victim_evict_valid_q(victim_evict_valid_q),
@@ -580,11 +576,15 @@ module rga_pbuf
   assign victim_evict_index = victim_evict_frame_q[FRAME_BITS-1:0];
   assign victim_drop_index = victim_drop_frame_q[FRAME_BITS-1:0];
 
-  // The sweep result may be stale, so check the frame again before offering it
-  assign offer_drop = drop_wanted_q && victim_drop_valid_q && drop_ok[victim_drop_index];
+  // The sweep result may be stale, so check the frame again before offering
+  // it. Drops of the invalidate walk go first.
+  assign offer_scan = scan_offer_valid;
+  assign offer_drop = offer_scan ||
+      (drop_wanted_q && victim_drop_valid_q && drop_ok[victim_drop_index]);
   assign offer_evict = !offer_drop && evict_wanted_q && victim_evict_valid_q &&
       evict_ok[victim_evict_index];
-  assign victim_frame = offer_drop ? victim_drop_index : victim_evict_index;
+  assign drop_frame = offer_scan ? scan_offer_frame : victim_drop_index;
+  assign victim_frame = offer_drop ? drop_frame : victim_evict_index;
 
   assign pbuf_haz_victim_valid = offer_drop || offer_evict;
   assign pbuf_haz_victim.kind = offer_drop ? VICTIM_DROP : VICTIM_EVICT;
@@ -603,6 +603,8 @@ module rga_pbuf
   frame_index_t spare_frame_q;
 
   assign pick_candidate[PICK_FREE] = free_q;
+  assign pick_candidate[PICK_WIPE] = wipe_q;
+  assign pick_take[PICK_WIPE] = wipe_take;
   assign pick_take[PICK_FREE] = refill;
   assign spare_valid_q = pick_valid_q[PICK_FREE];
   assign spare_frame_q = pick_frame_q[PICK_FREE];
@@ -617,7 +619,7 @@ module rga_pbuf
   logic        write_to_clean;
   logic        commit_clean;
 
-  assign drop_same = victim_drop_go && op_drop_a && (victim_drop_index == op_frame_a);
+  assign drop_same = victim_drop_go && op_drop_a && (drop_frame == op_frame_a);
   assign drops = free_count_t'(victim_drop_go) + free_count_t'(op_drop_a && !drop_same);
   assign write_to_clean = write_go_a && |(write_match_a & ~dirty_q);
   assign commit_clean = commit_a && !commit_redirty_a &&
@@ -626,9 +628,12 @@ module rga_pbuf
   assign clean_down = free_count_t'(write_to_clean) + free_count_t'(victim_drop_go) +
       free_count_t'(op_drop_a && !drop_same && !op_page_dirty_a);
 
+  // Every frame is wiped after reset and init, because the line RAM keeps
+  // no reset state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_q           <= '1;
+      free_q           <= '0;
+      wipe_q           <= '1;
       reserve_valid_q  <= 1'b0;
       reserve_frame_q  <= '0;
       free_count_q     <= free_count_t'(FRAMES);
@@ -638,7 +643,8 @@ module rga_pbuf
       evict_wanted_q   <= 1'b0;
       write_age_q      <= '0;
     end else if (top_pbuf_clear) begin
-      free_q           <= '1;
+      free_q           <= '0;
+      wipe_q           <= '1;
       reserve_valid_q  <= 1'b0;
       free_count_q     <= free_count_t'(FRAMES);
       clean_count_q    <= '0;
@@ -647,10 +653,18 @@ module rga_pbuf
       evict_wanted_q   <= 1'b0;
     end else begin
       for (int f = 0; f < FRAMES; f++) begin
-        if ((refill && (spare_frame_q == frame_index_t'(f))) ||
-            (victim_drop_go && (victim_drop_index == frame_index_t'(f))) ||
+        if (refill && (spare_frame_q == frame_index_t'(f))) begin
+          free_q[f] <= 1'b0;
+        end
+        if (wipe_free_valid && (wipe_free_frame == frame_index_t'(f))) begin
+          free_q[f] <= 1'b1;
+        end
+        if (wipe_take && (pick_frame_q[PICK_WIPE] == frame_index_t'(f))) begin
+          wipe_q[f] <= 1'b0;
+        end
+        if ((victim_drop_go && (drop_frame == frame_index_t'(f))) ||
             (op_drop_a && op_match_a[f])) begin
-          free_q[f] <= !(refill && (spare_frame_q == frame_index_t'(f)));
+          wipe_q[f] <= 1'b1;
         end
       end
       if (refill) begin
@@ -667,7 +681,7 @@ module rga_pbuf
       end
       drop_wanted_q <= ({{(FREE_LOW_WIDTH - FREE_COUNT_WIDTH) {1'b0}}, free_count_q} <
                         csr_pbuf_free_low);
-      evict_wanted_q <= csr_pbuf_flush ||
+      evict_wanted_q <= sweep_flush ||
           ({{(FREE_LOW_WIDTH - FREE_COUNT_WIDTH) {1'b0}}, free_count_q} +
            {{(FREE_LOW_WIDTH - FREE_COUNT_WIDTH) {1'b0}}, clean_count_q} +
            {{(FREE_LOW_WIDTH - FREE_COUNT_WIDTH) {1'b0}}, evicting_count_q} < csr_pbuf_free_low);
@@ -678,6 +692,43 @@ module rga_pbuf
   end
 
   assign pbuf_csr_free_frames = FREE_LOW_WIDTH'(free_count_q);
+
+  // Flush and invalidate
+  logic [FRAMES-1:0] frame_dropped;
+
+  always_comb begin
+    for (int f = 0; f < FRAMES; f++) begin
+      frame_dropped[f] = (victim_drop_go && (drop_frame == frame_index_t'(f))) ||
+          (op_drop_a && op_match_a[f]);
+    end
+  end
+
+  rga_pbuf_cmd #(
+      .FRAMES(FRAMES)
+  ) command (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .top_pbuf_clear           (top_pbuf_clear),
+      .cmd_pbuf_flush_start     (cmd_pbuf_flush_start),
+      .cmd_pbuf_invalidate_start(cmd_pbuf_invalidate_start),
+      .pbuf_cmd_flush_busy      (pbuf_cmd_flush_busy),
+      .pbuf_cmd_invalidate_busy (pbuf_cmd_invalidate_busy),
+      .frame_cmd_dirty          (tag_valid_q & dirty_q),
+      .frame_cmd_drop_ok        (drop_ok),
+      .frame_cmd_evict_start    (victim_evict_go),
+      .frame_cmd_evict_frame    (victim_evict_index),
+      .frame_cmd_commit         (commit_a),
+      .frame_cmd_commit_frame   (op_frame_a),
+      .frame_cmd_commit_clean   (commit_clean),
+      .frame_cmd_withdraw       (withdraw_a),
+      .frame_cmd_withdraw_frame (op_frame_a),
+      .frame_cmd_dropped        (frame_dropped),
+      .cmd_sweep_flush          (sweep_flush),
+      .cmd_sweep_evict_mask     (sweep_evict_mask),
+      .cmd_offer_valid          (scan_offer_valid),
+      .cmd_offer_frame          (scan_offer_frame),
+      .offer_cmd_taken          (victim_drop_go && offer_scan)
+  );
 
   // Frame credit for a write placed now and presented next cycle. The
   // reserved frame is still there next cycle when the write at A cannot
@@ -723,7 +774,8 @@ module rga_pbuf
         full_lines_q[f] <= '0;
       end
     end else begin
-      if (alloc_pbuf_retry) begin
+      // A flush gives every dirty frame another attempt at a slab
+      if (alloc_pbuf_retry || cmd_pbuf_flush_start) begin
         withdrawn_q <= '0;
       end
       for (int f = 0; f < FRAMES; f++) begin
@@ -789,7 +841,7 @@ module rga_pbuf
         end
 
         // Drops
-        if ((victim_drop_go && (victim_drop_index == frame_index_t'(f))) ||
+        if ((victim_drop_go && (drop_frame == frame_index_t'(f))) ||
             (op_drop_a && op_match_a[f])) begin
           tag_valid_q[f] <= 1'b0;
           dirty_q[f]     <= 1'b0;

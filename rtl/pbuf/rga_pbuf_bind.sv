@@ -40,6 +40,7 @@ bind rga_pbuf rga_pbuf_checker #(
     .fill_done_a(fill_done_a),
     .op_drop_a(op_drop_a),
     .op_go_a(op_go_a),
+    .haz_pbuf_op_valid(haz_pbuf_op_valid),
     .haz_pbuf_op(haz_pbuf_op),
     .op_frame_a(op_frame_a),
     .victim_drop_go(victim_drop_go),
@@ -49,6 +50,8 @@ bind rga_pbuf rga_pbuf_checker #(
     .tag_page_q(tag_page_q),
     .phase_q(phase_q),
     .free_q(free_q),
+    .wipe_q(wipe_q),
+    .wipe_busy(wipe_busy),
     .reserve_valid_q(reserve_valid_q),
     .reserve_frame_q(reserve_frame_q),
     .spare_valid_q(spare_valid_q),
@@ -59,4 +62,22 @@ bind rga_pbuf rga_pbuf_checker #(
     .dirty_q(dirty_q),
     .clean_count_q(clean_count_q),
     .evicting_count_q(evicting_count_q)
+);
+
+bind rga_pbuf_cmd rga_pbuf_cmd_checker #(
+    .FRAMES(FRAMES),
+    .FRAME_BITS(FRAME_BITS)
+) cmd_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cmd_pbuf_flush_start(cmd_pbuf_flush_start),
+    .cmd_pbuf_invalidate_start(cmd_pbuf_invalidate_start),
+    .pbuf_cmd_flush_busy(pbuf_cmd_flush_busy),
+    .pbuf_cmd_invalidate_busy(pbuf_cmd_invalidate_busy),
+    .frame_cmd_drop_ok(frame_cmd_drop_ok),
+    .cmd_offer_valid(cmd_offer_valid),
+    .cmd_offer_frame(cmd_offer_frame),
+    .offer_cmd_taken(offer_cmd_taken),
+    .pending_q(pending_q),
+    .owned_q(owned_q)
 );

@@ -44,6 +44,7 @@ module rga_pbuf_checker
     input logic                                     fill_done_a,
     input logic                                     op_drop_a,
     input logic                                     op_go_a,
+    input logic                                     haz_pbuf_op_valid,
     input pbuf_op_req_t                             haz_pbuf_op,
     input logic              [      FRAME_BITS-1:0] op_frame_a,
     input logic                                     victim_drop_go,
@@ -53,6 +54,8 @@ module rga_pbuf_checker
     input page_t                                    tag_page_q              [ FRAMES],
     input evict_phase_e                             phase_q                 [ FRAMES],
     input logic              [          FRAMES-1:0] free_q,
+    input logic              [          FRAMES-1:0] wipe_q,
+    input logic                                     wipe_busy,
     input logic                                     reserve_valid_q,
     input logic              [      FRAME_BITS-1:0] reserve_frame_q,
     input logic                                     spare_valid_q,
@@ -64,6 +67,9 @@ module rga_pbuf_checker
     input logic              [FREE_COUNT_WIDTH-1:0] clean_count_q,
     input logic              [FREE_COUNT_WIDTH-1:0] evicting_count_q
 );
+
+  // Writes and page operations share one tag lookup
+  assert property (@(posedge clk) disable iff (!rst_n) !(haz_pbuf_write_valid && haz_pbuf_op_valid));
 
   function automatic int evicting_frames();
     int count;
@@ -140,11 +146,15 @@ module rga_pbuf_checker
       pbuf_haz_frame_ready
   ) |-> reserve_valid_q);
 
-  // Free frames
+  // Free frames, counting those still being wiped
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) int'(free_count_q) == $countones(
       free_q
-  ) + int'(reserve_valid_q));
+  ) + $countones(
+      wipe_q
+  ) + int'(wipe_busy) + int'(reserve_valid_q));
+  a_wipe_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (wipe_q & (free_q | tag_valid_q)) == '0);
   a_reserve_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       reserve_valid_q |-> !tag_valid_q[reserve_frame_q] && !free_q[reserve_frame_q]);

@@ -2,8 +2,8 @@
 //
 // Each lane reads its bank at A, overlays the word at B with the C-stage
 // writes of this cycle and the previous one, merges, and writes the whole
-// word back at C. Live-line bits stand in for clearing a frame's RAM words
-// when the frame is allocated.
+// word back at C. Wipe writes of dropped frames take the write port of a
+// bank that no merge uses at C.
 module rga_pbuf_lines
   import rga_pkg::*;
   import rga_pbuf_pkg::*;
@@ -13,31 +13,33 @@ module rga_pbuf_lines
     localparam int unsigned FRAME_BITS = $clog2(FRAMES),
     localparam int unsigned STREAM_BITS = (STREAMS > 1) ? $clog2(STREAMS) : 1,
     localparam int unsigned BANK_DEPTH = FRAMES * BANK_LINES,
-    localparam int unsigned BANK_ADDR_WIDTH = $clog2(BANK_DEPTH)
+    localparam int unsigned BANK_ADDR_WIDTH = $clog2(BANK_DEPTH),
+    localparam int unsigned ROW_WIDTH = LINE_INDEX_WIDTH - BANK_WIDTH
 ) (
     input logic clk,
     input logic rst_n,
 
     // Stage A
-    input logic                              read_go_a,
-    input pbuf_read_req_t                    read_req_a,
-    input logic                              read_present_a,
-    input logic            [ FRAME_BITS-1:0] read_frame_a,
-    input logic                              write_go_a,
-    input pbuf_write_req_t                   write_req_a,
-    input logic            [ FRAME_BITS-1:0] write_frame_a,
-    input logic                              fill_go_a,
-    input pbuf_fill_req_t                    fill_req_a,
-    input logic                              stream_go_a,
-    input logic            [STREAM_BITS-1:0] stream_pick_a,
-    input logic            [ FRAME_BITS-1:0] stream_frame_a,
-    input page_t                             stream_page_a,
-    input line_t                             stream_line_a,
-    input logic                              alloc_a,
-    input logic            [ FRAME_BITS-1:0] alloc_frame_a,
+    input logic                                             read_go_a,
+    input pbuf_read_req_t                                   read_req_a,
+    input logic                                             read_present_a,
+    input logic            [ FRAME_BITS-1:0]                read_frame_a,
+    input logic                                             write_go_a,
+    input pbuf_write_req_t                                  write_req_a,
+    input logic            [ FRAME_BITS-1:0]                write_frame_a,
+    input logic                                             fill_go_a,
+    input pbuf_fill_req_t                                   fill_req_a,
+    input logic                                             stream_go_a,
+    input logic            [STREAM_BITS-1:0]                stream_pick_a,
+    input logic            [ FRAME_BITS-1:0]                stream_frame_a,
+    input line_t                                            stream_line_a,
+    input logic            [ LINE_BANKS-1:0]                wipe_go_a,
+    input logic            [ FRAME_BITS-1:0]                wipe_frame_a,
+    input logic            [ LINE_BANKS-1:0][ROW_WIDTH-1:0] wipe_row_a,
 
     // Stage B
     input  line_data_t                          host_pbuf_wbuf_data,
+    input  page_t                               stream_page_b,
     output logic                                stream_b_valid,
     output logic              [STREAM_BITS-1:0] stream_b_stream,
     output logic              [ FRAME_BITS-1:0] stream_b_frame,
@@ -95,7 +97,6 @@ module rga_pbuf_lines
     logic valid;
     stream_t stream;
     frame_index_t frame;
-    page_t page;
     line_t line;
   } stream_stage_t;
 
@@ -120,8 +121,17 @@ module rga_pbuf_lines
   ram_write_t    fill_c_q;
   ram_write_t    write_cp_q;
   ram_write_t    fill_cp_q;
-  logic [LINES_PER_PAGE-1:0] line_live_q[FRAMES];
   frame_index_t  fill_frame_a;
+
+  // Wipe writes, issued at A and written at C like the merges
+  typedef struct packed {
+    logic [LINE_BANKS-1:0] valid;
+    frame_index_t frame;
+    logic [LINE_BANKS-1:0][ROW_WIDTH-1:0] row;
+  } wipe_stage_t;
+
+  wipe_stage_t wipe_b_q;
+  wipe_stage_t wipe_c_q;
 
   assign fill_frame_a = fill_req_a.frame[FRAME_BITS-1:0];
 
@@ -166,6 +176,11 @@ module rga_pbuf_lines
         bank_write_addr[b] = bank_addr_of(fill_c_q.frame, fill_c_q.line);
         bank_wdata[b]      = fill_c_q.word;
       end
+      if (wipe_c_q.valid[b]) begin
+        bank_write[b]      = 1'b1;
+        bank_write_addr[b] = {wipe_c_q.frame, wipe_c_q.row[b]};
+        bank_wdata[b]      = '0;
+      end
     end
   end
 
@@ -185,12 +200,12 @@ module rga_pbuf_lines
   end
 
   // Stage B word: RAM output, then the write of the previous cycle, then this cycle's write
-  function automatic pbuf_word_t overlay(input pbuf_word_t ram_word, input logic live,
-                                         input frame_index_t frame, input line_t line,
-                                         input ram_write_t write_prev, input ram_write_t fill_prev,
-                                         input ram_write_t write_now, input ram_write_t fill_now);
+  function automatic pbuf_word_t overlay(input pbuf_word_t ram_word, input frame_index_t frame,
+                                         input line_t line, input ram_write_t write_prev,
+                                         input ram_write_t fill_prev, input ram_write_t write_now,
+                                         input ram_write_t fill_now);
     pbuf_word_t word;
-    word = live ? ram_word : '0;
+    word = ram_word;
     if (write_prev.valid && (write_prev.frame == frame) && (write_prev.line == line)) begin
       word = write_prev.word;
     end
@@ -215,7 +230,6 @@ module rga_pbuf_lines
       bank_rdata[line_bank(
           read_b_q.line
       )],
-      line_live_q[read_b_q.frame][read_b_q.line],
       read_b_q.frame,
       read_b_q.line,
       write_cp_q,
@@ -227,7 +241,6 @@ module rga_pbuf_lines
       bank_rdata[line_bank(
           write_b_q.line
       )],
-      line_live_q[write_b_q.frame][write_b_q.line],
       write_b_q.frame,
       write_b_q.line,
       write_cp_q,
@@ -239,7 +252,6 @@ module rga_pbuf_lines
       bank_rdata[line_bank(
           fill_b_q.line
       )],
-      line_live_q[fill_b_q.frame][fill_b_q.line],
       fill_b_q.frame,
       fill_b_q.line,
       write_cp_q,
@@ -251,7 +263,6 @@ module rga_pbuf_lines
       bank_rdata[line_bank(
           stream_b_q.line
       )],
-      line_live_q[stream_b_q.frame][stream_b_q.line],
       stream_b_q.frame,
       stream_b_q.line,
       write_cp_q,
@@ -342,7 +353,6 @@ module rga_pbuf_lines
       if (stream_go_a) begin
         stream_b_q.stream <= stream_pick_a;
         stream_b_q.frame  <= stream_frame_a;
-        stream_b_q.page   <= stream_page_a;
         stream_b_q.line   <= stream_line_a;
       end
       write_c_q.valid <= write_merge_b.valid;
@@ -390,7 +400,7 @@ module rga_pbuf_lines
 
   // Stream beat, bytes without data stream as zero
   always_comb begin
-    stream_beat_b.page   = stream_b_q.page;
+    stream_beat_b.page   = stream_page_b;
     stream_beat_b.frame  = frame_t'(stream_b_q.frame);
     stream_beat_b.line   = stream_b_q.line;
     stream_beat_b.data   = mask_bytes(stream_word_b.data, stream_word_b.mask);
@@ -414,24 +424,18 @@ module rga_pbuf_lines
   assign fill_c_frame = fill_c_q.frame;
   assign fill_c_now_full = fill_c_q.now_full;
 
-  // Live lines: set by every merge, cleared when the frame is allocated
+  // Wipe stages
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int f = 0; f < FRAMES; f++) begin
-        line_live_q[f] <= '0;
-      end
+      wipe_b_q <= '0;
+      wipe_c_q <= '0;
     end else begin
-      for (int f = 0; f < FRAMES; f++) begin
-        if (write_c_q.valid && (write_c_q.frame == frame_index_t'(f))) begin
-          line_live_q[f][write_c_q.line] <= 1'b1;
-        end
-        if (fill_c_q.valid && (fill_c_q.frame == frame_index_t'(f))) begin
-          line_live_q[f][fill_c_q.line] <= 1'b1;
-        end
-        if (alloc_a && (alloc_frame_a == frame_index_t'(f))) begin
-          line_live_q[f] <= '0;
-        end
+      wipe_b_q.valid <= wipe_go_a;
+      if (wipe_go_a != '0) begin
+        wipe_b_q.frame <= wipe_frame_a;
+        wipe_b_q.row   <= wipe_row_a;
       end
+      wipe_c_q <= wipe_b_q;
     end
   end
 

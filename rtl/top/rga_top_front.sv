@@ -167,6 +167,13 @@ module rga_top_front
   logic meta_cmd_write_ready[S];
   stripe_write_t cmd_meta_write[S];
   logic meta_cmd_done_valid[S];
+  logic cmd_pbuf_flush_start;
+  logic cmd_pbuf_invalidate_start;
+  logic pbuf_cmd_flush_busy;
+  logic pbuf_cmd_invalidate_busy;
+  logic cmd_map_scan_start;
+  map_scan_mode_e cmd_map_scan_mode;
+  logic map_cmd_scan_busy;
 
   // AXI front end
   logic host_haz_read_valid;
@@ -439,39 +446,42 @@ module rga_top_front
   rga_pbuf #(
       .CFG(CFG)
   ) pbuf (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .csr_pbuf_free_low       (csr_cfg.free_frame_low),
-      .csr_pbuf_flush          (1'b0),
-      .alloc_pbuf_retry        (mem_front_retry),
-      .top_pbuf_clear          (cmd_top_clear),
-      .pbuf_csr_free_frames    (pbuf_free_frames),
-      .haz_pbuf_read_valid     (haz_read_valid_a),
-      .pbuf_haz_read_ready     (),
-      .haz_pbuf_read           (pbuf_read_a),
-      .pbuf_haz_rsp_valid_c_q  (pbuf_read_rsp_valid_c),
-      .pbuf_haz_rsp_c_q        (pbuf_read_rsp_c),
-      .haz_pbuf_write_valid    (op_write_a),
-      .pbuf_haz_write_ready    (pbuf_write_ready_a),
-      .haz_pbuf_write          (pbuf_write_a),
-      .pbuf_haz_frame_ready    (pbuf_haz_frame_ready),
-      .pbuf_host_wbuf_read     (pbuf_host_wbuf_read),
-      .pbuf_host_wbuf_tag      (pbuf_host_wbuf_tag),
-      .host_pbuf_wbuf_data     (host_pbuf_wbuf_data),
-      .pbuf_host_done_valid_c_q(pbuf_host_done_valid_c),
-      .pbuf_host_done_c_q      (pbuf_host_done_c),
-      .fill_pbuf_valid         (evict_pbuf_fill_valid),
-      .pbuf_fill_ready         (pbuf_evict_fill_ready),
-      .fill_pbuf_line          (evict_pbuf_fill),
-      .haz_pbuf_op_valid       (op_pbuf_a),
-      .pbuf_haz_op_ready       (pbuf_op_ready_a),
-      .haz_pbuf_op             (pbuf_op_a),
-      .pbuf_haz_victim_valid   (pbuf_evict_victim_valid),
-      .haz_pbuf_victim_ready   (evict_pbuf_victim_ready),
-      .pbuf_haz_victim         (pbuf_evict_victim),
-      .pbuf_lzc_valid          (front_comp_line_valid),
-      .lzc_pbuf_ready          (comp_front_line_ready),
-      .pbuf_lzc_line           (front_comp_line)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .csr_pbuf_free_low        (csr_cfg.free_frame_low),
+      .alloc_pbuf_retry         (mem_front_retry),
+      .top_pbuf_clear           (cmd_top_clear),
+      .pbuf_csr_free_frames     (pbuf_free_frames),
+      .cmd_pbuf_flush_start     (cmd_pbuf_flush_start),
+      .cmd_pbuf_invalidate_start(cmd_pbuf_invalidate_start),
+      .pbuf_cmd_flush_busy      (pbuf_cmd_flush_busy),
+      .pbuf_cmd_invalidate_busy (pbuf_cmd_invalidate_busy),
+      .haz_pbuf_read_valid      (haz_read_valid_a),
+      .pbuf_haz_read_ready      (),
+      .haz_pbuf_read            (pbuf_read_a),
+      .pbuf_haz_rsp_valid_c_q   (pbuf_read_rsp_valid_c),
+      .pbuf_haz_rsp_c_q         (pbuf_read_rsp_c),
+      .haz_pbuf_write_valid     (op_write_a),
+      .pbuf_haz_write_ready     (pbuf_write_ready_a),
+      .haz_pbuf_write           (pbuf_write_a),
+      .pbuf_haz_frame_ready     (pbuf_haz_frame_ready),
+      .pbuf_host_wbuf_read      (pbuf_host_wbuf_read),
+      .pbuf_host_wbuf_tag       (pbuf_host_wbuf_tag),
+      .host_pbuf_wbuf_data      (host_pbuf_wbuf_data),
+      .pbuf_host_done_valid_c_q (pbuf_host_done_valid_c),
+      .pbuf_host_done_c_q       (pbuf_host_done_c),
+      .fill_pbuf_valid          (evict_pbuf_fill_valid),
+      .pbuf_fill_ready          (pbuf_evict_fill_ready),
+      .fill_pbuf_line           (evict_pbuf_fill),
+      .haz_pbuf_op_valid        (op_pbuf_a),
+      .pbuf_haz_op_ready        (pbuf_op_ready_a),
+      .haz_pbuf_op              (pbuf_op_a),
+      .pbuf_haz_victim_valid    (pbuf_evict_victim_valid),
+      .haz_pbuf_victim_ready    (evict_pbuf_victim_ready),
+      .pbuf_haz_victim          (pbuf_evict_victim),
+      .pbuf_lzc_valid           (front_comp_line_valid),
+      .lzc_pbuf_ready           (comp_front_line_ready),
+      .pbuf_lzc_line            (front_comp_line)
   );
 
   assign front_csr_free_frames = pbuf_free_frames;
@@ -499,6 +509,9 @@ module rga_top_front
       .map_top_ready        (map_top_ready),
       .top_map_clear        (cmd_top_clear),
       .map_top_idle         (map_top_idle),
+      .top_map_scan_start   (cmd_map_scan_start),
+      .top_map_scan_mode    (cmd_map_scan_mode),
+      .map_top_scan_busy    (map_cmd_scan_busy),
       .map_chan_read_valid  (front_mem_meta_read_valid),
       .map_chan_read_ready  (mem_front_meta_read_ready),
       .map_chan_read        (front_mem_meta_read),
@@ -656,30 +669,37 @@ module rga_top_front
   rga_top_front_cmd #(
       .CFG(CFG)
   ) cmd (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .csr_cfg              (csr_cfg),
-      .csr_cmd_valid        (csr_cmd_valid),
-      .cmd_csr_ready        (cmd_csr_ready),
-      .csr_cmd              (csr_cmd),
-      .cmd_csr_done         (cmd_csr_done),
-      .top_cmd_idle         (top_cmd_idle),
-      .map_cmd_ready        (map_top_ready),
-      .cmd_top_block        (cmd_top_block),
-      .cmd_top_meta         (cmd_top_meta),
-      .cmd_top_clear        (cmd_top_clear),
-      .front_mem_alloc_init (front_mem_alloc_init),
-      .mem_front_alloc_busy (mem_front_alloc_busy),
-      .cmd_haz_zero_valid   (cmd_haz_zero_valid),
-      .haz_cmd_zero_ready   (haz_cmd_zero_ready),
-      .cmd_haz_zero_page    (cmd_haz_zero_page),
-      .evict_cmd_zero_credit(evict_cmd_zero_credit),
-      .cmd_evict_zero_issue (cmd_evict_zero_issue),
-      .evict_cmd_zero_done  (evict_cmd_zero_done),
-      .cmd_meta_write_valid (cmd_meta_write_valid),
-      .meta_cmd_write_ready (meta_cmd_write_ready),
-      .cmd_meta_write       (cmd_meta_write),
-      .meta_cmd_done_valid  (meta_cmd_done_valid)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .csr_cfg                  (csr_cfg),
+      .csr_cmd_valid            (csr_cmd_valid),
+      .cmd_csr_ready            (cmd_csr_ready),
+      .csr_cmd                  (csr_cmd),
+      .cmd_csr_done             (cmd_csr_done),
+      .top_cmd_idle             (top_cmd_idle),
+      .map_cmd_ready            (map_top_ready),
+      .cmd_top_block            (cmd_top_block),
+      .cmd_top_meta             (cmd_top_meta),
+      .cmd_top_clear            (cmd_top_clear),
+      .front_mem_alloc_init     (front_mem_alloc_init),
+      .mem_front_alloc_busy     (mem_front_alloc_busy),
+      .cmd_haz_zero_valid       (cmd_haz_zero_valid),
+      .haz_cmd_zero_ready       (haz_cmd_zero_ready),
+      .cmd_haz_zero_page        (cmd_haz_zero_page),
+      .evict_cmd_zero_credit    (evict_cmd_zero_credit),
+      .cmd_evict_zero_issue     (cmd_evict_zero_issue),
+      .evict_cmd_zero_done      (evict_cmd_zero_done),
+      .cmd_pbuf_flush_start     (cmd_pbuf_flush_start),
+      .cmd_pbuf_invalidate_start(cmd_pbuf_invalidate_start),
+      .pbuf_cmd_flush_busy      (pbuf_cmd_flush_busy),
+      .pbuf_cmd_invalidate_busy (pbuf_cmd_invalidate_busy),
+      .cmd_map_scan_start       (cmd_map_scan_start),
+      .cmd_map_scan_mode        (cmd_map_scan_mode),
+      .map_cmd_scan_busy        (map_cmd_scan_busy),
+      .cmd_meta_write_valid     (cmd_meta_write_valid),
+      .meta_cmd_write_ready     (meta_cmd_write_ready),
+      .cmd_meta_write           (cmd_meta_write),
+      .meta_cmd_done_valid      (meta_cmd_done_valid)
   );
 
   // Idle and statistics

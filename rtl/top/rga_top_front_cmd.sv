@@ -3,11 +3,14 @@
 // writes zeroed map-table stripes on every subchannel in parallel until the
 // stripe ports have accepted them all. A zero-range command sends one page
 // step at a time through the hazard table and waits for its map result.
-// Flush and invalidate complete at once and do nothing yet.
+// Flush evicts the marked frames and then scans the map cache, so the map
+// lines its own commits dirtied are written too, while invalidate runs the
+// frame walk and the map scan side by side.
 module rga_top_front_cmd
   import rga_pkg::*;
   import rga_chan_pkg::*;
   import rga_csr_pkg::*;
+  import rga_map_pkg::*;
   import rga_top_front_pkg::*;
 #(
     parameter rga_cfg_t CFG = CFG_DEFAULT,
@@ -42,6 +45,15 @@ module rga_top_front_cmd
     output logic  cmd_evict_zero_issue,
     input  logic  evict_cmd_zero_done,
 
+    // Flush and invalidate
+    output logic           cmd_pbuf_flush_start,
+    output logic           cmd_pbuf_invalidate_start,
+    input  logic           pbuf_cmd_flush_busy,
+    input  logic           pbuf_cmd_invalidate_busy,
+    output logic           cmd_map_scan_start,
+    output map_scan_mode_e cmd_map_scan_mode,
+    input  logic           map_cmd_scan_busy,
+
     // Zeroed map-table stripes
     output logic          cmd_meta_write_valid[SUBS],
     input  logic          meta_cmd_write_ready[SUBS],
@@ -55,6 +67,8 @@ module rga_top_front_cmd
   typedef logic [META_PENDING_WIDTH-1:0] pending_t;
 
   front_cmd_state_e state_q;
+  logic flush_start_q;
+  logic scan_start_q;
   reg_t zero_page_q;
   reg_t zero_left_q;
   logic zero_valid_q;
@@ -76,6 +90,15 @@ module rga_top_front_cmd
   assign cmd_top_meta = (state_q == CMD_INIT_SETTLE) || (state_q == CMD_INIT_WRITE);
   assign cmd_top_clear = init_start;
   assign front_mem_alloc_init = init_start;
+
+  // Each unit raises its busy flag in the cycle after its start
+  logic frames_flushed;
+
+  assign cmd_pbuf_flush_start = cmd_go && (csr_cmd.kind == CMD_FLUSH);
+  assign cmd_pbuf_invalidate_start = cmd_go && (csr_cmd.kind == CMD_INVALIDATE);
+  assign frames_flushed = (state_q == CMD_FLUSH_FRAMES) && !flush_start_q && !pbuf_cmd_flush_busy;
+  assign cmd_map_scan_start = frames_flushed || cmd_pbuf_invalidate_start;
+  assign cmd_map_scan_mode = cmd_pbuf_invalidate_start ? MAP_SCAN_INVALIDATE : MAP_SCAN_FLUSH;
 
   // Map-table stripes of the configured pages, four entries per stripe
   assign map_stripes = (csr_cfg.host_pages + reg_t'(MAP_ENTRIES_PER_STRIPE - 1)) >> 2;
@@ -120,6 +143,16 @@ module rga_top_front_cmd
   assign cmd_haz_zero_page = page_t'(zero_page_q);
   assign cmd_evict_zero_issue = zero_valid_q && haz_cmd_zero_ready;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_start_q <= 1'b0;
+      scan_start_q  <= 1'b0;
+    end else begin
+      flush_start_q <= cmd_pbuf_flush_start;
+      scan_start_q  <= cmd_map_scan_start;
+    end
+  end
+
   // Sequencer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,7 +172,9 @@ module rga_top_front_cmd
                 zero_left_q <= csr_cmd.zero_count;
                 state_q <= (csr_cmd.zero_count == '0) ? CMD_FINISH : CMD_ZERO_STEP;
               end
-              default:  state_q <= CMD_FINISH;
+              CMD_FLUSH: state_q <= CMD_FLUSH_FRAMES;
+              CMD_INVALIDATE: state_q <= CMD_INVALIDATE_RUN;
+              default: state_q <= CMD_FINISH;
             endcase
           end
         end
@@ -167,6 +202,21 @@ module rga_top_front_cmd
           if (cmd_evict_zero_issue) begin
             zero_valid_q <= 1'b0;
             state_q <= CMD_ZERO_WAIT;
+          end
+        end
+        CMD_FLUSH_FRAMES: begin
+          if (frames_flushed) begin
+            state_q <= CMD_FLUSH_MAP;
+          end
+        end
+        CMD_FLUSH_MAP: begin
+          if (!scan_start_q && !map_cmd_scan_busy) begin
+            state_q <= CMD_FINISH;
+          end
+        end
+        CMD_INVALIDATE_RUN: begin
+          if (!scan_start_q && !map_cmd_scan_busy && !pbuf_cmd_invalidate_busy) begin
+            state_q <= CMD_FINISH;
           end
         end
         CMD_ZERO_WAIT: begin

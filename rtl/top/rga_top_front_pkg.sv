@@ -79,14 +79,17 @@ package rga_top_front_pkg;
   } commit_slot_t;
 
   // Command sequencer
-  typedef enum logic [2:0] {
-    CMD_IDLE        = 3'd0,
-    CMD_INIT_WAIT   = 3'd1,
-    CMD_INIT_SETTLE = 3'd2,
-    CMD_INIT_WRITE  = 3'd3,
-    CMD_ZERO_STEP   = 3'd4,
-    CMD_ZERO_WAIT   = 3'd5,
-    CMD_FINISH      = 3'd6
+  typedef enum logic [3:0] {
+    CMD_IDLE           = 4'd0,
+    CMD_INIT_WAIT      = 4'd1,
+    CMD_INIT_SETTLE    = 4'd2,
+    CMD_INIT_WRITE     = 4'd3,
+    CMD_ZERO_STEP      = 4'd4,
+    CMD_ZERO_WAIT      = 4'd5,
+    CMD_FLUSH_FRAMES   = 4'd6,
+    CMD_FLUSH_MAP      = 4'd7,
+    CMD_INVALIDATE_RUN = 4'd8,
+    CMD_FINISH         = 4'd9
   } front_cmd_state_e;
 
   // Sum of the chunk lengths of an entry, as the statistics count it

@@ -7,6 +7,7 @@ rtl/host/rga_host_pkg.sv
 rtl/host/rga_host_hazard_pkg.sv
 rtl/host/rga_host_pick.sv
 rtl/host/rga_host_order.sv
+rtl/host/rga_host_queue.sv
 rtl/host/rga_host_rd.sv
 rtl/host/rga_host_wr.sv
 rtl/host/rga_host_axi.sv
@@ -14,6 +15,9 @@ rtl/host/rga_host_hazard_readers.sv
 rtl/host/rga_host_hazard.sv
 rtl/pbuf/rga_pbuf_pkg.sv
 rtl/pbuf/rga_pbuf_victim.sv
+rtl/pbuf/rga_pbuf_pick.sv
+rtl/pbuf/rga_pbuf_wipe.sv
+rtl/pbuf/rga_pbuf_cmd.sv
 rtl/pbuf/rga_pbuf_lines.sv
 rtl/pbuf/rga_pbuf.sv
 rtl/chan/rga_chan_pkg.sv
@@ -23,6 +27,7 @@ rtl/integ/rga_integ_pkg.sv
 rtl/map/rga_map_rsenc.sv
 rtl/map/rga_map_walker.sv
 rtl/map/rga_map_wb.sv
+rtl/map/rga_map_scan.sv
 rtl/map/rga_map.sv
 rtl/lzd/rga_lzd_pkg.sv
 rtl/csr/rga_csr_pkg.sv
