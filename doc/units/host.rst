@@ -210,3 +210,34 @@ DECERR or SLVERR), mixed traffic with 16 IDs, long completion delays with four I
 tracker pools, W ahead of AW and AW ahead of W, a reset in mid-traffic
 followed by requests presented before the port opens, and hit streams
 that measure the response rate.
+
+Synthesis
+---------
+
+``make synth-unit-rga_host_axi`` (Large build), after the free-tracker,
+pairing and join queues moved into ``rga_host_queue``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Figure
+     - Before the move
+     - After
+     - Budget
+   * - Cells after buffering
+     - 116,261
+     - 85,804
+     - 60,000
+   * - Worst setup slack
+     - +850 ps
+     - +864 ps
+     - at least +150 ps
+
+The worst path now runs from ``rd.order.pending_q`` to ``rd.order.head_q``
+in 30 levels. The unit is still over its cell budget. Most of what is left is per-tracker state in flops: the
+per-ID order lists of ``rga_host_order`` (predecessor index, ID and flags
+for each of the 384 trackers, with a compare of every predecessor against
+the issued index) and the response, length and completion flags of the
+read trackers. A linked list with successor pointers in a RAM would remove
+the compares.
