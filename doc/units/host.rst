@@ -214,8 +214,10 @@ that measure the response rate.
 Synthesis
 ---------
 
-``make synth-unit-rga_host_axi`` (Large build), after the free-tracker,
-pairing and join queues moved into ``rga_host_queue``:
+Large build, before placement. The figures before the free-tracker,
+pairing and join queues moved into ``rga_host_queue`` are those of
+``make synth`` in the Synthesis and timing chapter, and the figures after
+the move come from ``make synth-unit-rga_host_axi``.
 
 .. list-table::
    :header-rows: 1
