@@ -28,6 +28,10 @@ completion ports below.
      - Per-ID response order, used by both sides
    * - ``rga_host_pick.sv``
      - Round-robin pick of the next response
+   * - ``rga_host_queue.sv``
+     - FIFO with its entries in an ``rga_ram_1r1w`` and the two oldest in
+       flops, used for the free-tracker, pairing and join queues. It shows
+       a push into an empty queue in the next cycle, like ``rga_fifo``.
    * - ``*_checker.sv``, ``rga_host_bind.sv``
      - Assertions
 
@@ -206,3 +210,36 @@ DECERR or SLVERR), mixed traffic with 16 IDs, long completion delays with four I
 tracker pools, W ahead of AW and AW ahead of W, a reset in mid-traffic
 followed by requests presented before the port opens, and hit streams
 that measure the response rate.
+
+Synthesis
+---------
+
+Large build, before placement. The figures before the free-tracker,
+pairing and join queues moved into ``rga_host_queue`` are those of
+``make synth`` in the Synthesis and timing chapter, and the figures after
+the move come from ``make synth-unit-rga_host_axi``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Figure
+     - Before the move
+     - After
+     - Budget
+   * - Cells after buffering
+     - 116,261
+     - 85,804
+     - 60,000
+   * - Worst setup slack
+     - +850 ps
+     - +864 ps
+     - at least +150 ps
+
+The worst path now runs from ``rd.order.pending_q`` to ``rd.order.head_q``
+in 30 levels. The unit is still over its cell budget. Most of what is left is per-tracker state in flops: the
+per-ID order lists of ``rga_host_order`` (predecessor index, ID and flags
+for each of the 384 trackers, with a compare of every predecessor against
+the issued index) and the response, length and completion flags of the
+read trackers. A linked list with successor pointers in a RAM would remove
+the compares.
