@@ -124,6 +124,12 @@ module rga_top_apb_master
     transfer(1'b0, addr, '0, 4'b0000, data, slverr);
   endtask
 
+  task automatic write_now(input logic [APB_ADDR_WIDTH-1:0] addr,
+                           input logic [APB_DATA_WIDTH-1:0] data, output logic slverr);
+    logic [APB_DATA_WIDTH-1:0] unused;
+    transfer(1'b1, addr, data, 4'b1111, unused, slverr);
+  endtask
+
   // Accesses that must succeed
   task automatic write_ok(input logic [APB_ADDR_WIDTH-1:0] addr,
                           input logic [APB_DATA_WIDTH-1:0] data);

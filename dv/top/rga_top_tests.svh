@@ -121,21 +121,32 @@ task automatic flush();
   wait_idle();
 endtask
 
+// A flush only promises the map lines that were dirty when it started, and
+// its own commits dirty more, so a second flush writes those back
 task automatic flush_and_invalidate();
+  flush();
   flush();
   command(CMD_INVALIDATE);
   wait_idle();
 endtask
 
-// Pressure in place of a flush: zero pages at the top of the capacity push
-// every other page out of the page buffer, then reads of map lines the
-// tests do not use push every dirty map line out to its stripe. The scratch
-// pages stay dirty, but their stored entries are zero, so the DRAM image is
-// complete. Tests keep their pages below DRAIN_PAGES from the top.
+// Drains use flush and invalidate with +DRAIN=flush. By default they use
+// pressure in place of a flush, because flush does not work yet: zero pages
+// at the top of the capacity push every other page out of the page buffer,
+// then reads of map lines the tests do not use push every dirty map line out
+// to its stripe. The scratch pages stay dirty, but their stored entries are
+// zero, so the DRAM image is complete. Tests keep their pages below
+// DRAIN_PAGES from the top.
+bit drain_by_flush = 1'b0;
+
 task automatic drain();
   longint unsigned groups;
   longint unsigned first_group;
   u_axi.wait_all();
+  if (drain_by_flush) begin
+    flush_and_invalidate();
+    return;
+  end
   for (int i = 0; i < CFG.frames + 2; i++) begin
     for (int line = 0; line < LINES_PER_PAGE; line++) begin
       void'(u_axi.write(line_addr(host_pages - 1 - i, line), random_id(), '0, '1));
@@ -482,9 +493,88 @@ task automatic top_axi_errors();
   u_axi.w_first_percent = 0;
 endtask
 
+// Quotable figures, one line each
+function automatic void report_figure(string what, longint worst, real mean, longint count,
+                                      longint target);
+  if (target < 0) begin
+    $display("figure: %s: worst %0d, mean %0.1f over %0d reads, no stated target", what, worst,
+             mean, count);
+  end else begin
+    $display("figure: %s: worst %0d, mean %0.1f over %0d reads, target %0d, %s", what, worst, mean,
+             count, target, (worst <= target) ? "met" : "MISSED");
+  end
+endfunction
+
+// Every line of a stored page read alone at one value of L. The first read
+// brings the map line into the cache, and every timed read must then reach
+// DRAM for its data but not for its entry. A negative bound reports only.
+task automatic idle_sweep(longint unsigned page, rga_mode_e mode, int unsigned latency,
+                          longint bound);
+  longint cycles;
+  longint worst;
+  longint total;
+  longint unsigned map_before;
+  longint unsigned data_before;
+  timed_read(page, 1, cycles);
+  worst = 0;
+  total = 0;
+  for (int line = 0; line < LINES_PER_PAGE; line++) begin
+    map_before  = stripe_reads_total(1'b1);
+    data_before = stripe_reads_total(1'b0);
+    timed_read(page, line, cycles);
+    total += cycles;
+    if (cycles > worst) worst = cycles;
+    $display("latency: L %0d %s line %0d: %0d cycles", latency, mode_name(mode), line, cycles);
+    if (bound >= 0 && cycles > bound) begin
+      fail($sformatf(
+           "idle read of %s line %0d at L %0d takes %0d cycles, bound %0d",
+           mode_name(
+               mode
+           ),
+           line,
+           latency,
+           cycles,
+           bound
+           ));
+    end
+    if (stripe_reads_total(1'b0) == data_before) begin
+      fail($sformatf(
+           "%s line %0d read no data stripe, so the page still had a frame", mode_name(mode), line
+           ));
+    end
+    if (stripe_reads_total(1'b1) != map_before) begin
+      fail($sformatf(
+           "%s line %0d read a map-table stripe, so its entry was not cached", mode_name(mode), line
+           ));
+    end
+  end
+  report_figure($sformatf("idle %s L=%0d page %0d", mode_name(mode), latency, page), worst,
+                real'(total) / LINES_PER_PAGE, LINES_PER_PAGE, bound);
+endtask
+
+// First page of first..first+count-1 stored in each wanted mode
+task automatic pick_pages(longint unsigned first, longint unsigned count, rga_mode_e wanted[],
+                          output longint chosen[]);
+  rga_mode_e mode;
+  chosen = new[wanted.size()];
+  foreach (chosen[w]) chosen[w] = -1;
+  for (longint unsigned page = first; page < first + count; page++) begin
+    mode = entry_of(page).mode;
+    $display("latency: page %0d stored as %s", page, mode_name(mode));
+    foreach (wanted[w]) if (chosen[w] < 0 && mode == wanted[w]) chosen[w] = page;
+  end
+  foreach (wanted[w]) begin
+    if (chosen[w] < 0) fail($sformatf("no candidate page was stored as %s", mode_name(wanted[w])));
+  end
+endtask
+
+task automatic set_latency(int unsigned latency);
+  ddr_post_all(DDR_LATENCY, latency);
+  reg_write(REG_DRAM_LATENCY, 32'(latency));
+endtask
+
 // Idle latency of every line position of a stored LZ4-1K and LZ4-4K page,
-// at two values of L. The map line is brought in by a read of another line,
-// and every timed read must reach DRAM for its data but not for its entry.
+// at two values of L
 task automatic top_idle_latency();
   int latencies[2] = '{40, 120};
   content_e kinds[6] = '{
@@ -495,135 +585,177 @@ task automatic top_idle_latency();
       KIND_QUARTER_SELF,
       KIND_REPEATED
   };
-  rga_mode_e wanted[2] = '{MODE_LZ4_1K, MODE_LZ4_4K};
-  longint unsigned chosen[2];
-  bit found[2];
-  rga_mode_e mode;
-  longint cycles;
-  longint worst;
-  longint best;
-  longint unsigned map_before;
-  longint unsigned data_before;
-  found = '{1'b0, 1'b0};
+  rga_mode_e wanted[] = '{MODE_LZ4_1K, MODE_LZ4_4K};
+  longint chosen[];
   foreach (kinds[k]) write_page(10 + k, kinds[k], 77 + k);
   drain();
-  foreach (kinds[k]) begin
-    mode = entry_of(10 + k).mode;
-    $display("latency: page %0d stored as %s", 10 + k, mode_name(mode));
-    foreach (wanted[w]) begin
-      if (!found[w] && mode == wanted[w]) begin
-        found[w]  = 1'b1;
-        chosen[w] = 10 + k;
-      end
-    end
-  end
-  foreach (wanted[w]) begin
-    if (!found[w]) fail($sformatf("no candidate page was stored as %s", mode_name(wanted[w])));
-  end
+  pick_pages(10, 6, wanted, chosen);
   foreach (latencies[l]) begin
-    ddr_post_all(DDR_LATENCY, latencies[l]);
+    set_latency(latencies[l]);
     foreach (wanted[w]) begin
-      if (!found[w]) continue;
-      timed_read(chosen[w], 1, cycles);
-      worst = 0;
-      best  = -1;
-      for (int line = 0; line < LINES_PER_PAGE; line++) begin
-        map_before  = stripe_reads_total(1'b1);
-        data_before = stripe_reads_total(1'b0);
-        timed_read(chosen[w], line, cycles);
-        if (cycles > worst) worst = cycles;
-        if (best < 0 || cycles < best) best = cycles;
-        $display("latency: L %0d %s line %0d: %0d cycles, target %0d", latencies[l], mode_name(
-                 wanted[w]), line, cycles, idle_bound(wanted[w], latencies[l]));
-        if (cycles > idle_bound(wanted[w], latencies[l])) begin
-          fail($sformatf(
-               "idle read of %s line %0d at L %0d over its target",
-               mode_name(
-                   wanted[w]
-               ),
-               line,
-               latencies[l]
-               ));
-        end
-        if (stripe_reads_total(1'b0) == data_before) begin
-          fail($sformatf(
-               "%s line %0d read no data stripe, so the page still had a frame",
-               mode_name(
-                   wanted[w]
-               ),
-               line
-               ));
-        end
-        if (stripe_reads_total(1'b1) != map_before) begin
-          fail($sformatf(
-               "%s line %0d read a map-table stripe, so its entry was not cached",
-               mode_name(
-                   wanted[w]
-               ),
-               line
-               ));
-        end
-      end
-      $display("latency: L %0d %s page %0d: %0d to %0d cycles, target %0d", latencies[l],
-               mode_name(wanted[w]), chosen[w], best, worst, idle_bound(wanted[w], latencies[l]));
+      if (chosen[w] >= 0)
+        idle_sweep(chosen[w], wanted[w], latencies[l], idle_bound(wanted[w], latencies[l]));
     end
   end
-  ddr_post_all(DDR_LATENCY, LATENCY);
+  set_latency(LATENCY);
 endtask
 
-// 16 reads kept outstanding over stored pages while writes arrive at half
-// the host bandwidth; the worst read per mode against four idle bounds
-task automatic top_loaded_latency();
-  content_e kinds[4] = '{KIND_QUARTER_SELF, KIND_REPEATED, KIND_RANDOM, KIND_WORDS};
-  longint worst[rga_mode_e];
-  rga_read_txn reads[$];
+// Host write load for the loaded tests: whole pages of a pool, one line
+// every other cycle on average. At most WRITE_BACKLOG writes wait for their
+// AW, so AWVALID stays high while the block back-pressures and little is
+// left to drain once the load stops.
+localparam int unsigned WRITE_BACKLOG = 64;
+localparam longint unsigned LOAD_POOL_FIRST = 64;
+bit write_load_on = 1'b0;
+longint unsigned load_pages_started = 0;
+rga_write_txn load_writes[$];
+
+task automatic write_load(longint unsigned first_page, longint unsigned pages);
+  longint unsigned page;
+  int unsigned line;
+  page = 0;
+  line = 0;
+  while (write_load_on) begin
+    if ($urandom_range(1) == 0 && u_axi.aw_queue.size() < WRITE_BACKLOG) begin
+      load_writes.push_back(u_axi.write(
+                            line_addr(
+                                first_page + page, line
+                            ),
+                            random_id(),
+                            content_line(
+                                content_e'(1 + page % (CONTENT_KINDS - 1)),
+                                700 + int'(load_pages_started),
+                                line
+                            ),
+                            '1
+                            ));
+      if (line == 0) load_pages_started++;
+      line++;
+      if (line == LINES_PER_PAGE) begin
+        line = 0;
+        page = (page + 1) % pages;
+      end
+    end
+    @(posedge clk);
+  end
+endtask
+
+// 16 reads kept outstanding over first..first+count-1 at one value of L.
+// The write load starts first and runs until every measured read is back.
+// Before the first read it has filled every frame and started frames + 8
+// pages, so evictions run for the whole measurement.
+task automatic loaded_reads(longint unsigned first, longint unsigned count, int unsigned latency,
+                            int unsigned reads, rga_mode_e required[]);
+  rga_read_txn measured[$];
   rga_read_txn txn;
+  longint worst[rga_mode_e];
+  longint total[rga_mode_e];
+  longint counted[rga_mode_e];
   rga_mode_e mode;
   longint cycles;
+  longint unsigned start;
+  longint unsigned stop;
+  longint unsigned accepted;
+  longint unsigned warm_pages;
+  longint bound;
+  logic [31:0] free_frames;
+  logic [31:0] low;
   int unsigned issued;
-  for (int page = 0; page < 32; page++) write_page(page, kinds[page%4], 300 + page);
-  drain();
-  for (int page = 0; page < 32; page++) void'(u_axi.read(line_addr(page, 0), random_id()));
-  u_axi.wait_all();
+
+  set_latency(latency);
+  reg_read(REG_FREE_FRAME_LOW, low);
+  load_writes.delete();
+  warm_pages = load_pages_started + CFG.frames + 8;
+  write_load_on = 1'b1;
   fork
-    for (int i = 0; i < 4000; i++) begin
-      if ($urandom_range(1) == 0) begin
-        void'(u_axi.write(
-            line_addr(
-                64 + $urandom_range(4 * CFG.frames), $urandom_range(63)
-            ),
-            random_id(),
-            content_line(
-                KIND_RANDOM, i, 0
-            ),
-            '1
-        ));
-      end
-      @(posedge clk);
-    end
+    write_load(LOAD_POOL_FIRST, 4 * CFG.frames);
   join_none
+
+  // Warm-up
+  start = cycle;
+  do begin
+    repeat (64) @(posedge clk);
+    reg_read(REG_FREE_FRAMES, free_frames);
+  end while ((load_pages_started < warm_pages || free_frames > low) &&
+             cycle - start < 400 * (CFG.frames + 8));
+  $display("loaded: L %0d, warm-up %0d cycles, %0d free frames (low-water mark %0d)", latency,
+           cycle - start, free_frames, low);
+
+  // Measurement
+  start  = cycle;
   issued = 0;
-  while (issued < 2000) begin
+  while (issued < reads) begin
     if (u_axi.reads_outstanding + u_axi.ar_queue.size() < 16) begin
-      reads.push_back(u_axi.read(line_addr($urandom_range(31), $urandom_range(63)), random_id()));
+      measured.push_back(u_axi.read(
+                         line_addr(
+                             first + $urandom_range(count - 1), $urandom_range(LINES_PER_PAGE - 1)
+                         ),
+                         random_id()
+                         ));
       issued++;
     end
     @(posedge clk);
   end
+  foreach (measured[i]) u_axi.wait_read(measured[i]);
+  stop = cycle;
+  write_load_on = 1'b0;
   wait fork;
   u_axi.wait_all();
-  foreach (reads[i]) begin
-    txn = reads[i];
+
+  accepted = 0;
+  foreach (load_writes[i]) begin
+    if (load_writes[i].aw_cycle >= longint'(start) && load_writes[i].aw_cycle <= longint'(stop)) begin
+      accepted++;
+    end
+  end
+  $display("loaded: L %0d, %0d writes accepted in %0d cycles (%0.3f a cycle, offered 0.5)",
+           latency, accepted, stop - start, real'(accepted) / real'(stop - start));
+
+  foreach (measured[i]) begin
+    txn = measured[i];
     mode = entry_of(txn.addr >> PAGE_OFFSET_WIDTH).mode;
     cycles = txn.r_cycle - txn.ar_cycle;
-    if (!worst.exists(mode) || cycles > worst[mode]) worst[mode] = cycles;
+    if (!counted.exists(mode)) begin
+      counted[mode] = 0;
+      total[mode]   = 0;
+      worst[mode]   = 0;
+    end
+    counted[mode]++;
+    total[mode] += cycles;
+    if (cycles > worst[mode]) worst[mode] = cycles;
   end
-  foreach (worst[m]) begin
-    $display("loaded: %s worst read %0d cycles (bound %0d)", mode_name(m), worst[m],
-             4 * idle_bound(m, LATENCY));
-    if (worst[m] > 4 * idle_bound(m, LATENCY))
-      fail($sformatf("%s loaded read over its bound", mode_name(m)));
+  foreach (required[r]) begin
+    if (!counted.exists(required[r])) begin
+      fail($sformatf("no %s read measured at L %0d", mode_name(required[r]), latency));
+    end
   end
+  foreach (counted[m]) begin
+    bound = (m == MODE_DEFL_4K) ? -1 : 4 * idle_bound(m, latency);
+    report_figure($sformatf("loaded %s L=%0d", mode_name(m), latency), worst[m],
+                  real'(total[m]) / real'(counted[m]), counted[m], bound);
+    if (bound >= 0 && worst[m] > bound) begin
+      fail(
+          $sformatf(
+          "loaded %s read of %0d cycles at L %0d, bound %0d", mode_name(m), worst[m], latency, bound
+          ));
+    end
+  end
+endtask
+
+// 16 random reads outstanding over stored LZ4 and raw pages while writes
+// arrive at half the host bandwidth, at two values of L
+task automatic top_loaded_latency();
+  content_e kinds[4] = '{KIND_QUARTER_SELF, KIND_REPEATED, KIND_RANDOM, KIND_WORDS};
+  rga_mode_e required[] = '{MODE_LZ4_1K, MODE_LZ4_4K};
+  int latencies[2] = '{40, 120};
+  int unsigned reads;
+  if (!$value$plusargs("LOADED_READS=%d", reads)) reads = 2000;
+  for (int page = 0; page < 32; page++) write_page(page, kinds[page%4], 300 + page);
+  drain();
+  for (int page = 0; page < 32; page++) void'(u_axi.read(line_addr(page, 0), random_id()));
+  u_axi.wait_all();
+  foreach (latencies[l]) loaded_reads(0, 32, latencies[l], reads, required);
+  set_latency(LATENCY);
 endtask
 
 // Zero-range while the pages' evictions are in flight, then writes behind it
@@ -1058,6 +1190,424 @@ task automatic top_old_slab_read();
   read_pages(100, 1 + CFG.frames);
 endtask
 
+// Command tests. A command is started without waiting, so tests can act
+// while it runs, and its end is checked against the Commands section.
+task automatic start_command(int unsigned bit_index, output logic refused);
+  reg_write(REG_INT_STATUS, 32'd1 << INT_CMD_DONE);
+  u_apb.write(REG_CMD, 32'd1 << bit_index, refused);
+endtask
+
+task automatic finish_command(int unsigned bit_index, longint unsigned limit, string what);
+  logic [31:0] status;
+  logic [31:0] raw_events;
+  longint unsigned start;
+  start = cycle;
+  do begin
+    repeat (16) @(posedge clk);
+    reg_read(REG_CMD_STATUS, status);
+  end while (status[0] && cycle - start < limit);
+  if (status[0]) begin
+    fail($sformatf("%s: still busy after %0d cycles", what, limit));
+    return;
+  end
+  if (status[7:4] != 4'(1 << bit_index)) begin
+    fail($sformatf("%s: CMD_STATUS.LAST reads %h", what, status[7:4]));
+  end
+  reg_read(REG_INT_RAW, raw_events);
+  if (!raw_events[INT_CMD_DONE]) fail($sformatf("%s: no CMD_DONE event", what));
+  reg_write(REG_INT_STATUS, 32'd1 << INT_CMD_DONE);
+endtask
+
+task automatic run_command(int unsigned bit_index, string what);
+  logic refused;
+  start_command(bit_index, refused);
+  if (refused) fail($sformatf("%s: CMD write refused", what));
+  else finish_command(bit_index, COMMAND_CYCLES, what);
+endtask
+
+function automatic logic [11:0] stat_offset(rga_mode_e mode, logic [11:0] field);
+  return REG_STAT_BASE + STAT_STRIDE * 12'(mode) + field;
+endfunction
+
+// One line read alone: whether it fetched a map-table stripe and a slab
+// stripe, and whether STAT_READS of the page's mode counted it
+task automatic probe_read(longint unsigned page, int unsigned line, output bit map_read,
+                          output bit data_read, output bit counted);
+  rga_mode_e mode;
+  logic [31:0] reads_before;
+  logic [31:0] reads_after;
+  longint unsigned map_before;
+  longint unsigned data_before;
+  longint cycles;
+  mode = entry_of(page).mode;
+  reg_read(stat_offset(mode, STAT_READS_LO), reads_before);
+  map_before  = stripe_reads_total(1'b1);
+  data_before = stripe_reads_total(1'b0);
+  timed_read(page, line, cycles);
+  repeat (4) @(posedge clk);
+  map_read  = stripe_reads_total(1'b1) != map_before;
+  data_read = stripe_reads_total(1'b0) != data_before;
+  reg_read(stat_offset(mode, STAT_READS_LO), reads_after);
+  counted = (reads_after == reads_before + 1);
+endtask
+
+// Every page written has a committed entry in the snooped map table
+task automatic check_committed(longint unsigned first, longint unsigned count, string what);
+  int unsigned missing;
+  missing = 0;
+  for (longint unsigned page = first; page < first + count; page++) begin
+    if (entry_of(page).mode == MODE_ZERO) begin
+      missing++;
+      if (missing <= 4) fail($sformatf("%s: page %0d has no entry in DRAM", what, page));
+    end
+  end
+  if (missing != 0)
+    fail($sformatf("%s: %0d of %0d pages have no entry in DRAM", what, missing, count));
+endtask
+
+// Flush twice and invalidate on an idle block. Afterwards no frame and no
+// map line holds a page, which the registers, the statistics and reads
+// that must reach DRAM show.
+task automatic top_flush_invalidate_idle();
+  longint unsigned pages;
+  longint unsigned stat_total;
+  logic [31:0] value;
+  bit map_read;
+  bit data_read;
+  bit counted;
+  pages = CFG.frames;
+  for (longint unsigned page = 0; page < pages; page++) begin
+    write_page(page, content_e'(1 + page % (CONTENT_KINDS - 1)), 900 + page);
+  end
+  wait_idle();
+  run_command(CMD_FLUSH, "first flush");
+  wait_idle();
+  run_command(CMD_FLUSH, "second flush");
+  wait_idle();
+  check_committed(0, pages, "after two flushes");
+  run_command(CMD_INVALIDATE, "invalidate");
+  wait_idle();
+
+  reg_read(REG_FREE_FRAMES, value);
+  if (value != CFG.frames) begin
+    fail($sformatf("%0d of %0d frames free after flush and invalidate", value, CFG.frames));
+  end
+  stat_total = 0;
+  for (int m = 0; m < 6; m++) begin
+    reg_read(stat_offset(rga_mode_e'(m), 12'h000), value);
+    stat_total += value;
+    if (m == 0 && value != host_pages - pages) begin
+      fail($sformatf("STAT_PAGES[0] reads %0d, expected %0d", value, host_pages - pages));
+    end
+  end
+  if (stat_total != host_pages) fail($sformatf("STAT_PAGES sum to %0d", stat_total));
+
+  for (longint unsigned page = 0; page < pages; page++) begin
+    probe_read(page, page % LINES_PER_PAGE, map_read, data_read, counted);
+    if (!data_read) fail($sformatf("page %0d was read without a slab stripe", page));
+    if (page % MAP_ENTRIES_PER_STRIPE == 0 && !map_read) begin
+      fail($sformatf("page %0d was read without a map-table stripe", page));
+    end
+    if (!counted) fail($sformatf("STAT_READS did not count the read of page %0d", page));
+  end
+  read_pages(0, pages);
+endtask
+
+// Flush while link traffic runs on other pages. Two flushes must leave
+// every page that was dirty before the first with an entry in DRAM.
+task automatic top_flush_under_traffic();
+  longint unsigned pages;
+  pages = CFG.frames / 2;
+  for (longint unsigned page = 0; page < pages; page++) write_page(page, KIND_WORDS, 950 + page);
+  u_axi.wait_all();
+  fork
+    link_traffic(3000, 50, CFG.frames, 2 * CFG.frames, 80, 64, 5);
+  join_none
+  repeat (200) @(posedge clk);
+  run_command(CMD_FLUSH, "first flush under traffic");
+  run_command(CMD_FLUSH, "second flush under traffic");
+  check_committed(0, pages, "after two flushes under traffic");
+  run_command(CMD_INVALIDATE, "invalidate under traffic");
+  wait fork;
+  u_axi.wait_all();
+  read_pages(0, pages);
+  sample_pages(CFG.frames, 2 * CFG.frames);
+endtask
+
+// Writes that land while a flush runs, one page rewritten all along. The
+// flush must end although that page keeps getting dirty.
+task automatic top_flush_write_mid();
+  logic refused;
+  bit   hammer;
+  for (int page = 0; page < CFG.frames; page++) write_page(page, KIND_WORDS, 1000 + page);
+  u_axi.wait_all();
+  start_command(CMD_FLUSH, refused);
+  if (refused) fail("flush refused");
+  for (int page = 0; page < CFG.frames; page++) begin
+    void'(u_axi.write(
+        line_addr(
+            page, page % LINES_PER_PAGE
+        ),
+        random_id(),
+        content_line(
+            KIND_RANDOM, 1100 + page, 0
+        ),
+        {
+          $urandom(), $urandom()
+        }
+    ));
+  end
+  hammer = 1'b1;
+  fork
+    for (int i = 0; hammer; i++) begin
+      void'(u_axi.write(line_addr(0, 5), random_id(), content_line(KIND_RANDOM, 1200 + i, 0), '1));
+      repeat (8) @(posedge clk);
+    end
+  join_none
+  if (!refused) finish_command(CMD_FLUSH, COMMAND_CYCLES, "flush with writes landing");
+  hammer = 1'b0;
+  wait fork;
+  u_axi.wait_all();
+  flush_and_invalidate();
+  read_pages(0, CFG.frames);
+endtask
+
+// Flush started while evictions and fills are in flight
+task automatic top_flush_evict_fill();
+  longint unsigned pages;
+  pages = 2 * CFG.frames;
+  store_pages(0, 8, KIND_WORDS);
+  for (int page = 0; page < 8; page++) begin
+    void'(u_axi.write(
+        line_addr(
+            page, 3
+        ),
+        random_id(),
+        content_line(
+            KIND_RANDOM, 1300 + page, 0
+        ),
+        64'h0000_ffff_0000_ffff
+    ));
+  end
+  for (longint unsigned page = 8; page < 8 + pages; page++) begin
+    write_page(page, content_e'(1 + page % (CONTENT_KINDS - 1)), 1400 + page);
+  end
+  repeat (300) @(posedge clk);
+  run_command(CMD_FLUSH, "flush with evictions and fills");
+
+  // Writes still waiting for a frame at the first flush were placed after
+  // it, so they need a flush of their own and one for its map lines
+  u_axi.wait_all();
+  run_command(CMD_FLUSH, "second flush");
+  wait_idle();
+  run_command(CMD_FLUSH, "third flush");
+  wait_idle();
+  check_committed(0, 8 + pages, "after flushes with evictions and fills");
+  run_command(CMD_INVALIDATE, "invalidate");
+  read_pages(0, 8 + pages);
+endtask
+
+// Zero-range written while a flush runs is refused, and the pages keep
+// their data. If the flush was already over, the zero-range runs.
+task automatic top_zero_range_during_flush();
+  logic refused;
+  logic [31:0] status;
+  for (int page = 0; page < 2 * CFG.frames; page++) write_page(page, KIND_WORDS, 1500 + page);
+  u_axi.wait_all();
+  reg_write(REG_ZERO_START, 32'd0);
+  reg_write(REG_ZERO_COUNT, 32'(CFG.frames));
+  start_command(CMD_FLUSH, refused);
+  if (refused) fail("flush refused");
+  u_apb.write(REG_CMD, 32'd1 << CMD_ZERO_RANGE, refused);
+  reg_read(REG_CMD_STATUS, status);
+  if (refused) begin
+    $display("commands: zero-range refused during flush");
+    if (status[7:4] != 4'(1 << CMD_FLUSH)) fail("refused zero-range changed CMD_STATUS.LAST");
+    finish_command(CMD_FLUSH, COMMAND_CYCLES, "flush");
+  end else begin
+    $display("commands: flush was over, so zero-range ran");
+    finish_command(CMD_ZERO_RANGE, COMMAND_CYCLES, "zero-range after flush");
+    model.zero_pages(0, CFG.frames);
+  end
+  read_pages(0, 2 * CFG.frames);
+
+  // Flush written while a zero-range runs
+  reg_write(REG_ZERO_START, 32'(CFG.frames));
+  reg_write(REG_ZERO_COUNT, 32'(CFG.frames));
+  start_command(CMD_ZERO_RANGE, refused);
+  if (refused) fail("zero-range refused");
+  u_apb.write(REG_CMD, 32'd1 << CMD_FLUSH, refused);
+  if (refused) begin
+    $display("commands: flush refused during zero-range");
+    finish_command(CMD_ZERO_RANGE, COMMAND_CYCLES, "zero-range");
+  end else begin
+    $display("commands: zero-range was over, so flush ran");
+    finish_command(CMD_FLUSH, COMMAND_CYCLES, "flush after zero-range");
+  end
+  model.zero_pages(CFG.frames, CFG.frames);
+  void'(u_axi.write(
+      line_addr(CFG.frames + 1, 2), random_id(), content_line(KIND_RANDOM, 1600, 0), '1
+  ));
+  read_pages(0, 2 * CFG.frames);
+endtask
+
+// Flush with the slab areas full: the frames that cannot be stored keep
+// it busy until the limits are raised
+task automatic top_flush_slab_full();
+  logic refused;
+  logic [31:0] status;
+  logic [31:0] raw_events;
+  for (int page = 0; page < 2 * CFG.frames; page++) write_page(page, KIND_RANDOM, 1700 + page);
+  repeat (20000) @(posedge clk);
+  start_command(CMD_FLUSH, refused);
+  if (refused) fail("flush refused");
+  repeat (20000) @(posedge clk);
+  reg_read(REG_CMD_STATUS, status);
+  if (!status[0]) fail("flush completed with dirty frames that have no slab");
+  reg_read(REG_INT_RAW, raw_events);
+  if (!raw_events[INT_CAPACITY_LOW]) fail("no capacity event with the slab areas full");
+  for (int s = 0; s < N_SUB; s++) begin
+    reg_write(REG_SLAB_LIMIT + 12'(4 * s), 32'(SLAB_BASE + SLAB_STRIPES));
+  end
+  finish_command(CMD_FLUSH, COMMAND_CYCLES, "flush after the limits were raised");
+  u_axi.wait_all();
+  flush_and_invalidate();
+  read_pages(0, 2 * CFG.frames);
+endtask
+
+// Block reset with the testbench state that goes with it, ending at the
+// first cycle after reset
+task automatic reset_block();
+  @(negedge clk);
+  rst_n = 1'b0;
+  master_rst_n = 1'b0;
+  u_axi.drop_all();
+  model.clear_all();
+  model.init_done = 1'b0;
+  repeat (10) @(negedge clk);
+  master_rst_n = 1'b1;
+  @(negedge clk);
+  rst_n = 1'b1;
+endtask
+
+// Reset while flush, zero-range or invalidate runs with traffic in flight.
+// No command survives, and after init every page reads as zero.
+task automatic top_reset_mid_command();
+  int unsigned commands[3] = '{CMD_FLUSH, CMD_ZERO_RANGE, CMD_INVALIDATE};
+  logic refused;
+  logic slverr;
+  logic [31:0] status;
+  foreach (commands[c]) begin
+    for (int page = 0; page < 2 * CFG.frames; page++) write_page(page, KIND_WORDS, 1800 + page);
+    fork
+      link_traffic(4000, 50, 0, 2 * CFG.frames, 70, 64, 5);
+    join_none
+    repeat (500 + $urandom_range(500)) @(posedge clk);
+    reg_write(REG_ZERO_START, 32'd0);
+    reg_write(REG_ZERO_COUNT, 32'(CFG.frames));
+    start_command(commands[c], refused);
+    if (refused) fail($sformatf("command %0d refused", commands[c]));
+    repeat ($urandom_range(40)) @(posedge clk);
+    reg_read(REG_CMD_STATUS, status);
+    disable fork;
+    $display("reset: command %0d %s at the reset, %0d reads and %0d writes in flight", commands[c],
+             status[0] ? "busy" : "done", u_axi.reads_pending, u_axi.writes_pending);
+    reset_block();
+    u_apb.read_now(REG_CMD_STATUS, status, slverr);
+    if (slverr || status != 0) fail($sformatf("CMD_STATUS reads %h after reset", status));
+    check_reset_values();
+    wait_status(STATUS_READY, 1'b1, READY_CYCLES, "ready after reset");
+    startup(host_pages);
+    sample_pages(0, 2 * CFG.frames);
+  end
+endtask
+
+// CMD written in the first cycle after reset is refused, and so are flush,
+// invalidate and zero-range before the first init
+task automatic top_command_first_cycle();
+  int unsigned early[2] = '{CMD_FLUSH, CMD_INIT};
+  int unsigned before_init[3] = '{CMD_FLUSH, CMD_INVALIDATE, CMD_ZERO_RANGE};
+  logic slverr;
+  logic [31:0] status;
+  store_pages(0, 4, KIND_WORDS);
+  foreach (early[e]) begin
+    reset_block();
+    u_apb.write_now(REG_CMD, 32'd1 << early[e], slverr);
+    if (!slverr)
+      fail($sformatf("CMD bit %0d in the first cycle after reset not refused", early[e]));
+    wait_status(STATUS_READY, 1'b1, READY_CYCLES, "ready after reset");
+    repeat (1000) @(posedge clk);
+    reg_read(REG_STATUS, status);
+    if (status[STATUS_INIT_DONE] || status[STATUS_CMD_BUSY]) begin
+      fail($sformatf("STATUS reads %h after a refused command", status));
+    end
+    reg_read(REG_CMD_STATUS, status);
+    if (status != 0) fail($sformatf("CMD_STATUS reads %h after a refused command", status));
+    reg_write(REG_ZERO_START, 32'd0);
+    reg_write(REG_ZERO_COUNT, 32'd1);
+    foreach (before_init[b]) begin
+      u_apb.write(REG_CMD, 32'd1 << before_init[b], slverr);
+      if (!slverr) fail($sformatf("CMD bit %0d before the first init not refused", before_init[b]));
+    end
+    u_apb.write(REG_CMD, 32'd0, slverr);
+    reg_read(REG_CMD_STATUS, status);
+    if (status != 0) fail($sformatf("CMD_STATUS reads %h after writing zero to CMD", status));
+    startup(host_pages);
+    write_page(2, KIND_WORDS, 1900 + e);
+    run_command(CMD_FLUSH, "flush after init");
+    read_pages(0, 4);
+  end
+endtask
+
+// Deflate at every chance: 1K with MU_BLK 0xFFFF, 4K with MU_BLK 0, and
+// phi and mu_huff at their largest so that Deflate wins unless it is no
+// smaller than LZ4
+task automatic deflate_settings(bit one_k);
+  reg_write(REG_MODE_CTRL, 32'h21);
+  reg_write(REG_PHI, 32'hff);
+  reg_write(REG_MU_HUFF, 32'hffff);
+  reg_write(REG_MU_BLK, one_k ? 32'hffff : 32'h0);
+endtask
+
+// Idle latency of every line of a Deflate-1K and a Deflate-4K page at two
+// values of L. Deflate-4K has no stated bound, so it is reported only.
+task automatic top_deflate_idle_latency();
+  int latencies[2] = '{40, 120};
+  content_e kinds[4] = '{KIND_QUARTER_SELF, KIND_WORDS, KIND_REPEATED, KIND_SPARSE};
+  rga_mode_e wanted[] = '{MODE_DEFL_1K, MODE_DEFL_4K};
+  longint chosen[];
+  deflate_settings(1'b1);
+  foreach (kinds[k]) write_page(10 + k, kinds[k], 2000 + k);
+  drain();
+  deflate_settings(1'b0);
+  foreach (kinds[k]) write_page(14 + k, kinds[k], 2000 + k);
+  drain();
+  pick_pages(10, 8, wanted, chosen);
+  foreach (latencies[l]) begin
+    set_latency(latencies[l]);
+    if (chosen[0] >= 0)
+      idle_sweep(chosen[0], MODE_DEFL_1K, latencies[l], idle_bound(MODE_DEFL_1K, latencies[l]));
+    if (chosen[1] >= 0) idle_sweep(chosen[1], MODE_DEFL_4K, latencies[l], -1);
+  end
+  set_latency(LATENCY);
+endtask
+
+// 16 random reads of Deflate-1K pages with writes at half the host bandwidth
+task automatic top_deflate_loaded();
+  content_e kinds[4] = '{KIND_QUARTER_SELF, KIND_WORDS, KIND_REPEATED, KIND_SPARSE};
+  rga_mode_e required[] = '{MODE_DEFL_1K};
+  int latencies[2] = '{40, 120};
+  int unsigned reads;
+  if (!$value$plusargs("LOADED_READS=%d", reads)) reads = 2000;
+  deflate_settings(1'b1);
+  for (int page = 0; page < 32; page++) write_page(page, kinds[page%4], 2100 + page);
+  drain();
+  for (int page = 0; page < 32; page++) void'(u_axi.read(line_addr(page, 0), random_id()));
+  u_axi.wait_all();
+  foreach (latencies[l]) loaded_reads(0, 32, latencies[l], reads, required);
+  set_latency(LATENCY);
+endtask
+
 // Deflate pages with single-symbol alphabets (needs the Deflate release)
 task automatic top_deflate_single_symbol();
   reg_write(REG_MODE_CTRL, 32'h21);
@@ -1258,9 +1808,11 @@ endtask
 
 initial begin
   string name;
+  string drain_name;
   longint unsigned run_pages;
   if (!$value$plusargs("TEST=%s", name)) name = "top_write_read";
   if (!$value$plusargs("DUMP=%s", run_name)) run_name = name;
+  if ($value$plusargs("DRAIN=%s", drain_name)) drain_by_flush = (drain_name == "flush");
   model = new(HOST_PAGES);
   u_axi.model = model;
   host_pages = HOST_PAGES;
@@ -1279,7 +1831,8 @@ initial begin
   // shipped builds +PAGES keeps init short.
   if (!$value$plusargs("PAGES=%d", run_pages)) run_pages = HOST_PAGES;
   startup(name == "top_axi_errors" ? run_pages / 2 : run_pages,
-          name == "top_capacity_exhausted" ? CAPACITY_TEST_STRIPES : SLAB_STRIPES);
+          (name == "top_capacity_exhausted" || name == "top_flush_slab_full") ?
+              CAPACITY_TEST_STRIPES : SLAB_STRIPES);
   if (errors + u_apb.errors != 0) begin
     $display("%s: FAIL (start-up did not complete)", name);
     $fatal(1);
@@ -1314,6 +1867,16 @@ initial begin
     "top_two_device_fault": top_two_device_fault();
     "top_fault_latency": top_fault_latency();
     "top_csr": top_csr();
+    "top_flush_invalidate_idle": top_flush_invalidate_idle();
+    "top_flush_under_traffic": top_flush_under_traffic();
+    "top_flush_write_mid": top_flush_write_mid();
+    "top_flush_evict_fill": top_flush_evict_fill();
+    "top_zero_range_during_flush": top_zero_range_during_flush();
+    "top_flush_slab_full": top_flush_slab_full();
+    "top_reset_mid_command": top_reset_mid_command();
+    "top_command_first_cycle": top_command_first_cycle();
+    "top_deflate_idle_latency": top_deflate_idle_latency();
+    "top_deflate_loaded": top_deflate_loaded();
     "top_reset_alone": reset_test(1'b0, 1'b0);
     "top_reset_first_cycle": reset_test(1'b0, 1'b1);
     "top_reset_mid_traffic": reset_test(1'b1, 1'b1);
