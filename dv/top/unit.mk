@@ -1,7 +1,7 @@
 # Top-level tests with every unit's bound checkers, on the reduced build unless
 # TOP_BUILD names a shipped one (LARGE or SMALL, with +PAGES in TOP_ARGS to keep
 # init short)
-UNIT_TESTS += test-top test-top-meta
+UNIT_TESTS += test-top test-top-meta test-top-small test-top-large
 LINT_TOPS += rga_top:rtl/top/top_lint.f
 ELAB_TOPS += rga_top:rtl/top/top.f
 
@@ -22,6 +22,21 @@ TOP_CI_TESTS := top_write_read top_partial_write top_read_after_partial_write \
 # run by test-top-meta, which is listed as known failing
 TOP_META_TESTS := top_backpressure top_axi_errors
 
+# The shipped builds run at a configured capacity of +PAGES, which keeps
+# init short, and each runs reset, backpressure, the idle figures and a
+# write/read round trip
+TOP_SHIPPED_ARGS ?= +PAGES=4096
+TOP_SMALL_TESTS := top_reset_alone top_write_read top_backpressure top_idle_latency
+TOP_LARGE_TESTS := top_reset_alone top_write_read top_backpressure top_idle_latency
+
+# Flush, invalidate and the other commands
+TOP_COMMAND_TESTS := top_flush_invalidate_idle top_flush_under_traffic top_flush_write_mid \
+  top_flush_evict_fill top_zero_range_during_flush top_flush_slab_full top_reset_mid_command \
+  top_command_first_cycle
+
+# Deflate and its bounds, failing until the Deflate encoder and decoder are in
+TOP_DEFLATE_TESTS := top_deflate_single_symbol top_deflate_idle_latency top_deflate_loaded
+
 # The rest, some of which need flush, invalidate, zero-range, fault recovery,
 # scrub or Deflate
 TOP_OTHER_TESTS := top_same_line_order top_write_waits_frame top_evict_write_race \
@@ -29,12 +44,13 @@ TOP_OTHER_TESTS := top_same_line_order top_write_waits_frame top_evict_write_rac
   top_fill_starvation top_commands top_csr top_loaded_latency top_fault_device_sweep \
   top_fault_latency top_fault_misnamed_device top_fault_under_load top_two_device_fault \
   top_poisoned_page_write top_poison_raw_page top_map_stripe_fault top_scrub \
-  top_deflate_single_symbol
+  $(TOP_COMMAND_TESTS) $(TOP_DEFLATE_TESTS)
 TOP_FAULT_TESTS := top_fault_device_sweep top_fault_latency top_fault_misnamed_device \
   top_fault_under_load top_two_device_fault top_poisoned_page_write top_poison_raw_page \
   top_map_stripe_fault top_scrub
 
-.PHONY: build-top test-top test-top-meta test-top-all top-report
+.PHONY: build-top top-set test-top test-top-meta test-top-small test-top-large test-top-all \
+  top-report
 
 build-top:
 	@test -f $(TOP_RTL_LIST) || { echo "build-top: $(TOP_RTL_LIST) not found"; exit 1; }
@@ -67,11 +83,23 @@ top-report:
 	  grep -q " PASS " $(TOP_BUILD_DIR)/$$test.result 2> /dev/null || status=1; \
 	done; exit $$status
 
-test-top: build-top
+# Build, then run TOP_SET and report it
+top-set: build-top
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j $(TOP_JOBS) $(addprefix top-run-,$(TOP_CI_TESTS)); \
-	echo "test-top: $$(( $$(date +%s) - start )) s on $(TOP_JOBS) jobs"; \
-	$(MAKE) --no-print-directory top-report TOP_SELECTED="$(TOP_CI_TESTS)"
+	$(MAKE) --no-print-directory -k -j $(TOP_JOBS) $(addprefix top-run-,$(TOP_SET)); \
+	echo "$(TOP_BUILD) set: $$(( $$(date +%s) - start )) s on $(TOP_JOBS) jobs"; \
+	$(MAKE) --no-print-directory top-report TOP_SELECTED="$(TOP_SET)"
+
+test-top:
+	@$(MAKE) --no-print-directory top-set TOP_SET="$(TOP_CI_TESTS)"
+
+test-top-small:
+	@$(MAKE) --no-print-directory top-set TOP_BUILD=SMALL TOP_BUILD_DIR=$(BUILD_DIR)/top_small \
+	  TOP_ARGS="$(TOP_SHIPPED_ARGS)" TOP_SET="$(TOP_SMALL_TESTS)"
+
+test-top-large:
+	@$(MAKE) --no-print-directory top-set TOP_BUILD=LARGE TOP_BUILD_DIR=$(BUILD_DIR)/top_large \
+	  TOP_ARGS="$(TOP_SHIPPED_ARGS)" TOP_SET="$(TOP_LARGE_TESTS)"
 
 test-top-meta:
 	@test -x $(TOP_BUILD_DIR)/rga_top_tb || $(MAKE) --no-print-directory build-top
