@@ -33,20 +33,25 @@ Checks in every top-level test
 Top-level tests
 ---------------
 
-``make test-top`` runs the CI set, which needs only what the first release
-builds (the LZ4 path, eviction under pressure and the init command) and
-takes about two and a half minutes on two cores after the build:
-``top_write_read``, ``top_partial_write``, ``top_read_after_partial_write``,
-``top_evict_pressure``, ``top_map_thrash``, ``top_backpressure``,
-``top_axi_errors``, ``top_reset_alone``, ``top_reset_mid_traffic``,
-``top_reset_first_cycle`` and ``top_idle_latency``. ``make test-top-all``
-runs every test that is written, including those that need flush,
-invalidate, zero-range, fault recovery, scrub or Deflate. The tests of the
-table that ``dv/top/unit.mk`` does not name are not written yet.
-``test-top`` is part of ``make test``. ``TOP_BUILD=SMALL`` or
-``TOP_BUILD=LARGE`` builds the testbench on a shipped build, where
-``TOP_ARGS=+PAGES=4096`` keeps init short. What was run, and the results,
-are in the Verification environment chapter and the known-issues list.
+``make test-top`` runs the CI set on the reduced build. It needs only
+what the first release builds (the LZ4 path, eviction under pressure and
+the init command): ``top_write_read``, ``top_partial_write``,
+``top_read_after_partial_write``, ``top_evict_pressure``,
+``top_map_thrash``, ``top_reset_alone``, ``top_reset_mid_traffic``,
+``top_reset_first_cycle`` and ``top_idle_latency``. ``make test-top-meta``
+runs ``top_backpressure`` and ``top_axi_errors`` on the same build.
+``make test-top-small`` and ``make test-top-large`` build the testbench on
+the two shipped builds and run ``top_reset_alone``, ``top_write_read``,
+``top_backpressure`` and ``top_idle_latency`` at a configured capacity of
+4096 pages (``+PAGES=4096``), which keeps init short. All four targets are
+part of ``make test``. ``make test-top-all`` runs every test that is
+written on the reduced build, including those that need flush,
+invalidate, zero-range, fault recovery, scrub or Deflate, and stays out of
+CI. ``TOP_BUILD=SMALL`` or ``TOP_BUILD=LARGE`` with
+``TOP_BUILD_DIR`` and ``TOP_ARGS=+PAGES=4096`` runs any other test on a
+shipped build. The tests of the table that ``dv/top/unit.mk`` does not
+name are not written yet. What was run, and the results, are in the
+Verification environment chapter and the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -126,10 +131,57 @@ are in the Verification environment chapter and the known-issues list.
        at L = 40 and L = 120, printed beside the bounds.
      - Idle bounds
    * - ``top_loaded_latency``
-     - 16 random reads outstanding, writes at half the host bandwidth,
-       Large and Small, worst read per mode printed beside four times the
-       idle bound.
+     - 16 random reads outstanding over stored LZ4 and raw pages while
+       whole pages are written at half the host bandwidth for the whole
+       measurement, at L = 40 and L = 120. Reads measured, worst and mean
+       per mode are printed beside four times the idle bound.
      - Loaded bound, R4, S5
+   * - ``top_flush_invalidate_idle``
+     - Two flushes and an invalidate on an idle block. ``FREE_FRAMES``
+       must equal ``FRAMES``, ``STAT_PAGES`` must count every page written,
+       and a read of each page must fetch a slab stripe, a map-table stripe
+       for the first page of each map line, and count in ``STAT_READS``.
+     - Commands
+   * - ``top_flush_under_traffic``
+     - Two flushes and an invalidate while link traffic runs on other
+       pages. Every page dirty before the first flush must have its entry
+       in DRAM after the second.
+     - Commands
+   * - ``top_flush_write_mid``
+     - Writes landing during a flush, one line rewritten every 8 cycles
+       until the flush ends, which it must within the command bound.
+     - Commands
+   * - ``top_flush_evict_fill``
+     - Flush started while evictions and fills are in flight.
+     - Commands
+   * - ``top_zero_range_during_flush``
+     - Zero-range written while a flush runs and flush written while a
+       zero-range runs. A refused command changes nothing, an accepted
+       one runs.
+     - Commands
+   * - ``top_flush_slab_full``
+     - Flush with the slab areas full. It must stay busy until the limits
+       are raised and then complete.
+     - Commands, S3
+   * - ``top_reset_mid_command``
+     - Reset during flush, zero-range and invalidate with traffic in
+       flight. ``CMD_STATUS`` reads zero in the first cycle after it, and
+       after init every page reads as zero.
+     - Reset, Commands
+   * - ``top_command_first_cycle``
+     - ``CMD`` written in the first cycle after reset (flush, then init),
+       and flush, invalidate and zero-range before the first init. All
+       must be refused and change nothing.
+     - Reset, Commands
+   * - ``top_deflate_idle_latency``
+     - Every line of a Deflate-1K page against L + 720 and of a
+       Deflate-4K page (reported only), at L = 40 and L = 120.
+     - Idle bounds (Deflate)
+   * - ``top_deflate_loaded``
+     - 16 random reads of Deflate-1K pages outstanding with writes at half
+       the host bandwidth, worst read against 4L + 2880, at L = 40 and
+       L = 120.
+     - Loaded bound (Deflate)
    * - ``top_fault_device_sweep``
      - A failed device, each of 0 to 9, with chunk sizes from one codeword
        up and with and without ``ERASED_DEVICE``.
@@ -288,12 +340,16 @@ Targets and how they are measured
    * - Figure
      - Target
      - Measured by
-   * - Idle read, LZ4-1K, LZ4-4K, Deflate-1K
-     - L + 72, L + 168, L + 720
-     - ``make test-top`` (``top_idle_latency``)
+   * - Idle read, LZ4-1K and LZ4-4K
+     - L + 72, L + 168
+     - ``make test-top-small``, ``make test-top-large`` (``top_idle_latency``)
+   * - Idle read, Deflate-1K
+     - L + 720
+     - ``top_deflate_idle_latency`` on each shipped build
    * - Loaded read
      - four times the idle bound
-     - ``make test`` (``top_loaded_latency``)
+     - ``top_loaded_latency`` and ``top_deflate_loaded`` on each shipped
+       build
    * - Single-device fault
      - at most L + 48 extra, correct data
      - ``make test`` (``top_fault_latency``)

@@ -298,7 +298,10 @@ ECC region and that ``ERR_ECC_FETCH`` is zero (tests without faults), and
 writes ``<test>.dump`` and one ``.trace`` file per subchannel for the
 reference checker.
 
-Until flush works, the bench drains by pressure. It writes zero pages
+Until flush works, the bench drains by pressure, and ``+DRAIN=flush``
+makes it drain with two flushes and an invalidate instead. A flush only
+promises the map lines that were dirty when it started, and its own
+commits dirty more, which is why it runs twice. It writes zero pages
 into the last FRAMES + 2 pages of the capacity, which pushes every other
 page out of the page buffer, and then reads one line in each of 40 map
 lines per map-cache set at the top of the capacity, which pushes every
@@ -370,8 +373,37 @@ write.
      - Every line of one LZ4-1K and one LZ4-4K page at L = 40 and L = 120,
        printed beside L+72 and L+168
    * - ``top_loaded_latency``
-     - 16 reads outstanding and writes at half the host bandwidth, worst
-       read per mode against four times its idle bound
+     - 16 reads outstanding over 32 stored pages and writes at half the
+       host bandwidth, at L = 40 and L = 120, worst and mean read per mode
+       against four times its idle bound (below)
+   * - ``top_flush_invalidate_idle``
+     - FRAMES pages written, two flushes and an invalidate, then the
+       registers, the statistics and one probing read per page
+   * - ``top_flush_under_traffic``
+     - FRAMES / 2 pages written, then two flushes and an invalidate under
+       3000 link requests to other pages
+   * - ``top_flush_write_mid``
+     - A flush with a partial write to every frame's page and one line
+       rewritten every 8 cycles until it ends
+   * - ``top_flush_evict_fill``
+     - Partial writes to 8 stored pages and 2 FRAMES new pages, flush 300
+       cycles later
+   * - ``top_zero_range_during_flush``
+     - Zero-range written right after flush, and flush right after
+       zero-range, over 2 FRAMES dirty pages
+   * - ``top_flush_slab_full``
+     - Slab areas of 300 stripes, 2 FRAMES random pages, flush busy for
+       20,000 cycles, then the limits raised
+   * - ``top_reset_mid_command``
+     - Reset 0 to 40 cycles after flush, zero-range and invalidate start,
+       with link traffic in flight
+   * - ``top_command_first_cycle``
+     - ``CMD`` in the first cycle after reset and before the first init
+   * - ``top_deflate_idle_latency``
+     - Deflate-1K and Deflate-4K pages (``MU_BLK`` 0xFFFF or 0, ``PHI``
+       0xFF, ``MU_HUFF`` 0xFFFF), every line at L = 40 and L = 120
+   * - ``top_deflate_loaded``
+     - As ``top_loaded_latency`` over 32 Deflate-1K pages
    * - ``top_fault_device_sweep``
      - Each device failed in every subchannel, without and with
        ``ERASED_DEVICE``, over five content kinds
@@ -419,6 +451,25 @@ verifies their storage but not their content. Mode records cannot be
 written yet, because no port or register shows an eviction's candidate
 sizes, so the top-level run checks storage and data but not the mode
 rule.
+
+Every latency test prints one ``figure:`` line per case with the worst
+and mean read, the number of reads, the target and whether it was met,
+in the form ``figure: loaded LZ4-1K L=40: worst <n>, mean <n> over <n>
+reads, target 448, met``. These are the lines to quote.
+
+The loaded tests keep 16 reads outstanding over 32 stored pages, with
+random lines, until 2000 reads have returned (``+LOADED_READS`` changes
+the count). The write load writes whole pages from a pool of 4 FRAMES
+pages apart from the read pages, offering one line every other cycle on
+average, which is half the host bandwidth. It keeps at most 64 writes
+waiting for AW, so AWVALID stays high when the block back-pressures. The
+load starts before the reads and runs until the last measured read has
+returned. Before the first read it must have started FRAMES + 8 pages and
+brought ``FREE_FRAMES`` down to ``FREE_FRAME_LOW``, so evictions run for
+the whole measurement. ``DRAM_LATENCY`` is set to L with the DDR5 model.
+The test also prints the rate at which writes were accepted while reads
+were measured. On Small, whose two compressors evict at a quarter of the
+host bandwidth, that rate is expected to be below the offered 0.5.
 
 The idle latency test writes six candidate pages, drains, and takes the
 first page stored as LZ4-1K and the first stored as LZ4-4K (from the
