@@ -482,6 +482,22 @@ page has no frame) and no map-table stripe (so the entry was cached).
 Results
 -------
 
+The corrected loaded-latency test, the command tests, the Deflate latency
+tests and ``test-top-small`` and ``test-top-large`` have been written and
+compiled, but have not yet produced results. On a machine loaded to about
+35 on 8 cores, the Small build took more than 100 minutes and a Large
+build was stopped by the out-of-memory killer after 14 minutes, so no
+shipped-build figure is recorded yet. The figures below are from the
+reduced build and the earlier testbench.
+
+We expect ``top_write_read`` and ``top_backpressure`` to fail their dump
+check on the shipped builds at 4096 pages while drains use pressure,
+although this has not been run. The drain reads one line in each map
+line of the capacity, and at 4096 pages that is 1024 lines, which fit in
+the Small and Large map caches without evicting a dirty line. Draining by
+pressure needs at least 40 map lines per set (40,960 pages on Small,
+163,840 on Large), and draining by flush needs flush.
+
 The CI set was run on seed 1 against ``rga_top`` as first assembled
 (reduced build, LZ4 path only). Every test passed, and the reference
 checker accepted every dump with no ECC stripe read. Two jobs took 318
