@@ -482,13 +482,16 @@ page has no frame) and no map-table stripe (so the entry was cached).
 Results
 -------
 
-The corrected loaded-latency test, the command tests, the Deflate latency
-tests and ``test-top-small`` and ``test-top-large`` have been written and
-compiled, but have not yet produced results. On a machine loaded to about
-35 on 8 cores, the Small build took more than 100 minutes and a Large
-build was stopped by the out-of-memory killer after 14 minutes, so no
-shipped-build figure is recorded yet. The figures below are from the
-reduced build and the earlier testbench.
+The corrected loaded-latency test, the command tests and the Deflate
+latency tests have been written and compiled, but have not yet produced
+results. On a machine loaded to about 35 on 8 cores, the Small build (with
+the testbench before these tests) took 116 minutes, of which 30 minutes
+of user CPU time in the C++ compiler, and a Large build was stopped by the
+out-of-memory killer after 14 minutes. On Small at 4096 pages,
+``top_reset_alone`` passed in 214 seconds (15,647 cycles, ``STATUS.READY``
+263 cycles after reset, checker included). No other shipped-build result
+and no shipped-build latency figure is recorded yet. The figures below
+are from the reduced build and the earlier testbench.
 
 We expect ``top_write_read`` and ``top_backpressure`` to fail their dump
 check on the shipped builds at 4096 pages while drains use pressure,
