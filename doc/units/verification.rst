@@ -487,19 +487,46 @@ latency tests have been written and compiled, but have not yet produced
 results. On a machine loaded to about 35 on 8 cores, the Small build (with
 the testbench before these tests) took 116 minutes, of which 30 minutes
 of user CPU time in the C++ compiler, and a Large build was stopped by the
-out-of-memory killer after 14 minutes. On Small at 4096 pages,
-``top_reset_alone`` passed in 214 seconds (15,647 cycles, ``STATUS.READY``
-263 cycles after reset, checker included). No other shipped-build result
-and no shipped-build latency figure is recorded yet. The figures below
-are from the reduced build and the earlier testbench.
+out-of-memory killer after 14 minutes. The CI set of the Small build was
+then run at 4096 pages, two tests at a time, with the checker.
 
-We expect ``top_write_read`` and ``top_backpressure`` to fail their dump
-check on the shipped builds at 4096 pages while drains use pressure,
-although this has not been run. The drain reads one line in each map
-line of the capacity, and at 4096 pages that is 1024 lines, which fit in
-the Small and Large map caches without evicting a dirty line. Draining by
-pressure needs at least 40 map lines per set (40,960 pages on Small,
-163,840 on Large), and draining by flush needs flush.
+.. list-table:: Small build, 4096 pages, seed 1
+   :header-rows: 1
+   :widths: 26 12 14 48
+
+   * - Test
+     - Result
+     - Seconds
+     - Failure
+   * - ``top_reset_alone``
+     - pass
+     - 214
+     - ``STATUS.READY`` 263 cycles after reset, 15,647 cycles
+   * - ``top_write_read``
+     - fail
+     - 166
+     - ``meta_held_a`` in the memory side's checker (subchannel 1) at
+       cycle 52,185
+   * - ``top_backpressure``
+     - fail
+     - 4
+     - ``meta_held_a`` (subchannel 1) at cycle 1,385
+   * - ``top_idle_latency``
+     - fail
+     - 337
+     - Every candidate page has a zero entry in DRAM after the drain, so
+       no LZ4-1K or LZ4-4K page was found and no figure was measured
+
+The idle latency failure is what we expect of a drain by pressure at
+4096 pages, and ``top_write_read`` would meet it in its dump check. The
+drain reads one line in each map line of the capacity, and at 4096 pages
+that is 1024 lines, which fit in the Small and Large map caches without
+evicting a dirty line. Draining by pressure needs at least 40 map lines
+per set (40,960 pages on Small, 163,840 on Large), and draining by flush
+needs flush.
+
+No shipped-build latency figure is recorded yet. The figures below are
+from the reduced build and the earlier testbench.
 
 The CI set was run on seed 1 against ``rga_top`` as first assembled
 (reduced build, LZ4 path only). Every test passed, and the reference
