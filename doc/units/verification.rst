@@ -483,8 +483,9 @@ Results
 -------
 
 The corrected loaded-latency test, the command tests and the Deflate
-latency tests have been written and compiled, but have not yet produced
-results. On a machine loaded to about 35 on 8 cores, the Small build (with
+latency tests have been written and pass Verilator's front end on the
+reduced build, but their C++ build did not finish in the time we had, so
+they have no results yet. On a machine loaded to about 35 on 8 cores, the Small build (with
 the testbench before these tests) took 116 minutes, of which 30 minutes
 of user CPU time in the C++ compiler, and a Large build was stopped by the
 out-of-memory killer after 14 minutes. The CI set of the Small build was
