@@ -78,6 +78,7 @@ rtl/lzd/rga_lzd_sched.sv
 rtl/lzd/rga_lzd_lanes.sv
 rtl/lzd/rga_lzd_gather.sv
 rtl/lzd/rga_lzd_out.sv
+rtl/lzd/rga_lzd_restart.sv
 rtl/lzd/rga_lzd.sv
 rtl/alloc/rga_alloc_pkg.sv
 rtl/top/rga_top_memory_pkg.sv
