@@ -33,8 +33,9 @@ Deflate pool and sends each job to its page's subchannel.
    * - ``rga_chan_dispatch.sv``, ``rga_chan_dispatch_pool.sv``
      - Deadlines, decoder pools, subchannel queues
    * - ``*_checker.sv``, ``rga_chan_bind.sv``, ``rga_chan_dispatch_bind.sv``
-     - Assertions (port handshakes, credits, priorities, read after queued
-       write, whole jobs on the output, decoder pool rules)
+     - Assertions (valid held and payload stable until ready on every
+       handshake port, credits, priorities, read after queued write, whole
+       jobs on the output, decoder pool rules)
 
 Read classes
 ------------
@@ -359,7 +360,12 @@ Limitations
 * The job descriptor rides beside every beat instead of going to
   integrity on a handshake of its own.
 * ECC fetches of more than 32 stripes need more than one round trip.
-* The dispatcher's input stage is shared by both pools, so a read whose
-  pool has all 16 slots taken holds back reads for the other pool.
+* The dispatcher's input stage is shared by both pools and by fills, so a
+  read whose pool has all 16 slots taken, or a fill whose pool's four-entry
+  fill queue is full, holds back every job behind it. Under the loaded
+  test the fill case is the common one (Budgets chapter). Deepening the
+  fill queue to the front end's 16 fill chunks trips ``offer_held_a`` in
+  ``make test-dispatch``, because a pool may withdraw a fill offer when a
+  read arrives, so the pool's offer must be held first.
 * Raw reads take no decoder. The crossbar must pass raw chunk bytes from
   integrity to the host without one.

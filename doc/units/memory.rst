@@ -218,6 +218,24 @@ one, that none is waiting once the subchannel is idle, that error-class
 stripe reads and ECC beats occur only while a fetch is open, and that each
 fetch returns exactly the ECC stripes of its codeword range.
 
+Every valid/ready handshake of the cluster carries a hold assertion: once
+valid is high without ready, valid stays high and the payload stays the
+same until the transfer. ``rga_top_memory_checker`` holds the fill lines,
+slab grants, map-table responses, the jobs offered to the dispatcher,
+the host and fill lines of every line source and the LZ4 decoder jobs,
+and ``rga_chan_checker``
+holds each scheduler's job, error-path, integrity, ECC-beat, map and
+free-list ports and its stripe command. Each hold check is an instance of
+``rga_chan_hold_checker``, which keeps the previous cycle in its own flops.
+We do not write these checks with ``$stable`` or ``|=>``, because Verilator
+5.052 keeps one sampled past value per module for them, shared by every
+iteration of a generate loop. The map-table response check of subchannel 1
+used to compare subchannel 1's response with subchannel 0's past one and
+failed in ``top_backpressure`` and ``top_axi_errors``, although the
+response itself never changed while held. The ticket offered to the
+dispatcher is one of them. It is kept until the job is taken, even when a
+lower ticket frees up meanwhile.
+
 .. list-table:: Measured (seed 5)
    :header-rows: 1
    :widths: 50 25 25

@@ -26,7 +26,22 @@ bind rga_chan rga_chan_checker chan_checker (
     .disp_chan_job_ready(disp_chan_job_ready),
     .integ_chan_ecc_valid(integ_chan_ecc_valid),
     .integ_chan_ecc_ready(integ_chan_ecc_ready),
-    .integ_chan_ecc_req(integ_chan_ecc_req)
+    .integ_chan_ecc_req(integ_chan_ecc_req),
+    .disp_chan_job(disp_chan_job),
+    .chan_integ_valid(chan_integ_valid),
+    .chan_integ_ready(chan_integ_ready),
+    .chan_integ_beat(chan_integ_beat),
+    .chan_integ_job(chan_integ_job),
+    .chan_integ_ecc_valid(chan_integ_ecc_valid),
+    .chan_integ_ecc_ready(chan_integ_ecc_ready),
+    .chan_integ_ecc_beat(chan_integ_ecc_beat),
+    .chan_integ_ecc_job(chan_integ_ecc_job),
+    .chan_map_rsp_valid(chan_map_rsp_valid),
+    .chan_map_rsp_ready(chan_map_rsp_ready),
+    .chan_map_rsp(chan_map_rsp),
+    .chan_alloc_rsp_valid(chan_alloc_rsp_valid),
+    .chan_alloc_rsp_ready(chan_alloc_rsp_ready),
+    .chan_alloc_rsp(chan_alloc_rsp)
 );
 
 bind rga_chan_ring rga_chan_ring_checker #(

@@ -31,19 +31,36 @@ module rga_chan_checker
     input logic                                   disp_chan_job_ready,
     input logic                                   integ_chan_ecc_valid,
     input logic                                   integ_chan_ecc_ready,
-    input chan_ecc_req_t                          integ_chan_ecc_req
+    input chan_ecc_req_t                          integ_chan_ecc_req,
+    input read_job_t                              disp_chan_job,
+    input logic                                   chan_integ_valid,
+    input logic                                   chan_integ_ready,
+    input stripe_beat_t                           chan_integ_beat,
+    input read_job_t                              chan_integ_job,
+    input logic                                   chan_integ_ecc_valid,
+    input logic                                   chan_integ_ecc_ready,
+    input stripe_beat_t                           chan_integ_ecc_beat,
+    input chan_ecc_req_t                          chan_integ_ecc_job,
+    input logic                                   chan_map_rsp_valid,
+    input logic                                   chan_map_rsp_ready,
+    input chan_meta_rsp_t                         chan_map_rsp,
+    input logic                                   chan_alloc_rsp_valid,
+    input logic                                   chan_alloc_rsp_ready,
+    input chan_meta_rsp_t                         chan_alloc_rsp
 );
 
   logic [WQ_ENTRIES-1:0] old_match;
 
   // Stripe port
-  cmd_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stripe_cmd_valid && !stripe_cmd_ready |=> stripe_cmd_valid && $stable(
-      stripe_cmd
-  ) && $stable(
-      stripe_cmd_wdata
-  ));
+  rga_chan_hold_checker #(
+      .WIDTH($bits(stripe_cmd_t) + $bits(stripe_data_t))
+  ) cmd_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(stripe_cmd_valid),
+      .ready(stripe_cmd_ready),
+      .payload({stripe_cmd, stripe_cmd_wdata})
+  );
 
   push_has_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_push |-> cmd_room);
@@ -94,13 +111,66 @@ module rga_chan_checker
   assert property (@(posedge clk) disable iff (!rst_n) 32'(batch_q) < WQ_BATCH);
 
   // Inputs
-  job_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      disp_chan_job_valid && !disp_chan_job_ready |=> disp_chan_job_valid);
+  rga_chan_hold_checker #(
+      .WIDTH($bits(read_job_t))
+  ) job_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(disp_chan_job_valid),
+      .ready(disp_chan_job_ready),
+      .payload(disp_chan_job)
+  );
 
-  ecc_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      integ_chan_ecc_valid && !integ_chan_ecc_ready |=> integ_chan_ecc_valid);
+  rga_chan_hold_checker #(
+      .WIDTH($bits(chan_ecc_req_t))
+  ) ecc_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(integ_chan_ecc_valid),
+      .ready(integ_chan_ecc_ready),
+      .payload(integ_chan_ecc_req)
+  );
+
+  // Outputs hold until taken
+  rga_chan_hold_checker #(
+      .WIDTH($bits(stripe_beat_t) + $bits(read_job_t))
+  ) integ_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(chan_integ_valid),
+      .ready(chan_integ_ready),
+      .payload({chan_integ_beat, chan_integ_job})
+  );
+
+  rga_chan_hold_checker #(
+      .WIDTH($bits(stripe_beat_t) + $bits(chan_ecc_req_t))
+  ) ecc_beat_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(chan_integ_ecc_valid),
+      .ready(chan_integ_ecc_ready),
+      .payload({chan_integ_ecc_beat, chan_integ_ecc_job})
+  );
+
+  rga_chan_hold_checker #(
+      .WIDTH($bits(chan_meta_rsp_t))
+  ) map_rsp_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(chan_map_rsp_valid),
+      .ready(chan_map_rsp_ready),
+      .payload(chan_map_rsp)
+  );
+
+  rga_chan_hold_checker #(
+      .WIDTH($bits(chan_meta_rsp_t))
+  ) alloc_rsp_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(chan_alloc_rsp_valid),
+      .ready(chan_alloc_rsp_ready),
+      .payload(chan_alloc_rsp)
+  );
 
   ecc_fetches_something_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -10,6 +10,7 @@ rtl/integ/rga_integ_rsdec.sv
 rtl/alloc/rga_alloc_checker.sv
 rtl/alloc/rga_alloc_epoch_checker.sv
 rtl/alloc/rga_alloc_bind.sv
+rtl/chan/rga_chan_hold_checker.sv
 rtl/chan/rga_chan_checker.sv
 rtl/chan/rga_chan_ring_checker.sv
 rtl/chan/rga_chan_wq_checker.sv

@@ -6,7 +6,8 @@ module rga_top_memory_checker
 #(
     parameter  rga_cfg_t    CFG       = CFG_DEFAULT,
     localparam int unsigned SUBS      = CFG.subchannels,
-    localparam int unsigned LZ4_SLOTS = CFG.lz4_decoders
+    localparam int unsigned LZ4_SLOTS = CFG.lz4_decoders,
+    localparam int unsigned SOURCES   = LZ4_SLOTS + SUBS + 1
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -19,8 +20,17 @@ module rga_top_memory_checker
     input logic                                        mem_front_meta_rsp_valid[     SUBS],
     input logic                                        front_mem_meta_rsp_ready[     SUBS],
     input chan_meta_rsp_t                              mem_front_meta_rsp      [     SUBS],
+    input logic                                        jobs_disp_valid,
+    input logic                                        disp_jobs_ready,
+    input disp_req_t                                   jobs_disp_req,
     input logic                                        sub_xbar_beat_valid     [     SUBS],
     input rga_integ_pkg::rd_route_t                    sub_xbar_beat_route     [     SUBS],
+    input logic                                        source_host_valid       [  SOURCES],
+    input logic                                        host_source_ready       [  SOURCES],
+    input dec_line_t                                   source_host_line        [  SOURCES],
+    input logic                                        source_fill_valid       [  SOURCES],
+    input logic                                        fill_source_ready       [  SOURCES],
+    input rga_lzd_pkg::lzd_fill_line_t                 source_fill_line        [  SOURCES],
     input logic                                        jobs_lzd_valid          [LZ4_SLOTS],
     input logic                                        lzd_jobs_ready          [LZ4_SLOTS],
     input rga_lzd_pkg::lzd_job_t                       jobs_lzd_job            [LZ4_SLOTS],
@@ -33,17 +43,36 @@ module rga_top_memory_checker
   localparam int unsigned LZ4_INDEX_WIDTH = (LZ4_SLOTS > 1) ? $clog2(LZ4_SLOTS) : 1;
 
   // Fill lines and grants hold until taken
-  fill_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mem_front_fill_valid && !front_mem_fill_ready |=> mem_front_fill_valid && $stable(
-      mem_front_fill
-  ));
+  rga_chan_hold_checker #(
+      .WIDTH($bits(rga_lzd_pkg::lzd_fill_line_t))
+  ) fill_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(mem_front_fill_valid),
+      .ready(front_mem_fill_ready),
+      .payload(mem_front_fill)
+  );
 
-  grant_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mem_comp_grant_valid && !comp_mem_grant_ready |=> mem_comp_grant_valid && $stable(
-      mem_comp_grant
-  ));
+  rga_chan_hold_checker #(
+      .WIDTH($bits(slab_grant_t))
+  ) grant_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(mem_comp_grant_valid),
+      .ready(comp_mem_grant_ready),
+      .payload(mem_comp_grant)
+  );
+
+  // Jobs wait for the dispatcher with their ticket fixed
+  rga_chan_hold_checker #(
+      .WIDTH($bits(disp_req_t))
+  ) disp_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(jobs_disp_valid),
+      .ready(disp_jobs_ready),
+      .payload(jobs_disp_req)
+  );
 
   for (genvar sub = 0; sub < SUBS; sub++) begin : g_sub
     logic rsp_valid;
@@ -58,16 +87,57 @@ module rga_top_memory_checker
     assign beat_valid = sub_xbar_beat_valid[sub];
     assign beat_route = sub_xbar_beat_route[sub];
 
-    meta_held_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        rsp_valid && !rsp_ready |=> rsp_valid && $stable(
-        rsp
-    ));
+    rga_chan_hold_checker #(
+        .WIDTH($bits(chan_meta_rsp_t))
+    ) meta_hold (
+        .clk(clk),
+        .rst_n(rst_n),
+        .valid(rsp_valid),
+        .ready(rsp_ready),
+        .payload(rsp)
+    );
 
     // A decoder beat names a decoder of the pool
     beat_decoder_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         beat_valid && !beat_route.deflate |-> (32'(beat_route.decoder) < LZ4_SLOTS));
+  end
+
+  // Every line source holds its line until the merge takes it
+  for (genvar source = 0; source < SOURCES; source++) begin : g_source
+    logic host_valid;
+    logic host_ready;
+    dec_line_t host_line;
+    logic fill_valid;
+    logic fill_ready;
+    rga_lzd_pkg::lzd_fill_line_t fill_line;
+
+    assign host_valid = source_host_valid[source];
+    assign host_ready = host_source_ready[source];
+    assign host_line  = source_host_line[source];
+    assign fill_valid = source_fill_valid[source];
+    assign fill_ready = fill_source_ready[source];
+    assign fill_line  = source_fill_line[source];
+
+    rga_chan_hold_checker #(
+        .WIDTH($bits(dec_line_t))
+    ) host_line_hold (
+        .clk(clk),
+        .rst_n(rst_n),
+        .valid(host_valid),
+        .ready(host_ready),
+        .payload(host_line)
+    );
+
+    rga_chan_hold_checker #(
+        .WIDTH($bits(rga_lzd_pkg::lzd_fill_line_t))
+    ) fill_line_hold (
+        .clk(clk),
+        .rst_n(rst_n),
+        .valid(fill_valid),
+        .ready(fill_ready),
+        .payload(fill_line)
+    );
   end
 
   for (genvar slot = 0; slot < LZ4_SLOTS; slot++) begin : g_slot
@@ -105,11 +175,15 @@ module rga_top_memory_checker
     assign job_ready = lzd_jobs_ready[slot];
     assign job = jobs_lzd_job[slot];
 
-    job_held_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        job_valid && !job_ready |=> job_valid && $stable(
-        job
-    ));
+    rga_chan_hold_checker #(
+        .WIDTH($bits(rga_lzd_pkg::lzd_job_t))
+    ) job_hold (
+        .clk(clk),
+        .rst_n(rst_n),
+        .valid(job_valid),
+        .ready(job_ready),
+        .payload(job)
+    );
   end
 
 endmodule

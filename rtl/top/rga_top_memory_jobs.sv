@@ -168,10 +168,18 @@ module rga_top_memory_jobs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_q <= '1;
-      next_valid_q <= 1'b0;
-      next_q <= '0;
     end else begin
       free_q <= free_with_release & ~(accept ? next_mask : '0);
+    end
+  end
+
+  // The offered ticket stays put until the job is taken, so the request the
+  // dispatcher sees does not change under it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q <= 1'b0;
+      next_q <= '0;
+    end else if (accept || !next_valid_q) begin
       next_valid_q <= accept ? second_found : first_found;
       next_q <= accept ? second_ticket : first_ticket;
     end

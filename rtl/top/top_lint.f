@@ -42,6 +42,7 @@ rtl/top/rga_top_compress_bind.sv
 rtl/alloc/rga_alloc_checker.sv
 rtl/alloc/rga_alloc_epoch_checker.sv
 rtl/alloc/rga_alloc_bind.sv
+rtl/chan/rga_chan_hold_checker.sv
 rtl/chan/rga_chan_checker.sv
 rtl/chan/rga_chan_ring_checker.sv
 rtl/chan/rga_chan_wq_checker.sv
