@@ -82,6 +82,115 @@ decoders. Its two compressors evict at a quarter of the host bandwidth,
 so the loaded test back-pressures its writes, and its reads must still
 meet the bound.
 
+Where loaded reads wait
+^^^^^^^^^^^^^^^^^^^^^^^
+
+We trace every host read through the memory side to see where late reads
+spend their cycles. ``dv/memory/top_trace.f`` builds the top-level
+testbench with three bound trace modules, and ``+LOAD_TRACE`` makes them
+print one line per event (acceptance by the memory side, decoder
+assignment, hand-over to ``rga_chan``, expander load, first stripe to
+integrity, first decoder beat, line out, and every cycle a read waits at
+the hazard table). ``dv/memory/load_trace.py`` joins the events per read.
+
+.. code-block:: sh
+
+   make build-top TOP_RTL_LIST=dv/memory/top_trace.f TOP_BUILD_DIR=build/top_trace
+   make top-run-top_loaded_latency TOP_BUILD_DIR=build/top_trace TOP_ARGS=+LOAD_TRACE
+   python3 dv/memory/load_trace.py build/top_trace/top_loaded_latency.log
+
+The stages are measured from the host port's acceptance stamp to the line
+leaving the memory side, so they add up to the read's latency less the
+last few cycles to the R handshake. The table gives the mean cycles per
+stage over the late reads of ``top_loaded_latency`` on the reduced build
+(two subchannels, two LZ4 decoders, one compressor, seed 1, L = 40).
+
+.. list-table:: Late reads, reduced build
+   :header-rows: 1
+   :widths: 14 9 9 9 11 10 10 9 10 9
+
+   * - Mode
+     - Reads
+     - Late
+     - Worst
+     - Front end
+     - Decoder wait
+     - Chan queue
+     - Fetch
+     - Integrity
+     - Decode
+   * - LZ4-1K
+     - 999
+     - 811
+     - 998
+     - 63
+     - 453
+     - 1
+     - 45
+     - 6
+     - 25
+   * - LZ4-4K
+     - 528
+     - 457
+     - 1357
+     - 45
+     - 812
+     - 1
+     - 46
+     - 5
+     - 76
+   * - Raw
+     - 505
+     - 16
+     - 858
+     - 611
+     - 2
+     - 3
+     - 47
+     - 12
+     - 8
+
+"Decoder wait" runs from acceptance by the memory side to the hand-over to
+the subchannel, which for an LZ4 read is the time it waits in the
+dispatcher's pool for a decoder. Two causes account for nearly all of the
+lateness.
+
+* The LZ4 decoders are busy. A decoder is assigned when the job leaves the
+  dispatcher and is held through the stripe fetch, the integrity check and
+  the rest of the chunk, so consecutive assignments to one decoder are at
+  least 65 cycles apart and 96 to 100 cycles apart at the median. About 50
+  of those cycles are the fetch (L + 6) and the integrity stage, during
+  which the decoder does nothing. With two decoders and 16 reads in
+  flight, a read waits for about seven jobs ahead of it. The Small build
+  has four decoders and the Large build eight, so the same queue is two
+  and four times shorter there, but holding the decoder through the fetch
+  costs the same share of its time in every build. Assigning the decoder
+  when the job's first beat reaches integrity instead would cut the hold
+  roughly in half.
+* Fills block the memory side's input. The write stream keeps partial
+  frames of stored pages in eviction, so 2,348 fill chunks went through the
+  dispatcher during the run. A fill gets a decoder only when no read waits
+  or once it has waited 2,048 cycles, so under this load the four-entry
+  fill queue stays full and the next fill stops in the dispatcher's input
+  stage, which both pools share. Every job behind it waits, whatever its
+  pool. This happened 591 times for more than 100 cycles (692 on average,
+  1,875 at most), and 155 host reads waited over 200 cycles before the
+  memory side took them. The late raw reads, which need no decoder, are
+  all of this kind.
+
+The other suspects measured small in this run. Writes were never granted
+the stripe port while a host read was ready to issue (the write drain ran
+only in gaps). The chan queue and the integrity stage add a few cycles. A
+host read waited at the hazard table in 128 cases, for 43 cycles at most,
+and every one of those 2,427 cycles was for want of room in the page
+buffer or the map behind it. No read waited behind a zero-range step, a
+draining commit or a full slot table, because the test reads pages that
+take no page operations, so the in-order read lane cost nothing here and
+still needs its own test. The 16 host reads hold at most 16 of the 64
+job tickets (fills take tickets too and are not counted), and the
+dispatcher's pool rate of one assignment in three cycles never mattered,
+because decoders free up about 50 cycles apart.
+
 Faults
 ------
 
