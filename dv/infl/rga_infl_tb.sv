@@ -1,0 +1,572 @@
+// rga_infl testbench: zlib streams, malformed streams, verdicts, backpressure and resets
+module rga_infl_tb;
+  import rga_pkg::*;
+  import rga_infl_pkg::*;
+
+  localparam rga_cfg_t CFG = CFG_DEFAULT;
+  localparam int unsigned LANES = CFG.deflate_lanes;
+  localparam int unsigned WATCHDOG_CYCLES = 20000;
+  localparam int unsigned KIND_HOST = 0;
+  localparam int unsigned MODE_FULL_RATE = 1;
+  localparam int unsigned CODE_DATA = 0;
+  localparam int unsigned CODE_ERROR = 1;
+  localparam int unsigned NO_FAIL = 4;
+
+  logic clk;
+  logic rst_n;
+  logic disp_infl_job_valid[LANES];
+  logic infl_disp_job_ready[LANES];
+  rga_lzd_pkg::lzd_job_t disp_infl_job[LANES];
+  logic integ_infl_beat_valid[LANES];
+  logic infl_integ_beat_ready[LANES];
+  dec_beat_t integ_infl_beat[LANES];
+  logic integ_infl_verdict_valid[LANES];
+  seg_verdict_t integ_infl_verdict[LANES];
+  logic infl_host_line_valid[LANES];
+  logic host_infl_line_ready[LANES];
+  dec_line_t infl_host_line[LANES];
+  logic infl_pbuf_fill_valid[LANES];
+  logic pbuf_infl_fill_ready[LANES];
+  rga_lzd_pkg::lzd_fill_line_t infl_pbuf_fill[LANES];
+  logic infl_csr_format_error;
+  logic [FORMAT_COUNT_WIDTH-1:0] infl_csr_format_errors;
+  fmt_error_e infl_csr_format_kind;
+
+  rga_infl #(
+      .CFG(CFG)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .disp_infl_job_valid(disp_infl_job_valid),
+      .infl_disp_job_ready(infl_disp_job_ready),
+      .disp_infl_job(disp_infl_job),
+      .integ_infl_beat_valid(integ_infl_beat_valid),
+      .infl_integ_beat_ready(infl_integ_beat_ready),
+      .integ_infl_beat(integ_infl_beat),
+      .integ_infl_verdict_valid(integ_infl_verdict_valid),
+      .integ_infl_verdict(integ_infl_verdict),
+      .infl_host_line_valid(infl_host_line_valid),
+      .host_infl_line_ready(host_infl_line_ready),
+      .infl_host_line(infl_host_line),
+      .infl_pbuf_fill_valid(infl_pbuf_fill_valid),
+      .pbuf_infl_fill_ready(pbuf_infl_fill_ready),
+      .infl_pbuf_fill(infl_pbuf_fill),
+      .infl_csr_format_error(infl_csr_format_error),
+      .infl_csr_format_errors(infl_csr_format_errors),
+      .infl_csr_format_kind(infl_csr_format_kind)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  longint unsigned cycle;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Jobs read from the vector file
+  typedef struct {
+    int kind;
+    int chunk_len;
+    int first_line;
+    int req_line;
+    int segments;
+    int mode;
+    int fail_seg;
+    int fault;
+    int bytes;
+    int lines;
+    int idle;
+    string label;
+    int byte_start;
+    int line_start;
+  } job_t;
+
+  job_t jobs[$];
+  byte_t stream_bytes[$];
+  int line_index[$];
+  int line_code[$];
+  int line_deadline[$];
+  line_data_t line_data[$];
+
+  int errors;
+  int lines_checked;
+  int jobs_done;
+  int worst_idle_margin_1k;
+  int worst_idle_margin_4k;
+  int worst_symbol_margin;
+  int symbol_misses;
+  int symbol_lines;
+  int faults_expected;
+  int fault_kind_seen[LANES];
+  int next_job;
+  int header_cycles_worst;
+  int table_cycles_worst;
+  logic abort;
+
+  task automatic fail(input string text);
+    errors++;
+    if (errors < 400) $display("infl: ERROR %s (cycle %0d)", text, cycle);
+  endtask
+
+  task automatic read_vectors(input string path);
+    int file;
+    int status;
+    string word;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      $display("infl: ERROR cannot open %s", path);
+      $finish;
+    end
+    while (!$feof(
+        file
+    )) begin
+      job_t job;
+      status = $fscanf(file, "%s", word);
+      if (status != 1) break;
+      if (word != "job") begin
+        $display("infl: ERROR unparsed vector word %s", word);
+        $finish;
+      end
+      status = $fscanf(
+          file,
+          "%d %d %d %d %d %d %d %d %d %d %d %d %s",
+          job.kind,
+          job.kind,
+          job.chunk_len,
+          job.first_line,
+          job.req_line,
+          job.segments,
+          job.mode,
+          job.fail_seg,
+          job.fault,
+          job.bytes,
+          job.lines,
+          job.idle,
+          job.label
+      );
+      if (status != 13) begin
+        $display("infl: ERROR unparsed job line");
+        $finish;
+      end
+      job.byte_start = stream_bytes.size();
+      job.line_start = line_index.size();
+      for (int beat = 0; beat < (job.bytes + 63) / 64; beat++) begin
+        logic [511:0] data;
+        status = $fscanf(file, "%h", data);
+        for (int index = 0; index < 64 && beat * 64 + index < job.bytes; index++) begin
+          stream_bytes.push_back(data[8*index+:8]);
+        end
+      end
+      for (int line = 0; line < job.lines; line++) begin
+        int index;
+        int code;
+        int deadline;
+        line_data_t data;
+        status = $fscanf(file, "%d %d %d %h", index, code, deadline, data);
+        if (status != 4) begin
+          $display("infl: ERROR unparsed line record");
+          $finish;
+        end
+        line_index.push_back(index);
+        line_code.push_back(code);
+        line_deadline.push_back(deadline);
+        line_data.push_back(data);
+      end
+      jobs.push_back(job);
+    end
+    $fclose(file);
+  endtask
+
+  // One job on one lane: job handshake, beats, verdicts and line checks
+  task automatic run_job(input int lane, input int number, input bit check_timing);
+    job_t job;
+    longint unsigned first_beat_cycle;
+    longint unsigned start_cycle;
+    bit first_seen;
+    int seg_size;
+    int seg_first[4];
+    int seg_last_byte[4];
+    int verdict_due[4];
+    int lines_seen;
+    bit random_mode;
+    job = jobs[number];
+    random_mode = job.mode != MODE_FULL_RATE;
+    seg_size = (job.bytes + job.segments - 1) / job.segments;
+    for (int seg = 0; seg < job.segments; seg++) begin
+      seg_first[seg] = (seg * seg_size < job.bytes) ? seg * seg_size : job.bytes;
+      seg_last_byte[seg] = ((seg + 1) * seg_size < job.bytes) ? (seg + 1) * seg_size : job.bytes;
+      verdict_due[seg] = -1;
+    end
+    if (job.fault != 0) faults_expected++;
+    fault_kind_seen[lane] = 0;
+
+    // Job
+    disp_infl_job[lane] <= '{
+        tag: read_tag_t'(number),
+        kind: (job.kind == KIND_HOST) ? rga_lzd_pkg::LZD_HOST_READ : rga_lzd_pkg::LZD_FILL,
+        first_line: line_t'(job.first_line),
+        req_line: line_t'(job.req_line),
+        chunk_len: chunk_len_t'(job.chunk_len),
+        frame: frame_t'(number)
+    };
+    disp_infl_job_valid[lane] <= 1'b1;
+    do @(posedge clk); while (!(disp_infl_job_valid[lane] && infl_disp_job_ready[lane]));
+    disp_infl_job_valid[lane] <= 1'b0;
+    start_cycle = cycle;
+    first_seen = 1'b0;
+    first_beat_cycle = cycle;
+    lines_seen = 0;
+
+    fork
+      // Beats, segment by segment
+      begin
+        for (int seg = 0; seg < job.segments && !abort; seg++) begin
+          int position;
+          position = seg_first[seg];
+          do begin
+            int count;
+            dec_beat_t beat;
+            count = seg_last_byte[seg] - position;
+            if (count > 64) count = 64;
+            if (random_mode && count > 1) count = 1 + $urandom_range(count - 1);
+            if (random_mode) begin
+              int gap;
+              gap = ($urandom_range(3) == 0) ? $urandom_range(4) : 0;
+              repeat (gap) @(posedge clk);
+            end
+            beat = '0;
+            for (int index = 0; index < count; index++) begin
+              beat.data[8*index+:8] = stream_bytes[job.byte_start+position+index];
+            end
+            beat.count = 7'(count);
+            beat.seg = 2'(seg);
+            beat.seg_last = (position + count == seg_last_byte[seg]);
+            beat.chunk_last = beat.seg_last && (seg == job.segments - 1);
+            integ_infl_beat[lane] <= beat;
+            integ_infl_beat_valid[lane] <= 1'b1;
+            do
+            @(posedge clk);
+            while (!(integ_infl_beat_valid[lane] && infl_integ_beat_ready[lane]) && !abort);
+            if (!first_seen) begin
+              first_seen = 1'b1;
+              first_beat_cycle = cycle - 1;
+            end
+            // An aborted beat stays up until the reset, as a real sender's would
+            if (abort) break;
+            integ_infl_beat_valid[lane] <= 1'b0;
+            position += count;
+            if (beat.seg_last) begin
+              verdict_due[seg] = int'(cycle) + (random_mode ? $urandom_range(30) : 0);
+            end
+          end while (position < seg_last_byte[seg] && !abort);
+        end
+      end
+      // Verdicts, in segment order once due
+      begin
+        for (int seg = 0; seg < job.segments && !abort; seg++) begin
+          while ((verdict_due[seg] < 0 || int'(cycle) < verdict_due[seg]) && !abort) @(posedge clk);
+          integ_infl_verdict[lane] <= '{
+              seg: 2'(seg),
+              pass: (seg != job.fail_seg),
+              correcting: 1'b0
+          };
+          integ_infl_verdict_valid[lane] <= 1'b1;
+          @(posedge clk);
+          integ_infl_verdict_valid[lane] <= 1'b0;
+        end
+      end
+      // Lines
+      begin
+        while (lines_seen < job.lines && !abort) begin
+          logic fire;
+          logic error;
+          line_data_t data;
+          int line;
+          host_infl_line_ready[lane] <= !random_mode || ($urandom_range(1) == 0);
+          pbuf_infl_fill_ready[lane] <= !random_mode || ($urandom_range(1) == 0);
+          @(posedge clk);
+          if (cycle - start_cycle > WATCHDOG_CYCLES) begin
+            fail($sformatf("job %0d (%s) watchdog", number, job.label));
+            break;
+          end
+          fire = 1'b0;
+          if (infl_host_line_valid[lane] && host_infl_line_ready[lane]) begin
+            fire  = 1'b1;
+            error = infl_host_line[lane].error;
+            data  = infl_host_line[lane].data;
+            line  = int'(infl_host_line[lane].line) - job.first_line;
+            if (job.kind != KIND_HOST) fail($sformatf("job %0d host line on a fill", number));
+            if (infl_host_line[lane].tag != read_tag_t'(number)) fail("host tag");
+            if (int'(infl_host_line[lane].line) != job.req_line) fail("host line number");
+          end
+          if (infl_pbuf_fill_valid[lane] && pbuf_infl_fill_ready[lane]) begin
+            fire  = 1'b1;
+            error = infl_pbuf_fill[lane].error;
+            data  = infl_pbuf_fill[lane].data;
+            line  = int'(infl_pbuf_fill[lane].line) - job.first_line;
+            if (job.kind == KIND_HOST) fail($sformatf("job %0d fill line on a host read", number));
+            if (infl_pbuf_fill[lane].frame != frame_t'(number)) fail("fill frame");
+          end
+          if (fire) begin
+            int entry;
+            int code;
+            int elapsed;
+            entry = job.line_start + lines_seen;
+            code = line_code[entry];
+            elapsed = int'(cycle - 1 - first_beat_cycle);
+            lines_checked++;
+            if (line != line_index[entry]) begin
+              fail($sformatf(
+                   "job %0d (%s) line %0d out of order, expected %0d",
+                   number,
+                   job.label,
+                   line,
+                   line_index[entry]
+                   ));
+            end else if (code == CODE_DATA && (error || data != line_data[entry])) begin
+              fail(
+                  $sformatf(
+                  "job %0d (%s) line %0d: error %0d or data differs", number, job.label, line, error
+                  ));
+            end else if (code == CODE_ERROR && (!error || data != '0)) begin
+              fail($sformatf(
+                   "job %0d (%s) line %0d: expected an error line", number, job.label, line));
+            end else if (error && data != '0) begin
+              fail("error line with data");
+            end
+            if (check_timing && job.idle != 0 && code == CODE_DATA) begin
+              int margin;
+              margin = job.idle - elapsed;
+              if (margin < 0) begin
+                fail($sformatf(
+                     "job %0d (%s) line %0d released %0d cycles after the first beat, bound %0d",
+                     number,
+                     job.label,
+                     line,
+                     elapsed,
+                     job.idle
+                     ));
+              end
+              if (job.chunk_len == 1024 && margin < worst_idle_margin_1k)
+                worst_idle_margin_1k = margin;
+              if (job.chunk_len == 4096 && margin < worst_idle_margin_4k)
+                worst_idle_margin_4k = margin;
+              symbol_lines++;
+              if (line_deadline[entry] - elapsed < worst_symbol_margin) begin
+                worst_symbol_margin = line_deadline[entry] - elapsed;
+              end
+              if (elapsed > line_deadline[entry]) symbol_misses++;
+            end
+            lines_seen++;
+          end
+        end
+        host_infl_line_ready[lane] <= 1'b0;
+        pbuf_infl_fill_ready[lane] <= 1'b0;
+      end
+    join
+    // The lane takes its next job only once this one has ended
+    while (!infl_disp_job_ready[lane] && !abort) begin
+      @(posedge clk);
+      if (cycle - start_cycle > WATCHDOG_CYCLES) begin
+        fail($sformatf("job %0d (%s) never ended", number, job.label));
+        break;
+      end
+    end
+    if (!abort && job.fault != 0 && lane == 0 && fault_kind_seen[0] != job.fault) begin
+      fail($sformatf(
+           "job %0d (%s) format error %0d, expected %0d",
+           number,
+           job.label,
+           fault_kind_seen[0],
+           job.fault
+           ));
+    end
+    if (!abort) jobs_done++;
+  endtask
+
+  // Format error kind of lane 0, for the fault check
+  always @(posedge clk) begin
+    if (dut.g_lane[0].lane_decoder.lane_format_error) begin
+      fault_kind_seen[0] <= int'(dut.g_lane[0].lane_decoder.lane_format_error_kind);
+      if ($test$plusargs("trace")) begin
+        $display("infl: lane 0 format error %0d at cycle %0d, output %0d bytes, read bit %0d",
+                 dut.g_lane[0].lane_decoder.lane_format_error_kind, cycle,
+                 dut.g_lane[0].lane_decoder.decode.out_total,
+                 dut.g_lane[0].lane_decoder.bits_read_pos);
+      end
+    end
+  end
+
+  // Header and table cycles of lane 0, from its first beat and from the
+  // header's last code-length symbol
+  longint unsigned lane_first_beat;
+  longint unsigned lane_tables_start;
+  logic lane_first_seen;
+  logic ready_before;
+  always @(posedge clk) begin
+    if (!dut.g_lane[0].lane_decoder.job_active) begin
+      lane_first_seen <= 1'b0;
+    end else if (integ_infl_beat_valid[0] && infl_integ_beat_ready[0] && !lane_first_seen) begin
+      lane_first_seen <= 1'b1;
+      lane_first_beat <= cycle;
+    end
+    if (dut.g_lane[0].lane_decoder.header.state == 3 &&
+        dut.g_lane[0].lane_decoder.header.bits_ready &&
+        !dut.g_lane[0].lane_decoder.header.run_error &&
+        dut.g_lane[0].lane_decoder.header.run_end ==
+        dut.g_lane[0].lane_decoder.header.litlen_total + dut.g_lane[0].lane_decoder.header.dist_total)
+      lane_tables_start <= cycle;
+    ready_before <= dut.g_lane[0].lane_decoder.header.header_decode_ready;
+    if ($test$plusargs(
+            "trace_tables"
+        ) && dut.g_lane[0].lane_decoder.header.header_decode_ready && !ready_before) begin
+      for (int length = 1; length <= 15; length++) begin
+        $display("infl: length %0d count %0d first %0d dist count %0d first %0d", length,
+                 dut.g_lane[0].lane_decoder.header.header_decode_litlen_sum.count[length],
+                 dut.g_lane[0].lane_decoder.header.header_decode_litlen_sum.first[length],
+                 dut.g_lane[0].lane_decoder.header.header_decode_dist_sum.count[length],
+                 dut.g_lane[0].lane_decoder.header.header_decode_dist_sum.first[length]);
+      end
+      for (int symbol = 0; symbol < 286; symbol++) begin
+        if (dut.g_lane[0].lane_decoder.header.header_decode_litlen[symbol].len != 0)
+          $display(
+              "infl: symbol %0d len %0d rank %0d",
+              symbol,
+              dut.g_lane[0].lane_decoder.header.header_decode_litlen[symbol].len,
+              dut.g_lane[0].lane_decoder.header.header_decode_litlen[symbol].rank
+          );
+      end
+    end
+    if (dut.g_lane[0].lane_decoder.header.header_decode_ready && !ready_before &&
+        !dut.g_lane[0].lane_decoder.decode.stopped) begin
+      if (int'(cycle - lane_first_beat) > header_cycles_worst) begin
+        header_cycles_worst = int'(cycle - lane_first_beat);
+      end
+      if (int'(cycle - lane_tables_start) > table_cycles_worst) begin
+        table_cycles_worst = int'(cycle - lane_tables_start);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if ($test$plusargs("trace_canon") && dut.g_lane[0].lane_decoder.header.canon.state == 1) begin
+      $display("canon cycle %0d length %0d count %0d code %0d hstate %0d", cycle,
+               dut.g_lane[0].lane_decoder.header.canon.length,
+               dut.g_lane[0].lane_decoder.header.canon.count_now,
+               dut.g_lane[0].lane_decoder.header.canon.code,
+               dut.g_lane[0].lane_decoder.header.state);
+    end
+  end
+
+  always @(posedge clk) begin
+    if ($test$plusargs(
+            "trace_decode"
+        ) && cycle < 400 && dut.g_lane[0].lane_decoder.job_active) begin
+      $display(
+          "dec %0d pos %0d avail %0d step %0d cons %0d out %0d q %0d xpos %0d pv %0d emit %0d held %0d",
+          cycle, dut.g_lane[0].lane_decoder.bits_read_pos, dut.g_lane[0].lane_decoder.bits_avail,
+          dut.g_lane[0].lane_decoder.decode.step, dut.g_lane[0].lane_decoder.decode_bits_consume,
+          dut.g_lane[0].lane_decoder.decode.out_total, dut.g_lane[0].lane_decoder.queue_count,
+          dut.g_lane[0].lane_decoder.exec.out_pos, dut.g_lane[0].lane_decoder.exec.piece_valid,
+          dut.g_lane[0].lane_decoder.exec.emit, dut.g_lane[0].lane_decoder.out.held_valid);
+    end
+  end
+
+  task automatic reset_pulse();
+    rst_n <= 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      disp_infl_job_valid[lane] <= 1'b0;
+      integ_infl_beat_valid[lane] <= 1'b0;
+      integ_infl_verdict_valid[lane] <= 1'b0;
+      host_infl_line_ready[lane] <= 1'b0;
+      pbuf_infl_fill_ready[lane] <= 1'b0;
+    end
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  initial begin
+    string path;
+    int format_errors_before;
+    errors = 0;
+    lines_checked = 0;
+    jobs_done = 0;
+    worst_idle_margin_1k = 1 << 30;
+    worst_idle_margin_4k = 1 << 30;
+    worst_symbol_margin = 1 << 30;
+    symbol_misses = 0;
+    symbol_lines = 0;
+    faults_expected = 0;
+    header_cycles_worst = 0;
+    table_cycles_worst = 0;
+    abort = 1'b0;
+    cycle = 0;
+    if (!$value$plusargs("vectors=%s", path)) path = "build/infl/vectors";
+    read_vectors({path, "/jobs.txt"});
+    $display("infl: %0d jobs read", jobs.size());
+    for (int lane = 0; lane < LANES; lane++) begin
+      disp_infl_job[lane] = '0;
+      integ_infl_beat[lane] = '0;
+      integ_infl_verdict[lane] = '0;
+    end
+    rst_n = 1'b0;
+    reset_pulse();
+
+    // Every job, dealt to the lanes as they free up, back to back
+    next_job = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      fork
+        automatic int my_lane = lane;
+        begin
+          while (next_job < jobs.size()) begin
+            int number;
+            number = next_job;
+            next_job++;
+            run_job(my_lane, number, 1'b1);
+          end
+        end
+      join_none
+    end
+    wait fork;
+
+    format_errors_before = int'(infl_csr_format_errors);
+    if (format_errors_before != faults_expected) begin
+      fail($sformatf(
+           "%0d format errors counted, %0d malformed jobs", format_errors_before, faults_expected));
+    end
+
+    // Reset in the middle of a job, then a job in the first cycle after reset
+    for (int trial = 0; trial < 4; trial++) begin
+      int victim;
+      int follower;
+      victim   = (trial * 37 + 5) % jobs.size();
+      follower = (trial * 53 + 11) % jobs.size();
+      fork
+        run_job(0, victim, 1'b0);
+        begin
+          repeat (40 + 90 * trial) @(posedge clk);
+          abort = 1'b1;
+        end
+      join_any
+      wait fork;
+      reset_pulse();
+      abort = 1'b0;
+      run_job(0, follower, 1'b0);
+    end
+
+    $display("infl: %0d jobs, %0d lines checked, %0d format errors counted (%0d malformed jobs)",
+             jobs_done, lines_checked, format_errors_before, faults_expected);
+    $display("infl: worst margin against L+720 (1 KB chunks, full rate): %0d cycles",
+             worst_idle_margin_1k);
+    $display("infl: worst margin against the 4 KB bound (full rate): %0d cycles",
+             worst_idle_margin_4k);
+    $display("infl: lines later than 160 + symbols/2 + 23: %0d of %0d, worst margin %0d",
+             symbol_misses, symbol_lines, worst_symbol_margin);
+    $display(
+        "infl: header and tables, worst from first beat %0d cycles, tables after last header symbol %0d cycles",
+        header_cycles_worst, table_cycles_worst);
+    if (errors == 0) $display("infl: PASS");
+    else $display("infl: FAIL (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule
