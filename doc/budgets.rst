@@ -55,12 +55,17 @@ bounds, which the top-level tests check for every line.
      - L + 720
      - 12 + 12 + 160 + 513 + 23, where 513 cycles cover 1024 literals and
        the end-of-block symbol
+   * - Deflate-4K
+     - L + 2256
+     - 12 + 12 + 160 + 2049 + 23, where 2049 cycles cover 4096 literals
+       and the end-of-block symbol
    * - Raw, zero, page-buffer hit
      - L + 72
      - Held to the LZ4-1K bound. Zero pages and hits need no DRAM.
 
 The bounds assume a map-cache hit. A miss adds one map-table stripe read.
-Deflate-4K has no stated bound of its own.
+The Deflate-4K bound is the specification's own, built the same way as the
+Deflate-1K one from the decoder's output time.
 
 Loaded reads
 ------------

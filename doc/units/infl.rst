@@ -1,0 +1,362 @@
+rga_infl Deflate decoder
+========================
+
+``rga_infl`` decodes one raw Deflate stream per job, a 1 KiB chunk or a
+whole 4 KiB page, made of exactly one dynamic-Huffman block, which is all
+the encoder writes. Each lane parses the block header, builds its
+literal/length and distance tables, and then decodes a literal pair or one
+match per cycle into lines. Like ``rga_lzd``, it decodes speculatively and
+holds each finished line until the CRC verdicts of the segments it was
+decoded from are in. The Large build has one lane per decoder, and the
+Small build two (``CFG.deflate_lanes``). Lanes share nothing, and the pool
+gives every lane its own slot.
+
+.. code-block:: text
+
+   beats ─> input ring ─> header ─> length and rank tables ─> decode ─> entry queue ─> copy ─> line store ─> release
+            128 B flops   3 code-length  flops, 286 + 30       pair or    8 entries     8 B/cycle  64 lines    verdicts
+            64-bit window symbols/cycle  slots                 one match                history    RAM         host or fill
+                                                                                       RAM
+
+Files
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``rga_infl_pkg.sv``
+     - Sizes, table and entry structs, format error kinds, length and
+       distance bases, the canonical code search
+   * - ``rga_infl.sv``
+     - Lanes, format-error count
+   * - ``rga_infl_lane.sv``
+     - Job control, input drain, stage wiring
+   * - ``rga_infl_bits.sv``
+     - Input ring, read window, segment ends
+   * - ``rga_infl_header.sv``
+     - Block header, code-length code, length and rank tables
+   * - ``rga_infl_canon.sv``
+     - First code of every length and the code checks, one length per
+       cycle
+   * - ``rga_infl_decode.sv``
+     - Symbol decode, output and distance checks
+   * - ``rga_infl_exec.sv``
+     - Literal and match copy, history RAM, line assembly
+   * - ``rga_infl_out.sv``
+     - Line store, verdicts, release to the host or the page buffer
+   * - ``rga_infl_lane_checker.sv``, ``rga_infl_bind.sv``
+     - Assertions
+
+Ports
+-----
+
+Every per-lane port is an unpacked array with one element per lane. The
+job, beat, verdict and line structs are the ones ``rga_lzd`` uses, so the
+pool sits beside the LZ4 pool.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - Core clock, active-low asynchronous reset
+   * - ``disp_infl_job_valid``, ``infl_disp_job_ready``, ``disp_infl_job``
+     - in
+     - Job (``rga_lzd_pkg::lzd_job_t``). Ready while the lane is idle
+   * - ``integ_infl_beat_valid``, ``infl_integ_beat_ready``,
+       ``integ_infl_beat``
+     - in
+     - Compressed bytes (``rga_pkg::dec_beat_t``), 0 to 64 per beat
+   * - ``integ_infl_verdict_valid``, ``integ_infl_verdict``
+     - in
+     - CRC verdict of one segment, no ready
+   * - ``infl_host_line_valid``, ``host_infl_line_ready``,
+       ``infl_host_line``
+     - out
+     - Requested line of a host read (``rga_pkg::dec_line_t``)
+   * - ``infl_pbuf_fill_valid``, ``pbuf_infl_fill_ready``,
+       ``infl_pbuf_fill``
+     - out
+     - Lines of a fill chunk in order (``rga_lzd_pkg::lzd_fill_line_t``)
+   * - ``infl_csr_format_error``
+     - out
+     - Pulse, one cycle after any lane found a format error
+   * - ``infl_csr_format_errors``
+     - out
+     - Format errors since reset, 16 bits, saturating
+   * - ``infl_csr_format_kind``
+     - out
+     - Kind of the latest format error (``fmt_error_e``)
+
+The job sequence is the one of ``rga_lzd``. A job is taken only while the
+lane is idle, beats are taken from the cycle after, and the lane goes back
+to idle once the ``chunk_last`` beat is in, a verdict has arrived for
+every segment up to that beat's segment, the lines the job owes are out
+(one for a host read, all of them for a fill) and the entry queue is
+empty. Data is zero whenever ``error`` is set. Once the requested line of
+a host read is out, or the decode has ended, the rest of the input is
+taken and dropped.
+
+Header and tables
+-----------------
+
+The input ring holds 128 bytes in flops and gives the decode a 64-bit
+window at the read position. A beat is taken while the ring has room for
+64 more bytes.
+
+The header takes the 17 bits of block type and counts in one cycle and
+the code-length code lengths in the next. The code-length code is then
+walked by ``rga_infl_canon``, and the header decodes up to three
+code-length symbols per cycle, each at the bits the one before it left. A
+cycle writes the lengths of every run its symbols cover, so a run of 138
+zeros costs no more than a single length.
+
+The tables store, for every symbol, its code length and its rank among the
+symbols of that length in symbol order. Once the lengths are in, a rank
+pass covers 16 symbols of each table per cycle (18 cycles) and counts the
+lengths as it goes, and the canonical walk then gives the first code of
+every length. A code is decoded by finding the shortest length l whose
+prefix c satisfies first(l) <= c < first(l) + count(l), and the symbol is
+the one whose slot holds l and c - first(l). This needs no sorted symbol
+table, so nothing is built by a loop over a RAM. For example, with the
+lengths 2, 1, 3, 3 for symbols A, B, C, D, the slots are A (2, 0),
+B (1, 0), C (3, 0) and D (3, 1). The first codes are 0, 2 and 6 for
+lengths 1, 2 and 3, and the bits 111 decode as length 3, rank 1, which is
+D.
+
+The tables are matched in parallel every cycle, so they are flops and not
+RAM wrappers (286 + 30 slots of 13 bits per lane).
+
+Decode
+------
+
+Each cycle the decode looks up the code at the read position. A literal
+is followed in the same cycle by the next code, which is taken too when it
+is a literal or the end of block. A length code is followed by its extra
+bits, its distance code and the distance's extra bits, and the match is
+the cycle's only entry. A literal followed by a length code goes alone.
+The output count and the distance are checked in the same cycle, and the
+entry goes through a register, where the segment of its last bit is
+added, into an 8-entry queue.
+
+The copy stage takes one entry, or 8 bytes of a match, per cycle. Match
+sources come from the current and previous lines in flops, or from a 4 KiB
+history RAM in two banks of even and odd lines, which the plan stage reads
+one cycle ahead. A line older than the previous one was written to the
+RAM at least 7 cycles before any read of it. A distance below 8 repeats
+its own pattern across the 8 lanes. Every copy cycle moves at least 2
+bytes on average, because a lone literal is always followed by a match.
+
+Line release
+------------
+
+A line depends on the segment of the last input bit of the entry that
+completed it, and the chunk's last line on the end-of-block entry, so a
+stream whose end of block is missing or wrong never releases it as good
+data. Finished lines go into a 64-line store (``rga_ram_1r1w``), and a
+line is released with data once every segment up to its own has passed,
+or with ``error`` once any of them has failed. The decode therefore never
+waits for a verdict, and a line leaves two cycles after it completes when
+its verdicts are already in. A host read stores only its requested line.
+
+Format errors
+-------------
+
+A malformed stream ends the job, never hangs it. The decode stops, the
+format-error count goes up, and the line being built, every later line and
+the chunk's last line are released with ``error``. Lines finished before
+the fault are released as usual. The lane is idle again once the last
+error line is out, its input has ended and its verdicts are in, which is
+at most 64 release cycles (one per line of a 4 KiB page) after the later
+of the fault and the last input beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Kind
+     - Name
+     - Fault
+   * - 1
+     - ``FMT_BLOCK_TYPE``
+     - A stored or fixed block, or a block that is not final
+   * - 2
+     - ``FMT_TOO_MANY``
+     - More than 286 literal/length or 30 distance codes
+   * - 3
+     - ``FMT_CL_CODE``
+     - Over-subscribed or incomplete code-length code
+   * - 4
+     - ``FMT_REPEAT``
+     - Code 16 with nothing to repeat, or a run past the last length
+   * - 5
+     - ``FMT_LITLEN_CODE``
+     - Over-subscribed literal/length code, or an incomplete one with a
+       code longer than one bit
+   * - 6
+     - ``FMT_DIST_CODE``
+     - The same for the distance code
+   * - 7
+     - ``FMT_NO_EOB_CODE``
+     - No code for the end of block
+   * - 8
+     - ``FMT_BAD_SYMBOL``
+     - Bits that match no code (the unused code of a one-code alphabet)
+   * - 9
+     - ``FMT_DIST_FAR``
+     - A distance reaching before the chunk
+   * - 10
+     - ``FMT_OVERRUN``
+     - Output past the chunk length
+   * - 11
+     - ``FMT_SHORT``
+     - End of block before the chunk length
+   * - 12
+     - ``FMT_TRUNCATED``
+     - Input ending before the end of block
+
+As in zlib, an incomplete literal/length or distance code is accepted when
+its only code is one bit long, and a distance code with no codes at all is
+accepted for a block that has no matches. The single code decodes as
+zlib decodes it, and its unused code is a format error.
+
+Restart
+-------
+
+The error path's resend is not decoded. A verdict with ``correcting`` set
+counts as a failed segment, so the lines that depend on it are released
+with ``error``, and beats with ``restart`` set are taken and dropped. The
+read side drives both flags to zero today. Once it sends a resend, the
+lane must also wait for the resend's ``chunk_last`` before it ends the
+job, or the resend reaches the lane's next job.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 38
+
+   * - Storage, per lane
+     - Size
+     - Kind
+   * - Input ring
+     - 128 bytes
+     - Flops
+   * - Literal/length and distance slots
+     - 316 × 13 bits
+     - Flops
+   * - Current and previous line
+     - 128 bytes
+     - Flops
+   * - Entry queue
+     - 8 entries
+     - ``rga_fifo``
+   * - History
+     - 2 banks of 32 × 512 bits
+     - ``rga_ram_1r1w``
+   * - Line store
+     - 64 × 512 bits
+     - ``rga_ram_1r1w``
+
+Verification
+------------
+
+The testbench (``dv/infl``) runs 956 jobs written with a fixed seed by
+``gen_vectors.py``, then four resets in the middle of a job, each followed
+by a job that starts in the first cycle after the reset. Expected data
+comes from zlib (raw Deflate, window bits -15). ``infl_model.py`` parses
+every stream the way the decoder groups its symbols, which gives each
+line's segment and its deadline, and names the fault of each malformed
+stream. The jobs are:
+
+* For each of the 48 corpus pages and each 1 KiB quarter, a zlib stream
+  (levels 1, 6 and 9, and the filtered, run-length and Huffman-only
+  strategies, taking the first that gives one dynamic block) decoded as a
+  fill, as a host read of a random line and as a host read of the last
+  line, all at full rate, and as a fill with random beats and
+  backpressure, some of them with a failing segment. Quarters for which
+  no zlib setting gives a dynamic block (16 of 192, mostly zero or
+  run-length data) are written by the model's own dynamic encoder.
+* For each page, the whole 4 KiB page with four segments, as a fill and a
+  host read of line 63 at full rate, and as a random host read.
+* Single-symbol alphabets: a one-code distance alphabet (distance 1 and
+  distance 2), a block with no distance codes, and a zero chunk.
+* 18 malformed streams, each as a fill at full rate and as a host read of
+  the last line with random timing. All of them except the fixed and
+  stored blocks and the two wrong-length streams are refused by zlib too.
+
+Full-rate jobs send 64-byte beats without gaps, a verdict in the cycle
+after each segment's last beat and no backpressure, and they measure each
+line's release from the first beat. The testbench fails any 1 KiB line
+later than 696 cycles (L + 720 less the 24 cycles outside the decoder)
+and any 4 KiB line later than 2232 cycles (L + 2256 likewise). Other jobs
+get random beat sizes and gaps, verdicts 0 to 30 cycles late and random
+backpressure on both outputs. The format-error count must equal the
+number of malformed jobs, and the kind of each must match the model's.
+Assertions cover the handshakes, error lines without data, one host line
+per job, fill lines in order, the entry queue's room and bits consumed
+only after they arrived.
+
+.. list-table:: Results (``make test-infl``)
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure
+     - Measured
+     - Target
+   * - Jobs and lines checked
+     - 960 jobs, 10,124 lines,
+       no failure
+     - all correct
+   * - Worst margin, 1 KiB chunks at full rate
+     - 43 cycles
+     - 0 or more (L + 720)
+   * - Worst margin, 4 KiB pages at full rate
+     - 40 cycles
+     - 0 or more (L + 2256)
+   * - Header and tables, worst, from the first beat
+     - 151 cycles
+     - 160
+   * - Tables after the header's last code-length symbol
+     - 35 cycles
+     - 160
+   * - Lines later than 160 + S/2 + 23 (S symbols up to the line)
+     - 3,775 of 6,691
+       (worst 513 cycles
+       late)
+     - none
+
+The last figure is missed. The cycle model counts a match as one symbol,
+but the decode spends a whole cycle on it, so a stream rich in short
+matches runs at about one symbol per cycle. Bytes still come out at two
+per cycle or more, which is why the L + 720 bound holds.
+
+Timing and area
+---------------
+
+These are the paths we expect to be longest at 450 MHz.
+
+* Decode loop: the window select at the read position, the first code's
+  length search and slot match over 286 slots, the shift by its length,
+  then either the second code's search and match, or the length's extra
+  bits, the distance code's search and match over 30 slots and its extra
+  bits, and the add back into the read position. All of it sits in one
+  cycle, so this loop is not expected to close at 450 MHz as written.
+  Splitting it needs the code length alone (from the per-length compares,
+  without the slot match) to move the read position, with the symbol
+  match a stage later.
+* Header: three code-length symbols in series per cycle, each a length
+  search and a 19-slot match, and the run write over 316 slots.
+* Copy: the 8 source bytes from two lines in flops or two RAM lines.
+
+Synthesis with ``make synth-unit-rga_infl`` has not yet given a cell count
+or a slack, so the chapter states no figure. The cell budget we set for one
+lane is 60,000 cells before placement, RAMs excluded.
