@@ -514,8 +514,8 @@ module rga_infl_tb;
     // Every job, dealt to the lanes as they free up, back to back
     next_job = 0;
     for (int lane = 0; lane < LANES; lane++) begin
+      automatic int my_lane = lane;
       fork
-        automatic int my_lane = lane;
         begin
           while (next_job < jobs.size()) begin
             int number;
