@@ -334,6 +334,11 @@ only after they arrived.
        late)
      - none
 
+``make test-infl`` runs the Large build, with one lane. A run of the same
+testbench on the Small build, with two lanes, stops early in the run on
+the job handshake assertion of lane 0, and the cause has not been found,
+so the two-lane build is not verified yet.
+
 The last figure is missed. The cycle model counts a match as one symbol,
 but the decode spends a whole cycle on it, so a stream rich in short
 matches runs at about one symbol per cycle. Bytes still come out at two
