@@ -1,4 +1,13 @@
 -f rtl/lzd/lzd.f
+rtl/infl/rga_infl_pkg.sv
+rtl/infl/rga_infl_bits.sv
+rtl/infl/rga_infl_canon.sv
+rtl/infl/rga_infl_header.sv
+rtl/infl/rga_infl_decode.sv
+rtl/infl/rga_infl_exec.sv
+rtl/infl/rga_infl_out.sv
+rtl/infl/rga_infl_lane.sv
+rtl/infl/rga_infl.sv
 rtl/chan/rga_chan_pkg.sv
 rtl/alloc/rga_alloc_pkg.sv
 rtl/integ/rga_integ_table_pkg.sv

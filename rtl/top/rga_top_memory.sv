@@ -143,8 +143,13 @@ module rga_top_memory
   dec_beat_t xbar_lzd_beat[LZ4_SLOTS];
   logic xbar_lzd_verdict_valid[LZ4_SLOTS];
   seg_verdict_t xbar_lzd_verdict[LZ4_SLOTS];
-  logic xbar_deflate_end[SUBS];
-  decoder_t xbar_deflate_end_slot[SUBS];
+  logic [DEFLATE_SLOTS-1:0] deflate_xbar_open;
+  ticket_t deflate_xbar_ticket[DEFLATE_SLOTS];
+  logic xbar_infl_beat_valid[DEFLATE_SLOTS];
+  logic infl_xbar_beat_ready[DEFLATE_SLOTS];
+  dec_beat_t xbar_infl_beat[DEFLATE_SLOTS];
+  logic xbar_infl_verdict_valid[DEFLATE_SLOTS];
+  seg_verdict_t xbar_infl_verdict[DEFLATE_SLOTS];
 
   // Line sources: LZ4 decoders, raw builders, Deflate stand-in
   logic source_host_valid[SOURCES];
@@ -353,8 +358,13 @@ module rga_top_memory
       .xbar_lzd_beat(xbar_lzd_beat),
       .xbar_lzd_verdict_valid(xbar_lzd_verdict_valid),
       .xbar_lzd_verdict(xbar_lzd_verdict),
-      .xbar_deflate_end(xbar_deflate_end),
-      .xbar_deflate_end_slot(xbar_deflate_end_slot)
+      .deflate_xbar_open(deflate_xbar_open),
+      .deflate_xbar_ticket(deflate_xbar_ticket),
+      .xbar_infl_beat_valid(xbar_infl_beat_valid),
+      .infl_xbar_beat_ready(infl_xbar_beat_ready),
+      .xbar_infl_beat(xbar_infl_beat),
+      .xbar_infl_verdict_valid(xbar_infl_verdict_valid),
+      .xbar_infl_verdict(xbar_infl_verdict)
   );
 
   for (genvar slot = 0; slot < LZ4_SLOTS; slot++) begin : g_lzd
@@ -378,7 +388,7 @@ module rga_top_memory
     );
   end
 
-  // Deflate stand-in
+  // Deflate decoder pool
   rga_top_memory_deflate #(
       .CFG(CFG)
   ) deflate (
@@ -388,8 +398,13 @@ module rga_top_memory
       .jobs_deflate_slot(jobs_deflate_slot),
       .jobs_deflate_ticket(jobs_deflate_ticket),
       .jobs_deflate_entry(jobs_deflate_entry),
-      .xbar_deflate_end(xbar_deflate_end),
-      .xbar_deflate_end_slot(xbar_deflate_end_slot),
+      .deflate_xbar_open(deflate_xbar_open),
+      .deflate_xbar_ticket(deflate_xbar_ticket),
+      .xbar_infl_beat_valid(xbar_infl_beat_valid),
+      .infl_xbar_beat_ready(infl_xbar_beat_ready),
+      .xbar_infl_beat(xbar_infl_beat),
+      .xbar_infl_verdict_valid(xbar_infl_verdict_valid),
+      .xbar_infl_verdict(xbar_infl_verdict),
       .deflate_disp_done(infl_disp_done),
       .deflate_jobs_release(deflate_jobs_release),
       .deflate_jobs_ticket(deflate_jobs_ticket),

@@ -1,13 +1,13 @@
-// Stand-in for the Deflate decoder pool until rga_infl exists. Every job the
-// dispatcher assigns to a Deflate slot is answered with error lines (one for
-// a host read, every line of the chunk for a fill), its beats are dropped,
-// and the slot is handed back once the job's last beat has gone by.
+// Deflate decoder pool: the rga_infl decoders and their lanes, one slot per
+// lane. A slot's job waits in a register until its lane is idle, the lane's
+// ready coming back ends the job, and the slots' lines share one host output
+// and one fill output, lowest slot first.
 module rga_top_memory_deflate
   import rga_pkg::*;
   import rga_top_memory_pkg::*;
 #(
     parameter  rga_cfg_t    CFG           = CFG_DEFAULT,
-    localparam int unsigned SUBS          = CFG.subchannels,
+    localparam int unsigned LANES         = CFG.deflate_lanes,
     localparam int unsigned DEFLATE_SLOTS = CFG.deflate_decoders * CFG.deflate_lanes
 ) (
     input  logic                                            clk,
@@ -17,14 +17,20 @@ module rga_top_memory_deflate
     input  decoder_t                                        jobs_deflate_slot,
     input  ticket_t                                         jobs_deflate_ticket,
     input  ticket_entry_t                                   jobs_deflate_entry,
-    // Last beat of a Deflate job, per subchannel
-    input  logic                                            xbar_deflate_end       [SUBS],
-    input  decoder_t                                        xbar_deflate_end_slot  [SUBS],
+    // Slot state for the crossbar
+    output logic                        [DEFLATE_SLOTS-1:0] deflate_xbar_open,
+    output ticket_t                                         deflate_xbar_ticket    [DEFLATE_SLOTS],
+    // Beats and verdicts from the crossbar
+    input  logic                                            xbar_infl_beat_valid   [DEFLATE_SLOTS],
+    output logic                                            infl_xbar_beat_ready   [DEFLATE_SLOTS],
+    input  dec_beat_t                                       xbar_infl_beat         [DEFLATE_SLOTS],
+    input  logic                                            xbar_infl_verdict_valid[DEFLATE_SLOTS],
+    input  seg_verdict_t                                    xbar_infl_verdict      [DEFLATE_SLOTS],
     // Slot and ticket back
     output logic                        [DEFLATE_SLOTS-1:0] deflate_disp_done,
     output logic                                            deflate_jobs_release,
     output ticket_t                                         deflate_jobs_ticket,
-    // Error lines
+    // Lines
     output logic                                            deflate_host_line_valid,
     input  logic                                            host_deflate_line_ready,
     output dec_line_t                                       deflate_host_line,
@@ -34,127 +40,180 @@ module rga_top_memory_deflate
 );
 
   localparam int unsigned SLOT_WIDTH = (DEFLATE_SLOTS > 1) ? $clog2(DEFLATE_SLOTS) : 1;
-  localparam int unsigned LEFT_WIDTH = LINE_INDEX_WIDTH + 1;
 
-  typedef logic [LEFT_WIDTH-1:0] left_t;
-
-  logic busy_q[DEFLATE_SLOTS];
-  logic end_seen_q[DEFLATE_SLOTS];
-  left_t left_q[DEFLATE_SLOTS];
-  line_t line_q[DEFLATE_SLOTS];
-  ticket_t ticket_q[DEFLATE_SLOTS];
+  logic [DEFLATE_SLOTS-1:0] pending_q;
+  logic [DEFLATE_SLOTS-1:0] busy_q;
+  logic [DEFLATE_SLOTS-1:0] ended_q;
   rga_lzd_pkg::lzd_job_t job_q[DEFLATE_SLOTS];
-
-  logic [DEFLATE_SLOTS-1:0] want_line;
-  logic [DEFLATE_SLOTS-1:0] grant;
-  logic [DEFLATE_SLOTS-1:0] finish;
-  logic [DEFLATE_SLOTS-1:0] end_now;
-  logic line_fire;
-  logic pick_found;
-  logic [SLOT_WIDTH-1:0] pick;
   logic release_found;
   logic [SLOT_WIDTH-1:0] release_slot;
+  logic slot_host_valid[DEFLATE_SLOTS];
+  logic slot_host_ready[DEFLATE_SLOTS];
+  dec_line_t slot_host_line[DEFLATE_SLOTS];
+  logic slot_fill_valid[DEFLATE_SLOTS];
+  logic slot_fill_ready[DEFLATE_SLOTS];
+  rga_lzd_pkg::lzd_fill_line_t slot_fill_line[DEFLATE_SLOTS];
+  logic job_valid[DEFLATE_SLOTS];
+  logic job_ready[DEFLATE_SLOTS];
+  rga_lzd_pkg::lzd_job_t job[DEFLATE_SLOTS];
 
-  // Last beats seen on any subchannel
-  always_comb begin
-    end_now = '0;
-    for (int sub = 0; sub < SUBS; sub++) begin
-      if (xbar_deflate_end[sub]) begin
-        end_now[SLOT_WIDTH'(xbar_deflate_end_slot[sub])] = 1'b1;
+  // Slots
+  for (genvar slot = 0; slot < DEFLATE_SLOTS; slot++) begin : g_slot
+    logic assign_here;
+    logic finish;
+
+    assign assign_here = jobs_deflate_valid && (SLOT_WIDTH'(jobs_deflate_slot) == SLOT_WIDTH'(slot));
+    assign finish = deflate_jobs_release && (SLOT_WIDTH'(release_slot) == SLOT_WIDTH'(slot));
+    assign job_valid[slot] = pending_q[slot];
+    assign job[slot] = job_q[slot];
+    assign deflate_xbar_open[slot] = pending_q[slot] || busy_q[slot];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending_q[slot] <= 1'b0;
+        busy_q[slot] <= 1'b0;
+        ended_q[slot] <= 1'b0;
+        deflate_xbar_ticket[slot] <= '0;
+      end else begin
+        if (assign_here) begin
+          pending_q[slot] <= 1'b1;
+          deflate_xbar_ticket[slot] <= jobs_deflate_ticket;
+        end else if (pending_q[slot] && job_ready[slot]) begin
+          pending_q[slot] <= 1'b0;
+        end
+        if (pending_q[slot] && job_ready[slot]) begin
+          busy_q[slot] <= 1'b1;
+        end else if (busy_q[slot] && job_ready[slot]) begin
+          busy_q[slot]  <= 1'b0;
+          ended_q[slot] <= 1'b1;
+        end
+        if (finish) begin
+          ended_q[slot] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (assign_here) begin
+        job_q[slot] <= jobs_deflate_entry.decode;
       end
     end
   end
 
-  // One line a cycle from the lowest slot that owes one
+  // Decoders
+  for (genvar decoder = 0; decoder < CFG.deflate_decoders; decoder++) begin : g_infl
+    logic lane_job_valid[LANES];
+    logic lane_job_ready[LANES];
+    rga_lzd_pkg::lzd_job_t lane_job[LANES];
+    logic lane_beat_valid[LANES];
+    logic lane_beat_ready[LANES];
+    dec_beat_t lane_beat[LANES];
+    logic lane_verdict_valid[LANES];
+    seg_verdict_t lane_verdict[LANES];
+    logic lane_host_valid[LANES];
+    logic lane_host_ready[LANES];
+    dec_line_t lane_host_line[LANES];
+    logic lane_fill_valid[LANES];
+    logic lane_fill_ready[LANES];
+    rga_lzd_pkg::lzd_fill_line_t lane_fill_line[LANES];
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      localparam int unsigned SLOT = decoder * LANES + lane;
+
+      assign lane_job_valid[lane] = job_valid[SLOT];
+      assign job_ready[SLOT] = lane_job_ready[lane];
+      assign lane_job[lane] = job[SLOT];
+      assign lane_beat_valid[lane] = xbar_infl_beat_valid[SLOT];
+      assign infl_xbar_beat_ready[SLOT] = lane_beat_ready[lane];
+      assign lane_beat[lane] = xbar_infl_beat[SLOT];
+      assign lane_verdict_valid[lane] = xbar_infl_verdict_valid[SLOT];
+      assign lane_verdict[lane] = xbar_infl_verdict[SLOT];
+      assign slot_host_valid[SLOT] = lane_host_valid[lane];
+      assign lane_host_ready[lane] = slot_host_ready[SLOT];
+      assign slot_host_line[SLOT] = lane_host_line[lane];
+      assign slot_fill_valid[SLOT] = lane_fill_valid[lane];
+      assign lane_fill_ready[lane] = slot_fill_ready[SLOT];
+      assign slot_fill_line[SLOT] = lane_fill_line[lane];
+    end
+
+    rga_infl #(
+        .CFG(CFG)
+    ) infl (
+        .clk(clk),
+        .rst_n(rst_n),
+        .disp_infl_job_valid(lane_job_valid),
+        .infl_disp_job_ready(lane_job_ready),
+        .disp_infl_job(lane_job),
+        .integ_infl_beat_valid(lane_beat_valid),
+        .infl_integ_beat_ready(lane_beat_ready),
+        .integ_infl_beat(lane_beat),
+        .integ_infl_verdict_valid(lane_verdict_valid),
+        .integ_infl_verdict(lane_verdict),
+        .infl_host_line_valid(lane_host_valid),
+        .host_infl_line_ready(lane_host_ready),
+        .infl_host_line(lane_host_line),
+        .infl_pbuf_fill_valid(lane_fill_valid),
+        .pbuf_infl_fill_ready(lane_fill_ready),
+        .infl_pbuf_fill(lane_fill_line),
+        .infl_csr_format_error(),
+        .infl_csr_format_errors(),
+        .infl_csr_format_kind()
+    );
+  end
+
+  // Line outputs, lowest slot first
+  logic host_found;
+  logic [SLOT_WIDTH-1:0] host_pick;
+  logic fill_found;
+  logic [SLOT_WIDTH-1:0] fill_pick;
+
   always_comb begin
-    pick_found = 1'b0;
-    pick = '0;
+    host_found = 1'b0;
+    host_pick  = '0;
+    fill_found = 1'b0;
+    fill_pick  = '0;
     for (int slot = DEFLATE_SLOTS - 1; slot >= 0; slot--) begin
-      want_line[slot] = busy_q[slot] && (left_q[slot] != '0);
-      if (want_line[slot]) begin
-        pick_found = 1'b1;
-        pick = SLOT_WIDTH'(slot);
+      if (slot_host_valid[slot]) begin
+        host_found = 1'b1;
+        host_pick  = SLOT_WIDTH'(slot);
       end
+      if (slot_fill_valid[slot]) begin
+        fill_found = 1'b1;
+        fill_pick  = SLOT_WIDTH'(slot);
+      end
+    end
+    for (int slot = 0; slot < DEFLATE_SLOTS; slot++) begin
+      slot_host_ready[slot] = host_deflate_line_ready && (host_pick == SLOT_WIDTH'(slot));
+      slot_fill_ready[slot] = fill_deflate_line_ready && (fill_pick == SLOT_WIDTH'(slot));
     end
   end
 
-  assign deflate_host_line_valid = pick_found && (job_q[pick].kind == rga_lzd_pkg::LZD_HOST_READ);
-  assign deflate_fill_line_valid = pick_found && (job_q[pick].kind == rga_lzd_pkg::LZD_FILL);
-  assign line_fire = (deflate_host_line_valid && host_deflate_line_ready) ||
-      (deflate_fill_line_valid && fill_deflate_line_ready);
-  assign grant = line_fire ? (DEFLATE_SLOTS'(1) << pick) : '0;
+  assign deflate_host_line_valid = host_found;
+  assign deflate_host_line = slot_host_line[host_pick];
+  assign deflate_fill_line_valid = fill_found;
+  assign deflate_fill_line = slot_fill_line[fill_pick];
 
-  assign deflate_host_line = '{
-          tag: job_q[pick].tag,
-          line: job_q[pick].req_line,
-          data: '0,
-          error: 1'b1
-      };
-  assign deflate_fill_line = '{
-          frame: job_q[pick].frame,
-          line: line_q[pick],
-          data: '0,
-          error: 1'b1
-      };
+  // One ticket back per cycle
 
-  // A slot ends once its lines are out and its last beat has passed; one
-  // ticket goes back per cycle
   always_comb begin
     release_found = 1'b0;
     release_slot  = '0;
     for (int slot = DEFLATE_SLOTS - 1; slot >= 0; slot--) begin
-      if (busy_q[slot] && (left_q[slot] == '0) && end_seen_q[slot]) begin
+      if (ended_q[slot]) begin
         release_found = 1'b1;
         release_slot  = SLOT_WIDTH'(slot);
       end
     end
-    finish = release_found ? (DEFLATE_SLOTS'(1) << release_slot) : '0;
   end
 
   assign deflate_jobs_release = release_found;
-  assign deflate_jobs_ticket  = ticket_q[release_slot];
-
-  for (genvar slot = 0; slot < DEFLATE_SLOTS; slot++) begin : g_slot
-    logic start;
-
-    assign start = jobs_deflate_valid && (SLOT_WIDTH'(jobs_deflate_slot) == SLOT_WIDTH'(slot));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        busy_q[slot] <= 1'b0;
-        end_seen_q[slot] <= 1'b0;
-        left_q[slot] <= '0;
-        line_q[slot] <= '0;
-        ticket_q[slot] <= '0;
-        job_q[slot] <= '0;
-      end else if (start) begin
-        busy_q[slot] <= 1'b1;
-        end_seen_q[slot] <= end_now[slot];
-        left_q[slot] <= (jobs_deflate_entry.decode.kind == rga_lzd_pkg::LZD_FILL) ?
-            left_t'(jobs_deflate_entry.decode.chunk_len >> 6) : left_t'(1);
-        line_q[slot] <= jobs_deflate_entry.decode.first_line;
-        ticket_q[slot] <= jobs_deflate_ticket;
-        job_q[slot] <= jobs_deflate_entry.decode;
-      end else begin
-        if (finish[slot]) begin
-          busy_q[slot] <= 1'b0;
-        end
-        if (end_now[slot]) begin
-          end_seen_q[slot] <= 1'b1;
-        end
-        if (grant[slot]) begin
-          left_q[slot] <= left_q[slot] - 1'b1;
-          line_q[slot] <= line_q[slot] + 1'b1;
-        end
-      end
-    end
-  end
+  assign deflate_jobs_ticket  = deflate_xbar_ticket[release_slot];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       deflate_disp_done <= '0;
     end else begin
-      deflate_disp_done <= finish;
+      deflate_disp_done <= release_found ? (DEFLATE_SLOTS'(1) << release_slot) : '0;
     end
   end
 

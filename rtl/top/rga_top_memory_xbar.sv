@@ -1,44 +1,51 @@
-// Crossbar from the read-side integrity outputs to the LZ4 decoders. A
-// decoder runs one job at a time and its job's stripes come from one
-// subchannel, so at most one subchannel addresses a decoder in any cycle.
-// Deflate beats are taken at once and dropped, and only their last beat is
-// reported to the Deflate stand-in.
+// Crossbar from the read-side integrity outputs to the LZ4 and Deflate
+// decoder slots. A slot runs one job at a time and its job's stripes come
+// from one subchannel, so at most one subchannel addresses a slot in any cycle.
 module rga_top_memory_xbar
   import rga_pkg::*;
   import rga_integ_pkg::*;
   import rga_top_memory_pkg::*;
 #(
-    parameter  rga_cfg_t    CFG       = CFG_DEFAULT,
-    localparam int unsigned SUBS      = CFG.subchannels,
-    localparam int unsigned LZ4_SLOTS = CFG.lz4_decoders
+    parameter  rga_cfg_t    CFG           = CFG_DEFAULT,
+    localparam int unsigned SUBS          = CFG.subchannels,
+    localparam int unsigned LZ4_SLOTS     = CFG.lz4_decoders,
+    localparam int unsigned DEFLATE_SLOTS = CFG.deflate_decoders * CFG.deflate_lanes
 ) (
     // Integrity side
-    input  logic                         sub_xbar_beat_valid   [     SUBS],
-    output logic                         xbar_sub_beat_ready   [     SUBS],
-    input  dec_beat_t                    sub_xbar_beat         [     SUBS],
-    input  rd_route_t                    sub_xbar_beat_route   [     SUBS],
-    input  logic                         sub_xbar_verdict_valid[     SUBS],
-    input  seg_verdict_t                 sub_xbar_verdict      [     SUBS],
-    input  rd_route_t                    sub_xbar_verdict_route[     SUBS],
-    // Decoder side
-    input  logic         [LZ4_SLOTS-1:0] jobs_lzd_open,
-    input  ticket_t                      jobs_lzd_ticket       [LZ4_SLOTS],
-    output logic                         xbar_lzd_beat_valid   [LZ4_SLOTS],
-    input  logic                         lzd_xbar_beat_ready   [LZ4_SLOTS],
-    output dec_beat_t                    xbar_lzd_beat         [LZ4_SLOTS],
-    output logic                         xbar_lzd_verdict_valid[LZ4_SLOTS],
-    output seg_verdict_t                 xbar_lzd_verdict      [LZ4_SLOTS],
-    // Deflate jobs
-    output logic                         xbar_deflate_end      [     SUBS],
-    output decoder_t                     xbar_deflate_end_slot [     SUBS]
+    input  logic                             sub_xbar_beat_valid    [         SUBS],
+    output logic                             xbar_sub_beat_ready    [         SUBS],
+    input  dec_beat_t                        sub_xbar_beat          [         SUBS],
+    input  rd_route_t                        sub_xbar_beat_route    [         SUBS],
+    input  logic                             sub_xbar_verdict_valid [         SUBS],
+    input  seg_verdict_t                     sub_xbar_verdict       [         SUBS],
+    input  rd_route_t                        sub_xbar_verdict_route [         SUBS],
+    // LZ4 decoders
+    input  logic         [    LZ4_SLOTS-1:0] jobs_lzd_open,
+    input  ticket_t                          jobs_lzd_ticket        [    LZ4_SLOTS],
+    output logic                             xbar_lzd_beat_valid    [    LZ4_SLOTS],
+    input  logic                             lzd_xbar_beat_ready    [    LZ4_SLOTS],
+    output dec_beat_t                        xbar_lzd_beat          [    LZ4_SLOTS],
+    output logic                             xbar_lzd_verdict_valid [    LZ4_SLOTS],
+    output seg_verdict_t                     xbar_lzd_verdict       [    LZ4_SLOTS],
+    // Deflate slots
+    input  logic         [DEFLATE_SLOTS-1:0] deflate_xbar_open,
+    input  ticket_t                          deflate_xbar_ticket    [DEFLATE_SLOTS],
+    output logic                             xbar_infl_beat_valid   [DEFLATE_SLOTS],
+    input  logic                             infl_xbar_beat_ready   [DEFLATE_SLOTS],
+    output dec_beat_t                        xbar_infl_beat         [DEFLATE_SLOTS],
+    output logic                             xbar_infl_verdict_valid[DEFLATE_SLOTS],
+    output seg_verdict_t                     xbar_infl_verdict      [DEFLATE_SLOTS]
 );
 
   localparam int unsigned LZ4_INDEX_WIDTH = (LZ4_SLOTS > 1) ? $clog2(LZ4_SLOTS) : 1;
+  localparam int unsigned DEFLATE_INDEX_WIDTH = (DEFLATE_SLOTS > 1) ? $clog2(DEFLATE_SLOTS) : 1;
 
   logic [SUBS-1:0] beat_select[LZ4_SLOTS];
   logic [SUBS-1:0] verdict_select[LZ4_SLOTS];
+  logic [SUBS-1:0] deflate_beat_select[DEFLATE_SLOTS];
+  logic [SUBS-1:0] deflate_verdict_select[DEFLATE_SLOTS];
 
-  // Selects per decoder
+  // Selects per slot
   always_comb begin
     for (int slot = 0; slot < LZ4_SLOTS; slot++) begin
       for (int sub = 0; sub < SUBS; sub++) begin
@@ -48,6 +55,19 @@ module rga_top_memory_xbar
             !sub_xbar_verdict_route[sub].deflate &&
             (LZ4_INDEX_WIDTH'(sub_xbar_verdict_route[sub].decoder) == LZ4_INDEX_WIDTH'(slot)) &&
             (ticket_t'(sub_xbar_verdict_route[sub].tag) == jobs_lzd_ticket[slot]);
+      end
+    end
+    for (int slot = 0; slot < DEFLATE_SLOTS; slot++) begin
+      for (int sub = 0; sub < SUBS; sub++) begin
+        deflate_beat_select[slot][sub] = sub_xbar_beat_valid[sub] &&
+            sub_xbar_beat_route[sub].deflate &&
+            (DEFLATE_INDEX_WIDTH'(sub_xbar_beat_route[sub].decoder) ==
+             DEFLATE_INDEX_WIDTH'(slot));
+        deflate_verdict_select[slot][sub] = sub_xbar_verdict_valid[sub] &&
+            sub_xbar_verdict_route[sub].deflate &&
+            (DEFLATE_INDEX_WIDTH'(sub_xbar_verdict_route[sub].decoder) ==
+             DEFLATE_INDEX_WIDTH'(slot)) &&
+            (ticket_t'(sub_xbar_verdict_route[sub].tag) == deflate_xbar_ticket[slot]);
       end
     end
   end
@@ -71,20 +91,37 @@ module rga_top_memory_xbar
       // ticket and by the job still being open
       xbar_lzd_verdict_valid[slot] = (verdict_select[slot] != '0) && jobs_lzd_open[slot];
     end
+    for (int slot = 0; slot < DEFLATE_SLOTS; slot++) begin
+      xbar_infl_beat_valid[slot] = (deflate_beat_select[slot] != '0);
+      xbar_infl_beat[slot] = '0;
+      xbar_infl_verdict[slot] = '0;
+      for (int sub = 0; sub < SUBS; sub++) begin
+        if (deflate_beat_select[slot][sub]) begin
+          xbar_infl_beat[slot] = xbar_infl_beat[slot] | sub_xbar_beat[sub];
+        end
+        if (deflate_verdict_select[slot][sub]) begin
+          xbar_infl_verdict[slot] = xbar_infl_verdict[slot] | sub_xbar_verdict[sub];
+        end
+      end
+      xbar_infl_verdict_valid[slot] = (deflate_verdict_select[slot] != '0) &&
+          deflate_xbar_open[slot];
+    end
   end
 
   // Ready back to each subchannel
   always_comb begin
     for (int sub = 0; sub < SUBS; sub++) begin
-      xbar_sub_beat_ready[sub] = sub_xbar_beat_route[sub].deflate;
+      xbar_sub_beat_ready[sub] = 1'b0;
       for (int slot = 0; slot < LZ4_SLOTS; slot++) begin
         if (beat_select[slot][sub] && lzd_xbar_beat_ready[slot]) begin
           xbar_sub_beat_ready[sub] = 1'b1;
         end
       end
-      xbar_deflate_end[sub] = sub_xbar_beat_valid[sub] && sub_xbar_beat_route[sub].deflate &&
-          sub_xbar_beat[sub].chunk_last;
-      xbar_deflate_end_slot[sub] = sub_xbar_beat_route[sub].decoder;
+      for (int slot = 0; slot < DEFLATE_SLOTS; slot++) begin
+        if (deflate_beat_select[slot][sub] && infl_xbar_beat_ready[slot]) begin
+          xbar_sub_beat_ready[sub] = 1'b1;
+        end
+      end
     end
   end
 

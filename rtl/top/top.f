@@ -74,6 +74,15 @@ rtl/lzd/rga_lzd_lanes.sv
 rtl/lzd/rga_lzd_gather.sv
 rtl/lzd/rga_lzd_out.sv
 rtl/lzd/rga_lzd.sv
+rtl/infl/rga_infl_pkg.sv
+rtl/infl/rga_infl_bits.sv
+rtl/infl/rga_infl_canon.sv
+rtl/infl/rga_infl_header.sv
+rtl/infl/rga_infl_decode.sv
+rtl/infl/rga_infl_exec.sv
+rtl/infl/rga_infl_out.sv
+rtl/infl/rga_infl_lane.sv
+rtl/infl/rga_infl.sv
 rtl/alloc/rga_alloc_pkg.sv
 rtl/top/rga_top_memory_pkg.sv
 rtl/alloc/rga_alloc_epoch.sv

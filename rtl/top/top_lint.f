@@ -51,6 +51,8 @@ rtl/chan/rga_chan_dispatch_checker.sv
 rtl/chan/rga_chan_dispatch_bind.sv
 rtl/lzd/rga_lzd_checker.sv
 rtl/lzd/rga_lzd_bind.sv
+rtl/infl/rga_infl_lane_checker.sv
+rtl/infl/rga_infl_bind.sv
 rtl/top/rga_top_memory_checker.sv
 rtl/top/rga_top_memory_jobs_checker.sv
 rtl/top/rga_top_memory_raw_checker.sv
