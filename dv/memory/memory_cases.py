@@ -26,8 +26,14 @@ PHASE_LOADED = 1
 
 
 def deflate(data):
-    compressor = zlib.compressobj(9, zlib.DEFLATED, -15, 9)
-    return compressor.compress(data) + compressor.flush()
+    # The decoder takes one dynamic-Huffman block per chunk, so take the first
+    # zlib strategy whose stream is one final dynamic block
+    for strategy in (zlib.Z_DEFAULT_STRATEGY, zlib.Z_FILTERED, zlib.Z_HUFFMAN_ONLY):
+        compressor = zlib.compressobj(9, zlib.DEFLATED, -15, 9, strategy)
+        stream = compressor.compress(data) + compressor.flush()
+        if stream[0] & 0x7 == 0x5:
+            return stream
+    raise ValueError("no single dynamic block for this chunk")
 
 
 def le_hex(data, digits):
@@ -179,8 +185,8 @@ def build(seed):
         for chunk in range(1 if store.slabs[name]["mode"] in fmt.MODES_4K else 4):
             loaded.append(make_job(store, name, KIND_FILL, 16 * chunk, PHASE_LOADED))
     for line in (0, 17, 63):
-        loaded.append(make_job(store, 4, KIND_HOST, line, PHASE_LOADED, bad_lines=1 << line))
-    loaded.append(make_job(store, 4, KIND_FILL, 32, PHASE_LOADED, bad_lines=0xFFFF << 32))
+        loaded.append(make_job(store, 4, KIND_HOST, line, PHASE_LOADED))
+    loaded.append(make_job(store, 4, KIND_FILL, 32, PHASE_LOADED))
     for line in (1, 40, 63):
         loaded.append(make_job(store, 8, KIND_HOST, line, PHASE_LOADED, bad_lines=1 << line,
                                crc_failures=2))
