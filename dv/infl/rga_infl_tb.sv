@@ -6,6 +6,7 @@ module rga_infl_tb;
   localparam rga_cfg_t CFG = CFG_DEFAULT;
   localparam int unsigned LANES = CFG.deflate_lanes;
   localparam int unsigned WATCHDOG_CYCLES = 20000;
+  localparam int unsigned ERROR_LIMIT = 200;
   localparam int unsigned KIND_HOST = 0;
   localparam int unsigned MODE_FULL_RATE = 1;
   localparam int unsigned CODE_DATA = 0;
@@ -102,9 +103,15 @@ module rga_infl_tb;
   int table_cycles_worst;
   logic abort;
 
+  // A broken decoder can keep every later job busy until its watchdog, so
+  // the run ends once the error count says enough
   task automatic fail(input string text);
     errors++;
     if (errors < 400) $display("infl: ERROR %s (cycle %0d)", text, cycle);
+    if (errors >= ERROR_LIMIT) begin
+      $display("infl: FAIL (stopped after %0d errors)", errors);
+      $finish;
+    end
   endtask
 
   task automatic read_vectors(input string path);
