@@ -63,8 +63,10 @@ added to this table.
      - Pooled decoders behind a crossbar, oldest deadline first, one fill
        job per chunk, double-buffered Deflate tables, early stop of host
        decodes.
-     - ``top_loaded_latency`` (failing on the reduced build, see the
-       known-issues list; not run on the shipped builds)
+     - ``top_loaded_latency`` (failing on the reduced build, traced to
+       decoders held through the DRAM fetch and fill chunks blocking the
+       dispatcher's input stage, see the known-issues list; not run on the
+       shipped builds)
    * - R5
      - A write lands after the eviction stream read its line but before the
        commit. The commit cleans the frame and the acknowledged write is
@@ -92,7 +94,10 @@ added to this table.
      - A codeword failing blind with no device named is decoded with each
        of its two check-byte devices erased, and the CRC picks.
      - ``top_fault_device_sweep`` over every device and chunk sizes from
-       one codeword up (failing, fault recovery is not built)
+       one codeword up (failing, fault recovery is not connected),
+       ``test-integ`` (passing: the correction engine alone on a
+       one-codeword segment whose check bytes sit on the failed device,
+       for every device)
    * - R8
      - Read credits are all held by a second job's beats while the first
        waits for its ECC fetch, which can never issue. Both hang.
@@ -134,7 +139,9 @@ added to this table.
        cycle.
      - ``test-enc`` back-to-back throughput check in every mode that
        exists (passing: 512 cycles per page in zero, raw, LZ4-4K and
-       LZ4-1K; Deflate not yet built)
+       LZ4-1K; the Deflate serializer is not yet built),
+       ``test-enc-code`` (passing: the five code sets of a page in 499
+       cycles)
    * - S1
      - A poison request on a raw page sets the poison bit, but a page with
        n = 2 or 4 has no padding for a mask, and a mask without its own
@@ -153,7 +160,10 @@ added to this table.
      - Every codeword is decoded blind first. Erasures are used only for
        codewords that fail blind, and the check-byte devices are tried only
        when no device is named. The passes are pipelined to keep L + 48.
-     - ``top_fault_misnamed_device`` (failing, fault recovery is not built)
+     - ``top_fault_misnamed_device`` (failing, fault recovery is not
+       connected), ``test-integ`` (passing: the correction engine alone
+       with a wrongly named ``ERASED_DEVICE`` and blind-fixable soft
+       errors)
    * - S3
      - No slab of the needed class is free. The waiting eviction holds its
        compressor and the page, so a zero-range step that would free space

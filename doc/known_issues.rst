@@ -16,54 +16,71 @@ Not built or not connected
 
    * - Issue
      - Reason
-   * - ``rga_infl`` and the Deflate encoder in ``rga_enc`` are not built.
-       The memory side answers a Deflate job with error lines, and
-       ``DEFLATE_ENABLE`` has no effect.
-     - They are the next step. The Deflate branch of the mode rule is
-       built and tested in ``rga_enc`` alone, and the histograms of
-       ``rga_lzc`` are gathered but have no reader, so that port of
-       ``rga_lzc`` is left idle at the top.
-   * - Fault recovery is only partly connected. A CRC failure now sends
-       exactly one ECC fetch per failing segment and the ECC stripes come
-       back, but they are counted and dropped: RS correction, the retry,
-       poison requests, line-poison masks end to end and patrol scrub are
-       not connected. A failing segment ends its job in error (SLVERR).
-     - The RS decoder and the poison and scrub ports of the hazard table
-       and ``rga_chan`` exist and are tested as units. The fetch reads
-       only the ECC stripes, not the data stripes of a segment's first
-       and last codewords that lie outside the job, which correction will
-       need.
-   * - Flush and invalidate complete without doing anything.
-     - Their effect is specified in the Interface chapter but not built in
-       the front end.
+   * - The Deflate encoder is only partly built. ``rga_enc_code`` builds
+       the code lengths and body size of one histogram set and is tested
+       alone, but it is not instantiated in ``rga_enc``, and the header
+       writer and the Deflate serializer do not exist. Deflate is never
+       chosen and ``DEFLATE_ENABLE`` has no effect.
+     - The histogram counters of ``rga_lzc`` now sit in RAM wrappers with
+       a release handshake, but nothing reads them yet, so each
+       compression lane releases its set as soon as it is announced. No
+       Deflate stream written by the RTL has been decoded by zlib, only
+       streams written by the Python model with the RTL's code lengths
+       (``make test-enc-code``).
+   * - ``rga_infl`` does not double-buffer its tables, so the next job's
+       header is not parsed while the current job decodes.
+     - The loaded Deflate bound relies on it. The decoder is otherwise
+       built and wired into the memory side.
+   * - ``rga_infl`` has no restart. A verdict with ``correcting`` set
+       counts as a failure and beats with ``restart`` are dropped.
+     - Read-side integrity never resends yet. Once it does, a resend
+       would reach the lane's next job, so the restart must be built
+       before correction is connected.
+   * - ``rga_infl``'s format-error count and kind are not connected to
+       ``rga_csr``, so ``ERR_FORMAT`` stays 0.
+     - No path through the memory side's status was added.
+   * - Fault recovery is not connected. A failing segment still ends its
+       job in error (SLVERR on a host read, error lines on a fill) after
+       its one ECC fetch.
+     - The correction engine ``rga_integ_fix`` (blind pass, erasure passes
+       over the named device and then the check-byte devices, CRC
+       recheck) and the decoder restart of ``rga_lzd`` are built and
+       tested as units. Not built: the buffer that gathers a failing
+       segment's data and ECC stripes into codewords, the fetch of data
+       stripes outside the job, the ``correcting`` verdict and the resend
+       from read-side integrity, the retry, poison requests,
+       ``ERR_CORRECTED``, ``ERR_UNCORRECTABLE``, ``ERR_RETRY`` and their
+       log entries.
    * - A raw page's line-poison mask is never read by reads or fills.
      - It belongs with the connected fault recovery.
    * - ``rga_map`` does not correct map-table stripes or re-read one before
-       declaring it uncorrectable, and has no scrub of map-table stripes.
+       declaring it uncorrectable.
      - A map-table stripe with bad check bytes is logged and answered with
        SLVERR.
-   * - ``rga_lzd`` has no restart port.
-     - A failed verdict releases the affected lines with an error, so the
-       error path must resend the whole job instead of restarting at the
-       last sequence boundary.
    * - Free-list node stripes carry zero check bytes and are recognised by
        a marker word only.
      - They need a path through the write-side RS encoder.
+   * - Patrol scrub is not built.
+     - Its queue and credits in ``rga_chan`` and the hazard table's scrub
+       port are in place.
    * - The top-level mode-rule check has no source for the candidate
        sizes.
-     - No port or register shows S4, s_c, Z4 or z_c. The compression-path
-       test checks the mode rule on its own.
+     - No port or register shows an eviction's candidate sizes.
+       ``make test-compress`` checks the rule on every stored page from
+       the sizes it reads inside the compression path.
    * - ``make coverage`` and ``make pnr`` are not in place.
      - They come once every unit runs at the top level.
-   * - ``make formal`` proves its properties only to shallow depths (8 to
-       18 steps), and the unbounded attempts (``formal-unbounded``) end
-       undecided, which counts as a failure. Same-page order and one ECC
-       fetch per CRC failure have no proof yet.
-     - The proofs run on ``rga_alloc``, ``rga_chan`` and the ``rga_host``
-       front end at reduced sizes. One ECC fetch per failing segment is
-       asserted in simulation by the memory side's checker.
+   * - The formal set is incomplete. Same-page order (hazard table, depth
+       8) and one ECC fetch per CRC failure (read-side integrity, depth
+       20) now have bounded proofs, but exactly one response per write,
+       the read-grant bound of ``rga_chan`` and the page-buffer half of
+       same-page order have none, no property is proved unbounded
+       (``formal-unbounded`` ends undecided, which fails), and poison and
+       scrub steps are tied off in the hazard proof.
+     - See the Formal verification chapter for each depth and why it was
+       chosen. ``make formal`` is outside CI.
    * - The Small build's loaded Deflate-1K bound is not measured.
-     - It needs ``rga_infl`` with two lanes per decoder.
+     - Deflate is never chosen by the encoder yet.
 
 Missed targets and failing tests
 --------------------------------
@@ -75,45 +92,70 @@ Missed targets and failing tests
    * - Issue
      - Reason
    * - Timing at 450 MHz is not closed. Before placement at the slow
-       corner (``make synth``, Large build) ``rga_pbuf`` misses by
-       3393 ps, ``rga_lzd`` by 3213 ps, the logic above the units by
-       851 ps and ``rga_integ_rd`` by 79 ps. The other units meet.
-     - The page buffer picks its next queued and free frames with 256-way
-       loops in one cycle, the four-sequence decoder's token marker walks
-       eight groups per cycle, and the decoder crossbar and several unit
-       outputs are not registered. The Synthesis chapter gives a fix for
-       each path. The ``rga_lzd`` figure is from a revision just before
-       the last marker change and must be measured again.
-   * - ``test-top-meta`` fails: ``top_backpressure`` and ``top_axi_errors``
-       trip the memory side's assertion that a map-table response held by
-       backpressure stays stable (``meta_held_a``). The data they read
-       back was correct in runs without the unit checkers.
-     - The response comes straight from ``rga_chan``'s return stage, which
-       changes it while the front end holds it off. Found when the unit
-       checkers were bound into the top-level testbench, and not yet
-       traced to its cause.
-   * - Read-side integrity takes 56.2 bytes per cycle of stripe data over
-       a run of jobs (``make test-integ``), against the full 80 bytes per
-       cycle of a stripe port.
-     - It checks one unit a cycle, so a stripe holding parts of two
-       segments and a segment's short tail each cost a cycle. The decoder
-       bus carries at most 64 bytes a cycle, so the idle latency targets
-       are met, but a stripe port can deliver more than the read side
-       takes.
-   * - ``top_loaded_latency`` fails: with 16 random reads outstanding and
-       writes at half the host bandwidth the worst read takes 1,373 cycles
-       on the reduced build, against four times the idle bound (448 for
-       1 KiB LZ4, 832 for 4 KiB LZ4).
-     - The reduced build has one compressor and two LZ4 decoders, and the
-       test has not yet been run on the shipped builds or analysed. It
-       runs under ``make test-top-all``, outside CI.
+       corner ``rga_lzd`` misses by 3213 ps and the logic above the units
+       by 851 ps (``make synth``, Large build, before the decoder
+       restart). ``rga_pbuf`` after its area rework, ``rga_infl`` and
+       ``rga_integ_fix`` have no timing figure.
+     - The decoder's token marker walks eight groups per cycle, and the
+       decoder crossbar and several unit outputs are not registered. The
+       restart adds a third input to every stream-buffer byte select.
+       ``rga_infl`` decodes a whole symbol step in one cycle, which is
+       not expected to meet the clock. Synthesis runs of ``rga_pbuf``,
+       ``rga_infl`` and ``rga_integ_fix`` did not finish on a loaded
+       machine.
+   * - Units over their cell budget (``make synth-unit-<unit>``, before
+       buffering): ``rga_lzd`` about 678,000 against 200,000,
+       ``rga_pbuf`` 202,576 against 150,000, ``rga_host_axi`` 85,804
+       against 60,000.
+     - ``rga_lzd``'s stream buffer, picker and gather are not reworked.
+       ``rga_pbuf`` keeps its frame state in flops, and ``rga_host_axi``
+       keeps its per-ID order lists and tracker flags in flops.
+   * - Read-side integrity takes 60.1 bytes per cycle of stripe data over
+       a run of jobs (``make test-integ``), against the 80 bytes per cycle
+       of a stripe port.
+     - The decoder bus carries 64 bytes of one segment per beat, so the
+       test's own run cannot go above 64. Reaching 80 needs a wider
+       decoder bus. The whole-stripe splitter raised ``rga_integ_rd`` from
+       66,738 to 115,306 cells per subchannel.
+   * - ``rga_infl`` does not decode two symbols per cycle on match-rich
+       streams: 3,775 of 6,691 lines came later than 160 + symbols / 2 +
+       23 cycles, the worst by 513 cycles (``make test-infl``).
+     - A match takes a decode cycle of its own. The L + 720 bound of a
+       1 KiB Deflate chunk still holds, with 43 cycles to spare.
+   * - ``rga_infl`` on the Small build (two lanes per decoder) trips
+       ``job_held_a`` on lane 0 early in its unit run. The Large build's
+       run passes.
+     - The cause, in the testbench or the RTL, is not found. The Small
+       unit run is not part of ``make test``.
+   * - ``top_loaded_latency`` fails on the reduced build. In a traced run
+       of its earlier form, whose writes stopped before its reads did, 811
+       of 999 LZ4-1K reads were late (worst 998 against 448) and 457 of
+       528 LZ4-4K reads (worst 1,357 against 832), at L = 40. The
+       corrected test, which keeps the writes going, has not been run.
+     - Traced per read (Budgets chapter, loaded section). A decoder is
+       assigned when the job leaves the dispatcher and held through the
+       DRAM fetch, so assignments to one decoder are at least 65 cycles
+       apart. Fill chunks stop in the dispatcher's shared input stage when
+       the fill queue is full and hold every job behind them. Neither is
+       fixed. It runs under ``make test-top-all``, outside CI.
    * - The fault tests of ``make test-top-all`` fail
        (``top_fault_device_sweep``, ``top_fault_latency``,
        ``top_fault_misnamed_device``, ``top_fault_under_load``,
-       ``top_poisoned_page_write``, ``top_map_stripe_fault``), and so do
-       ``top_scrub`` and ``top_deflate_single_symbol``.
-     - Fault recovery, scrub and Deflate are not built. These tests stay
-       outside the CI set until they are.
+       ``top_two_device_fault``, ``top_poisoned_page_write``,
+       ``top_poison_raw_page``, ``top_map_stripe_fault``), and so do
+       ``top_scrub`` and the Deflate tests (``top_deflate_single_symbol``,
+       ``top_deflate_idle_latency``, ``top_deflate_loaded``).
+     - Fault recovery, scrub and the Deflate encoder are not built. These
+       tests stay outside the CI set until they are.
+   * - A full CI run (``.ci/run``) is over its time on a two-core machine.
+       The CPU time of its steps adds up to about 73 minutes on two cores,
+       before the shipped-build top-level runs, against 60 (and an aim of
+       ten).
+     - Most of it is Verilator: the conversion of the four-sequence
+       decoder's marker and picker loops in every top that contains it,
+       the top-level testbench builds and the memory-cluster build. The
+       figure comes from CPU seconds on a loaded machine, not from a
+       ``taskset`` run on two cores.
 
 Weaknesses
 ----------
@@ -127,19 +169,38 @@ Weaknesses
    * - Idle read latency has little margin on the memory side: 2 cycles
        for 4 KiB LZ4 and 3 for 1 KiB LZ4 in ``make test-memory``.
      - A pipeline stage added anywhere on the read path uses it up.
+   * - In the hazard table a read held behind a zero-range step, a
+       draining commit or a full slot table still holds every read behind
+       it, of any page.
+     - The loaded test never triggers those holds, so the lane is
+       untested under load rather than cleared.
    * - The memory side has 64 job tickets against 256 host reads, and a
        raw-line builder serves one job at a time per subchannel.
-     - A raw builder waiting for fill ready also holds back that
-       subchannel's integrity output.
-   * - In the hazard table one engine each serves commits, zero-range
-       steps and poison requests for all pages, and a read held behind a
-       zero-range step, a draining commit or a full slot table holds every
-       read behind it.
-     - Found in its unit test and by reading the design.
-   * - The front end has four fill slots and four commit slots. A fill
-       line can wait behind a read stream that keeps hitting its
-       page-buffer bank.
-     - Sized for the reduced and Small builds' eviction rates.
+     - Neither limited the traced loaded run. A raw builder waiting for
+       fill ready also holds back that subchannel's integrity output.
+   * - The front end has four fill slots and four commit slots.
+     - Not analysed under load.
+   * - Verilator 5.052 keeps one past value per module for ``$stable``
+       and ``|=>``, shared by every iteration of a generate loop, so a
+       hold check in a generated instance can compare one instance's
+       signal with another's.
+     - Hold checks of the memory side and ``rga_chan`` use
+       ``rga_chan_hold_checker``, which keeps the past cycle in its own
+       flops. ``rga_chan_ring_checker``, ``rga_chan_return_checker``,
+       ``rga_chan_dispatch_checker`` and other units' checkers still use
+       ``$stable``. The hold check on the beats leaving read-side
+       integrity was removed and not yet rewritten.
+   * - Map lookups run at half rate while a flush or invalidate scan runs.
+     - Scan operations alternate with requests in the ``rga_map``
+       pipeline.
+   * - After reset or init every frame is wiped before it is free, about
+       11 cycles a frame (about 2,800 cycles for the Large build's 256
+       frames).
+     - Dropped frames are zeroed in the line RAM instead of keeping
+       per-line valid flops.
+   * - A flush withdrawn by the compressor path and an invalidate that
+       skips a frame with traffic in flight are not tested directly.
+     - The quiet-flush check runs with withdrawals off.
    * - Init writes one map-table stripe per four pages, so at the Large
        build's full capacity it takes about 2^23 cycles per subchannel.
      - Tests program a small ``HOST_PAGES``.
@@ -150,31 +211,32 @@ Weaknesses
    * - A dispatcher pool assigns at most one job every three cycles unless
        a decoder is free and the pool empty, and both pools share one
        input stage.
-     - A read whose pool is full holds back reads for the other pool.
+     - The rate never limited the traced loaded run. The shared input
+       stage did, through fill chunks.
    * - ``rga_lzc`` keeps one far distance per beat.
      - Part of the remaining ratio gap to lz4.
-   * - ``rga_lzc`` histogram counters cost about 60,000 cells per stream
-       before optimisation, and the histogram sets have no release
-       handshake.
-     - A set must be read within 1024 cycles at full rate.
-   * - The error log's source field gives the stripe job kind, and format
-       errors of ``rga_lzd`` are not visible at its ports, so
-       ``ERR_FORMAT`` stays 0.
+   * - ``rga_enc_code`` builds a page's five code sets in 499 of its 512
+       cycles, and its codes come from Shannon lengths with a complete
+       fill, not optimal Huffman codes.
+     - Their size cost against zlib is not measured.
+   * - ``rga_lzc`` takes no lines for 79 cycles after reset while its
+       histogram counter RAMs are cleared.
+     - The counters are RAMs without a reset.
+   * - ``rga_integ_fix`` runs its passes one after another on one segment
+       at a time (about 4 x 17 + 28 cycles for a 17-codeword segment), with
+       an RS decoder of its own, and gives up when a blind pass miscorrects
+       a codeword while no codeword fails blind.
+     - The plan overlaps the passes on one shared decoder, which the
+       single-device budget of L + 48 needs.
+   * - The error log's source field gives the stripe job kind.
      - The log takes what ``rga_integ_rd`` reports.
-   * - A full CI run (``.ci/run``) is over its ten-minute aim.
-     - Most of the time is Verilator: the C++ build of the top-level
-       testbench takes about ten minutes, the cluster tests several each,
-       and Verilator's lint of ``rga_top`` about five minutes per build,
-       most of it spent converting the four-sequence decoder's marker and
-       picker loops.
-   * - The top-level tests have run on the reduced build only.
-     - ``make test-top TOP_BUILD=SMALL TOP_ARGS=+PAGES=4096`` (or
-       ``LARGE``) builds the testbench on a shipped build with a small
-       configured capacity, because init over the full capacity takes
-       millions of cycles, but no run on a shipped build has been made.
-   * - ``rga_pbuf.sv`` holds about 670 lines of logic, past the 600-line
-       limit of the house rules.
-     - The two-stage frame picks belong in a module of their own.
+   * - ``rga_pbuf.sv`` holds about 713 lines of logic and ``rga_map.sv``
+       about 783, past the 600-line limit of the house rules.
+     - The stream section of the page buffer and the scan path of the map
+       belong in modules of their own.
+   * - Elaboration of ``rga_top`` needs about 5.3 GB of memory and the
+       Verilator lint of the Large top about 3.2 GB.
+     - The four-sequence decoder's loops.
    * - Two surviving mutants are waived as equivalent (``dv/mutants``).
      - Each adds one pass to a constant loop that only indexes past an
        array.

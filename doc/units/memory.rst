@@ -31,9 +31,10 @@ schedulers.
    * - ``rga_top_memory_raw.sv``
      - Raw-line builder
    * - ``rga_top_memory_xbar.sv``
-     - Beats and verdicts from the subchannels to the LZ4 decoders
+     - Beats and verdicts from the subchannels to the LZ4 and Deflate
+       decoders
    * - ``rga_top_memory_deflate.sv``
-     - Stand-in for the Deflate decoders
+     - Deflate decoder pool, one slot per ``rga_infl`` lane
    * - ``rga_top_memory_lines.sv``, ``rga_top_memory_arb.sv``
      - Host-line and fill-line merge, round-robin arbiter
    * - ``rga_top_memory_status.sv``
@@ -84,15 +85,17 @@ bytes, as the integrity unit chapter describes, and its first line is
 Deflate jobs
 ------------
 
-Until ``rga_infl`` exists, a job assigned to a Deflate slot is answered
-with error lines, one for a host read and ``decode.chunk_len / 64`` for a
-fill. Its beats are dropped, and the slot goes back to the dispatcher once
-its last beat has gone by.
+A job assigned to a Deflate slot waits in a register of
+``rga_top_memory_deflate`` until that slot's ``rga_infl`` lane is idle.
+The crossbar routes the job's beats and verdicts to the slot as it does
+for the LZ4 slots, and the slot goes back to the dispatcher when the lane
+reports the job done. The Large build has one lane per decoder and the
+Small build two, and each lane is a slot of its own.
 
 Lines, writes and slabs
 -----------------------
 
-Host lines of all decoders, raw builders and the Deflate stand-in are
+Host lines of all decoders, LZ4 and Deflate, and of the raw builders are
 merged by a round-robin arbiter into a register that drives
 ``mem_front_line``, which has no ready. Fill lines are merged the same way
 into a register that holds until ``front_mem_fill_ready``.

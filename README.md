@@ -28,15 +28,16 @@ The design, as specified in `doc/`:
 
 ## Status
 
-The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. The top-level suite (`make test-top`) runs it on the reduced build against a page model and a Python decode of every stored page. It has not yet been run on the shipped builds. The Deflate decoder and encoder are not built, fault recovery stops after the ECC fetch (a failing CRC segment gives SLVERR), and flush and invalidate do nothing yet.
+The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. Flush and invalidate act as the Interface chapter specifies. The top-level suite runs it against a page model and a Python decode of every stored page, on the reduced build (`make test-top`) and on the Small build at a small configured capacity (`make test-top-small`). The Deflate decoder pool decodes dynamic-Huffman chunks, but the encoder does not write Deflate yet, so no page is stored as Deflate. Fault recovery stops after the ECC fetch (a failing CRC segment gives SLVERR), although the correction engine and the LZ4 decoder's restart are built and tested as units.
 
 | Part | What is built |
 |---|---|
 | `rga_top` | Register block, front end, compression path and memory side |
-| Front end | AXI4 front end and hazard table of `rga_host`, `rga_pbuf`, `rga_map`, read completion, read jobs, fills, commits, init and zero-range |
-| Compression path | Per compressor `rga_lzc`, `rga_enc` and write-side `rga_integ`, slab requests, commits held until their stripes are written |
-| Memory side | `rga_alloc`, `rga_chan_dispatch`, `rga_chan` and read-side `rga_integ` per subchannel, the `rga_lzd` pool, raw-line builders, one ECC fetch per failing segment |
-| `rga_integ` | CRC-32C, RS(80,64) encoder and errors-and-erasures decoder (the decoder is tested alone and not yet connected) |
+| Front end | AXI4 front end and hazard table of `rga_host`, `rga_pbuf`, `rga_map`, read completion, read jobs, fills, commits, init, zero-range, flush and invalidate |
+| Compression path | Per compressor `rga_lzc` (histograms in RAM), `rga_enc` and write-side `rga_integ`, slab requests, commits held until their stripes are written |
+| Memory side | `rga_alloc`, `rga_chan_dispatch`, `rga_chan` and read-side `rga_integ` per subchannel, the `rga_lzd` and `rga_infl` pools, raw-line builders, one ECC fetch per failing segment |
+| `rga_integ` | CRC-32C, RS(80,64) encoder, errors-and-erasures decoder and the segment correction engine `rga_integ_fix` (the last two tested alone and not yet connected) |
+| `rga_enc_code` | Deflate code lengths and body size from one histogram set (tested alone, not yet in `rga_enc`) |
 | `rga_csr` | APB4 registers |
 
 The known-issues list, [doc/known_issues.rst](doc/known_issues.rst), names every missing part, failing test and missed target.
@@ -52,6 +53,7 @@ The specification is in `doc/`, starting at `doc/index.rst`. Ports, registers an
 | `make lint` | Verilator `-Wall` and slang on each lint top for the Large and Small builds, and the Verible format check |
 | `make elab` | Yosys elaboration of `rga_top` (Large build) and of the units it does not contain, failing on latches, loops, undriven or multiply driven nets; `make elab-units` elaborates every registered top |
 | `make test` | Every registered unit, cluster and top-level test, self-checking, from random initial state with assertions on |
+| `make test-top-large` | The top-level CI tests of the Small build on the Large build (outside CI, for its build time) |
 | `make test-top-all` | Every top-level test, including those that need parts not yet built (outside CI) |
 | `make model` | The page-lifecycle models in rumur (outside CI) |
 | `make formal` | Bounded SymbiYosys proofs on the landed units and the same properties in Verilator (outside CI) |
@@ -63,7 +65,7 @@ The Python checks use lz4, reedsolo and crc32c, which `.ci/run` installs with pi
 
 ## Measured results
 
-Each figure names the make target that printed it. Top-level figures are from the reduced build.
+Each figure names the make target that printed it. Top-level figures are from the reduced build unless the target names a shipped build.
 
 | Figure | Measured | Target | Target of |
 |---|---|---|---|
@@ -77,10 +79,14 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Encoder throughput in every built mode | 512 cycles per page | 512 | `make test-enc` |
 | LZ4 decoder on shaped streams, four sequences per cycle, worst line | 1 cycle inside C(p) + 10 | within C(p) + 10 | `make test-lzd` |
 | Write-side integrity, worst page (raw) | one page every 326 cycles | 512 | `make test-integ` |
+| Read-side integrity intake over a run of jobs | 60.1 bytes per cycle (missed) | 80 | `make test-integ` |
+| Deflate decoder, idle read of a 1 KiB chunk, worst line | 43 cycles inside L + 720 | L + 720 | `make test-infl` |
+| Deflate decoder, header and tables from the header's last bit | 35 cycles | 160 | `make test-infl` |
+| Deflate code construction, five sets of a page | 499 cycles | 512 | `make test-enc-code` |
 | RS decoder latency | 12 cycles, one codeword per cycle | 12 | `make test-integ` |
 | Subchannel read rate at the port | 0.875 stripes per cycle | 0.889 | `make test-chan` |
 | Write wait under saturated reads | 259 cycles | 296 (design bound) | `make test-chan` |
 | Map-cache hit result | 3 cycles | 3 | `make test-map` |
-| Loaded read, 16 outstanding with writes | 1,373 cycles worst (missed) | 4 times the idle bound | `make test-top-all` |
+| Loaded read, 16 outstanding with writes at half the host bandwidth | 998 (LZ4-1K) and 1,357 (LZ4-4K) cycles worst, L = 40 (missed, earlier form of the test with the trace of the Budgets chapter) | 448 and 832 | `make top-run-top_loaded_latency` |
 
 Synthesis at the slow corner before placement is reported by `make synth` and `make synth-units` in the Synthesis chapter. Timing at 450 MHz is not yet closed.
