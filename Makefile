@@ -38,8 +38,9 @@ include $(sort $(wildcard dv/*/unit.mk))
 include formal/formal.mk
 include syn/synth.mk
 
-# The top-level suite takes longest, so it starts first
-UNIT_TESTS := $(filter test-top,$(UNIT_TESTS)) $(filter-out test-top,$(UNIT_TESTS))
+# The top-level suites take longest, so they start first
+UNIT_TESTS := $(filter test-top test-top-small,$(UNIT_TESTS)) \
+  $(filter-out test-top test-top-small,$(UNIT_TESTS))
 
 SV_SOURCES := $(shell find rtl dv formal -name '*.sv' -not -path '*/$(BUILD_DIR)/*' | sort)
 
@@ -98,7 +99,8 @@ elab-top-%:
 
 # Runs every registered test; a test listed in dv/known_failing.txt may fail
 test:
-	@$(PYTHON) dv/run_tests.py --jobs $(TEST_JOBS) --make "$(MAKE)" --known dv/known_failing.txt $(UNIT_TESTS)
+	@$(PYTHON) dv/run_tests.py --jobs $(TEST_JOBS) --make "$(MAKE)" --known dv/known_failing.txt \
+	  --after test-lzc-ratio=test-lzc $(UNIT_TESTS)
 
 model:
 	@$(MAKE) -C dv/model

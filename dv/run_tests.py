@@ -26,6 +26,8 @@ def main():
     parser.add_argument("--make", default="make")
     parser.add_argument("--known", required=True)
     parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--after", action="append", default=[],
+                        help="LATER=EARLIER: LATER reads EARLIER's results, so it runs after it")
     parser.add_argument("targets", nargs="*")
     args = parser.parse_args()
     known = read_known(args.known)
@@ -44,12 +46,12 @@ def main():
         )
         return target, result.returncode, result.stdout, time.time() - start
 
-    # A target named after another one plus a suffix (test-lzc-ratio after
-    # test-lzc) reads that target's results, so it runs after it in one group
+    # A target that reads another one's results runs after it in one group
+    after = dict(entry.split("=", 1) for entry in args.after)
     groups = []
     for target in args.targets:
         for group in groups:
-            if target.startswith(group[0] + "-"):
+            if after.get(target) in group:
                 group.append(target)
                 break
         else:

@@ -10,13 +10,13 @@ reference libraries. All of it is written from the Interface, Storage
 format, Mode selection and LZ4 decoder cycle model chapters, never from
 the RTL.
 
-The top-level testbench was first run against the assembled ``rga_top``
-with the LZ4 path, which has no Deflate, fault recovery or scrub yet and
-whose flush and invalidate commands do not act yet. ``make test-top`` runs
-the CI set of eleven tests and ``make test-top-all`` runs every written
-test. ``test-top`` is not yet part of ``make test``. The DDR5 model and the
-Python checker have self-tests of their own, which do run in
-``make test``.
+The top-level testbench runs against ``rga_top`` with the LZ4 path,
+which has no Deflate encoder, fault recovery or scrub yet. ``make
+test-top`` runs the CI set of eleven tests on the reduced build,
+``make test-top-small`` and ``make test-top-large`` run four of them on
+the shipped builds, and ``make test-top-all`` runs every written test.
+The DDR5 model and the Python checker have self-tests of their own, which
+also run in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -735,8 +735,16 @@ failure in any of them fails the run:
 Every unit testbench is compiled with ``-CFLAGS -O0``
 (``VERILATOR_UNIT_FLAGS``). A unit run takes a few seconds, so the
 slower simulation costs less than the optimizer would. The top-level
-testbench, whose CI set simulates for minutes, and ``formal-sim`` keep
-``-O1``. All Verilator builds go through ccache with the tree as its base
+testbench is built at ``-O0`` too (``TOP_VERILATOR_FLAGS``). Verilator
+places every test in one coroutine of about 190,000 lines of C++, which
+gcc took over 50 minutes to compile at ``-O1`` on an otherwise idle core
+and compiles in about ten minutes at ``-O0`` (825 CPU seconds for the
+reduced build, ``make build-top``). Its runs are three to five times
+slower, which costs far less. ``formal-sim`` keeps ``-O1``.
+``make test`` runs the top-level CI set on the reduced build
+(``test-top``) and on the Small build at 4096 pages (``test-top-small``).
+The Large build has the largest testbench build of all and runs the same
+set under ``make test-top-large``, outside CI. All Verilator builds go through ccache with the tree as its base
 directory. The Verilator runtime (``verilated.cpp`` and its timing and
 thread files) is then compiled once per run and per optimization level
 instead of once per build, and a mutant copy rebuilds only the C++ files

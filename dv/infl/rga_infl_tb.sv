@@ -63,6 +63,16 @@ module rga_infl_tb;
   longint unsigned cycle;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Run watchdog: a sender whose beat is never taken waits without a
+  // per-job limit, so the run ends once no job has ended for too long
+  longint unsigned job_end_cycle;
+  always @(posedge clk) begin
+    if (cycle - job_end_cycle > 4 * WATCHDOG_CYCLES) begin
+      $display("infl: FAIL (no job ended for %0d cycles, cycle %0d)", 4 * WATCHDOG_CYCLES, cycle);
+      $finish;
+    end
+  end
+
   // Jobs read from the vector file
   typedef struct {
     int kind;
@@ -388,6 +398,7 @@ module rga_infl_tb;
            ));
     end
     if (!abort) jobs_done++;
+    job_end_cycle = cycle;
   endtask
 
   // Format error kind of lane 0, for the fault check
@@ -507,6 +518,7 @@ module rga_infl_tb;
     table_cycles_worst = 0;
     abort = 1'b0;
     cycle = 0;
+    job_end_cycle = 0;
     if (!$value$plusargs("vectors=%s", path)) path = "build/infl/vectors";
     read_vectors({path, "/jobs.txt"});
     $display("infl: %0d jobs read", jobs.size());
