@@ -147,6 +147,15 @@ Missed targets and failing tests
        ``top_deflate_idle_latency``, ``top_deflate_loaded``).
      - Fault recovery, scrub and the Deflate encoder are not built. These
        tests stay outside the CI set until they are.
+   * - ``test-top-small`` fails in ``top_idle_latency`` on the Small build
+       at 4096 pages. With the default drain by pressure no candidate page
+       is stored as LZ4-1K or LZ4-4K, because at that capacity the drain
+       cannot push dirty map lines out of the cache. With ``+DRAIN=flush``
+       the pages are found, but every timed read of the LZ4-1K page reads
+       a map-table stripe and no data stripe. ``top_reset_alone`` and
+       ``top_backpressure`` pass on the Small build.
+     - The flush drain result is not traced yet. The Large build's set
+       (``make test-top-large``) has not been run.
    * - A full CI run (``.ci/run``) is over its time on a two-core machine.
        The CPU time of its steps adds up to about 73 minutes on two cores,
        before the shipped-build top-level runs, against 60 (and an aim of
@@ -155,7 +164,10 @@ Missed targets and failing tests
        decoder's marker and picker loops in every top that contains it,
        the top-level testbench builds and the memory-cluster build. The
        figure comes from CPU seconds on a loaded machine, not from a
-       ``taskset`` run on two cores.
+       ``taskset`` run on two cores. The top-level testbench now builds at
+       ``-O0`` (about 825 CPU seconds instead of over 50 minutes), and the
+       Small build's set joined ``make test``, so the figure must be
+       measured again.
 
 Weaknesses
 ----------

@@ -38,13 +38,14 @@ what the first release builds (the LZ4 path, eviction under pressure and
 the init command): ``top_write_read``, ``top_partial_write``,
 ``top_read_after_partial_write``, ``top_evict_pressure``,
 ``top_map_thrash``, ``top_reset_alone``, ``top_reset_mid_traffic``,
-``top_reset_first_cycle`` and ``top_idle_latency``. ``make test-top-meta``
-runs ``top_backpressure`` and ``top_axi_errors`` on the same build.
-``make test-top-small`` and ``make test-top-large`` build the testbench on
-the two shipped builds and run ``top_reset_alone``, ``top_write_read``,
-``top_backpressure`` and ``top_idle_latency`` at a configured capacity of
-4096 pages (``+PAGES=4096``), which keeps init short. All four targets are
-part of ``make test``. ``make test-top-all`` runs every test that is
+``top_reset_first_cycle``, ``top_idle_latency``, ``top_backpressure``
+and ``top_axi_errors``. ``make test-top-small`` and ``make test-top-large``
+build the testbench on the two shipped builds and run ``top_reset_alone``,
+``top_write_read``, ``top_backpressure`` and ``top_idle_latency`` at a
+configured capacity of 4096 pages (``+PAGES=4096``), which keeps init
+short. ``test-top`` and ``test-top-small`` are part of ``make test``, and
+``test-top-large`` runs outside it, because the Large testbench has the
+longest build of all. ``make test-top-all`` runs every test that is
 written on the reduced build, including those that need flush,
 invalidate, zero-range, fault recovery, scrub or Deflate, and stays out of
 CI. ``TOP_BUILD=SMALL`` or ``TOP_BUILD=LARGE`` with

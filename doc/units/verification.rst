@@ -482,49 +482,19 @@ page has no frame) and no map-table stripe (so the entry was cached).
 Results
 -------
 
-The corrected loaded-latency test, the command tests and the Deflate
-latency tests have been written and pass Verilator's front end on the
-reduced build, but their C++ build did not finish in the time we had, so
-they have no results yet. On a machine loaded to about 35 on 8 cores, the Small build (with
-the testbench before these tests) took 116 minutes, of which 30 minutes
-of user CPU time in the C++ compiler, and a Large build was stopped by the
-out-of-memory killer after 14 minutes. The CI set of the Small build was
-then run at 4096 pages, two tests at a time, with the checker.
-
-.. list-table:: Small build, 4096 pages, seed 1
-   :header-rows: 1
-   :widths: 26 12 14 48
-
-   * - Test
-     - Result
-     - Seconds
-     - Failure
-   * - ``top_reset_alone``
-     - pass
-     - 214
-     - ``STATUS.READY`` 263 cycles after reset, 15,647 cycles
-   * - ``top_write_read``
-     - fail
-     - 166
-     - ``meta_held_a`` in the memory side's checker (subchannel 1) at
-       cycle 52,185
-   * - ``top_backpressure``
-     - fail
-     - 4
-     - ``meta_held_a`` (subchannel 1) at cycle 1,385
-   * - ``top_idle_latency``
-     - fail
-     - 337
-     - Every candidate page has a zero entry in DRAM after the drain, so
-       no LZ4-1K or LZ4-4K page was found and no figure was measured
-
-The idle latency failure is what we expect of a drain by pressure at
-4096 pages, and ``top_write_read`` would meet it in its dump check. The
-drain reads one line in each map line of the capacity, and at 4096 pages
-that is 1024 lines, which fit in the Small and Large map caches without
-evicting a dirty line. Draining by pressure needs at least 40 map lines
-per set (40,960 pages on Small, 163,840 on Large), and draining by flush
-needs flush.
+The CI set passes on the reduced build with the testbench built at
+``-O0``, including ``top_backpressure`` and ``top_axi_errors`` with every
+checker bound. The idle figures of that run are L + 65 (LZ4-1K) and
+L + 161 (LZ4-4K) at worst, at L = 40 and 120. On the Small build at 4096
+pages (``make test-top-small``, seed 1) ``top_reset_alone`` and
+``top_backpressure`` pass and ``top_idle_latency`` fails. With the
+default drain by pressure no candidate page is stored as LZ4-1K or
+LZ4-4K, because at 4096 pages the drain reads 1024 map lines, which fit
+in the Small and Large map caches without evicting a dirty line. With
+``+DRAIN=flush`` the pages are found, but every timed read of the LZ4-1K
+page reads a map-table stripe and no data stripe. The corrected
+loaded-latency test, the command tests and the Deflate latency tests
+have not been run yet, and neither has the Large build's set.
 
 No shipped-build latency figure is recorded yet. The figures below are
 from the reduced build and the earlier testbench.
@@ -762,6 +732,10 @@ so the table gives user plus system CPU seconds, which are still noisy
 by about a third between repeated builds. Before is the tree as it was,
 after is the tree with the build changes above, each with an empty
 ccache at the start.
+
+The top-level rows were measured at ``-O1``, before that build moved to
+``-O0``, and the two tests of the former ``test-top-meta`` now belong to
+``test-top``.
 
 .. list-table:: CPU seconds per CI target (user plus system)
    :header-rows: 1
