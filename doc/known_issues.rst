@@ -152,9 +152,13 @@ Missed targets and failing tests
        is stored as LZ4-1K or LZ4-4K, because at that capacity the drain
        cannot push dirty map lines out of the cache. With ``+DRAIN=flush``
        the pages are found, but every timed read of the LZ4-1K page reads
-       a map-table stripe and no data stripe. ``top_reset_alone`` and
-       ``top_backpressure`` pass on the Small build.
-     - The flush drain result is not traced yet. The Large build's set
+       a map-table stripe and no data stripe. ``top_write_read`` fails
+       too: with the default drain the testbench counted 54 reads of
+       stripes in ECC regions while ``ERR_ECC_FETCH`` stayed 0, against
+       none in an error-free run. With ``+DRAIN=flush`` it passes.
+       ``top_reset_alone`` and ``top_backpressure`` pass on the Small
+       build, and ``top_reset_alone`` on the Large build.
+     - Neither failure is traced yet. The rest of the Large build's set
        (``make test-top-large``) has not been run.
    * - A full CI run (``.ci/run``) is over its time on a two-core machine.
        The CPU time of its steps adds up to about 73 minutes on two cores,

@@ -487,7 +487,11 @@ The CI set passes on the reduced build with the testbench built at
 checker bound. The idle figures of that run are L + 65 (LZ4-1K) and
 L + 161 (LZ4-4K) at worst, at L = 40 and 120. On the Small build at 4096
 pages (``make test-top-small``, seed 1) ``top_reset_alone`` and
-``top_backpressure`` pass and ``top_idle_latency`` fails. With the
+``top_backpressure`` pass, and ``top_idle_latency`` and
+``top_write_read`` fail. ``top_write_read`` counted 54 reads of stripes
+in ECC regions with ``ERR_ECC_FETCH`` at 0, and passes with
+``+DRAIN=flush``. ``top_reset_alone`` passes on the Large build (504
+seconds at ``-O0``). For ``top_idle_latency``, with the
 default drain by pressure no candidate page is stored as LZ4-1K or
 LZ4-4K, because at 4096 pages the drain reads 1024 map lines, which fit
 in the Small and Large map caches without evicting a dirty line. With
