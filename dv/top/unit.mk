@@ -29,8 +29,7 @@ TOP_CI_TESTS := top_write_read top_partial_write top_read_after_partial_write \
 # write/read round trip. test-top-large stays outside make test, because its
 # build is the largest of all.
 TOP_SHIPPED_ARGS ?= +PAGES=4096
-TOP_SMALL_TESTS := top_reset_alone top_write_read top_backpressure top_idle_latency
-TOP_LARGE_TESTS := top_reset_alone top_write_read top_backpressure top_idle_latency
+TOP_SHIPPED_TESTS := top_reset_alone top_write_read top_backpressure top_idle_latency
 
 # Flush, invalidate and the other commands
 TOP_COMMAND_TESTS := top_flush_invalidate_idle top_flush_under_traffic top_flush_write_mid \
@@ -98,11 +97,11 @@ test-top:
 
 test-top-small:
 	@$(MAKE) --no-print-directory top-set TOP_BUILD=SMALL TOP_BUILD_DIR=$(BUILD_DIR)/top_small \
-	  TOP_ARGS="$(TOP_SHIPPED_ARGS)" TOP_SET="$(TOP_SMALL_TESTS)"
+	  TOP_ARGS="$(TOP_SHIPPED_ARGS)" TOP_SET="$(TOP_SHIPPED_TESTS)"
 
 test-top-large:
 	@$(MAKE) --no-print-directory top-set TOP_BUILD=LARGE TOP_BUILD_DIR=$(BUILD_DIR)/top_large \
-	  TOP_ARGS="$(TOP_SHIPPED_ARGS)" TOP_SET="$(TOP_LARGE_TESTS)"
+	  TOP_ARGS="$(TOP_SHIPPED_ARGS)" TOP_SET="$(TOP_SHIPPED_TESTS)"
 
 test-top-all: build-top
 	@$(MAKE) --no-print-directory -k -j $(TOP_JOBS) \
