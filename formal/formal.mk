@@ -1,8 +1,10 @@
 # SymbiYosys proofs on the landed units and the same properties in Verilator
 SBY ?= sby
 FORMAL_BUILD := $(abspath $(BUILD_DIR))/formal
-FORMAL_BOUNDED := alloc_epoch:bmc alloc:bmc chan:bmc host:bmc hazard:bmc hazard:cover integ:bmc \
-  integ:cover
+# Proofs that must pass: bounded ones at their stated depth, the read-grant
+# bound by induction, and the covers that show each depth reaches its case
+FORMAL_TASKS := alloc_epoch:bmc alloc:bmc chan:bmc chan_grant:prove chan_grant:cover host:bmc \
+  host_wr:bmc host_wr:cover hazard:bmc hazard:cover integ:bmc integ:cover
 FORMAL_UNBOUNDED := alloc_epoch:prove chan:prove hazard:prove integ:prove
 FORMAL_SIM_SOURCES := -f rtl/common/common.f rtl/integ/rga_integ_table_pkg.sv \
   rtl/integ/rga_integ_pkg.sv rtl/integ/rga_integ_crc_check.sv rtl/integ/rga_integ_rd_pack.sv \
@@ -10,39 +12,34 @@ FORMAL_SIM_SOURCES := -f rtl/common/common.f rtl/integ/rga_integ_table_pkg.sv \
   rtl/chan/rga_chan_ring.sv rtl/chan/rga_chan_wq.sv rtl/chan/rga_chan_ecc_addr.sv \
   rtl/chan/rga_chan_return.sv rtl/chan/rga_chan.sv rtl/alloc/rga_alloc_pkg.sv \
   rtl/alloc/rga_alloc_epoch.sv rtl/alloc/rga_alloc.sv rtl/host/rga_host_pkg.sv \
-  rtl/host/rga_host_hazard_pkg.sv rtl/host/rga_host_hazard_readers.sv rtl/host/rga_host_hazard.sv \
-  rtl/host/rga_host_pick.sv rtl/host/rga_host_order.sv rtl/host/rga_host_rd.sv \
-  rtl/host/rga_host_wr.sv rtl/host/rga_host_axi.sv formal/rga_formal_epoch.sv \
+  rtl/host/rga_host_hazard_pkg.sv rtl/host/rga_host_hazard_readers.sv \
+  rtl/host/rga_host_hazard.sv rtl/host/rga_host_queue.sv rtl/host/rga_host_pick.sv \
+  rtl/host/rga_host_order.sv rtl/host/rga_host_rd.sv \
+  rtl/host/rga_host_wr.sv rtl/host/rga_host_axi.sv formal/rga_chan_grant_checker.sv \
+  formal/rga_chan_grant_bind.sv formal/rga_formal_epoch.sv \
   formal/rga_formal_alloc.sv formal/rga_formal_chan.sv formal/rga_formal_host.sv \
-  formal/rga_integ_rd_fetch_checker.sv formal/rga_formal_integ.sv \
+  formal/rga_formal_host_wr.sv formal/rga_integ_rd_fetch_checker.sv formal/rga_formal_integ.sv \
   formal/rga_host_hazard_order_checker.sv formal/rga_formal_hazard.sv formal/rga_formal_tb.sv
 
-.PHONY: formal formal-bounded formal-unbounded formal-sim
+.PHONY: formal formal-tasks formal-unbounded formal-sim
 
-formal: formal-bounded formal-sim
+formal: formal-tasks formal-sim
 
-# Every task must end in PASS; a timeout or an unknown result fails the target
-formal-bounded:
+# Every task must end in PASS; a timeout or an unknown result fails it. Each
+# task is a target of its own, so make -j runs them side by side.
+formal_run = ( cd formal && TMPDIR=/tmp $(SBY) -f -d $(FORMAL_BUILD)/$(1)_$(2) $(1).sby $(2) \
+  > $(FORMAL_BUILD)/$(1)_$(2).log 2>&1 ); rc=$$?; \
+  grep -h "summary: Elapsed clock" $(FORMAL_BUILD)/$(1)_$(2).log | tail -1; \
+  if [ $$rc -eq 0 ]; then echo "PASS $(1) $(2)"; \
+  else echo "FAIL $(1) $(2) (rc $$rc, see $(FORMAL_BUILD)/$(1)_$(2).log)"; exit 1; fi
+
+formal-tasks: $(addprefix formal-task-,$(subst :,.,$(FORMAL_TASKS)))
+
+formal-unbounded: $(addprefix formal-task-,$(subst :,.,$(FORMAL_UNBOUNDED)))
+
+formal-task-%:
 	@mkdir -p $(FORMAL_BUILD)
-	@status=0; for entry in $(FORMAL_BOUNDED); do \
-	  proof=$${entry%%:*}; task=$${entry#*:}; \
-	  ( cd formal && TMPDIR=/tmp $(SBY) -f -d $(FORMAL_BUILD)/$${proof}_$$task $$proof.sby $$task \
-	    > $(FORMAL_BUILD)/$${proof}_$$task.log 2>&1 ); rc=$$?; \
-	  grep -h "summary: Elapsed clock" $(FORMAL_BUILD)/$${proof}_$$task.log | tail -1; \
-	  if [ $$rc -eq 0 ]; then echo "PASS $$proof $$task"; \
-	  else echo "FAIL $$proof $$task (rc $$rc, see $(FORMAL_BUILD)/$${proof}_$$task.log)"; status=1; fi; \
-	done; exit $$status
-
-formal-unbounded:
-	@mkdir -p $(FORMAL_BUILD)
-	@status=0; for entry in $(FORMAL_UNBOUNDED); do \
-	  proof=$${entry%%:*}; task=$${entry#*:}; \
-	  ( cd formal && TMPDIR=/tmp $(SBY) -f -d $(FORMAL_BUILD)/$${proof}_$$task $$proof.sby $$task \
-	    > $(FORMAL_BUILD)/$${proof}_$$task.log 2>&1 ); rc=$$?; \
-	  grep -h "summary: Elapsed clock" $(FORMAL_BUILD)/$${proof}_$$task.log | tail -1; \
-	  if [ $$rc -eq 0 ]; then echo "PASS $$proof $$task"; \
-	  else echo "FAIL $$proof $$task (rc $$rc, see $(FORMAL_BUILD)/$${proof}_$$task.log)"; status=1; fi; \
-	done; exit $$status
+	@$(call formal_run,$(basename $*),$(patsubst .%,%,$(suffix $*)))
 
 formal-sim:
 	@mkdir -p $(FORMAL_BUILD)/sim

@@ -82,6 +82,22 @@ module rga_formal_tb;
   logic [1:0] host_line_slot;
   logic host_line_error;
 
+  // Host write harness inputs
+  logic write_aw_valid;
+  logic [1:0] write_aw_id;
+  logic [23:0] write_aw_addr;
+  logic [2:0] write_aw_size;
+  logic [1:0] write_aw_burst;
+  logic write_w_valid;
+  line_mask_t write_w_strb;
+  logic write_b_ready;
+  logic write_haz_ready;
+  logic write_read_pick;
+  logic [1:0] write_read_slot;
+  logic write_done_pick;
+  logic [1:0] write_done_slot;
+  logic write_done_error;
+
   // Hazard table harness inputs
   logic hazard_read_valid;
   logic [1:0] hazard_read_page;
@@ -131,6 +147,25 @@ module rga_formal_tb;
       .env_line_pick(host_line_pick),
       .env_line_slot(host_line_slot),
       .env_line_error(host_line_error)
+  );
+
+  rga_formal_host_wr host_write_harness (
+      .clk(clk),
+      .rst_n(rst_n),
+      .env_aw_valid(write_aw_valid),
+      .env_aw_id(write_aw_id),
+      .env_aw_addr(write_aw_addr),
+      .env_aw_size(write_aw_size),
+      .env_aw_burst(write_aw_burst),
+      .env_w_valid(write_w_valid),
+      .env_w_strb(write_w_strb),
+      .env_b_ready(write_b_ready),
+      .env_haz_ready(write_haz_ready),
+      .env_read_pick(write_read_pick),
+      .env_read_slot(write_read_slot),
+      .env_done_pick(write_done_pick),
+      .env_done_slot(write_done_slot),
+      .env_done_error(write_done_error)
   );
 
   rga_formal_epoch epoch_harness (
@@ -314,6 +349,24 @@ module rga_formal_tb;
     chan_alloc_rsp_ready = chance(80);
   endtask
 
+  // Host write stimulus, mostly legal writes inside the open pages
+  task automatic drive_host_write();
+    write_aw_valid = chance(40);
+    write_aw_id = 2'($urandom);
+    write_aw_addr = chance(80) ? {9'd0, 3'($urandom), 6'($urandom), 6'd0} : 24'($urandom);
+    write_aw_size = chance(90) ? 3'd6 : 3'($urandom);
+    write_aw_burst = chance(95) ? 2'b01 : 2'($urandom);
+    write_w_valid = chance(40);
+    write_w_strb = {$urandom, $urandom};
+    write_b_ready = chance(70);
+    write_haz_ready = chance(70);
+    write_read_pick = chance(50);
+    write_read_slot = 2'($urandom);
+    write_done_pick = chance(40);
+    write_done_slot = 2'($urandom);
+    write_done_error = chance(5);
+  endtask
+
   // Host stimulus, mostly legal reads inside the open pages
   task automatic drive_host();
     host_ar_valid = chance(40);
@@ -385,6 +438,7 @@ module rga_formal_tb;
     drive_alloc();
     drive_chan();
     drive_host();
+    drive_host_write();
     drive_integ();
     drive_hazard();
     repeat (4) @(negedge clk);
@@ -402,16 +456,17 @@ module rga_formal_tb;
       drive_alloc();
       drive_chan();
       drive_host();
+      drive_host_write();
       drive_integ();
       drive_hazard();
     end
     $display("watched grants %0d, stripe reads %0d, frees released %0d, read responses %0d",
              grant_count, read_count, release_count, response_count);
-    $display("ECC fetches %0d, commits %0d, zero-range steps %0d", fetch_count, commit_count,
-             zero_count);
+    $display("ECC fetches %0d, commits %0d, zero-range steps %0d, write responses %0d",
+             fetch_count, commit_count, zero_count, write_response_count);
     if ((grant_count == 0) || (read_count == 0) || (release_count == 0) ||
         (response_count == 0) || (fetch_count == 0) || (commit_count == 0) ||
-        (zero_count == 0)) begin
+        (zero_count == 0) || (write_response_count == 0)) begin
       $display("FAIL rga_formal_tb: stimulus did not reach the properties");
       $fatal(1);
     end
@@ -424,6 +479,7 @@ module rga_formal_tb;
   int unsigned read_count = 0;
   int unsigned release_count = 0;
   int unsigned response_count = 0;
+  int unsigned write_response_count = 0;
   int unsigned fetch_count = 0;
   int unsigned commit_count = 0;
   int unsigned zero_count = 0;
@@ -434,6 +490,7 @@ module rga_formal_tb;
       read_count += int'(chan_harness.port_read);
       release_count += int'(epoch_harness.release_fire);
       response_count += int'(host_harness.r_fire);
+      write_response_count += int'(host_write_harness.b_fire);
       fetch_count += int'(integ_harness.fetch);
       commit_count += int'(hazard_harness.commit_at_a);
       zero_count += int'(hazard_harness.zero_at_a);

@@ -29,6 +29,12 @@ the top-level testbench.
      - Stripe tags and read-after-write order in ``rga_chan``
    * - ``formal/rga_formal_host.sv``, ``host.sby``
      - Read responses of ``rga_host_axi``
+   * - ``formal/rga_formal_host_wr.sv``, ``host_wr.sby``
+     - Write requests, write data and B responses of ``rga_host_axi``
+   * - ``formal/rga_chan_grant_checker.sv``, ``rga_chan_grant_bind.sv``,
+       ``chan_grant.sby``
+     - Read-grant bound of the ``rga_chan`` arbiter, bound into every
+       ``rga_chan``
    * - ``formal/rga_formal_hazard.sv``, ``hazard.sby``
      - Same-page order in ``rga_host_hazard``
    * - ``formal/rga_host_hazard_order_checker.sv``
@@ -38,7 +44,8 @@ the top-level testbench.
    * - ``formal/rga_integ_rd_fetch_checker.sv``
      - The fetch properties at the ports of ``rga_integ_rd``, bindable
    * - ``formal/rga_formal_tb.sv``
-     - Random-stimulus run of all six harnesses in Verilator
+     - Random-stimulus run of all seven harnesses and the grant checker
+       in Verilator
    * - ``formal/formal.mk``
      - Make targets
 
@@ -52,10 +59,13 @@ Running the proofs
    * - Target
      - What it runs
    * - ``formal``
-     - ``formal-bounded`` and ``formal-sim``
-   * - ``formal-bounded``
-     - The bounded proofs below, each to its stated depth, and the cover
-       tasks that show each depth reaches the case it is there for
+     - ``formal-tasks`` and ``formal-sim``
+   * - ``formal-tasks``
+     - The bounded proofs below, each to its stated depth, the inductive
+       proof of the read-grant bound, and the cover tasks that show each
+       depth reaches the case it is there for. Each task is a target of
+       its own (``formal-task-<proof>.<task>``), so ``make -j`` runs them
+       side by side
    * - ``formal-unbounded``
      - The unbounded attempts with ``abc pdr`` (see Results)
    * - ``formal-sim``
@@ -110,6 +120,24 @@ every CRC failure of a host read or a fill logged on ``integ_csr_log``
 and matches each fetch against the oldest one. Failures of other job
 kinds (a resend or an ECC fetch itself) fetch nothing, so they are not
 queued.
+
+The write harness of ``rga_host_axi`` numbers writes in AW order and
+lets either half of a write arrive first, so write k enters harness slot
+k mod 4 from whichever side comes first. The W beat of write k carries a
+marker of k in every byte, which makes the write-buffer data checkable
+without a scoreboard of the data itself. The page-buffer side reads and
+merges sent writes in any order, and a merge may report SLVERR.
+
+The read-grant bound is a property of the arbiter alone, so its proof
+takes ``rga_chan`` with every input free and no harness. The checker is
+bound to the arbiter's internal grant signals. It counts the cycles in
+which a host read is ready (a candidate with a free ring slot), the
+command queue has room and no error-path or meta read is ready, and the
+host read is still not granted. Any other cycle ends the run. In the read
+state such a read is always granted, and in the drain state every such
+cycle grants a write and so counts against the batch of eight. The
+bound therefore holds by 2-induction once the checker also asserts that
+in the drain state the count never exceeds the batch count.
 
 Properties
 ----------
@@ -183,6 +211,43 @@ Properties
      - hazard
      - A zero-range step reaches stage A only with no eviction of its page
        in flight (harness only).
+   * - ``write_request_known_a``
+     - host
+     - A write request to the hazard table names a joined, legal,
+       in-capacity write, the oldest such not yet sent.
+   * - ``write_request_matches_a``
+     - host
+     - The request carries that write's page, line and strobes.
+   * - ``write_tag_free_a``
+     - host
+     - Its write tag is not held by a sent write that has not merged.
+   * - ``write_data_matches_a``
+     - host
+     - A write-buffer read returns, one cycle later, the data of the write
+       that holds the tag.
+   * - ``write_response_expected_a``
+     - host
+     - Every B beat answers an outstanding write of its ID.
+   * - ``write_response_in_order_a``
+     - host
+     - The B beat belongs to the oldest outstanding write of its ID, which
+       is complete, and carries its response code (SLVERR for a malformed
+       write or a failed merge, DECERR outside the open pages), so no
+       write is answered twice and writes of one ID are answered in AW
+       order.
+   * - ``write_response_bounded_a``
+     - host
+     - A complete write at the head of its ID is answered within 16 cycles
+       of B ready.
+   * - ``host_grant_bounded_a``
+     - chan
+     - A host read that stays ready while the command queue has room and
+       no error-path or meta read is ready is granted within
+       ``WQ_BATCH`` (8) such cycles.
+   * - ``host_wait_in_batch_a``
+     - chan
+     - In the drain state the count of such cycles never exceeds the
+       writes granted in the current batch (the inductive strengthening).
    * - ``fetch_has_failure_a``
      - integ
      - An ECC fetch is offered only while a logged CRC failure of a host
@@ -234,6 +299,26 @@ clock on a shared 8-core machine.
      - 10
      - PASS
      - 153 s
+   * - ``host_wr bmc``
+     - ``smtbmc bitwuzla``
+     - 10
+     - PASS
+     - 320 s
+   * - ``host_wr cover``
+     - ``smtbmc bitwuzla``
+     - 12
+     - all reached (steps 7, 8 and 9)
+     - 550 s
+   * - ``chan_grant prove``
+     - ``smtbmc yices``
+     - unbounded (2-induction)
+     - PASS
+     - under 2 minutes
+   * - ``chan_grant cover``
+     - ``smtbmc yices``
+     - 40
+     - reached (step 13)
+     - under 2 minutes
    * - ``alloc_epoch prove``
      - ``abc pdr``
      - unbounded
@@ -277,7 +362,17 @@ and 584 zero-range steps at stage A, with a reset every 5,000 cycles.
 Random stripe data nearly always fails its CRC, so in this run almost
 every unit asks for a fetch and the passing branch is left to the proof.
 
-The depths of the two new proofs come from their cover tasks. The
+The write harness reaches a write-buffer read at step 7, a SLVERR
+response at step 8 and the OKAY response of a legal write, after its
+request, data read and merge, at step 9. Depth 10 therefore checks the
+whole life of the first writes, including a write that arrives W first.
+The bound of ``write_response_bounded_a`` is 16 cycles, which is out of
+reach of that depth, so the random run checks it (its longest wait on
+seed 7 is 9 cycles of B ready). The cover of the read-grant bound shows a
+host read passed over for a whole batch of eight writes at step 13, so
+the bound is reached and is not vacuous.
+
+The depths of the hazard and integrity proofs come from their cover tasks. The
 integrity harness first fills the eight-entry ECC queue, and takes a
 fetch from the full queue, at step 16. Depth 20 covers that and the
 splitter stalling on ECC room behind it. The hazard harness first
@@ -287,9 +382,10 @@ first cases and nothing longer. Longer waits, such as reads parked in the map
 for several cycles ahead of a commit, are beyond it. Step 8 did not finish in 25 minutes with
 either yices or ``abc bmc3``.
 
-Every proof is bounded. The solvers slow down sharply after a few steps,
-so the depths are small and miss some of the interesting cases, as listed
-below. The unbounded attempts did not converge, and ``formal-unbounded``
+Every proof except the read-grant bound is bounded. The solvers slow
+down sharply after a few steps, so the depths are small and miss some of
+the interesting cases, as listed below. For example ``host bmc`` at
+depth 14 had not finished step 13 after 30 minutes. The unbounded attempts did not converge, and ``formal-unbounded``
 stops each after 15 minutes and fails. An inductive proof of the epoch
 unit would need invariants that tie the reader counts to the queued tags,
 which the harness does not state yet.
@@ -314,9 +410,10 @@ What the proofs leave out
   jobs reading the same stripe are not checked against each other. In
   seven cycles after reset only the first few reads and writes reach the
   port, and the write-drain bound of 296 cycles is far beyond the depth.
-* ``rga_host_axi``: the write side is tied off, so B responses are not
-  covered. Only single-beat reads are driven (AxLEN 0), and at most four
-  reads are outstanding with IDs from four values. Trackers are handed
+* ``rga_host_axi``: each harness drives one side and ties off the other,
+  so reads and writes are not mixed in a proof. Only single-beat bursts
+  are driven (AxLEN 0), and at most four reads or four writes are
+  outstanding with IDs from four values. Trackers are handed
   out fresh for the first 256 reads, so reuse of a tracker is out of
   reach of the bounded proof and is covered only by the random run. The
   same holds for ``response_bounded_a``, whose 16 cycles cannot elapse
@@ -337,13 +434,12 @@ What the proofs leave out
 Not proved yet
 --------------
 
-* Every accepted request gets exactly one response. ``host.sby`` covers
-  single-beat reads only, and the write side of ``rga_host_axi`` (B
-  responses) has no proof.
-* Reads granted within a bound. The read priority and the write-drain
-  limit of ``rga_chan`` need a depth of several hundred cycles for the
-  age limit, which the bounded engines cannot reach, and no inductive
-  proof of it has been attempted.
-* No proof is unbounded. ``abc pdr`` on the integrity harness was stopped
-  undecided after about 5 minutes, with the same frame count growing as
-  in the other harnesses.
+* The page-buffer half of same-page order (a read at stage A sees every
+  write placed before it) has no proof.
+* Every property except the read-grant bound is bounded. ``abc pdr`` on
+  the integrity harness was stopped undecided after about 5 minutes, with
+  the same frame count growing as in the other harnesses, and
+  ``formal-unbounded`` stops each attempt after 15 minutes and fails.
+* The read-grant bound covers host reads. Bulk reads (fills) rank below
+  host reads in the arbiter and are bounded by the dispatcher's fill
+  starvation rule, which is not proved.
