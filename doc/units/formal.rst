@@ -356,9 +356,11 @@ clock on a shared 8-core machine.
      - 20 s after a build of about 2 minutes
 
 The random run checks every property on every cycle. On seed 7 it sees
-606 grants of a watched stripe, 25,174 stripe reads, 37,337 released
-frees, 39,511 read responses, 33,667 ECC fetches, 901 eviction commits
-and 584 zero-range steps at stage A, with a reset every 5,000 cycles.
+600 grants of a watched stripe, 25,365 stripe reads, 37,138 released
+frees, 39,105 read responses, 31,455 write responses, 35,159 ECC
+fetches, 871 eviction commits and 595 zero-range steps at stage A, with a
+reset every 5,000 cycles, and the grant checker watches every cycle of
+the subchannel harness.
 Random stripe data nearly always fails its CRC, so in this run almost
 every unit asks for a fetch and the passing branch is left to the proof.
 
