@@ -40,8 +40,8 @@ include formal/formal.mk
 include syn/synth.mk
 
 # The top-level suites take longest, so they start first
-UNIT_TESTS := $(filter test-top test-top-small,$(UNIT_TESTS)) \
-  $(filter-out test-top test-top-small,$(UNIT_TESTS))
+UNIT_TESTS := $(filter test-top-large test-top-small,$(UNIT_TESTS)) \
+  $(filter-out test-top-large test-top-small,$(UNIT_TESTS))
 
 SV_SOURCES := $(shell find rtl dv formal -name '*.sv' -not -path '*/$(BUILD_DIR)/*' | sort)
 

@@ -274,6 +274,20 @@ and connects every port by name. It contains:
 * bound assertions that every port is quiet during reset, that B and R
   hold until taken, that EXOKAY never appears and that outputs are never
   X
+* the checkers of the formal set, bound at the top level as well: same-page
+  order on ``rga_host_hazard`` and one ECC fetch per CRC failure on every
+  read-side ``rga_integ``
+
+Timed activity lives in a few processes: the AXI4 master, the APB4
+master, the DDR5 controls and a step process that runs drains, commands
+and status polls one at a time. A test issues requests with untimed
+calls and then waits for a handle or a counter. We split it this way
+because Verilator inlines a task with a timing control at every call
+site, and the tests used to compile into one coroutine of about 190,000
+lines of C++ that took longer to build than all the tests took to run.
+Request issue sits in a class (``rga_axi_requests``) for the same reason,
+because class methods are compiled once. Pure helper functions carry
+Verilator's ``no_inline_task`` comment.
 
 The clock starts two time units late, so ``rst_n`` falls before the first
 rising edge and no check depends on the state at time zero.
@@ -298,19 +312,19 @@ ECC region and that ``ERR_ECC_FETCH`` is zero (tests without faults), and
 writes ``<test>.dump`` and one ``.trace`` file per subchannel for the
 reference checker.
 
-Until flush works, the bench drains by pressure, and ``+DRAIN=flush``
-makes it drain with two flushes and an invalidate instead. A flush only
+The bench drains with two flushes and an invalidate. A flush only
 promises the map lines that were dirty when it started, and its own
-commits dirty more, which is why it runs twice. It writes zero pages
-into the last FRAMES + 2 pages of the capacity, which pushes every other
-page out of the page buffer, and then reads one line in each of 40 map
-lines per map-cache set at the top of the capacity, which pushes every
-dirty map line out to its stripe. The scratch pages stay dirty in their
-frames, but their stored entries are zero, so the DRAM image is complete.
-Tests keep their own pages below the last 2560 pages (reduced build)
-for this reason. The map snoop sees each entry only when its line is
-written back, so an ECC read of a slab whose entry never left the cache is
-missed by the model counter. The reference checker adds a second count
+commits dirty more, which is why it runs twice. ``+DRAIN=pressure``
+drains by pressure instead, as the bench did before flush was built. It
+writes zero pages into the last FRAMES + 2 pages of the capacity, which
+pushes every other page out of the page buffer, and then reads one line
+in each of 40 map lines per map-cache set at the top of the capacity,
+which pushes every dirty map line out to its stripe. The scratch pages
+stay dirty in their frames, but their stored entries are zero, so the
+DRAM image is complete. Tests keep their own pages below the last 2560
+pages (reduced build) so that both drains work. The map snoop sees each
+entry only when its line is written back, so an ECC read of a slab whose
+entry never left the cache is missed by the model counter. The reference checker adds a second count
 from the traces, of reads of a live slab's ECC stripes after their last
 write.
 

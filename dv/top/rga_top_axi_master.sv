@@ -61,22 +61,16 @@ module rga_top_axi_master
   int unsigned w_valid_percent = 100;
   int unsigned r_ready_percent = 100;
   int unsigned b_ready_percent = 100;
-  int unsigned w_first_percent = 0;
 
   // Requests waiting for their handshakes, and outstanding ones per ID
-  rga_read_txn ar_queue[$];
-  rga_write_txn aw_queue[$];
-  rga_write_txn w_queue[$];
+  rga_axi_requests requests = new(ADDR_WIDTH);
   rga_read_txn read_fifo[IDS][$];
   rga_write_txn write_fifo[IDS][$];
   rga_write_txn w_beat_order[$];
 
   longint unsigned cycle = 0;
-  longint unsigned serial = 0;
   int unsigned reads_outstanding = 0;
   int unsigned writes_outstanding = 0;
-  int unsigned reads_pending = 0;
-  int unsigned writes_pending = 0;
   int unsigned peak_reads_outstanding = 0;
   int unsigned peak_writes_outstanding = 0;
   longint unsigned reads_completed = 0;
@@ -102,7 +96,8 @@ module rga_top_axi_master
                  write_fifo[i][j].w_cycle);
       end
     end
-    $display("stall: %0d reads and %0d writes not yet accepted", ar_queue.size(), aw_queue.size());
+    $display("stall: %0d reads and %0d writes not yet accepted", requests.ar_queue.size(),
+             requests.aw_queue.size());
   endfunction
 
   function automatic bit chance(int unsigned percent);
@@ -119,43 +114,14 @@ module rga_top_axi_master
   function automatic rga_read_txn read(longint unsigned addr, axi_id_t id, logic [7:0] len = 8'd0,
                                        logic [2:0] size = 3'(AXI_SIZE_LINE),
                                        logic [1:0] burst = AXI_BURST_INCR, logic lock = 1'b0);
-    rga_read_txn txn;
-    txn = new();
-    txn.serial = serial++;
-    txn.id = id;
-    txn.addr = addr & ((64'd1 << ADDR_WIDTH) - 1);
-    txn.len = len;
-    txn.size = size;
-    txn.burst = burst;
-    txn.lock = lock;
-    txn.expected_resp = model.expected_resp(txn.addr, len, size, burst);
-    ar_queue.push_back(txn);
-    reads_pending++;
-    return txn;
+    return requests.read(addr, id, len, size, burst, lock);
   endfunction
 
   function automatic rga_write_txn write(longint unsigned addr, axi_id_t id, line_data_t data,
                                          line_mask_t strobe, logic [7:0] len = 8'd0,
                                          logic [2:0] size = 3'(AXI_SIZE_LINE),
                                          logic [1:0] burst = AXI_BURST_INCR, logic lock = 1'b0);
-    rga_write_txn txn;
-    txn = new();
-    txn.serial = serial++;
-    txn.id = id;
-    txn.addr = addr & ((64'd1 << ADDR_WIDTH) - 1);
-    txn.len = len;
-    txn.size = size;
-    txn.burst = burst;
-    txn.lock = lock;
-    txn.data = data;
-    txn.strobe = strobe;
-    txn.aw_after_w = chance(w_first_percent);
-    txn.expected_resp = model.expected_resp(txn.addr, len, size, burst);
-    model.write_issued(txn);
-    aw_queue.push_back(txn);
-    w_queue.push_back(txn);
-    writes_pending++;
-    return txn;
+    return requests.write(addr, id, data, strobe, len, size, burst, lock);
   endfunction
 
   task automatic wait_read(rga_read_txn txn);
@@ -167,21 +133,17 @@ module rga_top_axi_master
   endtask
 
   task automatic wait_all();
-    while (reads_pending != 0 || writes_pending != 0) @(posedge clk);
+    while (requests.reads_pending != 0 || requests.writes_pending != 0) @(posedge clk);
   endtask
 
   // Reset: requests not yet answered are dropped, and none may answer later
   function automatic void drop_all();
-    ar_queue.delete();
-    aw_queue.delete();
-    w_queue.delete();
+    requests.drop_all();
     w_beat_order.delete();
     foreach (read_fifo[i]) read_fifo[i].delete();
     foreach (write_fifo[i]) write_fifo[i].delete();
-    reads_outstanding = 0;
+    reads_outstanding  = 0;
     writes_outstanding = 0;
-    reads_pending = 0;
-    writes_pending = 0;
   endfunction
 
   function automatic void set_backpressure(int unsigned valid_percent, int unsigned ready_percent);
@@ -215,7 +177,7 @@ module rga_top_axi_master
     end
     if (txn.expected_resp == RESP_OKAY) model.write_done(txn);
     writes_outstanding--;
-    writes_pending--;
+    requests.writes_pending--;
     writes_completed++;
   endfunction
 
@@ -249,7 +211,7 @@ module rga_top_axi_master
     end
     if (txn.expected_resp == RESP_OKAY) model.read_done(txn);
     reads_outstanding--;
-    reads_pending--;
+    requests.reads_pending--;
     reads_completed++;
   endfunction
 
@@ -269,14 +231,14 @@ module rga_top_axi_master
       cycle++;
       if ((s_axi_arvalid && s_axi_arready) || (s_axi_awvalid && s_axi_awready) ||
           (s_axi_wvalid && s_axi_wready) || (s_axi_bvalid && s_axi_bready) ||
-          (s_axi_rvalid && s_axi_rready) || (reads_pending == 0 && writes_pending == 0)) begin
+          (s_axi_rvalid && s_axi_rready) || (requests.reads_pending == 0 && requests.writes_pending == 0)) begin
         last_progress_cycle = cycle;
       end else if (cycle - last_progress_cycle > STALL_CYCLES) begin
         fail($sformatf(
              "no handshake for %0d cycles with %0d reads and %0d writes pending",
              STALL_CYCLES,
-             reads_pending,
-             writes_pending
+             requests.reads_pending,
+             requests.writes_pending
              ));
         report_stall();
         $fatal(1);
@@ -287,7 +249,7 @@ module rga_top_axi_master
 
       // AR
       if (s_axi_arvalid && s_axi_arready) begin
-        read_txn = ar_queue.pop_front();
+        read_txn = requests.ar_queue.pop_front();
         read_txn.ar_cycle = longint'(cycle);
         read_fifo[read_txn.id].push_back(read_txn);
         model.read_accepted(read_txn);
@@ -295,14 +257,14 @@ module rga_top_axi_master
         if (reads_outstanding > peak_reads_outstanding) peak_reads_outstanding = reads_outstanding;
       end
       if (!s_axi_arvalid || s_axi_arready) begin
-        if (ar_queue.size() != 0 && chance(ar_valid_percent)) begin
+        if (requests.ar_queue.size() != 0 && chance(ar_valid_percent)) begin
           s_axi_arvalid <= 1'b1;
-          s_axi_arid <= ar_queue[0].id;
-          s_axi_araddr <= ADDR_WIDTH'(ar_queue[0].addr);
-          s_axi_arlen <= ar_queue[0].len;
-          s_axi_arsize <= ar_queue[0].size;
-          s_axi_arburst <= ar_queue[0].burst;
-          s_axi_arlock <= ar_queue[0].lock;
+          s_axi_arid <= requests.ar_queue[0].id;
+          s_axi_araddr <= ADDR_WIDTH'(requests.ar_queue[0].addr);
+          s_axi_arlen <= requests.ar_queue[0].len;
+          s_axi_arsize <= requests.ar_queue[0].size;
+          s_axi_arburst <= requests.ar_queue[0].burst;
+          s_axi_arlock <= requests.ar_queue[0].lock;
           s_axi_arcache <= 4'($urandom());
           s_axi_arprot <= 3'($urandom());
           s_axi_arqos <= 4'($urandom());
@@ -313,7 +275,7 @@ module rga_top_axi_master
 
       // AW, which may be held back until its W is in
       if (s_axi_awvalid && s_axi_awready) begin
-        write_txn = aw_queue.pop_front();
+        write_txn = requests.aw_queue.pop_front();
         write_txn.aw_cycle = longint'(cycle);
         write_fifo[write_txn.id].push_back(write_txn);
         if (write_txn.w_beats != 0) w_before_aw++;
@@ -323,16 +285,16 @@ module rga_top_axi_master
         end
       end
       if (!s_axi_awvalid || s_axi_awready) begin
-        if (aw_queue.size() != 0 && chance(
+        if (requests.aw_queue.size() != 0 && chance(
                 aw_valid_percent
-            ) && !(aw_queue[0].aw_after_w && aw_queue[0].w_cycle < 0)) begin
+            ) && !(requests.aw_queue[0].aw_after_w && requests.aw_queue[0].w_cycle < 0)) begin
           s_axi_awvalid <= 1'b1;
-          s_axi_awid <= aw_queue[0].id;
-          s_axi_awaddr <= ADDR_WIDTH'(aw_queue[0].addr);
-          s_axi_awlen <= aw_queue[0].len;
-          s_axi_awsize <= aw_queue[0].size;
-          s_axi_awburst <= aw_queue[0].burst;
-          s_axi_awlock <= aw_queue[0].lock;
+          s_axi_awid <= requests.aw_queue[0].id;
+          s_axi_awaddr <= ADDR_WIDTH'(requests.aw_queue[0].addr);
+          s_axi_awlen <= requests.aw_queue[0].len;
+          s_axi_awsize <= requests.aw_queue[0].size;
+          s_axi_awburst <= requests.aw_queue[0].burst;
+          s_axi_awlock <= requests.aw_queue[0].lock;
           s_axi_awcache <= 4'($urandom());
           s_axi_awprot <= 3'($urandom());
           s_axi_awqos <= 4'($urandom());
@@ -343,20 +305,20 @@ module rga_top_axi_master
 
       // W beats go in AW order and do not wait for their AW
       if (s_axi_wvalid && s_axi_wready) begin
-        write_txn = w_queue[0];
+        write_txn = requests.w_queue[0];
         if (write_txn.w_beats == 0 && write_txn.aw_cycle < 0) writes_outstanding++;
         write_txn.w_beats++;
         if (s_axi_wlast) begin
           write_txn.w_cycle = longint'(cycle);
-          void'(w_queue.pop_front());
+          void'(requests.w_queue.pop_front());
         end
       end
       if (!s_axi_wvalid || s_axi_wready) begin
-        if (w_queue.size() != 0 && chance(w_valid_percent)) begin
+        if (requests.w_queue.size() != 0 && chance(w_valid_percent)) begin
           s_axi_wvalid <= 1'b1;
-          s_axi_wdata  <= w_queue[0].data;
-          s_axi_wstrb  <= w_queue[0].strobe;
-          s_axi_wlast  <= w_queue[0].w_beats == int'(w_queue[0].len);
+          s_axi_wdata  <= requests.w_queue[0].data;
+          s_axi_wstrb  <= requests.w_queue[0].strobe;
+          s_axi_wlast  <= requests.w_queue[0].w_beats == int'(requests.w_queue[0].len);
         end else begin
           s_axi_wvalid <= 1'b0;
         end

@@ -25,3 +25,47 @@ bind rga_top rga_top_port_checker u_port_checker (
     .apb_pslverr(apb_pslverr),
     .irq(irq)
 );
+
+// The formal set's checkers, run at the top level as well
+bind rga_host_hazard rga_host_hazard_order_checker u_order_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .host_haz_read_valid(host_haz_read_valid),
+    .haz_host_read_ready(haz_host_read_ready),
+    .host_haz_read(host_haz_read),
+    .host_haz_write_valid(host_haz_write_valid),
+    .haz_host_write_ready(haz_host_write_ready),
+    .host_haz_write(host_haz_write),
+    .pbuf_haz_victim_valid(pbuf_haz_victim_valid),
+    .haz_pbuf_victim_ready(haz_pbuf_victim_ready),
+    .pbuf_haz_victim(pbuf_haz_victim),
+    .commit_haz_valid(commit_haz_valid),
+    .haz_commit_ready(haz_commit_ready),
+    .commit_haz(commit_haz),
+    .csr_haz_zero_valid(csr_haz_zero_valid),
+    .haz_csr_zero_ready(haz_csr_zero_ready),
+    .csr_haz_zero_page(csr_haz_zero_page),
+    .integ_haz_poison_valid(integ_haz_poison_valid),
+    .haz_integ_poison_ready(haz_integ_poison_ready),
+    .integ_haz_poison(integ_haz_poison),
+    .chan_haz_scrub_valid(chan_haz_scrub_valid),
+    .haz_chan_scrub_ready(haz_chan_scrub_ready),
+    .chan_haz_scrub_page(chan_haz_scrub_page),
+    .haz_pipe_op_valid_a(haz_pipe_op_valid_a),
+    .haz_pipe_op_a(haz_pipe_op_a),
+    .map_haz_resolve_valid_b(map_haz_resolve_valid_b),
+    .map_haz_resolve_b(map_haz_resolve_b),
+    .map_haz_resolve_valid(map_haz_resolve_valid),
+    .haz_map_resolve_ready(haz_map_resolve_ready),
+    .map_haz_resolve(map_haz_resolve)
+);
+
+bind rga_integ_rd rga_integ_rd_fetch_checker u_fetch_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .integ_chan_ecc_valid(integ_chan_ecc_valid),
+    .integ_chan_ecc_ready(integ_chan_ecc_ready),
+    .integ_chan_ecc(integ_chan_ecc),
+    .integ_csr_log_valid(integ_csr_log_valid),
+    .integ_csr_log(integ_csr_log)
+);

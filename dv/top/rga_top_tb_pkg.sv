@@ -337,4 +337,76 @@ package rga_top_tb_pkg;
     endfunction
   endclass
 
+  // Host requests waiting for their AR, AW and W handshakes. Tests issue
+  // them through this class, whose methods the testbench compiles once,
+  // where a module function would be inlined at every call.
+  class rga_axi_requests;
+    rga_page_model model;
+    longint unsigned address_mask;
+    longint unsigned serial;
+    int unsigned w_first_percent;
+    int unsigned reads_pending;
+    int unsigned writes_pending;
+    rga_read_txn ar_queue[$];
+    rga_write_txn aw_queue[$];
+    rga_write_txn w_queue[$];
+
+    function new(int unsigned address_width);
+      address_mask = (64'd1 << address_width) - 1;
+      serial = 0;
+      w_first_percent = 0;
+      reads_pending = 0;
+      writes_pending = 0;
+    endfunction
+
+    function rga_read_txn read(longint unsigned addr, axi_id_t id, logic [7:0] len,
+                               logic [2:0] size, logic [1:0] burst, logic lock);
+      rga_read_txn txn;
+      txn = new();
+      txn.serial = serial++;
+      txn.id = id;
+      txn.addr = addr & address_mask;
+      txn.len = len;
+      txn.size = size;
+      txn.burst = burst;
+      txn.lock = lock;
+      txn.expected_resp = model.expected_resp(txn.addr, len, size, burst);
+      ar_queue.push_back(txn);
+      reads_pending++;
+      return txn;
+    endfunction
+
+    function rga_write_txn write(longint unsigned addr, axi_id_t id, line_data_t data,
+                                 line_mask_t strobe, logic [7:0] len, logic [2:0] size,
+                                 logic [1:0] burst, logic lock);
+      rga_write_txn txn;
+      txn = new();
+      txn.serial = serial++;
+      txn.id = id;
+      txn.addr = addr & address_mask;
+      txn.len = len;
+      txn.size = size;
+      txn.burst = burst;
+      txn.lock = lock;
+      txn.data = data;
+      txn.strobe = strobe;
+      txn.aw_after_w = ($urandom() % 100) < w_first_percent;
+      txn.expected_resp = model.expected_resp(txn.addr, len, size, burst);
+      model.write_issued(txn);
+      aw_queue.push_back(txn);
+      w_queue.push_back(txn);
+      writes_pending++;
+      return txn;
+    endfunction
+
+    // Reset: requests not yet presented are dropped
+    function void drop_all();
+      ar_queue.delete();
+      aw_queue.delete();
+      w_queue.delete();
+      reads_pending  = 0;
+      writes_pending = 0;
+    endfunction
+  endclass
+
 endpackage

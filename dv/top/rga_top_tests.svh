@@ -13,6 +13,7 @@ typedef enum int {
 localparam int unsigned CONTENT_KINDS = 6;
 
 function automatic logic [31:0] mix(logic [31:0] a, logic [31:0] b);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   value = a * 32'h9e37_79b1 ^ b * 32'h85eb_ca6b;
   value = value ^ (value >> 15);
@@ -21,6 +22,7 @@ function automatic logic [31:0] mix(logic [31:0] a, logic [31:0] b);
 endfunction
 
 function automatic logic [7:0] content_byte(content_e kind, int unsigned seed, int unsigned offset);
+  /*verilator no_inline_task*/
   int unsigned quarter;
   int unsigned period;
   case (kind)
@@ -42,6 +44,7 @@ function automatic logic [7:0] content_byte(content_e kind, int unsigned seed, i
 endfunction
 
 function automatic line_data_t content_line(content_e kind, int unsigned seed, int unsigned line);
+  /*verilator no_inline_task*/
   line_data_t data;
   for (int b = 0; b < LINE_BYTES; b++)
   data[8*b+:8] = content_byte(kind, seed, LINE_BYTES * line + b);
@@ -49,10 +52,12 @@ function automatic line_data_t content_line(content_e kind, int unsigned seed, i
 endfunction
 
 function automatic longint unsigned line_addr(longint unsigned page, int unsigned line);
+  /*verilator no_inline_task*/
   return (page << PAGE_OFFSET_WIDTH) | (longint'(line) << 6);
 endfunction
 
 function automatic axi_id_t random_id(int unsigned ids = 16);
+  /*verilator no_inline_task*/
   return axi_id_t'($urandom_range(ids - 1));
 endfunction
 
@@ -74,7 +79,85 @@ task automatic reg_read(logic [11:0] addr, output logic [31:0] data);
   u_apb.read_ok(addr, data);
 endtask
 
+// Block-level steps. Drains, commands and status polls run one at a time
+// in the step process below, and a test posts one and waits for it. Each
+// step body is then compiled once, because Verilator inlines a timed task
+// at every call site and the test sequence grew too large to compile.
+typedef enum int {
+  STEP_WAIT_STATUS,
+  STEP_COMMAND,
+  STEP_WAIT_IDLE,
+  STEP_FLUSH_AND_INVALIDATE,
+  STEP_DRAIN,
+  STEP_STARTUP,
+  STEP_RUN_COMMAND,
+  STEP_FINISH_COMMAND
+} step_e;
+
+typedef struct {
+  step_e kind;
+  longint unsigned value;
+  longint unsigned extra;
+  longint unsigned limit;
+  string what;
+} step_t;
+
+step_t steps[$];
+longint unsigned steps_posted = 0;
+longint unsigned steps_done = 0;
+
+task automatic run_step(step_e kind, longint unsigned value = 0, longint unsigned extra = 0,
+                        longint unsigned limit = 0, string what = "");
+  step_t step;
+  longint unsigned ticket;
+  step.kind  = kind;
+  step.value = value;
+  step.extra = extra;
+  step.limit = limit;
+  step.what  = what;
+  steps.push_back(step);
+  steps_posted++;
+  ticket = steps_posted;
+  while (steps_done < ticket) @(posedge clk);
+endtask
+
 task automatic wait_status(int unsigned field, logic value, longint unsigned limit, string what);
+  run_step(STEP_WAIT_STATUS, field, longint'(value), limit, what);
+endtask
+
+task automatic command(int unsigned bit_index);
+  run_step(STEP_COMMAND, bit_index);
+endtask
+
+task automatic wait_idle();
+  run_step(STEP_WAIT_IDLE);
+endtask
+
+task automatic flush_and_invalidate();
+  run_step(STEP_FLUSH_AND_INVALIDATE);
+endtask
+
+task automatic drain();
+  run_step(STEP_DRAIN);
+endtask
+
+// Start-up: READY, capacity and slab areas, init
+task automatic startup(longint unsigned pages = HOST_PAGES,
+                       longint unsigned slab_stripes = SLAB_STRIPES);
+  run_step(STEP_STARTUP, pages, slab_stripes);
+endtask
+
+task automatic run_command(int unsigned bit_index, string what);
+  run_step(STEP_RUN_COMMAND, bit_index, 0, COMMAND_CYCLES, what);
+endtask
+
+task automatic finish_command(int unsigned bit_index, longint unsigned limit, string what);
+  run_step(STEP_FINISH_COMMAND, bit_index, 0, limit, what);
+endtask
+
+// Step bodies, called only from the step process
+task automatic step_wait_status(int unsigned field, logic value, longint unsigned limit,
+                                string what);
   logic [31:0] status;
   longint unsigned start;
   start = cycle;
@@ -89,7 +172,7 @@ task automatic wait_status(int unsigned field, logic value, longint unsigned lim
   end
 endtask
 
-task automatic command(int unsigned bit_index);
+task automatic step_command(int unsigned bit_index);
   logic [31:0] status;
   longint unsigned start;
   start = cycle;
@@ -110,41 +193,37 @@ task automatic command(int unsigned bit_index);
   end
 endtask
 
-task automatic wait_idle();
+task automatic step_wait_idle();
   u_axi.wait_all();
-  wait_status(STATUS_IDLE, 1'b1, 200000, "idle");
-endtask
-
-task automatic flush();
-  wait_idle();
-  command(CMD_FLUSH);
-  wait_idle();
+  step_wait_status(STATUS_IDLE, 1'b1, 200000, "idle");
 endtask
 
 // A flush only promises the map lines that were dirty when it started, and
 // its own commits dirty more, so a second flush writes those back
-task automatic flush_and_invalidate();
-  flush();
-  flush();
-  command(CMD_INVALIDATE);
-  wait_idle();
+task automatic step_flush_and_invalidate();
+  for (int pass = 0; pass < 2; pass++) begin
+    step_wait_idle();
+    step_command(CMD_FLUSH);
+  end
+  step_wait_idle();
+  step_command(CMD_INVALIDATE);
+  step_wait_idle();
 endtask
 
-// Drains use flush and invalidate with +DRAIN=flush. By default they use
-// pressure in place of a flush, because flush does not work yet: zero pages
-// at the top of the capacity push every other page out of the page buffer,
-// then reads of map lines the tests do not use push every dirty map line out
-// to its stripe. The scratch pages stay dirty, but their stored entries are
-// zero, so the DRAM image is complete. Tests keep their pages below
-// DRAIN_PAGES from the top.
-bit drain_by_flush = 1'b0;
+// Drains flush twice and invalidate. With +DRAIN=pressure they use pressure
+// instead: zero pages at the top of the capacity push every other page out
+// of the page buffer, then reads of map lines the tests do not use push
+// every dirty map line out to its stripe. The scratch pages stay dirty, but
+// their stored entries are zero, so the DRAM image is complete. Tests keep
+// their pages below DRAIN_PAGES from the top so that both drains work.
+bit drain_by_flush = 1'b1;
 
-task automatic drain();
+task automatic step_drain();
   longint unsigned groups;
   longint unsigned first_group;
   u_axi.wait_all();
   if (drain_by_flush) begin
-    flush_and_invalidate();
+    step_flush_and_invalidate();
     return;
   end
   for (int i = 0; i < CFG.frames + 2; i++) begin
@@ -152,30 +231,76 @@ task automatic drain();
       void'(u_axi.write(line_addr(host_pages - 1 - i, line), random_id(), '0, '1));
     end
   end
-  wait_idle();
+  step_wait_idle();
   groups = host_pages / MAP_ENTRIES_PER_STRIPE;
   if (groups > DRAIN_LINES_PER_SET * MAP_SETS) groups = DRAIN_LINES_PER_SET * MAP_SETS;
   first_group = host_pages / MAP_ENTRIES_PER_STRIPE - groups;
   for (longint unsigned group = first_group; group < first_group + groups; group++) begin
     void'(u_axi.read(line_addr(group * MAP_ENTRIES_PER_STRIPE, 0), random_id()));
   end
-  wait_idle();
+  step_wait_idle();
 endtask
 
-// Start-up: READY, capacity and slab areas, init
-task automatic startup(longint unsigned pages = HOST_PAGES,
-                       longint unsigned slab_stripes = SLAB_STRIPES);
-  wait_status(STATUS_READY, 1'b1, READY_CYCLES, "start-up");
+task automatic step_startup(longint unsigned pages, longint unsigned slab_stripes);
+  step_wait_status(STATUS_READY, 1'b1, READY_CYCLES, "start-up");
   if (pages != HOST_PAGES) reg_write(REG_HOST_PAGES, 32'(pages));
   for (int s = 0; s < N_SUB; s++)
     reg_write(REG_SLAB_LIMIT + 12'(4 * s), 32'(SLAB_BASE + slab_stripes));
-  command(CMD_INIT);
-  wait_status(STATUS_INIT_DONE, 1'b1, 100000, "init");
+  step_command(CMD_INIT);
+  step_wait_status(STATUS_INIT_DONE, 1'b1, 100000, "init");
   host_pages = pages;
   model.host_pages = pages;
   model.clear_all();
   model.init_done = 1'b1;
 endtask
+
+task automatic step_finish_command(int unsigned bit_index, longint unsigned limit, string what);
+  logic [31:0] status;
+  logic [31:0] raw_events;
+  longint unsigned start;
+  start = cycle;
+  do begin
+    repeat (16) @(posedge clk);
+    reg_read(REG_CMD_STATUS, status);
+  end while (status[0] && cycle - start < limit);
+  if (status[0]) begin
+    fail($sformatf("%s: still busy after %0d cycles", what, limit));
+    return;
+  end
+  if (status[7:4] != 4'(1 << bit_index)) begin
+    fail($sformatf("%s: CMD_STATUS.LAST reads %h", what, status[7:4]));
+  end
+  reg_read(REG_INT_RAW, raw_events);
+  if (!raw_events[INT_CMD_DONE]) fail($sformatf("%s: no CMD_DONE event", what));
+  reg_write(REG_INT_STATUS, 32'd1 << INT_CMD_DONE);
+endtask
+
+task automatic step_run_command(int unsigned bit_index, string what);
+  logic refused;
+  start_command(bit_index, refused);
+  if (refused) fail($sformatf("%s: CMD write refused", what));
+  else step_finish_command(bit_index, COMMAND_CYCLES, what);
+endtask
+
+initial begin
+  step_t step;
+  forever begin
+    while (steps.size() == 0) @(posedge clk);
+    step = steps.pop_front();
+    case (step.kind)
+      STEP_WAIT_STATUS: step_wait_status(int'(step.value), step.extra[0], step.limit, step.what);
+      STEP_COMMAND: step_command(int'(step.value));
+      STEP_WAIT_IDLE: step_wait_idle();
+      STEP_FLUSH_AND_INVALIDATE: step_flush_and_invalidate();
+      STEP_DRAIN: step_drain();
+      STEP_STARTUP: step_startup(step.value, step.extra);
+      STEP_RUN_COMMAND: step_run_command(int'(step.value), step.what);
+      STEP_FINISH_COMMAND: step_finish_command(int'(step.value), step.limit, step.what);
+      default: fail($sformatf("unknown step %0d", step.kind));
+    endcase
+    steps_done++;
+  end
+end
 
 // Host traffic
 task automatic write_page(longint unsigned page, content_e kind, int unsigned seed);
@@ -213,7 +338,7 @@ task automatic link_traffic(int unsigned count, int unsigned read_percent,
   longint unsigned addr;
   line_mask_t strobe;
   for (int i = 0; i < count; i++) begin
-    while (u_axi.reads_pending + u_axi.writes_pending >= credits) @(posedge clk);
+    while (u_axi.requests.reads_pending + u_axi.requests.writes_pending >= credits) @(posedge clk);
     addr = line_addr(first_page + $urandom_range(pages - 1), $urandom_range(LINES_PER_PAGE - 1));
     if ($urandom_range(99) < read_percent) begin
       void'(u_axi.read(addr, random_id()));
@@ -235,6 +360,7 @@ task automatic timed_read(longint unsigned page, int unsigned line, output longi
 endtask
 
 function automatic longint idle_bound(rga_mode_e mode, int unsigned latency);
+  /*verilator no_inline_task*/
   case (mode)
     MODE_LZ4_4K: return latency + 168;
     MODE_DEFL_1K: return latency + 720;
@@ -243,6 +369,7 @@ function automatic longint idle_bound(rga_mode_e mode, int unsigned latency);
 endfunction
 
 function automatic string mode_name(rga_mode_e mode);
+  /*verilator no_inline_task*/
   case (mode)
     MODE_ZERO: return "zero";
     MODE_RAW: return "raw";
@@ -413,7 +540,7 @@ endtask
 
 task automatic top_backpressure();
   u_axi.set_backpressure(40, 40);
-  u_axi.w_first_percent = 50;
+  u_axi.requests.w_first_percent = 50;
   ddr_post_all(DDR_READY, 40);
   ddr_post_all(DDR_JITTER, 16);
   link_traffic(500, 50, 0, 2 * CFG.frames, 60, 64, 10);
@@ -421,7 +548,7 @@ task automatic top_backpressure();
   drain();
   sample_pages(0, 2 * CFG.frames);
   u_axi.set_backpressure(100, 100);
-  u_axi.w_first_percent = 0;
+  u_axi.requests.w_first_percent = 0;
   ddr_post_all(DDR_READY, 100);
   ddr_post_all(DDR_JITTER, 0);
 endtask
@@ -438,7 +565,7 @@ task automatic top_evict_pressure();
         void'(u_axi.read(line_addr($urandom_range(page - 1), $urandom_range(63)), random_id()));
       end
     end
-    while (u_axi.writes_pending > 96) @(posedge clk);
+    while (u_axi.requests.writes_pending > 96) @(posedge clk);
   end
   u_axi.wait_all();
   for (longint unsigned page = 0; page < pages; page++) begin
@@ -461,7 +588,7 @@ task automatic top_evict_pressure();
 endtask
 
 task automatic top_axi_errors();
-  u_axi.w_first_percent = 100;
+  u_axi.requests.w_first_percent = 100;
   void'(u_axi.read(line_addr(1, 0), random_id(), 8'd1));
   void'(u_axi.read(line_addr(1, 0), random_id(), 8'd0, 3'd5));
   void'(u_axi.read(line_addr(1, 0) + 32, random_id()));
@@ -490,7 +617,7 @@ task automatic top_axi_errors();
   u_axi.wait_all();
   $display("axi: %0d writes had W before AW, peak %0d reads and %0d writes outstanding",
            u_axi.w_before_aw, u_axi.peak_reads_outstanding, u_axi.peak_writes_outstanding);
-  u_axi.w_first_percent = 0;
+  u_axi.requests.w_first_percent = 0;
 endtask
 
 // Quotable figures, one line each
@@ -616,7 +743,7 @@ task automatic write_load(longint unsigned first_page, longint unsigned pages);
   page = 0;
   line = 0;
   while (write_load_on) begin
-    if ($urandom_range(1) == 0 && u_axi.aw_queue.size() < WRITE_BACKLOG) begin
+    if ($urandom_range(1) == 0 && u_axi.requests.aw_queue.size() < WRITE_BACKLOG) begin
       load_writes.push_back(u_axi.write(
                             line_addr(
                                 first_page + page, line
@@ -685,7 +812,7 @@ task automatic loaded_reads(longint unsigned first, longint unsigned count, int 
   start  = cycle;
   issued = 0;
   while (issued < reads) begin
-    if (u_axi.reads_outstanding + u_axi.ar_queue.size() < 16) begin
+    if (u_axi.reads_outstanding + u_axi.requests.ar_queue.size() < 16) begin
       measured.push_back(u_axi.read(
                          line_addr(
                              first + $urandom_range(count - 1), $urandom_range(LINES_PER_PAGE - 1)
@@ -838,6 +965,7 @@ endtask
 
 // Fault helpers
 function automatic stripe_data_t device_pattern(int unsigned device);
+  /*verilator no_inline_task*/
   stripe_data_t mask;
   mask = '0;
   for (int b = 0; b < DEVICE_BYTES; b++) begin
@@ -1197,35 +1325,8 @@ task automatic start_command(int unsigned bit_index, output logic refused);
   u_apb.write(REG_CMD, 32'd1 << bit_index, refused);
 endtask
 
-task automatic finish_command(int unsigned bit_index, longint unsigned limit, string what);
-  logic [31:0] status;
-  logic [31:0] raw_events;
-  longint unsigned start;
-  start = cycle;
-  do begin
-    repeat (16) @(posedge clk);
-    reg_read(REG_CMD_STATUS, status);
-  end while (status[0] && cycle - start < limit);
-  if (status[0]) begin
-    fail($sformatf("%s: still busy after %0d cycles", what, limit));
-    return;
-  end
-  if (status[7:4] != 4'(1 << bit_index)) begin
-    fail($sformatf("%s: CMD_STATUS.LAST reads %h", what, status[7:4]));
-  end
-  reg_read(REG_INT_RAW, raw_events);
-  if (!raw_events[INT_CMD_DONE]) fail($sformatf("%s: no CMD_DONE event", what));
-  reg_write(REG_INT_STATUS, 32'd1 << INT_CMD_DONE);
-endtask
-
-task automatic run_command(int unsigned bit_index, string what);
-  logic refused;
-  start_command(bit_index, refused);
-  if (refused) fail($sformatf("%s: CMD write refused", what));
-  else finish_command(bit_index, COMMAND_CYCLES, what);
-endtask
-
 function automatic logic [11:0] stat_offset(rga_mode_e mode, logic [11:0] field);
+  /*verilator no_inline_task*/
   return REG_STAT_BASE + STAT_STRIDE * 12'(mode) + field;
 endfunction
 
@@ -1511,7 +1612,8 @@ task automatic top_reset_mid_command();
     reg_read(REG_CMD_STATUS, status);
     disable fork;
     $display("reset: command %0d %s at the reset, %0d reads and %0d writes in flight", commands[c],
-             status[0] ? "busy" : "done", u_axi.reads_pending, u_axi.writes_pending);
+             status[0] ? "busy" : "done", u_axi.requests.reads_pending,
+             u_axi.requests.writes_pending);
     reset_block();
     u_apb.read_now(REG_CMD_STATUS, status, slverr);
     if (slverr || status != 0) fail($sformatf("CMD_STATUS reads %h after reset", status));
@@ -1629,6 +1731,7 @@ endtask
 // Bytes of a sequence over 16 symbols in which no 3-byte string repeats
 // within 4096 bytes, so its Deflate chunks use no distance code
 function automatic line_data_t de_bruijn_line(int unsigned line);
+  /*verilator no_inline_task*/
   int word[$];
   int symbols[$];
   int unsigned length;
@@ -1661,8 +1764,8 @@ task automatic reset_test(bit traffic, bit early);
     join_none
     repeat (1500 + $urandom_range(1000)) @(posedge clk);
     disable fork;
-    $display("reset: %0d reads and %0d writes in flight at the reset", u_axi.reads_pending,
-             u_axi.writes_pending);
+    $display("reset: %0d reads and %0d writes in flight at the reset",
+             u_axi.requests.reads_pending, u_axi.requests.writes_pending);
   end
   @(negedge clk);
   rst_n = 1'b0;
@@ -1798,7 +1901,8 @@ task automatic finish_test(string name);
   errors += u_axi.errors + u_apb.errors;
   $display("%s: %0d reads, %0d writes, %0d cycles", name, u_axi.reads_completed,
            u_axi.writes_completed, cycle);
-  if (u_axi.reads_pending != 0 || u_axi.writes_pending != 0) fail("requests without a response");
+  if (u_axi.requests.reads_pending != 0 || u_axi.requests.writes_pending != 0)
+    fail("requests without a response");
   if (errors != 0) begin
     $display("%s: FAIL (%0d errors)", name, errors);
     $fatal(1);
@@ -1812,9 +1916,10 @@ initial begin
   longint unsigned run_pages;
   if (!$value$plusargs("TEST=%s", name)) name = "top_write_read";
   if (!$value$plusargs("DUMP=%s", run_name)) run_name = name;
-  if ($value$plusargs("DRAIN=%s", drain_name)) drain_by_flush = (drain_name == "flush");
+  if ($value$plusargs("DRAIN=%s", drain_name)) drain_by_flush = (drain_name != "pressure");
   model = new(HOST_PAGES);
   u_axi.model = model;
+  u_axi.requests.model = model;
   host_pages = HOST_PAGES;
   rst_n = 1'b1;
   master_rst_n = 1'b1;

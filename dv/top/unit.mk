@@ -1,7 +1,7 @@
 # Top-level tests with every unit's bound checkers, on the reduced build unless
 # TOP_BUILD names a shipped one (LARGE or SMALL, with +PAGES in TOP_ARGS to keep
-# init short)
-UNIT_TESTS += test-top test-top-small
+# init short). make test runs the CI set on both shipped builds.
+UNIT_TESTS += test-top-large test-top-small
 LINT_TOPS += rga_top:rtl/top/top_lint.f
 ELAB_TOPS += rga_top:rtl/top/top.f
 
@@ -12,24 +12,20 @@ TOP_BUILD ?= REDUCED
 TOP_ARGS ?=
 TOP_JOBS ?= $(TEST_JOBS)
 TOP_TIMEOUT ?= 1800
-# The tests end up in one coroutine of about 190,000 lines of C++, which gcc
-# took over 50 minutes to build at -O1 and builds in about ten at -O0. The
-# runs are a few times slower, which costs far less, and the wall-clock
-# limit of a run leaves room for that on two cores. The testbench's own
-# cycle watchdog is what catches a hang.
-TOP_VERILATOR_FLAGS ?= $(VERILATOR_UNIT_FLAGS)
+# Block-level steps and request issue are compiled once (see the step
+# process in rga_top_tests.svh), which keeps the test sequence near 50,000
+# lines of C++, so the testbench builds at -O1 and runs several times
+# faster than at -O0.
+TOP_VERILATOR_FLAGS ?= $(VERILATOR_SIM_FLAGS)
 
 # The CI set needs only the LZ4 path, eviction under pressure and init
 TOP_CI_TESTS := top_write_read top_partial_write top_read_after_partial_write \
   top_evict_pressure top_map_thrash top_reset_alone top_reset_mid_traffic \
   top_reset_first_cycle top_idle_latency top_backpressure top_axi_errors
 
-# The shipped builds run at a configured capacity of +PAGES, which keeps
-# init short, and each runs reset, backpressure, the idle figures and a
-# write/read round trip. test-top-large stays outside make test, because its
-# build is the largest of all.
+# The shipped builds run the CI set at a configured capacity of +PAGES,
+# which keeps init short
 TOP_SHIPPED_ARGS ?= +PAGES=4096
-TOP_SHIPPED_TESTS := top_reset_alone top_write_read top_backpressure top_idle_latency
 
 # Flush, invalidate and the other commands
 TOP_COMMAND_TESTS := top_flush_invalidate_idle top_flush_under_traffic top_flush_write_mid \
@@ -97,11 +93,11 @@ test-top:
 
 test-top-small:
 	@$(MAKE) --no-print-directory top-set TOP_BUILD=SMALL TOP_BUILD_DIR=$(BUILD_DIR)/top_small \
-	  TOP_ARGS="$(TOP_SHIPPED_ARGS)" TOP_SET="$(TOP_SHIPPED_TESTS)"
+	  TOP_ARGS="$(TOP_SHIPPED_ARGS)" TOP_SET="$(TOP_CI_TESTS)"
 
 test-top-large:
 	@$(MAKE) --no-print-directory top-set TOP_BUILD=LARGE TOP_BUILD_DIR=$(BUILD_DIR)/top_large \
-	  TOP_ARGS="$(TOP_SHIPPED_ARGS)" TOP_SET="$(TOP_SHIPPED_TESTS)"
+	  TOP_ARGS="$(TOP_SHIPPED_ARGS)" TOP_SET="$(TOP_CI_TESTS)"
 
 test-top-all: build-top
 	@$(MAKE) --no-print-directory -k -j $(TOP_JOBS) \
