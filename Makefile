@@ -60,7 +60,7 @@ ELAB_NAMES := $(foreach entry,$(ELAB_TOPS),$(firstword $(subst :, ,$(entry))))
 # run every registered top
 IN_TOP := rga_alloc rga_chan rga_chan_dispatch rga_fifo rga_csr rga_enc rga_host_hazard \
   rga_host_axi rga_integ_wr rga_integ_rd rga_lzc rga_lzd rga_map rga_pbuf rga_top_front \
-  rga_top_compress rga_top_memory
+  rga_top_compress rga_top_memory rga_infl
 LINT_CI_NAMES := $(filter-out $(IN_TOP),$(LINT_NAMES))
 
 lint: lint-format $(foreach name,$(LINT_CI_NAMES),lint-LARGE-$(name) lint-SMALL-$(name))
@@ -87,16 +87,20 @@ lint-format:
 
 # Yosys elaboration: no latch, loop, undriven or multiply driven net.
 # read_slang runs single-threaded because its threaded elaboration has
-# crashed at random on the larger units.
+# crashed at random on the larger units. The Small build is the whole
+# design at about half the time and memory of the Large one, so elab uses
+# it unless ELAB_BUILD=LARGE.
+ELAB_BUILD ?= SMALL
+
 elab: $(addprefix elab-top-,$(filter-out $(IN_TOP),$(ELAB_NAMES)))
 
 elab-units: $(addprefix elab-top-,$(ELAB_NAMES))
 
 elab-top-%:
 	@mkdir -p $(BUILD_DIR)/elab
-	@echo "elab $*"
+	@echo "elab $* ($(ELAB_BUILD))"
 	@TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log \
-	  -p "read_slang --threads 1 -D SYNTHESIS -f $(call top_list,$*,$(ELAB_TOPS)) --top $*; hierarchy -check -top $*; script syn/elab_checks.ys"
+	  -p "read_slang --threads 1 -D SYNTHESIS -D RGA_BUILD_$(ELAB_BUILD) -f $(call top_list,$*,$(ELAB_TOPS)) --top $*; hierarchy -check -top $*; script syn/elab_checks.ys"
 
 # Runs every registered test; a test listed in dv/known_failing.txt may fail
 test:
