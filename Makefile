@@ -26,9 +26,8 @@ VERILATOR_BASE_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-sty
   --x-assign unique --x-initial unique -O2 -j $(JOBS)
 VERILATOR_SIM_FLAGS := $(VERILATOR_BASE_FLAGS) -CFLAGS -O1
 # Unit testbenches that run for a few seconds build their C++ unoptimized,
-# which saves more compile time than their runs lose, and so does the top
-# level (see dv/top/unit.mk). The units with longer runs (lzd, lzc, enc,
-# front, memory, pbuf) keep -O1.
+# which saves more compile time than their runs lose. The units with longer
+# runs (lzd, lzc, enc, front, pbuf) and the top level keep -O1.
 VERILATOR_UNIT_FLAGS := $(VERILATOR_BASE_FLAGS) -CFLAGS -O0
 
 # Each unit registers its test target, lint tops and elaboration tops here
