@@ -711,240 +711,204 @@ failure in any of them fails the run:
      - One make for both, so that the single-threaded slang and Yosys
        runs overlap with the Verilator lint. Lint covers ``rga_top`` on
        the Large and Small builds and the tops ``rga_top`` does not
-       contain, elab covers ``rga_top`` and the same extra tops.
+       contain. Elab covers ``rga_top`` on the Small build
+       (``ELAB_BUILD``) and the same extra tops.
    * - ``make test``
-     - Every registered unit and top-level test target through
+     - Every registered unit test target and the top-level CI set on the
+       Small build at 4096 pages (``test-top-small``), through
        ``dv/run_tests.py``, the top-level build first because it takes
        longest
    * - ``make mutants``
      - Every row of ``dv/mutants/mutants.tsv`` on its own copy of the tree,
        against its test
 
-Every unit testbench is compiled with ``-CFLAGS -O0``
-(``VERILATOR_UNIT_FLAGS``). A unit run takes a few seconds, so the
-slower simulation costs less than the optimizer would. The top-level
-testbench is built at ``-O0`` too (``TOP_VERILATOR_FLAGS``). Verilator
-places every test in one coroutine of about 190,000 lines of C++, which
-gcc took over 50 minutes to compile at ``-O1`` on an otherwise idle core
-and compiles in about ten minutes at ``-O0`` (825 CPU seconds for the
-reduced build, ``make build-top``). Its runs are three to five times
-slower, which costs far less. ``formal-sim`` keeps ``-O1``.
-``make test`` runs the top-level CI set on the reduced build
-(``test-top``) and on the Small build at 4096 pages (``test-top-small``).
-The Large build has the largest testbench build of all and runs the same
-set under ``make test-top-large``, outside CI. All Verilator builds go through ccache with the tree as its base
+The Small build is the whole design, so its elaboration finds the same
+kinds of fault as the Large one, at 400 CPU seconds and 4.3 GB against
+about 836 and 5 GB. ``make elab ELAB_BUILD=LARGE`` elaborates the Large
+build. The Large build's CI set (``make test-top-large``) and the
+reduced build's (``make test-top``) run outside CI. At ``-O0`` the Large
+build's testbench took about 24 minutes to build against 16 for the
+Small one, and the Small build's set alone takes about a third of the CI
+time on two cores (below).
+
+Unit testbenches whose runs take a few seconds are compiled with
+``-CFLAGS -O0`` (``VERILATOR_UNIT_FLAGS``), because the slower simulation
+costs less than the optimizer would. That now includes the memory-side
+cluster (``test-memory``, 487 CPU seconds at ``-O0`` against 821 at
+``-O1``). The units with longer runs keep ``-O1``. ``test-lzd`` at
+``-O0`` had used 596 CPU seconds, against 314 for the whole target at
+``-O1``, when its run was stopped.
+
+The top-level testbench builds at ``-O1`` (``TOP_VERILATOR_FLAGS``). Its
+tests used to compile into one coroutine of about 190,000 lines of C++,
+because Verilator inlines every timed task at every call site, and that
+file alone took longer to compile than the whole CI set took to run. The
+step process, the request class and the non-inlined pure functions
+(Top-level testbench above) bring the testbench to about a third of
+that. The figures below are for the testbench alone, built against an
+``rga_top`` with the same ports and every output tied off, so that they
+do not include the design.
+
+.. list-table:: Testbench C++ (reduced configuration, ``-CFLAGS -O0``)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Testbench
+     - Lines of C++
+     - CPU seconds
+     - Peak memory
+   * - Every timed helper inlined
+     - 209,594
+     - 271
+     - 2.0 GB
+   * - Step process and request class
+     - 63,442
+     - 69
+     - 0.64 GB
+
+All Verilator builds go through ccache with the tree as its base
 directory. The Verilator runtime (``verilated.cpp`` and its timing and
 thread files) is then compiled once per run and per optimization level
 instead of once per build, and a mutant copy rebuilds only the C++ files
-that its changed line touches. Before, ccache rewrote every path below
-``/`` relative to the build folder, so the include path differed between
-build folders and nothing hit.
+that its changed line touches.
 
 Where the time goes
 ^^^^^^^^^^^^^^^^^^^
 
-Each target was run alone with ``make JOBS=2 TEST_JOBS=2`` under
-``/usr/bin/time`` on the shared 8-core machine, with a load average of 20
-to 30 from other builds. Wall-clock time meant little under that load,
-so the table gives user plus system CPU seconds, which are still noisy
-by about a third between repeated builds. Before is the tree as it was,
-after is the tree with the build changes above, each with an empty
-ccache at the start.
-
-The top-level rows were measured at ``-O1``, before that build moved to
-``-O0``, and the two tests of the former ``test-top-meta`` now belong to
-``test-top``.
+Each target was run alone with ``JOBS=2`` under ``/usr/bin/time`` on the
+shared 8-core machine, with a load average of 20 to 30 from other builds,
+and with an empty ccache. Wall-clock time meant little under that load,
+so the table gives user plus system CPU seconds, which are noisy by about
+a third between repeated builds. Rows marked as measured again are from
+the current tree. The others were measured on an earlier tree whose
+recipe for that target was the same, and the unit figures include a
+share of the Verilator runtime that ccache now compiles once.
 
 .. list-table:: CPU seconds per CI target (user plus system)
    :header-rows: 1
-   :widths: 46 18 18 18
+   :widths: 50 25 25
 
    * - Target
-     - Before
-     - After
-     - Flags after
+     - CPU seconds
+     - Note
    * - ``lint-format``
      - 6
-     - 6
-     -
+     - 
    * - ``lint-SMALL-rga_top``
      - 371
-     - 371
-     -
+     - 
    * - ``lint-LARGE-rga_top``
      - 634
-     - 634
-     -
+     - 
    * - ``lint-*-rga_integ_rsdec`` (both builds)
      - 36
-     - 36
-     -
-   * - ``elab-top-rga_top``
-     - 836
-     - 836
-     -
+     - 
+   * - ``lint-*-rga_enc_code``, ``lint-*-rga_integ_fix``
+     - not measured
+     - 
+   * - ``elab-top-rga_top`` (Small build)
+     - 400
+     - measured again
    * - ``elab-top-rga_integ_rsdec``
      - 21
-     - 21
-     -
-   * - ``build-top``
-     - 1,535
-     - 1,535
-     - ``-O1``
-   * - ``top-run-top_write_read``
-     - 53
-     - 53
-     - ``-O1``
-   * - ``top-run-top_partial_write``
-     - 78
-     - 78
-     - ``-O1``
-   * - ``top-run-top_read_after_partial_write``
-     - 15
-     - 15
-     - ``-O1``
-   * - ``top-run-top_evict_pressure``
-     - 52
-     - 52
-     - ``-O1``
-   * - ``top-run-top_map_thrash``
-     - 62
-     - 62
-     - ``-O1``
-   * - ``top-run-top_reset_alone``, ``_mid_traffic``, ``_first_cycle``
-     - 23
-     - 23
-     - ``-O1``
-   * - ``top-run-top_idle_latency``
-     - 42
-     - 42
-     - ``-O1``
-   * - ``top-run-top_backpressure``, ``top_axi_errors`` (``test-top-meta``)
-     - 6
-     - 6
-     - ``-O1``
+     - 
+   * - ``elab-top-rga_enc_code``, ``elab-top-rga_integ_fix``
+     - not measured
+     - 
+   * - ``build-top``, Small build, ``-O1``
+     - 1,948 (367 in Verilator)
+     - measured again
+   * - ``top-run-*``, Small build, CI set
+     - SMALLRUNS
+     - measured again
+   * - ``build-top`` and ``top-run-*``, Large build
+     - not measured
+     - 
    * - ``test-alloc``
-     - 32
      - 26
-     - ``-O0``
+     - 
    * - ``test-chan``
-     - 50
      - 45
-     - ``-O0``
+     - 
    * - ``test-dispatch``
-     - 30
      - 9
-     - ``-O0``
+     - 
    * - ``test-common``
-     - 6
      - 5
-     - ``-O0``
+     - 
    * - ``test-csr`` (Large and Small)
-     - 36
      - 43
-     - ``-O0``
+     - 
    * - ``test-ddr5``
-     - 71
      - 35
-     - ``-O0``
+     - 
    * - ``test-hazard``
-     - 31
      - 35
-     - ``-O0``
+     - 
    * - ``test-host``
-     - 109
      - 68
-     - ``-O0``
+     - 
    * - ``test-integ``
-     - 187
      - 109
-     - ``-O0``
+     - 
    * - ``test-map``
-     - 63
      - 27
-     - ``-O0``
+     - 
    * - ``test-compress``
      - 168
-     - not measured
-     - ``-O0``
+     - 
    * - ``test-enc``
      - 206
-     - 206
-     - ``-O1``
+     - 
    * - ``test-front``
      - 154
-     - 154
-     - ``-O1``
+     - 
    * - ``test-lzc`` and ``test-lzc-ratio``
      - 77
-     - 77
-     - ``-O1``
+     - 
    * - ``test-lzd``
      - 314
-     - 314
-     - ``-O1``
+     - 
    * - ``test-pbuf``
      - 42
-     - 42
-     - ``-O1``
-   * - ``test-memory``
-     - 821
-     - 821
-     - ``-O1``
+     - 
+   * - ``test-memory``, ``-O0``
+     - 487
+     - measured again
+   * - ``test-infl``, ``test-enc-code``
+     - not measured
+     - 
    * - ``test-ref``
      - 4
-     - 4
-     -
+     - 
    * - Mutant M04 (``test-alloc``)
-     - 33
      - 9
-     - ``-O0``
+     - 
    * - Mutant M01 (``test-chan``)
-     -
      - 22
-     - ``-O0``
+     - 
    * - Mutant M11 (``test-host``)
-     -
      - 61
-     - ``-O0``
+     - 
    * - Mutant M29 (``test-hazard``)
-     -
      - 18
-     - ``-O0``
+     - 
    * - Mutant M23 (``test-map``)
-     -
      - 90
-     - ``-O0``
+     - 
    * - Mutants M15 and M31 (``test-lzd``)
-     -
      - 315 and 276
-     - ``-O1``
+     - 
 
+The Small build's top-level testbench is 2.39 million lines of C++, of
+which the testbench is about 60,000. Verilator converts the design in
+367 CPU seconds and gcc needs about 1,580 more at ``-O1``. The build took
+36 minutes of wall-clock time with its two jobs and 2.0 GB of memory.
+At ``-O1`` the CI set's runs are short (``top_reset_alone`` 13 seconds
+and ``top_backpressure`` 193 seconds of wall-clock time), where at
+``-O0`` the Small build's ``top_write_read`` had taken 908 seconds and
+the Large build's ``top_reset_alone`` 504. The Small build was not built
+at ``-O0`` again with the current testbench, so the two settings were
+not compared on one tree.
 
-Targets whose recipe did not change were measured once, and the same
-figure stands in both columns. They still gain from the shared Verilator
-runtime, which was not measured separately. The mutant figures are whole
-``dv/mutants/run.py`` runs of one row, copy, build and test, with the
-unmutated unit already in the cache as it is after ``make test``. Before
-the change a mutant cost about as much as its unit's own build and run,
-because nothing hit in ccache.
-
-A two-core run of ``.ci/run`` was not measured. Adding up every target
-gives about 9,500 CPU seconds before and 8,800 after, with every mutant
-without a figure of its own taken at the figure of its test. The steps
-run two jobs at a time and keep both cores busy, so on two cores this is
-at least 79 minutes before and 73 minutes after. The same
-``top_write_read`` took 37 CPU seconds under a lighter load (Results
-above) against 53 here, so a free two-core machine should need about 30%
-less, near 52 minutes after the change. That is a reasoned estimate, not
-a measurement, and the ten-minute aim is far off. An lzd mutant gains
-little from ccache (315 CPU seconds against 343 for ``test-lzd`` itself),
-so the three lzd mutants cost about what they did.
-
-About 70% of what is left is in the full design and the largest units:
-the two top-level lints, the Yosys elaboration (836 CPU seconds and 5 GB
-of memory), the top-level build (1,535, of which about 500 in Verilator
-itself), the memory-cluster build (811) and the lzd, enc and integ
-mutants. None of these got cheaper
-here. The smaller ``rga_lzd`` now being written cuts the first three and
-the lzd mutants.
+TWOCORE

@@ -350,20 +350,23 @@ module rga_top_tb
     end
   endfunction
 
-  // Stripe reads seen at the ports, map table and slab areas apart
-  longint unsigned map_stripe_reads [N_SUB];
+  // Stripe reads seen at the ports, map table and slab areas apart. The
+  // map table ends at the SLAB_BASE of the configured capacity, which
+  // start-up sets when a test runs at less than the whole capacity.
+  longint unsigned slab_base = SLAB_BASE;
+  longint unsigned map_stripe_reads[N_SUB];
   longint unsigned slab_stripe_reads[N_SUB];
 
   for (genvar s = 0; s < N_SUB; s++) begin : g_snoop
     always @(posedge clk) begin
       if (rst_n && stripe_cmd_valid[s] && stripe_cmd_ready[s]) begin
-        if (stripe_cmd[s].op == STRIPE_WRITE && stripe_cmd[s].addr < SLAB_BASE) begin
+        if (stripe_cmd[s].op == STRIPE_WRITE && stripe_cmd[s].addr < slab_base) begin
           snoop_map_write(s, stripe_cmd[s].addr, stripe_cmd_wdata[s]);
         end
-        if (stripe_cmd[s].op == STRIPE_READ && stripe_cmd[s].addr < SLAB_BASE) begin
+        if (stripe_cmd[s].op == STRIPE_READ && stripe_cmd[s].addr < slab_base) begin
           map_stripe_reads[s] <= map_stripe_reads[s] + 1;
         end
-        if (stripe_cmd[s].op == STRIPE_READ && stripe_cmd[s].addr >= SLAB_BASE) begin
+        if (stripe_cmd[s].op == STRIPE_READ && stripe_cmd[s].addr >= slab_base) begin
           slab_stripe_reads[s] <= slab_stripe_reads[s] + 1;
         end
       end

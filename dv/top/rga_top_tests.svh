@@ -244,8 +244,9 @@ endtask
 task automatic step_startup(longint unsigned pages, longint unsigned slab_stripes);
   step_wait_status(STATUS_READY, 1'b1, READY_CYCLES, "start-up");
   if (pages != HOST_PAGES) reg_write(REG_HOST_PAGES, 32'(pages));
+  slab_base = (pages + 4 * N_SUB - 1) / (4 * N_SUB);
   for (int s = 0; s < N_SUB; s++)
-    reg_write(REG_SLAB_LIMIT + 12'(4 * s), 32'(SLAB_BASE + slab_stripes));
+    reg_write(REG_SLAB_LIMIT + 12'(4 * s), 32'(slab_base + slab_stripes));
   step_command(CMD_INIT);
   step_wait_status(STATUS_INIT_DONE, 1'b1, 100000, "init");
   host_pages = pages;
@@ -529,7 +530,7 @@ task automatic top_capacity_exhausted();
   if (!raw_events[INT_CAPACITY_LOW]) fail("no capacity event with the slab areas full");
   if (!irq) fail("irq low with an enabled capacity event");
   for (int s = 0; s < N_SUB; s++) begin
-    reg_write(REG_SLAB_LIMIT + 12'(4 * s), 32'(SLAB_BASE + SLAB_STRIPES));
+    reg_write(REG_SLAB_LIMIT + 12'(4 * s), 32'(slab_base + SLAB_STRIPES));
   end
   reg_write(REG_INT_STATUS, 32'h1f);
   u_axi.wait_all();
@@ -946,14 +947,14 @@ task automatic top_csr();
   reg_read(REG_FRAMES, value);
   if (value != CFG.frames) fail($sformatf("FRAMES reads %0d", value));
   reg_read(REG_SLAB_BASE, value);
-  if (value != SLAB_BASE) fail($sformatf("SLAB_BASE reads %0d, expected %0d", value, SLAB_BASE));
+  if (value != slab_base) fail($sformatf("SLAB_BASE reads %0d, expected %0d", value, slab_base));
   reg_read(REG_STAT_BASE, value);
   if (value != host_pages) fail($sformatf("STAT_PAGES[0] reads %0d after init", value));
   for (int s = 0; s < N_SUB; s++) begin
     reg_read(REG_FREE_STRIPES + 12'(4 * s), value);
     if (value != SLAB_STRIPES) fail($sformatf("FREE_STRIPES[%0d] reads %0d after init", s, value));
   end
-  u_apb.write(REG_SLAB_LIMIT, 32'(SLAB_BASE + 1), slverr);
+  u_apb.write(REG_SLAB_LIMIT, 32'(slab_base + 1), slverr);
   if (!slverr) fail("lowering SLAB_LIMIT after init not refused");
   u_apb.read(12'hFFC, value, slverr);
   if (!slverr || value != 0) fail("unmapped read not refused with zero data");
@@ -1568,7 +1569,7 @@ task automatic top_flush_slab_full();
   reg_read(REG_INT_RAW, raw_events);
   if (!raw_events[INT_CAPACITY_LOW]) fail("no capacity event with the slab areas full");
   for (int s = 0; s < N_SUB; s++) begin
-    reg_write(REG_SLAB_LIMIT + 12'(4 * s), 32'(SLAB_BASE + SLAB_STRIPES));
+    reg_write(REG_SLAB_LIMIT + 12'(4 * s), 32'(slab_base + SLAB_STRIPES));
   end
   finish_command(CMD_FLUSH, COMMAND_CYCLES, "flush after the limits were raised");
   u_axi.wait_all();

@@ -1,7 +1,9 @@
 # Top-level tests with every unit's bound checkers, on the reduced build unless
 # TOP_BUILD names a shipped one (LARGE or SMALL, with +PAGES in TOP_ARGS to keep
-# init short). make test runs the CI set on both shipped builds.
-UNIT_TESTS += test-top-large test-top-small
+# init short). make test runs the CI set on the Small build. The Large
+# build's set (test-top-large) stays outside it, because its build alone
+# would take the CI run past its time on two cores.
+UNIT_TESTS += test-top-small
 LINT_TOPS += rga_top:rtl/top/top_lint.f
 ELAB_TOPS += rga_top:rtl/top/top.f
 

@@ -52,8 +52,8 @@ The specification is in `doc/`, starting at `doc/index.rst`. Ports, registers an
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each lint top for the Large and Small builds, and the Verible format check |
 | `make elab` | Yosys elaboration of `rga_top` (Small build, or the Large one with `ELAB_BUILD=LARGE`) and of the units it does not contain, failing on latches, loops, undriven or multiply driven nets; `make elab-units` elaborates every registered top |
-| `make test` | Every registered unit and cluster test, and the top-level CI set on the Small and Large builds at 4096 pages (`make test-top-small`, `make test-top-large`), self-checking, from random initial state with assertions on |
-| `make test-top` | The top-level CI set on the reduced build (outside CI) |
+| `make test` | Every registered unit and cluster test, and the top-level CI set on the Small build at 4096 pages (`make test-top-small`), self-checking, from random initial state with assertions on |
+| `make test-top-large`, `make test-top` | The same CI set on the Large build and on the reduced build (outside CI) |
 | `make test-top-all` | Every top-level test, including those that need parts not yet built (outside CI) |
 | `make model` | The page-lifecycle models in rumur (outside CI) |
 | `make formal` | Bounded SymbiYosys proofs on the landed units and the same properties in Verilator (outside CI) |
