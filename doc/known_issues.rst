@@ -147,31 +147,32 @@ Missed targets and failing tests
        ``top_deflate_idle_latency``, ``top_deflate_loaded``).
      - Fault recovery, scrub and the Deflate encoder are not built. These
        tests stay outside the CI set until they are.
-   * - ``test-top-small`` fails in ``top_idle_latency`` on the Small build
-       at 4096 pages. With the default drain by pressure no candidate page
-       is stored as LZ4-1K or LZ4-4K, because at that capacity the drain
-       cannot push dirty map lines out of the cache. With ``+DRAIN=flush``
-       the pages are found, but every timed read of the LZ4-1K page reads
-       a map-table stripe and no data stripe. ``top_write_read`` fails
-       too: with the default drain the testbench counted 54 reads of
-       stripes in ECC regions while ``ERR_ECC_FETCH`` stayed 0, against
-       none in an error-free run. With ``+DRAIN=flush`` it passes.
-       ``top_reset_alone`` and ``top_backpressure`` pass on the Small
-       build, and ``top_reset_alone`` on the Large build.
-     - Neither failure is traced yet. The rest of the Large build's set
-       (``make test-top-large``) has not been run.
+   * - ``test-top-small`` failed in ``top_idle_latency`` on the Small build
+       at 4096 pages: every timed read counted a map-table stripe read and
+       no slab stripe read. The testbench took the end of the map table
+       from the whole capacity instead of the configured one, so at
+       +PAGES it counted slab reads as map-table reads and snooped slab
+       writes as map-table writes. That also declared ECC regions at
+       random to the DDR5 models, which explains the 54 ECC-region reads
+       that ``top_write_read`` counted earlier. The bench now uses the
+       configured ``SLAB_BASE``.
+     - The fix has not been run on the Small build yet. Before it, on
+       seed 1 at ``-O1``, ``top_evict_pressure`` failed from the same cause,
+       with 16 ECC-region reads and ``ERR_ECC_FETCH`` at 0, and the other
+       nine tests of the set passed (``make test-top-small``).
+   * - The Large build's CI set (``make test-top-large``) is outside
+       ``make test`` and has not been run with the current testbench.
+     - With it the CI run would come near its 120-minute limit on two
+       cores (CI time entry below). Running it in CI waits on a decision
+       about what else leaves CI.
    * - A full CI run (``.ci/run``) is over its time on a two-core machine.
-       The CPU time of its steps adds up to about 73 minutes on two cores,
-       before the shipped-build top-level runs, against 60 (and an aim of
-       ten).
-     - Most of it is Verilator: the conversion of the four-sequence
-       decoder's marker and picker loops in every top that contains it,
-       the top-level testbench builds and the memory-cluster build. The
-       figure comes from CPU seconds on a loaded machine, not from a
-       ``taskset`` run on two cores. The top-level testbench now builds at
-       ``-O0`` (about 825 CPU seconds instead of over 50 minutes), and the
-       Small build's set joined ``make test``, so the figure must be
-       measured again.
+       The CPU seconds of its steps add up to about 8,800, at least 74
+       minutes on two fully used cores, against 60 (and an aim of ten).
+     - The sum comes from ``/usr/bin/time`` on a machine loaded by other
+       builds, not from a ``taskset`` run on two cores (Verification
+       chapter, Continuous integration). The Small build's top-level set
+       costs a third of it and the mutants another third. Dropping
+       anything from CI is not decided.
 
 Weaknesses
 ----------

@@ -818,8 +818,8 @@ share of the Verilator runtime that ccache now compiles once.
    * - ``build-top``, Small build, ``-O1``
      - 1,948 (367 in Verilator)
      - measured again
-   * - ``top-run-*``, Small build, CI set
-     - SMALLRUNS
+   * - ``top-run-*``, Small build, CI set (11 runs and their checks)
+     - 868
      - measured again
    * - ``build-top`` and ``top-run-*``, Large build
      - not measured
@@ -911,4 +911,23 @@ the Large build's ``top_reset_alone`` 504. The Small build was not built
 at ``-O0`` again with the current testbench, so the two settings were
 not compared on one tree.
 
-TWOCORE
+A two-core run of ``.ci/run`` under ``taskset`` was not made, because
+the machine was shared with other builds all along. Adding up the table
+instead, with each mutant that has no figure of its own taken at the
+figure of its test, gives about 1,050 CPU seconds for lint, 420 for
+elab, 1,850 for the unit tests, 2,820 for the Small build's top-level
+set and 2,700 for the mutants, about 8,800 in all. The steps run two
+jobs at a time, so on two fully used cores that is at least 74 minutes,
+before the targets without a figure (``test-infl``, ``test-enc-code``,
+the lint and elab of ``rga_enc_code`` and ``rga_integ_fix``, and the
+``rga_infl`` mutants). Figures taken under a load of 20 to 30 run high
+by up to a third, so a free two-core machine may come near 60 minutes,
+but that is an estimate and not a measurement. The Large build's set
+would add its build, which took about one and a half times the Small
+one's at ``-O0``, and its runs, which would bring the total near the
+120-minute limit.
+
+The largest items left are the Small build's top-level set (a third of
+the total, 1,948 CPU seconds of it in the build), the mutants (the three
+lzd and three enc rows alone cost about 1,500) and the two lints of
+``rga_top`` (1,005).
