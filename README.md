@@ -28,7 +28,7 @@ The design, as specified in `doc/`:
 
 ## Status
 
-The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. Flush and invalidate act as the Interface chapter specifies. The top-level suite runs it against a page model and a Python decode of every stored page, on the reduced build (`make test-top`) and on the Small build at a small configured capacity (`make test-top-small`, where reset and backpressure pass and the write/read and idle-latency tests still fail). The Deflate decoder pool decodes dynamic-Huffman chunks, but the encoder does not write Deflate yet, so no page is stored as Deflate. Fault recovery stops after the ECC fetch (a failing CRC segment gives SLVERR), although the correction engine and the LZ4 decoder's restart are built and tested as units.
+The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. Flush and invalidate act as the Interface chapter specifies. The top-level suite runs it against a page model and a Python decode of every stored page. CI runs its CI set on the Small build at a small configured capacity (`make test-top-small`), where the reset, backpressure, AXI-error and write/read tests pass, and the reduced and Large builds run the same set outside CI. The Deflate decoder pool decodes dynamic-Huffman chunks, but the encoder does not write Deflate yet, so no page is stored as Deflate. Fault recovery stops after the ECC fetch (a failing CRC segment gives SLVERR), although the correction engine and the LZ4 decoder's restart are built and tested as units.
 
 | Part | What is built |
 |---|---|
@@ -62,6 +62,8 @@ The specification is in `doc/`, starting at `doc/index.rst`. Ports, registers an
 | `.ci/run` | The CI entry, which installs what it needs and then runs `make lint`, `make elab`, `make test` and `make mutants` |
 
 The Python checks use lz4, reedsolo and crc32c, which `.ci/run` installs with pip, and zlib from the standard library.
+
+A CI run is estimated at 74 minutes or more on two cores, against a target of 60. That figure adds up the CPU seconds of each step, measured with `/usr/bin/time` at `JOBS=2` on a shared machine, and was not measured as one `.ci/run` on two cores (Verification environment chapter, Continuous integration).
 
 ## Measured results
 
