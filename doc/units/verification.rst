@@ -453,11 +453,14 @@ write.
    * - ``top_reset_mid_traffic``
      - The same, with link traffic in flight
 
-``make test-top`` builds the bench with ``rtl/top/top.f`` and
+``make test-top`` builds the bench with ``rtl/top/top_lint.f`` and
 ``+define+RGA_BUILD_REDUCED``, runs the CI set two tests at a time on
 seed 1 and then runs the checker on each dump, with ``--error-free``
 except for the fault and scrub tests. ``make test-top-all`` does the same
 for every test. Logs and one result line per test stay in ``build/top``.
+``make test-top-small`` and ``make test-top-large`` run the CI set on the
+shipped builds at 4096 pages (``TOP_SHIPPED_ARGS``), in ``build/top_small``
+and ``build/top_large``.
 ``TOP_RTL_LIST``, ``TOP_SEED`` and ``TOP_JOBS`` override the file list,
 the seed and the parallelism. Fault tests mark the pages they may
 poison, together with the rest of their map-table group, so the checker
@@ -496,23 +499,31 @@ page has no frame) and no map-table stripe (so the entry was cached).
 Results
 -------
 
-The CI set passes on the reduced build with the testbench built at
+On the Small build at 4096 pages (``make test-top-small``, seed 1,
+testbench at ``-O1`` with flush drains and every checker bound, the
+formal set's order and ECC-fetch checkers included) nine tests of the CI
+set pass:
+the three reset tests, ``top_backpressure``, ``top_axi_errors``,
+``top_write_read``, ``top_read_after_partial_write``, ``top_map_thrash``
+and ``top_partial_write``. ``top_idle_latency`` and
+``top_evict_pressure`` failed because the bench took the end of the map
+table from the whole capacity. Every timed read then counted as a
+map-table read, and slab writes were snooped as map-table writes, which
+declared ECC regions at random to the DDR5 models (16 ECC-region reads
+in ``top_evict_pressure`` with ``ERR_ECC_FETCH`` at 0). The bench now
+uses the configured ``SLAB_BASE``, and this has not been run on the
+Small build yet. The latencies that ``top_idle_latency`` measured in
+that run were at most L + 65 (LZ4-1K) and L + 161 (LZ4-4K) at L = 40 and
+120, but its map-cache check did not hold there, so they are not quoted
+as results. The Large build's set has not been run with the current
+testbench. Earlier, at ``-O0``, ``top_reset_alone`` passed on the Large
+build.
+
+The CI set passed on the reduced build with the earlier testbench at
 ``-O0``, including ``top_backpressure`` and ``top_axi_errors`` with every
-checker bound. The idle figures of that run are L + 65 (LZ4-1K) and
-L + 161 (LZ4-4K) at worst, at L = 40 and 120. On the Small build at 4096
-pages (``make test-top-small``, seed 1) ``top_reset_alone`` and
-``top_backpressure`` pass, and ``top_idle_latency`` and
-``top_write_read`` fail. ``top_write_read`` counted 54 reads of stripes
-in ECC regions with ``ERR_ECC_FETCH`` at 0, and passes with
-``+DRAIN=flush``. ``top_reset_alone`` passes on the Large build (504
-seconds at ``-O0``). For ``top_idle_latency``, with the
-default drain by pressure no candidate page is stored as LZ4-1K or
-LZ4-4K, because at 4096 pages the drain reads 1024 map lines, which fit
-in the Small and Large map caches without evicting a dirty line. With
-``+DRAIN=flush`` the pages are found, but every timed read of the LZ4-1K
-page reads a map-table stripe and no data stripe. The corrected
-loaded-latency test, the command tests and the Deflate latency tests
-have not been run yet, and neither has the Large build's set.
+checker bound, with idle figures of L + 65 (LZ4-1K) and L + 161 (LZ4-4K)
+at worst. The corrected loaded-latency test, the command tests and the
+Deflate latency tests have not been run yet.
 
 No shipped-build latency figure is recorded yet. The figures below are
 from the reduced build and the earlier testbench.
