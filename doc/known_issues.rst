@@ -154,7 +154,9 @@ Missed targets and failing tests
        +PAGES it counted slab reads as map-table reads and snooped slab
        writes as map-table writes. That also declared ECC regions at
        random to the DDR5 models, which explains the 54 ECC-region reads
-       that ``top_write_read`` counted earlier. The bench now uses the
+       that ``top_write_read`` counted earlier. The stripe traces of that
+       run put every slab access between the configured ``SLAB_BASE``
+       (256) and the whole capacity's (4,194,304). The bench now uses the
        configured ``SLAB_BASE``.
      - The fix has not been run on the Small build yet. Before it, on
        seed 1 at ``-O1``, ``top_evict_pressure`` failed from the same cause,
