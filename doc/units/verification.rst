@@ -11,10 +11,11 @@ format, Mode selection and LZ4 decoder cycle model chapters, never from
 the RTL.
 
 The top-level testbench runs against ``rga_top`` with the LZ4 path,
-which has no Deflate encoder, fault recovery or scrub yet. ``make
-test-top`` runs the CI set of eleven tests on the reduced build,
-``make test-top-small`` and ``make test-top-large`` run four of them on
-the shipped builds, and ``make test-top-all`` runs every written test.
+which has no Deflate encoder, fault recovery or scrub yet. The CI set
+has eleven tests. ``make test-top-small`` runs it on the Small build in
+CI, ``make test-top-large`` and ``make test-top`` run it on the Large
+and reduced builds outside CI, and ``make test-top-all`` runs every
+written test on the reduced build.
 The DDR5 model and the Python checker have self-tests of their own, which
 also run in ``make test``.
 
