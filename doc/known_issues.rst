@@ -168,7 +168,7 @@ Missed targets and failing tests
        cores (CI time entry below). Running it in CI waits on a decision
        about what else leaves CI.
    * - A full CI run (``.ci/run``) is over its time on a two-core machine.
-       The CPU seconds of its steps add up to about 8,800, at least 74
+       The CPU seconds of its steps add up to about 8,900, at least 74
        minutes on two fully used cores, against 60 (and an aim of ten).
      - The sum comes from ``/usr/bin/time`` on a machine loaded by other
        builds, not from a ``taskset`` run on two cores (Verification

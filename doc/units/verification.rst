@@ -815,18 +815,18 @@ share of the Verilator runtime that ccache now compiles once.
    * - ``lint-*-rga_integ_rsdec`` (both builds)
      - 36
      - 
-   * - ``lint-*-rga_enc_code``, ``lint-*-rga_integ_fix``
-     - not measured
-     - 
+   * - ``lint-*-rga_enc_code``, ``lint-*-rga_integ_fix`` (both builds)
+     - 1 and 37
+     - measured again
    * - ``elab-top-rga_top`` (Small build)
      - 400
      - measured again
-   * - ``elab-top-rga_integ_rsdec``
-     - 21
-     - 
-   * - ``elab-top-rga_enc_code``, ``elab-top-rga_integ_fix``
-     - not measured
-     - 
+   * - ``elab-top-rga_integ_rsdec`` (Small build)
+     - 19
+     - measured again
+   * - ``elab-top-rga_enc_code``, ``elab-top-rga_integ_fix`` (Small build)
+     - 1 and 23
+     - measured again
    * - ``build-top``, Small build, ``-O1``
      - 1,948 (367 in Verilator)
      - measured again
@@ -926,13 +926,12 @@ not compared on one tree.
 A two-core run of ``.ci/run`` under ``taskset`` was not made, because
 the machine was shared with other builds all along. Adding up the table
 instead, with each mutant that has no figure of its own taken at the
-figure of its test, gives about 1,050 CPU seconds for lint, 420 for
+figure of its test, gives about 1,090 CPU seconds for lint, 440 for
 elab, 1,850 for the unit tests, 2,820 for the Small build's top-level
-set and 2,700 for the mutants, about 8,800 in all. The steps run two
+set and 2,700 for the mutants, about 8,900 in all. The steps run two
 jobs at a time, so on two fully used cores that is at least 74 minutes,
-before the targets without a figure (``test-infl``, ``test-enc-code``,
-the lint and elab of ``rga_enc_code`` and ``rga_integ_fix``, and the
-``rga_infl`` mutants). Figures taken under a load of 20 to 30 run high
+before the targets without a figure (``test-infl``, ``test-enc-code``
+and the ``rga_infl`` mutants). Figures taken under a load of 20 to 30 run high
 by up to a third, so a free two-core machine may come near 60 minutes,
 but that is an estimate and not a measurement. The Large build's set
 would add its build, which took about one and a half times the Small
