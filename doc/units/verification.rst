@@ -805,16 +805,16 @@ share of the Verilator runtime that ccache now compiles once.
      - Note
    * - ``lint-format``
      - 6
-     - 
+     -
    * - ``lint-SMALL-rga_top``
      - 371
-     - 
+     -
    * - ``lint-LARGE-rga_top``
      - 634
-     - 
+     -
    * - ``lint-*-rga_integ_rsdec`` (both builds)
      - 36
-     - 
+     -
    * - ``lint-*-rga_enc_code``, ``lint-*-rga_integ_fix`` (both builds)
      - 1 and 37
      - measured again
@@ -835,82 +835,82 @@ share of the Verilator runtime that ccache now compiles once.
      - measured again
    * - ``build-top`` and ``top-run-*``, Large build
      - not measured
-     - 
+     -
    * - ``test-alloc``
      - 26
-     - 
+     -
    * - ``test-chan``
      - 45
-     - 
+     -
    * - ``test-dispatch``
      - 9
-     - 
+     -
    * - ``test-common``
      - 5
-     - 
+     -
    * - ``test-csr`` (Large and Small)
      - 43
-     - 
+     -
    * - ``test-ddr5``
      - 35
-     - 
+     -
    * - ``test-hazard``
      - 35
-     - 
+     -
    * - ``test-host``
      - 68
-     - 
+     -
    * - ``test-integ``
      - 109
-     - 
+     -
    * - ``test-map``
      - 27
-     - 
+     -
    * - ``test-compress``
      - 168
-     - 
+     -
    * - ``test-enc``
      - 206
-     - 
+     -
    * - ``test-front``
      - 154
-     - 
+     -
    * - ``test-lzc`` and ``test-lzc-ratio``
      - 77
-     - 
+     -
    * - ``test-lzd``
      - 314
-     - 
+     -
    * - ``test-pbuf``
      - 42
-     - 
+     -
    * - ``test-memory``, ``-O0``
      - 487
      - measured again
    * - ``test-infl``, ``test-enc-code``
      - not measured
-     - 
+     -
    * - ``test-ref``
      - 4
-     - 
+     -
    * - Mutant M04 (``test-alloc``)
      - 9
-     - 
+     -
    * - Mutant M01 (``test-chan``)
      - 22
-     - 
+     -
    * - Mutant M11 (``test-host``)
      - 61
-     - 
+     -
    * - Mutant M29 (``test-hazard``)
      - 18
-     - 
+     -
    * - Mutant M23 (``test-map``)
      - 90
-     - 
+     -
    * - Mutants M15 and M31 (``test-lzd``)
      - 315 and 276
-     - 
+     -
 
 The Small build's top-level testbench is 2.39 million lines of C++, of
 which the testbench is about 60,000. Verilator converts the design in
