@@ -26,9 +26,8 @@ VERILATOR_BASE_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-sty
   --x-assign unique --x-initial unique -O2 -j $(JOBS)
 VERILATOR_SIM_FLAGS := $(VERILATOR_BASE_FLAGS) -CFLAGS -O1
 # Unit testbenches that run for a few seconds build their C++ unoptimized,
-# which saves more compile time than their runs lose, and so does the top
-# level (see dv/top/unit.mk). The units with longer runs (lzd, lzc, enc,
-# front, memory, pbuf) keep -O1.
+# which saves more compile time than their runs lose. The units with longer
+# runs (lzd, lzc, enc, front, pbuf) and the top level keep -O1.
 VERILATOR_UNIT_FLAGS := $(VERILATOR_BASE_FLAGS) -CFLAGS -O0
 
 # Each unit registers its test target, lint tops and elaboration tops here
@@ -40,8 +39,8 @@ include formal/formal.mk
 include syn/synth.mk
 
 # The top-level suites take longest, so they start first
-UNIT_TESTS := $(filter test-top test-top-small,$(UNIT_TESTS)) \
-  $(filter-out test-top test-top-small,$(UNIT_TESTS))
+UNIT_TESTS := $(filter test-top-large test-top-small,$(UNIT_TESTS)) \
+  $(filter-out test-top-large test-top-small,$(UNIT_TESTS))
 
 SV_SOURCES := $(shell find rtl dv formal -name '*.sv' -not -path '*/$(BUILD_DIR)/*' | sort)
 
@@ -60,7 +59,7 @@ ELAB_NAMES := $(foreach entry,$(ELAB_TOPS),$(firstword $(subst :, ,$(entry))))
 # run every registered top
 IN_TOP := rga_alloc rga_chan rga_chan_dispatch rga_fifo rga_csr rga_enc rga_host_hazard \
   rga_host_axi rga_integ_wr rga_integ_rd rga_lzc rga_lzd rga_map rga_pbuf rga_top_front \
-  rga_top_compress rga_top_memory
+  rga_top_compress rga_top_memory rga_infl
 LINT_CI_NAMES := $(filter-out $(IN_TOP),$(LINT_NAMES))
 
 lint: lint-format $(foreach name,$(LINT_CI_NAMES),lint-LARGE-$(name) lint-SMALL-$(name))
@@ -87,16 +86,20 @@ lint-format:
 
 # Yosys elaboration: no latch, loop, undriven or multiply driven net.
 # read_slang runs single-threaded because its threaded elaboration has
-# crashed at random on the larger units.
+# crashed at random on the larger units. The Small build is the whole
+# design at about half the time and memory of the Large one, so elab uses
+# it unless ELAB_BUILD=LARGE.
+ELAB_BUILD ?= SMALL
+
 elab: $(addprefix elab-top-,$(filter-out $(IN_TOP),$(ELAB_NAMES)))
 
 elab-units: $(addprefix elab-top-,$(ELAB_NAMES))
 
 elab-top-%:
 	@mkdir -p $(BUILD_DIR)/elab
-	@echo "elab $*"
+	@echo "elab $* ($(ELAB_BUILD))"
 	@TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log \
-	  -p "read_slang --threads 1 -D SYNTHESIS -f $(call top_list,$*,$(ELAB_TOPS)) --top $*; hierarchy -check -top $*; script syn/elab_checks.ys"
+	  -p "read_slang --threads 1 -D SYNTHESIS -D RGA_BUILD_$(ELAB_BUILD) -f $(call top_list,$*,$(ELAB_TOPS)) --top $*; hierarchy -check -top $*; script syn/elab_checks.ys"
 
 # Runs every registered test; a test listed in dv/known_failing.txt may fail
 test:

@@ -11,10 +11,11 @@ format, Mode selection and LZ4 decoder cycle model chapters, never from
 the RTL.
 
 The top-level testbench runs against ``rga_top`` with the LZ4 path,
-which has no Deflate encoder, fault recovery or scrub yet. ``make
-test-top`` runs the CI set of eleven tests on the reduced build,
-``make test-top-small`` and ``make test-top-large`` run four of them on
-the shipped builds, and ``make test-top-all`` runs every written test.
+which has no Deflate encoder, fault recovery or scrub yet. The CI set
+has eleven tests. ``make test-top-small`` runs it on the Small build in
+CI, ``make test-top-large`` and ``make test-top`` run it on the Large
+and reduced builds outside CI, and ``make test-top-all`` runs every
+written test on the reduced build.
 The DDR5 model and the Python checker have self-tests of their own, which
 also run in ``make test``.
 
@@ -274,6 +275,20 @@ and connects every port by name. It contains:
 * bound assertions that every port is quiet during reset, that B and R
   hold until taken, that EXOKAY never appears and that outputs are never
   X
+* the checkers of the formal set, bound at the top level as well: same-page
+  order on ``rga_host_hazard`` and one ECC fetch per CRC failure on every
+  read-side ``rga_integ``
+
+Timed activity lives in a few processes: the AXI4 master, the APB4
+master, the DDR5 controls and a step process that runs drains, commands
+and status polls one at a time. A test issues requests with untimed
+calls and then waits for a handle or a counter. We split it this way
+because Verilator inlines a task with a timing control at every call
+site, and the tests used to compile into one coroutine of about 190,000
+lines of C++ that took longer to build than all the tests took to run.
+Request issue sits in a class (``rga_axi_requests``) for the same reason,
+because class methods are compiled once. Pure helper functions carry
+Verilator's ``no_inline_task`` comment.
 
 The clock starts two time units late, so ``rst_n`` falls before the first
 rising edge and no check depends on the state at time zero.
@@ -298,19 +313,19 @@ ECC region and that ``ERR_ECC_FETCH`` is zero (tests without faults), and
 writes ``<test>.dump`` and one ``.trace`` file per subchannel for the
 reference checker.
 
-Until flush works, the bench drains by pressure, and ``+DRAIN=flush``
-makes it drain with two flushes and an invalidate instead. A flush only
+The bench drains with two flushes and an invalidate. A flush only
 promises the map lines that were dirty when it started, and its own
-commits dirty more, which is why it runs twice. It writes zero pages
-into the last FRAMES + 2 pages of the capacity, which pushes every other
-page out of the page buffer, and then reads one line in each of 40 map
-lines per map-cache set at the top of the capacity, which pushes every
-dirty map line out to its stripe. The scratch pages stay dirty in their
-frames, but their stored entries are zero, so the DRAM image is complete.
-Tests keep their own pages below the last 2560 pages (reduced build)
-for this reason. The map snoop sees each entry only when its line is
-written back, so an ECC read of a slab whose entry never left the cache is
-missed by the model counter. The reference checker adds a second count
+commits dirty more, which is why it runs twice. ``+DRAIN=pressure``
+drains by pressure instead, as the bench did before flush was built. It
+writes zero pages into the last FRAMES + 2 pages of the capacity, which
+pushes every other page out of the page buffer, and then reads one line
+in each of 40 map lines per map-cache set at the top of the capacity,
+which pushes every dirty map line out to its stripe. The scratch pages
+stay dirty in their frames, but their stored entries are zero, so the
+DRAM image is complete. Tests keep their own pages below the last 2560
+pages (reduced build) so that both drains work. The map snoop sees each
+entry only when its line is written back, so an ECC read of a slab whose
+entry never left the cache is missed by the model counter. The reference checker adds a second count
 from the traces, of reads of a live slab's ECC stripes after their last
 write.
 
@@ -439,11 +454,14 @@ write.
    * - ``top_reset_mid_traffic``
      - The same, with link traffic in flight
 
-``make test-top`` builds the bench with ``rtl/top/top.f`` and
+``make test-top`` builds the bench with ``rtl/top/top_lint.f`` and
 ``+define+RGA_BUILD_REDUCED``, runs the CI set two tests at a time on
 seed 1 and then runs the checker on each dump, with ``--error-free``
 except for the fault and scrub tests. ``make test-top-all`` does the same
 for every test. Logs and one result line per test stay in ``build/top``.
+``make test-top-small`` and ``make test-top-large`` run the CI set on the
+shipped builds at 4096 pages (``TOP_SHIPPED_ARGS``), in ``build/top_small``
+and ``build/top_large``.
 ``TOP_RTL_LIST``, ``TOP_SEED`` and ``TOP_JOBS`` override the file list,
 the seed and the parallelism. Fault tests mark the pages they may
 poison, together with the rest of their map-table group, so the checker
@@ -482,23 +500,31 @@ page has no frame) and no map-table stripe (so the entry was cached).
 Results
 -------
 
-The CI set passes on the reduced build with the testbench built at
+On the Small build at 4096 pages (``make test-top-small``, seed 1,
+testbench at ``-O1`` with flush drains and every checker bound, the
+formal set's order and ECC-fetch checkers included) nine tests of the CI
+set pass:
+the three reset tests, ``top_backpressure``, ``top_axi_errors``,
+``top_write_read``, ``top_read_after_partial_write``, ``top_map_thrash``
+and ``top_partial_write``. ``top_idle_latency`` and
+``top_evict_pressure`` failed because the bench took the end of the map
+table from the whole capacity. Every timed read then counted as a
+map-table read, and slab writes were snooped as map-table writes, which
+declared ECC regions at random to the DDR5 models (16 ECC-region reads
+in ``top_evict_pressure`` with ``ERR_ECC_FETCH`` at 0). The bench now
+uses the configured ``SLAB_BASE``, and this has not been run on the
+Small build yet. The latencies that ``top_idle_latency`` measured in
+that run were at most L + 65 (LZ4-1K) and L + 161 (LZ4-4K) at L = 40 and
+120, but its map-cache check did not hold there, so they are not quoted
+as results. The Large build's set has not been run with the current
+testbench. Earlier, at ``-O0``, ``top_reset_alone`` passed on the Large
+build.
+
+The CI set passed on the reduced build with the earlier testbench at
 ``-O0``, including ``top_backpressure`` and ``top_axi_errors`` with every
-checker bound. The idle figures of that run are L + 65 (LZ4-1K) and
-L + 161 (LZ4-4K) at worst, at L = 40 and 120. On the Small build at 4096
-pages (``make test-top-small``, seed 1) ``top_reset_alone`` and
-``top_backpressure`` pass, and ``top_idle_latency`` and
-``top_write_read`` fail. ``top_write_read`` counted 54 reads of stripes
-in ECC regions with ``ERR_ECC_FETCH`` at 0, and passes with
-``+DRAIN=flush``. ``top_reset_alone`` passes on the Large build (504
-seconds at ``-O0``). For ``top_idle_latency``, with the
-default drain by pressure no candidate page is stored as LZ4-1K or
-LZ4-4K, because at 4096 pages the drain reads 1024 map lines, which fit
-in the Small and Large map caches without evicting a dirty line. With
-``+DRAIN=flush`` the pages are found, but every timed read of the LZ4-1K
-page reads a map-table stripe and no data stripe. The corrected
-loaded-latency test, the command tests and the Deflate latency tests
-have not been run yet, and neither has the Large build's set.
+checker bound, with idle figures of L + 65 (LZ4-1K) and L + 161 (LZ4-4K)
+at worst. The corrected loaded-latency test, the command tests and the
+Deflate latency tests have not been run yet.
 
 No shipped-build latency figure is recorded yet. The figures below are
 from the reduced build and the earlier testbench.
@@ -697,240 +723,222 @@ failure in any of them fails the run:
      - One make for both, so that the single-threaded slang and Yosys
        runs overlap with the Verilator lint. Lint covers ``rga_top`` on
        the Large and Small builds and the tops ``rga_top`` does not
-       contain, elab covers ``rga_top`` and the same extra tops.
+       contain. Elab covers ``rga_top`` on the Small build
+       (``ELAB_BUILD``) and the same extra tops.
    * - ``make test``
-     - Every registered unit and top-level test target through
+     - Every registered unit test target and the top-level CI set on the
+       Small build at 4096 pages (``test-top-small``), through
        ``dv/run_tests.py``, the top-level build first because it takes
        longest
    * - ``make mutants``
      - Every row of ``dv/mutants/mutants.tsv`` on its own copy of the tree,
        against its test
 
-Every unit testbench is compiled with ``-CFLAGS -O0``
-(``VERILATOR_UNIT_FLAGS``). A unit run takes a few seconds, so the
-slower simulation costs less than the optimizer would. The top-level
-testbench is built at ``-O0`` too (``TOP_VERILATOR_FLAGS``). Verilator
-places every test in one coroutine of about 190,000 lines of C++, which
-gcc took over 50 minutes to compile at ``-O1`` on an otherwise idle core
-and compiles in about ten minutes at ``-O0`` (825 CPU seconds for the
-reduced build, ``make build-top``). Its runs are three to five times
-slower, which costs far less. ``formal-sim`` keeps ``-O1``.
-``make test`` runs the top-level CI set on the reduced build
-(``test-top``) and on the Small build at 4096 pages (``test-top-small``).
-The Large build has the largest testbench build of all and runs the same
-set under ``make test-top-large``, outside CI. All Verilator builds go through ccache with the tree as its base
+The Small build is the whole design, so its elaboration finds the same
+kinds of fault as the Large one, at 400 CPU seconds and 4.3 GB against
+about 836 and 5 GB. ``make elab ELAB_BUILD=LARGE`` elaborates the Large
+build. The Large build's CI set (``make test-top-large``) and the
+reduced build's (``make test-top``) run outside CI. At ``-O0`` the Large
+build's testbench took about 24 minutes to build against 16 for the
+Small one, and the Small build's set alone takes about a third of the CI
+time on two cores (below).
+
+Unit testbenches whose runs take a few seconds are compiled with
+``-CFLAGS -O0`` (``VERILATOR_UNIT_FLAGS``), because the slower simulation
+costs less than the optimizer would. That now includes the memory-side
+cluster (``test-memory``, 487 CPU seconds at ``-O0`` against 821 at
+``-O1``). The units with longer runs keep ``-O1``. ``test-lzd`` at
+``-O0`` had used 596 CPU seconds, against 314 for the whole target at
+``-O1``, when its run was stopped.
+
+The top-level testbench builds at ``-O1`` (``TOP_VERILATOR_FLAGS``). Its
+tests used to compile into one coroutine of about 190,000 lines of C++,
+because Verilator inlines every timed task at every call site, and that
+file alone took longer to compile than the whole CI set took to run. The
+step process, the request class and the non-inlined pure functions
+(Top-level testbench above) bring the testbench to about a third of
+that. The figures below are for the testbench alone, built against an
+``rga_top`` with the same ports and every output tied off, so that they
+do not include the design.
+
+.. list-table:: Testbench C++ (reduced configuration, ``-CFLAGS -O0``)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Testbench
+     - Lines of C++
+     - CPU seconds
+     - Peak memory
+   * - Every timed helper inlined
+     - 209,594
+     - 271
+     - 2.0 GB
+   * - Step process and request class
+     - 63,442
+     - 69
+     - 0.64 GB
+
+All Verilator builds go through ccache with the tree as its base
 directory. The Verilator runtime (``verilated.cpp`` and its timing and
 thread files) is then compiled once per run and per optimization level
 instead of once per build, and a mutant copy rebuilds only the C++ files
-that its changed line touches. Before, ccache rewrote every path below
-``/`` relative to the build folder, so the include path differed between
-build folders and nothing hit.
+that its changed line touches.
 
 Where the time goes
 ^^^^^^^^^^^^^^^^^^^
 
-Each target was run alone with ``make JOBS=2 TEST_JOBS=2`` under
-``/usr/bin/time`` on the shared 8-core machine, with a load average of 20
-to 30 from other builds. Wall-clock time meant little under that load,
-so the table gives user plus system CPU seconds, which are still noisy
-by about a third between repeated builds. Before is the tree as it was,
-after is the tree with the build changes above, each with an empty
-ccache at the start.
-
-The top-level rows were measured at ``-O1``, before that build moved to
-``-O0``, and the two tests of the former ``test-top-meta`` now belong to
-``test-top``.
+Each target was run alone with ``JOBS=2`` under ``/usr/bin/time`` on the
+shared 8-core machine, with a load average of 20 to 30 from other builds,
+and with an empty ccache. Wall-clock time meant little under that load,
+so the table gives user plus system CPU seconds, which are noisy by about
+a third between repeated builds. Rows marked as measured again are from
+the current tree. The others were measured on an earlier tree whose
+recipe for that target was the same, and the unit figures include a
+share of the Verilator runtime that ccache now compiles once.
 
 .. list-table:: CPU seconds per CI target (user plus system)
    :header-rows: 1
-   :widths: 46 18 18 18
+   :widths: 50 25 25
 
    * - Target
-     - Before
-     - After
-     - Flags after
+     - CPU seconds
+     - Note
    * - ``lint-format``
-     - 6
      - 6
      -
    * - ``lint-SMALL-rga_top``
      - 371
-     - 371
      -
    * - ``lint-LARGE-rga_top``
-     - 634
      - 634
      -
    * - ``lint-*-rga_integ_rsdec`` (both builds)
      - 36
-     - 36
      -
-   * - ``elab-top-rga_top``
-     - 836
-     - 836
+   * - ``lint-*-rga_enc_code``, ``lint-*-rga_integ_fix`` (both builds)
+     - 1 and 37
+     - measured again
+   * - ``elab-top-rga_top`` (Small build)
+     - 400
+     - measured again
+   * - ``elab-top-rga_integ_rsdec`` (Small build)
+     - 19
+     - measured again
+   * - ``elab-top-rga_enc_code``, ``elab-top-rga_integ_fix`` (Small build)
+     - 1 and 23
+     - measured again
+   * - ``build-top``, Small build, ``-O1``
+     - 1,948 (367 in Verilator)
+     - measured again
+   * - ``top-run-*``, Small build, CI set (11 runs and their checks)
+     - 868
+     - measured again
+   * - ``build-top`` and ``top-run-*``, Large build
+     - not measured
      -
-   * - ``elab-top-rga_integ_rsdec``
-     - 21
-     - 21
-     -
-   * - ``build-top``
-     - 1,535
-     - 1,535
-     - ``-O1``
-   * - ``top-run-top_write_read``
-     - 53
-     - 53
-     - ``-O1``
-   * - ``top-run-top_partial_write``
-     - 78
-     - 78
-     - ``-O1``
-   * - ``top-run-top_read_after_partial_write``
-     - 15
-     - 15
-     - ``-O1``
-   * - ``top-run-top_evict_pressure``
-     - 52
-     - 52
-     - ``-O1``
-   * - ``top-run-top_map_thrash``
-     - 62
-     - 62
-     - ``-O1``
-   * - ``top-run-top_reset_alone``, ``_mid_traffic``, ``_first_cycle``
-     - 23
-     - 23
-     - ``-O1``
-   * - ``top-run-top_idle_latency``
-     - 42
-     - 42
-     - ``-O1``
-   * - ``top-run-top_backpressure``, ``top_axi_errors`` (``test-top-meta``)
-     - 6
-     - 6
-     - ``-O1``
    * - ``test-alloc``
-     - 32
      - 26
-     - ``-O0``
+     -
    * - ``test-chan``
-     - 50
      - 45
-     - ``-O0``
+     -
    * - ``test-dispatch``
-     - 30
      - 9
-     - ``-O0``
+     -
    * - ``test-common``
-     - 6
      - 5
-     - ``-O0``
+     -
    * - ``test-csr`` (Large and Small)
-     - 36
      - 43
-     - ``-O0``
+     -
    * - ``test-ddr5``
-     - 71
      - 35
-     - ``-O0``
+     -
    * - ``test-hazard``
-     - 31
      - 35
-     - ``-O0``
+     -
    * - ``test-host``
-     - 109
      - 68
-     - ``-O0``
+     -
    * - ``test-integ``
-     - 187
      - 109
-     - ``-O0``
+     -
    * - ``test-map``
-     - 63
      - 27
-     - ``-O0``
+     -
    * - ``test-compress``
      - 168
-     - not measured
-     - ``-O0``
+     -
    * - ``test-enc``
      - 206
-     - 206
-     - ``-O1``
+     -
    * - ``test-front``
      - 154
-     - 154
-     - ``-O1``
+     -
    * - ``test-lzc`` and ``test-lzc-ratio``
      - 77
-     - 77
-     - ``-O1``
+     -
    * - ``test-lzd``
      - 314
-     - 314
-     - ``-O1``
+     -
    * - ``test-pbuf``
      - 42
-     - 42
-     - ``-O1``
-   * - ``test-memory``
-     - 821
-     - 821
-     - ``-O1``
+     -
+   * - ``test-memory``, ``-O0``
+     - 487
+     - measured again
+   * - ``test-infl``, ``test-enc-code``
+     - not measured
+     -
    * - ``test-ref``
-     - 4
      - 4
      -
    * - Mutant M04 (``test-alloc``)
-     - 33
      - 9
-     - ``-O0``
+     -
    * - Mutant M01 (``test-chan``)
-     -
      - 22
-     - ``-O0``
+     -
    * - Mutant M11 (``test-host``)
-     -
      - 61
-     - ``-O0``
+     -
    * - Mutant M29 (``test-hazard``)
-     -
      - 18
-     - ``-O0``
+     -
    * - Mutant M23 (``test-map``)
-     -
      - 90
-     - ``-O0``
-   * - Mutants M15 and M31 (``test-lzd``)
      -
+   * - Mutants M15 and M31 (``test-lzd``)
      - 315 and 276
-     - ``-O1``
+     -
 
+The Small build's top-level testbench is 2.39 million lines of C++, of
+which the testbench is about 60,000. Verilator converts the design in
+367 CPU seconds and gcc needs about 1,580 more at ``-O1``. The build took
+36 minutes of wall-clock time with its two jobs and 2.0 GB of memory.
+At ``-O1`` the CI set's runs are short (``top_reset_alone`` 13 seconds
+and ``top_backpressure`` 193 seconds of wall-clock time), where at
+``-O0`` the Small build's ``top_write_read`` had taken 908 seconds and
+the Large build's ``top_reset_alone`` 504. The Small build was not built
+at ``-O0`` again with the current testbench, so the two settings were
+not compared on one tree.
 
-Targets whose recipe did not change were measured once, and the same
-figure stands in both columns. They still gain from the shared Verilator
-runtime, which was not measured separately. The mutant figures are whole
-``dv/mutants/run.py`` runs of one row, copy, build and test, with the
-unmutated unit already in the cache as it is after ``make test``. Before
-the change a mutant cost about as much as its unit's own build and run,
-because nothing hit in ccache.
+A two-core run of ``.ci/run`` under ``taskset`` was not made, because
+the machine was shared with other builds all along. Adding up the table
+instead, with each mutant that has no figure of its own taken at the
+figure of its test, gives about 1,090 CPU seconds for lint, 440 for
+elab, 1,850 for the unit tests, 2,820 for the Small build's top-level
+set and 2,700 for the mutants, about 8,900 in all. The steps run two
+jobs at a time, so on two fully used cores that is at least 74 minutes,
+before the targets without a figure (``test-infl``, ``test-enc-code``
+and the ``rga_infl`` mutants). Figures taken under a load of 20 to 30 run high
+by up to a third, so a free two-core machine may come near 60 minutes,
+but that is an estimate and not a measurement. The Large build's set
+would add its build, which took about one and a half times the Small
+one's at ``-O0``, and its runs, which would bring the total near the
+120-minute limit.
 
-A two-core run of ``.ci/run`` was not measured. Adding up every target
-gives about 9,500 CPU seconds before and 8,800 after, with every mutant
-without a figure of its own taken at the figure of its test. The steps
-run two jobs at a time and keep both cores busy, so on two cores this is
-at least 79 minutes before and 73 minutes after. The same
-``top_write_read`` took 37 CPU seconds under a lighter load (Results
-above) against 53 here, so a free two-core machine should need about 30%
-less, near 52 minutes after the change. That is a reasoned estimate, not
-a measurement, and the ten-minute aim is far off. An lzd mutant gains
-little from ccache (315 CPU seconds against 343 for ``test-lzd`` itself),
-so the three lzd mutants cost about what they did.
-
-About 70% of what is left is in the full design and the largest units:
-the two top-level lints, the Yosys elaboration (836 CPU seconds and 5 GB
-of memory), the top-level build (1,535, of which about 500 in Verilator
-itself), the memory-cluster build (811) and the lzd, enc and integ
-mutants. None of these got cheaper
-here. The smaller ``rga_lzd`` now being written cuts the first three and
-the lzd mutants.
+The largest items left are the Small build's top-level set (a third of
+the total, 1,948 CPU seconds of it in the build), the mutants (the three
+lzd and three enc rows alone cost about 1,500) and the two lints of
+``rga_top`` (1,005).
