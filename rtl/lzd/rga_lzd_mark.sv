@@ -1,11 +1,11 @@
 // LZ4 decoder token marker
 //
 // Walks the token chain one 64-byte stream window per cycle, ahead of the
-// parser, and keeps one mark bit per stream buffer position where a sequence
-// token starts. Each step crosses an 8-byte group with its precomputed group
-// chain, so the only loop is eight small AND-OR steps. The walk holds at a token
-// whose header bytes have not arrived, and a literal length with more than one
-// extension byte stops it until the parser names the next token.
+// parser, and keeps one mark bit per stream buffer position where a token
+// starts. A table stage composes the window's group chains, in three levels,
+// into where the walk leaves the window from every entry offset, so the walk
+// itself only registers table[entry]. The marks of the walked window follow
+// from the entry and the table's partial compositions in the same cycle.
 module rga_lzd_mark
   import rga_lzd_pkg::*;
 (
@@ -25,140 +25,242 @@ module rga_lzd_mark
     output pos_t                                           mark_pick_limit_mk
 );
 
+  localparam int unsigned PAIR_BYTES = 2 * GROUP_BYTES;
+  localparam int unsigned QUAD_BYTES = 4 * GROUP_BYTES;
+
+  // Walk state
   window_t window_mk;
   reach_t entry_mk;
   logic visited_mk;
   logic halted_mk;
 
+  // Table of one window, built from the stream buffer a cycle before the walk
+  // uses it
+  logic table_valid_tb;
+  window_t window_tb;
+  logic ready_tb;
+  lzd_walk_t [WINDOW_BYTES-1:0] group_walk_tb;
+  logic [WINDOW_BYTES-1:0][GROUP_BYTES-1:0] group_marks_tb;
+  lzd_walk_t [PAIR_BYTES-1:0] low_pair_walk_tb;
+  lzd_walk_t [QUAD_BYTES-1:0] low_quad_walk_tb;
+  lzd_walk_t [PAIR_BYTES-1:0] third_pair_walk_tb;
+  lzd_walk_t [WINDOW_BYTES-1:0] window_walk_tb;
+
   logic [WINDOW_SLOT_WIDTH-1:0] window_slot;
   pos_t window_start;
-  pos_t window_written;
-  logic window_ready;
+  logic table_match;
   logic window_ahead;
   logic window_step;
-  lzd_jump_t [WINDOW_BYTES-1:0] window_jump;
-  lzd_head_t [WINDOW_BYTES-1:0] window_head;
 
-  assign window_slot = window_mk[WINDOW_SLOT_WIDTH-1:0];
+  assign window_slot  = window_mk[WINDOW_SLOT_WIDTH-1:0];
   assign window_start = {window_mk, WINDOW_OFFSET_WIDTH'(0)};
-  assign window_written = stream_write_pos - window_start;
-  assign window_jump = stream_jump[window_slot*WINDOW_BYTES+:WINDOW_BYTES];
-  assign window_head = stream_head[window_slot*WINDOW_BYTES+:WINDOW_BYTES];
+  assign table_match  = table_valid_tb && (window_tb == window_mk);
 
   // A window is walked as soon as its first byte is in, and never more than
   // six windows ahead of the parser, so that its mark slot is free
-  assign window_ready = stream_total_known ? (window_start < stream_total_pos) :
-      (stream_write_pos > window_start);
   assign window_ahead = (window_t'(window_mk - pick_mark_window) < window_t'(WINDOWS - 1));
-  assign window_step = !halted_mk && window_ready && window_ahead;
+  assign window_step  = table_match && ready_tb && !halted_mk && window_ahead;
 
-  // Chain through the eight groups. The walk's position is kept one-hot, so
-  // each group step is an AND-OR rather than a select, a compare and an add.
-  logic [WINDOW_BYTES-1:0] entry_onehot;
-  logic [WINDOW_BYTES-1:0] leaves;
-  logic [WINDOW_BYTES-1:0] entered;
-  logic [WINDOW_BYTES-1:0] chain_marks;
-  reach_t chain_exit;
-  logic chain_halt;
+  // Table target
+  // We assume that a step leaves the window. A step that holds or halts
+  // leaves the next window's table behind, which costs one cycle.
+  window_t target_window;
+  logic [WINDOW_SLOT_WIDTH-1:0] target_slot;
+  pos_t target_start;
+  pos_t target_written;
+  logic target_ready;
+  lzd_jump_t [WINDOW_BYTES-1:0] target_jump;
+  lzd_head_t [WINDOW_BYTES-1:0] target_head;
+
+  assign target_window = window_step ? window_mk + 1'b1 : window_mk;
+  assign target_slot = target_window[WINDOW_SLOT_WIDTH-1:0];
+  assign target_start = {target_window, WINDOW_OFFSET_WIDTH'(0)};
+  assign target_written = stream_write_pos - target_start;
+  assign target_jump = stream_jump[target_slot*WINDOW_BYTES+:WINDOW_BYTES];
+  assign target_head = stream_head[target_slot*WINDOW_BYTES+:WINDOW_BYTES];
+  assign target_ready = stream_total_known ? (target_start < stream_total_pos) :
+      (stream_write_pos > target_start);
+
+  // Header bytes in and positions inside the stream
+  logic [WINDOW_BYTES-1:0] header_in;
+  logic [WINDOW_BYTES-1:0] total_keep;
 
   always_comb begin
     for (int offset = 0; offset < WINDOW_BYTES; offset++) begin
-      entry_onehot[offset] = (entry_mk == reach_t'(offset));
-      leaves[offset] = window_jump[offset].halt ||
-          (window_jump[offset].target >= reach_t'(WINDOW_BYTES));
+      header_in[offset] = stream_total_known || ((pos_t'(offset) < target_written) &&
+          (!target_head[offset].literal_ext || (pos_t'(offset + 1) < target_written)));
+      total_keep[offset] = !stream_total_known ||
+          (target_start + pos_t'(offset) < stream_total_pos);
     end
   end
 
-  // Decoded targets. A group chain always leaves its own group, so only the
-  // bits of later groups exist, and a group's entry depends on earlier groups
-  // alone. Each entry bit is then one wide AND-OR over the entries before it.
-  for (genvar target = 0; target < WINDOW_BYTES; target++) begin : g_entry
-    localparam int unsigned GROUP_START = (target / GROUP_BYTES) * GROUP_BYTES;
+  // Group level: a chain that meets a token whose header is not in holds
+  // there, and keeps only the marks before it
+  lzd_walk_t [WINDOW_BYTES-1:0] group_walk;
+  logic [WINDOW_BYTES-1:0][GROUP_BYTES-1:0] group_marks;
 
-    if (GROUP_START == 0) begin : g_first
-      assign entered[target] = entry_onehot[target];
-    end else begin : g_later
-      logic [GROUP_START-1:0] reaches;
+  always_comb begin
+    for (int offset = 0; offset < WINDOW_BYTES; offset++) begin
+      logic [GROUP_BYTES-1:0] group_in;
+      logic [GROUP_BYTES-1:0] missing;
+      logic [GROUP_BYTES-1:0] from_missing;
+      logic [GROUP_OFFSET_WIDTH-1:0] hold_offset;
 
-      for (genvar offset = 0; offset < GROUP_START; offset++) begin : g_from
-        assign reaches[offset] = entered[offset] && !leaves[offset] &&
-            (window_jump[offset].target[WINDOW_OFFSET_WIDTH-1:0] == WINDOW_OFFSET_WIDTH'(target));
+      group_in = header_in[(offset/GROUP_BYTES)*GROUP_BYTES+:GROUP_BYTES];
+      missing = target_jump[offset].marks & ~group_in;
+      from_missing = '0;
+      hold_offset = '0;
+      for (int bit_index = 0; bit_index < GROUP_BYTES; bit_index++) begin
+        from_missing[bit_index] = missing[bit_index] ||
+            ((bit_index > 0) && from_missing[(bit_index+GROUP_BYTES-1)%GROUP_BYTES]);
+        if (missing[bit_index] && ((bit_index == 0) ||
+                                   !from_missing[(bit_index+GROUP_BYTES-1)%GROUP_BYTES])) begin
+          hold_offset = GROUP_OFFSET_WIDTH'(bit_index);
+        end
       end
 
-      assign entered[target] = entry_onehot[target] || (|reaches);
+      group_marks[offset] = target_jump[offset].marks & ~from_missing &
+          total_keep[(offset/GROUP_BYTES)*GROUP_BYTES+:GROUP_BYTES];
+      if (|missing) begin
+        group_walk[offset].kind = WALK_HOLD;
+        group_walk[offset].reach = reach_t'((offset / GROUP_BYTES) * GROUP_BYTES) + reach_t'(hold_offset);
+      end else begin
+        group_walk[offset].kind  = target_jump[offset].halt ? WALK_HALT : WALK_ON;
+        group_walk[offset].reach = target_jump[offset].target;
+      end
     end
   end
+
+  // Pairs, quads and the window, each composed from its two halves
+  lzd_walk_t [GROUPS/2-1:0][PAIR_BYTES-1:0] pair_walk;
+  lzd_walk_t [GROUPS/4-1:0][QUAD_BYTES-1:0] quad_walk;
+  lzd_walk_t [WINDOW_BYTES-1:0] window_walk;
+
+  always_comb begin
+    for (int pair = 0; pair < GROUPS / 2; pair++) begin
+      for (int index = 0; index < PAIR_BYTES; index++) begin
+        lzd_walk_t left;
+        left = group_walk[pair*PAIR_BYTES+index];
+        if ((index < GROUP_BYTES) && walk_in(
+                left, pair * PAIR_BYTES + GROUP_BYTES, GROUP_BYTES
+            )) begin
+          pair_walk[pair][index] =
+              group_walk[pair*PAIR_BYTES+GROUP_BYTES+int'(left.reach[GROUP_OFFSET_WIDTH-1:0])];
+        end else begin
+          pair_walk[pair][index] = left;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int quad = 0; quad < GROUPS / 4; quad++) begin
+      for (int index = 0; index < QUAD_BYTES; index++) begin
+        lzd_walk_t left;
+        left = pair_walk[2*quad+index/PAIR_BYTES][index%PAIR_BYTES];
+        if ((index < PAIR_BYTES) && walk_in(left, quad * QUAD_BYTES + PAIR_BYTES, PAIR_BYTES)) begin
+          quad_walk[quad][index] = pair_walk[2*quad+1][left.reach[$clog2(PAIR_BYTES)-1:0]];
+        end else begin
+          quad_walk[quad][index] = left;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < WINDOW_BYTES; index++) begin
+      lzd_walk_t left;
+      left = quad_walk[index/QUAD_BYTES][index%QUAD_BYTES];
+      if ((index < QUAD_BYTES) && walk_in(left, QUAD_BYTES, QUAD_BYTES)) begin
+        window_walk[index] = quad_walk[1][left.reach[$clog2(QUAD_BYTES)-1:0]];
+      end else begin
+        window_walk[index] = left;
+      end
+    end
+  end
+
+  // The walk state is reset, so the table's data needs none
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_valid_tb <= 1'b0;
+      window_tb <= '0;
+      ready_tb <= 1'b0;
+    end else begin
+      table_valid_tb <= !job_mark_clear && !parse_mark_resume;
+      window_tb <= target_window;
+      ready_tb <= target_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    group_walk_tb <= group_walk;
+    group_marks_tb <= group_marks;
+    low_pair_walk_tb <= pair_walk[0];
+    low_quad_walk_tb <= quad_walk[0];
+    third_pair_walk_tb <= pair_walk[2];
+    window_walk_tb <= window_walk;
+  end
+
+  // Walk step: the only loop is this select
+  lzd_walk_t exit_walk;
+
+  assign exit_walk = (entry_mk < reach_t'(WINDOW_BYTES)) ?
+      window_walk_tb[entry_mk[WINDOW_OFFSET_WIDTH-1:0]] : '{
+          kind: WALK_ON,
+          reach: entry_mk
+      };
+
+  // Where the walk enters each group. Even groups come from the entry through
+  // the pair and quad tables, odd groups one group step later.
+  lzd_walk_t [GROUPS/2-1:0] even_entry;
+  lzd_walk_t [GROUPS/2-1:0] odd_entry;
+  lzd_walk_t [  GROUPS-1:0] group_entry;
+
+  assign even_entry[0] = '{kind: WALK_ON, reach: entry_mk};
+  assign even_entry[1] = walk_in(
+      even_entry[0], 0, PAIR_BYTES
+  ) ? low_pair_walk_tb[entry_mk[$clog2(
+      PAIR_BYTES
+  )-1:0]] : even_entry[0];
+  assign even_entry[2] = walk_in(
+      even_entry[0], 0, QUAD_BYTES
+  ) ? low_quad_walk_tb[entry_mk[$clog2(
+      QUAD_BYTES
+  )-1:0]] : even_entry[0];
+  assign even_entry[3] = walk_in(
+      even_entry[2], QUAD_BYTES, PAIR_BYTES
+  ) ? third_pair_walk_tb[even_entry[2].reach[$clog2(
+      PAIR_BYTES
+  )-1:0]] : even_entry[2];
+
+  for (genvar pair = 0; pair < GROUPS / 2; pair++) begin : g_odd_entry
+    assign odd_entry[pair] = walk_in(
+        even_entry[pair], pair * PAIR_BYTES, GROUP_BYTES
+    ) ? group_walk_tb[even_entry[pair].reach[WINDOW_OFFSET_WIDTH-1:0]] : even_entry[pair];
+    assign group_entry[2*pair] = even_entry[pair];
+    assign group_entry[2*pair+1] = odd_entry[pair];
+  end
+
+  logic [WINDOW_BYTES-1:0] chain_marks;
 
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
-      chain_marks[group*GROUP_BYTES+:GROUP_BYTES] = '0;
-      for (int offset = group * GROUP_BYTES; offset < (group + 1) * GROUP_BYTES; offset++) begin
-        chain_marks[group*GROUP_BYTES+:GROUP_BYTES] = chain_marks[group*GROUP_BYTES+:GROUP_BYTES] |
-            ({GROUP_BYTES{entered[offset]}} & window_jump[offset].marks);
+      if (walk_in(group_entry[group], group * GROUP_BYTES, GROUP_BYTES)) begin
+        chain_marks[group*GROUP_BYTES+:GROUP_BYTES] =
+            group_marks_tb[group_entry[group].reach[WINDOW_OFFSET_WIDTH-1:0]];
+      end else begin
+        chain_marks[group*GROUP_BYTES+:GROUP_BYTES] = '0;
       end
     end
   end
 
-  // Exactly one entered group chain leaves the window, unless the walk
-  // started beyond it
-  always_comb begin
-    chain_exit = (entry_mk >= reach_t'(WINDOW_BYTES)) ? entry_mk : '0;
-    chain_halt = 1'b0;
-    for (int offset = 0; offset < WINDOW_BYTES; offset++) begin
-      if (entered[offset] && leaves[offset]) begin
-        chain_exit = chain_exit | window_jump[offset].target;
-        chain_halt = chain_halt | window_jump[offset].halt;
-      end
-    end
-  end
-
-  // The first token whose header bytes are not all in holds the walk. Its
-  // position is right, and every mark behind it is not.
-  logic [WINDOW_BYTES-1:0] header_in;
-  logic [WINDOW_BYTES-1:0] total_keep;
-  logic [WINDOW_BYTES-1:0] new_keep;
-  logic hold;
-  logic [WINDOW_OFFSET_WIDTH-1:0] hold_offset;
-  logic [WINDOW_BYTES-1:0] before_hold;
+  // Positions before the entry keep the marks of an earlier visit
   logic [WINDOW_BYTES-1:0] window_marks;
 
   always_comb begin
     for (int offset = 0; offset < WINDOW_BYTES; offset++) begin
-      header_in[offset] = stream_total_known || ((pos_t'(offset) < window_written) &&
-          (!window_head[offset].literal_ext || (pos_t'(offset + 1) < window_written)));
-      total_keep[offset] = !stream_total_known ||
-          (window_start + pos_t'(offset) < stream_total_pos);
-      new_keep[offset] = (reach_t'(offset) >= entry_mk);
-    end
-  end
-
-  logic [WINDOW_BYTES-1:0] missing;
-  logic [WINDOW_BYTES-1:0] missing_so_far;
-
-  always_comb begin
-    for (int offset = 0; offset < WINDOW_BYTES; offset++) begin
-      missing[offset] = chain_marks[offset] && !header_in[offset];
-    end
-    for (int offset = 0; offset < WINDOW_BYTES; offset++) begin
-      missing_so_far[offset] = |(missing & WINDOW_BYTES'((65'(1) << (offset + 1)) - 1));
-      before_hold[offset] = !missing_so_far[offset];
-    end
-  end
-
-  always_comb begin
-    hold = missing_so_far[WINDOW_BYTES-1];
-    hold_offset = '0;
-    for (int offset = 0; offset < WINDOW_BYTES; offset++) begin
-      if (missing[offset] && ((offset == 0) || !missing_so_far[(offset+WINDOW_BYTES-1)%WINDOW_BYTES])) begin
-        hold_offset = hold_offset | WINDOW_OFFSET_WIDTH'(offset);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int offset = 0; offset < WINDOW_BYTES; offset++) begin
-      if (new_keep[offset]) begin
-        window_marks[offset] = chain_marks[offset] && before_hold[offset] && total_keep[offset];
+      if (reach_t'(offset) >= entry_mk) begin
+        window_marks[offset] = chain_marks[offset];
       end else begin
         window_marks[offset] = visited_mk && mark_pick_marks_mk[window_slot][offset];
       end
@@ -232,22 +334,31 @@ module rga_lzd_mark
     end else if (parse_mark_flush) begin
       halted_mk <= 1'b1;
     end else if (window_step) begin
-      if (hold) begin
-        entry_mk   <= reach_t'(hold_offset);
-        visited_mk <= 1'b1;
-      end else if (chain_halt) begin
-        entry_mk   <= chain_exit;
-        visited_mk <= 1'b1;
-        halted_mk  <= 1'b1;
-      end else begin
-        window_mk  <= window_mk + 1'b1;
-        entry_mk   <= chain_exit - reach_t'(WINDOW_BYTES);
-        visited_mk <= 1'b0;
-      end
+      case (exit_walk.kind)
+        WALK_HOLD: begin
+          entry_mk   <= exit_walk.reach;
+          visited_mk <= 1'b1;
+        end
+        WALK_HALT: begin
+          entry_mk   <= exit_walk.reach;
+          visited_mk <= 1'b1;
+          halted_mk  <= 1'b1;
+        end
+        default: begin
+          window_mk  <= window_mk + 1'b1;
+          entry_mk   <= exit_walk.reach - reach_t'(WINDOW_BYTES);
+          visited_mk <= 1'b0;
+        end
+      endcase
     end
   end
 
   // Marks below this position are final
   assign mark_pick_limit_mk = window_start + (visited_mk ? pos_t'(entry_mk) : '0);
+
+  function automatic logic walk_in(input lzd_walk_t walk, input int start, input int bytes);
+    return (walk.kind == WALK_ON) && (walk.reach >= reach_t'(start)) &&
+        (walk.reach < reach_t'(start + bytes));
+  endfunction
 
 endmodule

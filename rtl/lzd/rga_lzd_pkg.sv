@@ -117,6 +117,20 @@ package rga_lzd_pkg;
     reach_t target;
   } lzd_jump_t;
 
+  // Where the token walk goes from one window position: on to a later
+  // position, held at a token whose header bytes have not arrived, or halted
+  // after a literal length with more than one extension byte
+  typedef enum logic [1:0] {
+    WALK_ON   = 2'd0,
+    WALK_HOLD = 2'd1,
+    WALK_HALT = 2'd2
+  } lzd_walk_kind_e;
+
+  typedef struct packed {
+    lzd_walk_kind_e kind;
+    reach_t reach;
+  } lzd_walk_t;
+
   // Token classes at one stream position, against the bytes written so far
   typedef struct packed {
     logic full;
