@@ -117,7 +117,6 @@ module rga_lzd
   byte_t [STREAM_BYTES-1:0] stream_data;
   lzd_head_t [STREAM_BYTES-1:0] stream_head;
   lzd_class_t [STREAM_BYTES-1:0] stream_class;
-  lzd_jump_t [STREAM_BYTES-1:0] stream_jump;
   logic stream_total_known;
   pos_t stream_total_pos;
 
@@ -136,7 +135,6 @@ module rga_lzd
       .stream_data(stream_data),
       .stream_head(stream_head),
       .stream_class(stream_class),
-      .stream_jump(stream_jump),
       .stream_write_pos(stream_write_pos),
       .stream_total_known(stream_total_known),
       .stream_total_pos(stream_total_pos),
@@ -167,7 +165,6 @@ module rga_lzd
       .rst_n(rst_n),
       .job_mark_clear(job_clear),
       .stream_head(stream_head),
-      .stream_jump(stream_jump),
       .stream_write_pos(stream_write_pos),
       .stream_total_known(stream_total_known),
       .stream_total_pos(stream_total_pos),

@@ -2,10 +2,11 @@
 //
 // Walks the token chain one 64-byte stream window per cycle, ahead of the
 // parser, and keeps one mark bit per stream buffer position where a token
-// starts. A table stage composes the window's group chains, in three levels,
-// into where the walk leaves the window from every entry offset, so the walk
-// itself only registers table[entry]. The marks of the walked window follow
-// from the entry and the table's partial compositions in the same cycle.
+// starts. A table stage follows the token chain through each 8-byte group of
+// the window and composes the group chains, in three levels, into where the
+// walk leaves the window from every entry offset, so the walk itself only
+// registers table[entry]. The marks of the walked window follow from the entry
+// and the table's partial compositions in the same cycle.
 module rga_lzd_mark
   import rga_lzd_pkg::*;
 (
@@ -13,7 +14,6 @@ module rga_lzd_mark
     input  logic                                           rst_n,
     input  logic                                           job_mark_clear,
     input  lzd_head_t [STREAM_BYTES-1:0]                   stream_head,
-    input  lzd_jump_t [STREAM_BYTES-1:0]                   stream_jump,
     input  pos_t                                           stream_write_pos,
     input  logic                                           stream_total_known,
     input  pos_t                                           stream_total_pos,
@@ -26,7 +26,9 @@ module rga_lzd_mark
 );
 
   localparam int unsigned PAIR_BYTES = 2 * GROUP_BYTES;
+  localparam int unsigned PAIR_INDEX_WIDTH = $clog2(PAIR_BYTES);
   localparam int unsigned QUAD_BYTES = 4 * GROUP_BYTES;
+  localparam int unsigned QUAD_INDEX_WIDTH = $clog2(QUAD_BYTES);
 
   // Walk state
   window_t window_mk;
@@ -69,14 +71,12 @@ module rga_lzd_mark
   pos_t target_start;
   pos_t target_written;
   logic target_ready;
-  lzd_jump_t [WINDOW_BYTES-1:0] target_jump;
   lzd_head_t [WINDOW_BYTES-1:0] target_head;
 
   assign target_window = window_step ? window_mk + 1'b1 : window_mk;
   assign target_slot = target_window[WINDOW_SLOT_WIDTH-1:0];
   assign target_start = {target_window, WINDOW_OFFSET_WIDTH'(0)};
   assign target_written = stream_write_pos - target_start;
-  assign target_jump = stream_jump[target_slot*WINDOW_BYTES+:WINDOW_BYTES];
   assign target_head = stream_head[target_slot*WINDOW_BYTES+:WINDOW_BYTES];
   assign target_ready = stream_total_known ? (target_start < stream_total_pos) :
       (stream_write_pos > target_start);
@@ -94,20 +94,53 @@ module rga_lzd_mark
     end
   end
 
-  // Group level: a chain that meets a token whose header is not in holds
-  // there, and keeps only the marks before it
+  // Token steps. A literal length with more than one extension byte stops
+  // the chain after its token, until the parser names the next one.
+  lzd_walk_t [WINDOW_BYTES-1:0] token_step;
+
+  always_comb begin
+    for (int offset = 0; offset < WINDOW_BYTES; offset++) begin
+      if (target_head[offset].multi_ext) begin
+        token_step[offset] = '{kind: WALK_HALT, reach: reach_t'(offset + 1)};
+      end else begin
+        token_step[offset] = '{
+            kind: WALK_ON,
+            reach: reach_t'(offset) + reach_t'(target_head[offset].hop)
+        };
+      end
+    end
+  end
+
+  // Group chains. A sequence takes at least three bytes, so at most three
+  // tokens start in one group and the third always leaves it. A chain that
+  // meets a token whose header is not in holds there, and keeps only the
+  // marks before it.
   lzd_walk_t [WINDOW_BYTES-1:0] group_walk;
   logic [WINDOW_BYTES-1:0][GROUP_BYTES-1:0] group_marks;
 
   always_comb begin
     for (int offset = 0; offset < WINDOW_BYTES; offset++) begin
+      int group_base;
+      lzd_walk_t step;
+      logic [GROUP_BYTES-1:0] chain;
       logic [GROUP_BYTES-1:0] group_in;
       logic [GROUP_BYTES-1:0] missing;
       logic [GROUP_BYTES-1:0] from_missing;
       logic [GROUP_OFFSET_WIDTH-1:0] hold_offset;
 
-      group_in = header_in[(offset/GROUP_BYTES)*GROUP_BYTES+:GROUP_BYTES];
-      missing = target_jump[offset].marks & ~group_in;
+      group_base = (offset / GROUP_BYTES) * GROUP_BYTES;
+      chain = '0;
+      chain[offset%GROUP_BYTES] = 1'b1;
+      step = token_step[offset];
+      for (int hop = 0; hop < 2; hop++) begin
+        if (walk_in(step, group_base, GROUP_BYTES)) begin
+          chain[step.reach[GROUP_OFFSET_WIDTH-1:0]] = 1'b1;
+          step = token_step[group_base+int'(step.reach[GROUP_OFFSET_WIDTH-1:0])];
+        end
+      end
+
+      group_in = header_in[group_base+:GROUP_BYTES];
+      missing = chain & ~group_in;
       from_missing = '0;
       hold_offset = '0;
       for (int bit_index = 0; bit_index < GROUP_BYTES; bit_index++) begin
@@ -119,14 +152,14 @@ module rga_lzd_mark
         end
       end
 
-      group_marks[offset] = target_jump[offset].marks & ~from_missing &
-          total_keep[(offset/GROUP_BYTES)*GROUP_BYTES+:GROUP_BYTES];
+      group_marks[offset] = chain & ~from_missing & total_keep[group_base+:GROUP_BYTES];
       if (|missing) begin
-        group_walk[offset].kind = WALK_HOLD;
-        group_walk[offset].reach = reach_t'((offset / GROUP_BYTES) * GROUP_BYTES) + reach_t'(hold_offset);
+        group_walk[offset] = '{
+            kind: WALK_HOLD,
+            reach: reach_t'(group_base) + reach_t'(hold_offset)
+        };
       end else begin
-        group_walk[offset].kind  = target_jump[offset].halt ? WALK_HALT : WALK_ON;
-        group_walk[offset].reach = target_jump[offset].target;
+        group_walk[offset] = step;
       end
     end
   end
@@ -159,7 +192,7 @@ module rga_lzd_mark
         lzd_walk_t left;
         left = pair_walk[2*quad+index/PAIR_BYTES][index%PAIR_BYTES];
         if ((index < PAIR_BYTES) && walk_in(left, quad * QUAD_BYTES + PAIR_BYTES, PAIR_BYTES)) begin
-          quad_walk[quad][index] = pair_walk[2*quad+1][left.reach[$clog2(PAIR_BYTES)-1:0]];
+          quad_walk[quad][index] = pair_walk[2*quad+1][left.reach[PAIR_INDEX_WIDTH-1:0]];
         end else begin
           quad_walk[quad][index] = left;
         end
@@ -172,7 +205,7 @@ module rga_lzd_mark
       lzd_walk_t left;
       left = quad_walk[index/QUAD_BYTES][index%QUAD_BYTES];
       if ((index < QUAD_BYTES) && walk_in(left, QUAD_BYTES, QUAD_BYTES)) begin
-        window_walk[index] = quad_walk[1][left.reach[$clog2(QUAD_BYTES)-1:0]];
+        window_walk[index] = quad_walk[1][left.reach[QUAD_INDEX_WIDTH-1:0]];
       end else begin
         window_walk[index] = left;
       end
@@ -204,39 +237,44 @@ module rga_lzd_mark
   // Walk step: the only loop is this select
   lzd_walk_t exit_walk;
 
+  lzd_walk_t entry_walk;
+
+  assign entry_walk = '{kind: WALK_ON, reach: entry_mk};
   assign exit_walk = (entry_mk < reach_t'(WINDOW_BYTES)) ?
-      window_walk_tb[entry_mk[WINDOW_OFFSET_WIDTH-1:0]] : '{
-          kind: WALK_ON,
-          reach: entry_mk
-      };
+      window_walk_tb[entry_mk[WINDOW_OFFSET_WIDTH-1:0]] : entry_walk;
 
   // Where the walk enters each group. Even groups come from the entry through
   // the pair and quad tables, odd groups one group step later.
   lzd_walk_t [GROUPS/2-1:0] even_entry;
   lzd_walk_t [GROUPS/2-1:0] odd_entry;
-  lzd_walk_t [  GROUPS-1:0] group_entry;
+  lzd_walk_t [GROUPS-1:0] group_entry;
 
-  assign even_entry[0] = '{kind: WALK_ON, reach: entry_mk};
+  logic [PAIR_INDEX_WIDTH-1:0] low_pair_index;
+  logic [QUAD_INDEX_WIDTH-1:0] low_quad_index;
+  logic [PAIR_INDEX_WIDTH-1:0] third_pair_index;
+
+  assign low_pair_index = entry_mk[PAIR_INDEX_WIDTH-1:0];
+  assign low_quad_index = entry_mk[QUAD_INDEX_WIDTH-1:0];
+  assign third_pair_index = even_entry[2].reach[PAIR_INDEX_WIDTH-1:0];
+
+  assign even_entry[0] = entry_walk;
   assign even_entry[1] = walk_in(
-      even_entry[0], 0, PAIR_BYTES
-  ) ? low_pair_walk_tb[entry_mk[$clog2(
-      PAIR_BYTES
-  )-1:0]] : even_entry[0];
+      entry_walk, 0, PAIR_BYTES
+  ) ? low_pair_walk_tb[low_pair_index] : entry_walk;
   assign even_entry[2] = walk_in(
-      even_entry[0], 0, QUAD_BYTES
-  ) ? low_quad_walk_tb[entry_mk[$clog2(
-      QUAD_BYTES
-  )-1:0]] : even_entry[0];
+      entry_walk, 0, QUAD_BYTES
+  ) ? low_quad_walk_tb[low_quad_index] : entry_walk;
   assign even_entry[3] = walk_in(
       even_entry[2], QUAD_BYTES, PAIR_BYTES
-  ) ? third_pair_walk_tb[even_entry[2].reach[$clog2(
-      PAIR_BYTES
-  )-1:0]] : even_entry[2];
+  ) ? third_pair_walk_tb[third_pair_index] : even_entry[2];
 
   for (genvar pair = 0; pair < GROUPS / 2; pair++) begin : g_odd_entry
+    logic [WINDOW_OFFSET_WIDTH-1:0] group_index;
+
+    assign group_index = even_entry[pair].reach[WINDOW_OFFSET_WIDTH-1:0];
     assign odd_entry[pair] = walk_in(
         even_entry[pair], pair * PAIR_BYTES, GROUP_BYTES
-    ) ? group_walk_tb[even_entry[pair].reach[WINDOW_OFFSET_WIDTH-1:0]] : even_entry[pair];
+    ) ? group_walk_tb[group_index] : even_entry[pair];
     assign group_entry[2*pair] = even_entry[pair];
     assign group_entry[2*pair+1] = odd_entry[pair];
   end
@@ -314,47 +352,52 @@ module rga_lzd_mark
     end
   end
 
-  // Walk state
+  // Walk state, and the position below which marks are final
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_mk  <= '0;
-      entry_mk   <= '0;
+      window_mk <= '0;
+      entry_mk <= '0;
       visited_mk <= 1'b0;
-      halted_mk  <= 1'b0;
+      halted_mk <= 1'b0;
+      mark_pick_limit_mk <= '0;
     end else if (job_mark_clear) begin
-      window_mk  <= '0;
-      entry_mk   <= '0;
+      window_mk <= '0;
+      entry_mk <= '0;
       visited_mk <= 1'b0;
-      halted_mk  <= 1'b0;
+      halted_mk <= 1'b0;
+      mark_pick_limit_mk <= '0;
     end else if (parse_mark_resume) begin
-      window_mk  <= parse_mark_resume_pos[POS_WIDTH-1:WINDOW_OFFSET_WIDTH];
-      entry_mk   <= reach_t'(parse_mark_resume_pos[WINDOW_OFFSET_WIDTH-1:0]);
+      window_mk <= parse_mark_resume_pos[POS_WIDTH-1:WINDOW_OFFSET_WIDTH];
+      entry_mk <= reach_t'(parse_mark_resume_pos[WINDOW_OFFSET_WIDTH-1:0]);
       visited_mk <= 1'b0;
-      halted_mk  <= 1'b0;
+      halted_mk <= 1'b0;
+      mark_pick_limit_mk <= {
+        parse_mark_resume_pos[POS_WIDTH-1:WINDOW_OFFSET_WIDTH], WINDOW_OFFSET_WIDTH'(0)
+      };
     end else if (parse_mark_flush) begin
       halted_mk <= 1'b1;
     end else if (window_step) begin
       case (exit_walk.kind)
         WALK_HOLD: begin
-          entry_mk   <= exit_walk.reach;
+          entry_mk <= exit_walk.reach;
           visited_mk <= 1'b1;
+          mark_pick_limit_mk <= window_start + pos_t'(exit_walk.reach);
         end
         WALK_HALT: begin
-          entry_mk   <= exit_walk.reach;
+          entry_mk <= exit_walk.reach;
           visited_mk <= 1'b1;
-          halted_mk  <= 1'b1;
+          halted_mk <= 1'b1;
+          mark_pick_limit_mk <= window_start + pos_t'(exit_walk.reach);
         end
         default: begin
-          window_mk  <= window_mk + 1'b1;
-          entry_mk   <= exit_walk.reach - reach_t'(WINDOW_BYTES);
+          window_mk <= window_mk + 1'b1;
+          entry_mk <= exit_walk.reach - reach_t'(WINDOW_BYTES);
           visited_mk <= 1'b0;
+          mark_pick_limit_mk <= window_start + pos_t'(WINDOW_BYTES);
         end
       endcase
     end
   end
-
-  // Marks below this position are final
-  assign mark_pick_limit_mk = window_start + (visited_mk ? pos_t'(entry_mk) : '0);
 
   function automatic logic walk_in(input lzd_walk_t walk, input int start, input int bytes);
     return (walk.kind == WALK_ON) && (walk.reach >= reach_t'(start)) &&

@@ -108,15 +108,6 @@ package rga_lzd_pkg;
     hop_t hop;
   } lzd_head_t;
 
-  // Token chain through one 8-byte group from a token at a given offset:
-  // the tokens it marks, where it leaves the group (window-relative), and
-  // whether it stops at a literal length with more than one extension byte
-  typedef struct packed {
-    logic halt;
-    logic [GROUP_BYTES-1:0] marks;
-    reach_t target;
-  } lzd_jump_t;
-
   // Where the token walk goes from one window position: on to a later
   // position, held at a token whose header bytes have not arrived, or halted
   // after a literal length with more than one extension byte

@@ -2,10 +2,9 @@
 //
 // Compressed bytes are written into a 512-byte circular buffer at their stream
 // position. Every position is also summarized as if a token started there: its
-// header fields, its class against the bytes written so far, and the token
-// chain through its 8-byte group, which lets the marker cross a 64-byte window
-// in eight steps. The summaries are built from the buffer's next state, so
-// they describe the same bytes as the buffer in every cycle.
+// header fields and its class against the bytes written so far. The summaries
+// are built from the buffer's next state, so they describe the same bytes as
+// the buffer in every cycle.
 module rga_lzd_stream
   import rga_lzd_pkg::*;
 (
@@ -23,7 +22,6 @@ module rga_lzd_stream
     output byte_t      [STREAM_BYTES-1:0] stream_data,
     output lzd_head_t  [STREAM_BYTES-1:0] stream_head,
     output lzd_class_t [STREAM_BYTES-1:0] stream_class,
-    output lzd_jump_t  [STREAM_BYTES-1:0] stream_jump,
     output pos_t                          stream_write_pos,
     output logic                          stream_total_known,
     output pos_t                          stream_total_pos,
@@ -169,10 +167,9 @@ module rga_lzd_stream
     end
   end
 
-  // Header summaries, classes and group chains of the next buffer state
+  // Header summaries and classes of the next buffer state
   lzd_head_t  [STREAM_BYTES-1:0] head_next;
   lzd_class_t [STREAM_BYTES-1:0] class_next;
-  lzd_jump_t  [STREAM_BYTES-1:0] jump_next;
 
   always_comb begin
     for (int slot = 0; slot < STREAM_BYTES; slot++) begin
@@ -187,24 +184,9 @@ module rga_lzd_stream
     end
   end
 
-  for (genvar group = 0; group < STREAM_BYTES / GROUP_BYTES; group++) begin : g_group
-    lzd_head_t [GROUP_BYTES-1:0] group_head;
-    reach_t group_base;
-
-    assign group_head = head_next[group*GROUP_BYTES+:GROUP_BYTES];
-    assign group_base = reach_t'((group % GROUPS) * GROUP_BYTES);
-
-    for (genvar start = 0; start < GROUP_BYTES; start++) begin : g_start
-      assign jump_next[group*GROUP_BYTES+start] = chain(
-          group_head, GROUP_OFFSET_WIDTH'(start), group_base
-      );
-    end
-  end
-
   always_ff @(posedge clk) begin
     stream_head  <= head_next;
     stream_class <= class_next;
-    stream_jump  <= jump_next;
   end
 
   function automatic lzd_head_t summarize(input byte_t token, input byte_t extension);
@@ -247,30 +229,6 @@ module rga_lzd_stream
         (head.long_literals ? (to_end < (STREAM_INDEX_WIDTH + 1)'(2)) :
                               ((STREAM_INDEX_WIDTH + 1)'(head.hop) > to_end));
     return token_class;
-  endfunction
-
-  // A sequence takes at least three bytes, so at most three tokens start in
-  // one group, and the third always leaves it
-  function automatic lzd_jump_t chain(input lzd_head_t [GROUP_BYTES-1:0] heads,
-                                      input logic [GROUP_OFFSET_WIDTH-1:0] start,
-                                      input reach_t base);
-    lzd_jump_t jump;
-    reach_t position;
-    jump = '0;
-    position = reach_t'(start);
-    for (int step = 0; step < 3; step++) begin
-      if (!jump.halt && (position < reach_t'(GROUP_BYTES))) begin
-        jump.marks[position[GROUP_OFFSET_WIDTH-1:0]] = 1'b1;
-        if (heads[position[GROUP_OFFSET_WIDTH-1:0]].multi_ext) begin
-          jump.halt = 1'b1;
-          position  = position + 1'b1;
-        end else begin
-          position = position + reach_t'(heads[position[GROUP_OFFSET_WIDTH-1:0]].hop);
-        end
-      end
-    end
-    jump.target = base + position;
-    return jump;
   endfunction
 
 endmodule
