@@ -92,24 +92,37 @@ Missed targets and failing tests
    * - Issue
      - Reason
    * - Timing at 450 MHz is not closed. Before placement at the slow
-       corner ``rga_lzd`` misses by 3213 ps and the logic above the units
-       by 851 ps (``make synth``, Large build, before the decoder
-       restart). ``rga_pbuf`` after its area rework, ``rga_infl`` and
+       corner ``rga_lzd`` misses by 1520 ps (``make synth-unit-rga_lzd``)
+       and the logic above the units by 851 ps (``make synth``, Large
+       build, before the decoder restart and the marker rework).
+       ``rga_pbuf`` after its area rework, ``rga_infl`` and
        ``rga_integ_fix`` have no timing figure.
-     - The decoder's token marker walks eight groups per cycle, and the
-       decoder crossbar and several unit outputs are not registered. The
-       restart adds a third input to every stream-buffer byte select.
+     - In the decoder, the scheduler plans from the queue head through
+       the read-index select, the fetch stage feeds the queue write in
+       the cycle it decodes, and the marker's table stage, the rewind
+       arithmetic, the far-copy gather, the extension scan and the pick
+       recurrence each miss by 319 to 806 ps. The decoder crossbar and
+       several unit outputs are not registered.
        ``rga_infl`` decodes a whole symbol step in one cycle, which is
        not expected to meet the clock. Synthesis runs of ``rga_pbuf``,
        ``rga_infl`` and ``rga_integ_fix`` did not finish on a loaded
        machine.
    * - Units over their cell budget (``make synth-unit-<unit>``, before
-       buffering): ``rga_lzd`` about 678,000 against 200,000,
+       buffering): ``rga_lzd`` 519,040 against 200,000,
        ``rga_pbuf`` 202,576 against 150,000, ``rga_host_axi`` 85,804
        against 60,000.
-     - ``rga_lzd``'s stream buffer, picker and gather are not reworked.
+     - ``rga_lzd`` keeps its 512-byte stream buffer, with a header
+       summary and a class per byte, in flops and reads it at random in
+       the pick, fetch and lanes stages, and its gather is not reworked.
        ``rga_pbuf`` keeps its frame state in flops, and ``rga_host_axi``
        keeps its per-ID order lists and tracker flags in flops.
+   * - The decoder's marker has a table stage, so a line leaves
+       ``rga_lzd`` one cycle later than before. The idle reads of
+       ``make test-memory`` still meet their targets with one cycle less
+       margin (LZ4-4K worst line 195 cycles against 196, LZ4-1K 98
+       against 100), and ``make test-lzd`` measures a worst margin of 0
+       cycles against C(p) + 10.
+     - The cycle has not been paid back elsewhere on the read path.
    * - Read-side integrity takes 60.1 bytes per cycle of stripe data over
        a run of jobs (``make test-integ``), against the 80 bytes per cycle
        of a stripe port.

@@ -15,13 +15,13 @@ stops decoding. A fill releases every line of the chunk in order.
 
 .. code-block:: text
 
-   beats ─> stream buffer ─> mark ────> pick + parse ─> fetch ─> sequence queue
-            512 B, flops     one 64 B   4 tokens/cycle  offsets,  16 entries
-            summaries,       window     from the marks  checks        │
-            classes, group   per cycle                                 v
-            chains                                  schedule ─> lanes ─> gather ─> write-back ─> release
-                 │ literals                         32 B,       copy     recent    history RAM   verdicts,
-                 └────────────────────────────────> 4 seqs      sources  lines     line store    host or fill
+   beats ─> stream buffer ─> table ──> mark ────> pick + parse ─> fetch ─> sequence queue
+            512 B, flops     exits of  one 64 B   4 tokens/cycle  offsets,  16 entries
+            summaries and    one       window     from the marks  checks        │
+            classes          window    per cycle                                v
+                 │                                 schedule ─> lanes ─> gather ─> write-back ─> release
+                 │ literals                        32 B,       copy     recent    history RAM   verdicts,
+                 └───────────────────────────────> 4 seqs      sources  lines     line store    host or fill
 
 Files
 -----
@@ -38,10 +38,11 @@ Files
    * - ``rga_lzd.sv``
      - Job control, input drain, stage wiring
    * - ``rga_lzd_stream.sv``
-     - Stream buffer, per-position header summaries, token classes and
-       group chains, stream end and segment ends
+     - Stream buffer, per-position header summaries and token classes,
+       stream end and segment ends
    * - ``rga_lzd_mark.sv``
-     - Token marker, one 64-byte window per cycle
+     - Exit table of the next window, token walk and marks, one 64-byte
+       window per cycle
    * - ``rga_lzd_pick.sv``
      - First four marked tokens at the cursor, cursor update
    * - ``rga_lzd_parse.sv``
@@ -174,8 +175,10 @@ Pipeline
    * - stream
      - Beat rotated into the 512-byte stream buffer at its stream position.
        In the same cycle every position is summarized as if a token
-       started there: header fields, class, and the chain through its
-       8-byte group.
+       started there: header fields and class.
+   * - table
+     - Group chains of the next window and their compositions into the
+       window's exit for every entry offset
    * - mark
      - One 64-byte window of the token chain, marking where tokens start
    * - parse
@@ -195,7 +198,7 @@ Pipeline
      - Completed line to the history RAM and the line store, or straight
        to the output register
 
-With the input at full rate, a line leaves the decoder about C(p) + 7
+With the input at full rate, a line leaves the decoder about C(p) + 8
 cycles after the first beat, where p is its last byte.
 
 Finding the tokens
@@ -209,26 +212,48 @@ mark bit at every position where a token starts. The parser then takes the
 first four marks at its cursor. Neither loop reads a position out of the
 512-byte buffer.
 
-The marker can cover a window in one cycle because the stream buffer has
-already done most of the walk. A sequence takes at least three bytes, so an
-8-byte group holds at most three tokens. For every position the buffer
-keeps the chain that a token there would start inside its group: the marks
-it sets in the group and the window offset where it leaves. The marker then
-takes the window's eight groups in order. It carries the position one-hot,
-so each step is an AND-OR of the group's eight chains with the carried
-bits, with no compare or add. For example, a token at window offset
-2 with a 3-byte sequence (LL = 0, match nibble below 15) leads to offsets 5
-and then, say, 9. The group chain at offset 2 marks 2 and 5 and leaves at
-9, and the next step takes the group chain at offset 9.
+Where the chain leaves a window depends on the window's bytes and on the
+offset where it enters, but not on anything the walk has done. A table
+stage therefore works out the exit for all 64 entry offsets a cycle ahead,
+and the walk only registers exit = table[entry]. The table is built in
+four levels:
+
+#. Group chains. A sequence takes at least three bytes, so an 8-byte group
+   holds at most three tokens, and the chain from each offset through its
+   group is two selects among the group's own token steps. The chain
+   records the marks it sets in the group and where it leaves.
+#. Pairs of groups. A chain from the left group that lands in the right
+   group continues with the right group's chain from that offset.
+#. Quads, composed from pairs in the same way.
+#. The window, composed from its two quads.
+
+For example, a token at window offset 2 with a 3-byte sequence (LL = 0,
+match nibble below 15) leads to offsets 5 and then, say, 9. The group chain
+at offset 2 marks 2 and 5 and leaves at 9. The pair entry at offset 2 is
+then group 1's chain from 9, and the window entry at 2 is wherever the
+chain from 9 finally leaves the window.
+
+The marks follow from the entry in the walk's own cycle, without a second
+walk. The chain enters group 2 at the pair entry of the walk's entry,
+group 4 at its quad entry and group 6 at the third pair's entry from
+there. Each odd group is entered one group chain after the even group
+before it. Every group then contributes the marks of its chain from that
+offset.
+
+The table stage assumes that the walk leaves the window. When the walk
+holds or halts instead, the next window's table is of no use and the
+window's own table is built again, which costs one cycle. This only
+happens at the front of the input or at a long literal length. The table
+stage puts one cycle between a beat and its marks.
 
 The walk holds at the first token whose header bytes (the token and, with
-a literal-length extension, the next byte) have not arrived, and takes that
-window again in the next cycle. The mark bits only ever hold final marks.
-The walk writes nothing at or beyond its hold position, a window's bits are
-cleared a cycle after the cursor leaves it, and all of them are cleared when
-the chain restarts, so the pick needs no compare against the walk's
-progress. The marker stays at most six windows ahead of the parser's
-cursor, so a mark slot is never reused under it.
+a literal-length extension, the next byte) had not arrived when the table
+was built, and takes that window again from there. The mark bits only ever
+hold final marks. The walk writes nothing at or beyond its hold position,
+a window's bits are cleared a cycle after the cursor leaves it, and all of
+them are cleared when the chain restarts, so the pick needs no compare
+against the walk's progress. The marker stays at most six windows ahead of
+the parser's cursor, so a mark slot is never reused under it.
 
 Each position also carries its class against the bytes written so far:
 complete, final (the literals end exactly at the stream end), open (a
@@ -299,8 +324,11 @@ Storage
    * - Storage
      - Size
      - Kind
-   * - Stream buffer, header summaries, classes and group chains
+   * - Stream buffer, header summaries and classes
      - 512 bytes, 512 of each
+     - Flops
+   * - Exit table of one window
+     - 64 group chains with their marks, 128 composed exits
      - Flops
    * - Token marks
      - 512 bits
@@ -488,18 +516,18 @@ cycle plan.
        every line correct
      - all correct
    * - Worst cycles from a restart beat to its acceptance
-     - 93, figure only
+     - 71, figure only
      - none
    * - Worst margin against C(p) + 10, shaped streams (6,192 lines)
-     - 1 cycle
+     - 0 cycles
      - 0 or more
    * - Lines later than C(p) + 10, lz4 library streams at full rate
        (6,144 lines)
-     - 0 (worst margin 1)
+     - 0 (worst margin 0)
      - none, figure only
    * - Lines later than C(p) + 10, directed streams at full rate
        (1,792 lines)
-     - 0 (worst margin 1)
+     - 0 (worst margin 0)
      - none, figure only
 
 The test passes with the random initial state of seed 5, which
@@ -520,70 +548,71 @@ Timing
 ------
 
 Timing is not closed, and the decoder is well over its area budget of
-200,000 cells. ``make synth`` (hierarchical, Large build, slow corner
-before placement) measured it at about 678,000 cells per instance, with
-a worst slack of -3,213 ps at 450 MHz. That run predates the restart.
-The restart's own logic is small next to it: three checkpoints, 96 saved
-bytes, one 32-byte rotation into the stream buffer and a four-line refill
-path. Its rewind arithmetic is registered during the drain, and the
-checkpoint compares take the fetch stage's outputs a cycle late. The one
-addition to an existing long path is the third input of every stream
-buffer byte select, ahead of the header summaries.
+200,000 cells. ``make synth-unit-rga_lzd`` (Large build, slow corner,
+before placement, with a fifth of the period on every port) measured
+585,643 cells after buffering (519,040 before) and 72,069 µm², with a
+worst slack of -1,520 ps at 450 MHz and 86 logic levels on the worst
+path.
 
-These are the paths we expect to be longest at 450 MHz.
+The token walk's loop is one 64-to-1 select of the registered window
+table and the walk's own next-state logic, and it is not among the failing
+paths. The marks have a whole cycle from the entry register for three
+table lookups in series and the group-marks select, and the final-mark
+limit is a register. The stream input path meets timing now that the
+stream stage no longer builds a group chain for each of its 512 positions.
 
-* Marker recurrence: the window select, eight AND-OR steps on the one-hot
-  position, the hold search over 64 marks and the next entry. Each entry
-  bit is one AND-OR over the entries of the earlier groups, because a group
-  chain always leaves its own group.
-* Pick recurrence: the cursor's two windows of marks, the count of marks
-  before every position in seven doubling steps, the position of the first
-  token that stops the parse step, and the cursor select.
-* Stream input: the beat rotation, the header summary, the token class and
-  the group chain of every position, all in the cycle the beat is
-  accepted. This assumes that the beat comes straight from a register.
-* Gather: a 256-byte window read of the recent lines, four 64-to-1 byte
-  selections in series and the write rotation back into the recent lines,
-  in one cycle, because a copy with offset 1 needs the previous cycle's
-  last byte.
-* Schedule: four remaining-length compares in series and the four-entry
-  pop feeding back through the queue read.
-* Fetch: three byte reads from the stream buffer per sequence feeding a
-  chained output count over four sequences and its compares.
-
-Neither recurrence of the token search reads a position out of the
-512-byte buffer, which was the limit of the earlier parser (two such reads
-per cycle, 419 ps short before placement).
-
-The marker alone, and the pick with the parse and fetch stages, have been
-synthesized with ``syn/synth.sh`` (Yosys and ABC, ASAP7 slow corner) and
-timed in OpenROAD after pre-placement buffering, with a fifth of the period
-on every port. Timing is not closed.
-
-.. list-table:: Slack at 450 MHz before placement
+.. list-table:: Failing path groups at 450 MHz (``make synth-unit-rga_lzd``)
    :header-rows: 1
-   :widths: 50 20 30
+   :widths: 45 15 40
 
-   * - Path
-     - Slack
-     - Block
-   * - Marker, window register to mark bits
-     - -221 ps
-     - marker, 16,426 cells
-   * - Fetch stage to parse state (format error and redirect)
-     - -572 ps
-     - pick, parse and fetch,
-       104,373 cells
-   * - Fetch stage to sequence queue entries (output)
-     - -747 ps
-     - same block
-   * - Pick cursor loop
-     - not among the five worst paths of any group
-     - same block
+   * - Path group
+     - Worst slack
+     - What it is
+   * - ``seq_queue.read_index`` to ``sched.out_pos_sc``,
+       ``sched.sched_lanes_plan_sc``, ``sched.consumed_sc`` and the queue
+       indices
+     - -1,520 ps
+     - The scheduler reads the queue head through the read-index select
+       and plans four sequences in series, and its pop steps the index.
+   * - ``parse.header_f`` to ``seq_queue.entries``, the parse state and
+       the slow-path registers
+     - -863 ps
+     - The fetch stage's byte reads, chained output count, format checks
+       and redirect feed the queue write and the parse state.
+   * - ``restart.seg_rs`` to ``restart.rewind_rs``
+     - -806 ps
+     - The rewind arithmetic reads the checkpoint and segment end of the
+       restart segment.
+   * - ``mark.window_mk`` to ``mark.window_walk_tb`` and the other table
+       registers
+     - -782 ps
+     - The table stage: window select, token steps, group chains and three
+       levels of composition in one cycle.
+   * - ``lanes.lanes_gather_far_base_ln`` and the history RAM read data to
+       ``gather.recent_ga``
+     - -577 ps
+     - The far copy select after the RAM read, the four gather passes and
+       the write rotation.
+   * - ``parse.slow_pos_p`` to ``parse.header_f``
+     - -538 ps
+     - The extension scan of a long length.
+   * - ``pick.cursor_pk`` to ``pick.cursor_pk`` and the parse stage
+     - -319 ps
+     - The pick recurrence: two windows of marks, the counts of marks in
+       seven doubling steps, the first stopping token and the cursor
+       select.
 
-The fetch stage's error and redirect can act one cycle later, with the
-parse stage dropping that cycle's work, and its output count can be formed
-as a prefix sum over the four slots. We have not done either yet. The
-marker's window select can move a cycle ahead, because the walk only holds
-its window or moves to the next one.
+The table stage can be split after the group chains only if the cycle is
+paid back elsewhere, because the shaped streams already meet C(p) + 10
+with no cycle to spare.
 
+Most of the area is in wide selects over flops. The fetch stage reads
+three bytes per sequence and a 16-byte extension scan at random out of
+the 512-byte stream buffer, the lanes stage reads four 32-byte literal
+windows from it, the pick selects header summaries and classes out of a
+128-byte region for four tokens, and the gather makes 128 byte selects of
+64 inputs each. Every stream position also keeps its 27-bit header summary
+and its class in flops, recomputed in every cycle. Reaching the budget
+needs the stream buffer in banked RAM, read once per cycle as an aligned
+window that serves the literals and the headers, with the summaries and
+classes worked out for that window only.

@@ -255,9 +255,8 @@ while it ran. ``rtl/top/top.f`` lacked three new files at the time
 glue was timed from a copy of the list with them added, and with
 ``SYNTH_REUSE=all`` against the block results of the previous run. Only
 ``rga_chan`` and ``rga_integ_rd`` were synthesized again. The ``rga_lzd``
-row comes from RTL that has changed since (its marker and picker were
-being reworked), so it and the glue paths into ``rga_lzd`` must be
-measured again.
+row was measured alone by ``make synth-unit-rga_lzd`` after its marker
+rework, so the glue paths into ``rga_lzd`` must be measured again.
 
 .. list-table::
    :header-rows: 1
@@ -369,14 +368,14 @@ measured again.
      - -134
      - 50
      - ``unit_crc_left_q[0]`` to ``beat_index_q[31]``
-   * - ``rga_lzd``
+   * - ``rga_lzd``, ``make synth-unit-rga_lzd``
      - 8
-     - 678,086
-     - 84,344
-     - -3,213
-     - -8,075,475
-     - 134
-     - ``mark.window_mk[0]`` to ``mark.entry_mk[4]``
+     - 585,643
+     - 72,069
+     - -1,520
+     - -2,621,126
+     - 86
+     - ``seq_queue.read_index[0]`` to ``sched.out_pos_sc[12]``
    * - Glue of ``rga_top``
      - 1
      - 312,239
@@ -395,9 +394,11 @@ measured again.
      - 29
      - ``root_s10[3]`` to ``out_data[270]``
 
-The blocks of ``rga_top`` come to 9.93 million cells and 1,318,000 µm²
-with the glue, before any RAM macro is counted. The eight ``rga_lzd``
-alone are 5.4 million cells and 675,000 µm², more than half of the total.
+The blocks of ``rga_top`` came to 9.93 million cells and 1,318,000 µm²
+with the glue in that run, before any RAM macro is counted, and the eight
+``rga_lzd`` were 5.4 million cells and 675,000 µm² of it. With the
+``rga_lzd`` row above, the eight decoders are 4.69 million cells and
+577,000 µm².
 
 Paths to fix
 ------------
@@ -421,38 +422,38 @@ Every group of failing endpoints is listed in the block's
    flags in the first), or the free frames can be kept in a FIFO of frame
    numbers (256 entries of 8 bits, pushed on a drop and popped into the
    reserve).
-``rga_lzd``, -3,213 ps, from ``mark.window_mk`` to ``mark.entry_mk``, ``mark.window_mk`` and ``mark.mark_pick_marks_mk``
-   The marker walks the token chain across all eight 8-byte groups of a
-   64-byte window in one cycle: the entry decode from ``entry_mk``, eight
-   dependent AND-OR steps over the group chains, and the exit position back
-   into ``entry_mk`` (134 levels). The walk should cover four groups per
-   cycle with the carried entry registered between the halves, which still
-   walks 32 stream bytes per cycle, at least the 32 bytes the decoder
-   emits. The group transfer could instead be composed as a prefix tree
-   (three levels instead of eight).
-``rga_lzd``, -2,166 to -1,748 ps, from ``mark.window_mk`` into ``pick.cursor_pk`` and ``parse.header_f``, ``parse.state_p``, ``parse.slow_*_p``
-   The new marks and ``mark_pick_limit_mk`` feed the picker and the parser
-   in the cycle they are made. Registering the marker's outputs costs one
-   cycle of look-ahead between marker and picker and cuts these paths at
-   the module edge.
-``rga_lzd``, -1,535 to -818 ps, from ``seq_queue.read_index`` to ``sched.out_pos_sc``, ``sched.sched_lanes_plan_sc``, ``sched.consumed_sc``, ``seq_queue.read_index``
+``rga_lzd``, -1,520 to -826 ps, from ``seq_queue.read_index`` to ``sched.out_pos_sc``, ``sched.sched_lanes_plan_sc``, ``sched.consumed_sc``, ``sched.halted_sc`` and the queue indices
    The scheduler reads the queue head through the read-index mux and plans
    the lanes in the same cycle, and its consumed count steps the index.
    Keeping the next four head entries in registers (a prefetch stage in
    ``rga_lzd_seq_queue``) lets the scheduler start from flops.
-``rga_lzd``, -924 ps over 9,216 endpoints, from ``stream.stream_write_pos`` and ``integ_lzd_beat`` to ``stream.stream_jump``
-   The group chain summaries are built from the incoming 64-byte beat and
-   written at its position in the arrival cycle. The beat and its position
-   should be registered first and the summaries built in the next cycle.
-``rga_lzd``, -799 to -368 ps, from ``parse.header_f`` to ``seq_queue.entries``, ``parse.parse_mark_resume_pos``, ``parse.open_literal_len_f`` and ``parse.out_len_f``
-   The decoded header feeds the length sums and the queue write in the same
-   cycle. A register on the decoded lengths before the queue write fixes
-   the queue side; the resume position can be taken from the registered
-   header.
-``rga_lzd``, -547 ps over 2,048 endpoints, from ``lanes.lanes_gather_far_base_ln`` and the history RAM read data to ``gather.recent_ga``
+``rga_lzd``, -863 to -448 ps, from ``parse.header_f`` to ``seq_queue.entries``, ``parse.state_p``, ``parse.slow_*_p``, ``parse.open_check_f``, ``parse.out_len_f`` and ``restart.span_rs``
+   The decoded header feeds the length sums, the format checks, the
+   redirect and the queue write in the same cycle. A register on the
+   decoded lengths before the queue write fixes the queue side, and the
+   error and redirect can act a cycle later with the parse stage dropping
+   that cycle's work.
+``rga_lzd``, -806 to -13 ps, from ``restart.seg_rs`` to ``restart.rewind_rs``, ``restart.rewind_needed_rs``, ``restart.rewind_line_rs``, ``restart.state_rs`` and ``restart.drain_rs``
+   The rewind arithmetic selects the restart segment's checkpoint and end
+   and works out the rewind in one cycle. It is loaded from registers after
+   a four-cycle drain, so it can be spread over two of those cycles.
+``rga_lzd``, -782 to -20 ps, from ``mark.window_mk`` to the marker's table registers (``window_walk_tb``, ``low_quad_walk_tb``, ``low_pair_walk_tb``, ``third_pair_walk_tb``, ``group_marks_tb``, ``group_walk_tb``)
+   The table stage selects the next window's header summaries, follows
+   the group chains and composes them in three levels in one cycle. A
+   register after the group chains fixes it, but it adds a cycle between a
+   beat and its marks, which must be paid back elsewhere on the decoder's
+   path because the shaped streams have no cycle to spare against
+   C(p) + 10.
+``rga_lzd``, -577 ps over 2,048 endpoints, from ``lanes.lanes_gather_far_base_ln`` and the history RAM read data to ``gather.recent_ga``
    The far copy source is picked from the recent lines after the RAM read
    and a base mux. The RAM read data should be registered before the
    32-byte source select.
+``rga_lzd``, -538 to -367 ps, from ``parse.slow_pos_p`` to ``parse.header_f``, ``parse.parse_mark_resume_pos`` and ``parse.slow_literal_pos_p``
+   The extension scan reads 16 bytes of the stream buffer at the slow
+   position and sums them in the same cycle.
+``rga_lzd``, -319 to -86 ps, from ``pick.cursor_pk`` to ``pick.cursor_pk`` and ``parse.slow_match_*_p``
+   The pick recurrence: the cursor's two windows of marks, the mark counts
+   in seven doubling steps, the first stopping token and the cursor select.
 ``rga_integ_rd``, -79 ps, from ``unit_crc_left_q`` to ``beat_index_q``
    ``unit_left`` (an add of the data and CRC bytes left) feeds the piece
    size, the unit-end compare and the beat pop, which enables a 32-bit
@@ -460,10 +461,12 @@ Every group of failing endpoints is listed in the block's
    same decrements, takes the add out of the cycle, and ``beat_index_q``
    only needs the slab width (65 stripes, 7 bits).
 Glue of ``rga_top``, -851 ps over 12,456 endpoints, from ``integ_rd`` (``integ_dec_beat_valid``) through the memory crossbar to ``lzd`` (``integ_lzd_beat``)
-   Most of this is the decoder's own input path (see ``stream_jump``
-   above), which needs the beat before the crossbar's delay is added. The
-   crossbar output should also be registered in ``rga_top_memory`` before
-   it enters ``rga_lzd``, as should the ready going back
+   Most of this was the decoder's own input path, which needed the beat
+   before the crossbar's delay was added. Inside ``rga_lzd`` that path now
+   meets its port budget, with 241 ps to spare on the worst stream class
+   register. The crossbar output should also be registered in
+   ``rga_top_memory`` before it enters ``rga_lzd``, as should the ready
+   going back
    (``lzd_integ_beat_ready`` to ``integ_dec_beat_ready``, -390 ps).
 Glue of ``rga_top``, -775 ps, from ``rga_pbuf`` (``pbuf_haz_victim``) to ``rga_host_hazard``
    The victim offer is muxed from the frame tags after the sweep result in
