@@ -234,9 +234,9 @@ then group 1's chain from 9, and the window entry at 2 is wherever the
 chain from 9 finally leaves the window.
 
 The marks follow from the entry in the walk's own cycle, without a second
-walk. The chain enters group 2 at the pair entry of the walk's entry,
-group 4 at its quad entry and group 6 at the third pair's entry from
-there. Each odd group is entered one group chain after the even group
+walk. From an entry in the first groups, the chain enters group 2 at the
+pair entry of the walk's entry, group 4 at its quad entry and group 6 at
+the third pair's entry from there. Each odd group is entered one group chain after the even group
 before it. Every group then contributes the marks of its chain from that
 offset.
 
@@ -244,7 +244,8 @@ The table stage assumes that the walk leaves the window. When the walk
 holds or halts instead, the next window's table is of no use and the
 window's own table is built again, which costs one cycle. This only
 happens at the front of the input or at a long literal length. The table
-stage puts one cycle between a beat and its marks.
+stage adds one cycle between a beat and its marks, and one cycle to every
+resume of the walk after a flush or a restart.
 
 The walk holds at the first token whose header bytes (the token and, with
 a literal-length extension, the next byte) had not arrived when the table
