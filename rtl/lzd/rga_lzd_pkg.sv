@@ -108,14 +108,19 @@ package rga_lzd_pkg;
     hop_t hop;
   } lzd_head_t;
 
-  // Token chain through one 8-byte group from a token at a given offset:
-  // the tokens it marks, where it leaves the group (window-relative), and
-  // whether it stops at a literal length with more than one extension byte
+  // Where the token walk goes from one window position: on to a later
+  // position, held at a token whose header bytes have not arrived, or halted
+  // after a literal length with more than one extension byte
+  typedef enum logic [1:0] {
+    WALK_ON   = 2'd0,
+    WALK_HOLD = 2'd1,
+    WALK_HALT = 2'd2
+  } lzd_walk_kind_e;
+
   typedef struct packed {
-    logic halt;
-    logic [GROUP_BYTES-1:0] marks;
-    reach_t target;
-  } lzd_jump_t;
+    lzd_walk_kind_e kind;
+    reach_t reach;
+  } lzd_walk_t;
 
   // Token classes at one stream position, against the bytes written so far
   typedef struct packed {
