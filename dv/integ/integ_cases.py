@@ -659,12 +659,12 @@ def fix_explains(case, device):
     return b"".join(words)[span] == b"".join(w[:64] for w in case["clean"])[span]
 
 
-def check_fix(folder, cases):
+def check_fix(folder, cases, name="fix"):
     errors = 0
     results = {}
     order = []
     latency = {}
-    for row in read_tokens(f"{folder}/fix_out.txt"):
+    for row in read_tokens(f"{folder}/{name}_out.txt"):
         if row[0] == "R":
             # The segment in progress is dropped by the reset and sent again
             for key in [k for k, v in results.items() if not v[-1][3]]:
@@ -683,7 +683,7 @@ def check_fix(folder, cases):
     tally = {}
     ambiguous = 0
     for index, case in enumerate(cases):
-        label = f"fix: segment {index} ({case['shape']}, {case['codewords']} codewords)"
+        label = f"{name}: segment {index} ({case['shape']}, {case['codewords']} codewords)"
         beats = results.get(index)
         if not beats:
             print(f"{label}: no result")
@@ -720,13 +720,23 @@ def check_fix(folder, cases):
                 print(f"{label}: not corrected")
                 errors += 1
     for shape, (failed, fixed) in sorted(tally.items()):
-        print(f"fix: {shape:<13} {fixed} corrected, {failed} uncorrectable")
-    print(f"fix: {ambiguous} segments named another device whose erasure also restores them")
-    if latency:
+        print(f"{name}: {shape:<13} {fixed} corrected, {failed} uncorrectable")
+    print(f"{name}: {ambiguous} segments named another device whose erasure also restores them")
+    if name == "fix" and latency:
         single = [latency[i] for i, c in enumerate(cases)
                   if i in latency and c["shape"] in ("device", "device_sweep")]
         print(f"fix: single-device segment from request to last beat, worst "
               f"{max(single) if single else 'none'} cycles (with testbench gaps)")
+    if name == "fixrate":
+        # Request to last beat, codewords back to back, worst per shape and size
+        worst = {}
+        for i, c in enumerate(cases):
+            if i in latency:
+                key = (c["shape"], c["codewords"] >= 17)
+                worst[key] = max(worst.get(key, 0), latency[i])
+        for (shape, long), cycles in sorted(worst.items()):
+            size = "17-18 codewords" if long else "1-16 codewords"
+            print(f"fixrate: {shape:<13} {size}, worst {cycles} cycles")
     return errors
 
 
@@ -751,6 +761,8 @@ def main():
         errors += check_rsdec(folder, codewords)
     if "fix" in sys.argv[3:] or len(sys.argv) == 3:
         errors += check_fix(folder, segments)
+    if "fixrate" in sys.argv[3:] or len(sys.argv) == 3:
+        errors += check_fix(folder, segments, "fixrate")
     print(f"integ check: {'PASS' if errors == 0 else 'FAIL'} ({errors} errors)")
     return 1 if errors else 0
 

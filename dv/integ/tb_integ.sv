@@ -794,6 +794,7 @@ module tb_integ;
   bit fix_busy;
   int fix_done;
   longint unsigned fix_start;
+  bit fix_tight;
 
   task automatic load_fix();
     int count;
@@ -822,6 +823,8 @@ module tb_integ;
 
   // One segment at a time, codewords with random gaps, results with random
   // backpressure. A reset drops the segment in progress, which is sent again.
+  // The fixrate run sends codewords back to back into a ready sink, to time
+  // the block.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fix_req_valid  <= 1'b0;
@@ -829,7 +832,7 @@ module tb_integ;
       fix_sent = fix_done;
       fix_words_left = 0;
       fix_busy = 1'b0;
-    end else if (test_name == "fix") begin
+    end else if (test_name == "fix" || test_name == "fixrate") begin
       if (fix_req_valid && fix_req_ready) begin
         fix_req_valid <= 1'b0;
       end
@@ -847,17 +850,18 @@ module tb_integ;
         fix_word_next++;
       end
       if (!fix_word_valid || fix_word_ready) begin
-        fix_word_valid <= (fix_words_left > 0) && ($urandom_range(3) != 0);
+        fix_word_valid <= (fix_words_left > 0) && (fix_tight || $urandom_range(3) != 0);
         if (fix_words_left > 0) begin
           fix_word <= fix_words[fix_word_next];
         end
       end
-      fix_beat_ready <= $urandom_range(3) != 0;
+      fix_beat_ready <= fix_tight || $urandom_range(3) != 0;
     end
   end
 
   always @(posedge clk) begin
-    if (test_name == "fix" && rst_n && fix_beat_valid && fix_beat_ready) begin
+    if ((test_name == "fix" || test_name == "fixrate") && rst_n && fix_beat_valid &&
+        fix_beat_ready) begin
       $fdisplay(out_file, "F %0d %h %h %h %h %h", fix_done, fix_beat.corrected, fix_beat.device,
                 fix_beat.fixed_codewords, fix_beat.last, fix_beat.data);
       if (fix_beat.last) begin
@@ -893,7 +897,8 @@ module tb_integ;
       load_rd();
     end else if (test_name == "rsdec") begin
       load_rsdec();
-    end else if (test_name == "fix") begin
+    end else if (test_name == "fix" || test_name == "fixrate") begin
+      fix_tight = (test_name == "fixrate");
       load_fix();
     end
     repeat (3) @(posedge clk);
@@ -929,6 +934,9 @@ module tb_integ;
       repeat ($urandom_range(1, 30)) @(posedge clk);
       $fdisplay(out_file, "R");
       pulse_reset(2);
+      wait (fix_done == fix_cases.size());
+      repeat (5) @(posedge clk);
+    end else if (test_name == "fixrate") begin
       wait (fix_done == fix_cases.size());
       repeat (5) @(posedge clk);
     end

@@ -1,6 +1,6 @@
 # Integrity unit: CRC-32C, RS(80,64) encoder, write side, read side
 INTEG_BUILD := $(BUILD_DIR)/integ
-INTEG_TESTS ?= blocks wr rd rsdec fix
+INTEG_TESTS ?= blocks wr rd rsdec fix fixrate
 
 UNIT_TESTS += test-integ
 LINT_TOPS += rga_integ_wr:rtl/integ/integ_lint.f rga_integ_rd:rtl/integ/integ_lint.f \

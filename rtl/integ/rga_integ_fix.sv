@@ -1,10 +1,11 @@
-// Correction of one failing segment on the RS decoder. The segment's
-// codewords are decoded blind as they arrive. Codewords that fail blind are
-// decoded again with one device erased: first the named device (the CSR's, or
-// else the one a blind correction pointed at), then each check-byte device of
-// the first failing codeword in turn. Every candidate result must pass the
-// segment's CRC before its codewords leave, and a segment that never passes
-// leaves as one beat marked uncorrected.
+// Correction of one failing segment with the passes overlapped on one RS
+// decoder. Codewords are decoded blind as they arrive, and a codeword that
+// fails blind goes back into the decoder with a device erased as soon as its
+// blind result is out, ahead of later arrivals. Up to two device hypotheses
+// run side by side, each with its own CRC recheck that follows the codewords
+// in order as they become final, and the segment leaves once a hypothesis
+// passes. A named device that fails falls back to the two check-byte devices
+// of the first failing codeword in one more round.
 module rga_integ_fix
   import rga_pkg::*;
   import rga_integ_pkg::*;
@@ -24,26 +25,26 @@ module rga_integ_fix
 
   typedef enum logic [2:0] {
     FIX_IDLE,
-    FIX_LOAD,
-    FIX_WAIT,
-    FIX_ERASE,
-    FIX_CHECK,
-    FIX_CHECK_WAIT,
+    FIX_RUN,
+    FIX_DECIDE,
     FIX_SEND,
     FIX_FAIL
   } fix_phase_e;
 
+  // Decoder pass of a codeword
   typedef enum logic [1:0] {
-    TRY_NAMED,
-    TRY_CHECK_LOW,
-    TRY_CHECK_HIGH
-  } fix_try_e;
+    PASS_BLIND,
+    PASS_ERASE_A,
+    PASS_ERASE_B
+  } fix_pass_e;
 
   typedef struct packed {
     fix_index_t index;
     logic [RS_GROUP_WIDTH-1:0] group;
-    logic erase;
+    fix_pass_e pass;
   } fix_side_t;
+
+  typedef logic [FIX_MAX_CODEWORDS-1:0] fix_mask_t;
 
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_WIDTH = $clog2(OUT_DEPTH + 1);
@@ -51,53 +52,67 @@ module rga_integ_fix
   localparam int unsigned LANE_WIDTH = CODEWORD_LANE_WIDTH + 1;
   localparam int unsigned BLOCK_LANE = STRIPE_BYTES - CODEWORD_DATA_BYTES;
 
-  // Control
+  // Request
   fix_phase_e phase_q;
-  fix_try_e try_q;
   logic [CODEWORD_LANE_WIDTH-1:0] seg_lane_q;
   logic [RS_GROUP_WIDTH-1:0] first_group_q;
   logic erase_valid_q;
   logic [DEVICE_WIDTH-1:0] erase_device_q;
   fix_index_t last_index_q;
   logic [LANE_WIDTH-1:0] end_lane_q;
-  fix_index_t index_q;
-  logic [RS_GROUP_WIDTH-1:0] group_q;
-  logic [INFLIGHT_WIDTH-1:0] inflight_q;
-  logic [FIX_MAX_CODEWORDS-1:0] fail_q;
-  logic [FIX_MAX_CODEWORDS-1:0] blind_fail_q;
-  logic [DEVICE_WIDTH-1:0] device_q;
-  logic erased_q;
-  logic first_fail_seen_q;
+  logic [CODEWORD_LANE_WIDTH-1:0] end_offset;
+  logic [LANE_WIDTH-1:0] end_lane;
+  logic req_fire;
+
+  // Arrivals
+  fix_index_t load_index_q;
+  logic [RS_GROUP_WIDTH-1:0] load_group_q;
+  logic loading_q;
+  logic load_fire;
+
+  // Device hypotheses
+  logic round_q;
+  logic hyp_set_q;
+  logic hyp_a_valid_q;
+  logic hyp_b_valid_q;
+  logic [DEVICE_WIDTH-1:0] hyp_a_device_q;
+  logic [DEVICE_WIDTH-1:0] hyp_b_device_q;
   logic [RS_GROUP_WIDTH-1:0] first_fail_group_q;
+
+  // Per-codeword pass state
+  fix_mask_t blind_done_q;
+  fix_mask_t blind_fail_q;
+  fix_mask_t done_a_q;
+  fix_mask_t done_b_q;
+  fix_mask_t fail_a_q;
+  fix_mask_t fail_b_q;
+  fix_mask_t pending_a_q;
+  fix_mask_t pending_b_q;
+  fix_mask_t pending_a_next;
+  fix_mask_t pending_b_next;
   logic blind_device_valid_q;
   logic blind_spread_q;
   logic [DEVICE_WIDTH-1:0] blind_device_q;
-  fix_index_t fixed_count_q;
   fix_index_t blind_fixed_q;
+  fix_index_t blind_failed_q;
+  logic [INFLIGHT_WIDTH-1:0] inflight_q;
 
-  // RAM reads, one cycle ahead of their use
-  logic issue_valid_q;
-  fix_index_t issue_index_q;
-  logic [RS_GROUP_WIDTH-1:0] issue_group_q;
-  logic issue_first_q;
-  logic issue_last_q;
-  fix_phase_e issue_phase_q;
-  logic [CODEWORD_LANE_WIDTH-1:0] end_offset;
-  logic [LANE_WIDTH-1:0] end_lane;
-  logic index_last;
-  logic [RS_GROUP_WIDTH-1:0] group_next;
-  logic step;
-  logic issue;
-
-  // Storage
+  // Erasure issue: raw RAM read, then the decoder one cycle later
+  logic erase_issue;
+  fix_pass_e erase_pass;
+  fix_index_t erase_index;
+  logic [RS_GROUP_WIDTH-1:0] erase_group;
+  logic erase_valid_s1_q;
+  fix_pass_e erase_pass_s1_q;
+  fix_index_t erase_index_s1_q;
+  logic [RS_GROUP_WIDTH-1:0] erase_group_s1_q;
   logic [RS_SYMBOLS*8-1:0] raw_rdata;
-  logic [CODEWORD_BITS-1:0] fixed_rdata;
-  logic load_fire;
 
   // Decoder
   logic dec_in_valid;
   logic [RS_SYMBOLS*8-1:0] dec_in_codeword;
-  logic [RS_GROUP_WIDTH-1:0] dec_in_group;
+  logic dec_in_erase;
+  logic [DEVICE_WIDTH-1:0] dec_in_device;
   fix_side_t dec_in_side;
   logic dec_out_valid;
   logic [CODEWORD_BITS-1:0] dec_out_data;
@@ -107,19 +122,42 @@ module rga_integ_fix
   logic [DEVICE_WIDTH-1:0] dec_out_device;
   fix_side_t dec_out_side;
   logic dec_out_fail;
+  logic blind_out;
+  logic first_failure;
 
-  // CRC recheck
+  // In-order walk for the recheck and the send
+  fix_index_t walk_index_q;
+  logic walk_ready;
+  logic walk_step;
+  logic walk_last;
+  logic walk_valid_q;
+  logic walk_first_q;
+  logic walk_last_q;
+  logic walk_blind_fail_q;
+  fix_phase_e walk_phase_q;
+  logic checked_all_q;
+  logic [CODEWORD_BITS-1:0] blind_rdata;
+  logic [CODEWORD_BITS-1:0] a_rdata;
+  logic [CODEWORD_BITS-1:0] b_rdata;
+
+  // CRC rechecks, one per hypothesis
   logic check_in_valid;
   stripe_lane_t check_lo;
   stripe_lane_t check_hi;
-  logic check_out_valid;
-  logic check_out_pass;
-  logic [0:0] check_out_meta;
+  logic [CODEWORD_BITS-1:0] check_a_data;
+  logic [CODEWORD_BITS-1:0] check_b_data;
+  logic check_a_valid;
+  logic check_a_pass;
+  logic check_b_valid;
+  logic check_b_pass;
+  logic [1:0] check_out_meta;
+  logic any_blind_fail;
+  logic ok_a;
+  logic ok_b;
+  logic use_b_q;
 
   // Result
-  logic any_fail;
-  logic named_valid;
-  logic [DEVICE_WIDTH-1:0] named_device;
+  logic send_step;
   logic out_push;
   fix_beat_t out_beat;
   logic out_ready;
@@ -127,137 +165,382 @@ module rga_integ_fix
 
   // Lane after the segment's last byte in its last codeword, 1 to 64
   assign end_offset = path_fix_req.seg_lane + CODEWORD_LANE_WIDTH'(path_fix_req.seg_bytes) - 1'b1;
-  assign end_lane   = LANE_WIDTH'(end_offset) + 1'b1;
+  assign end_lane = LANE_WIDTH'(end_offset) + 1'b1;
 
-  // Iteration over the segment's codewords
-  assign index_last = (index_q == last_index_q);
-  assign group_next = (group_q == RS_GROUP_WIDTH'(4)) ? '0 : group_q + 1'b1;
-  assign load_fire  = path_fix_codeword_valid && path_fix_codeword_ready;
+  assign req_fire = path_fix_req_valid && path_fix_req_ready;
+  assign path_fix_req_ready = (phase_q == FIX_IDLE) && (inflight_q == '0);
 
-  always_comb begin
-    unique case (phase_q)
-      FIX_LOAD: step = load_fire;
-      FIX_ERASE, FIX_CHECK: step = 1'b1;
-      FIX_SEND: step = (32'(out_count) + 32'(issue_valid_q)) < OUT_DEPTH;
-      default: step = 1'b0;
-    endcase
+  // Arrivals yield the decoder to an erasure issued the cycle before
+  assign path_fix_codeword_ready = loading_q && !erase_valid_s1_q;
+  assign load_fire = path_fix_codeword_valid && path_fix_codeword_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loading_q    <= 1'b0;
+      load_index_q <= '0;
+      load_group_q <= '0;
+    end else if (req_fire) begin
+      loading_q    <= 1'b1;
+      load_index_q <= '0;
+      load_group_q <= path_fix_req.group;
+    end else if (load_fire) begin
+      loading_q    <= (load_index_q != last_index_q);
+      load_index_q <= load_index_q + 1'b1;
+      load_group_q <= (load_group_q == RS_GROUP_WIDTH'(4)) ? '0 : load_group_q + 1'b1;
+    end
   end
 
-  assign issue = step && ((phase_q != FIX_ERASE) || blind_fail_q[index_q]) && (phase_q != FIX_LOAD);
-  assign path_fix_req_ready = (phase_q == FIX_IDLE);
-  assign path_fix_codeword_ready = (phase_q == FIX_LOAD);
+  // Codewords as read, for the erasure passes
+  rga_ram_1r1w #(
+      .DEPTH(FIX_RAM_DEPTH),
+      .WIDTH(RS_SYMBOLS * 8)
+  ) raw_ram (
+      .clk(clk),
+      .ram_read(erase_issue),
+      .ram_read_addr(erase_index),
+      .ram_rdata(raw_rdata),
+      .ram_write(load_fire),
+      .ram_write_addr(load_index_q),
+      .ram_wdata(path_fix_codeword)
+  );
 
-  // Device for the next erasure pass
-  assign named_valid = erase_valid_q || blind_device_valid_q;
-  assign named_device = erase_valid_q ? erase_device_q : blind_device_q;
-  assign any_fail = |fail_q;
+  // Lowest pending codeword, hypothesis A first
+  always_comb begin
+    erase_issue = 1'b0;
+    erase_pass  = PASS_ERASE_A;
+    erase_index = '0;
+    for (int index = FIX_MAX_CODEWORDS - 1; index >= 0; index--) begin
+      if (pending_b_q[index]) begin
+        erase_issue = 1'b1;
+        erase_pass  = PASS_ERASE_B;
+        erase_index = fix_index_t'(index);
+      end
+    end
+    for (int index = FIX_MAX_CODEWORDS - 1; index >= 0; index--) begin
+      if (pending_a_q[index]) begin
+        erase_issue = 1'b1;
+        erase_pass  = PASS_ERASE_A;
+        erase_index = fix_index_t'(index);
+      end
+    end
+  end
+
+  // Group of a codeword index, without a divider: index below 18
+  always_comb begin
+    logic [FIX_INDEX_WIDTH:0] offset;
+    offset = (FIX_INDEX_WIDTH + 1)'(erase_index) + (FIX_INDEX_WIDTH + 1)'(first_group_q);
+    for (int wrap = 0; wrap < 4; wrap++) begin
+      if (offset >= (FIX_INDEX_WIDTH + 1)'(5)) begin
+        offset = offset - (FIX_INDEX_WIDTH + 1)'(5);
+      end
+    end
+    erase_group = RS_GROUP_WIDTH'(offset);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      erase_valid_s1_q <= 1'b0;
+      erase_pass_s1_q  <= PASS_ERASE_A;
+      erase_index_s1_q <= '0;
+      erase_group_s1_q <= '0;
+    end else begin
+      erase_valid_s1_q <= erase_issue;
+      if (erase_issue) begin
+        erase_pass_s1_q  <= erase_pass;
+        erase_index_s1_q <= erase_index;
+        erase_group_s1_q <= erase_group;
+      end
+    end
+  end
+
+  // Decoder, shared by the blind pass and both hypotheses
+  assign dec_in_valid = load_fire || erase_valid_s1_q;
+  assign dec_in_erase = erase_valid_s1_q;
+  assign dec_in_codeword = erase_valid_s1_q ? raw_rdata : path_fix_codeword;
+  assign dec_in_device = (erase_pass_s1_q == PASS_ERASE_B) ? hyp_b_device_q : hyp_a_device_q;
+  assign dec_in_side.index = erase_valid_s1_q ? erase_index_s1_q : load_index_q;
+  assign dec_in_side.group = erase_valid_s1_q ? erase_group_s1_q : load_group_q;
+  assign dec_in_side.pass = erase_valid_s1_q ? erase_pass_s1_q : PASS_BLIND;
+
+  rga_integ_rsdec #(
+      .side_t(fix_side_t)
+  ) decoder (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(dec_in_valid),
+      .in_codeword(dec_in_codeword),
+      .in_group(dec_in_side.group),
+      .in_erase(dec_in_erase),
+      .in_device(dec_in_device),
+      .in_side(dec_in_side),
+      .out_valid(dec_out_valid),
+      .out_data(dec_out_data),
+      .out_status(dec_out_status),
+      .out_count(dec_out_count),
+      .out_device_valid(dec_out_device_valid),
+      .out_device(dec_out_device),
+      .out_side(dec_out_side)
+  );
+
+  assign dec_out_fail = (dec_out_status == RS_UNCORRECTABLE);
+  assign blind_out = dec_out_valid && (dec_out_side.pass == PASS_BLIND);
+  assign first_failure = blind_out && dec_out_fail && !hyp_set_q;
+
+  // Pending erasures: cleared when issued, set by a blind failure or a new round
+  always_comb begin
+    pending_a_next = pending_a_q;
+    pending_b_next = pending_b_q;
+    if (erase_issue && (erase_pass == PASS_ERASE_A)) begin
+      pending_a_next[erase_index] = 1'b0;
+    end
+    if (erase_issue && (erase_pass == PASS_ERASE_B)) begin
+      pending_b_next[erase_index] = 1'b0;
+    end
+    if (blind_out && dec_out_fail) begin
+      pending_a_next[dec_out_side.index] = 1'b1;
+      pending_b_next[dec_out_side.index] = hyp_set_q ? hyp_b_valid_q :
+          (!erase_valid_q && !blind_device_valid_q);
+    end
+  end
+
+  // Decoder results
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q           <= '0;
+      blind_done_q         <= '0;
+      blind_fail_q         <= '0;
+      done_a_q             <= '0;
+      done_b_q             <= '0;
+      fail_a_q             <= '0;
+      fail_b_q             <= '0;
+      pending_a_q          <= '0;
+      pending_b_q          <= '0;
+      hyp_set_q            <= 1'b0;
+      hyp_a_valid_q        <= 1'b0;
+      hyp_b_valid_q        <= 1'b0;
+      hyp_a_device_q       <= '0;
+      hyp_b_device_q       <= '0;
+      first_fail_group_q   <= '0;
+      blind_device_valid_q <= 1'b0;
+      blind_spread_q       <= 1'b0;
+      blind_device_q       <= '0;
+      blind_fixed_q        <= '0;
+      blind_failed_q       <= '0;
+    end else begin
+      if (dec_in_valid != dec_out_valid) begin
+        inflight_q <= dec_in_valid ? inflight_q + 1'b1 : inflight_q - 1'b1;
+      end
+      if (req_fire) begin
+        blind_done_q         <= '0;
+        blind_fail_q         <= '0;
+        done_a_q             <= '0;
+        done_b_q             <= '0;
+        fail_a_q             <= '0;
+        fail_b_q             <= '0;
+        pending_a_q          <= '0;
+        pending_b_q          <= '0;
+        hyp_set_q            <= 1'b0;
+        hyp_a_valid_q        <= 1'b0;
+        hyp_b_valid_q        <= 1'b0;
+        blind_device_valid_q <= 1'b0;
+        blind_spread_q       <= 1'b0;
+        blind_fixed_q        <= '0;
+        blind_failed_q       <= '0;
+      end else if ((phase_q == FIX_DECIDE) && check_a_valid && any_blind_fail && !ok_a && !ok_b &&
+                   !round_q && !hyp_b_valid_q) begin
+        // The named device did not restore the segment: erase the check-byte
+        // devices of the first failing codeword instead
+        hyp_a_device_q <= {first_fail_group_q, 1'b0};
+        hyp_b_device_q <= {first_fail_group_q, 1'b1};
+        hyp_b_valid_q  <= 1'b1;
+        done_a_q       <= '0;
+        done_b_q       <= '0;
+        fail_a_q       <= '0;
+        fail_b_q       <= '0;
+        pending_a_q    <= blind_fail_q;
+        pending_b_q    <= blind_fail_q;
+      end else begin
+        pending_a_q <= pending_a_next;
+        pending_b_q <= pending_b_next;
+        if (first_failure) begin
+          hyp_set_q          <= 1'b1;
+          hyp_a_valid_q      <= 1'b1;
+          first_fail_group_q <= dec_out_side.group;
+          if (erase_valid_q) begin
+            hyp_a_device_q <= erase_device_q;
+          end else if (blind_device_valid_q) begin
+            hyp_a_device_q <= blind_device_q;
+          end else begin
+            hyp_a_device_q <= {dec_out_side.group, 1'b0};
+            hyp_b_device_q <= {dec_out_side.group, 1'b1};
+            hyp_b_valid_q  <= 1'b1;
+          end
+        end
+        if (blind_out) begin
+          blind_done_q[dec_out_side.index] <= 1'b1;
+          blind_fail_q[dec_out_side.index] <= dec_out_fail;
+          if (dec_out_fail) begin
+            blind_failed_q <= blind_failed_q + 1'b1;
+          end
+          if (dec_out_status == RS_CORRECTED) begin
+            blind_fixed_q <= blind_fixed_q + 1'b1;
+            if (dec_out_device_valid && !blind_device_valid_q) begin
+              blind_device_valid_q <= 1'b1;
+              blind_device_q       <= dec_out_device;
+            end
+            if (!dec_out_device_valid ||
+                (blind_device_valid_q && (dec_out_device != blind_device_q))) begin
+              blind_spread_q <= 1'b1;
+            end
+          end
+        end
+        if (dec_out_valid && (dec_out_side.pass == PASS_ERASE_A)) begin
+          done_a_q[dec_out_side.index] <= 1'b1;
+          fail_a_q[dec_out_side.index] <= dec_out_fail;
+        end
+        if (dec_out_valid && (dec_out_side.pass == PASS_ERASE_B)) begin
+          done_b_q[dec_out_side.index] <= 1'b1;
+          fail_b_q[dec_out_side.index] <= dec_out_fail;
+        end
+      end
+    end
+  end
+
+  // Decoded data: the blind pass and each hypothesis keep their own copy
+  rga_ram_1r1w #(
+      .DEPTH(FIX_RAM_DEPTH),
+      .WIDTH(CODEWORD_BITS)
+  ) blind_ram (
+      .clk(clk),
+      .ram_read(walk_step),
+      .ram_read_addr(walk_index_q),
+      .ram_rdata(blind_rdata),
+      .ram_write(blind_out),
+      .ram_write_addr(dec_out_side.index),
+      .ram_wdata(dec_out_data)
+  );
+
+  rga_ram_1r1w #(
+      .DEPTH(FIX_RAM_DEPTH),
+      .WIDTH(CODEWORD_BITS)
+  ) a_ram (
+      .clk(clk),
+      .ram_read(walk_step),
+      .ram_read_addr(walk_index_q),
+      .ram_rdata(a_rdata),
+      .ram_write(dec_out_valid && (dec_out_side.pass == PASS_ERASE_A)),
+      .ram_write_addr(dec_out_side.index),
+      .ram_wdata(dec_out_data)
+  );
+
+  rga_ram_1r1w #(
+      .DEPTH(FIX_RAM_DEPTH),
+      .WIDTH(CODEWORD_BITS)
+  ) b_ram (
+      .clk(clk),
+      .ram_read(walk_step),
+      .ram_read_addr(walk_index_q),
+      .ram_rdata(b_rdata),
+      .ram_write(dec_out_valid && (dec_out_side.pass == PASS_ERASE_B)),
+      .ram_write_addr(dec_out_side.index),
+      .ram_wdata(dec_out_data)
+  );
+
+  // A codeword is final once its blind result is in and, when that failed,
+  // every open hypothesis has decoded it
+  always_comb begin
+    walk_ready = blind_done_q[walk_index_q];
+    if (blind_fail_q[walk_index_q]) begin
+      walk_ready = (!hyp_a_valid_q || done_a_q[walk_index_q]) &&
+          (!hyp_b_valid_q || done_b_q[walk_index_q]) && hyp_set_q;
+    end
+  end
+
+  assign walk_last = (walk_index_q == last_index_q);
+  assign send_step = (32'(out_count) + 32'(walk_valid_q)) < OUT_DEPTH;
+  assign walk_step = ((phase_q == FIX_RUN) && !checked_all_q && walk_ready) ||
+      ((phase_q == FIX_SEND) && send_step);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_valid_q      <= 1'b0;
+      walk_first_q      <= 1'b0;
+      walk_last_q       <= 1'b0;
+      walk_blind_fail_q <= 1'b0;
+      walk_phase_q      <= FIX_IDLE;
+    end else begin
+      walk_valid_q <= walk_step;
+      if (walk_step) begin
+        walk_first_q      <= (walk_index_q == '0);
+        walk_last_q       <= walk_last;
+        walk_blind_fail_q <= blind_fail_q[walk_index_q];
+        walk_phase_q      <= phase_q;
+      end
+    end
+  end
+
+  // Segment control
+  assign any_blind_fail = |blind_fail_q;
+  assign ok_a = hyp_a_valid_q && check_a_pass && !(|fail_a_q);
+  assign ok_b = hyp_b_valid_q && check_b_pass && !(|fail_b_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q        <= FIX_IDLE;
-      try_q          <= TRY_NAMED;
+      round_q        <= 1'b0;
+      use_b_q        <= 1'b0;
+      checked_all_q  <= 1'b0;
+      walk_index_q   <= '0;
       seg_lane_q     <= '0;
       first_group_q  <= '0;
       erase_valid_q  <= 1'b0;
       erase_device_q <= '0;
       last_index_q   <= '0;
       end_lane_q     <= '0;
-      index_q        <= '0;
-      group_q        <= '0;
-      device_q       <= '0;
-      erased_q       <= 1'b0;
-      issue_valid_q  <= 1'b0;
-      issue_phase_q  <= FIX_IDLE;
-      issue_index_q  <= '0;
-      issue_group_q  <= '0;
-      issue_first_q  <= 1'b0;
-      issue_last_q   <= 1'b0;
     end else begin
-      issue_valid_q <= issue;
-      if (issue) begin
-        issue_phase_q <= phase_q;
-        issue_index_q <= index_q;
-        issue_group_q <= group_q;
-        issue_first_q <= (index_q == '0);
-        issue_last_q  <= index_last;
-      end
-      if (step) begin
-        index_q <= index_q + 1'b1;
-        group_q <= group_next;
+      if (walk_step) begin
+        walk_index_q <= walk_last ? '0 : walk_index_q + 1'b1;
       end
       unique case (phase_q)
         FIX_IDLE: begin
-          if (path_fix_req_valid) begin
+          if (req_fire) begin
             seg_lane_q     <= path_fix_req.seg_lane;
             first_group_q  <= path_fix_req.group;
             erase_valid_q  <= path_fix_req.erase_valid;
             erase_device_q <= path_fix_req.erase_device;
             last_index_q   <= path_fix_req.codewords - 1'b1;
             end_lane_q     <= end_lane;
-            index_q        <= '0;
-            group_q        <= path_fix_req.group;
-            erased_q       <= 1'b0;
-            try_q          <= TRY_NAMED;
-            phase_q        <= FIX_LOAD;
+            walk_index_q   <= '0;
+            round_q        <= 1'b0;
+            use_b_q        <= 1'b0;
+            checked_all_q  <= 1'b0;
+            phase_q        <= FIX_RUN;
           end
         end
-        FIX_LOAD: begin
-          if (load_fire && index_last) begin
-            phase_q <= FIX_WAIT;
+        FIX_RUN: begin
+          if (walk_step && walk_last) begin
+            checked_all_q <= 1'b1;
+            phase_q       <= FIX_DECIDE;
           end
         end
-        FIX_WAIT: begin
-          if ((inflight_q == '0) && !issue_valid_q && !dec_out_valid) begin
-            index_q <= '0;
-            group_q <= first_group_q;
-            if (!any_fail) begin
-              phase_q <= FIX_CHECK;
-            end else if (!erased_q) begin
-              erased_q <= 1'b1;
-              phase_q  <= FIX_ERASE;
-              if (named_valid) begin
-                try_q    <= TRY_NAMED;
-                device_q <= named_device;
-              end else begin
-                try_q    <= TRY_CHECK_LOW;
-                device_q <= {first_fail_group_q, 1'b0};
-              end
-            end else if (try_q != TRY_CHECK_HIGH) begin
-              try_q    <= (try_q == TRY_NAMED) ? TRY_CHECK_LOW : TRY_CHECK_HIGH;
-              device_q <= {first_fail_group_q, (try_q == TRY_CHECK_LOW)};
-              phase_q  <= FIX_ERASE;
-            end else begin
-              phase_q <= FIX_FAIL;
-            end
-          end
-        end
-        FIX_ERASE: begin
-          if (index_last) begin
-            phase_q <= FIX_WAIT;
-          end
-        end
-        FIX_CHECK: begin
-          if (index_last) begin
-            phase_q <= FIX_CHECK_WAIT;
-          end
-        end
-        FIX_CHECK_WAIT: begin
-          if (check_out_valid) begin
-            index_q <= '0;
-            group_q <= first_group_q;
-            if (check_out_pass) begin
+        FIX_DECIDE: begin
+          if (check_a_valid && check_b_valid) begin
+            checked_all_q <= 1'b0;
+            if (!any_blind_fail) begin
+              phase_q <= check_a_pass ? FIX_SEND : FIX_FAIL;
+            end else if (ok_a || ok_b) begin
+              use_b_q <= !ok_a;
               phase_q <= FIX_SEND;
-            end else if (erased_q && (try_q != TRY_CHECK_HIGH)) begin
-              try_q    <= (try_q == TRY_NAMED) ? TRY_CHECK_LOW : TRY_CHECK_HIGH;
-              device_q <= {first_fail_group_q, (try_q == TRY_CHECK_LOW)};
-              phase_q  <= FIX_ERASE;
+            end else if (!round_q && !hyp_b_valid_q) begin
+              round_q <= 1'b1;
+              phase_q <= FIX_RUN;
             end else begin
               phase_q <= FIX_FAIL;
             end
           end
         end
         FIX_SEND: begin
-          if (step && index_last) begin
+          if (walk_step && walk_last) begin
             phase_q <= FIX_IDLE;
           end
         end
@@ -271,155 +554,61 @@ module rga_integ_fix
     end
   end
 
-  // Codewords as read, for the erasure passes
-  rga_ram_1r1w #(
-      .DEPTH(FIX_RAM_DEPTH),
-      .WIDTH(RS_SYMBOLS * 8)
-  ) raw_ram (
-      .clk(clk),
-      .ram_read(issue && (phase_q == FIX_ERASE)),
-      .ram_read_addr(index_q),
-      .ram_rdata(raw_rdata),
-      .ram_write(load_fire),
-      .ram_write_addr(index_q),
-      .ram_wdata(path_fix_codeword)
-  );
-
-  // Decoder, blind while loading and with one device erased after that
-  assign dec_in_valid = load_fire || (issue_valid_q && (issue_phase_q == FIX_ERASE));
-  assign dec_in_codeword = load_fire ? path_fix_codeword : raw_rdata;
-  assign dec_in_group = load_fire ? group_q : issue_group_q;
-  assign dec_in_side.index = load_fire ? index_q : issue_index_q;
-  assign dec_in_side.group = dec_in_group;
-  assign dec_in_side.erase = !load_fire;
-
-  rga_integ_rsdec #(
-      .side_t(fix_side_t)
-  ) decoder (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(dec_in_valid),
-      .in_codeword(dec_in_codeword),
-      .in_group(dec_in_group),
-      .in_erase(!load_fire),
-      .in_device(device_q),
-      .in_side(dec_in_side),
-      .out_valid(dec_out_valid),
-      .out_data(dec_out_data),
-      .out_status(dec_out_status),
-      .out_count(dec_out_count),
-      .out_device_valid(dec_out_device_valid),
-      .out_device(dec_out_device),
-      .out_side(dec_out_side)
-  );
-
-  assign dec_out_fail = (dec_out_status == RS_UNCORRECTABLE);
-
-  // Decoder results
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inflight_q           <= '0;
-      fail_q               <= '0;
-      blind_fail_q         <= '0;
-      first_fail_seen_q    <= 1'b0;
-      first_fail_group_q   <= '0;
-      blind_device_valid_q <= 1'b0;
-      blind_spread_q       <= 1'b0;
-      blind_device_q       <= '0;
-      blind_fixed_q        <= '0;
-      fixed_count_q        <= '0;
-    end else if (path_fix_req_valid && path_fix_req_ready) begin
-      inflight_q           <= '0;
-      fail_q               <= '0;
-      blind_fail_q         <= '0;
-      first_fail_seen_q    <= 1'b0;
-      blind_device_valid_q <= 1'b0;
-      blind_spread_q       <= 1'b0;
-      blind_fixed_q        <= '0;
-      fixed_count_q        <= '0;
-    end else begin
-      if (dec_in_valid != dec_out_valid) begin
-        inflight_q <= dec_in_valid ? inflight_q + 1'b1 : inflight_q - 1'b1;
-      end
-      if (dec_out_valid) begin
-        fail_q[dec_out_side.index] <= dec_out_fail;
-      end
-      if (dec_out_valid && !dec_out_side.erase) begin
-        blind_fail_q[dec_out_side.index] <= dec_out_fail;
-        if (dec_out_fail && !first_fail_seen_q) begin
-          first_fail_seen_q  <= 1'b1;
-          first_fail_group_q <= dec_out_side.group;
-        end
-        if (dec_out_status == RS_CORRECTED) begin
-          blind_fixed_q <= blind_fixed_q + 1'b1;
-          if (dec_out_device_valid && !blind_device_valid_q) begin
-            blind_device_valid_q <= 1'b1;
-            blind_device_q       <= dec_out_device;
-          end
-          if (!dec_out_device_valid ||
-              (blind_device_valid_q && (dec_out_device != blind_device_q))) begin
-            blind_spread_q <= 1'b1;
-          end
-        end
-      end
-      if (dec_out_valid && dec_out_side.erase && !dec_out_fail) begin
-        fixed_count_q <= fixed_count_q + 1'b1;
-      end
-      if (phase_q == FIX_ERASE && index_q == '0) begin
-        fixed_count_q <= '0;
-      end
-    end
-  end
-
-  // Decoded data, rewritten by every pass
-  rga_ram_1r1w #(
-      .DEPTH(FIX_RAM_DEPTH),
-      .WIDTH(CODEWORD_BITS)
-  ) fixed_ram (
-      .clk(clk),
-      .ram_read(issue && (phase_q == FIX_CHECK || phase_q == FIX_SEND)),
-      .ram_read_addr(index_q),
-      .ram_rdata(fixed_rdata),
-      .ram_write(dec_out_valid),
-      .ram_write_addr(dec_out_side.index),
-      .ram_wdata(dec_out_data)
-  );
-
-  // CRC recheck over the segment's bytes, with each codeword in the top 64
+  // CRC rechecks over the segment's bytes, with each codeword in the top 64
   // lanes of a stripe-wide check
-  assign check_in_valid = issue_valid_q && (issue_phase_q == FIX_CHECK);
+  assign check_in_valid = walk_valid_q && (walk_phase_q == FIX_RUN);
   assign check_lo = STRIPE_LANE_WIDTH'(BLOCK_LANE) +
-      (issue_first_q ? STRIPE_LANE_WIDTH'(seg_lane_q) : '0);
+      (walk_first_q ? STRIPE_LANE_WIDTH'(seg_lane_q) : '0);
   assign check_hi = STRIPE_LANE_WIDTH'(BLOCK_LANE) +
-      (issue_last_q ? STRIPE_LANE_WIDTH'(end_lane_q) : STRIPE_LANE_WIDTH'(CODEWORD_DATA_BYTES));
+      (walk_last_q ? STRIPE_LANE_WIDTH'(end_lane_q) : STRIPE_LANE_WIDTH'(CODEWORD_DATA_BYTES));
+  assign check_a_data = walk_blind_fail_q ? a_rdata : blind_rdata;
+  assign check_b_data = walk_blind_fail_q ? b_rdata : blind_rdata;
 
   rga_integ_crc_check #(
       .meta_t(logic [0:0]),
       .BLOCK_BYTES(CODEWORD_DATA_BYTES)
-  ) check (
+  ) check_a (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(check_in_valid),
-      .in_data({fixed_rdata, (BLOCK_LANE * 8)'(0)}),
+      .in_data({check_a_data, (BLOCK_LANE * 8)'(0)}),
       .in_lo(check_lo),
       .in_hi(check_hi),
-      .in_first(issue_first_q),
-      .in_last(issue_last_q),
+      .in_first(walk_first_q),
+      .in_last(walk_last_q),
       .in_meta(1'b0),
-      .out_valid(check_out_valid),
-      .out_pass(check_out_pass),
-      .out_meta(check_out_meta)
+      .out_valid(check_a_valid),
+      .out_pass(check_a_pass),
+      .out_meta(check_out_meta[0])
+  );
+
+  rga_integ_crc_check #(
+      .meta_t(logic [0:0]),
+      .BLOCK_BYTES(CODEWORD_DATA_BYTES)
+  ) check_b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(check_in_valid),
+      .in_data({check_b_data, (BLOCK_LANE * 8)'(0)}),
+      .in_lo(check_lo),
+      .in_hi(check_hi),
+      .in_first(walk_first_q),
+      .in_last(walk_last_q),
+      .in_meta(1'b0),
+      .out_valid(check_b_valid),
+      .out_pass(check_b_pass),
+      .out_meta(check_out_meta[1])
   );
 
   // Result beats
-  assign out_push = (issue_valid_q && (issue_phase_q == FIX_SEND)) ||
+  assign out_push = (walk_valid_q && (walk_phase_q == FIX_SEND)) ||
       ((phase_q == FIX_FAIL) && out_ready);
   assign out_beat.corrected = (phase_q != FIX_FAIL);
-  assign out_beat.device = erased_q ? device_q :
+  assign out_beat.device = any_blind_fail ? (use_b_q ? hyp_b_device_q : hyp_a_device_q) :
       ((blind_device_valid_q && !blind_spread_q) ? blind_device_q : DEVICE_SPREAD);
-  assign out_beat.fixed_codewords = blind_fixed_q + fixed_count_q;
-  assign out_beat.data = fixed_rdata;
-  assign out_beat.last = (phase_q == FIX_FAIL) || issue_last_q;
+  assign out_beat.fixed_codewords = blind_fixed_q + blind_failed_q;
+  assign out_beat.data = !walk_blind_fail_q ? blind_rdata : (use_b_q ? b_rdata : a_rdata);
+  assign out_beat.last = (phase_q == FIX_FAIL) || walk_last_q;
 
   rga_fifo #(
       .DEPTH (OUT_DEPTH),
