@@ -98,6 +98,7 @@ module rga_formal_integ
       .chan_integ_job_ready(job_ready),
       .chan_integ_job(job),
       .chan_integ_slab(env_slab),
+      .chan_integ_pass('0),
       .chan_integ_beat_valid(beat_valid),
       .chan_integ_beat_ready(beat_ready),
       .chan_integ_beat(beat),

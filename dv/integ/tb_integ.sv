@@ -138,6 +138,7 @@ module tb_integ;
       .chan_integ_job_ready(rd_job_ready),
       .chan_integ_job(rd_job),
       .chan_integ_slab(rd_slab),
+      .chan_integ_pass('0),
       .chan_integ_beat_valid(rd_beat_valid),
       .chan_integ_beat_ready(rd_beat_ready),
       .chan_integ_beat(rd_beat),

@@ -23,6 +23,7 @@ KIND_HOST = 0
 KIND_FILL = 1
 PHASE_IDLE = 0
 PHASE_LOADED = 1
+PHASE_FAULT = 2
 
 
 def deflate(data):
@@ -67,6 +68,19 @@ class Store:
         self.slabs[name] = dict(sub=sub, start=start, mode=mode, seg_log2=seg_log2,
                                 lengths=[len(c) for c in chunks], slab_class=len(stripes),
                                 ecc_base=start + data_count)
+
+    def corrupt_devices(self, name, devices, rng, stripes=None):
+        """Damage every byte that the given devices hold in the slab's stripes,
+        data and ECC regions alike, or only in the listed stripes."""
+        slab = self.slabs[name]
+        data_count = slab["ecc_base"] - slab["start"]
+        for index in (range(slab["slab_class"]) if stripes is None else stripes):
+            for device in devices:
+                for byte in range(fmt.DEVICE_BYTES * device, fmt.DEVICE_BYTES * (device + 1)):
+                    self.corrupt.append((slab["sub"], slab["start"] + index, byte,
+                                         rng.randint(1, 255)))
+                    if index < data_count:
+                        slab.setdefault("bad_offsets", []).append(index * fmt.STRIPE_BYTES + byte)
 
     def corrupt_byte(self, name, offset, pattern):
         """Flip bits of one stored byte at an expanded offset of a page's slab."""
@@ -116,7 +130,10 @@ def ecc_reads(slab, segments):
     return failures, sum(count << (4 * index) for index, count in enumerate(counts))
 
 
-def make_job(store, name, kind, line, phase, bad_lines=0, crc_failures=0):
+def make_job(store, name, kind, line, phase, bad_lines=0, crc_failures=0, retried=False):
+    """A job of the page holding `line`; crc_failures None takes the count
+    of failing segments from the damage stored. An uncorrectable segment of
+    an LZ4 job is read once more, so its ECC stripes are read twice."""
     slab = store.slabs[name]
     mode = slab["mode"]
     size = fmt.chunk_size(mode)
@@ -132,6 +149,10 @@ def make_job(store, name, kind, line, phase, bad_lines=0, crc_failures=0):
         span, length, seg_log2 = size_seg + 4, size_seg, 0
     stripe, count, first_offset = job_line(slab, offset, span)
     failures, reads = ecc_reads(slab, job_segments(offset, length, seg_log2))
+    if crc_failures is None:
+        crc_failures = failures
+    if retried:
+        reads *= 2
     assert failures == crc_failures, (name, kind, line, failures, crc_failures)
     return dict(kind=kind, sub=slab["sub"], mode=mode, stripe=stripe, count=count,
                 first_offset=first_offset, chunk_len=length, seg_log2=seg_log2,
@@ -163,8 +184,9 @@ def build(seed):
               [rga_lz4.encode(q, fmt.CHUNK_1K_BYTES) for q in quarters], 0)
     store.put(7, 1, page[20], fmt.MODE_LZ4_4K, [rga_lz4.encode(page[20])], 2)
 
-    # Failing CRCs: LZ4-4K with segments 0 and 2 hit (every line fails, two
-    # fetches a job), raw n = 4 with segment 1 of chunk 2 hit (lines 36 to 39 fail)
+    # Failing CRCs: LZ4-4K with segments 0 and 2 hit (two fetches a job, and
+    # the error path corrects both and resends the chunk), raw n = 4 with
+    # segment 1 of chunk 2 hit (lines 36 to 39 fail, raw jobs are not corrected)
     store.put(8, 0, page[2], fmt.MODE_LZ4_4K, [rga_lz4.encode(page[2])], 2)
     store.corrupt_byte(8, 3, 0x10)
     store.corrupt_byte(8, 2074, 0x40)
@@ -188,10 +210,8 @@ def build(seed):
         loaded.append(make_job(store, 4, KIND_HOST, line, PHASE_LOADED))
     loaded.append(make_job(store, 4, KIND_FILL, 32, PHASE_LOADED))
     for line in (1, 40, 63):
-        loaded.append(make_job(store, 8, KIND_HOST, line, PHASE_LOADED, bad_lines=1 << line,
-                               crc_failures=2))
-    loaded.append(make_job(store, 8, KIND_FILL, 0, PHASE_LOADED, bad_lines=(1 << 64) - 1,
-                           crc_failures=2))
+        loaded.append(make_job(store, 8, KIND_HOST, line, PHASE_LOADED, crc_failures=2))
+    loaded.append(make_job(store, 8, KIND_FILL, 0, PHASE_LOADED, crc_failures=2))
     for line in (33, 36, 39, 40):
         bad = 1 << line if 36 <= line <= 39 else 0
         loaded.append(make_job(store, 9, KIND_HOST, line, PHASE_LOADED, bad_lines=bad,
@@ -200,7 +220,43 @@ def build(seed):
                            crc_failures=1))
     rng.shuffle(loaded)
     jobs += loaded
+    jobs += fault_pages(store, rng, page)
     return store, jobs
+
+
+def fault_pages(store, rng, page):
+    """Device faults sent one job at a time: every device alone on an LZ4-1K
+    page (data and check bytes), one device on an LZ4-4K page, and two
+    devices inside one chunk of an LZ4-1K page."""
+    jobs = []
+    for device in range(fmt.DEVICES):
+        name = 10 + device
+        data = page[(3, 4, 5, 7, 9, 10, 11, 12, 13, 14)[device]]
+        quarters = [data[q * 1024:(q + 1) * 1024] for q in range(4)]
+        store.put(name, device % 2, data, fmt.MODE_LZ4_1K,
+                  [rga_lz4.encode(q, fmt.CHUNK_1K_BYTES) for q in quarters], device % 3)
+        store.corrupt_devices(name, [device], rng)
+        for line in (5, 30, 63):
+            jobs.append(make_job(store, name, KIND_HOST, line, PHASE_FAULT, crc_failures=None))
+        jobs.append(make_job(store, name, KIND_FILL, 32, PHASE_FAULT, crc_failures=None))
+    store.put(20, 1, page[15], fmt.MODE_LZ4_4K, [rga_lz4.encode(page[15])], 2)
+    store.corrupt_devices(20, [3], rng)
+    for line in (0, 31, 63):
+        jobs.append(make_job(store, 20, KIND_HOST, line, PHASE_FAULT, crc_failures=None))
+    # Two devices inside chunk 1 only: its lines fail, the other chunks' do not
+    quarters = [page[17][q * 1024:(q + 1) * 1024] for q in range(4)]
+    store.put(21, 0, page[17], fmt.MODE_LZ4_1K,
+              [rga_lz4.encode(q, fmt.CHUNK_1K_BYTES) for q in quarters], 0)
+    offset, span, _, _ = chunk_jobs(store.slabs[21], 1)
+    inside = range(-(-offset // fmt.STRIPE_BYTES), (offset + span) // fmt.STRIPE_BYTES)
+    store.corrupt_devices(21, [2, 7], rng, inside)
+    for line in (5, 16, 25, 31, 40):
+        bad = 1 << line if 16 <= line < 32 else 0
+        jobs.append(make_job(store, 21, KIND_HOST, line, PHASE_FAULT, bad_lines=bad,
+                             crc_failures=None, retried=bad != 0))
+    jobs.append(make_job(store, 21, KIND_FILL, 16, PHASE_FAULT, bad_lines=0xFFFF << 16,
+                         crc_failures=None, retried=True))
+    return jobs
 
 
 def write(out_dir, seed):

@@ -18,6 +18,7 @@ module rga_top_memory_tb;
   localparam int unsigned MAX_JOBS = 512;
   localparam int unsigned PHASE_IDLE = 0;
   localparam int unsigned PHASE_LOADED = 1;
+  localparam int unsigned PHASE_FAULT = 2;
 
   logic clk;
   logic rst_n;
@@ -226,6 +227,11 @@ module rga_top_memory_tb;
   // Latency by mode, idle phase
   longint latency_4k_max;
   longint latency_1k_max;
+  longint fault_1k_max;
+  longint fault_4k_max;
+  int unsigned corrected_seen;
+  int unsigned uncorrectable_seen;
+  int unsigned retries_seen;
   longint latency_raw_max;
   longint first_cmd_max;
   longint latency_4k_line_max[64];
@@ -285,6 +291,12 @@ module rga_top_memory_tb;
           fail($sformatf("job %0d page %0d line %0d: data differs", index, job.page, job.req_line));
         end else if (bad && (mem_front_line.data != '0)) begin
           fail($sformatf("job %0d: error line with data", index));
+        end
+        if ((job.phase == PHASE_FAULT) && !bad) begin
+          longint latency;
+          latency = cycle - accept_cycle[mem_front_line.tag];
+          if (job.mode == MODE_LZ4_4K && latency > fault_4k_max) fault_4k_max = latency;
+          if (job.mode == MODE_LZ4_1K && latency > fault_1k_max) fault_1k_max = latency;
         end
         if (job.phase == PHASE_IDLE) begin
           longint latency;
@@ -355,12 +367,21 @@ module rga_top_memory_tb;
       rga_csr_pkg::csr_err_incr_t others;
       crc_seen += int'(mem_csr_err.crc);
       fetches_seen += int'(mem_csr_err.ecc_fetch);
-      logs_seen += int'(mem_csr_log.valid);
+      logs_seen += int'(mem_csr_log.valid && (mem_csr_log.kind == 4'd1));
+      corrected_seen += int'(mem_csr_err.corrected);
+      uncorrectable_seen += int'(mem_csr_err.uncorrectable);
+      retries_seen += int'(mem_csr_err.retry);
       others = mem_csr_err;
       others.crc = '0;
       others.ecc_fetch = '0;
-      if (others != '0) fail("error count other than CRC and ECC fetch");
-      if (mem_csr_log.valid && ((mem_csr_log.kind != 4'd1) || (mem_csr_log.device != 4'd15) ||
+      others.corrected = '0;
+      others.uncorrectable = '0;
+      others.retry = '0;
+      if (others != '0) fail("error count other than CRC, ECC fetch and correction");
+      // CRC failures name no device, corrections and uncorrectable segments may
+      if (mem_csr_log.valid && (!(mem_csr_log.kind inside {4'd1, 4'd2, 4'd3}) ||
+                                ((mem_csr_log.kind == 4'd1) && (mem_csr_log.device != 4'd15)) ||
+                                ((mem_csr_log.device > 4'd9) && (mem_csr_log.device != 4'd15)) ||
                                 !(mem_csr_log.source inside {JOB_HOST_READ, JOB_FILL}))) begin
         fail($sformatf("log entry %p", mem_csr_log));
       end
@@ -874,6 +895,11 @@ module rga_top_memory_tb;
     ecc_clear();
     latency_4k_max  = 0;
     latency_1k_max  = 0;
+    fault_1k_max    = 0;
+    fault_4k_max    = 0;
+    corrected_seen  = 0;
+    uncorrectable_seen = 0;
+    retries_seen    = 0;
     latency_raw_max = 0;
     first_cmd_max   = 0;
     foreach (latency_4k_line_max[line]) latency_4k_line_max[line] = 0;
@@ -939,6 +965,53 @@ module rga_top_memory_tb;
       checks += failing;
       $display("error phase: %0d failing jobs alone, %0d with wrong ECC reads, %0d stripe reads",
                failing, wrong, ecc_reads_seen);
+    end
+
+    // Device faults one job at a time: a single device anywhere, data or
+    // check bytes, is corrected, and two devices fail only the lines that
+    // depend on the damaged segment
+    begin
+      int unsigned faults;
+      int unsigned wrong;
+      faults = 0;
+      wrong  = 0;
+      for (int index = 0; index < int'(job_total); index++) begin
+        int unsigned fetches_before;
+        if (jobs[index].phase != PHASE_FAULT) continue;
+        fetches_before = fetches_seen;
+        send_job(index);
+        wait_drained();
+        wait_idle();
+        faults++;
+        if (ecc_compare($sformatf("fault job %0d", index)) != 0) wrong++;
+        if (fetches_seen - fetches_before != jobs[index].crc_failures) begin
+          wrong++;
+          fail($sformatf(
+               "fault job %0d: %0d ECC fetches counted, expected %0d",
+               index,
+               fetches_seen - fetches_before,
+               jobs[index].crc_failures
+               ));
+        end
+      end
+      checks += faults;
+      $display("fault phase: %0d jobs alone, %0d with wrong ECC reads or fetches", faults, wrong);
+      $display("fault phase: %0d codewords corrected, %0d segments uncorrectable, %0d retries",
+               corrected_seen, uncorrectable_seen, retries_seen);
+      $display("  single-device LZ4-1K worst line %0d cycles, target L+72-12+L+48 = %0d",
+               fault_1k_max, TARGET_1K + LATENCY + 48);
+      $display("  single-device LZ4-4K worst line %0d cycles, target L+168-12+L+48 = %0d",
+               fault_4k_max, TARGET_4K + LATENCY + 48);
+      // The bound is checked by its own target, which runs this testbench
+      // with +fault_latency
+      if ($test$plusargs("fault_latency")) begin
+        if (fault_1k_max > longint'(TARGET_1K + LATENCY + 48)) begin
+          fail("LZ4-1K single-device latency over target");
+        end
+        if (fault_4k_max > longint'(TARGET_4K + LATENCY + 48)) begin
+          fail("LZ4-4K single-device latency over target");
+        end
+      end
     end
 
     // Loaded mix with fill backpressure and DRAM jitter

@@ -5,7 +5,7 @@ ELAB_TOPS += rga_top_memory:rtl/top/memory.f
 
 MEMORY_BUILD_DIR := $(BUILD_DIR)/memory
 
-.PHONY: build-memory test-memory
+.PHONY: build-memory test-memory test-memory-fault-latency
 build-memory:
 	@mkdir -p $(MEMORY_BUILD_DIR)
 	@$(PYTHON) dv/memory/memory_cases.py $(MEMORY_BUILD_DIR)
@@ -18,3 +18,10 @@ test-memory: build-memory
 	@$(MEMORY_BUILD_DIR)/obj/rga_top_memory_tb +verilator+rand+reset+2 +verilator+seed+5 \
 	  +dir=$(MEMORY_BUILD_DIR) | tee $(MEMORY_BUILD_DIR)/run.log
 	@grep -q "^PASS rga_top_memory_tb" $(MEMORY_BUILD_DIR)/run.log
+
+# The same run with the single-device latency bound enforced, outside make test
+test-memory-fault-latency: build-memory
+	@$(MEMORY_BUILD_DIR)/obj/rga_top_memory_tb +verilator+rand+reset+2 +verilator+seed+5 \
+	  +dir=$(MEMORY_BUILD_DIR) +fault_latency > $(MEMORY_BUILD_DIR)/run_fault_latency.log
+	@grep "single-device" $(MEMORY_BUILD_DIR)/run_fault_latency.log
+	@grep -q "^PASS rga_top_memory_tb" $(MEMORY_BUILD_DIR)/run_fault_latency.log

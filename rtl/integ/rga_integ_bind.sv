@@ -61,6 +61,7 @@ bind rga_integ_rd rga_integ_rd_checker rd_checker (
     .units_open_q(units_open_q),
     .ecc_take(ecc_take),
     .check_pass(check_pass),
+    .check_resend(check_meta.pass.resend),
     .ecc_room_q(ecc_room_q),
     .ecc_fifo_count(ecc_fifo_count),
     .check_out_valid(check_out_valid),

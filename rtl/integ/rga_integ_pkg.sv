@@ -57,6 +57,13 @@ package rga_integ_pkg;
     slab_class_t  slab_class;
   } rd_slab_t;
 
+  // How a job is checked: a first pass that the error path may correct, or
+  // the resend of a corrected job, whose verdicts are final
+  typedef struct packed {
+    logic correct;
+    logic resend;
+  } rd_pass_t;
+
   // One ECC-fetch request per failing segment. The segment's stored bytes
   // (data and CRC) start at lane seg_lane of stripe seg_stripe.
   typedef struct packed {
@@ -68,19 +75,38 @@ package rga_integ_pkg;
     chunk_len_t seg_bytes;
     stripe_addr_t first_stripe;
     rd_slab_t slab;
+    logic correct;
+    read_job_t job;
   } ecc_fetch_t;
 
+  // End of a job's stored bytes: its last unit starts at lane end_lane of
+  // stripe end_stripe and holds end_bytes bytes
   typedef struct packed {
     job_kind_e kind;
     read_tag_t tag;
     logic error;
+    rd_pass_t pass;
+    stripe_addr_t end_stripe;
+    stripe_lane_t end_lane;
+    chunk_len_t end_bytes;
   } rd_status_t;
+
+  // Error events of the read side, with the log kind of the error log.
+  // A retry is counted and not logged.
+  localparam logic [3:0] ERR_EVENT_CRC = 4'd1;
+  localparam logic [3:0] ERR_EVENT_CORRECTED = 4'd2;
+  localparam logic [3:0] ERR_EVENT_UNCORRECTABLE = 4'd3;
+  localparam logic [3:0] ERR_EVENT_RETRY = 4'd15;
+  localparam logic [3:0] ERR_DEVICE_NONE = 4'd15;
 
   typedef struct packed {
     job_kind_e kind;
     sub_t sub;
     stripe_addr_t stripe;
     seg_index_t seg;
+    logic [3:0] event_kind;
+    logic [3:0] device;
+    logic [4:0] codewords;
   } crc_log_t;
 
   // Where a job's decoder output goes, carried beside beats and verdicts
@@ -104,11 +130,14 @@ package rga_integ_pkg;
     logic job_parity;
     logic job_last;
     rd_route_t route;
+    rd_pass_t pass;
+    read_job_t job;
   } unit_meta_t;
 
   typedef struct packed {
     seg_index_t seg;
     logic pass;
+    logic correcting;
     chunk_len_t data_end;
     logic job_parity;
     rd_route_t route;
@@ -118,6 +147,7 @@ package rga_integ_pkg;
   typedef struct packed {
     read_job_t  job;
     rd_slab_t   slab;
+    rd_pass_t   pass;
     chunk_len_t seg_size;
     chunk_len_t chunk_rest;
   } rd_job_prep_t;

@@ -17,6 +17,7 @@ module rga_integ_rd
     output logic                chan_integ_job_ready,
     input  read_job_t           chan_integ_job,
     input  rd_slab_t            chan_integ_slab,
+    input  rd_pass_t            chan_integ_pass,
     input  logic                chan_integ_beat_valid,
     output logic                chan_integ_beat_ready,
     input  stripe_beat_t        chan_integ_beat,
@@ -50,6 +51,7 @@ module rga_integ_rd
   localparam int unsigned VERDICT_COUNT_WIDTH = $clog2(RD_VERDICT_DEPTH + 1);
   localparam int unsigned BEAT_COUNT_WIDTH = $clog2(RD_BEAT_CREDITS + 1);
   localparam int unsigned ECC_COUNT_WIDTH = $clog2(RD_ECC_DEPTH + 1);
+  localparam int unsigned RESTART_DEPTH = 8;
 
   // Beat and job queues
   logic active_q;
@@ -81,6 +83,8 @@ module rga_integ_rd
   rd_route_t route_q;
   stripe_addr_t first_stripe_q;
   rd_slab_t slab_q;
+  rd_pass_t pass_q;
+  read_job_t job_q;
   seg_index_t last_seg_q;
   seg_index_t seg_q;
   chunk_len_t seg_size_q;
@@ -168,6 +172,15 @@ module rga_integ_rd
   chunk_len_t out_done_q;
   logic out_parity_q;
 
+  // Restart mark on the first beat of a resent job
+  dec_beat_t pack_beat;
+  logic restart_fifo_ready;
+  logic restart_head_valid;
+  logic restart_head;
+  logic restart_pop;
+  logic [3:0] restart_fifo_count;
+  logic out_started_q;
+
   // Neither queue takes a transfer in reset or in the cycle it ends
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,6 +211,7 @@ module rga_integ_rd
   // Segment size and the bytes from the first segment on, before queueing
   assign job_in.job = chan_integ_job;
   assign job_in.slab = chan_integ_slab;
+  assign job_in.pass = chan_integ_pass;
   assign job_in.seg_size = (chan_integ_job.chunk_len +
                             ((CHUNK_LEN_WIDTH'(1) << chan_integ_job.seg_log2) - 1'b1)) >>
       chan_integ_job.seg_log2;
@@ -234,7 +248,7 @@ module rga_integ_rd
   assign job_done = ((phase_q == RD_UNIT) && piece_fire && piece_job_end && beat.last) ||
       ((phase_q == RD_DRAIN) && beat_valid && beat.last);
   assign job_pop = ((phase_q == RD_IDLE) || job_done) && job_valid &&
-      (jobs_open_q != REPORT_COUNT_WIDTH'(RD_REPORT_DEPTH));
+      (jobs_open_q != REPORT_COUNT_WIDTH'(RD_REPORT_DEPTH)) && restart_fifo_ready;
 
   // The first two segments' data counts, from one compare each
   assign job_seg_twice = {job.seg_size, 1'b0};
@@ -398,6 +412,8 @@ module rga_integ_rd
       route_q.tag     <= job.job.tag;
       first_stripe_q  <= job.job.first_stripe;
       slab_q          <= job.slab;
+      pass_q          <= job.pass;
+      job_q           <= job.job;
     end
   end
 
@@ -414,6 +430,8 @@ module rga_integ_rd
   assign piece_meta.job_parity = job_parity_q;
   assign piece_meta.job_last = piece_job_end;
   assign piece_meta.route = route_q;
+  assign piece_meta.pass = pass_q;
+  assign piece_meta.job = job_q;
 
   // The current unit goes to check engine_q and the next one to the other
   always_comb begin
@@ -480,15 +498,16 @@ module rga_integ_rd
       .split_pack_split(split),
       .pack_dec_valid(integ_dec_beat_valid),
       .pack_dec_ready(integ_dec_beat_ready),
-      .pack_dec_beat(integ_dec_beat),
+      .pack_dec_beat(pack_beat),
       .pack_dec_route(integ_dec_beat_route),
       .pack_progress_valid(progress_valid),
       .pack_progress_count(progress_count),
       .pack_progress_chunk_last(progress_chunk_last)
   );
 
-  // Job reports, one status per job and one ECC request per failing segment
-  assign ecc_push = check_valid && !check_pass;
+  // Job reports, one status per job and one ECC request per failing segment.
+  // A resent job's failures are final and fetch nothing.
+  assign ecc_push = check_valid && !check_pass && !check_meta.pass.resend;
   assign status_push = check_valid && check_meta.job_last;
   assign ecc_entry.kind = check_meta.kind;
   assign ecc_entry.tag = check_meta.tag;
@@ -498,9 +517,15 @@ module rga_integ_rd
   assign ecc_entry.seg_bytes = check_meta.seg_bytes;
   assign ecc_entry.first_stripe = check_meta.first_stripe;
   assign ecc_entry.slab = check_meta.slab;
+  assign ecc_entry.correct = check_meta.pass.correct;
+  assign ecc_entry.job = check_meta.job;
   assign status_entry.kind = check_meta.kind;
   assign status_entry.tag = check_meta.tag;
   assign status_entry.error = job_failed_q || !check_pass;
+  assign status_entry.pass = check_meta.pass;
+  assign status_entry.end_stripe = check_meta.seg_stripe;
+  assign status_entry.end_lane = check_meta.seg_lane;
+  assign status_entry.end_bytes = check_meta.seg_bytes;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -511,7 +536,7 @@ module rga_integ_rd
       if (check_valid) begin
         job_failed_q <= !check_meta.job_last && (job_failed_q || !check_pass);
       end
-      if (check_valid && !check_pass && (fail_count_q != '1)) begin
+      if (ecc_push && (fail_count_q != '1)) begin
         fail_count_q <= fail_count_q + 1'b1;
       end
       if (job_pop != status_pop) begin
@@ -525,7 +550,7 @@ module rga_integ_rd
   // segments stalls the splitter instead of overflowing the queue.
   assign ecc_take = piece_fire && piece_unit_end;
   assign ecc_pop  = integ_chan_ecc_valid && integ_chan_ecc_ready;
-  assign ecc_give = check_valid && check_pass;
+  assign ecc_give = check_valid && (check_pass || check_meta.pass.resend);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -572,16 +597,19 @@ module rga_integ_rd
     if (!rst_n) begin
       integ_csr_log_valid <= 1'b0;
     end else begin
-      integ_csr_log_valid <= check_valid && !check_pass;
+      integ_csr_log_valid <= ecc_push;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (check_valid && !check_pass) begin
-      integ_csr_log.kind   <= check_meta.kind;
-      integ_csr_log.sub    <= SUB;
-      integ_csr_log.stripe <= check_meta.seg_stripe;
-      integ_csr_log.seg    <= check_meta.seg;
+    if (ecc_push) begin
+      integ_csr_log.kind       <= check_meta.kind;
+      integ_csr_log.sub        <= SUB;
+      integ_csr_log.stripe     <= check_meta.seg_stripe;
+      integ_csr_log.seg        <= check_meta.seg;
+      integ_csr_log.event_kind <= ERR_EVENT_CRC;
+      integ_csr_log.device     <= ERR_DEVICE_NONE;
+      integ_csr_log.codewords  <= '0;
     end
   end
 
@@ -590,6 +618,7 @@ module rga_integ_rd
   // Verdicts wait until the decoder holds every byte of their segment
   assign verdict_in.seg = check_meta.seg;
   assign verdict_in.pass = check_pass;
+  assign verdict_in.correcting = !check_pass && check_meta.pass.correct;
   assign verdict_in.data_end = check_meta.data_end;
   assign verdict_in.job_parity = check_meta.job_parity;
   assign verdict_in.route = check_meta.route;
@@ -631,7 +660,39 @@ module rga_integ_rd
   assign integ_dec_verdict_valid = verdict_release;
   assign integ_dec_verdict.seg = verdict_head.seg;
   assign integ_dec_verdict.pass = verdict_head.pass;
-  assign integ_dec_verdict.correcting = 1'b0;
+  assign integ_dec_verdict.correcting = verdict_head.correcting;
+
+  // Beats leave in job order, so one mark per popped job finds the first
+  // beat of a resent job
+  rga_fifo #(
+      .DEPTH (RESTART_DEPTH),
+      .data_t(logic)
+  ) restart_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(job_pop),
+      .in_ready(restart_fifo_ready),
+      .in_data(job.pass.resend),
+      .out_valid(restart_head_valid),
+      .out_ready(restart_pop),
+      .out_data(restart_head),
+      .fifo_count(restart_fifo_count)
+  );
+
+  assign restart_pop = progress_valid && progress_chunk_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_started_q <= 1'b0;
+    end else if (progress_valid) begin
+      out_started_q <= !progress_chunk_last;
+    end
+  end
+
+  always_comb begin
+    integ_dec_beat = pack_beat;
+    integ_dec_beat.restart = restart_head_valid && restart_head && !out_started_q;
+  end
   assign integ_dec_verdict_route = verdict_head.route;
 
 endmodule

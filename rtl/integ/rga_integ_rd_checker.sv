@@ -30,6 +30,7 @@ module rga_integ_rd_checker
     input logic         [3:0] units_open_q,
     input logic               ecc_take,
     input logic               check_pass,
+    input logic               check_resend,
     input logic         [3:0] ecc_room_q,
     input logic         [3:0] ecc_fifo_count,
     input logic         [1:0] check_out_valid,
@@ -70,8 +71,10 @@ module rga_integ_rd_checker
     end
   end
 
+  // A resent job's failures are final and fetch nothing
   ecc_per_failure_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ecc_push == (check_valid && !check_pass));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ecc_push == (check_valid && !check_pass && !check_resend));
 
   ecc_slots_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -13,7 +13,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_raw.sv" -match "*inte
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory*_checker.sv"
 // The ECC fetch needs only the failing segment's position and slab from the request
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc.sv" -match "*integ_ecc_fetch*"
-// Returned ECC stripes are only counted until the correction step takes them with their tickets
+// Returned stripes are sorted by the request order, and their ticket is kept only beside them
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc.sv" -match "*sink_head*"
-// Only the ticket of a returned fetch is kept beside its stripes
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc.sv" -match "*chan_ecc_job*"
+// The error path keeps whole requests, job reports and segment records and reads the fields each step needs
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc.sv" -match "*item_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc.sv" -match "*seg*"
+// The device and count of a correction are not logged yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc.sv" -match "*fix_ecc_beat*"

@@ -4,9 +4,6 @@ rtl/integ/rga_integ_crc.sv
 rtl/integ/rga_integ_rsenc.sv
 rtl/integ/rga_integ_wr_stripe.sv
 rtl/integ/rga_integ_wr.sv
-rtl/integ/rga_integ_rsdec_bm.sv
-rtl/integ/rga_integ_rsdec_forney.sv
-rtl/integ/rga_integ_rsdec.sv
 rtl/alloc/rga_alloc_checker.sv
 rtl/alloc/rga_alloc_epoch_checker.sv
 rtl/alloc/rga_alloc_bind.sv
@@ -22,6 +19,7 @@ rtl/integ/rga_integ_wr_checker.sv
 rtl/integ/rga_integ_rsenc_checker.sv
 rtl/integ/rga_integ_rd_checker.sv
 rtl/integ/rga_integ_rsdec_checker.sv
+rtl/integ/rga_integ_fix_checker.sv
 rtl/integ/rga_integ_bind.sv
 rtl/lzd/rga_lzd_checker.sv
 rtl/lzd/rga_lzd_bind.sv
@@ -33,3 +31,4 @@ rtl/top/rga_top_memory_raw_checker.sv
 rtl/top/rga_top_memory_status_checker.sv
 rtl/top/rga_top_memory_ecc_checker.sv
 rtl/top/rga_top_memory_bind.sv
+rtl/integ/rga_integ_fix_bind.sv

@@ -62,14 +62,14 @@ bind rga_top_memory_status rga_top_memory_status_checker #(
 ) status_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .integ_csr_log_valid(integ_csr_log_valid),
+    .integ_csr_log_valid(log_push),
     .log_room(log_room)
 );
 
 bind rga_top_memory_sub rga_top_memory_ecc_checker ecc_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .integ_csr_log_valid(integ_csr_log_valid),
+    .integ_csr_log_valid(crc_log_valid),
     .integ_ecc_fetch_valid(integ_ecc_fetch_valid),
     .ecc_integ_fetch_ready(ecc_integ_fetch_ready),
     .ecc_chan_req_valid(ecc_chan_req_valid),

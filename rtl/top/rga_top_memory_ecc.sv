@@ -1,152 +1,496 @@
-// ECC fetch of one subchannel. A failing segment's request from read-side
-// integrity becomes a scheduler request for the ECC stripes of every codeword
-// that holds the segment's stored bytes, in two registered stages (byte range
-// and slab size, then codeword range). The ECC beats that come back wait in
-// a small queue with their job's ticket, which applies backpressure to the
-// scheduler, and are released once counted.
+// Error path of one subchannel. Failing segments of LZ4 jobs are gathered
+// per job: the data stripes from the first failing segment to the end of
+// the job and the ECC stripes of each failing segment are fetched into the
+// error-path buffer, each segment is corrected in turn, read once more and
+// corrected again if that fails, and the job is sent again from its first
+// failing segment. Failing segments of other jobs get their ECC fetch only,
+// and the stripes are dropped.
 module rga_top_memory_ecc
   import rga_pkg::*;
   import rga_chan_pkg::*;
   import rga_integ_pkg::*;
   import rga_top_memory_pkg::*;
 (
-    input  logic          clk,
-    input  logic          rst_n,
-    // Failing segments from read-side integrity
-    input  logic          integ_ecc_fetch_valid,
-    output logic          ecc_integ_fetch_ready,
-    input  ecc_fetch_t    integ_ecc_fetch,
+    input  logic                             clk,
+    input  logic                             rst_n,
+    // Failing segments and job ends from read-side integrity
+    input  logic                             integ_ecc_fetch_valid,
+    output logic                             ecc_integ_fetch_ready,
+    input  ecc_fetch_t                       integ_ecc_fetch,
+    input  logic                             integ_ecc_status_valid,
+    output logic                             ecc_integ_status_ready,
+    input  rd_status_t                       integ_ecc_status,
     // Error-path requests to the scheduler
-    output logic          ecc_chan_req_valid,
-    input  logic          chan_ecc_req_ready,
-    output chan_ecc_req_t ecc_chan_req,
-    // ECC stripes coming back
-    input  logic          chan_ecc_beat_valid,
-    output logic          ecc_chan_beat_ready,
-    input  stripe_beat_t  chan_ecc_beat,
-    input  chan_ecc_req_t chan_ecc_job,
+    output logic                             ecc_chan_req_valid,
+    input  logic                             chan_ecc_req_ready,
+    output chan_ecc_req_t                    ecc_chan_req,
+    // Stripes coming back
+    input  logic                             chan_ecc_beat_valid,
+    output logic                             ecc_chan_beat_ready,
+    input  stripe_beat_t                     chan_ecc_beat,
+    input  chan_ecc_req_t                    chan_ecc_job,
+    // Segment correction
+    output logic                             ecc_fix_req_valid,
+    input  logic                             fix_ecc_req_ready,
+    output fix_req_t                         ecc_fix_req,
+    output logic                             ecc_fix_codeword_valid,
+    input  logic                             fix_ecc_codeword_ready,
+    output logic          [RS_SYMBOLS*8-1:0] ecc_fix_codeword,
+    input  logic                             fix_ecc_beat_valid,
+    output logic                             ecc_fix_beat_ready,
+    input  fix_beat_t                        fix_ecc_beat,
+    // Resent jobs, stripes in order with the job beside each
+    output logic                             ecc_sub_resend_valid,
+    input  logic                             sub_ecc_resend_ready,
+    output stripe_beat_t                     ecc_sub_resend_beat,
+    output read_job_t                        ecc_sub_resend_job,
+    // Corrections, uncorrectable segments and retries
+    output logic                             ecc_sub_log_valid,
+    input  logic                             sub_ecc_log_ready,
+    output crc_log_t                         ecc_sub_log,
     // Counts and activity
-    output logic          ecc_status_fetch,
-    output logic          ecc_top_idle
+    output logic                             ecc_status_fetch,
+    output logic                             ecc_top_idle
 );
 
+  localparam int unsigned SEGMENTS = 4;
+  localparam int unsigned WORD_WIDTH = 7;
+  localparam int unsigned ECC_INDEX_WIDTH = 4;
+  localparam int unsigned STRIPE_INDEX_WIDTH = 7;
   localparam int unsigned CODEWORD_SHIFT = 6;
   localparam int unsigned RECIPROCAL_5 = 205;
   localparam int unsigned RECIPROCAL_SHIFT = 10;
-  localparam int unsigned PRODUCT_WIDTH = SLAB_CLASS_WIDTH + 8;
-  localparam int unsigned DELTA_WIDTH = SLAB_CLASS_WIDTH;
-  localparam int unsigned OPEN_WIDTH = 6;
+  localparam int unsigned RECORD_DEPTH = 8;
+  localparam int unsigned LEGACY_DEPTH = 4;
+  localparam int unsigned ORDER_DEPTH = 8;
+  localparam int unsigned STREAM_DEPTH = 4;
+  localparam int unsigned STREAM_COUNT_WIDTH = $clog2(STREAM_DEPTH + 1);
+  localparam int unsigned REQUEST_COUNT_WIDTH = 3;
 
   typedef logic [EXPANDED_LEN_WIDTH-1:0] expanded_t;
-  typedef logic [DELTA_WIDTH-1:0] delta_t;
+  typedef logic [WORD_WIDTH-1:0] word_t;
+  typedef logic [STRIPE_INDEX_WIDTH-1:0] stripe_index_t;
+  typedef logic [ECC_INDEX_WIDTH-1:0] ecc_index_t;
 
-  // Segment position in the expanded block and the slab's class split
+  // One failing segment: its codewords and where its stored bytes start
   typedef struct packed {
-    read_tag_t tag;
-    stripe_addr_t start_stripe;
-    slab_class_t slab_class;
-    slab_class_t class_fifths;
-    expanded_t seg_offset;
-    chunk_len_t seg_bytes;
-  } ecc_range_t;
+    seg_index_t seg;
+    word_t first;
+    word_t last;
+    logic [CODEWORD_LANE_WIDTH-1:0] lane;
+    chunk_len_t bytes;
+    stripe_index_t stripe;
+    stripe_lane_t stripe_lane;
+  } fix_seg_t;
 
-  logic range_valid_q;
-  ecc_range_t range_d;
-  ecc_range_t range_q;
-  logic range_load;
-  logic req_load;
-  chan_ecc_req_t req_d;
+  // One job to correct and resend
+  typedef struct packed {
+    read_job_t job;
+    rd_slab_t slab;
+    seg_index_t last_seg;
+    fix_seg_t [SEGMENTS-1:0] segs;
+    expanded_t end_offset;
+  } fix_record_t;
+
+  // A request sent to the scheduler, for sorting its stripes
+  typedef struct packed {
+    logic legacy;
+    logic data;
+    stripe_index_t data_first;
+    stripe_index_t data_count;
+    ecc_index_t ecc_first;
+    word_t word_first;
+    word_t word_last;
+  } order_t;
+
+  typedef enum logic [2:0] {
+    FIX_IDLE,
+    FIX_LOAD,
+    FIX_REQUEST,
+    FIX_GATHER,
+    FIX_RESULT,
+    FIX_RETRY,
+    FIX_RESEND
+  } fix_state_e;
+
+  // Intake
+  logic collect_open_q;
+  read_tag_t collect_tag_q;
+  logic fetch_match;
+  logic take_fetch;
+  logic take_status;
+  logic item_valid_q;
+  logic item_status_q;
+  ecc_fetch_t item_fetch_q;
+  rd_status_t item_status_data_q;
+  expanded_t item_offset_q;
+  slab_class_t item_fifths_q;
+  logic item_ready;
+  logic item_fire;
+  word_t item_first;
+  word_t item_last;
+  chan_ecc_req_t legacy_req;
+  fix_seg_t item_seg;
+  logic build_open_q;
+  fix_record_t build_q;
+  fix_record_t record_in;
+  logic record_push;
+  logic record_in_ready;
+  logic legacy_push;
+  logic legacy_in_ready;
+
+  // Request issue
+  logic record_valid;
+  fix_record_t record_head;
+  logic record_pop;
+  logic legacy_valid;
+  chan_ecc_req_t legacy_head;
+  logic legacy_pop;
+  logic engine_req_valid;
+  chan_ecc_req_t engine_req;
+  order_t engine_order;
+  order_t legacy_order;
+  logic order_in_ready;
+  logic issue_engine;
+  logic issue_legacy;
   logic req_fire;
 
-  // Returned stripes
+  // Stripes coming back
   logic sink_valid;
   ecc_sink_entry_t sink_in;
   ecc_sink_entry_t sink_head;
-  logic sink_release;
-  logic [OPEN_WIDTH-1:0] open_q;
-  logic fetch_done;
+  logic sink_pop;
+  logic order_valid;
+  order_t order_head;
+  logic order_pop;
+  stripe_index_t beat_count_q;
+  logic beat_data;
+  logic [3:0] open_q;
+  logic request_done;
 
-  // floor(x / 5) for a slab class, exact below 1024
-  function automatic slab_class_t fifth_of(input slab_class_t value);
-    logic [PRODUCT_WIDTH-1:0] product;
-    product = PRODUCT_WIDTH'(value) * PRODUCT_WIDTH'(RECIPROCAL_5);
+  // Correction engine
+  fix_state_e state_q;
+  fix_record_t rec_q;
+  word_t end_word_q;
+  codeword_t class_codewords_q;
+  stripe_index_t last_stripe_q;
+  logic has_rest_q;
+  logic [REQUEST_COUNT_WIDTH-1:0] req_index_q;
+  logic [REQUEST_COUNT_WIDTH-1:0] req_total_q;
+  logic [REQUEST_COUNT_WIDTH-1:0] done_q;
+  seg_index_t seg_q;
+  fix_seg_t seg_now;
+  logic [REQUEST_COUNT_WIDTH-1:0] seg_need;
+  logic [REQUEST_COUNT_WIDTH-1:0] retries_q;
+  logic [SEGMENTS-1:0] retried_q;
+  logic retry_skip_first;
+  logic fix_req_sent_q;
+  word_t gather_word_q;
+  logic [2:0] gather_slot_q;
+  ecc_index_t gather_ecc_q;
+  logic gather_issued_all_q;
+  logic gather_read;
+  logic gather_valid_q;
+  logic gather_first_q;
+  logic gather_last_q;
+  logic [RS_SYMBOLS*8-1:0] gather_codeword;
+  logic [STREAM_COUNT_WIDTH-1:0] codeword_count;
+  logic [CODEWORD_BITS-1:0] first_raw_q;
+  logic [CODEWORD_BITS-1:0] last_raw_q;
+  word_t result_word_q;
+  logic fix_write;
+  logic [CODEWORD_BITS-1:0] fix_merged;
+  logic fix_fire;
+
+  // Error events
+  logic log_push;
+  crc_log_t log_entry;
+  logic log_in_ready;
+
+  // Resend
+  stripe_index_t resend_stripe_q;
+  logic resend_issued_all_q;
+  logic resend_read;
+  logic resend_valid_q;
+  logic resend_first_q;
+  logic resend_last_q;
+  stripe_data_t resend_data;
+  logic [STREAM_COUNT_WIDTH-1:0] resend_count;
+  stripe_beat_t resend_beat_in;
+  logic resend_done;
+
+  function automatic slab_class_t fifth_of(input logic [9:0] value);
+    logic [17:0] product;
+    product = 18'(value) * 18'(RECIPROCAL_5);
     return slab_class_t'(product >> RECIPROCAL_SHIFT);
   endfunction
 
-  // Byte range of the segment, at 64 + 16 bytes a stripe. The slab spans at
-  // most 65 stripes, so the low bits of the two stripe addresses give the
-  // stripe distance.
-  always_comb begin
-    delta_t stripe_delta;
-    stripe_delta = delta_t'(integ_ecc_fetch.seg_stripe) -
-        delta_t'(integ_ecc_fetch.slab.start_stripe);
-    range_d.tag = integ_ecc_fetch.tag;
-    range_d.start_stripe = integ_ecc_fetch.slab.start_stripe;
-    range_d.slab_class = integ_ecc_fetch.slab.slab_class;
-    range_d.class_fifths = fifth_of(integ_ecc_fetch.slab.slab_class);
-    range_d.seg_offset = (expanded_t'(stripe_delta) << 6) + (expanded_t'(stripe_delta) << 4) +
-        expanded_t'(integ_ecc_fetch.seg_lane);
-    range_d.seg_bytes = integ_ecc_fetch.seg_bytes;
-  end
+  function automatic expanded_t offset_of(input stripe_index_t stripe, input stripe_index_t start,
+                                          input expanded_t lane);
+    stripe_index_t delta;
+    delta = stripe - start;
+    return (expanded_t'(delta) << 6) + (expanded_t'(delta) << 4) + lane;
+  endfunction
 
-  // Codeword range. A class of 5k holds 5k codewords and any other class c
-  // holds at most c - 1, and both give the scheduler the right data stripe
-  // count, which is all it takes the codeword count for.
-  always_comb begin
-    expanded_t   seg_end;
-    slab_class_t class_whole;
-    seg_end = range_q.seg_offset + expanded_t'(range_q.seg_bytes) - expanded_t'(1);
-    class_whole = (range_q.class_fifths << 2) + range_q.class_fifths;
-    req_d.kind = JOB_ECC_FETCH;
-    req_d.tag = range_q.tag;
-    req_d.start_stripe = range_q.start_stripe;
-    req_d.codewords = (class_whole == range_q.slab_class) ? codeword_t'(range_q.slab_class) :
-        codeword_t'(range_q.slab_class - 1'b1);
-    req_d.codeword_first = codeword_t'(range_q.seg_offset >> CODEWORD_SHIFT);
-    req_d.codeword_last = codeword_t'(seg_end >> CODEWORD_SHIFT);
-    req_d.fetch_data = 1'b0;
-    req_d.fetch_ecc = 1'b1;
-  end
-
-  // Two-stage pipeline
-  assign req_fire = ecc_chan_req_valid && chan_ecc_req_ready;
-  assign req_load = range_valid_q && (!ecc_chan_req_valid || chan_ecc_req_ready);
-  assign ecc_integ_fetch_ready = !range_valid_q || req_load;
-  assign range_load = integ_ecc_fetch_valid && ecc_integ_fetch_ready;
+  // Intake. A job's failing segments are pushed before its status, or with
+  // it for the last segment, and a later job's only after it. A failing
+  // segment therefore goes ahead of the status queue only when it belongs
+  // to the job being collected or to the job at the head of the status
+  // queue. Tickets are unique among jobs in flight, and a clean status
+  // never closes a record.
+  assign fetch_match = integ_ecc_fetch_valid && integ_ecc_fetch.correct &&
+      ((collect_open_q && (integ_ecc_fetch.tag == collect_tag_q)) ||
+       (integ_ecc_status_valid && (integ_ecc_fetch.tag == integ_ecc_status.tag)));
+  assign take_fetch = item_ready && integ_ecc_fetch_valid && (fetch_match || !integ_ecc_status_valid);
+  assign take_status = item_ready && integ_ecc_status_valid && !fetch_match;
+  assign ecc_integ_fetch_ready = take_fetch;
+  assign ecc_integ_status_ready = take_status;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      range_valid_q <= 1'b0;
-    end else if (range_load || req_load) begin
-      range_valid_q <= range_load;
+      collect_open_q <= 1'b0;
+      collect_tag_q  <= '0;
+    end else if (take_fetch && integ_ecc_fetch.correct) begin
+      collect_open_q <= 1'b1;
+      collect_tag_q  <= integ_ecc_fetch.tag;
+    end else if (take_status && integ_ecc_status.error && integ_ecc_status.pass.correct &&
+                 (integ_ecc_status.tag == collect_tag_q)) begin
+      collect_open_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      item_valid_q <= 1'b0;
+    end else if (item_ready) begin
+      item_valid_q <= take_fetch || take_status;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (range_load) begin
-      range_q <= range_d;
+    if (take_fetch || take_status) begin
+      item_status_q <= take_status;
+      item_fetch_q <= integ_ecc_fetch;
+      item_status_data_q <= integ_ecc_status;
+      item_offset_q <= offset_of(
+          stripe_index_t'(integ_ecc_fetch.seg_stripe),
+          stripe_index_t'(integ_ecc_fetch.slab.start_stripe),
+          expanded_t'(integ_ecc_fetch.seg_lane)
+      );
+      item_fifths_q <= fifth_of(10'(integ_ecc_fetch.slab.slab_class));
     end
   end
+
+  // Codeword range of a failing segment
+  assign item_first = word_t'(item_offset_q >> CODEWORD_SHIFT);
+  assign item_last = word_t'((item_offset_q + expanded_t'(item_fetch_q.seg_bytes) - 1'b1) >>
+                             CODEWORD_SHIFT);
+  assign item_seg.seg = item_fetch_q.seg;
+  assign item_seg.first = item_first;
+  assign item_seg.last = item_last;
+  assign item_seg.lane = item_offset_q[CODEWORD_LANE_WIDTH-1:0];
+  assign item_seg.bytes = item_fetch_q.seg_bytes;
+  assign item_seg.stripe = stripe_index_t'(item_fetch_q.seg_stripe) -
+      stripe_index_t'(item_fetch_q.slab.start_stripe);
+  assign item_seg.stripe_lane = item_fetch_q.seg_lane;
+
+  // ECC fetch of a job that is not corrected. A class of 5k holds 5k
+  // codewords and any other class c at most c - 1, and both give the
+  // scheduler the right data stripe count, which is all it takes the
+  // codeword count for.
+  always_comb begin
+    slab_class_t class_whole;
+    class_whole = (item_fifths_q << 2) + item_fifths_q;
+    legacy_req.kind = JOB_ECC_FETCH;
+    legacy_req.tag = item_fetch_q.tag;
+    legacy_req.start_stripe = item_fetch_q.slab.start_stripe;
+    legacy_req.codewords = (class_whole == item_fetch_q.slab.slab_class) ?
+        codeword_t'(item_fetch_q.slab.slab_class) :
+        codeword_t'(item_fetch_q.slab.slab_class - 1'b1);
+    legacy_req.codeword_first = codeword_t'(item_first);
+    legacy_req.codeword_last = codeword_t'(item_last);
+    legacy_req.fetch_data = 1'b0;
+    legacy_req.fetch_ecc = 1'b1;
+  end
+
+  // Records: a job's failing segments, closed by its status
+  assign legacy_push = item_valid_q && !item_status_q && !item_fetch_q.correct;
+  assign record_push = item_valid_q && item_status_q && build_open_q &&
+      item_status_data_q.error && item_status_data_q.pass.correct &&
+      (item_status_data_q.tag == build_q.job.tag);
+  assign item_ready = !item_valid_q || (legacy_push ? legacy_in_ready :
+                                        (record_push ? record_in_ready : 1'b1));
+  assign item_fire = item_valid_q && item_ready;
+
+  always_comb begin
+    record_in = build_q;
+    record_in.end_offset = offset_of(
+      stripe_index_t'(item_status_data_q.end_stripe),
+      stripe_index_t'(build_q.slab.start_stripe),
+      expanded_t'(item_status_data_q.end_lane)
+    ) + expanded_t'(item_status_data_q.end_bytes);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_open_q <= 1'b0;
+    end else if (item_fire) begin
+      if (record_push) begin
+        build_open_q <= 1'b0;
+      end else if (!item_status_q && item_fetch_q.correct) begin
+        build_open_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (item_fire && !item_status_q && item_fetch_q.correct) begin
+      if (!build_open_q) begin
+        build_q.job        <= item_fetch_q.job;
+        build_q.slab       <= item_fetch_q.slab;
+        build_q.last_seg   <= '0;
+        build_q.segs[0]    <= item_seg;
+        build_q.end_offset <= '0;
+      end else begin
+        build_q.last_seg <= build_q.last_seg + 1'b1;
+        build_q.segs[build_q.last_seg+1'b1] <= item_seg;
+      end
+    end
+  end
+
+  rga_fifo #(
+      .DEPTH (RECORD_DEPTH),
+      .data_t(fix_record_t)
+  ) records (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(record_push),
+      .in_ready(record_in_ready),
+      .in_data(record_in),
+      .out_valid(record_valid),
+      .out_ready(record_pop),
+      .out_data(record_head),
+      .fifo_count()
+  );
+
+  rga_fifo #(
+      .DEPTH (LEGACY_DEPTH),
+      .data_t(chan_ecc_req_t)
+  ) legacy (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(legacy_push),
+      .in_ready(legacy_in_ready),
+      .in_data(legacy_req),
+      .out_valid(legacy_valid),
+      .out_ready(legacy_pop),
+      .out_data(legacy_head),
+      .fifo_count()
+  );
+
+  // Requests of the record in the engine: data and ECC of the first failing
+  // segment, then the data after it up to the job's end, then the ECC
+  // stripes of every other failing segment
+  always_comb begin
+    fix_seg_t seg;
+    logic [REQUEST_COUNT_WIDTH-1:0] index;
+    index = req_index_q;
+    seg = rec_q.segs[0];
+    engine_req = '0;
+    engine_req.kind = JOB_ECC_FETCH;
+    engine_req.tag = rec_q.job.tag;
+    engine_req.start_stripe = rec_q.slab.start_stripe;
+    engine_req.codewords = class_codewords_q;
+    engine_order = '0;
+    if (index == '0) begin
+      engine_req.codeword_first = codeword_t'(seg.first);
+      engine_req.codeword_last = codeword_t'(seg.last);
+      engine_req.fetch_data = 1'b1;
+      engine_req.fetch_ecc = 1'b1;
+    end else if (has_rest_q && (index == REQUEST_COUNT_WIDTH'(1))) begin
+      engine_req.codeword_first = codeword_t'(seg.last + 1'b1);
+      engine_req.codeword_last = codeword_t'(end_word_q);
+      engine_req.fetch_data = 1'b1;
+      engine_req.fetch_ecc = 1'b0;
+    end else begin
+      seg = rec_q.segs[seg_index_t'(index-REQUEST_COUNT_WIDTH'(has_rest_q))];
+      engine_req.codeword_first = codeword_t'(seg.first);
+      engine_req.codeword_last = codeword_t'(seg.last);
+      engine_req.fetch_data = 1'b0;
+      engine_req.fetch_ecc = 1'b1;
+    end
+    if (state_q == FIX_RETRY) begin
+      engine_req.kind = JOB_RETRY;
+      engine_req.codeword_first = codeword_t'(seg_now.first);
+      engine_req.codeword_last = codeword_t'(seg_now.last);
+      engine_req.fetch_data = 1'b1;
+      engine_req.fetch_ecc = 1'b1;
+    end
+    engine_order.legacy = 1'b0;
+    engine_order.data = engine_req.fetch_data;
+    engine_order.data_first = stripe_index_t'(fifth_of({1'b0, engine_req.codeword_first, 2'b00}));
+    engine_order.data_count = stripe_index_t'(fifth_of({1'b0, engine_req.codeword_last, 2'b11})) -
+        engine_order.data_first + 1'b1;
+    engine_order.ecc_first = ecc_index_t'(fifth_of({3'd0, engine_req.codeword_first}));
+    engine_order.word_first = word_t'(engine_req.codeword_first) +
+        word_t'((state_q == FIX_RETRY) && retry_skip_first);
+    engine_order.word_last = word_t'(engine_req.codeword_last);
+  end
+
+  always_comb begin
+    legacy_order = '0;
+    legacy_order.legacy = 1'b1;
+  end
+
+  // A retry keeps the first word when it also holds the previous
+  // segment's corrected bytes
+  assign retry_skip_first = (seg_q != '0) && (rec_q.segs[seg_q-1'b1].last == seg_now.first);
+  assign engine_req_valid = (state_q == FIX_REQUEST) || (state_q == FIX_RETRY);
+  assign issue_engine = engine_req_valid && order_in_ready && log_in_ready &&
+      (!ecc_chan_req_valid || chan_ecc_req_ready);
+  assign issue_legacy = !issue_engine && legacy_valid && !engine_req_valid && order_in_ready &&
+      (!ecc_chan_req_valid || chan_ecc_req_ready);
+  assign legacy_pop = issue_legacy;
+  assign req_fire = ecc_chan_req_valid && chan_ecc_req_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ecc_chan_req_valid <= 1'b0;
-    end else if (req_load || req_fire) begin
-      ecc_chan_req_valid <= req_load;
+    end else if (issue_engine || issue_legacy || req_fire) begin
+      ecc_chan_req_valid <= issue_engine || issue_legacy;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (req_load) begin
-      ecc_chan_req <= req_d;
+    if (issue_engine) begin
+      ecc_chan_req <= engine_req;
+    end else if (issue_legacy) begin
+      ecc_chan_req <= legacy_head;
     end
   end
 
-  assign ecc_status_fetch = req_fire;
+  // One fetch per failing segment: every first read of ECC stripes
+  assign ecc_status_fetch = req_fire && ecc_chan_req.fetch_ecc &&
+      (ecc_chan_req.kind == JOB_ECC_FETCH);
 
-  // Returned stripes wait here for the correction step
+  rga_fifo #(
+      .DEPTH (ORDER_DEPTH),
+      .data_t(order_t)
+  ) order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(issue_engine || issue_legacy),
+      .in_ready(order_in_ready),
+      .in_data(issue_engine ? engine_order : legacy_order),
+      .out_valid(order_valid),
+      .out_ready(order_pop),
+      .out_data(order_head),
+      .fifo_count()
+  );
+
+  // Returned stripes, sorted by the request at the head of the order
   assign sink_in.ticket = ticket_t'(chan_ecc_job.tag);
-  assign sink_in.beat = chan_ecc_beat;
+  assign sink_in.beat   = chan_ecc_beat;
 
   rga_fifo #(
       .DEPTH (ECC_SINK_DEPTH),
@@ -158,24 +502,347 @@ module rga_top_memory_ecc
       .in_ready(ecc_chan_beat_ready),
       .in_data(sink_in),
       .out_valid(sink_valid),
-      .out_ready(sink_release),
+      .out_ready(sink_pop),
       .out_data(sink_head),
       .fifo_count()
   );
 
-  assign sink_release = sink_valid;
-
-  // Fetches sent and not yet back
-  assign fetch_done   = sink_release && sink_head.beat.last;
+  // A corrected word takes the buffer's write port, so stripes wait a cycle
+  assign sink_pop = sink_valid && order_valid && !fix_write;
+  assign order_pop = sink_pop && sink_head.beat.last;
+  assign beat_data = order_head.data && (beat_count_q < order_head.data_count);
+  assign request_done = order_pop && !order_head.legacy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_q <= '0;
-    end else if (req_fire != fetch_done) begin
-      open_q <= req_fire ? open_q + 1'b1 : open_q - 1'b1;
+      beat_count_q <= '0;
+      open_q       <= '0;
+    end else begin
+      if (sink_pop) begin
+        beat_count_q <= sink_head.beat.last ? '0 : beat_count_q + 1'b1;
+      end
+      if (req_fire != order_pop) begin
+        open_q <= req_fire ? open_q + 1'b1 : open_q - 1'b1;
+      end
     end
   end
 
-  assign ecc_top_idle = !range_valid_q && !ecc_chan_req_valid && (open_q == '0) && !sink_valid;
+  rga_top_memory_ecc_buffer buffer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(sink_pop && !order_head.legacy),
+      .in_ecc(!beat_data),
+      .in_request_first(beat_count_q == '0),
+      .in_stripe(order_head.data_first + beat_count_q),
+      .in_ecc_index(order_head.ecc_first +
+                    ecc_index_t'(beat_count_q - (order_head.data ? order_head.data_count : '0))),
+      .in_word_first(order_head.word_first),
+      .in_word_last(order_head.word_last),
+      .in_data(sink_head.beat.data),
+      .fix_write(fix_write),
+      .fix_word(result_word_q),
+      .fix_data(fix_merged),
+      .gather_read(gather_read),
+      .gather_word(gather_word_q),
+      .gather_ecc_index(gather_ecc_q),
+      .gather_ecc_slot(gather_slot_q),
+      .gather_codeword(gather_codeword),
+      .resend_read(resend_read),
+      .resend_stripe(resend_stripe_q),
+      .resend_data(resend_data)
+  );
+
+  // Correction engine, one job at a time
+  assign seg_now = rec_q.segs[seg_q];
+  // Requests that must be back before a segment is gathered. A retry is
+  // sent after every first request, so once there is one all must be back.
+  assign seg_need = (retries_q != '0) ? req_total_q + retries_q :
+      ((seg_q == '0) ? REQUEST_COUNT_WIDTH'(1) :
+       REQUEST_COUNT_WIDTH'(has_rest_q) + REQUEST_COUNT_WIDTH'(1) + REQUEST_COUNT_WIDTH'(seg_q));
+  assign record_pop = (state_q == FIX_IDLE) && record_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q             <= FIX_IDLE;
+      req_index_q         <= '0;
+      req_total_q         <= '0;
+      retries_q           <= '0;
+      retried_q           <= '0;
+      done_q              <= '0;
+      seg_q               <= '0;
+      has_rest_q          <= 1'b0;
+      end_word_q          <= '0;
+      class_codewords_q   <= '0;
+      last_stripe_q       <= '0;
+      fix_req_sent_q      <= 1'b0;
+      gather_word_q       <= '0;
+      gather_slot_q       <= '0;
+      gather_ecc_q        <= '0;
+      gather_issued_all_q <= 1'b0;
+      result_word_q       <= '0;
+      resend_stripe_q     <= '0;
+      resend_issued_all_q <= 1'b0;
+    end else begin
+      if (request_done && (state_q != FIX_IDLE)) begin
+        done_q <= done_q + 1'b1;
+      end
+      unique case (state_q)
+        FIX_IDLE: begin
+          if (record_valid) begin
+            done_q  <= '0;
+            state_q <= FIX_LOAD;
+          end
+        end
+        FIX_LOAD: begin
+          class_codewords_q <= (slab_class_t'(5 * fifth_of(
+              10'(rec_q.slab.slab_class)
+          )) == rec_q.slab.slab_class) ? codeword_t'(rec_q.slab.slab_class) :
+              codeword_t'(rec_q.slab.slab_class - 1'b1);
+          end_word_q <= word_t'((rec_q.end_offset - 1'b1) >> CODEWORD_SHIFT);
+          last_stripe_q <= stripe_index_t'(fifth_of(10'((rec_q.end_offset - 1'b1) >> 4)));
+          has_rest_q    <= (rec_q.segs[0].last != word_t'((rec_q.end_offset - 1'b1) >>
+                                                          CODEWORD_SHIFT));
+          req_total_q   <= REQUEST_COUNT_WIDTH'(rec_q.last_seg) + 1'b1 +
+              REQUEST_COUNT_WIDTH'(rec_q.segs[0].last !=
+                                   word_t'((rec_q.end_offset - 1'b1) >> CODEWORD_SHIFT));
+          req_index_q <= '0;
+          retries_q <= '0;
+          retried_q <= '0;
+          seg_q <= '0;
+          state_q <= FIX_REQUEST;
+        end
+        FIX_REQUEST: begin
+          if (issue_engine) begin
+            req_index_q <= req_index_q + 1'b1;
+            if (req_index_q + 1'b1 == req_total_q) begin
+              fix_req_sent_q <= 1'b0;
+              state_q        <= FIX_GATHER;
+            end
+          end
+        end
+        FIX_GATHER: begin
+          if (!fix_req_sent_q && (done_q >= seg_need) && fix_ecc_req_ready) begin
+            fix_req_sent_q      <= 1'b1;
+            gather_word_q       <= seg_now.first;
+            gather_slot_q       <= 3'(seg_now.first - word_t'(5 * fifth_of(10'(seg_now.first))));
+            gather_ecc_q        <= ecc_index_t'(fifth_of(10'(seg_now.first)));
+            gather_issued_all_q <= 1'b0;
+          end
+          if (gather_read) begin
+            gather_word_q <= gather_word_q + 1'b1;
+            gather_slot_q <= (gather_slot_q == 3'd4) ? '0 : gather_slot_q + 1'b1;
+            gather_ecc_q  <= gather_ecc_q + ecc_index_t'(gather_slot_q == 3'd4);
+            if (gather_word_q == seg_now.last) begin
+              gather_issued_all_q <= 1'b1;
+              result_word_q       <= seg_now.first;
+              state_q             <= FIX_RESULT;
+            end
+          end
+        end
+        FIX_RESULT: begin
+          if (fix_fire) begin
+            result_word_q <= result_word_q + 1'b1;
+            if (fix_ecc_beat.last) begin
+              fix_req_sent_q <= 1'b0;
+              if (!fix_ecc_beat.corrected && !retried_q[seg_q]) begin
+                retried_q[seg_q] <= 1'b1;
+                state_q <= FIX_RETRY;
+              end else if (seg_q == rec_q.last_seg) begin
+                resend_stripe_q     <= rec_q.segs[0].stripe;
+                resend_issued_all_q <= 1'b0;
+                state_q             <= FIX_RESEND;
+              end else begin
+                seg_q   <= seg_q + 1'b1;
+                state_q <= FIX_GATHER;
+              end
+            end
+          end
+        end
+        FIX_RETRY: begin
+          if (issue_engine) begin
+            retries_q <= retries_q + 1'b1;
+            state_q   <= FIX_GATHER;
+          end
+        end
+        FIX_RESEND: begin
+          if (resend_read) begin
+            resend_stripe_q <= resend_stripe_q + 1'b1;
+            if (resend_stripe_q == last_stripe_q) begin
+              resend_issued_all_q <= 1'b1;
+            end
+          end
+          if (resend_done) begin
+            state_q <= FIX_IDLE;
+          end
+        end
+        default: state_q <= FIX_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (record_pop) begin
+      rec_q <= record_head;
+    end
+  end
+
+  // Correction request, then the segment's codewords through a small queue
+  assign ecc_fix_req_valid = (state_q == FIX_GATHER) && !fix_req_sent_q && (done_q >= seg_need);
+  assign ecc_fix_req.codewords = fix_index_t'(seg_now.last - seg_now.first + 1'b1);
+  assign ecc_fix_req.seg_lane = seg_now.lane;
+  assign ecc_fix_req.seg_bytes = seg_now.bytes;
+  assign ecc_fix_req.group = RS_GROUP_WIDTH'(seg_now.first - word_t'(5 * fifth_of(
+      10'(seg_now.first)
+  )));
+  assign ecc_fix_req.erase_valid = 1'b0;
+  assign ecc_fix_req.erase_device = '0;
+
+  assign gather_read = (state_q == FIX_GATHER) && fix_req_sent_q && !gather_issued_all_q &&
+      ((32'(codeword_count) + 32'(gather_valid_q)) < STREAM_DEPTH);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gather_valid_q <= 1'b0;
+      gather_first_q <= 1'b0;
+      gather_last_q  <= 1'b0;
+    end else begin
+      gather_valid_q <= gather_read;
+      if (gather_read) begin
+        gather_first_q <= (gather_word_q == seg_now.first);
+        gather_last_q  <= (gather_word_q == seg_now.last);
+      end
+    end
+  end
+
+  // The segment's first and last words as read, so that corrected bytes
+  // outside the segment, which its CRC does not judge, are never kept
+  always_ff @(posedge clk) begin
+    if (gather_valid_q && gather_first_q) begin
+      first_raw_q <= gather_codeword[CODEWORD_BITS-1:0];
+    end
+    if (gather_valid_q && gather_last_q) begin
+      last_raw_q <= gather_codeword[CODEWORD_BITS-1:0];
+    end
+  end
+
+  rga_fifo #(
+      .DEPTH (STREAM_DEPTH),
+      .data_t(logic [RS_SYMBOLS*8-1:0])
+  ) codewords (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(gather_valid_q),
+      .in_ready(),
+      .in_data(gather_codeword),
+      .out_valid(ecc_fix_codeword_valid),
+      .out_ready(fix_ecc_codeword_ready),
+      .out_data(ecc_fix_codeword),
+      .fifo_count(codeword_count)
+  );
+
+  // Corrected words go back into the buffer, the segment's bytes only
+  assign ecc_fix_beat_ready = (state_q == FIX_RESULT) && log_in_ready;
+  assign fix_fire = fix_ecc_beat_valid && ecc_fix_beat_ready;
+  assign fix_write = fix_fire && fix_ecc_beat.corrected;
+
+  always_comb begin
+    logic [CODEWORD_LANE_WIDTH:0] end_lane;
+    end_lane = (CODEWORD_LANE_WIDTH + 1)'(seg_now.lane) +
+        (CODEWORD_LANE_WIDTH + 1)'(seg_now.bytes[CODEWORD_LANE_WIDTH-1:0]);
+    end_lane = (end_lane[CODEWORD_LANE_WIDTH-1:0] == '0) ? (CODEWORD_LANE_WIDTH + 1)'(64) :
+        (CODEWORD_LANE_WIDTH + 1)'(end_lane[CODEWORD_LANE_WIDTH-1:0]);
+    for (int lane = 0; lane < CODEWORD_DATA_BYTES; lane++) begin
+      logic keep_raw;
+      keep_raw = ((result_word_q == seg_now.first) && (lane < int'(seg_now.lane))) ||
+          ((result_word_q == seg_now.last) && (lane >= int'(end_lane)));
+      fix_merged[lane*8+:8] = !keep_raw ? fix_ecc_beat.data[lane*8+:8] :
+          ((result_word_q == seg_now.first) ? first_raw_q[lane*8+:8] : last_raw_q[lane*8+:8]);
+    end
+  end
+
+  // Error events: a corrected segment with its device and codewords, a
+  // retry, and a segment that failed after its retry
+  assign log_push = (fix_fire && fix_ecc_beat.last &&
+                     (fix_ecc_beat.corrected || retried_q[seg_q])) ||
+      ((state_q == FIX_RETRY) && issue_engine);
+  assign log_entry.kind = rec_q.job.kind;
+  assign log_entry.sub = '0;
+  assign log_entry.stripe = rec_q.slab.start_stripe + stripe_addr_t'(seg_now.stripe);
+  assign log_entry.seg = seg_now.seg;
+  assign log_entry.event_kind = (state_q == FIX_RETRY) ? ERR_EVENT_RETRY :
+      (fix_ecc_beat.corrected ? ERR_EVENT_CORRECTED : ERR_EVENT_UNCORRECTABLE);
+  assign log_entry.device = ((state_q == FIX_RESULT) && fix_ecc_beat.corrected) ?
+      fix_ecc_beat.device : ERR_DEVICE_NONE;
+  assign log_entry.codewords = ((state_q == FIX_RESULT) && fix_ecc_beat.corrected) ?
+      5'(fix_ecc_beat.fixed_codewords) : '0;
+
+  rga_fifo #(
+      .DEPTH (2),
+      .data_t(crc_log_t)
+  ) log_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(log_push),
+      .in_ready(log_in_ready),
+      .in_data(log_entry),
+      .out_valid(ecc_sub_log_valid),
+      .out_ready(sub_ecc_log_ready),
+      .out_data(ecc_sub_log),
+      .fifo_count()
+  );
+
+  // Resend from the first failing segment's stripe to the job's last
+  assign resend_read = (state_q == FIX_RESEND) && !resend_issued_all_q &&
+      ((32'(resend_count) + 32'(resend_valid_q)) < STREAM_DEPTH);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resend_valid_q <= 1'b0;
+      resend_first_q <= 1'b0;
+      resend_last_q  <= 1'b0;
+    end else begin
+      resend_valid_q <= resend_read;
+      if (resend_read) begin
+        resend_first_q <= (resend_stripe_q == rec_q.segs[0].stripe);
+        resend_last_q  <= (resend_stripe_q == last_stripe_q);
+      end
+    end
+  end
+
+  assign resend_beat_in.data  = resend_data;
+  assign resend_beat_in.first = resend_first_q;
+  assign resend_beat_in.last  = resend_last_q;
+
+  rga_fifo #(
+      .DEPTH (STREAM_DEPTH),
+      .data_t(stripe_beat_t)
+  ) resend (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(resend_valid_q),
+      .in_ready(),
+      .in_data(resend_beat_in),
+      .out_valid(ecc_sub_resend_valid),
+      .out_ready(sub_ecc_resend_ready),
+      .out_data(ecc_sub_resend_beat),
+      .fifo_count(resend_count)
+  );
+
+  assign resend_done = ecc_sub_resend_valid && sub_ecc_resend_ready && ecc_sub_resend_beat.last;
+
+  // The resent job starts at the first failing segment's first stored byte
+  always_comb begin
+    ecc_sub_resend_job = rec_q.job;
+    ecc_sub_resend_job.first_stripe = rec_q.slab.start_stripe +
+        stripe_addr_t'(rec_q.segs[0].stripe);
+    ecc_sub_resend_job.stripe_count = SLAB_CLASS_WIDTH'(last_stripe_q - rec_q.segs[0].stripe + 1'b1);
+    ecc_sub_resend_job.first_offset = 7'(rec_q.segs[0].stripe_lane);
+    ecc_sub_resend_job.skip_bytes = '0;
+    ecc_sub_resend_job.seg_first = chunk_len_t'(rec_q.segs[0].seg);
+  end
+
+  assign ecc_top_idle = !item_valid_q && !build_open_q && !record_valid && !legacy_valid &&
+      !ecc_sub_log_valid &&
+      !ecc_chan_req_valid && (open_q == '0) && !sink_valid && (state_q == FIX_IDLE);
 
 endmodule

@@ -1,5 +1,5 @@
-// ECC fetch checks of one subchannel: one fetch per CRC failure, ECC stripes
-// read only for a fetch, request handshake
+// Error-path checks of one subchannel: one ECC fetch per CRC failure, error
+// stripes read only for a request, request handshake
 module rga_top_memory_ecc_checker
   import rga_pkg::*;
   import rga_chan_pkg::*;
@@ -29,6 +29,7 @@ module rga_top_memory_ecc_checker
   typedef logic [COUNT_WIDTH-1:0] count_t;
 
   logic   fetch_fire;
+  logic   request_fire;
   logic   beat_fire;
   logic   error_read;
   count_t failures_pending_q;
@@ -36,7 +37,9 @@ module rga_top_memory_ecc_checker
   count_t beats_q;
   count_t beats_wanted;
 
-  assign fetch_fire = ecc_chan_req_valid && chan_ecc_req_ready;
+  assign request_fire = ecc_chan_req_valid && chan_ecc_req_ready;
+  assign fetch_fire = request_fire && ecc_chan_req.fetch_ecc &&
+      (ecc_chan_req.kind == JOB_ECC_FETCH);
   assign beat_fire = chan_ecc_beat_valid && ecc_chan_beat_ready;
   assign error_read = stripe_cmd_valid && stripe_cmd_ready && (stripe_cmd.op == STRIPE_READ) &&
       (stripe_cmd.tag >= stripe_tag_t'(ERR_TAG_BASE)) &&
@@ -51,7 +54,7 @@ module rga_top_memory_ecc_checker
     end else begin
       failures_pending_q <= failures_pending_q + count_t'(integ_csr_log_valid) -
           count_t'(fetch_fire);
-      fetches_open_q <= fetches_open_q + count_t'(fetch_fire) -
+      fetches_open_q <= fetches_open_q + count_t'(request_fire) -
           count_t'(beat_fire && chan_ecc_beat.last);
       if (beat_fire) begin
         beats_q <= chan_ecc_beat.last ? '0 : beats_q + 1'b1;
@@ -78,16 +81,22 @@ module rga_top_memory_ecc_checker
   beat_needs_fetch_a :
   assert property (@(posedge clk) disable iff (!rst_n) chan_ecc_beat_valid |-> fetches_open_q != '0);
 
-  // A fetch asks for ECC stripes only
+  // A request reads data stripes, ECC stripes or both of a codeword range,
+  // the first time as a fetch and the second as a retry of both
   fetch_shape_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ecc_chan_req_valid |-> (ecc_chan_req.kind == JOB_ECC_FETCH) && ecc_chan_req.fetch_ecc &&
-      !ecc_chan_req.fetch_data);
+      ecc_chan_req_valid |-> ((ecc_chan_req.kind == JOB_ECC_FETCH) ||
+      ((ecc_chan_req.kind == JOB_RETRY) && ecc_chan_req.fetch_data && ecc_chan_req.fetch_ecc)) &&
+      (ecc_chan_req.fetch_ecc || ecc_chan_req.fetch_data) &&
+      (ecc_chan_req.codeword_first <= ecc_chan_req.codeword_last));
 
-  // Its beats are the ECC stripes of that range and no more
-  assign beats_wanted = count_t'(stripe_count_t'(
+  // Its beats are the stripes of that range and no more
+  assign beats_wanted = (chan_ecc_job.fetch_ecc ? count_t'(stripe_count_t'(
       32'(chan_ecc_job.codeword_last) / CODEWORDS_PER_ECC_STRIPE) - stripe_count_t'(
-      32'(chan_ecc_job.codeword_first) / CODEWORDS_PER_ECC_STRIPE) + 1'b1);
+      32'(chan_ecc_job.codeword_first) / CODEWORDS_PER_ECC_STRIPE) + 1'b1) : '0) +
+      (chan_ecc_job.fetch_data ? count_t'(stripe_count_t'(
+      (32'(chan_ecc_job.codeword_last) * 4 + 3) / 5) - stripe_count_t'(
+      (32'(chan_ecc_job.codeword_first) * 4) / 5) + 1'b1) : '0);
 
   fetch_beats_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,5 +1,5 @@
-// Memory-side reports: CRC failure and ECC fetch counts, logs, the retry hint for
-// withdrawn evictions, and the ready and idle flags
+// Memory-side reports: CRC failure, ECC fetch, correction and retry counts, logs,
+// the retry hint for withdrawn evictions, and the ready and idle flags
 module rga_top_memory_status
   import rga_pkg::*;
   import rga_integ_pkg::*;
@@ -11,7 +11,7 @@ module rga_top_memory_status
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
-    // CRC failures per subchannel
+    // CRC failures and error-path events per subchannel
     input  logic                                   integ_csr_log_valid   [SUBS],
     input  crc_log_t                               integ_csr_log         [SUBS],
     // ECC fetches sent to the schedulers
@@ -31,8 +31,9 @@ module rga_top_memory_status
     output logic                                   mem_top_idle
 );
 
-  localparam logic [3:0] LOG_KIND_CRC = 4'd1;
-  localparam logic [3:0] DEVICE_NONE = 4'd15;
+
+  localparam int unsigned CORRECTED_WIDTH = 10;
+  localparam int unsigned INCR_MAX = (1 << rga_csr_pkg::INCR_WIDTH) - 1;
 
   logic [SUBS-1:0] log_waiting;
   logic [SUBS-1:0] log_room;
@@ -42,18 +43,54 @@ module rga_top_memory_status
   crc_log_t log_pick;
   logic [rga_csr_pkg::INCR_WIDTH-1:0] crc_count;
   logic [rga_csr_pkg::INCR_WIDTH-1:0] fetch_count;
+  logic [CORRECTED_WIDTH-1:0] corrected_count;
+  logic [CORRECTED_WIDTH-1:0] corrected_left_q;
+  logic [CORRECTED_WIDTH-1:0] corrected_total;
+  logic [rga_csr_pkg::INCR_WIDTH-1:0] corrected_now;
+  logic [rga_csr_pkg::INCR_WIDTH-1:0] uncorrectable_count;
+  logic [rga_csr_pkg::INCR_WIDTH-1:0] retry_count;
+  logic log_push[SUBS];
   free_count_t free_last_q[SUBS];
   logic [SUBS-1:0] free_gain;
   logic ready_q;
   logic [SUBS-1:0] subs_idle;
 
-  // Failing segments and ECC fetches this cycle
+  // Failing segments, ECC fetches, corrected codewords, uncorrectable
+  // segments and retries this cycle. A retry makes no log entry.
   always_comb begin
-    crc_count   = '0;
+    crc_count = '0;
     fetch_count = '0;
+    corrected_count = '0;
+    uncorrectable_count = '0;
+    retry_count = '0;
     for (int sub = 0; sub < SUBS; sub++) begin
-      crc_count   = crc_count + rga_csr_pkg::INCR_WIDTH'(integ_csr_log_valid[sub]);
+      logic [3:0] event_kind;
+      event_kind = integ_csr_log[sub].event_kind;
+      crc_count = crc_count + rga_csr_pkg::INCR_WIDTH'(integ_csr_log_valid[sub] &&
+                                                       (event_kind == ERR_EVENT_CRC));
       fetch_count = fetch_count + rga_csr_pkg::INCR_WIDTH'(ecc_status_fetch[sub]);
+      corrected_count = corrected_count + ((integ_csr_log_valid[sub] &&
+                                            (event_kind == ERR_EVENT_CORRECTED)) ?
+          CORRECTED_WIDTH'(integ_csr_log[sub].codewords) : '0);
+      uncorrectable_count = uncorrectable_count + rga_csr_pkg::INCR_WIDTH'(
+          integ_csr_log_valid[sub] && (event_kind == ERR_EVENT_UNCORRECTABLE));
+      retry_count = retry_count + rga_csr_pkg::INCR_WIDTH'(integ_csr_log_valid[sub] &&
+                                                           (event_kind == ERR_EVENT_RETRY));
+      log_push[sub] = integ_csr_log_valid[sub] && (event_kind != ERR_EVENT_RETRY);
+    end
+  end
+
+  // A segment can correct more codewords than one increment carries, so
+  // the rest goes out in the following cycles
+  assign corrected_total = corrected_left_q + corrected_count;
+  assign corrected_now = (corrected_total > CORRECTED_WIDTH'(INCR_MAX)) ?
+      rga_csr_pkg::INCR_WIDTH'(INCR_MAX) : rga_csr_pkg::INCR_WIDTH'(corrected_total);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corrected_left_q <= '0;
+    end else begin
+      corrected_left_q <= corrected_total - CORRECTED_WIDTH'(corrected_now);
     end
   end
 
@@ -64,6 +101,9 @@ module rga_top_memory_status
       mem_csr_err <= '0;
       mem_csr_err.crc <= crc_count;
       mem_csr_err.ecc_fetch <= fetch_count;
+      mem_csr_err.corrected <= corrected_now;
+      mem_csr_err.uncorrectable <= uncorrectable_count;
+      mem_csr_err.retry <= retry_count;
     end
   end
 
@@ -75,7 +115,7 @@ module rga_top_memory_status
     ) log_fifo (
         .clk(clk),
         .rst_n(rst_n),
-        .in_valid(integ_csr_log_valid[sub]),
+        .in_valid(log_push[sub]),
         .in_ready(log_room[sub]),
         .in_data(integ_csr_log[sub]),
         .out_valid(log_waiting[sub]),
@@ -113,9 +153,9 @@ module rga_top_memory_status
           valid: (log_waiting != '0),
           segment: log_pick.seg,
           source: log_pick.kind,
-          device: DEVICE_NONE,
+          device: log_pick.device,
           sub: log_pick.sub,
-          kind: LOG_KIND_CRC,
+          kind: log_pick.event_kind,
           stripe: log_pick.stripe
       };
     end
@@ -159,7 +199,8 @@ module rga_top_memory_status
     if (!rst_n) begin
       mem_top_idle <= 1'b0;
     end else begin
-      mem_top_idle <= jobs_top_idle && lines_top_idle && (subs_idle == '1) && !alloc_csr_busy;
+      mem_top_idle <= jobs_top_idle && lines_top_idle && (subs_idle == '1) && !alloc_csr_busy &&
+          (corrected_left_q == '0);
     end
   end
 

@@ -1,7 +1,8 @@
 // One subchannel of the memory side: its scheduler, read-side integrity,
-// ECC fetch and raw-line builder. Stripes of a read job leave the scheduler
+// error path and raw-line builder. Stripes of a read job leave the scheduler
 // with the job beside every beat, so the job goes to integrity together with
-// its first beat, along with its slab from the ticket table. Integrity output
+// its first beat, along with its slab from the ticket table. A corrected job
+// is sent into integrity again between two scheduler jobs. Integrity output
 // for raw jobs stays here, and everything else goes to the decoder crossbar.
 // Write completions are sorted by kind.
 module rga_top_memory_sub
@@ -90,6 +91,20 @@ module rga_top_memory_sub
   logic chan_write_done_valid;
   chan_write_done_t chan_write_done;
 
+  // Integrity input: scheduler jobs, or a corrected job sent again
+  logic src_valid;
+  logic src_ready;
+  stripe_beat_t src_beat;
+  read_job_t src_job;
+  rd_pass_t src_pass;
+  logic resend_sel_q;
+  logic resend_block;
+  logic chan_mid_q;
+  logic resend_valid;
+  logic resend_ready;
+  stripe_beat_t resend_beat;
+  read_job_t resend_job;
+
   // Integrity ports
   logic link_job_valid;
   logic link_job_ready;
@@ -108,6 +123,23 @@ module rga_top_memory_sub
   logic raw_beat_ready;
 
   // Error path
+  logic integ_status_valid;
+  logic integ_status_ready;
+  rd_status_t integ_status;
+  logic fix_req_valid;
+  logic fix_req_ready;
+  fix_req_t fix_req;
+  logic fix_codeword_valid;
+  logic fix_codeword_ready;
+  logic [RS_SYMBOLS*8-1:0] fix_codeword;
+  logic fix_beat_valid;
+  logic fix_beat_ready;
+  fix_beat_t fix_beat;
+  logic crc_log_valid;
+  crc_log_t crc_log;
+  logic ecc_log_valid;
+  logic ecc_log_ready;
+  crc_log_t ecc_log;
   logic integ_ecc_fetch_valid;
   logic ecc_integ_fetch_ready;
   ecc_fetch_t integ_ecc_fetch;
@@ -179,25 +211,54 @@ module rga_top_memory_sub
       .chan_write_done(chan_write_done)
   );
 
+  // A resent job takes the integrity input between two scheduler jobs and
+  // keeps it until its last stripe
+  assign resend_block = !resend_sel_q && resend_valid && !chan_mid_q && !job_sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resend_sel_q <= 1'b0;
+      chan_mid_q   <= 1'b0;
+    end else begin
+      if (resend_block) begin
+        resend_sel_q <= 1'b1;
+      end else if (resend_valid && resend_ready && resend_beat.last) begin
+        resend_sel_q <= 1'b0;
+      end
+      if (chan_integ_valid && chan_integ_ready) begin
+        chan_mid_q <= !chan_integ_beat.last;
+      end
+    end
+  end
+
+  // Only LZ4 jobs are corrected, since the raw builder and the Deflate
+  // decoder cannot take a resend
+  assign src_valid = resend_sel_q ? resend_valid : (chan_integ_valid && !resend_block);
+  assign src_beat = resend_sel_q ? resend_beat : chan_integ_beat;
+  assign src_job = resend_sel_q ? resend_job : chan_integ_job;
+  assign src_pass.correct = !resend_sel_q && !chan_integ_job.decoder_deflate &&
+      (chan_integ_job.decoder != RAW_DECODER);
+  assign src_pass.resend = resend_sel_q;
+  assign chan_integ_ready = !resend_sel_q && !resend_block && src_ready;
+  assign resend_ready = resend_sel_q && src_ready;
+
   // The job goes to integrity with its first beat, or ahead of it when the
   // beat queue is full
-  assign link_job_valid = chan_integ_valid && chan_integ_beat.first && !job_sent_q;
-  assign link_beat_valid = chan_integ_valid &&
-      (!chan_integ_beat.first || job_sent_q || link_job_ready);
-  assign chan_integ_ready = link_beat_ready &&
-      (!chan_integ_beat.first || job_sent_q || link_job_ready);
+  assign link_job_valid = src_valid && src_beat.first && !job_sent_q;
+  assign link_beat_valid = src_valid && (!src_beat.first || job_sent_q || link_job_ready);
+  assign src_ready = link_beat_ready && (!src_beat.first || job_sent_q || link_job_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_sent_q <= 1'b0;
-    end else if (chan_integ_valid && chan_integ_ready) begin
+    end else if (src_valid && src_ready) begin
       job_sent_q <= 1'b0;
     end else if (link_job_valid && link_job_ready) begin
       job_sent_q <= 1'b1;
     end
   end
 
-  assign sub_jobs_slab_ticket = ticket_t'(chan_integ_job.tag);
+  assign sub_jobs_slab_ticket = ticket_t'(src_job.tag);
 
   rga_integ_rd #(
       .SUB(SUB)
@@ -206,11 +267,12 @@ module rga_top_memory_sub
       .rst_n(rst_n),
       .chan_integ_job_valid(link_job_valid),
       .chan_integ_job_ready(link_job_ready),
-      .chan_integ_job(chan_integ_job),
+      .chan_integ_job(src_job),
       .chan_integ_slab(jobs_sub_slab),
+      .chan_integ_pass(src_pass),
       .chan_integ_beat_valid(link_beat_valid),
       .chan_integ_beat_ready(link_beat_ready),
-      .chan_integ_beat(chan_integ_beat),
+      .chan_integ_beat(src_beat),
       .integ_chan_credit(),
       .integ_dec_beat_valid(integ_beat_valid),
       .integ_dec_beat_ready(integ_beat_ready),
@@ -222,21 +284,24 @@ module rga_top_memory_sub
       .integ_chan_ecc_valid(integ_ecc_fetch_valid),
       .integ_chan_ecc_ready(ecc_integ_fetch_ready),
       .integ_chan_ecc(integ_ecc_fetch),
-      .integ_dispatch_status_valid(),
-      .integ_dispatch_status_ready(1'b1),
-      .integ_dispatch_status(),
-      .integ_csr_log_valid(integ_csr_log_valid),
-      .integ_csr_log(integ_csr_log),
+      .integ_dispatch_status_valid(integ_status_valid),
+      .integ_dispatch_status_ready(integ_status_ready),
+      .integ_dispatch_status(integ_status),
+      .integ_csr_log_valid(crc_log_valid),
+      .integ_csr_log(crc_log),
       .integ_csr_crc_fail_count()
   );
 
-  // ECC fetches of failing segments
+  // Error path: fetch, correction and resend
   rga_top_memory_ecc ecc (
       .clk(clk),
       .rst_n(rst_n),
       .integ_ecc_fetch_valid(integ_ecc_fetch_valid),
       .ecc_integ_fetch_ready(ecc_integ_fetch_ready),
       .integ_ecc_fetch(integ_ecc_fetch),
+      .integ_ecc_status_valid(integ_status_valid),
+      .ecc_integ_status_ready(integ_status_ready),
+      .integ_ecc_status(integ_status),
       .ecc_chan_req_valid(ecc_chan_req_valid),
       .chan_ecc_req_ready(chan_ecc_req_ready),
       .ecc_chan_req(ecc_chan_req),
@@ -244,8 +309,47 @@ module rga_top_memory_sub
       .ecc_chan_beat_ready(ecc_chan_beat_ready),
       .chan_ecc_beat(chan_ecc_beat),
       .chan_ecc_job(chan_ecc_job),
+      .ecc_fix_req_valid(fix_req_valid),
+      .fix_ecc_req_ready(fix_req_ready),
+      .ecc_fix_req(fix_req),
+      .ecc_fix_codeword_valid(fix_codeword_valid),
+      .fix_ecc_codeword_ready(fix_codeword_ready),
+      .ecc_fix_codeword(fix_codeword),
+      .fix_ecc_beat_valid(fix_beat_valid),
+      .ecc_fix_beat_ready(fix_beat_ready),
+      .fix_ecc_beat(fix_beat),
+      .ecc_sub_resend_valid(resend_valid),
+      .sub_ecc_resend_ready(resend_ready),
+      .ecc_sub_resend_beat(resend_beat),
+      .ecc_sub_resend_job(resend_job),
+      .ecc_sub_log_valid(ecc_log_valid),
+      .sub_ecc_log_ready(ecc_log_ready),
+      .ecc_sub_log(ecc_log),
       .ecc_status_fetch(ecc_status_fetch),
       .ecc_top_idle(ecc_top_idle)
+  );
+
+  // One error event a cycle to the status, a CRC failure first
+  assign ecc_log_ready = !crc_log_valid;
+  assign integ_csr_log_valid = crc_log_valid || ecc_log_valid;
+
+  always_comb begin
+    integ_csr_log = crc_log_valid ? crc_log : ecc_log;
+    integ_csr_log.sub = SUB;
+  end
+
+  rga_integ_fix fix (
+      .clk(clk),
+      .rst_n(rst_n),
+      .path_fix_req_valid(fix_req_valid),
+      .path_fix_req_ready(fix_req_ready),
+      .path_fix_req(fix_req),
+      .path_fix_codeword_valid(fix_codeword_valid),
+      .path_fix_codeword_ready(fix_codeword_ready),
+      .path_fix_codeword(fix_codeword),
+      .fix_path_beat_valid(fix_beat_valid),
+      .fix_path_beat_ready(fix_beat_ready),
+      .fix_path_beat(fix_beat)
   );
 
   // Raw jobs stay here
@@ -309,6 +413,6 @@ module rga_top_memory_sub
   end
 
   assign sub_top_idle = (pending_q == '0) && !chan_integ_valid && !integ_beat_valid &&
-      !integ_ecc_fetch_valid && ecc_top_idle;
+      !integ_ecc_fetch_valid && !integ_status_valid && ecc_top_idle;
 
 endmodule

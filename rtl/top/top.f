@@ -104,9 +104,14 @@ rtl/chan/rga_chan.sv
 rtl/integ/rga_integ_crc_check.sv
 rtl/integ/rga_integ_rd_pack.sv
 rtl/integ/rga_integ_rd.sv
+rtl/integ/rga_integ_rsdec_bm.sv
+rtl/integ/rga_integ_rsdec_forney.sv
+rtl/integ/rga_integ_rsdec.sv
+rtl/integ/rga_integ_fix.sv
 rtl/top/rga_top_memory_arb.sv
 rtl/top/rga_top_memory_jobs.sv
 rtl/top/rga_top_memory_raw.sv
+rtl/top/rga_top_memory_ecc_buffer.sv
 rtl/top/rga_top_memory_ecc.sv
 rtl/top/rga_top_memory_deflate.sv
 rtl/top/rga_top_memory_sub.sv

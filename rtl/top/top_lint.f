@@ -30,13 +30,11 @@ rtl/lzc/rga_lzc_bind.sv
 rtl/enc/rga_enc_checker.sv
 rtl/enc/rga_enc_ring_checker.sv
 rtl/enc/rga_enc_bind.sv
-rtl/integ/rga_integ_rsdec_bm.sv
-rtl/integ/rga_integ_rsdec_forney.sv
-rtl/integ/rga_integ_rsdec.sv
 rtl/integ/rga_integ_wr_checker.sv
 rtl/integ/rga_integ_rsenc_checker.sv
 rtl/integ/rga_integ_rd_checker.sv
 rtl/integ/rga_integ_rsdec_checker.sv
+rtl/integ/rga_integ_fix_checker.sv
 rtl/integ/rga_integ_bind.sv
 rtl/top/rga_top_compress_checker.sv
 rtl/top/rga_top_compress_lane_checker.sv
@@ -64,5 +62,6 @@ rtl/top/rga_top_memory_raw_checker.sv
 rtl/top/rga_top_memory_status_checker.sv
 rtl/top/rga_top_memory_ecc_checker.sv
 rtl/top/rga_top_memory_bind.sv
+rtl/integ/rga_integ_fix_bind.sv
 rtl/csr/rga_csr_checker.sv
 rtl/csr/rga_csr_bind.sv
