@@ -115,35 +115,64 @@ bound of a single-device fault is in the Budgets chapter.
 What is built
 -------------
 
-Detection and the ECC fetch are built. The read side of ``rga_integ``
-raises one request per failing segment, with the segment's stored byte
-range and the job's slab, and the memory side turns it into a
-``JOB_ECC_FETCH`` for the ECC stripes of the segment's codewords. The
-returned stripes wait per subchannel with their job's ticket and are then
-released unused. ``ERR_ECC_FETCH`` counts the fetches, and the CRC
-failure's log entry is the only one made.
+Correction is built for LZ4 jobs, host reads and fills alike. Each
+subchannel has an error path (``rga_top_memory_ecc``) with its own
+buffer and, for now, its own copy of ``rga_integ_fix``.
 
-The correction passes and the CRC recheck are built as their own block
-(``rga_integ_fix``, described in the integrity unit's chapter) and tested
-on their own against ``reedsolo`` and ``crc32c``. Given a failing segment's
-codewords it runs the blind pass, the erasure passes in the order given
-under Correction, and the CRC recheck, and returns either the corrected
-codewords or an uncorrected result. It differs from the steps above in one
-point. When the named device does not give a codeword set that passes the
-CRC, the two check-byte devices are tried after it, so a wrongly named
-``ERASED_DEVICE`` still ends in a correction.
+#. Read-side integrity marks every job it takes as a first pass that may
+   be corrected (an LZ4 job) or not. A failing segment of a correctable
+   job gets a verdict with ``correcting`` set and raises its one ECC
+   fetch request, and the job's status follows its last segment.
+#. The error path collects the failing segments of a job until its
+   status arrives, then fetches, in this order, the data and ECC stripes
+   of the first failing segment's codewords, the data stripes from there
+   to the codeword holding the job's last stored byte, and the ECC stripes
+   of each other failing segment. Data stripes are cut into 64-byte
+   codeword words as they arrive and kept in two RAM banks by word
+   parity, and ECC stripes are kept whole.
+#. Each failing segment is corrected in turn, once its stripes are back.
+   The corrected words are written back over the segment's own bytes
+   only, because bytes of its first and last codewords outside it are not
+   judged by its CRC.
+#. If the segment is not corrected, its data and ECC stripes are read once
+   more (``JOB_RETRY``, counted in ``ERR_RETRY``) and corrected again. If
+   that fails too, the segment counts in ``ERR_UNCORRECTABLE`` and is
+   logged.
+#. The job is then sent into read-side integrity again, between two
+   scheduler jobs, starting at the first failing segment's first stored
+   byte and running to the job's last stripe. Each stripe is rebuilt from
+   two neighbouring words. The first decoder beat carries ``restart``, and
+   the verdicts of this pass are final, so a segment that is still wrong
+   fails its CRC here and its lines are released with ``error``.
+
+Every segment fetch reads the ECC stripes of its codewords once, so
+``ERR_ECC_FETCH`` still equals ``ERR_CRC`` once the block is idle. A
+corrected segment makes one log entry (kind 2) with the device that
+``rga_integ_fix`` reports and adds its changed codewords to
+``ERR_CORRECTED``.
+
+``make test-memory`` damages every device in turn on LZ4 pages with one,
+two and four segments per chunk, data and check bytes alike, and every
+line comes back correct. Two devices damaged inside one chunk fail only
+that chunk's lines, after one retry. A corrected host read takes up to 353
+cycles from acceptance to line on LZ4-1K pages and 541 on LZ4-4K pages (L =
+40), well over the single-device budget (known issues list).
+
+Raw and Deflate jobs are not corrected, because the raw-line builder and
+``rga_infl`` cannot take a resend. Their failing segments get the ECC
+fetch alone, the stripes are dropped, and the lines are released with
+``error`` as before.
 
 These parts are not built yet:
 
-* the error-path buffer that gathers a failing segment's data stripes and
-  ECC stripes into codewords for ``rga_integ_fix``, and the data stripes of
-  a segment's first and last codewords that lie outside the job, which the
-  fetch does not read yet
-* the connection of ``rga_integ_fix`` to the subchannels (arbitration for
-  the shared decoder, reserved buffers), the verdict with ``correcting``
-  set and the resend with ``restart``, so a failing segment still ends its
-  job with error lines (SLVERR on a host read, error lines on a fill)
-* the retry, the poison request, ``ERR_CORRECTED``,
-  ``ERR_UNCORRECTABLE``, ``ERR_RETRY`` and their log entries
-* the line-poison mask check and the inline-ECC decode of map-table and
-  free-list stripes
+* the shared RS decoder. Each subchannel has its own ``rga_integ_fix``,
+  so there is no arbitration between subchannels or with the map-table
+  and free-list checks
+* the fetch of only those data stripes that the job did not read. The
+  error path reads every data stripe from the first failing segment to the
+  end of the job, because it keeps none of the first pass
+* ``ERASED_DEVICE``, which does not reach the memory side, so the device
+  is always inferred
+* the poison request to the hazard table after an uncorrectable segment
+* correction of raw and Deflate jobs, the line-poison mask check and the
+  inline-ECC decode of map-table and free-list stripes

@@ -33,24 +33,33 @@ Not built or not connected
        built and wired into the memory side.
    * - ``rga_infl`` has no restart. A verdict with ``correcting`` set
        counts as a failure and beats with ``restart`` are dropped.
-     - Read-side integrity never resends yet. Once it does, a resend
-       would reach the lane's next job, so the restart must be built
-       before correction is connected.
+     - Read-side integrity marks no Deflate job as correctable and resends
+       none, because a resend would reach the lane's next job.
    * - ``rga_infl``'s format-error count and kind are not connected to
        ``rga_csr``, so ``ERR_FORMAT`` stays 0.
      - No path through the memory side's status was added.
-   * - Fault recovery is not connected. A failing segment still ends its
-       job in error (SLVERR on a host read, error lines on a fill) after
-       its one ECC fetch.
-     - The correction engine ``rga_integ_fix`` (blind pass, erasure passes
-       over the named device and then the check-byte devices, CRC
-       recheck) and the decoder restart of ``rga_lzd`` are built and
-       tested as units. Not built: the buffer that gathers a failing
-       segment's data and ECC stripes into codewords, the fetch of data
-       stripes outside the job, the ``correcting`` verdict and the resend
-       from read-side integrity, the retry, poison requests,
-       ``ERR_CORRECTED``, ``ERR_UNCORRECTABLE``, ``ERR_RETRY`` and their
-       log entries.
+   * - Raw and Deflate jobs are not corrected. A failing segment of one
+       still ends its job in error (SLVERR on a host read, error lines on
+       a fill) after its one ECC fetch, whose stripes are dropped.
+     - The raw-line builder cannot take a resend, and ``rga_infl`` has no
+       restart yet. LZ4 jobs are corrected, retried once and resent (Error
+       path chapter).
+   * - No poison request follows an uncorrectable segment, so the map
+       entry is never marked and later reads of the page fail again.
+     - The request would cross ``rga_top_memory`` and the front end to the
+       hazard table's poison port, which are outside the error path's
+       files.
+   * - Each subchannel has its own ``rga_integ_fix``, not one shared RS
+       decoder with bounded arbitration between subchannels and the
+       map-table and free-list checks.
+     - The shared decoder needs ports on ``rga_top_memory``. The passes of
+       one segment are overlapped as the plan states.
+   * - The error path reads every data stripe from the first failing
+       segment to the job's last stored byte again, not only those the job
+       did not read, and ``ERASED_DEVICE`` does not reach it.
+     - It keeps nothing of the first pass, so the resend comes from its
+       own buffer. The extra data stripes come before the ECC stripes of
+       the same request and add to the correction latency.
    * - A raw page's line-poison mask is never read by reads or fills.
      - It belongs with the connected fault recovery.
    * - ``rga_map`` does not correct map-table stripes or re-read one before
@@ -91,6 +100,17 @@ Missed targets and failing tests
 
    * - Issue
      - Reason
+   * - A single-device fault misses the L + 48 budget.
+       ``make test-memory-fault-latency`` (reduced build, L = 40) measures
+       the worst corrected host read, accepted to line, at 353 cycles on
+       LZ4-1K pages against 188 (the idle bound less the front-end share,
+       plus L + 48) and 541 cycles on LZ4-4K against 284, so the target
+       fails. ``make test-memory`` reports the same figures and passes.
+     - The error path waits for the job's status, corrects the failing
+       segments one after another on one decoder (a device fault fails
+       every segment), reads every data stripe from the first failing
+       segment on again, and resends the job only after the last
+       segment.
    * - Timing at 450 MHz is not closed. Before placement at the slow
        corner ``rga_lzd`` misses by 3213 ps and the logic above the units
        by 851 ps (``make synth``, Large build, before the decoder
@@ -238,12 +258,11 @@ Weaknesses
    * - ``rga_lzc`` takes no lines for 79 cycles after reset while its
        histogram counter RAMs are cleared.
      - The counters are RAMs without a reset.
-   * - ``rga_integ_fix`` runs its passes one after another on one segment
-       at a time (about 4 x 17 + 28 cycles for a 17-codeword segment), with
-       an RS decoder of its own, and gives up when a blind pass miscorrects
-       a codeword while no codeword fails blind.
-     - The plan overlaps the passes on one shared decoder, which the
-       single-device budget of L + 48 needs.
+   * - ``rga_integ_fix`` gives up when a blind pass miscorrects a codeword
+       while no codeword fails blind, and sends a segment only after its
+       CRC recheck.
+     - Nothing is left to erase in that case. Streaming the result before
+       the recheck would need the verdict to follow the beats.
    * - The error log's source field gives the stripe job kind.
      - The log takes what ``rga_integ_rd`` reports.
    * - ``rga_pbuf.sv`` holds about 713 lines of logic and ``rga_map.sv``

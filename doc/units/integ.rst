@@ -220,15 +220,23 @@ eight-entry queue until the decoder has been given every byte of that
 segment. A verdict therefore never overtakes its data. An empty segment's
 verdict follows the verdict before it.
 
-Every failing segment queues one ECC-fetch request (``ecc_fetch_t``: kind,
-tag, failing segment, the stripe and lane where its stored bytes start,
-their count with the CRC, the job's first stripe and the job's slab). The
-slab (``rd_slab_t``, start stripe and class) arrives on ``chan_integ_slab``
-with the job and is only carried along. Every failing segment is also
-counted and logged with the subchannel, the stripe and the segment. When
-the job's last unit has been checked, one ``rd_status_t`` reports the job,
-with ``error`` set if any segment failed. The correction path is not built
-yet, so a failing job ends with an error status.
+Every job comes with its pass (``rd_pass_t``). In a first pass, every
+failing segment queues one ECC-fetch request (``ecc_fetch_t``: kind, tag,
+failing segment, the stripe and lane where its stored bytes start, their
+count with the CRC, the job's first stripe, the job's slab, whether it may
+be corrected and the job itself). The slab (``rd_slab_t``, start stripe
+and class) arrives on ``chan_integ_slab`` with the job and is only carried
+along. Every such failure is also counted and logged with the subchannel,
+the stripe and the segment. When the job's last unit has been checked, one
+``rd_status_t`` reports the job, with ``error`` set if any segment failed,
+its pass, and where its last unit lies, which is where the error path
+stops fetching.
+
+A failing segment of a job that may be corrected gets a verdict with
+``correcting`` set. A resent job starts at the segment to correct, its
+first decoder beat carries ``restart`` (the job's mark waits in an
+eight-entry queue until its first beat leaves), and its failures are final.
+They raise no ECC fetch and no log entry, and are not counted again.
 
 The ECC queue has eight entries. A unit takes a slot when it enters the CRC
 check and gives it back when it passes or when its request leaves the
@@ -250,6 +258,11 @@ taken.
    * - ``chan_integ_slab``
      - in
      - ``rd_slab_t`` of the job, sampled with it
+   * - ``chan_integ_pass``
+     - in
+     - ``rd_pass_t`` of the job, sampled with it: ``correct`` for a first
+       pass that the error path may correct, ``resend`` for a corrected
+       job sent again
    * - ``chan_integ_beat_valid``, ``chan_integ_beat``,
        ``chan_integ_beat_ready``
      - in, out
@@ -271,10 +284,11 @@ taken.
    * - ``integ_dispatch_status_valid``, ``_ready``,
        ``integ_dispatch_status``
      - out
-     - ``rd_status_t``, one per job
+     - ``rd_status_t``, one per job, with its pass and where its last
+       unit starts and ends
    * - ``integ_csr_log_valid``, ``integ_csr_log``
      - out
-     - ``crc_log_t`` per failing segment
+     - ``crc_log_t`` per failing segment of a first pass
    * - ``integ_csr_crc_fail_count``
      - out
      - Failing segments since reset, saturating at 0xFFFF
@@ -337,34 +351,54 @@ in any codeword two devices hold 16 symbols, six hold 8 and two hold none.
 Segment correction
 ------------------
 
-``rga_integ_fix`` corrects one failing segment on its own copy of the
-decoder. It takes a request (``fix_req_t``) and then the segment's
-codewords in order, each as 64 data bytes followed by 16 check bytes. The
-request names the codeword count (1 to 18), the lane of the segment's
-first stored byte in codeword 0, the stored byte count (data and CRC), the
-group of codeword 0 and the device from ``ERASED_DEVICE`` if one is valid.
-The codewords are kept in a RAM for the later passes.
+``rga_integ_fix`` corrects one failing segment at a time on one RS decoder,
+with the passes overlapped. It takes a request (``fix_req_t``) and then the
+segment's codewords in order, each as 64 data bytes followed by 16 check
+bytes. The request names the codeword count (1 to 18), the lane of the
+segment's first stored byte in codeword 0, the stored byte count (data and
+CRC), the group of codeword 0 and the device from ``ERASED_DEVICE`` if one
+is valid. The codewords are kept in a RAM for the erasure passes.
 
 #. Every codeword is decoded blind as it arrives. The first blind
    correction whose symbols all lie on one device names that device.
-#. If any codeword failed blind, only those codewords are decoded again
-   with one device erased. The candidates are tried in this order: the
-   ``ERASED_DEVICE`` device, else the device named by a blind correction,
-   then the two check-byte devices ``2g`` and ``2g + 1`` of the first
-   codeword that failed blind (group ``g``).
-#. When no codeword fails, the decoded codewords of the candidate are run
-   through a CRC check over the segment's stored bytes. A pass sends the
-   codewords out. A failure moves on to the next candidate.
-#. When the candidates are used up, or the blind pass left nothing to
-   erase but the CRC still fails, one beat with ``corrected`` low is sent.
+#. When the first codeword fails blind, the device hypotheses are fixed.
+   With ``ERASED_DEVICE`` valid there is one, that device. Otherwise, when
+   a blind correction has already named a device, there is one, that
+   device. Otherwise there are two, the check-byte devices ``2g`` and
+   ``2g + 1`` of the failing codeword (group ``g``).
+#. A codeword that fails blind goes back into the decoder with each
+   hypothesis's device erased as soon as its blind result is out. These
+   erasure decodes take the decoder ahead of new arrivals, which wait a
+   cycle.
+#. Each hypothesis has its own CRC recheck. The codewords enter both
+   checks in order, each once it is final: its blind result if that was
+   clean or corrected, else its erasure result for that hypothesis.
+#. A hypothesis that passes its CRC with no erasure decode failing is
+   sent, the first hypothesis before the second. When a single named
+   device fails, one more round erases the two check-byte devices of the
+   first failing codeword. When that fails too, or the blind pass left
+   nothing to erase but the CRC still fails, one beat with ``corrected``
+   low is sent.
 
-A single-device fault therefore ends in one of the candidates, including a
+The results of the blind pass and of each hypothesis go to RAMs of their
+own, and the send reads the blind result or the chosen hypothesis's
+result for each codeword.
+
+A single-device fault therefore ends in one of the hypotheses, including a
 wrongly named device and the one-codeword chunk whose check bytes sit on
 the failed device. The exception is a codeword that the blind pass
 miscorrects while no codeword fails blind. Nothing is erased then, and the
-segment is reported uncorrected. With a fault on two devices a candidate
+segment is reported uncorrected. With a fault on two devices a hypothesis
 either restores the segment's bytes or fails, so the segment is never
 returned with wrong bytes unless they pass CRC-32C by chance.
+
+Take a 17-codeword segment with device 3 failed and no ``ERASED_DEVICE``.
+Codewords whose check bytes sit on devices 2 and 3 (group 1) carry 16
+symbol errors and fail blind, the others carry 8 and are corrected blind,
+and the first of those names device 3. If a group-1 codeword comes first,
+both hypotheses (devices 2 and 3) are decoded for every failing codeword
+and device 3 passes its CRC. If a corrected codeword comes first, device 3
+is the only hypothesis.
 
 The CRC recheck reuses ``rga_integ_crc_check`` with 64-byte blocks. A
 codeword sits in the top 64 lanes of a stripe-wide check. For a reflected
@@ -451,6 +485,10 @@ random flop values, has assertions on and stops on a cycle watchdog.
        byte range and the job's slab) and none for clean jobs, the status
        and the log. Random gaps, decoder backpressure and a reset
        in mid-traffic
+   * - fixrate
+     - The fix run's segments sent back to back into a ready sink, with no
+       reset, to time the block. Reports the worst cycles from request to
+       last beat per case shape and size
    * - fix
      - 146 failing segments from 1 to 18 codewords, cut from pages built
        by the reference with 1, 2 and 4 segments per chunk: clean, blind soft
@@ -493,6 +531,13 @@ random flop values, has assertions on and stops on a cycle watchdog.
    * - RS decoder latency and rate
      - 12 cycles, one codeword per cycle
      - 12
+   * - Segment correction, single-device fault of 17 or 18 codewords,
+       request to last beat (fixrate run)
+     - 69 cycles (first beat about 17 cycles earlier)
+     -
+   * - Segment correction, wrongly named device (fixrate run)
+     - 105 cycles
+     -
    * - Read-side credit
      - 6 beats
      -
@@ -506,20 +551,14 @@ Known limitations
   stripes (64.0 B per cycle) and takes 326 cycles. The rest is lost where a
   job's first bytes have not yet reached the packer when the previous job's
   last beat leaves.
-* ``rga_integ_fix`` runs its passes one after another on one segment at a
-  time: blind pass, erasure pass and CRC recheck each take about one cycle
-  per codeword plus the decoder's or the check's latency, and the segment
-  leaves only after the recheck. A 17-codeword segment with one erasure
-  pass takes about 4 x 17 + 28 cycles, well over the single-device budget,
-  which needs the passes to overlap. The block has its own decoder, not the
-  one shared decoder of the plan, and it is not connected to the
-  subchannels yet.
+* ``rga_integ_fix`` overlaps its passes but sends a segment only after its
+  CRC recheck, so a 17-codeword segment still spends 17 cycles arriving
+  and 17 leaving around the decoder and check latency. Each subchannel has
+  its own copy, not the one shared decoder of the plan.
 * Taking a whole stripe a cycle costs area. The second CRC check, the
   second accumulator and the split queue bring ``rga_integ_rd`` from 66,738
   to 115,306 cells, once per subchannel.
-* The correction path (decoder passes, CRC recheck, retry and poison) is
-  not built. A failing job ends with an error status after the ECC
-  requests of its failing segments.
+* The poison request after an uncorrectable segment is not built.
 * The read side does not read or check a raw page's line-poison mask.
 * Erasure mode corrects erasures only and does not use the leftover
   redundancy for extra errors.

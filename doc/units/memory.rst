@@ -3,7 +3,7 @@ Memory side (rga_top_memory)
 
 ``rga_top_memory`` is the part of ``rga_top`` below the front end and the
 compressors. It holds the slab allocator, the job dispatcher, one
-``rga_chan``, one read-side ``rga_integ_rd`` and one ECC fetch per
+``rga_chan``, one read-side ``rga_integ_rd`` and one error path per
 subchannel, the pool of ``rga_lzd`` decoders, a raw-line builder per
 subchannel and the crossbars between them. Read and fill jobs come in from the front end, and
 decoded lines go back to it. Eviction stripes from the compressors and
@@ -23,11 +23,14 @@ schedulers.
    * - ``rga_top_memory_jobs.sv``
      - Ticket pool and table, decoder job hand-over, job ends
    * - ``rga_top_memory_sub.sv``
-     - One subchannel: scheduler, read-side integrity, ECC fetch, raw
-       builder, write completions by kind
+     - One subchannel: scheduler, read-side integrity, error path, segment
+       correction, raw builder, write completions by kind
    * - ``rga_top_memory_ecc.sv``
-     - ECC fetch: failing segment to scheduler request, queue of returned
-       ECC stripes
+     - Error path: records of failing jobs, requests, returned stripes,
+       correction engine, retry, resend and error events
+   * - ``rga_top_memory_ecc_buffer.sv``
+     - Error-path buffer: codeword words in two banks, ECC stripes,
+       codeword and stripe reads
    * - ``rga_top_memory_raw.sv``
      - Raw-line builder
    * - ``rga_top_memory_xbar.sv``
@@ -108,56 +111,68 @@ allocator ports. A write completion goes to the compressors for
 after init, which happens when a deferred free reaches a free stack or a
 slab limit is raised.
 
-ECC fetch
----------
+Error path
+----------
 
 Every segment that fails its CRC on a host read or a fill gets exactly one
-ECC fetch, and nothing else reads an ECC stripe, so an error-free run reads
-none. The job still ends with error lines as before, because the
-correction step is not built yet.
+ECC fetch, and nothing else reads an ECC stripe except a retry, so an
+error-free run reads none. ``rga_integ_rd`` raises one ``ecc_fetch_t`` per
+failing segment. Besides the ticket it names where the segment's stored
+bytes start (stripe and lane), how many there are (data and CRC), the
+job's slab (``rd_slab_t``: start stripe and class) and the job. The slab
+comes in on ``front_mem_read_slab`` with the job and is kept in the ticket
+table. The subchannel reads it by ticket when the job enters integrity,
+and from there it travels with the job. We do not look the slab up when
+the fetch leaves, because by then the job may have ended and its ticket
+may belong to another job.
 
-``rga_integ_rd`` raises one ``ecc_fetch_t`` per failing segment. Besides
-the ticket it names where the segment's stored bytes start (stripe and
-lane), how many there are (data and CRC) and the job's slab
-(``rd_slab_t``: start stripe and class). The slab comes in on
-``front_mem_read_slab`` with the job and is kept in the ticket table. The
-subchannel reads it by ticket when the job enters integrity, and from
-there it travels with the job. We do not look the slab up when the fetch
-leaves, because by then the job may have ended and its ticket may belong
-to another job.
+``rga_top_memory_ecc`` takes the failing segments and the job statuses of
+its subchannel in the order integrity made them. A failing segment goes
+ahead of the status queue only when it belongs to the job being collected,
+and tickets are unique among jobs in flight, so a job's segments end up in
+one record that its status closes. Records of LZ4 jobs wait in an
+eight-entry queue for the correction engine, which takes one at a time as
+the Error path chapter describes: fetch, correct each segment, retry once,
+resend. A segment of a raw or Deflate job becomes an ECC-only request at
+once, and its stripes are dropped when they return.
 
-``rga_top_memory_ecc`` turns the request into a ``chan_ecc_req_t`` for the
-ECC stripes only, in two registered stages:
+The position of a segment is its expanded offset, 80 (stripe - start) +
+lane, where the stripe distance is taken from the low 7 address bits
+because a slab spans at most 65 stripes. Its codewords run from
+offset / 64 to (offset + bytes - 1) / 64, and each request gives the
+scheduler the class-based codeword count, floor(class / 5) being
+``class * 205 >> 10``. A class of 5k holds 5k codewords and any other
+class c at most c - 1, and either value gives the right data stripe
+count D.
 
-#. The expanded offset of the segment, 80 (stripe - start) + lane, where
-   the stripe distance is taken from the low 7 address bits because a slab
-   spans at most 65 stripes, and floor(class / 5) as ``class * 205 >> 10``.
-#. The codeword range, offset / 64 to (offset + bytes - 1) / 64, and the
-   codeword count. A class of 5k holds 5k codewords and any other class c
-   at most c - 1. Either value gives the scheduler the right data stripe
-   count D, which is all it uses the count for.
+For example, the LZ4-4K page of the test with a 3330-byte chunk and n = 4
+has segments of 833 bytes. Its class is 54 (m_p = 53, D = 43), and
+failures in segments 0 (stored bytes 0 to 836, codewords 0 to 13) and 2
+(stored bytes 1674 to 2510, codewords 26 to 39) make one record. The
+engine reads data stripes ``start`` to ``start + 11`` with ECC stripes
+``start + 43`` to ``start + 45``, then the data stripes holding codewords
+14 to 52, then ECC stripes ``start + 48`` to ``start + 50``. Both segments
+are corrected, and the job enters integrity again from the stripe holding
+the first byte of segment 0.
 
-The scheduler then reads ECC stripes ``start + D + j0 / 5`` to
-``start + D + j1 / 5``. For example, the LZ4-4K page of the test with a
-3330-byte chunk and n = 4 has segments of 833 bytes. Its class is 54
-(m_p = 53, D = 43), and a failure in segment 0 covers stored bytes 0 to
-836, codewords 0 to 13, so the fetch reads ECC stripes ``start + 43`` to
-``start + 45``. The test also corrupts segment 2 of that page (stored
-bytes 1674 to 2510, codewords 26 to 39), whose own fetch reads
-``start + 48`` to ``start + 50``.
+Returned stripes enter a four-entry queue per subchannel, and a queue of
+the requests sent says what each one is (data or ECC, which stripe, which
+words to keep). A full queue holds the scheduler's error output through
+its ready, so no stripe is dropped. The resend takes the integrity input
+only between two scheduler jobs and holds it until its last stripe. The
+subchannel is idle only when no record, request, stripe or resend is left.
 
-The returned stripes enter a four-entry queue per subchannel with their
-job's ticket (``ecc_sink_entry_t``). A full queue holds the scheduler's
-error output through its ready, so no stripe is dropped. Until the RS
-correction exists, each stripe is released as soon as it has been counted
-against its fetch. The subchannel is idle only when no fetch is queued,
-in flight or has stripes outstanding.
-
-Every failing segment adds one to ``mem_csr_err.crc`` and makes one log
-entry (kind 1, device 15). Every fetch taken by a scheduler adds one to
-``mem_csr_err.ecc_fetch``, so the two counts agree once the cluster is
-idle. A fetch makes no log entry of its own. The other error counts stay
-zero.
+Every first-pass CRC failure adds one to ``mem_csr_err.crc`` and makes one
+log entry (kind 1, device 15). Every first read of a segment's ECC stripes
+adds one to ``mem_csr_err.ecc_fetch``, so the two counts agree once the
+cluster is idle. A corrected segment adds its changed codewords to
+``mem_csr_err.corrected`` and makes one entry (kind 2) with its device. A
+retry adds one to ``mem_csr_err.retry`` and makes no entry. A segment
+still failing after its retry adds one to ``mem_csr_err.uncorrectable``
+and makes one entry (kind 3, device 15). The subchannel sends its CRC
+failures and these events to the status one a cycle, a CRC failure first.
+A segment can change up to 18 codewords, more than one increment carries,
+so the status sends the rest in the following cycles.
 
 ``front_mem_read_slab`` is new on the cluster boundary. The front end
 must drive it with the start stripe and class of the map entry behind each
@@ -179,8 +194,6 @@ ports are tied off or left open.
      - State
    * - ``rga_chan.scrub_chan_job_*``, ``scrub_chan_write_*``
      - Valid low. The scrub engine is not built.
-   * - ``rga_integ_rd.integ_dispatch_status_*``
-     - Ready high, unused. Jobs end on their last beat and verdicts.
    * - ``rga_integ_rd.integ_chan_credit``
      - Open. The scheduler uses the beat ready.
    * - ``rga_integ_rd.integ_csr_crc_fail_count``
@@ -196,13 +209,27 @@ Tests
 DDR5 models (L = 40). ``dv/memory/memory_cases.py`` stores ten corpus
 pages with the reference writer (LZ4-4K, LZ4-1K with n = 1, 2 and 4, raw
 with n = 4 and n = 1, Deflate-1K, an LZ4-4K page with two failing
-segments and a raw page with one),
+segments and a raw page with one), and twelve pages with device faults,
 and the testbench reads every line of three pages one job at a time, then
-sends the seven jobs with a failing segment one at a time, runs 203 mixed
+sends the seven jobs with a failing segment one at a time, then the 49
+device-fault jobs one at a time, runs 203 mixed
 host reads and fills with fill backpressure, DRAM jitter and ready gaps,
 exercises the allocator, eviction, map-table and deferred-free ports, and
 resets in mid-traffic with a job offered in the first cycle after the
 reset. Expected lines come from the corpus page.
+
+The device-fault pages are LZ4-1K pages, one per device 0 to 9, with
+n = 1, 2 or 4, where every byte the device holds in every stripe of the
+slab, data and ECC regions, is damaged. Three host reads and one fill of
+each must return the page's own data. An LZ4-4K page with device 3
+damaged gets three host reads. An LZ4-1K page with n = 1 has devices 2 and
+7 damaged in the stripes that lie wholly inside chunk 1, so host reads and
+the fill of chunk 1 must return error lines and reads of chunks 0 and 2
+must return data. The ECC reads and fetch counts of these jobs are checked
+as for the other failing jobs, and the testbench reports the worst
+accepted-to-line latency of a corrected host read against the idle bound
+plus L + 48. ``make test-memory-fault-latency`` runs the same testbench
+with ``+fault_latency``, which fails the run when that bound is missed.
 
 The generator also works out, from the storage format alone, which
 segments of each job hold a corrupted byte and which ECC stripes hold the
@@ -262,14 +289,24 @@ lower ticket frees up meanwhile.
      - 0
      - 0
    * - ECC fetches per failing segment, jobs sent alone
-     - 1 (7 jobs, 11 segments, 30 stripe reads)
+     - 1 (7 jobs, 11 segments, 30 stripe reads, and 49 device-fault jobs)
      - 1
-   * - CRC failures, ECC fetches and log entries before the reset
-     - 22, 22 and 22
-     - 22
+   * - CRC failures, ECC fetches and CRC log entries before the reset
+     - 126, 126 and 126
+     - 126
    * - ECC stripe reads in the whole run
-     - 68
-     - 68 from the layout
+     - 286
+     - 286 from the layout
+   * - Single-device fault, corrected LZ4-1K host read, worst line
+     - 353 cycles
+     - L + 72 - 12 + L + 48 = 188
+   * - Single-device fault, corrected LZ4-4K host read, worst line
+     - 541 cycles
+     - L + 168 - 12 + L + 48 = 284
+   * - Device-fault phase: codewords corrected, uncorrectable segments,
+       retries
+     - 481, 4 and 4
+     - 4 uncorrectable segments (the two-device jobs)
 
 The 12 cycles taken off are the front-end share of the Budgets chapter.
 
@@ -285,7 +322,9 @@ Limitations
   which is already one of its longer paths.
 * The test target's Verilator build takes longer than 90 seconds on two
   cores.
-* Returned ECC stripes are counted and dropped until the RS correction is
-  built, and the fetch reads no data stripe.
+* Only LZ4 jobs are corrected. A raw or Deflate job with a failing
+  segment still ends in error.
+* The error path keeps one record in its engine at a time, and each
+  subchannel has its own ``rga_integ_fix``.
 * Until ``rga_top`` drives ``front_mem_read_slab``, fetches at the top
   level read the wrong stripes.

@@ -28,15 +28,15 @@ The design, as specified in `doc/`:
 
 ## Status
 
-The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. Flush and invalidate act as the Interface chapter specifies. The top-level suite runs it against a page model and a Python decode of every stored page, on the reduced build (`make test-top`) and on the Small build at a small configured capacity (`make test-top-small`, where reset and backpressure pass and the write/read and idle-latency tests still fail). The Deflate decoder pool decodes dynamic-Huffman chunks, but the encoder does not write Deflate yet, so no page is stored as Deflate. Fault recovery stops after the ECC fetch (a failing CRC segment gives SLVERR), although the correction engine and the LZ4 decoder's restart are built and tested as units.
+The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. Flush and invalidate act as the Interface chapter specifies. The top-level suite runs it against a page model and a Python decode of every stored page, on the reduced build (`make test-top`) and on the Small build at a small configured capacity (`make test-top-small`, where reset and backpressure pass and the write/read and idle-latency tests still fail). The Deflate decoder pool decodes dynamic-Huffman chunks, but the encoder does not write Deflate yet, so no page is stored as Deflate. A failing CRC segment of an LZ4 chunk is corrected on the memory side: its stripes and check bytes are fetched, the segment is decoded blind and with device erasures, read once more if that fails, and the chunk is resent to its decoder, which restarts. Raw and Deflate chunks are not corrected yet (a failing segment gives SLVERR), and no poison request follows an uncorrectable segment.
 
 | Part | What is built |
 |---|---|
 | `rga_top` | Register block, front end, compression path and memory side |
 | Front end | AXI4 front end and hazard table of `rga_host`, `rga_pbuf`, `rga_map`, read completion, read jobs, fills, commits, init, zero-range, flush and invalidate |
 | Compression path | Per compressor `rga_lzc` (histograms in RAM), `rga_enc` and write-side `rga_integ`, slab requests, commits held until their stripes are written |
-| Memory side | `rga_alloc`, `rga_chan_dispatch`, `rga_chan` and read-side `rga_integ` per subchannel, the `rga_lzd` and `rga_infl` pools, raw-line builders, one ECC fetch per failing segment |
-| `rga_integ` | CRC-32C, RS(80,64) encoder, errors-and-erasures decoder and the segment correction engine `rga_integ_fix` (the last two tested alone and not yet connected) |
+| Memory side | `rga_alloc`, `rga_chan_dispatch`, `rga_chan` and read-side `rga_integ` per subchannel, the `rga_lzd` and `rga_infl` pools, raw-line builders, an error path per subchannel that corrects, retries and resends LZ4 chunks |
+| `rga_integ` | CRC-32C, RS(80,64) encoder, errors-and-erasures decoder and the segment correction engine `rga_integ_fix`, one per subchannel for now |
 | `rga_enc_code` | Deflate code lengths and body size from one histogram set (tested alone, not yet in `rga_enc`) |
 | `rga_csr` | APB4 registers |
 
@@ -72,6 +72,9 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Idle read, 1 KiB LZ4 page, map-cache hit, every line | L + 34 to L + 66 cycles (L = 40 and 120) | L + 72 | `make test-top` |
 | Idle read, 4 KiB LZ4 page, map-cache hit, every line | L + 35 to L + 161 cycles (L = 40 and 120) | L + 168 | `make test-top` |
 | ECC stripes read in error-free top-level tests | 0 | 0 | `make test-top` |
+| Single-device fault, corrected LZ4-1K host read, accepted to line (memory side, L = 40) | 353 cycles | L + 72 - 12 + L + 48 = 188 | `make test-memory-fault-latency` |
+| Single-device fault, corrected LZ4-4K host read, accepted to line (memory side, L = 40) | 541 cycles | L + 168 - 12 + L + 48 = 284 | `make test-memory-fault-latency` |
+| Segment correction, 17 or 18 codewords, one failed device, request to last beat | 69 cycles | | `make test-integ` |
 | Read after a partial write of the page, line 63 | L + 65 cycles | L + 72 | `make test-top` |
 | 4 KB LZ4 output over the corpus | 1.115 times lz4's default | at most 1.15 | `make test-lzc-ratio` |
 | Compressor throughput, back to back | 511.9 cycles per page | 512 | `make test-lzc` |
