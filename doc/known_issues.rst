@@ -267,8 +267,11 @@ Weaknesses
      - The log takes what ``rga_integ_rd`` reports.
    * - ``rga_pbuf.sv`` holds about 713 lines of logic and ``rga_map.sv``
        about 783, past the 600-line limit of the house rules.
+       ``rga_top_memory_ecc.sv`` holds about 736 and ``rga_integ_rd.sv``
+       about 610.
      - The stream section of the page buffer and the scan path of the map
-       belong in modules of their own.
+       belong in modules of their own, and so do the intake and the
+       correction engine of the error path.
    * - Elaboration of ``rga_top`` needs about 5.3 GB of memory and the
        Verilator lint of the Large top about 3.2 GB.
      - The four-sequence decoder's loops.
