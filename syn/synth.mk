@@ -24,8 +24,14 @@ SYNTH_TOPS := $(foreach entry,$(SYNTH_ENTRIES),$(firstword $(subst :, ,$(entry))
 # are timed from one body
 SYNTH_MERGE ?= rga_integ_rd
 
+# FSM extraction is skipped for the Deflate decoder. On its decode tables it
+# ran for over 40 minutes without finishing, and the decoder's few state
+# machines gain nothing from recoding.
+SYNTH_NOFSM ?= rga_infl
+
 # Arguments: top, file list, blocks
-synth_run = SYNTH_JOBS=$(SYNTH_JOBS) SYNTH_MERGE="$(SYNTH_MERGE)" SYNTH_BLOCKS="$(3)" \
+synth_run = SYNTH_JOBS=$(SYNTH_JOBS) SYNTH_MERGE="$(SYNTH_MERGE)" SYNTH_NOFSM="$(SYNTH_NOFSM)" \
+  SYNTH_BLOCKS="$(3)" \
   syn/synth.sh $(1) $(2) $(SYNTH_DIR)/$(1) RGA_BUILD_$(SYNTH_BUILD)
 
 .PHONY: synth synth-unit synth-units $(addprefix synth-unit-,$(SYNTH_TOPS))

@@ -68,7 +68,7 @@ map_module() {
     read_verilog -lib $dir/rams.v $stubs
     hierarchy -check -top $module
     $([ "$module" != "$name" ] && echo "rename $module $name")
-    synth -top $name -flatten -noabc
+    synth -top $name -flatten -noabc $([[ " ${SYNTH_NOFSM:-} " == *" $name "* ]] && echo -nofsm)
     rename -wire -suffix _reg t:\$_*DFF*
     dfflibmap -liberty $seq_lib $dont_use
     abc -D $period_ps -script $abc_script $liberty_args $dont_use
