@@ -31,14 +31,17 @@ Not built or not connected
        header is not parsed while the current job decodes.
      - The loaded Deflate bound relies on it. The decoder is otherwise
        built and wired into the memory side.
-   * - ``rga_infl`` has no restart. A verdict with ``correcting`` set
-       counts as a failure and beats with ``restart`` are dropped.
-     - Read-side integrity never resends yet. Once it does, a resend
-       would reach the lane's next job, so the restart must be built
-       before correction is connected.
-   * - ``rga_infl``'s format-error count and kind are not connected to
-       ``rga_csr``, so ``ERR_FORMAT`` stays 0.
-     - No path through the memory side's status was added.
+   * - ``rga_infl``'s restart is tested only in its own testbench, and
+       the time from a resend to its first beat being taken is not
+       measured.
+     - Read-side integrity does not resend yet. The rewind waits for the
+       first pass to finish decoding the bytes already in the lane.
+   * - A Deflate format error raises ``ERR_FORMAT`` but writes no error
+       log entry, and the kind of the error (``fmt_error_e``) reaches no
+       register.
+     - The Interface chapter gives no register for the kind, and a log
+       entry needs the failing stripe and subchannel, which the Deflate
+       pool does not know.
    * - Fault recovery is not connected. A failing segment still ends its
        job in error (SLVERR on a host read, error lines on a fill) after
        its one ECC fetch.
@@ -122,11 +125,6 @@ Missed targets and failing tests
        23 cycles, the worst by 513 cycles (``make test-infl``).
      - A match takes a decode cycle of its own. The L + 720 bound of a
        1 KiB Deflate chunk still holds, with 43 cycles to spare.
-   * - ``rga_infl`` on the Small build (two lanes per decoder) trips
-       ``job_held_a`` on lane 0 early in its unit run. The Large build's
-       run passes.
-     - The cause, in the testbench or the RTL, is not found. The Small
-       unit run is not part of ``make test``.
    * - ``top_loaded_latency`` fails on the reduced build. In a traced run
        of its earlier form, whose writes stopped before its reads did, 811
        of 999 LZ4-1K reads were late (worst 998 against 448) and 457 of

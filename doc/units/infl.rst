@@ -47,6 +47,8 @@ Files
      - Literal and match copy, history RAM, line assembly
    * - ``rga_infl_out.sv``
      - Line store, verdicts, release to the host or the page buffer
+   * - ``rga_infl_restart.sv``
+     - Checkpoints at segment boundaries, rewind for a resend
    * - ``rga_infl_lane_checker.sv``, ``rga_infl_bind.sv``
      - Assertions
 
@@ -85,9 +87,9 @@ pool sits beside the LZ4 pool.
        ``infl_pbuf_fill``
      - out
      - Lines of a fill chunk in order (``rga_lzd_pkg::lzd_fill_line_t``)
-   * - ``infl_csr_format_error``
+   * - ``infl_csr_format_incr``
      - out
-     - Pulse, one cycle after any lane found a format error
+     - Lanes whose job ended with a format error in the cycle before
    * - ``infl_csr_format_errors``
      - out
      - Format errors since reset, 16 bits, saturating
@@ -169,13 +171,14 @@ its verdicts are already in. A host read stores only its requested line.
 Format errors
 -------------
 
-A malformed stream ends the job, never hangs it. The decode stops, the
-format-error count goes up, and the line being built, every later line and
-the chunk's last line are released with ``error``. Lines finished before
-the fault are released as usual. The lane is idle again once the last
-error line is out, its input has ended and its verdicts are in, which is
-at most 64 release cycles (one per line of a 4 KiB page) after the later
-of the fault and the last input beat.
+A malformed stream ends the job, never hangs it. The decode stops, and
+the line being built, every later line and the chunk's last line are
+released with ``error`` once every segment has its final verdict. Lines
+finished before the fault are released as usual. The lane is idle again
+once the last error line is out, its input has ended and its verdicts are
+in, which is at most 64 release cycles (one per line of a 4 KiB page)
+after the latest of the fault, the last input beat and the last verdict.
+The format-error count goes up when the job ends (see Restart).
 
 .. list-table::
    :header-rows: 1
@@ -230,12 +233,76 @@ zlib decodes it, and its unused code is a format error.
 Restart
 -------
 
-The error path's resend is not decoded. A verdict with ``correcting`` set
-counts as a failed segment, so the lines that depend on it are released
-with ``error``, and beats with ``restart`` set are taken and dropped. The
-read side drives both flags to zero today. Once it sends a resend, the
-lane must also wait for the resend's ``chunk_last`` before it ends the
-job, or the resend reaches the lane's next job.
+A resend after correction is decoded as in ``rga_lzd``, with the beat and
+verdict sequence of the ``rga_lzd`` chapter (Restart section). A verdict
+with ``correcting`` set is not final, so the lines that depend on its
+segment are held. The resend of segment s is decoded again from the last
+step before the segment's first bit, a new verdict comes for every resent
+segment, and verdicts of earlier segments are kept. Lines already released
+stay released.
+
+For every segment boundary the lane records a checkpoint at the start of
+the step whose bits cross it. There are three kinds of step:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Step
+     - Checkpoint
+     - Bits before the boundary
+   * - Header prefix (block type, counts, code-length code)
+     - None, the header starts again at bit 0
+     - At most 74
+   * - Code-length step (up to three symbols)
+     - Read position, length index, previous length
+     - At most 49 with the bit offset
+   * - Symbol step (a literal pair or one match)
+     - Read position, output count
+     - At most 55 with the bit offset
+
+The lane also saves the 9 bytes from the checkpoint's byte on (the chunk's
+first 9 bytes for the header prefix), because their ring slots may hold
+later bytes by the time the resend arrives. A step that fails with a
+format error is taken to cross every known boundary at or after its start,
+because the bits it could not decode may lie past the boundary.
+
+The resend's first beat is held until the first pass has drained. The
+decode must have ended (at the end of block, a format error or the end of
+the input) or the job must have stopped, and the entry queue and copy
+stage must be empty. Then one cycle sets every stage back to the
+checkpoint of boundary s:
+
+* The ring's write position goes to the boundary, its read position to the
+  checkpoint, and the saved bytes are written back.
+* For a code-length step, the lengths from the checkpoint's index on are
+  cleared and the code-length code is walked again (15 cycles) before the
+  next symbol. The header prefix clears the header.
+* The decode gets back its output count. The copy stage reads the
+  checkpoint's line and the line before it from the history RAM, and takes
+  the first as its current line only if it had been completed, because an
+  unfinished line is still whole in the flops.
+* The line store drops every line from the checkpoint's line on and the
+  chunk's last line, and the verdicts of segments s and later are cleared.
+
+The beat is taken in the next cycle. A resend of segment 0 restarts the
+whole job. When the job has stopped, or no step crossed boundary s (the
+decode ended before it), nothing after the boundary depends on the
+segment. Only its verdicts are cleared, and the resend is taken and
+dropped.
+
+For example, a 1 KiB chunk in two segments whose boundary falls inside a
+match has its checkpoint at that match's length code. When segment 1 fails
+under correction, the resend starts with the length code's bytes written
+back from the saved copy, followed by segment 1 as it arrives. The line
+that holds the match keeps its bytes from before the match and is built
+again from there.
+
+A format error found while a segment has no final verdict may come from
+corrupted bytes. Error lines therefore wait for the final verdict of every
+segment of the chunk, and a rewind clears the error. A format error is
+counted once, when its job ends, and not at all when a segment of the job
+failed its CRC for good.
 
 Storage
 -------
@@ -265,11 +332,14 @@ Storage
    * - Line store
      - 64 × 512 bits
      - ``rga_ram_1r1w``
+   * - Restart checkpoints
+     - 3 × (9 bytes and 46 bits)
+     - Flops
 
 Verification
 ------------
 
-The testbench (``dv/infl``) runs 956 jobs written with a fixed seed by
+The testbench (``dv/infl``) runs 1,092 jobs written with a fixed seed by
 ``gen_vectors.py``, then four resets in the middle of a job, each followed
 by a job that starts in the first cycle after the reset. Expected data
 comes from zlib (raw Deflate, window bits -15). ``infl_model.py`` parses
@@ -292,6 +362,17 @@ stream. The jobs are:
 * 18 malformed streams, each as a fill at full rate and as a host read of
   the last line with random timing. All of them except the fixed and
   stored blocks and the two wrong-length streams are refused by zlib too.
+* Restarts, 136 jobs. The first pass carries three corrupted bytes (the
+  first, middle and last of the segment), the segment's verdict fails with
+  ``correcting`` set, and the resend follows the sequence of the Restart
+  section after a gap of up to 40 cycles. Every fourth page is restarted
+  at each of its four segments, and one 1 KiB quarter of every page in
+  two or four segments at a random segment, once or twice. Eight pages
+  fail twice under correction and then for good, with the resend
+  corrupted again. Four 4 KiB pages that compress well (zeros, one
+  repeated byte, a byte pair and a ramp) are restarted at every segment,
+  as a fill and as a host read of line 63. The first three give streams
+  of 20 to 24 bytes, whose segment boundaries fall inside the header.
 
 Full-rate jobs send 64-byte beats without gaps, a verdict in the cycle
 after each segment's last beat and no backpressure, and they measure each
@@ -300,10 +381,14 @@ later than 696 cycles (L + 720 less the 24 cycles outside the decoder)
 and any 4 KiB line later than 2232 cycles (L + 2256 likewise). Other jobs
 get random beat sizes and gaps, verdicts 0 to 30 cycles late and random
 backpressure on both outputs. The format-error count must equal the
-number of malformed jobs, and the kind of each must match the model's.
+number of malformed jobs, the kind of each must match the model's, and
+the per-cycle increments must add up to the count. Every rewind kind
+(dropped, whole job, header prefix, code-length step and symbol step) must
+occur on lane 0.
 Assertions cover the handshakes, error lines without data, one host line
-per job, fill lines in order, the entry queue's room and bits consumed
-only after they arrived.
+per job, fill lines in order, the entry queue's room, bits consumed only
+after they arrived, a rewind only with every stage drained and the
+resend's first beat taken right after its rewind.
 
 .. list-table:: Results (``make test-infl``)
    :header-rows: 1

@@ -69,7 +69,7 @@ def segment_ends(length, count):
 
 class Job:
     def __init__(self, stream, chunk, kind, first_line=0, req_line=0, segments=1, mode=MODE_FULL_RATE,
-                 fail_seg=NO_FAIL, label="", expect_zlib=True):
+                 fail_seg=NO_FAIL, label="", expect_zlib=True, restart_seg=0, restart_rounds=0):
         self.stream = bytes(stream)
         self.chunk = bytes(chunk)
         self.kind = kind
@@ -80,6 +80,10 @@ class Job:
         self.fail_seg = fail_seg
         self.label = label
         self.expect_zlib = expect_zlib
+        # Segment restart_seg fails under correction restart_rounds times, and
+        # its last verdict passes unless fail_seg names it
+        self.restart_seg = restart_seg
+        self.restart_rounds = restart_rounds
 
 
 def line_table(job):
@@ -134,7 +138,8 @@ def line_table(job):
 def write_job(handle, number, job):
     codes, deadlines, parsed = line_table(job)
     chunk_len = len(job.chunk)
-    idle = IDLE_DECODER_CYCLES.get(chunk_len, 0) if job.mode == MODE_FULL_RATE else 0
+    timed = job.mode == MODE_FULL_RATE and job.restart_rounds == 0
+    idle = IDLE_DECODER_CYCLES.get(chunk_len, 0) if timed else 0
     if job.kind == KIND_HOST:
         wanted = [job.req_line - job.first_line]
     else:
@@ -142,7 +147,8 @@ def write_job(handle, number, job):
     fault = parsed.fault if parsed.fault is not None else 0
     beats = [job.stream[offset:offset + 64] for offset in range(0, len(job.stream), 64)]
     handle.write(f"job {number} {job.kind} {chunk_len} {job.first_line} {job.req_line} {job.segments} "
-                 f"{job.mode} {job.fail_seg} {fault} {len(job.stream)} {len(wanted)} {idle} {job.label}\n")
+                 f"{job.mode} {job.fail_seg} {fault} {len(job.stream)} {len(wanted)} {idle} "
+                 f"{job.restart_seg} {job.restart_rounds} {job.label}\n")
     for beat in beats:
         handle.write(beat[::-1].hex().rjust(128, "0") + "\n")
     for index in wanted:
@@ -270,6 +276,62 @@ def single_symbol_jobs():
     return jobs
 
 
+def restart_jobs(pages, rng):
+    """Resends after a segment fails under correction, with the first pass corrupted."""
+    jobs = []
+
+    def add(stream, chunk, kind, req, segments, seg, rounds, label, final_fail=False, mode=MODE_RANDOM):
+        fail = seg if final_fail else NO_FAIL
+        if kind == KIND_HOST and req is None:
+            req = rng.randrange(len(chunk) // 64)
+        jobs.append(Job(stream, chunk, kind, 0, req or 0, segments, mode, fail, label=label,
+                        restart_seg=seg, restart_rounds=rounds))
+
+    # Every fourth page at each of its four segments
+    for number in range(0, len(pages), 4):
+        page = pages[number]
+        stream, _ = zlib_dynamic(page, prefer=number % len(STRATEGIES))
+        if stream is None:
+            stream = own_dynamic(page)
+        for seg in range(4):
+            kind = rng.choice([KIND_HOST, KIND_FILL])
+            mode = MODE_FULL_RATE if seg % 2 else MODE_RANDOM
+            add(stream, page, kind, None, 4, seg, 1, f"p{number}-restart{seg}", mode=mode)
+    # 1 KB chunks in two or four segments at a random segment, once or twice
+    for number, page in enumerate(pages):
+        quarter = number % 4
+        chunk = page[quarter * 1024:(quarter + 1) * 1024]
+        stream, _ = zlib_dynamic(chunk, prefer=(quarter + 1) % len(STRATEGIES))
+        if stream is None:
+            stream = own_dynamic(chunk)
+        segments = 2 if number % 2 else 4
+        seg = rng.randrange(segments)
+        rounds = 1 + number % 2
+        kind = KIND_FILL if number % 3 else KIND_HOST
+        add(stream, chunk, kind, 15 if number % 5 == 0 else None, segments, seg, rounds,
+            f"p{number}q{quarter}-restart{seg}x{rounds}")
+    # Failing twice under correction and then for good
+    for number in range(1, len(pages), 6):
+        page = pages[number]
+        stream, _ = zlib_dynamic(page)
+        if stream is None:
+            stream = own_dynamic(page)
+        seg = rng.randrange(4)
+        add(stream, page, KIND_FILL, None, 4, seg, 2, f"p{number}-restart{seg}-final-fail", final_fail=True)
+    # Short streams, whose segment boundaries fall inside the header
+    short = [(bytes(4096), "zero"), (bytes([0x5a]) * 4096, "run"),
+             (bytes(range(256)) * 16, "ramp"), (bytes([0x11, 0x22]) * 2048, "pair")]
+    for chunk, name in short:
+        stream, _ = zlib_dynamic(chunk)
+        if stream is None:
+            stream = own_dynamic(chunk)
+        for seg in range(4):
+            for kind in (KIND_FILL, KIND_HOST):
+                add(stream, chunk, kind, 63 if kind == KIND_HOST else None, 4, seg, 1 + seg % 2,
+                    f"{name}-restart{seg}-{'fill' if kind == KIND_FILL else 'host'}")
+    return jobs
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--corpus", required=True)
@@ -311,6 +373,8 @@ def main():
         fail = rng.randrange(4) if rng.random() < 0.3 else NO_FAIL
         jobs.append(Job(stream, page, KIND_HOST, 0, rng.randrange(64), 4, MODE_RANDOM, fail,
                         label=f"p{number}-host4k"))
+
+    jobs += restart_jobs(pages, rng)
 
     for stream, chunk, label in single_symbol_jobs():
         jobs.append(Job(stream, chunk, KIND_FILL, 0, 0, 1, MODE_FULL_RATE, label=label))

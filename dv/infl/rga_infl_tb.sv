@@ -29,7 +29,7 @@ module rga_infl_tb;
   logic infl_pbuf_fill_valid[LANES];
   logic pbuf_infl_fill_ready[LANES];
   rga_lzd_pkg::lzd_fill_line_t infl_pbuf_fill[LANES];
-  logic infl_csr_format_error;
+  logic [FORMAT_INCR_WIDTH-1:0] infl_csr_format_incr;
   logic [FORMAT_COUNT_WIDTH-1:0] infl_csr_format_errors;
   fmt_error_e infl_csr_format_kind;
 
@@ -52,7 +52,7 @@ module rga_infl_tb;
       .infl_pbuf_fill_valid(infl_pbuf_fill_valid),
       .pbuf_infl_fill_ready(pbuf_infl_fill_ready),
       .infl_pbuf_fill(infl_pbuf_fill),
-      .infl_csr_format_error(infl_csr_format_error),
+      .infl_csr_format_incr(infl_csr_format_incr),
       .infl_csr_format_errors(infl_csr_format_errors),
       .infl_csr_format_kind(infl_csr_format_kind)
   );
@@ -86,6 +86,8 @@ module rga_infl_tb;
     int bytes;
     int lines;
     int idle;
+    int restart_seg;
+    int restart_rounds;
     string label;
     int byte_start;
     int line_start;
@@ -145,7 +147,7 @@ module rga_infl_tb;
       end
       status = $fscanf(
           file,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %s",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %s",
           job.kind,
           job.kind,
           job.chunk_len,
@@ -158,9 +160,11 @@ module rga_infl_tb;
           job.bytes,
           job.lines,
           job.idle,
+          job.restart_seg,
+          job.restart_rounds,
           job.label
       );
-      if (status != 13) begin
+      if (status != 15) begin
         $display("infl: ERROR unparsed job line");
         $finish;
       end
@@ -234,62 +238,90 @@ module rga_infl_tb;
     lines_seen = 0;
 
     fork
-      // Beats, segment by segment
-      begin
-        for (int seg = 0; seg < job.segments && !abort; seg++) begin
-          int position;
-          position = seg_first[seg];
-          do begin
-            int count;
-            dec_beat_t beat;
-            count = seg_last_byte[seg] - position;
-            if (count > 64) count = 64;
-            if (random_mode && count > 1) count = 1 + $urandom_range(count - 1);
-            if (random_mode) begin
-              int gap;
-              gap = ($urandom_range(3) == 0) ? $urandom_range(4) : 0;
-              repeat (gap) @(posedge clk);
+      // Passes: the first from segment 0, then one resend per round from the
+      // restart segment, each after every verdict of the pass before it
+      for (int pass = 0; pass <= job.restart_rounds && !abort; pass++) begin
+        int from_seg;
+        bit corrupt;
+        from_seg = (pass == 0) ? 0 : job.restart_seg;
+        corrupt = (job.restart_rounds != 0) &&
+            ((pass < job.restart_rounds) || (job.fail_seg == job.restart_seg));
+        for (int seg = from_seg; seg < job.segments; seg++) verdict_due[seg] = -1;
+        if (pass != 0) repeat ($urandom_range(40)) @(posedge clk);
+        fork
+          // Beats, segment by segment
+          begin
+            for (int seg = from_seg; seg < job.segments && !abort; seg++) begin
+              int position;
+              position = seg_first[seg];
+              do begin
+                int count;
+                dec_beat_t beat;
+                count = seg_last_byte[seg] - position;
+                if (count > 64) count = 64;
+                if (random_mode && count > 1) count = 1 + $urandom_range(count - 1);
+                if (random_mode) begin
+                  int gap;
+                  gap = ($urandom_range(3) == 0) ? $urandom_range(4) : 0;
+                  repeat (gap) @(posedge clk);
+                end
+                beat = '0;
+                for (int index = 0; index < count; index++) begin
+                  int place;
+                  byte_t value;
+                  place = position + index;
+                  value = stream_bytes[job.byte_start+place];
+                  // The failing segment's first, middle and last bytes
+                  if (corrupt && seg == job.restart_seg &&
+                      (place == seg_first[seg] || place == seg_last_byte[seg] - 1 ||
+                       place == (seg_first[seg] + seg_last_byte[seg]) / 2)) begin
+                    value = value ^ 8'h5a;
+                  end
+                  beat.data[8*index+:8] = value;
+                end
+                beat.count = 7'(count);
+                beat.seg = 2'(seg);
+                beat.seg_last = (position + count == seg_last_byte[seg]);
+                beat.chunk_last = beat.seg_last && (seg == job.segments - 1);
+                beat.restart = (pass != 0) && (position == seg_first[from_seg]);
+                integ_infl_beat[lane] <= beat;
+                integ_infl_beat_valid[lane] <= 1'b1;
+                do
+                @(posedge clk);
+                while (!(integ_infl_beat_valid[lane] && infl_integ_beat_ready[lane]) && !abort);
+                if (!first_seen) begin
+                  first_seen = 1'b1;
+                  first_beat_cycle = cycle - 1;
+                end
+                // An aborted beat stays up until the reset, as a real sender's would
+                if (abort) break;
+                integ_infl_beat_valid[lane] <= 1'b0;
+                position += count;
+                if (beat.seg_last) begin
+                  verdict_due[seg] = int'(cycle) + (random_mode ? $urandom_range(30) : 0);
+                end
+              end while (position < seg_last_byte[seg] && !abort);
             end
-            beat = '0;
-            for (int index = 0; index < count; index++) begin
-              beat.data[8*index+:8] = stream_bytes[job.byte_start+position+index];
+          end
+          // Verdicts, in segment order once due
+          begin
+            for (int seg = from_seg; seg < job.segments && !abort; seg++) begin
+              bit correcting;
+              while ((verdict_due[seg] < 0 || int'(cycle) < verdict_due[seg]) && !abort)
+              @(posedge clk);
+              correcting = (job.restart_rounds != 0) && (seg == job.restart_seg) &&
+                  (pass < job.restart_rounds);
+              integ_infl_verdict[lane] <= '{
+                  seg: 2'(seg),
+                  pass: !correcting && (seg != job.fail_seg),
+                  correcting: correcting
+              };
+              integ_infl_verdict_valid[lane] <= 1'b1;
+              @(posedge clk);
+              integ_infl_verdict_valid[lane] <= 1'b0;
             end
-            beat.count = 7'(count);
-            beat.seg = 2'(seg);
-            beat.seg_last = (position + count == seg_last_byte[seg]);
-            beat.chunk_last = beat.seg_last && (seg == job.segments - 1);
-            integ_infl_beat[lane] <= beat;
-            integ_infl_beat_valid[lane] <= 1'b1;
-            do
-            @(posedge clk);
-            while (!(integ_infl_beat_valid[lane] && infl_integ_beat_ready[lane]) && !abort);
-            if (!first_seen) begin
-              first_seen = 1'b1;
-              first_beat_cycle = cycle - 1;
-            end
-            // An aborted beat stays up until the reset, as a real sender's would
-            if (abort) break;
-            integ_infl_beat_valid[lane] <= 1'b0;
-            position += count;
-            if (beat.seg_last) begin
-              verdict_due[seg] = int'(cycle) + (random_mode ? $urandom_range(30) : 0);
-            end
-          end while (position < seg_last_byte[seg] && !abort);
-        end
-      end
-      // Verdicts, in segment order once due
-      begin
-        for (int seg = 0; seg < job.segments && !abort; seg++) begin
-          while ((verdict_due[seg] < 0 || int'(cycle) < verdict_due[seg]) && !abort) @(posedge clk);
-          integ_infl_verdict[lane] <= '{
-              seg: 2'(seg),
-              pass: (seg != job.fail_seg),
-              correcting: 1'b0
-          };
-          integ_infl_verdict_valid[lane] <= 1'b1;
-          @(posedge clk);
-          integ_infl_verdict_valid[lane] <= 1'b0;
-        end
+          end
+        join
       end
       // Lines
       begin
@@ -388,12 +420,12 @@ module rga_infl_tb;
         break;
       end
     end
-    if (!abort && job.fault != 0 && lane == 0 && fault_kind_seen[0] != job.fault) begin
+    if (!abort && job.fault != 0 && fault_kind_seen[lane] != job.fault) begin
       fail($sformatf(
            "job %0d (%s) format error %0d, expected %0d",
            number,
            job.label,
-           fault_kind_seen[0],
+           fault_kind_seen[lane],
            job.fault
            ));
     end
@@ -401,15 +433,31 @@ module rga_infl_tb;
     job_end_cycle = cycle;
   endtask
 
-  // Format error kind of lane 0, for the fault check
+  // Rewinds of lane 0 by kind: drop, whole job, header prefix, code lengths
+  // and symbols. Every kind must occur.
+  int rewinds[5];
   always @(posedge clk) begin
-    if (dut.g_lane[0].lane_decoder.lane_format_error) begin
-      fault_kind_seen[0] <= int'(dut.g_lane[0].lane_decoder.lane_format_error_kind);
-      if ($test$plusargs("trace")) begin
-        $display("infl: lane 0 format error %0d at cycle %0d, output %0d bytes, read bit %0d",
-                 dut.g_lane[0].lane_decoder.lane_format_error_kind, cycle,
-                 dut.g_lane[0].lane_decoder.decode.out_total,
-                 dut.g_lane[0].lane_decoder.bits_read_pos);
+    if (rst_n && dut.g_lane[0].lane_decoder.restart_rewind) begin
+      rewinds[int'(dut.g_lane[0].lane_decoder.restart_rewind_kind)]++;
+    end
+  end
+
+  // The per-cycle increments must add up to the count
+  int format_incr_total;
+  always @(posedge clk) begin
+    if (!rst_n) format_incr_total <= 0;
+    else format_incr_total <= format_incr_total + int'(infl_csr_format_incr);
+  end
+
+  // Format error kind of each lane, for the fault check
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_fault
+    always @(posedge clk) begin
+      if (dut.g_lane[lane].lane_decoder.lane_format_error) begin
+        fault_kind_seen[lane] <= int'(dut.g_lane[lane].lane_decoder.lane_format_error_kind);
+        if ($test$plusargs("trace")) begin
+          $display("infl: lane %0d format error %0d at cycle %0d", lane,
+                   dut.g_lane[lane].lane_decoder.lane_format_error_kind, cycle);
+        end
       end
     end
   end
@@ -419,10 +467,14 @@ module rga_infl_tb;
   longint unsigned lane_first_beat;
   longint unsigned lane_tables_start;
   logic lane_first_seen;
+  logic lane_rewound;
   logic ready_before;
   always @(posedge clk) begin
     if (!dut.g_lane[0].lane_decoder.job_active) begin
       lane_first_seen <= 1'b0;
+      lane_rewound <= 1'b0;
+    end else if (dut.g_lane[0].lane_decoder.restart_rewind) begin
+      lane_rewound <= 1'b1;
     end else if (integ_infl_beat_valid[0] && infl_integ_beat_ready[0] && !lane_first_seen) begin
       lane_first_seen <= 1'b1;
       lane_first_beat <= cycle;
@@ -455,7 +507,7 @@ module rga_infl_tb;
       end
     end
     if (dut.g_lane[0].lane_decoder.header.header_decode_ready && !ready_before &&
-        !dut.g_lane[0].lane_decoder.decode.stopped) begin
+        !dut.g_lane[0].lane_decoder.decode.stopped && !lane_rewound) begin
       if (int'(cycle - lane_first_beat) > header_cycles_worst) begin
         header_cycles_worst = int'(cycle - lane_first_beat);
       end
@@ -486,6 +538,25 @@ module rga_infl_tb;
           dut.g_lane[0].lane_decoder.decode.out_total, dut.g_lane[0].lane_decoder.queue_count,
           dut.g_lane[0].lane_decoder.exec.out_pos, dut.g_lane[0].lane_decoder.exec.piece_valid,
           dut.g_lane[0].lane_decoder.exec.emit, dut.g_lane[0].lane_decoder.out.held_valid);
+    end
+  end
+
+  // One job runner per lane, each its own initial block. When both were
+  // forked from one loop, their calls of run_job shared the arguments in
+  // the simulator, so lane 0's runner went on with lane 1's job.
+  logic lanes_start = 1'b0;
+  int   lanes_done;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_runner
+    initial begin
+      wait (lanes_start);
+      while (next_job < jobs.size()) begin
+        int number;
+        number = next_job;
+        next_job++;
+        run_job(lane, number, 1'b1);
+      end
+      lanes_done++;
     end
   end
 
@@ -532,22 +603,20 @@ module rga_infl_tb;
 
     // Every job, dealt to the lanes as they free up, back to back
     next_job = 0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      automatic int my_lane = lane;
-      fork
-        begin
-          while (next_job < jobs.size()) begin
-            int number;
-            number = next_job;
-            next_job++;
-            run_job(my_lane, number, 1'b1);
-          end
-        end
-      join_none
-    end
-    wait fork;
+    lanes_done = 0;
+    lanes_start = 1'b1;
+    wait (lanes_done == LANES);
+    // The last increment is added a cycle after the count has it
+    repeat (2) @(posedge clk);
 
     format_errors_before = int'(infl_csr_format_errors);
+    if (format_incr_total != format_errors_before) begin
+      fail($sformatf(
+           "format error increments add up to %0d, count %0d",
+           format_incr_total,
+           format_errors_before
+           ));
+    end
     if (format_errors_before != faults_expected) begin
       fail($sformatf(
            "%0d format errors counted, %0d malformed jobs", format_errors_before, faults_expected));
@@ -574,6 +643,12 @@ module rga_infl_tb;
 
     $display("infl: %0d jobs, %0d lines checked, %0d format errors counted (%0d malformed jobs)",
              jobs_done, lines_checked, format_errors_before, faults_expected);
+    $display(
+        "infl: rewinds on lane 0: %0d dropped, %0d whole, %0d header prefix, %0d code lengths, %0d symbols",
+        rewinds[0], rewinds[1], rewinds[2], rewinds[3], rewinds[4]);
+    for (int kind = 0; kind < 5; kind++) begin
+      if (rewinds[kind] == 0) fail($sformatf("no rewind of kind %0d", kind));
+    end
     $display("infl: worst margin against L+720 (1 KB chunks, full rate): %0d cycles",
              worst_idle_margin_1k);
     $display("infl: worst margin against the 4 KB bound (full rate): %0d cycles",

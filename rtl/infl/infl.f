@@ -7,5 +7,6 @@ rtl/infl/rga_infl_header.sv
 rtl/infl/rga_infl_decode.sv
 rtl/infl/rga_infl_exec.sv
 rtl/infl/rga_infl_out.sv
+rtl/infl/rga_infl_restart.sv
 rtl/infl/rga_infl_lane.sv
 rtl/infl/rga_infl.sv

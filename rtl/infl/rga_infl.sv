@@ -22,7 +22,7 @@ module rga_infl
     output logic                                                 infl_pbuf_fill_valid    [LANES],
     input  logic                                                 pbuf_infl_fill_ready    [LANES],
     output rga_lzd_pkg::lzd_fill_line_t                          infl_pbuf_fill          [LANES],
-    output logic                                                 infl_csr_format_error,
+    output logic                        [ FORMAT_INCR_WIDTH-1:0] infl_csr_format_incr,
     output logic                        [FORMAT_COUNT_WIDTH-1:0] infl_csr_format_errors,
     output fmt_error_e                                           infl_csr_format_kind
 );
@@ -77,14 +77,14 @@ module rga_infl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      infl_csr_format_error  <= 1'b0;
+      infl_csr_format_incr   <= '0;
       infl_csr_format_errors <= '0;
       infl_csr_format_kind   <= FMT_NONE;
     end else begin
       if (lane_format_error != '0) begin
         infl_csr_format_kind <= error_kind;
       end
-      infl_csr_format_error <= lane_format_error != '0;
+      infl_csr_format_incr <= FORMAT_INCR_WIDTH'(error_sum);
       if ((lane_format_error != '0) && (infl_csr_format_errors != '1)) begin
         infl_csr_format_errors <= infl_csr_format_errors + error_sum;
       end

@@ -20,5 +20,7 @@ bind rga_infl_lane rga_infl_lane_checker lane_checker (
     .queue_push_ready(queue_push_ready),
     .header_bits_consume(header_bits_consume),
     .decode_bits_consume(decode_bits_consume),
-    .bits_avail(bits_avail)
+    .bits_avail(bits_avail),
+    .restart_rewind(restart_rewind),
+    .lane_quiet(lane_quiet)
 );

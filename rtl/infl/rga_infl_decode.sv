@@ -32,7 +32,12 @@ module rga_infl_decode
     output logic                                        decode_queue_push_d1,
     output infl_entry_t                                 decode_queue_entry_d1,
     output logic                                        decode_error_d1,
-    output fmt_error_e                                  decode_error_kind_d1
+    output fmt_error_e                                  decode_error_kind_d1,
+    input  logic                                        restart_decode_rewind,
+    input  out_pos_t                                    restart_decode_out_pos,
+    output logic                                        decode_restart_step,
+    output logic                                        decode_restart_error,
+    output out_pos_t                                    decode_restart_out_total
 );
 
   // Literal/length lookup: code length, symbol and whether any code matched
@@ -199,6 +204,9 @@ module rga_infl_decode
   assign decode_finished = stopped;
   assign step = running && bits_ready && room && !job_decode_stop;
   assign decode_bits_consume = (step && !step_error) ? consume : '0;
+  assign decode_restart_step = step;
+  assign decode_restart_error = step && step_error;
+  assign decode_restart_out_total = out_total;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -209,6 +217,10 @@ module rga_infl_decode
       running   <= 1'b0;
       stopped   <= 1'b0;
       out_total <= '0;
+    end else if (restart_decode_rewind) begin
+      running   <= 1'b1;
+      stopped   <= 1'b0;
+      out_total <= restart_decode_out_pos;
     end else begin
       if (header_decode_ready && !running && !stopped && !header_decode_error) begin
         running <= 1'b1;
@@ -245,7 +257,7 @@ module rga_infl_decode
       decode_queue_push_d1 <= 1'b0;
       decode_error_d1 <= 1'b0;
       decode_error_kind_d1 <= FMT_NONE;
-    end else if (job_decode_clear) begin
+    end else if (job_decode_clear || restart_decode_rewind) begin
       decode_queue_push_d1 <= 1'b0;
       decode_error_d1 <= 1'b0;
       decode_error_kind_d1 <= FMT_NONE;

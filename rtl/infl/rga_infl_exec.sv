@@ -18,7 +18,10 @@ module rga_infl_exec
     output logic        exec_queue_pop,
     output logic        exec_out_valid_wr,
     input  logic        out_exec_ready,
-    output infl_line_t  exec_out_line_wr
+    output infl_line_t  exec_out_line_wr,
+    input  logic        restart_exec_rewind,
+    input  out_pos_t    restart_exec_out_pos,
+    output logic        exec_restart_idle
 );
 
   localparam int unsigned BANK_ADDR_WIDTH = $clog2(HISTORY_BANK_LINES);
@@ -41,6 +44,15 @@ module rga_infl_exec
     logic error;
     seg_t seg;
   } piece_t;
+
+  // Rewind: the checkpoint's line and the one before it come back from the
+  // history RAM, and the current line only if it had been completed
+  line_pos_t rewind_line;
+  logic reload;
+  logic reload_current;
+  logic reload_odd;
+
+  assign rewind_line = restart_exec_out_pos[OUT_POS_WIDTH-1:6];
 
   // Plan stage
   out_pos_t out_pos;
@@ -84,8 +96,11 @@ module rga_infl_exec
     exec_queue_pop = (exec_queue_pop && plan_take) || (queue_exec_valid && job_exec_drop);
 
     source_line = line_pos_t'((out_pos - out_pos_t'(queue_exec_entry.distance)) >> 6);
+    if (restart_exec_rewind) begin
+      source_line = rewind_line - 1'b1;
+    end
     even_addr = BANK_ADDR_WIDTH'((source_line + line_pos_t'(source_line[0])) >> 1);
-    odd_addr = BANK_ADDR_WIDTH'((source_line + line_pos_t'(!source_line[0])) >> 1);
+    odd_addr  = BANK_ADDR_WIDTH'((source_line + line_pos_t'(!source_line[0])) >> 1);
   end
 
   // History RAM, even and odd lines
@@ -95,7 +110,7 @@ module rga_infl_exec
   logic [BANK_ADDR_WIDTH-1:0] history_write_addr;
   rga_pkg::line_data_t history_write_data;
 
-  assign history_read = plan_take && plan.match;
+  assign history_read = (plan_take && plan.match) || restart_exec_rewind;
 
   rga_ram_1r1w #(
       .DEPTH(HISTORY_BANK_LINES),
@@ -212,6 +227,7 @@ module rga_infl_exec
   end
 
   assign exec_out_valid_wr = emit;
+  assign exec_restart_idle = !piece_valid && !flushing && !reload;
   assign advance = !flushing && !(emit && !out_exec_ready);
 
   assign history_write = (completes && advance) ? HISTORY_BANKS'(1) << current_index[0] : '0;
@@ -226,6 +242,9 @@ module rga_infl_exec
       final_valid <= 1'b0;
       flushing <= 1'b0;
       flush_line <= '0;
+      reload <= 1'b0;
+      reload_current <= 1'b0;
+      reload_odd <= 1'b0;
     end else if (job_exec_clear) begin
       out_pos <= '0;
       match_done <= '0;
@@ -233,7 +252,20 @@ module rga_infl_exec
       final_valid <= 1'b0;
       flushing <= 1'b0;
       flush_line <= '0;
+      reload <= 1'b0;
+      reload_current <= 1'b0;
+      reload_odd <= 1'b0;
+    end else if (restart_exec_rewind) begin
+      out_pos <= restart_exec_out_pos;
+      match_done <= '0;
+      piece_valid <= 1'b0;
+      final_valid <= final_valid && (rewind_line > line_pos_t'(job_exec_last_line));
+      flushing <= 1'b0;
+      reload <= 1'b1;
+      reload_current <= out_pos[OUT_POS_WIDTH-1:6] > rewind_line;
+      reload_odd <= rewind_line[0];
     end else begin
+      reload <= 1'b0;
       if (plan_take) begin
         out_pos <= out_pos + out_pos_t'(plan.count);
         match_done <= exec_queue_pop ? '0 : match_done + match_len_t'(COPY_BYTES);
@@ -262,6 +294,12 @@ module rga_infl_exec
   always_ff @(posedge clk) begin
     if (plan_take) begin
       piece <= plan;
+    end
+    if (reload) begin
+      previous_line <= history_data[!reload_odd];
+      if (reload_current) begin
+        current_line <= history_data[reload_odd];
+      end
     end
     if (advance && piece_valid && !piece.error) begin
       if (completes) begin

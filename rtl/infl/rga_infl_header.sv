@@ -8,20 +8,28 @@
 module rga_infl_header
   import rga_infl_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            job_header_clear,
-    input  window_t                         bits_window,
-    input  bit_pos_t                        bits_avail,
-    input  logic                            bits_ended,
-    output logic       [               6:0] header_bits_consume,
-    output logic                            header_decode_ready,
-    output code_slot_t [LITLEN_SYMBOLS-1:0] header_decode_litlen,
-    output code_slot_t [  DIST_SYMBOLS-1:0] header_decode_dist,
-    output code_sum_t                       header_decode_litlen_sum,
-    output code_sum_t                       header_decode_dist_sum,
-    output logic                            header_decode_error,
-    output fmt_error_e                      header_decode_error_kind
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               job_header_clear,
+    input  window_t                            bits_window,
+    input  bit_pos_t                           bits_avail,
+    input  logic                               bits_ended,
+    output logic          [               6:0] header_bits_consume,
+    output logic                               header_decode_ready,
+    output code_slot_t    [LITLEN_SYMBOLS-1:0] header_decode_litlen,
+    output code_slot_t    [  DIST_SYMBOLS-1:0] header_decode_dist,
+    output code_sum_t                          header_decode_litlen_sum,
+    output code_sum_t                          header_decode_dist_sum,
+    output logic                               header_decode_error,
+    output fmt_error_e                         header_decode_error_kind,
+    input  logic                               restart_header_lengths,
+    input  length_index_t                      restart_header_length_index,
+    input  code_len_t                          restart_header_previous_len,
+    output logic                               header_restart_step,
+    output logic                               header_restart_prefix,
+    output logic                               header_restart_error,
+    output length_index_t                      header_restart_length_index,
+    output code_len_t                          header_restart_previous_len
 );
 
   typedef enum logic [2:0] {
@@ -34,9 +42,7 @@ module rga_infl_header
     HEADER_DONE    = 3'd6
   } header_state_e;
 
-  localparam int unsigned INDEX_WIDTH = 10;
-
-  typedef logic [INDEX_WIDTH-1:0] index_t;
+  typedef length_index_t index_t;
 
   header_state_e state;
   logic [2:0] cl_len[CL_SYMBOLS];
@@ -85,7 +91,7 @@ module rga_infl_header
       .clk(clk),
       .rst_n(rst_n),
       .job_canon_clear(job_header_clear),
-      .header_canon_start(canon_start || tables_start),
+      .header_canon_start(canon_start || tables_start || restart_header_lengths),
       .header_canon_count(canon_count),
       .canon_header_done(canon_done),
       .canon_header_first(canon_first),
@@ -292,6 +298,19 @@ module rga_infl_header
           end
         end
       end
+      // Lengths from the checkpoint on are written again
+      if (restart_header_lengths) begin
+        for (int unsigned entry = 0; entry < LITLEN_SYMBOLS; entry++) begin
+          if (index_t'(entry) >= restart_header_length_index) begin
+            header_decode_litlen[entry].len <= '0;
+          end
+        end
+        for (int unsigned entry = 0; entry < DIST_SYMBOLS; entry++) begin
+          if ((litlen_total + index_t'(entry)) >= restart_header_length_index) begin
+            header_decode_dist[entry].len <= '0;
+          end
+        end
+      end
       if (rank_step) begin
         for (int unsigned entry = 0; entry < LITLEN_SYMBOLS; entry++) begin
           if (rank_group == RANK_GROUP_WIDTH'(entry / RANK_GROUP)) begin
@@ -375,6 +394,13 @@ module rga_infl_header
   assign header_decode_error = step_error && (state != HEADER_DONE);
   assign header_decode_error_kind = step_error_kind;
 
+  // Steps that read bits, for the restart checkpoints
+  assign header_restart_prefix = (state == HEADER_BLOCK) || (state == HEADER_CL);
+  assign header_restart_step = bits_ready && (header_restart_prefix || (state == HEADER_LENGTHS));
+  assign header_restart_error = header_restart_step && step_error;
+  assign header_restart_length_index = length_index;
+  assign header_restart_previous_len = previous_len;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= HEADER_BLOCK;
@@ -393,6 +419,13 @@ module rga_infl_header
       cl_count_field <= '0;
       length_index <= '0;
       previous_len <= '0;
+      rank_group <= '0;
+      litlen_count <= '0;
+      dist_count <= '0;
+    end else if (restart_header_lengths) begin
+      state <= HEADER_CL_CODE;
+      length_index <= restart_header_length_index;
+      previous_len <= restart_header_previous_len;
       rank_group <= '0;
       litlen_count <= '0;
       dist_count <= '0;

@@ -43,8 +43,39 @@ module rga_infl_lane
   logic job_stop;
   logic [ENTRY_COUNT_WIDTH-1:0] queue_count;
   logic decode_queue_push_d1;
-
+  logic stage_clear;
+  logic header_clear;
+  logic decode_clear;
+  logic decode_rewind;
+  logic bits_rewind;
+  logic header_rewind;
+  logic out_rewind;
+  logic restart_take;
+  logic restart_rewind;
+  restart_kind_e restart_rewind_kind;
+  seg_t restart_rewind_seg;
+  bit_pos_t restart_rewind_read_pos;
+  length_index_t restart_rewind_length_index;
+  code_len_t restart_rewind_previous_len;
+  out_pos_t restart_rewind_out_pos;
+  logic [SEGMENTS-1:0] restart_bits_save;
+  logic restart_bits_save_prefix;
+  logic decode_error_d1;
+  fmt_error_e decode_error_kind_d1;
+  logic format_error_seen;
+  fmt_error_e format_error_kind;
+  logic exec_restart_idle;
+  logic lane_quiet;
+  logic crc_failed;
   assign job_clear = !job_active;
+  assign stage_clear = job_clear || (restart_rewind && (restart_rewind_kind == RESTART_FULL));
+  assign header_clear = stage_clear || (restart_rewind && (restart_rewind_kind == RESTART_PREFIX));
+  assign decode_clear = header_clear || (restart_rewind && (restart_rewind_kind == RESTART_LENGTHS));
+  assign decode_rewind = restart_rewind && (restart_rewind_kind == RESTART_DECODE);
+  assign bits_rewind = restart_rewind && (restart_rewind_kind != RESTART_DROP) &&
+      (restart_rewind_kind != RESTART_FULL);
+  assign header_rewind = restart_rewind && (restart_rewind_kind == RESTART_LENGTHS);
+  assign out_rewind = restart_rewind && (restart_rewind_kind != RESTART_DROP);
   assign job_start = disp_lane_job_valid && lane_disp_job_ready;
   assign lane_disp_job_ready = !job_active;
   assign verdicts_needed = SEGMENTS'((1 << (int'(last_seg) + 1)) - 1);
@@ -55,13 +86,12 @@ module rga_infl_lane
   assign last_line = chunk_line_t'((job.chunk_len >> 6) - 1'b1);
   assign job_stop = out_done;
 
-  // Input is dropped once the decode has ended or the line is out
-  assign lane_integ_beat_ready = job_active && !chunk_last_seen &&
-      (job_stop || decode_finished || bits_room);
+  // Input is dropped once the decode has ended or the line is out. The first
+  // beat of a resend waits for its rewind.
+  assign lane_integ_beat_ready = job_active && (integ_lane_beat.restart ? restart_take :
+      (!chunk_last_seen && (job_stop || decode_finished || bits_room)));
   assign beat_accept = integ_lane_beat_valid && lane_integ_beat_ready;
-  // A resend after correction is taken and dropped, because a failed verdict
-  // is final here
-  assign bits_write = beat_accept && !job_stop && !decode_finished && !integ_lane_beat.restart;
+  assign bits_write = beat_accept && !job_stop && !decode_finished;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -79,6 +109,8 @@ module rga_infl_lane
       if (beat_accept && integ_lane_beat.chunk_last) begin
         chunk_last_seen <= 1'b1;
         last_seg <= integ_lane_beat.seg;
+      end else if (beat_accept && integ_lane_beat.restart) begin
+        chunk_last_seen <= 1'b0;
       end
     end
   end
@@ -105,7 +137,7 @@ module rga_infl_lane
   rga_infl_bits bits (
       .clk(clk),
       .rst_n(rst_n),
-      .job_bits_clear(job_clear),
+      .job_bits_clear(stage_clear),
       .in_bits_write(bits_write),
       .in_bits_data(integ_lane_beat.data),
       .in_bits_count(integ_lane_beat.count),
@@ -119,7 +151,12 @@ module rga_infl_lane
       .bits_room(bits_room),
       .bits_ended(bits_ended),
       .bits_seg_end_valid(bits_seg_end_valid),
-      .bits_seg_end_pos(bits_seg_end_pos)
+      .bits_seg_end_pos(bits_seg_end_pos),
+      .restart_bits_save(restart_bits_save),
+      .restart_bits_save_prefix(restart_bits_save_prefix),
+      .restart_bits_rewind(bits_rewind),
+      .restart_bits_seg(restart_rewind_seg),
+      .restart_bits_read_pos(restart_rewind_read_pos)
   );
 
   // Header and tables
@@ -130,11 +167,16 @@ module rga_infl_lane
   code_sum_t header_decode_dist_sum;
   logic header_decode_error;
   fmt_error_e header_decode_error_kind;
+  logic header_restart_step;
+  logic header_restart_prefix;
+  logic header_restart_error;
+  length_index_t header_restart_length_index;
+  code_len_t header_restart_previous_len;
 
   rga_infl_header header (
       .clk(clk),
       .rst_n(rst_n),
-      .job_header_clear(job_clear),
+      .job_header_clear(header_clear),
       .bits_window(bits_window),
       .bits_avail(bits_avail),
       .bits_ended(bits_ended),
@@ -145,16 +187,27 @@ module rga_infl_lane
       .header_decode_litlen_sum(header_decode_litlen_sum),
       .header_decode_dist_sum(header_decode_dist_sum),
       .header_decode_error(header_decode_error),
-      .header_decode_error_kind(header_decode_error_kind)
+      .header_decode_error_kind(header_decode_error_kind),
+      .restart_header_lengths(header_rewind),
+      .restart_header_length_index(restart_rewind_length_index),
+      .restart_header_previous_len(restart_rewind_previous_len),
+      .header_restart_step(header_restart_step),
+      .header_restart_prefix(header_restart_prefix),
+      .header_restart_error(header_restart_error),
+      .header_restart_length_index(header_restart_length_index),
+      .header_restart_previous_len(header_restart_previous_len)
   );
 
   // Symbols
   infl_entry_t decode_queue_entry_d1;
+  logic decode_restart_step;
+  logic decode_restart_error;
+  out_pos_t decode_restart_out_total;
 
   rga_infl_decode decode (
       .clk(clk),
       .rst_n(rst_n),
-      .job_decode_clear(job_clear),
+      .job_decode_clear(decode_clear),
       .job_decode_stop(job_stop),
       .job_decode_chunk_len(job.chunk_len),
       .bits_window(bits_window),
@@ -175,8 +228,13 @@ module rga_infl_lane
       .decode_queue_push_d1(decode_queue_push_d1),
       .decode_queue_entry_d1(decode_queue_entry_d1),
       .decode_finished(decode_finished),
-      .decode_error_d1(lane_format_error),
-      .decode_error_kind_d1(lane_format_error_kind)
+      .decode_error_d1(decode_error_d1),
+      .decode_error_kind_d1(decode_error_kind_d1),
+      .restart_decode_rewind(decode_rewind),
+      .restart_decode_out_pos(restart_rewind_out_pos),
+      .decode_restart_step(decode_restart_step),
+      .decode_restart_error(decode_restart_error),
+      .decode_restart_out_total(decode_restart_out_total)
   );
 
   // Entry queue
@@ -208,7 +266,7 @@ module rga_infl_lane
   rga_infl_exec exec (
       .clk(clk),
       .rst_n(rst_n),
-      .job_exec_clear(job_clear),
+      .job_exec_clear(decode_clear),
       .job_exec_drop(job_stop),
       .job_exec_last_line(last_line),
       .queue_exec_valid(queue_exec_valid),
@@ -216,8 +274,67 @@ module rga_infl_lane
       .exec_queue_pop(exec_queue_pop),
       .exec_out_valid_wr(exec_out_valid_wr),
       .out_exec_ready(out_exec_ready),
-      .exec_out_line_wr(exec_out_line_wr)
+      .exec_out_line_wr(exec_out_line_wr),
+      .restart_exec_rewind(decode_rewind),
+      .restart_exec_out_pos(restart_rewind_out_pos),
+      .exec_restart_idle(exec_restart_idle)
   );
+
+  // Restart
+  assign lane_quiet = (decode_finished || job_stop) && (queue_count == '0) &&
+      !decode_queue_push_d1 && exec_restart_idle;
+
+  rga_infl_restart restart (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_restart_clear(job_clear),
+      .integ_restart_beat_valid(integ_lane_beat_valid),
+      .integ_restart_beat_restart(integ_lane_beat.restart),
+      .integ_restart_beat_seg(integ_lane_beat.seg),
+      .bits_read_pos(bits_read_pos),
+      .bits_consume(bits_consume),
+      .bits_seg_end_valid(bits_seg_end_valid),
+      .bits_seg_end_pos(bits_seg_end_pos),
+      .header_restart_step(header_restart_step),
+      .header_restart_prefix(header_restart_prefix),
+      .header_restart_error(header_restart_error),
+      .header_restart_length_index(header_restart_length_index),
+      .header_restart_previous_len(header_restart_previous_len),
+      .decode_restart_step(decode_restart_step),
+      .decode_restart_error(decode_restart_error),
+      .decode_restart_out_total(decode_restart_out_total),
+      .lane_restart_quiet(lane_quiet),
+      .lane_restart_stopped(job_stop),
+      .restart_bits_save(restart_bits_save),
+      .restart_bits_save_prefix(restart_bits_save_prefix),
+      .restart_take(restart_take),
+      .restart_rewind(restart_rewind),
+      .restart_rewind_kind(restart_rewind_kind),
+      .restart_rewind_seg(restart_rewind_seg),
+      .restart_rewind_read_pos(restart_rewind_read_pos),
+      .restart_rewind_length_index(restart_rewind_length_index),
+      .restart_rewind_previous_len(restart_rewind_previous_len),
+      .restart_rewind_out_pos(restart_rewind_out_pos)
+  );
+
+  // Format errors count once per job, at its end, because an error in a
+  // segment under correction is cleared by its resend. A job with a segment
+  // that failed for good counts none, since its bytes are not the stream.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      format_error_seen <= 1'b0;
+      format_error_kind <= FMT_NONE;
+    end else if (job_start || out_rewind) begin
+      format_error_seen <= 1'b0;
+      format_error_kind <= FMT_NONE;
+    end else if (decode_error_d1) begin
+      format_error_seen <= 1'b1;
+      format_error_kind <= decode_error_kind_d1;
+    end
+  end
+
+  assign lane_format_error = job_done && format_error_seen && !crc_failed;
+  assign lane_format_error_kind = format_error_kind;
 
   // Release
   rga_infl_out out (
@@ -237,13 +354,20 @@ module rga_infl_lane
       .in_out_verdict_valid(integ_lane_verdict_valid),
       .in_out_verdict(integ_lane_verdict),
       .out_verdict_seen(verdict_seen),
+      .out_crc_failed(crc_failed),
       .out_job_done(out_done),
       .out_host_valid(lane_host_line_valid),
       .out_host_ready(host_lane_line_ready),
       .out_host_line(lane_host_line),
       .out_fill_valid(lane_pbuf_fill_valid),
       .out_fill_ready(pbuf_lane_fill_ready),
-      .out_fill_line(lane_pbuf_fill)
+      .out_fill_line(lane_pbuf_fill),
+      .job_out_chunk_last_seen(chunk_last_seen),
+      .job_out_last_seg(last_seg),
+      .restart_out_verdicts(restart_rewind),
+      .restart_out_rewind(out_rewind),
+      .restart_out_seg(restart_rewind_seg),
+      .restart_out_line(7'(restart_rewind_out_pos >> 6))
   );
 
 endmodule

@@ -22,7 +22,9 @@ module rga_infl_lane_checker
     input logic                              queue_push_ready,
     input logic                        [6:0] header_bits_consume,
     input logic                        [6:0] decode_bits_consume,
-    input bit_pos_t                          bits_avail
+    input bit_pos_t                          bits_avail,
+    input logic                              restart_rewind,
+    input logic                              lane_quiet
 );
 
   logic host_line_sent;
@@ -107,5 +109,17 @@ module rga_infl_lane_checker
   consume_one_stage_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       header_bits_consume == '0 || decode_bits_consume == '0);
+
+  // A rewind finds every stage drained, and the resend's first beat is taken
+  // in the cycle after it
+  rewind_quiet_a :
+  assert property (@(posedge clk) disable iff (!rst_n) restart_rewind |-> lane_quiet);
+
+  restart_beat_after_rewind_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      integ_lane_beat_valid && lane_integ_beat_ready && integ_lane_beat.restart |->
+      $past(
+      restart_rewind
+  ));
 
 endmodule

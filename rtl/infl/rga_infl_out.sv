@@ -19,13 +19,20 @@ module rga_infl_out
     input  logic                                       in_out_verdict_valid,
     input  rga_pkg::seg_verdict_t                      in_out_verdict,
     output logic                        [SEGMENTS-1:0] out_verdict_seen,
+    output logic                                       out_crc_failed,
     output logic                                       out_job_done,
     output logic                                       out_host_valid,
     input  logic                                       out_host_ready,
     output rga_pkg::dec_line_t                         out_host_line,
     output logic                                       out_fill_valid,
     input  logic                                       out_fill_ready,
-    output rga_lzd_pkg::lzd_fill_line_t                out_fill_line
+    output rga_lzd_pkg::lzd_fill_line_t                out_fill_line,
+    input  logic                                       job_out_chunk_last_seen,
+    input  seg_t                                       job_out_last_seg,
+    input  logic                                       restart_out_verdicts,
+    input  logic                                       restart_out_rewind,
+    input  seg_t                                       restart_out_seg,
+    input  logic                        [         6:0] restart_out_line
 );
 
   logic is_fill;
@@ -38,6 +45,7 @@ module rga_infl_out
   chunk_line_t fill_line;
   logic release_pending;
   logic [SEGMENTS-1:0] needed;
+  logic [SEGMENTS-1:0] all_needed;
   logic candidate_failed;
   logic candidate_ready;
   logic issue;
@@ -48,6 +56,7 @@ module rga_infl_out
   logic release_fire;
 
   assign is_fill = job_out_kind == rga_lzd_pkg::LZD_FILL;
+  assign out_crc_failed = verdict_failed != '0;
   assign out_exec_ready = 1'b1;
   assign store_write = exec_out_valid_wr && (is_fill || (exec_out_line_wr.index == job_out_req_line));
 
@@ -67,10 +76,14 @@ module rga_infl_out
 
   // Next line to release: in order for a fill, the requested one for a host read
   assign release_line = is_fill ? fill_line : job_out_req_line;
-  assign needed = SEGMENTS'((1 << (int'(line_seg[release_line]) + 1)) - 1);
+  // A format error may come from a segment that is still being corrected, so
+  // error lines wait for the final verdict of every segment
+  assign all_needed = job_out_chunk_last_seen ? SEGMENTS'((1 << (int'(job_out_last_seg) + 1)) - 1) : '1;
+  assign needed = line_error[release_line] ? all_needed :
+      SEGMENTS'((1 << (int'(line_seg[release_line]) + 1)) - 1);
   assign candidate_failed = line_error[release_line] || ((verdict_failed & needed) != '0);
   assign candidate_ready = release_pending && stored[release_line] &&
-      (candidate_failed || ((out_verdict_seen & needed) == needed));
+      (((verdict_failed & needed) != '0) || ((out_verdict_seen & needed) == needed));
   assign issue = candidate_ready && (!held_valid || release_fire);
 
   // Outputs, with zero data on error
@@ -132,12 +145,30 @@ module rga_infl_out
       if (release_fire && !release_pending && !issue) begin
         out_job_done <= 1'b1;
       end
-      // A verdict under correction counts as a failure, because the resend is
-      // not decoded again
-      if (in_out_verdict_valid) begin
+      // A verdict under correction is not final, and the resend brings
+      // another
+      if (in_out_verdict_valid && !in_out_verdict.correcting) begin
         out_verdict_seen[in_out_verdict.seg] <= 1'b1;
-        if (!in_out_verdict.pass || in_out_verdict.correcting) begin
+        if (!in_out_verdict.pass) begin
           verdict_failed[in_out_verdict.seg] <= 1'b1;
+        end
+      end
+      if (restart_out_verdicts) begin
+        for (int unsigned seg = 0; seg < SEGMENTS; seg++) begin
+          if (seg >= 32'(restart_out_seg)) begin
+            out_verdict_seen[seg] <= 1'b0;
+            verdict_failed[seg]   <= 1'b0;
+          end
+        end
+      end
+      // Lines from the checkpoint's line on, and the chunk's last line, are
+      // decoded again
+      if (restart_out_rewind) begin
+        for (int unsigned line = 0; line < CHUNK_LINES; line++) begin
+          if ((7'(line) >= restart_out_line) || (chunk_line_t'(line) == job_out_last_line)) begin
+            stored[line] <= 1'b0;
+            line_error[line] <= 1'b0;
+          end
         end
       end
     end

@@ -43,6 +43,10 @@ package rga_infl_pkg;
   localparam int unsigned SEG_WIDTH = 2;
   localparam int unsigned SEGMENTS = 4;
   localparam int unsigned FORMAT_COUNT_WIDTH = 16;
+  localparam int unsigned FORMAT_INCR_WIDTH = 2;
+
+  localparam int unsigned LENGTH_INDEX_WIDTH = 10;
+  localparam int unsigned SAVED_BYTES = WINDOW_BYTES;
 
   typedef logic [BIT_POS_WIDTH-1:0] bit_pos_t;
   typedef logic [BYTE_POS_WIDTH-1:0] byte_pos_t;
@@ -58,6 +62,7 @@ package rga_infl_pkg;
   typedef logic [SEG_WIDTH-1:0] seg_t;
   typedef logic [7:0] byte_t;
   typedef logic [WINDOW_BITS-1:0] window_t;
+  typedef logic [LENGTH_INDEX_WIDTH-1:0] length_index_t;
 
   // One symbol slot of a canonical table: code length and rank among the
   // symbols of that length, in symbol order
@@ -101,6 +106,25 @@ package rga_infl_pkg;
     logic error;
     seg_t seg;
   } infl_entry_t;
+
+  // What a resend sets back: nothing (drop), the whole job (from segment 0),
+  // the header from its first bit, a code-length step or a symbol step
+  typedef enum logic [2:0] {
+    RESTART_DROP    = 3'd0,
+    RESTART_FULL    = 3'd1,
+    RESTART_PREFIX  = 3'd2,
+    RESTART_LENGTHS = 3'd3,
+    RESTART_DECODE  = 3'd4
+  } restart_kind_e;
+
+  // Decoder state at the start of the step that crosses a segment boundary
+  typedef struct packed {
+    restart_kind_e kind;
+    bit_pos_t read_pos;
+    length_index_t length_index;
+    code_len_t previous_len;
+    out_pos_t out_pos;
+  } restart_point_t;
 
   // Completed line from the copy stage
   typedef struct packed {

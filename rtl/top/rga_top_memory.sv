@@ -389,6 +389,8 @@ module rga_top_memory
   end
 
   // Deflate decoder pool
+  rga_csr_pkg::csr_incr_t deflate_csr_format_incr;
+
   rga_top_memory_deflate #(
       .CFG(CFG)
   ) deflate (
@@ -413,7 +415,8 @@ module rga_top_memory
       .deflate_host_line(source_host_line[SOURCES-1]),
       .deflate_fill_line_valid(source_fill_valid[SOURCES-1]),
       .fill_deflate_line_ready(fill_source_ready[SOURCES-1]),
-      .deflate_fill_line(source_fill_line[SOURCES-1])
+      .deflate_fill_line(source_fill_line[SOURCES-1]),
+      .deflate_csr_format_incr(deflate_csr_format_incr)
   );
 
   // Line outputs
@@ -450,6 +453,7 @@ module rga_top_memory
       .jobs_top_idle(jobs_top_idle),
       .lines_top_idle(lines_top_idle),
       .sub_top_idle(sub_top_idle),
+      .infl_csr_format_incr(deflate_csr_format_incr),
       .mem_csr_err(mem_csr_err),
       .mem_csr_log(mem_csr_log),
       .mem_front_retry(mem_front_retry),

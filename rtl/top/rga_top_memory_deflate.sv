@@ -36,7 +36,9 @@ module rga_top_memory_deflate
     output dec_line_t                                       deflate_host_line,
     output logic                                            deflate_fill_line_valid,
     input  logic                                            fill_deflate_line_ready,
-    output rga_lzd_pkg::lzd_fill_line_t                     deflate_fill_line
+    output rga_lzd_pkg::lzd_fill_line_t                     deflate_fill_line,
+    // Format errors
+    output rga_csr_pkg::csr_incr_t                          deflate_csr_format_incr
 );
 
   localparam int unsigned SLOT_WIDTH = (DEFLATE_SLOTS > 1) ? $clog2(DEFLATE_SLOTS) : 1;
@@ -56,6 +58,7 @@ module rga_top_memory_deflate
   logic job_valid[DEFLATE_SLOTS];
   logic job_ready[DEFLATE_SLOTS];
   rga_lzd_pkg::lzd_job_t job[DEFLATE_SLOTS];
+  logic [rga_infl_pkg::FORMAT_INCR_WIDTH-1:0] decoder_format_incr[CFG.deflate_decoders];
 
   // Slots
   for (genvar slot = 0; slot < DEFLATE_SLOTS; slot++) begin : g_slot
@@ -155,10 +158,28 @@ module rga_top_memory_deflate
         .infl_pbuf_fill_valid(lane_fill_valid),
         .pbuf_infl_fill_ready(lane_fill_ready),
         .infl_pbuf_fill(lane_fill_line),
-        .infl_csr_format_error(),
+        .infl_csr_format_incr(decoder_format_incr[decoder]),
         .infl_csr_format_errors(),
         .infl_csr_format_kind()
     );
+  end
+
+  // Format errors of every decoder this cycle
+  rga_csr_pkg::csr_incr_t format_sum;
+
+  always_comb begin
+    format_sum = '0;
+    for (int decoder = 0; decoder < CFG.deflate_decoders; decoder++) begin
+      format_sum = format_sum + rga_csr_pkg::csr_incr_t'(decoder_format_incr[decoder]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deflate_csr_format_incr <= '0;
+    end else begin
+      deflate_csr_format_incr <= format_sum;
+    end
   end
 
   // Line outputs, lowest slot first

@@ -23,6 +23,8 @@ module rga_top_memory_status
     input  logic                                   jobs_top_idle,
     input  logic                                   lines_top_idle,
     input  logic                                   sub_top_idle          [SUBS],
+    // Deflate format errors
+    input  rga_csr_pkg::csr_incr_t                 infl_csr_format_incr,
     // Outputs
     output rga_csr_pkg::csr_err_incr_t             mem_csr_err,
     output rga_csr_pkg::csr_log_event_t            mem_csr_log,
@@ -64,6 +66,7 @@ module rga_top_memory_status
       mem_csr_err <= '0;
       mem_csr_err.crc <= crc_count;
       mem_csr_err.ecc_fetch <= fetch_count;
+      mem_csr_err.format <= infl_csr_format_incr;
     end
   end
 

@@ -81,6 +81,7 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Write-side integrity, worst page (raw) | one page every 326 cycles | 512 | `make test-integ` |
 | Read-side integrity intake over a run of jobs | 60.1 bytes per cycle (missed) | 80 | `make test-integ` |
 | Deflate decoder, idle read of a 1 KiB chunk, worst line | 43 cycles inside L + 720 | L + 720 | `make test-infl` |
+| Deflate decoder, idle read of a 4 KiB page, worst line | 40 cycles inside L + 2256 | L + 2256 | `make test-infl` |
 | Deflate decoder, header and tables from the header's last bit | 35 cycles | 160 | `make test-infl` |
 | Deflate code construction, five sets of a page | 499 cycles | 512 | `make test-enc-code` |
 | RS decoder latency | 12 cycles, one codeword per cycle | 12 | `make test-integ` |
