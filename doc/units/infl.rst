@@ -398,9 +398,13 @@ resend's first beat taken right after its rewind.
      - Measured
      - Target
    * - Jobs and lines checked
-     - 960 jobs, 10,124 lines,
+     - 1,096 jobs, 13,449 lines,
        no failure
      - all correct
+   * - Rewinds on lane 0 (dropped, whole job, header prefix, code-length
+       step, symbol step)
+     - 11, 60, 12, 7, 94
+     - each at least 1
    * - Worst margin, 1 KiB chunks at full rate
      - 43 cycles
      - 0 or more (L + 720)
@@ -408,7 +412,7 @@ resend's first beat taken right after its rewind.
      - 40 cycles
      - 0 or more (L + 2256)
    * - Header and tables, worst, from the first beat
-     - 151 cycles
+     - 152 cycles
      - 160
    * - Tables after the header's last code-length symbol
      - 35 cycles
@@ -419,10 +423,12 @@ resend's first beat taken right after its rewind.
        late)
      - none
 
-``make test-infl`` runs the Large build, with one lane. A run of the same
-testbench on the Small build, with two lanes, stops early in the run on
-the job handshake assertion of lane 0, and the cause has not been found,
-so the two-lane build is not verified yet.
+``make test-infl`` runs the Large build, with one lane, and
+``make test-infl-small`` runs the same jobs on the Small build, where the
+two lanes of one decoder take them as they free up. Both are part of
+``make test``. The Small run checks the same 1,096 jobs and 13,449 lines
+with no failure and the same worst margins, and lane 0 alone sees every
+rewind kind (7, 30, 6, 3 and 45 of them).
 
 The last figure is missed. The cycle model counts a match as one symbol,
 but the decode spends a whole cycle on it, so a stream rich in short

@@ -1,5 +1,5 @@
 # Deflate decoder
-UNIT_TESTS += test-infl
+UNIT_TESTS += test-infl test-infl-small
 LINT_TOPS += rga_infl:rtl/infl/infl_lint.f
 ELAB_TOPS += rga_infl:rtl/infl/infl.f
 
