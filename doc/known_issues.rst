@@ -29,8 +29,10 @@ Not built or not connected
        (``make test-enc-code``).
    * - ``rga_infl`` does not double-buffer its tables, so the next job's
        header is not parsed while the current job decodes.
-     - The loaded Deflate bound relies on it. The decoder is otherwise
-       built and wired into the memory side.
+     - The loaded Deflate bound relies on it. A lane takes a job only
+       while idle, and beats carry no job, so the pool would have to give
+       a busy lane its next job and order that job's beats against a
+       resend of the current one. Neither rule is specified yet.
    * - ``rga_infl``'s restart is tested only in its own testbench, and
        the time from a resend to its first beat being taken is not
        measured.

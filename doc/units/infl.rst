@@ -286,15 +286,15 @@ checkpoint of boundary s:
   chunk's last line, and the verdicts of segments s and later are cleared.
 
 The beat is taken in the next cycle. A resend of segment 0 restarts the
-whole job. When the job has stopped, or no step crossed boundary s (the
-decode ended before it), nothing after the boundary depends on the
-segment. Only its verdicts are cleared, and the resend is taken and
-dropped.
+whole job. When the job has stopped (a host read whose line is out), or
+no step crossed boundary s (the decode ended before it), nothing after the
+boundary depends on the segment. Only its verdicts are cleared, and the
+resend is taken and dropped.
 
 For example, a 1 KiB chunk in two segments whose boundary falls inside a
 match has its checkpoint at that match's length code. When segment 1 fails
-under correction, the resend starts with the length code's bytes written
-back from the saved copy, followed by segment 1 as it arrives. The line
+under correction, the lane writes the length code's bytes back into the
+ring from the saved copy and then takes segment 1 as it arrives. The line
 that holds the match keeps its bytes from before the match and is built
 again from there.
 

@@ -156,8 +156,10 @@ in flight or has stripes outstanding.
 Every failing segment adds one to ``mem_csr_err.crc`` and makes one log
 entry (kind 1, device 15). Every fetch taken by a scheduler adds one to
 ``mem_csr_err.ecc_fetch``, so the two counts agree once the cluster is
-idle. A fetch makes no log entry of its own. The other error counts stay
-zero.
+idle. A fetch makes no log entry of its own. Every Deflate job that ends
+with a format error, with all of its CRCs passed, adds one to
+``mem_csr_err.format`` two cycles after its lane goes idle, and makes no
+log entry. The other error counts stay zero.
 
 ``front_mem_read_slab`` is new on the cluster boundary. The front end
 must drive it with the start stripe and class of the map entry behind each

@@ -28,7 +28,7 @@ The design, as specified in `doc/`:
 
 ## Status
 
-The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. Flush and invalidate act as the Interface chapter specifies. The top-level suite runs it against a page model and a Python decode of every stored page, on the reduced build (`make test-top`) and on the Small build at a small configured capacity (`make test-top-small`, where reset and backpressure pass and the write/read and idle-latency tests still fail). The Deflate decoder pool decodes dynamic-Huffman chunks, but the encoder does not write Deflate yet, so no page is stored as Deflate. Fault recovery stops after the ECC fetch (a failing CRC segment gives SLVERR), although the correction engine and the LZ4 decoder's restart are built and tested as units.
+The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. Flush and invalidate act as the Interface chapter specifies. The top-level suite runs it against a page model and a Python decode of every stored page, on the reduced build (`make test-top`) and on the Small build at a small configured capacity (`make test-top-small`, where reset and backpressure pass and the write/read and idle-latency tests still fail). The Deflate decoder pool decodes dynamic-Huffman chunks and, in its unit test, decodes resent segments again after correction, but the encoder does not write Deflate yet, so no page is stored as Deflate. Fault recovery stops after the ECC fetch (a failing CRC segment gives SLVERR), although the correction engine and the LZ4 decoder's restart are built and tested as units.
 
 | Part | What is built |
 |---|---|
