@@ -67,7 +67,10 @@ module rga_infl_lane
   logic exec_restart_idle;
   logic lane_quiet;
   logic crc_failed;
+
   assign job_clear = !job_active;
+
+  // What a rewind sets back in each stage, by its kind
   assign stage_clear = job_clear || (restart_rewind && (restart_rewind_kind == RESTART_FULL));
   assign header_clear = stage_clear || (restart_rewind && (restart_rewind_kind == RESTART_PREFIX));
   assign decode_clear = header_clear || (restart_rewind && (restart_rewind_kind == RESTART_LENGTHS));
@@ -76,6 +79,7 @@ module rga_infl_lane
       (restart_rewind_kind != RESTART_FULL);
   assign header_rewind = restart_rewind && (restart_rewind_kind == RESTART_LENGTHS);
   assign out_rewind = restart_rewind && (restart_rewind_kind != RESTART_DROP);
+
   assign job_start = disp_lane_job_valid && lane_disp_job_ready;
   assign lane_disp_job_ready = !job_active;
   assign verdicts_needed = SEGMENTS'((1 << (int'(last_seg) + 1)) - 1);

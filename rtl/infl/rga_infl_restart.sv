@@ -4,9 +4,9 @@
 // step whose bits cross it: the header prefix, a code-length step or a symbol
 // step. A resend from segment s is held until the first pass has drained, then
 // every stage is set back to the checkpoint of boundary s in one cycle and the
-// resend's first beat is taken. Without a checkpoint nothing after the
-// boundary depends on it, so only its verdicts are set back and the resend is
-// dropped.
+// resend's first beat is taken. When the job has stopped, or no step crossed
+// the boundary, nothing after it depends on the segment, so only its verdicts
+// are set back and the resend is dropped.
 module rga_infl_restart
   import rga_infl_pkg::*;
 (
@@ -142,11 +142,12 @@ module rga_infl_restart
           end
         end
         RESTART_REWIND: state <= RESTART_TAKE;
-        default: begin
+        RESTART_TAKE: begin
           if (integ_restart_beat_valid) begin
             state <= RESTART_IDLE;
           end
         end
+        default: state <= RESTART_IDLE;
       endcase
       point_valid <= point_valid | restart_bits_save[SEGMENTS-1:1];
       if (restart_rewind && !rewind_drop) begin
