@@ -453,6 +453,44 @@ These are the paths we expect to be longest at 450 MHz.
   search and a 19-slot match, and the run write over 316 slots.
 * Copy: the 8 source bytes from two lines in flops or two RAM lines.
 
-Synthesis with ``make synth-unit-rga_infl`` has not yet given a cell count
-or a slack, so the chapter states no figure. The cell budget we set for one
-lane is 60,000 cells before placement, RAMs excluded.
+``make synth-unit-rga_infl`` synthesizes the Large build's decoder (one
+lane) in about 10 minutes. It skips Yosys's FSM extraction for this unit
+only, because on the decode tables that pass ran for over 40 minutes
+without finishing. The run gives 138,284 cells before buffering (156,768
+with the buffers placed for timing), RAMs excluded, against the 60,000
+cells we set as the budget of one lane. Timing at the slow corner misses
+the 2,220 ps period on these paths:
+
+.. list-table:: Worst slack by path group (``make synth-unit-rga_infl``)
+   :header-rows: 1
+   :widths: 56 18 26
+
+   * - Path
+     - Slack
+     - Endpoints
+   * - Code-length code lengths through three code-length symbols into the
+       restart checkpoints and saved bytes
+     - -8,360 ps
+     - 357
+   * - The same into the read position
+     - -8,050 ps
+     - 16
+   * - The same into the table slots, counts, header state and the
+       decode's registers
+     - -7,624 to -7,399 ps
+     - 1,627
+   * - Rank pass, group select into the table ranks
+     - -4,245 ps
+     - 2,202
+   * - Decode loop, read position into the output count
+     - -3,832 ps
+     - 13
+   * - Code-length code lengths into the canonical walk
+     - -3,136 to -2,917 ps
+     - 38
+
+The table lists every path group with negative slack. The code-length counts
+are summed from the lengths inside the cycle that uses them, and the three
+symbols of a cycle are found one after the other. The restart adds about
+300 ps to that chain, because the checkpoint of a crossing step is chosen
+from the step's bit count.
