@@ -62,13 +62,29 @@ module rga_infl_header
   assign bits_ready = bits_ended || (bits_avail >= bit_pos_t'(WINDOW_BITS));
   assign header_decode_ready = (state == HEADER_DONE);
 
-  // Code-length code summary
+  // Code-length code summary, counted as the lengths are read so that the
+  // code-length symbol search starts from flops
+  count_t [MAX_CODE_BITS:1] cl_count_next;
+
   always_comb begin
-    cl_count = '0;
-    for (int unsigned symbol = 0; symbol < CL_SYMBOLS; symbol++) begin
-      if (cl_len[symbol] != '0) begin
-        cl_count[cl_len[symbol]] = cl_count[cl_len[symbol]] + 1'b1;
+    cl_count_next = '0;
+    for (int unsigned length = 1; length <= CL_MAX_BITS; length++) begin
+      for (int unsigned position = 0; position < CL_SYMBOLS; position++) begin
+        if ((5'(position) < (5'(cl_count_field) + 5'd4)) &&
+            (bits_window[3*position+:3] == 3'(length))) begin
+          cl_count_next[length] = cl_count_next[length] + 1'b1;
+        end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cl_count <= '0;
+    end else if (job_header_clear) begin
+      cl_count <= '0;
+    end else if ((state == HEADER_CL) && bits_ready) begin
+      cl_count <= cl_count_next;
     end
   end
 
