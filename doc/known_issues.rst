@@ -99,20 +99,21 @@ Missed targets and failing tests
    * - Timing at 450 MHz is not closed. Before placement at the slow
        corner ``rga_lzd`` misses by 3213 ps and the logic above the units
        by 851 ps (``make synth``, Large build, before the decoder
-       restart). ``rga_infl`` misses by 8,360 ps, and by 3,832 ps in its
+       restart). ``rga_infl`` misses by 4,635 ps, and by 3,286 ps in its
        decode loop (``make synth-unit-rga_infl``). ``rga_pbuf`` after its
        area rework and ``rga_integ_fix`` have no timing figure.
      - The decoder's token marker walks eight groups per cycle, and the
        decoder crossbar and several unit outputs are not registered. The
        restart adds a third input to every stream-buffer byte select.
-       ``rga_infl`` decodes three code-length symbols in series per cycle
-       and a whole symbol step in one cycle (Deflate decoder chapter,
-       Timing and area). Synthesis runs of ``rga_pbuf`` and
+       ``rga_infl`` decodes three code-length symbols in series per cycle,
+       counts 16 symbols in series in its rank pass and decodes a whole
+       symbol step in one cycle (Deflate decoder chapter, Timing and
+       area). Synthesis runs of ``rga_pbuf`` and
        ``rga_integ_fix`` did not finish on a loaded machine.
    * - Units over their cell budget (``make synth-unit-<unit>``, before
        buffering): ``rga_lzd`` about 678,000 against 200,000,
        ``rga_pbuf`` 202,576 against 150,000, ``rga_host_axi`` 85,804
-       against 60,000, ``rga_infl`` 138,284 for one lane against the
+       against 60,000, ``rga_infl`` 138,389 for one lane against the
        60,000 of its chapter.
      - ``rga_lzd``'s stream buffer, picker and gather are not reworked.
        ``rga_pbuf`` keeps its frame state in flops, and ``rga_host_axi``
@@ -121,7 +122,7 @@ Missed targets and failing tests
        every cycle. Its cells have not been broken down by stage.
    * - Mutants M34 and M35 (``rga_infl``) no longer find their lines,
        which moved with the restart (``rga_infl_header.sv`` line 358 is
-       now 377, ``rga_infl_exec.sv`` line 57 is now 69), so ``make
+       now 393, ``rga_infl_exec.sv`` line 57 is now 69), so ``make
        mutants`` reports them as gone.
      - Applied at their new lines to a copy, both are killed by ``make
        test-infl``. The table is not edited outside a draw, so whether the

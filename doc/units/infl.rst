@@ -454,9 +454,9 @@ These are the paths we expect to be longest at 450 MHz.
 * Copy: the 8 source bytes from two lines in flops or two RAM lines.
 
 ``make synth-unit-rga_infl`` synthesizes the Large build's decoder (one
-lane) in about 10 minutes. It skips Yosys's FSM extraction for this unit
+lane) in about 15 minutes. It skips Yosys's FSM extraction for this unit
 only, because on the decode tables that pass ran for over 40 minutes
-without finishing. The run gives 138,284 cells before buffering (156,768
+without finishing. The run gives 138,389 cells before buffering (156,436
 with the buffers placed for timing), RAMs excluded, against the 60,000
 cells we set as the budget of one lane. Timing at the slow corner misses
 the 2,220 ps period on these paths:
@@ -468,29 +468,31 @@ the 2,220 ps period on these paths:
    * - Path
      - Slack
      - Endpoints
-   * - Code-length code lengths through three code-length symbols into the
+   * - Read position through the window and a step's bit count into the
        restart checkpoints and saved bytes
-     - -8,360 ps
+     - -4,635 ps
      - 357
-   * - The same into the read position
-     - -8,050 ps
+   * - Read position back into itself
+     - -4,284 ps
      - 16
-   * - The same into the table slots, counts, header state and the
+   * - Read position into the table slots, counts, header state and the
        decode's registers
-     - -7,624 to -7,399 ps
-     - 1,627
-   * - Rank pass, group select into the table ranks
-     - -4,245 ps
-     - 2,202
+     - -4,038 to -3,740 ps
+     - 1,552
+   * - Rank pass, group select into the counts and table ranks
+     - -4,167 to -3,522 ps
+     - 2,190
    * - Decode loop, read position into the output count
-     - -3,832 ps
+     - -3,286 ps
      - 13
-   * - Code-length code lengths into the canonical walk
-     - -3,136 to -2,917 ps
-     - 38
+   * - Read position into the code-length counts
+     - -393 ps
+     - 50
 
-The table lists every path group with negative slack. The code-length counts
-are summed from the lengths inside the cycle that uses them, and the three
-symbols of a cycle are found one after the other. The restart adds about
-300 ps to that chain, because the checkpoint of a crossing step is chosen
-from the step's bit count.
+The table lists every path group with negative slack. The three
+code-length symbols of a header cycle are found one after the other, the
+rank pass counts 16 symbols in series, and the restart adds about 350 ps
+to the read position's own loop, because the checkpoint of a crossing step
+is chosen from the step's bit count. Counting the code-length code lengths
+as they are read, instead of from the stored lengths in the cycle that
+uses them, took the worst slack from -8,360 ps to -4,635 ps.

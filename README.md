@@ -83,7 +83,7 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Deflate decoder, idle read of a 1 KiB chunk, worst line | 43 cycles inside L + 720 | L + 720 | `make test-infl` |
 | Deflate decoder, idle read of a 4 KiB page, worst line | 40 cycles inside L + 2256 | L + 2256 | `make test-infl` |
 | Deflate decoder, header and tables from the header's last bit | 35 cycles | 160 | `make test-infl` |
-| Deflate decoder, one lane, before buffering | 138,284 cells, worst slack -8,360 ps (missed) | 60,000 cells, slack 0 | `make synth-unit-rga_infl` |
+| Deflate decoder, one lane, before buffering | 138,389 cells, worst slack -4,635 ps (missed) | 60,000 cells, slack 0 | `make synth-unit-rga_infl` |
 | Deflate code construction, five sets of a page | 499 cycles | 512 | `make test-enc-code` |
 | RS decoder latency | 12 cycles, one codeword per cycle | 12 | `make test-integ` |
 | Subchannel read rate at the port | 0.875 stripes per cycle | 0.889 | `make test-chan` |
