@@ -373,6 +373,7 @@ stream. The jobs are:
   repeated byte, a byte pair and a ramp) are restarted at every segment,
   as a fill and as a host read of line 63. The first three give streams
   of 20 to 24 bytes, whose segment boundaries fall inside the header.
+  Restart jobs are host reads and fills, and none of them is timed.
 
 Full-rate jobs send 64-byte beats without gaps, a verdict in the cycle
 after each segment's last beat and no backpressure, and they measure each
