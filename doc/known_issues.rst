@@ -29,20 +29,28 @@ Not built or not connected
        (``make test-enc-code``).
    * - ``rga_infl`` does not double-buffer its tables, so the next job's
        header is not parsed while the current job decodes.
-     - The loaded Deflate bound relies on it. The decoder is otherwise
-       built and wired into the memory side.
-   * - ``rga_infl`` has no restart. A verdict with ``correcting`` set
-       counts as a failure and beats with ``restart`` are dropped.
+     - The loaded Deflate bound relies on it. A lane takes a job only
+       while idle, and beats carry no job, so the pool would have to give
+       a busy lane its next job and order that job's beats against a
+       resend of the current one. Neither rule is specified yet.
+   * - ``rga_infl``'s restart is tested only in its own testbench, and
+       the time from a resend to its first beat being taken is not
+       measured.
      - Read-side integrity marks no Deflate job as correctable and resends
-       none, because a resend would reach the lane's next job.
-   * - ``rga_infl``'s format-error count and kind are not connected to
-       ``rga_csr``, so ``ERR_FORMAT`` stays 0.
-     - No path through the memory side's status was added.
+       none. The rewind waits for the first pass to finish decoding the
+       bytes already in the lane.
+   * - A Deflate format error raises ``ERR_FORMAT`` but writes no error
+       log entry, and the kind of the error (``fmt_error_e``) reaches no
+       register.
+     - The Interface chapter gives no register for the kind, and a log
+       entry needs the failing stripe and subchannel, which the Deflate
+       pool does not know.
    * - Raw and Deflate jobs are not corrected. A failing segment of one
        still ends its job in error (SLVERR on a host read, error lines on
        a fill) after its one ECC fetch, whose stripes are dropped.
-     - The raw-line builder cannot take a resend, and ``rga_infl`` has no
-       restart yet. LZ4 jobs are corrected, retried once and resent (Error
+     - The raw-line builder cannot take a resend, and the error path does
+       not yet resend Deflate jobs, although ``rga_infl`` restarts in its
+       own testbench. LZ4 jobs are corrected, retried once and resent (Error
        path chapter).
    * - No poison request follows an uncorrectable segment, so the map
        entry is never marked and later reads of the page fail again.
@@ -115,27 +123,32 @@ Missed targets and failing tests
        corner ``rga_lzd`` misses by 1520 ps (``make synth-unit-rga_lzd``)
        and the logic above the units by 851 ps (``make synth``, Large
        build, before the decoder restart and the marker rework).
-       ``rga_pbuf`` after its area rework, ``rga_infl`` and
-       ``rga_integ_fix`` have no timing figure.
+       ``rga_infl`` misses by 4,635 ps, and by 3,286 ps in its decode loop
+       (``make synth-unit-rga_infl``). ``rga_pbuf`` after its area rework
+       and ``rga_integ_fix`` have no timing figure.
      - In the decoder, the scheduler plans from the queue head through
        the read-index select, the fetch stage feeds the queue write in
        the cycle it decodes, and the marker's table stage, the rewind
        arithmetic, the far-copy gather, the extension scan and the pick
        recurrence each miss by 319 to 806 ps. The decoder crossbar and
-       several unit outputs are not registered.
-       ``rga_infl`` decodes a whole symbol step in one cycle, which is
-       not expected to meet the clock. Synthesis runs of ``rga_pbuf``,
-       ``rga_infl`` and ``rga_integ_fix`` did not finish on a loaded
+       several unit outputs are not registered. ``rga_infl`` decodes
+       three code-length symbols in series per cycle, counts 16 symbols
+       in series in its rank pass and decodes a whole symbol step in one
+       cycle (Deflate decoder chapter, Timing and area). Synthesis runs of
+       ``rga_pbuf`` and ``rga_integ_fix`` did not finish on a loaded
        machine.
    * - Units over their cell budget (``make synth-unit-<unit>``, before
        buffering): ``rga_lzd`` 519,040 against 200,000,
        ``rga_pbuf`` 202,576 against 150,000, ``rga_host_axi`` 85,804
-       against 60,000.
+       against 60,000, ``rga_infl`` 138,389 for one lane against the
+       60,000 of its chapter.
      - ``rga_lzd`` keeps its 512-byte stream buffer, with a header
        summary and a class per byte, in flops and reads it at random in
        the pick, fetch and lanes stages, and its gather is not reworked.
        ``rga_pbuf`` keeps its frame state in flops, and ``rga_host_axi``
        keeps its per-ID order lists and tracker flags in flops.
+       ``rga_infl`` keeps its tables in flops and matches all 316 slots
+       every cycle. Its cells have not been broken down by stage.
    * - The decoder's marker has a table stage, so a line leaves
        ``rga_lzd`` one cycle later than before. The idle reads of
        ``make test-memory`` still meet their targets with one cycle less
@@ -155,11 +168,6 @@ Missed targets and failing tests
        23 cycles, the worst by 513 cycles (``make test-infl``).
      - A match takes a decode cycle of its own. The L + 720 bound of a
        1 KiB Deflate chunk still holds, with 43 cycles to spare.
-   * - ``rga_infl`` on the Small build (two lanes per decoder) trips
-       ``job_held_a`` on lane 0 early in its unit run. The Large build's
-       run passes.
-     - The cause, in the testbench or the RTL, is not found. The Small
-       unit run is not part of ``make test``.
    * - ``top_loaded_latency`` fails on the reduced build. In a traced run
        of its earlier form, whose writes stopped before its reads did, 811
        of 999 LZ4-1K reads were late (worst 998 against 448) and 457 of

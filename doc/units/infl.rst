@@ -47,6 +47,8 @@ Files
      - Literal and match copy, history RAM, line assembly
    * - ``rga_infl_out.sv``
      - Line store, verdicts, release to the host or the page buffer
+   * - ``rga_infl_restart.sv``
+     - Checkpoints at segment boundaries, rewind for a resend
    * - ``rga_infl_lane_checker.sv``, ``rga_infl_bind.sv``
      - Assertions
 
@@ -85,9 +87,9 @@ pool sits beside the LZ4 pool.
        ``infl_pbuf_fill``
      - out
      - Lines of a fill chunk in order (``rga_lzd_pkg::lzd_fill_line_t``)
-   * - ``infl_csr_format_error``
+   * - ``infl_csr_format_incr``
      - out
-     - Pulse, one cycle after any lane found a format error
+     - Lanes whose job ended with a format error in the cycle before
    * - ``infl_csr_format_errors``
      - out
      - Format errors since reset, 16 bits, saturating
@@ -169,13 +171,14 @@ its verdicts are already in. A host read stores only its requested line.
 Format errors
 -------------
 
-A malformed stream ends the job, never hangs it. The decode stops, the
-format-error count goes up, and the line being built, every later line and
-the chunk's last line are released with ``error``. Lines finished before
-the fault are released as usual. The lane is idle again once the last
-error line is out, its input has ended and its verdicts are in, which is
-at most 64 release cycles (one per line of a 4 KiB page) after the later
-of the fault and the last input beat.
+A malformed stream ends the job, never hangs it. The decode stops, and
+the line being built, every later line and the chunk's last line are
+released with ``error`` once every segment has its final verdict. Lines
+finished before the fault are released as usual. The lane is idle again
+once the last error line is out, its input has ended and its verdicts are
+in, which is at most 64 release cycles (one per line of a 4 KiB page)
+after the latest of the fault, the last input beat and the last verdict.
+The format-error count goes up when the job ends (see Restart).
 
 .. list-table::
    :header-rows: 1
@@ -230,12 +233,76 @@ zlib decodes it, and its unused code is a format error.
 Restart
 -------
 
-The error path's resend is not decoded. A verdict with ``correcting`` set
-counts as a failed segment, so the lines that depend on it are released
-with ``error``, and beats with ``restart`` set are taken and dropped. The
-read side drives both flags to zero today. Once it sends a resend, the
-lane must also wait for the resend's ``chunk_last`` before it ends the
-job, or the resend reaches the lane's next job.
+A resend after correction is decoded as in ``rga_lzd``, with the beat and
+verdict sequence of the ``rga_lzd`` chapter (Restart section). A verdict
+with ``correcting`` set is not final, so the lines that depend on its
+segment are held. The resend of segment s is decoded again from the last
+step before the segment's first bit, a new verdict comes for every resent
+segment, and verdicts of earlier segments are kept. Lines already released
+stay released.
+
+For every segment boundary the lane records a checkpoint at the start of
+the step whose bits cross it. There are three kinds of step:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Step
+     - Checkpoint
+     - Bits before the boundary
+   * - Header prefix (block type, counts, code-length code)
+     - None, the header starts again at bit 0
+     - At most 74
+   * - Code-length step (up to three symbols)
+     - Read position, length index, previous length
+     - At most 49 with the bit offset
+   * - Symbol step (a literal pair or one match)
+     - Read position, output count
+     - At most 55 with the bit offset
+
+The lane also saves the 9 bytes from the checkpoint's byte on (the chunk's
+first 9 bytes for the header prefix), because their ring slots may hold
+later bytes by the time the resend arrives. A step that fails with a
+format error is taken to cross every known boundary at or after its start,
+because the bits it could not decode may lie past the boundary.
+
+The resend's first beat is held until the first pass has drained. The
+decode must have ended (at the end of block, a format error or the end of
+the input) or the job must have stopped, and the entry queue and copy
+stage must be empty. Then one cycle sets every stage back to the
+checkpoint of boundary s:
+
+* The ring's write position goes to the boundary, its read position to the
+  checkpoint, and the saved bytes are written back.
+* For a code-length step, the lengths from the checkpoint's index on are
+  cleared and the code-length code is walked again (15 cycles) before the
+  next symbol. The header prefix clears the header.
+* The decode gets back its output count. The copy stage reads the
+  checkpoint's line and the line before it from the history RAM, and takes
+  the first as its current line only if it had been completed, because an
+  unfinished line is still whole in the flops.
+* The line store drops every line from the checkpoint's line on and the
+  chunk's last line, and the verdicts of segments s and later are cleared.
+
+The beat is taken in the next cycle. A resend of segment 0 restarts the
+whole job. When the job has stopped (a host read whose line is out), or
+no step crossed boundary s (the decode ended before it), nothing after the
+boundary depends on the segment. Only its verdicts are cleared, and the
+resend is taken and dropped.
+
+For example, a 1 KiB chunk in two segments whose boundary falls inside a
+match has its checkpoint at that match's length code. When segment 1 fails
+under correction, the lane writes the length code's bytes back into the
+ring from the saved copy and then takes segment 1 as it arrives. The line
+that holds the match keeps its bytes from before the match and is built
+again from there.
+
+A format error found while a segment has no final verdict may come from
+corrupted bytes. Error lines therefore wait for the final verdict of every
+segment of the chunk, and a rewind clears the error. A format error is
+counted once, when its job ends, and not at all when a segment of the job
+failed its CRC for good.
 
 Storage
 -------
@@ -265,11 +332,14 @@ Storage
    * - Line store
      - 64 × 512 bits
      - ``rga_ram_1r1w``
+   * - Restart checkpoints
+     - 3 × (9 bytes and 46 bits)
+     - Flops
 
 Verification
 ------------
 
-The testbench (``dv/infl``) runs 956 jobs written with a fixed seed by
+The testbench (``dv/infl``) runs 1,092 jobs written with a fixed seed by
 ``gen_vectors.py``, then four resets in the middle of a job, each followed
 by a job that starts in the first cycle after the reset. Expected data
 comes from zlib (raw Deflate, window bits -15). ``infl_model.py`` parses
@@ -292,6 +362,18 @@ stream. The jobs are:
 * 18 malformed streams, each as a fill at full rate and as a host read of
   the last line with random timing. All of them except the fixed and
   stored blocks and the two wrong-length streams are refused by zlib too.
+* Restarts, 136 jobs. The first pass carries three corrupted bytes (the
+  first, middle and last of the segment), the segment's verdict fails with
+  ``correcting`` set, and the resend follows the sequence of the Restart
+  section after a gap of up to 40 cycles. Every fourth page is restarted
+  at each of its four segments, and one 1 KiB quarter of every page in
+  two or four segments at a random segment, once or twice. Eight pages
+  fail twice under correction and then for good, with the resend
+  corrupted again. Four 4 KiB pages that compress well (zeros, one
+  repeated byte, a byte pair and a ramp) are restarted at every segment,
+  as a fill and as a host read of line 63. The first three give streams
+  of 20 to 24 bytes, whose segment boundaries fall inside the header.
+  Restart jobs are host reads and fills, and none of them is timed.
 
 Full-rate jobs send 64-byte beats without gaps, a verdict in the cycle
 after each segment's last beat and no backpressure, and they measure each
@@ -300,10 +382,14 @@ later than 696 cycles (L + 720 less the 24 cycles outside the decoder)
 and any 4 KiB line later than 2232 cycles (L + 2256 likewise). Other jobs
 get random beat sizes and gaps, verdicts 0 to 30 cycles late and random
 backpressure on both outputs. The format-error count must equal the
-number of malformed jobs, and the kind of each must match the model's.
+number of malformed jobs, the kind of each must match the model's, and
+the per-cycle increments must add up to the count. Every rewind kind
+(dropped, whole job, header prefix, code-length step and symbol step) must
+occur on lane 0.
 Assertions cover the handshakes, error lines without data, one host line
-per job, fill lines in order, the entry queue's room and bits consumed
-only after they arrived.
+per job, fill lines in order, the entry queue's room, bits consumed only
+after they arrived, a rewind only with every stage drained and the
+resend's first beat taken right after its rewind.
 
 .. list-table:: Results (``make test-infl``)
    :header-rows: 1
@@ -313,9 +399,13 @@ only after they arrived.
      - Measured
      - Target
    * - Jobs and lines checked
-     - 960 jobs, 10,124 lines,
+     - 1,096 jobs, 13,449 lines,
        no failure
      - all correct
+   * - Rewinds on lane 0 (dropped, whole job, header prefix, code-length
+       step, symbol step)
+     - 11, 60, 12, 7, 94
+     - each at least 1
    * - Worst margin, 1 KiB chunks at full rate
      - 43 cycles
      - 0 or more (L + 720)
@@ -323,7 +413,7 @@ only after they arrived.
      - 40 cycles
      - 0 or more (L + 2256)
    * - Header and tables, worst, from the first beat
-     - 151 cycles
+     - 152 cycles
      - 160
    * - Tables after the header's last code-length symbol
      - 35 cycles
@@ -334,10 +424,12 @@ only after they arrived.
        late)
      - none
 
-``make test-infl`` runs the Large build, with one lane. A run of the same
-testbench on the Small build, with two lanes, stops early in the run on
-the job handshake assertion of lane 0, and the cause has not been found,
-so the two-lane build is not verified yet.
+``make test-infl`` runs the Large build, with one lane, and
+``make test-infl-small`` runs the same jobs on the Small build, where the
+two lanes of one decoder take them as they free up. Both are part of
+``make test``. The Small run checks the same 1,096 jobs and 13,449 lines
+with no failure and the same worst margins, and lane 0 alone sees every
+rewind kind (7, 30, 6, 3 and 45 of them).
 
 The last figure is missed. The cycle model counts a match as one symbol,
 but the decode spends a whole cycle on it, so a stream rich in short
@@ -362,6 +454,46 @@ These are the paths we expect to be longest at 450 MHz.
   search and a 19-slot match, and the run write over 316 slots.
 * Copy: the 8 source bytes from two lines in flops or two RAM lines.
 
-Synthesis with ``make synth-unit-rga_infl`` has not yet given a cell count
-or a slack, so the chapter states no figure. The cell budget we set for one
-lane is 60,000 cells before placement, RAMs excluded.
+``make synth-unit-rga_infl`` synthesizes the Large build's decoder (one
+lane) in about 15 minutes. It skips Yosys's FSM extraction for this unit
+only, because on the decode tables that pass ran for over 40 minutes
+without finishing. The run gives 138,389 cells before buffering (156,436
+with the buffers placed for timing), RAMs excluded, against the 60,000
+cells we set as the budget of one lane. Timing at the slow corner misses
+the 2,220 ps period on these paths:
+
+.. list-table:: Worst slack by path group (``make synth-unit-rga_infl``)
+   :header-rows: 1
+   :widths: 56 18 26
+
+   * - Path
+     - Slack
+     - Endpoints
+   * - Read position through the window and a step's bit count into the
+       restart checkpoints and saved bytes
+     - -4,635 ps
+     - 357
+   * - Read position back into itself
+     - -4,284 ps
+     - 16
+   * - Read position into the table slots, counts, header state and the
+       decode's registers
+     - -4,038 to -3,740 ps
+     - 1,552
+   * - Rank pass, group select into the counts and table ranks
+     - -4,167 to -3,522 ps
+     - 2,190
+   * - Decode loop, read position into the output count
+     - -3,286 ps
+     - 13
+   * - Read position into the code-length counts
+     - -393 ps
+     - 50
+
+The table lists every path group with negative slack. The three
+code-length symbols of a header cycle are found one after the other, the
+rank pass counts 16 symbols in series, and the restart adds about 350 ps
+to the read position's own loop, because the checkpoint of a crossing step
+is chosen from the step's bit count. Counting the code-length code lengths
+as they are read, instead of from the stored lengths in the cycle that
+uses them, took the worst slack from -8,360 ps to -4,635 ps.

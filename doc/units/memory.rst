@@ -173,6 +173,9 @@ and makes one entry (kind 3, device 15). The subchannel sends its CRC
 failures and these events to the status one a cycle, a CRC failure first.
 A segment can change up to 18 codewords, more than one increment carries,
 so the status sends the rest in the following cycles.
+Every Deflate job that ends with a format error, with all of its CRCs
+passed, adds one to ``mem_csr_err.format`` two cycles after its lane
+goes idle, and makes no log entry.
 
 ``front_mem_read_slab`` is new on the cluster boundary. The front end
 must drive it with the start stripe and class of the map entry behind each
