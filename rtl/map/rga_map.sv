@@ -72,8 +72,6 @@ module rga_map
     way_tag_t [MAP_WAYS-1:0] way;
   } tag_word_t;
 
-  typedef logic [MAP_ENTRIES_PER_STRIPE-1:0][MAP_ENTRY_BYTES*8-1:0] line_words_t;
-
   typedef enum logic [1:0] {
     SOURCE_REQUEST = 2'd0,
     SOURCE_REPLAY  = 2'd1,
@@ -161,11 +159,7 @@ module rga_map
   line_number_t [MAP_MSHRS-1:0] mshr_line_q;
   logic [MAP_MSHRS-1:0] mshr_walk_q;
   logic [MAP_MSHRS-1:0] mshr_dirty_q;
-  waiter_t [MAP_MSHRS-1:0] mshr_head_q;
-  waiter_t [MAP_MSHRS-1:0] mshr_tail_q;
-
   logic [MAP_WAITERS-1:0] waiter_valid_q;
-  waiter_t [MAP_WAITERS-1:0] waiter_next_q;
 
   logic [MAP_WB_DEPTH-1:0] wb_map_valid;
   logic [MAP_WB_DEPTH-1:0] wb_map_full;
@@ -175,9 +169,15 @@ module rga_map
 
   logic replay_active_q;
   logic replay_payload_q;
-  mshr_t replay_mshr_q;
-  waiter_t replay_waiter_q;
   map_req_t waiter_rdata;
+  map_line_t install_words;
+
+  logic fill_valid;
+  logic fill_ready;
+  mshr_t fill_mshr;
+  map_line_t fill_line;
+  logic fill_error;
+  logic [MAP_MSHRS-1:0] walk_issued;
 
   // An op waits in stage A while an op that writes the tag or entry RAM of
   // its set is in B, C or D. We hold it instead of forwarding because the
@@ -196,8 +196,6 @@ module rga_map
   logic install_in_flight;
   logic install_go;
   line_number_t install_line;
-
-  assign install_line = mshr_line_q[install_queue_mshr];
   assign install_in_flight = (valid_b && (op_b.source == SOURCE_INSTALL)) ||
       (valid_c && (op_c.source == SOURCE_INSTALL)) || (valid_d && install_d);
   // A flush op in stage B may take the last free write-back entry
@@ -207,21 +205,6 @@ module rga_map
       line_set(install_line)
   );
 
-  rga_fifo #(
-      .DEPTH (MAP_MSHRS),
-      .data_t(mshr_t)
-  ) install_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (install_queue_push),
-      .in_ready  (),
-      .in_data   (install_queue_push_mshr),
-      .out_valid (install_queue_valid),
-      .out_ready (install_go),
-      .out_data  (install_queue_mshr),
-      .fifo_count()
-  );
-
   // Request credit, counting the MSHR and waiter slot the request in B may take
   logic [MSHR_COUNT_WIDTH-1:0] mshr_free_count;
   logic [WAITER_COUNT_WIDTH-1:0] waiter_free_count;
@@ -229,8 +212,6 @@ module rga_map
   logic request_credit;
   logic replay_go;
 
-  assign mshr_free_count = MSHR_COUNT_WIDTH'($countones(~mshr_valid_q));
-  assign waiter_free_count = WAITER_COUNT_WIDTH'($countones(~waiter_valid_q));
   assign request_in_b = valid_b && (op_b.source == SOURCE_REQUEST);
   assign request_credit = (mshr_free_count > MSHR_COUNT_WIDTH'(request_in_b)) &&
       (waiter_free_count > WAITER_COUNT_WIDTH'(request_in_b));
@@ -366,10 +347,8 @@ module rga_map
   // Stage B: tag compare, miss handling and entry read
   line_number_t line_b;
   tag_t tag_b;
-  logic [MAP_WAYS-1:0] way_hits_b;
   logic hit_b;
   way_t hit_way_b;
-  logic [MAP_WAYS-1:0] way_invalid_b;
   way_t victim_way_b;
   logic victim_dirty_b;
   logic wb_hit_b;
@@ -377,33 +356,12 @@ module rga_map
   logic alloc_walk_b;
   logic alloc_wb_b;
   logic waiter_alloc_b;
-  waiter_t waiter_free_b;
   wb_index_t wb_free_b;
   op_c_t op_next_c;
   logic read_data_b;
 
   assign line_b = page_line(op_b.req.page);
   assign tag_b  = line_tag(line_b);
-
-  always_comb begin
-    hit_b = 1'b0;
-    hit_way_b = '0;
-    victim_way_b = tag_rdata.pointer;
-    for (int way = 0; way < MAP_WAYS; way++) begin
-      way_hits_b[way] = tag_rdata.way[way].valid && (tag_rdata.way[way].tag == tag_b);
-      way_invalid_b[way] = !tag_rdata.way[way].valid;
-    end
-    for (int way = MAP_WAYS - 1; way >= 0; way--) begin
-      if (way_hits_b[way]) begin
-        hit_b = 1'b1;
-        hit_way_b = way_t'(way);
-      end
-      if (way_invalid_b[way]) begin
-        victim_way_b = way_t'(way);
-      end
-    end
-    victim_dirty_b = tag_rdata.way[victim_way_b].valid && tag_rdata.way[victim_way_b].dirty;
-  end
 
   // Scan op: the lowest dirty way for a flush, every clean way for an invalidate
   logic scan_b;
@@ -414,18 +372,6 @@ module rga_map
   logic scan_clean_b;
   logic scan_again_b;
 
-  always_comb begin
-    scan_way_b = '0;
-    for (int way = 0; way < MAP_WAYS; way++) begin
-      scan_dirty_b[way] = tag_rdata.way[way].valid && tag_rdata.way[way].dirty;
-    end
-    for (int way = MAP_WAYS - 1; way >= 0; way--) begin
-      if (scan_dirty_b[way]) begin
-        scan_way_b = way_t'(way);
-      end
-    end
-  end
-
   assign scan_b = valid_b && (op_b.source == SOURCE_SCAN);
   assign scan_flush_b = scan_b && (op_b.scan_mode == MAP_SCAN_FLUSH);
   assign scan_found_b = (scan_dirty_b != '0);
@@ -433,21 +379,9 @@ module rga_map
   assign scan_again_b = scan_flush_b &&
       ((scan_found_b && (&wb_map_valid)) || ((scan_dirty_b & (scan_dirty_b - 1'b1)) != '0));
 
-  // Free slots, lowest first
+  // Free write-back entry, lowest first
   always_comb begin
-    alloc_mshr_b = '0;
-    waiter_free_b = '0;
     wb_free_b = '0;
-    for (int mshr = MAP_MSHRS - 1; mshr >= 0; mshr--) begin
-      if (!mshr_valid_q[mshr]) begin
-        alloc_mshr_b = mshr_t'(mshr);
-      end
-    end
-    for (int waiter = MAP_WAITERS - 1; waiter >= 0; waiter--) begin
-      if (!waiter_valid_q[waiter]) begin
-        waiter_free_b = waiter_t'(waiter);
-      end
-    end
     for (int entry = MAP_WB_DEPTH - 1; entry >= 0; entry--) begin
       if (!wb_map_valid[entry]) begin
         wb_free_b = wb_index_t'(entry);
@@ -515,23 +449,6 @@ module rga_map
       .ram_wdata     (data_wdata)
   );
 
-  // Waiting requests
-  logic waiter_read;
-  waiter_t waiter_read_index;
-
-  rga_ram_1r1w #(
-      .DEPTH(MAP_WAITERS),
-      .WIDTH($bits(map_req_t))
-  ) waiter_ram (
-      .clk           (clk),
-      .ram_read      (waiter_read),
-      .ram_read_addr (waiter_read_index),
-      .ram_rdata     (waiter_rdata),
-      .ram_write     (valid_b && waiter_alloc_b),
-      .ram_write_addr(waiter_free_b),
-      .ram_wdata     (op_b.req)
-  );
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_c <= 1'b0;
@@ -547,50 +464,26 @@ module rga_map
   end
 
   // Stage C: entry select and merge
-  line_words_t words_c;
   map_entry_t entry_c;
-  map_entry_t new_entry_c;
-  logic location_match_c;
   logic applied_c;
   logic entry_write_c;
-  line_words_t new_words_c;
+  map_line_t new_words_c;
   logic final_c;
   logic wb_fill_c;
 
-  assign words_c = line_words_t'(data_rdata);
-  assign entry_c = map_entry_t'(words_c[op_c.req.page[ENTRY_INDEX_WIDTH-1:0]]);
   assign final_c = (op_c.source != SOURCE_INSTALL) && (op_c.source != SOURCE_SCAN) && !op_c.pending;
-  assign location_match_c = (entry_c.mode != MODE_ZERO) &&
-      (entry_c.sub == op_c.req.entry.sub) &&
-      (entry_c.start_stripe == op_c.req.entry.start_stripe);
 
-  // A poison request on a raw page leaves the entry alone and is answered
-  // with the raw entry, so the caller can start the fill and eviction
-  always_comb begin
-    new_entry_c = entry_c;
-    applied_c   = 1'b0;
-    case (op_c.req.op)
-      MAP_OP_COMMIT: begin
-        new_entry_c = op_c.req.entry;
-        applied_c   = 1'b1;
-      end
-      MAP_OP_ZERO: begin
-        new_entry_c = '0;
-        applied_c   = 1'b1;
-      end
-      MAP_OP_POISON: begin
-        applied_c = location_match_c;
-        new_entry_c.poison = location_match_c && (entry_c.mode != MODE_RAW);
-      end
-      default: begin
-        applied_c = 1'b0;
-      end
-    endcase
-    entry_write_c = final_c && applied_c &&
-        ((op_c.req.op != MAP_OP_POISON) || (entry_c.mode != MODE_RAW));
-    new_words_c = words_c;
-    new_words_c[op_c.req.page[ENTRY_INDEX_WIDTH-1:0]] = new_entry_c;
-  end
+  rga_map_merge merge (
+      .map_merge_line_c   (data_rdata),
+      .map_merge_op_c(op_c.req.op),
+      .map_merge_index_c(op_c.req.page[ENTRY_INDEX_WIDTH-1:0]),
+      .map_merge_request_entry_c(op_c.req.entry),
+      .map_merge_final_c  (final_c),
+      .merge_map_entry_c  (entry_c),
+      .merge_map_applied_c(applied_c),
+      .merge_map_write_c  (entry_write_c),
+      .merge_map_line_c   (new_words_c)
+  );
 
   assign wb_fill_c = valid_c && ((op_c.source == SOURCE_INSTALL) || (op_c.source == SOURCE_SCAN)) &&
       op_c.victim_dirty;
@@ -636,39 +529,38 @@ module rga_map
       install_dirty_d <= mshr_dirty_q[op_c.install_mshr];
       entry_write_d <= entry_write_c;
       data_addr_d <= {line_set(page_line(op_c.req.page)), op_c.way};
-      words_d <= map_line_t'(new_words_c);
+      words_d <= new_words_c;
       tag_word_d <= op_c.tag_word;
       way_d <= op_c.way;
     end
   end
 
-  // Stage D: RAM writes and result
-  map_line_t install_words;
+  // Way lookup at B and tag word update at D
   tag_word_t tag_next_d;
 
-  always_comb begin
-    tag_next_d = tag_word_d;
-    if (install_d) begin
-      tag_next_d.way[way_d].valid = 1'b1;
-      tag_next_d.way[way_d].dirty = install_dirty_d;
-      tag_next_d.way[way_d].tag = line_tag(page_line(result_d.page));
-      tag_next_d.pointer = way_d + 1'b1;
-    end else if (scan_d) begin
-      if (scan_clean_d) begin
-        tag_next_d.way[way_d].dirty = 1'b0;
-      end
-      if (scan_drop_d) begin
-        for (int way = 0; way < MAP_WAYS; way++) begin
-          if (!tag_word_d.way[way].dirty) begin
-            tag_next_d.way[way].valid = 1'b0;
-          end
-        end
-      end
-    end else begin
-      tag_next_d.way[way_d].dirty = 1'b1;
-    end
-  end
+  rga_map_ways #(
+      .TAG_WIDTH(TAG_WIDTH)
+  ) ways (
+      .map_ways_word_b         (tag_rdata),
+      .map_ways_tag_b          (tag_b),
+      .ways_map_hit_b          (hit_b),
+      .ways_map_hit_way_b      (hit_way_b),
+      .ways_map_victim_way_b   (victim_way_b),
+      .ways_map_victim_dirty_b (victim_dirty_b),
+      .ways_map_dirty_b        (scan_dirty_b),
+      .ways_map_dirty_way_b    (scan_way_b),
+      .map_ways_word_d         (tag_word_d),
+      .map_ways_install_d      (install_d),
+      .map_ways_install_dirty_d(install_dirty_d),
+      .map_ways_install_tag_d  (line_tag(page_line(result_d.page))),
+      .map_ways_scan_d         (scan_d),
+      .map_ways_scan_clean_d   (scan_clean_d),
+      .map_ways_scan_drop_d    (scan_drop_d),
+      .map_ways_way_d          (way_d),
+      .ways_map_word_next_d    (tag_next_d)
+  );
 
+  // Stage D: RAM writes and result
   assign data_write = valid_d && (install_d || entry_write_d);
   assign data_write_addr = data_addr_d;
   assign data_wdata = install_d ? install_words : words_d;
@@ -680,116 +572,48 @@ module rga_map
   assign map_haz_result_valid = valid_d && result_valid_d;
   assign map_haz_result = result_d;
 
-  // Fetched lines wait here for their install
-  logic fill_valid;
-  logic fill_ready;
-  mshr_t fill_mshr;
-  map_line_t fill_line;
-  logic fill_error;
-  logic line_write;
-  mshr_t line_write_mshr;
-  map_line_t line_wdata;
-
-  assign fill_ready = !(valid_c && op_c.wb_copy);
-  assign line_write = (valid_c && op_c.wb_copy) || (fill_valid && fill_ready);
-  assign line_write_mshr = (valid_c && op_c.wb_copy) ? op_c.pending_mshr : fill_mshr;
-  assign line_wdata = (valid_c && op_c.wb_copy) ? wb_map_data[op_c.wb_index] : fill_line;
-  assign install_queue_push = line_write;
-  assign install_queue_push_mshr = line_write_mshr;
-
-  rga_ram_1r1w #(
-      .DEPTH(MAP_MSHRS),
-      .WIDTH(MAP_LINE_BITS)
-  ) line_ram (
-      .clk           (clk),
-      .ram_read      (install_go),
-      .ram_read_addr (install_queue_mshr),
-      .ram_rdata     (install_words),
-      .ram_write     (line_write),
-      .ram_write_addr(line_write_mshr),
-      .ram_wdata     (line_wdata)
+  // Miss handling
+  rga_map_mshr miss (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .mshr_map_free_mshr        (alloc_mshr_b),
+      .mshr_map_mshr_free_count  (mshr_free_count),
+      .mshr_map_waiter_free_count(waiter_free_count),
+      .map_mshr_alloc_b          (valid_b && alloc_b),
+      .map_mshr_alloc_walk_b     (alloc_walk_b),
+      .map_mshr_alloc_wb_b       (alloc_wb_b),
+      .map_mshr_line_b           (line_b),
+      .map_mshr_attach_b         (valid_b && attach_b),
+      .map_mshr_attach_index_b   (op_b.match_mshr),
+      .map_mshr_req_b            (op_b.req),
+      .mshr_map_valid_q          (mshr_valid_q),
+      .mshr_map_line_q           (mshr_line_q),
+      .mshr_map_walk_q           (mshr_walk_q),
+      .mshr_map_dirty_q          (mshr_dirty_q),
+      .mshr_map_waiter_valid_q   (waiter_valid_q),
+      .walk_mshr_issued          (walk_issued),
+      .map_mshr_copy_c           (valid_c && op_c.wb_copy),
+      .map_mshr_copy_index_c     (op_c.pending_mshr),
+      .map_mshr_copy_line_c      (wb_map_data[op_c.wb_index]),
+      .walk_mshr_fill_valid      (fill_valid),
+      .mshr_walk_fill_ready      (fill_ready),
+      .walk_mshr_fill_mshr       (fill_mshr),
+      .walk_mshr_fill_line       (fill_line),
+      .walk_mshr_fill_error      (fill_error),
+      .mshr_map_line_write       (install_queue_push),
+      .mshr_map_line_write_mshr  (install_queue_push_mshr),
+      .mshr_map_install_valid    (install_queue_valid),
+      .mshr_map_install_mshr     (install_queue_mshr),
+      .mshr_map_install_line     (install_line),
+      .map_mshr_install_go       (install_go),
+      .mshr_map_install_words    (install_words),
+      .map_mshr_replay_start     (valid_d && install_d),
+      .map_mshr_replay_mshr      (install_mshr_d),
+      .map_mshr_replay_go        (replay_go),
+      .mshr_map_replay_active_q  (replay_active_q),
+      .mshr_map_replay_payload_q (replay_payload_q),
+      .mshr_map_replay_req       (waiter_rdata)
   );
-
-  // Replay engine
-  logic replay_start;
-  logic replay_last;
-
-  assign replay_start = valid_d && install_d;
-  assign replay_last = (replay_waiter_q == mshr_tail_q[replay_mshr_q]);
-  assign waiter_read = replay_start || (replay_go && !replay_last);
-  assign waiter_read_index = replay_start ? mshr_head_q[install_mshr_d] :
-      waiter_next_q[replay_waiter_q];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      replay_active_q  <= 1'b0;
-      replay_payload_q <= 1'b0;
-      replay_mshr_q    <= '0;
-      replay_waiter_q  <= '0;
-    end else if (replay_start) begin
-      replay_active_q  <= 1'b1;
-      replay_payload_q <= 1'b1;
-      replay_mshr_q    <= install_mshr_d;
-      replay_waiter_q  <= mshr_head_q[install_mshr_d];
-    end else if (replay_go) begin
-      if (replay_last) begin
-        replay_active_q  <= 1'b0;
-        replay_payload_q <= 1'b0;
-      end else begin
-        replay_waiter_q <= waiter_next_q[replay_waiter_q];
-      end
-    end
-  end
-
-  // MSHRs and waiter lists
-  logic [MAP_MSHRS-1:0] walk_issued;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mshr_valid_q <= '0;
-      mshr_walk_q <= '0;
-      mshr_dirty_q <= '0;
-      waiter_valid_q <= '0;
-    end else begin
-      mshr_walk_q <= mshr_walk_q & ~walk_issued;
-      if (valid_b && alloc_b) begin
-        mshr_valid_q[alloc_mshr_b] <= 1'b1;
-        mshr_walk_q[alloc_mshr_b]  <= alloc_walk_b;
-        mshr_dirty_q[alloc_mshr_b] <= alloc_wb_b;
-      end
-      if (fill_valid && fill_ready) begin
-        mshr_dirty_q[fill_mshr] <= fill_error;
-      end
-      if (valid_b && waiter_alloc_b) begin
-        waiter_valid_q[waiter_free_b] <= 1'b1;
-      end
-      if (replay_go) begin
-        waiter_valid_q[replay_waiter_q] <= 1'b0;
-        if (replay_last) begin
-          mshr_valid_q[replay_mshr_q] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mshr_line_q   <= '0;
-      mshr_head_q   <= '0;
-      mshr_tail_q   <= '0;
-      waiter_next_q <= '0;
-    end else begin
-      if (valid_b && alloc_b) begin
-        mshr_line_q[alloc_mshr_b] <= line_b;
-        mshr_head_q[alloc_mshr_b] <= waiter_free_b;
-        mshr_tail_q[alloc_mshr_b] <= waiter_free_b;
-      end
-      if (valid_b && attach_b) begin
-        mshr_tail_q[op_b.match_mshr] <= waiter_free_b;
-        waiter_next_q[mshr_tail_q[op_b.match_mshr]] <= waiter_free_b;
-      end
-    end
-  end
 
   // Write-back buffer
   logic wb_reserve_b;

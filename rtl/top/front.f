@@ -24,6 +24,9 @@ rtl/map/rga_map_rsenc.sv
 rtl/map/rga_map_walker.sv
 rtl/map/rga_map_wb.sv
 rtl/map/rga_map_scan.sv
+rtl/map/rga_map_mshr.sv
+rtl/map/rga_map_ways.sv
+rtl/map/rga_map_merge.sv
 rtl/map/rga_map.sv
 rtl/lzd/rga_lzd_pkg.sv
 rtl/csr/rga_csr_pkg.sv
