@@ -73,36 +73,11 @@ bind rga_host_order rga_host_order_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .pending_q(pending_q),
-    .head_q(head_q),
+    .head_q(head_now),
     .complete_q(complete_q),
     .alloc_order_valid(alloc_order_valid),
     .alloc_order_index(alloc_order_index),
     .order_resp_valid(order_resp_valid),
     .order_resp_index(order_resp_index),
     .resp_order_enable(resp_order_enable)
-);
-
-bind rga_host_queue rga_fifo_checker #(
-    .DEPTH(DEPTH),
-    .COUNT_WIDTH(COUNT_WIDTH)
-) queue_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(in_valid),
-    .in_ready(in_ready),
-    .out_valid(out_valid),
-    .out_ready(out_ready),
-    .fifo_count(fifo_count)
-);
-
-bind rga_host_queue rga_host_queue_checker #(
-    .COUNT_WIDTH(COUNT_WIDTH)
-) queue_order_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .out_valid(out_valid),
-    .fifo_count(fifo_count),
-    .head_count_q(head_count_q),
-    .read_pending_q(read_pending_q),
-    .ram_count_q(ram_count_q)
 );

@@ -62,6 +62,12 @@ module rga_host_rd
     line_mask_t mask;
   } frame_word_t;
 
+  // Response code and burst length, fixed at allocation
+  typedef struct packed {
+    axi_resp_e resp;
+    axi_len_t  len;
+  } alloc_word_t;
+
   typedef struct packed {
     axi_id_t id;
     line_data_t data;
@@ -96,9 +102,11 @@ module rga_host_rd
   logic [REQ_COUNT_WIDTH-1:0] req_count;
 
   // Tracker state beside the order lists
-  axi_resp_e [READ_TRACKERS-1:0] resp_q;
-  axi_len_t [READ_TRACKERS-1:0] len_q;
+  logic [READ_TRACKERS-1:0] error_q;
   logic [READ_TRACKERS-1:0] frame_done_q;
+  alloc_word_t alloc_word_s1;
+  alloc_word_t alloc_word_s2;
+  axi_resp_e resp_s2;
 
   // Free trackers
   logic free_push;
@@ -185,7 +193,7 @@ module rga_host_rd
     end
   end
 
-  rga_host_queue #(
+  rga_fifo_ram #(
       .DEPTH (READ_TRACKERS),
       .data_t(index_t)
   ) free_queue (
@@ -256,17 +264,9 @@ module rga_host_rd
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        resp_q[t] <= RESP_OKAY;
+        error_q[t] <= 1'b0;
       end else if (alloc || (frame && haz_host_frame.error) || (line && dec_host_line.error)) begin
-        resp_q[t] <= alloc ? resp_s1 : RESP_SLVERR;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        len_q[t] <= '0;
-      end else if (alloc) begin
-        len_q[t] <= legal_s1 ? '0 : ar_s1_q.len;
+        error_q[t] <= !alloc;
       end
     end
 
@@ -278,6 +278,22 @@ module rga_host_rd
       end
     end
   end
+
+  assign alloc_word_s1.resp = resp_s1;
+  assign alloc_word_s1.len  = legal_s1 ? '0 : ar_s1_q.len;
+
+  rga_ram_1r1w #(
+      .DEPTH(READ_TRACKERS),
+      .WIDTH($bits(alloc_word_t))
+  ) alloc_ram (
+      .clk(clk),
+      .ram_read(issue_valid),
+      .ram_read_addr(issue_index),
+      .ram_rdata(alloc_word_s2),
+      .ram_write(ar_valid_s1_q),
+      .ram_write_addr(alloc_index_s1),
+      .ram_wdata(alloc_word_s1)
+  );
 
   // Read-data buffer
   rga_ram_1r1w #(
@@ -323,8 +339,7 @@ module rga_host_rd
       .resp_order_enable(issue_enable),
       .order_resp_valid(issue_valid),
       .order_resp_index(issue_index),
-      .resp_order_lookup(issue_index_s2_q),
-      .order_resp_id(issue_id_s2)
+      .order_resp_id_s2(issue_id_s2)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -354,10 +369,11 @@ module rga_host_rd
         (frame_done_q[issue_index_s2_q] ? 8'd0 : line_byte);
   end
 
+  assign resp_s2 = error_q[issue_index_s2_q] ? RESP_SLVERR : alloc_word_s2.resp;
   assign r_in.id = issue_id_s2;
-  assign r_in.resp = resp_q[issue_index_s2_q];
-  assign r_in.data = (resp_q[issue_index_s2_q] == RESP_OKAY) ? merged_s2 : '0;
-  assign r_in.len = len_q[issue_index_s2_q];
+  assign r_in.resp = resp_s2;
+  assign r_in.data = (resp_s2 == RESP_OKAY) ? merged_s2 : '0;
+  assign r_in.len = alloc_word_s2.len;
   assign r_in.index = issue_index_s2_q;
 
   rga_fifo #(

@@ -198,7 +198,7 @@ module rga_host_wr
   assign aw_index = pair_has_w ? pair_head : new_index;
   assign w_index = w_burst_q ? w_burst_index_q : (pair_has_aw ? pair_head : new_index);
 
-  rga_host_queue #(
+  rga_fifo_ram #(
       .DEPTH (WRITE_TRACKERS),
       .data_t(index_t)
   ) pair_queue (
@@ -257,7 +257,7 @@ module rga_host_wr
     end
   end
 
-  rga_host_queue #(
+  rga_fifo_ram #(
       .DEPTH (WRITE_TRACKERS),
       .data_t(index_t)
   ) free_queue (
@@ -413,7 +413,7 @@ module rga_host_wr
 
   assign wr_rd_seq = seq_q;
 
-  rga_host_queue #(
+  rga_fifo_ram #(
       .DEPTH (WRITE_TRACKERS),
       .data_t(join_entry_t)
   ) join_queue (
@@ -481,8 +481,7 @@ module rga_host_wr
       .resp_order_enable(issue_enable),
       .order_resp_valid(issue_valid),
       .order_resp_index(issue_index),
-      .resp_order_lookup(issue_index_s2_q),
-      .order_resp_id(issue_id_s2)
+      .order_resp_id_s2(issue_id_s2)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -5,7 +5,8 @@ rtl/common/rga_common_bind.sv
 rtl/host/rga_host_rd_checker.sv
 rtl/host/rga_host_wr_checker.sv
 rtl/host/rga_host_order_checker.sv
-rtl/host/rga_host_queue_checker.sv
+rtl/common/rga_fifo_ram_checker.sv
+rtl/common/rga_fifo_ram_bind.sv
 rtl/host/rga_host_bind.sv
 rtl/host/rga_host_hazard_checker.sv
 rtl/host/rga_host_hazard_readers_checker.sv

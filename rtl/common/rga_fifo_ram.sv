@@ -4,7 +4,7 @@
 // the output in the next cycle. Entries go straight to the two output
 // registers while the RAM holds nothing older, and otherwise into the RAM,
 // which is read one entry ahead as the output registers drain.
-module rga_host_queue #(
+module rga_fifo_ram #(
     parameter int unsigned DEPTH = 128,
     parameter type data_t = logic [31:0],
     localparam int unsigned COUNT_WIDTH = $clog2(DEPTH + 1),

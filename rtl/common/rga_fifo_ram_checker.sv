@@ -1,5 +1,5 @@
-// RAM-backed queue checks beyond those of rga_fifo, bound into rga_host_queue
-module rga_host_queue_checker #(
+// Checks of rga_fifo_ram beyond those of rga_fifo
+module rga_fifo_ram_checker #(
     parameter int unsigned COUNT_WIDTH = 8
 ) (
     input logic                   clk,
