@@ -22,21 +22,28 @@ order, and the page buffer executes it in that order.
        and age constants
    * - ``rga_pbuf.sv``
      - Frame tags and state, bank arbitration, free frames, victim offers,
-       page operations, eviction streams
+       page operations
    * - ``rga_pbuf_lines.sv``
      - Line RAM banks, forwarding overlay, merges, wipe writes, read
        results and write completions
+   * - ``rga_pbuf_stream.sv``
+     - Eviction stream slots, their line reads and output FIFOs, and the
+       re-dirty check against the lines a stream has read
    * - ``rga_pbuf_victim.sv``
-     - Least-recently-written search over the frame registers
+     - Write ages in sixteen RAMs, their clamp, and the
+       least-recently-written sweep
+   * - ``rga_pbuf_free.sv``
+     - Free and to-be-wiped maps, reserved frame, frame counts and the
+       drop and eviction wanted flags
    * - ``rga_pbuf_pick.sv``
      - Two-stage find-first over a frame bitmap, used for the free, queued
        and to-be-wiped frames
    * - ``rga_pbuf_wipe.sv``
-     - Zeroes the line RAM words of dropped frames
+     - Clears the line RAM words of dropped frames
    * - ``rga_pbuf_cmd.sv``
      - Frame marks of the flush command and the frame walk of invalidate
    * - ``rga_pbuf_checker.sv``, ``rga_pbuf_cmd_checker.sv``,
-       ``rga_pbuf_bind.sv``
+       ``rga_pbuf_stream_checker.sv``, ``rga_pbuf_bind.sv``
      - Assertions
 
 Pipeline
@@ -63,7 +70,8 @@ and the map cache.
        C in the previous cycle and then with the word written at C in this
        cycle. A write merges its strobed bytes, a fill merges its bytes
        into the bytes whose mask bit is clear, a read forms its result and
-       a stream read pushes its line into the stream's output FIFO.
+       a stream read pushes its line into the stream's output FIFO. The
+       stream lane has no overlay (see Eviction).
    * - C
      - The merged word is written back whole. The read result and the
        write completion leave from registers.
@@ -74,6 +82,12 @@ example, two partial writes to line 5 of one frame in consecutive cycles
 followed by a read in the next cycle: the second write sees the first one
 through the current-cycle overlay, and the read sees the second write
 through the previous-cycle overlay.
+
+The write and the fill at C are always in different banks, so at most one
+of the two current-cycle words and one of the two previous-cycle words can
+match a lane's line. The bank select and the overlay are therefore one
+AND-OR per lane over the eight bank outputs and the four C-stage words,
+with the current cycle ahead of the previous one.
 
 A read result and a write completion come exactly two cycles after stage
 A. Reads are never refused.
@@ -167,6 +181,12 @@ table, which takes a drop only when nothing of the page waits on the
 frame. The offer may change or fall without being taken, because the
 frame it names can be written in the meantime.
 
+The offer is registered. The frame is chosen from the sweep results (or
+the invalidate walk) in one cycle, when its page is read from a second
+copy of the page RAM, and it is offered in the next cycle after its state
+has been checked again. A frame allocated in between is not offered, so
+the page from the RAM always belongs to the frame.
+
 An accepted eviction marks the frame as waiting for its fill, or as queued
 when every line is full. The hazard table either sends fill lines followed
 by ``PBUF_OP_FILL_DONE``, or ``PBUF_OP_FILL_DONE`` at once when the page is
@@ -174,14 +194,19 @@ in zero mode. Queued frames take a free stream, one per compressor. A
 stream reads lines 0 to 63, one whole line per bank access, and delivers
 them in order with the page, the frame, the poison bit and ``last`` on
 line 63. Bytes without a mask bit stream as zero. Each stream has a
-two-line FIFO and only reads a line when the FIFO has room for it.
+one-line output register and reads its next line only when the line in
+flight and the one waiting will have left, so a stream delivers at most
+one line every two cycles. That is four times what a compressor takes at
+8 bytes per cycle. A stream read also waits while a write or fill of the
+same line is at B or C, so it reads the RAM after every merge that came
+before it and needs no overlay.
 
 A write re-dirties the frame if it merges (stage C) into a line that the
 frame's stream already read at stage B in an earlier cycle, or into any
 line once the stream has finished. A write at C and a stream read of the
-same line at B in one cycle do not re-dirty, because the stream sees the
-write through the overlay. The decision is made at C because a write
-accepted before the stream reads its line can still merge after it.
+same line at B in one cycle cannot happen, because the stream read waits
+for that write. The decision is made at C because a write accepted before
+the stream reads its line can still merge after it.
 
 ``PBUF_OP_COMMIT`` leaves the frame clean unless it was re-dirtied or a
 write of the frame is still at B or C (such a write merges after the
@@ -201,8 +226,10 @@ Wipe
 ----
 
 A dropped frame is not free at once. Its bit goes into a to-be-wiped
-bitmap, and ``rga_pbuf_wipe`` takes one frame at a time and writes a zero
-word into each of its 64 lines, eight banks side by side. A bank is written
+bitmap, and ``rga_pbuf_wipe`` takes one frame at a time and clears the
+mask and poison of each of its 64 lines, eight banks side by side. The
+data bytes are left as they are, because no result, merge or stream uses
+a byte whose mask bit is clear. A bank is written
 only when no host write or fill takes it at stage A, so its write port is
 free when the wipe word reaches stage C two cycles later. The check uses
 the lanes that go, not the ones that wait, because a write waiting for a
@@ -242,14 +269,25 @@ frame refills the reserved one in the cycle a write takes it.
 Victim order
 ------------
 
-``rga_pbuf_victim`` sweeps the frames sixteen per cycle through a
-registered four-stage tree and keeps the oldest eligible frame, so a sweep
-over 256 frames takes 16 cycles plus the pipeline. Sweeps alternate
-between clean and dirty frames. Write ages are 16-bit and compared modulo
-2^16. A background pass visits one frame per cycle and pulls any age more
-than 2^14 writes old up to 2^14 behind the counter, which keeps all ages
-within half the range. Frames not written for 2^14 writes therefore tie
-and are taken in frame order.
+Every frame keeps a 16-bit write age, the value of a write counter at its
+latest write. The ages sit in sixteen ``rga_ram_1r1w``, where RAM m holds
+frames 16g + m at word g, so one read returns the ages of a group of
+sixteen frames. ``rga_pbuf_victim`` reads one group per cycle and passes
+it, with the eligibility flags sampled in the same cycle, through a
+registered four-stage tree that keeps the oldest eligible frame, so a
+sweep over 256 frames takes 16 cycles plus the pipeline. Sweeps alternate
+between clean and dirty frames, and ages are compared modulo 2^16.
+
+The group just read is also clamped: any age more than 2^14 writes old is
+written back as 2^14 behind the counter, which keeps all ages within half
+the range. Frames not written for 2^14 writes therefore tie and are taken
+in frame order. A host write takes the age RAM first, and a frame written
+in the cycle of the read is skipped because the age read is already
+outdated. Either one is clamped on a later pass, and a frame has a pass
+every 16 cycles while it takes 2^14 more writes before a missed clamp can
+change the order. The ages of free frames are never
+initialized. They are written by the first write after allocation before
+any sweep can find the frame eligible.
 
 Ports
 -----
@@ -361,7 +399,9 @@ this chapter. It drives random reads, writes with full, partial and
 sparse strobes, fill lines (3% poisoned), fill completions, commits,
 withdraws (15%), zero-range drops and invalidate drops over 24 pages, with
 random ready on the streams and the victim offers and writes held while
-no frame is free. A directed part first writes 16 pages in order, then
+no frame is free. While a page known to be clean still holds its frame,
+invalidate drops are sent ten times as often and aimed at such pages, so
+that the clean case is reached whatever the timing of the offers. A directed part first writes 16 pages in order, then
 rewrites the first one, and checks that the first four eviction offers are
 pages 1 to 4. Halfway through the first random part a flush and then an
 invalidate are started, and both must finish while the traffic runs. The random part runs 200,000 cycles, is reset in mid-traffic

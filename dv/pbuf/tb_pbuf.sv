@@ -254,6 +254,16 @@ module tb_pbuf;
     return 1'b1;
   endfunction
 
+  // A page known clean still holds its frame, so an invalidate drop can be aimed at it
+  function automatic logic clean_resident();
+    for (int p = 0; p < PAGES; p++) begin
+      if (clean_sure[p] && has_frame[p] && phase[p] == PHASE_IDLE) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic line_data_t pack_line(input logic [7:0] bytes[LINE_BYTES]);
     line_data_t data;
     for (int b = 0; b < LINE_BYTES; b++) begin
@@ -736,11 +746,11 @@ module tb_pbuf;
           haz_pbuf_op.page <= page_t'(p);
           haz_pbuf_op.frame <= '0;
         end
-      end else if ($urandom_range(0, 999) < 6) begin
+      end else if ($urandom_range(0, 999) < (clean_resident() ? 100 : 6)) begin
         int p;
         p = int'($urandom_range(0, PAGES - 1));
         for (int k = 0; k < PAGES; k++) begin
-          if (clean_sure[(p+k)%PAGES] && $urandom_range(0, 1) == 0) begin
+          if (clean_sure[(p+k)%PAGES] && has_frame[(p+k)%PAGES] && $urandom_range(0, 1) == 0) begin
             p = (p + k) % PAGES;
             break;
           end

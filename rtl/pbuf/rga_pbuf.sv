@@ -73,31 +73,17 @@ module rga_pbuf
   typedef logic [FRAME_BITS-1:0] frame_index_t;
   typedef logic [STREAM_BITS-1:0] stream_t;
   typedef logic [FREE_COUNT_WIDTH-1:0] free_count_t;
-  typedef logic [$clog2(STREAM_DEPTH+1)-1:0] credit_t;
 
-  localparam int unsigned PICKS = 3;
-  localparam int unsigned PICK_FREE = 0;
-  localparam int unsigned PICK_QUEUE = 1;
-  localparam int unsigned PICK_WIPE = 2;
   localparam int unsigned ROW_WIDTH = LINE_INDEX_WIDTH - BANK_WIDTH;
-
-  typedef struct packed {
-    logic active;
-    frame_index_t frame;
-    line_count_t issued;
-    line_count_t read;
-    credit_t outstanding;
-  } stream_slot_t;
 
   // Frame state
   logic         [FRAMES-1:0] tag_valid_q;
-  page_t                     tag_page_q        [ FRAMES];
+  page_t                     tag_page_q       [FRAMES];
   logic         [FRAMES-1:0] dirty_q;
   logic         [FRAMES-1:0] redirty_q;
   logic         [FRAMES-1:0] withdrawn_q;
-  evict_phase_e              phase_q           [ FRAMES];
-  line_count_t               full_lines_q      [ FRAMES];
-  age_t                      age_q             [ FRAMES];
+  evict_phase_e              phase_q          [FRAMES];
+  line_count_t               full_lines_q     [FRAMES];
 
   logic         [FRAMES-1:0] free_q;
   logic         [FRAMES-1:0] wipe_q;
@@ -106,17 +92,9 @@ module rga_pbuf
   free_count_t               free_count_q;
   free_count_t               clean_count_q;
   free_count_t               evicting_count_q;
-  age_t                      write_age_q;
 
   logic                      write_redirty_c;
 
-  // Frame picks
-  logic         [FRAMES-1:0] pick_candidate    [  PICKS];
-  logic                      pick_take         [  PICKS];
-  logic                      pick_valid_q      [  PICKS];
-  frame_index_t              pick_frame_q      [  PICKS];
-
-  stream_slot_t              slot_q            [STREAMS];
 
   // Tag lookups. Host writes and page operations share the hazard table's
   // op lane, which issues one of them per cycle, so they share one lookup.
@@ -126,12 +104,6 @@ module rga_pbuf
   logic         [FRAMES-1:0] lane_match_a;
   logic                      lane_hit_a;
   frame_index_t              lane_frame_a;
-  logic                      write_hit_a;
-  frame_index_t              write_frame_hit_a;
-  logic         [FRAMES-1:0] write_match_a;
-  logic                      op_hit_a;
-  frame_index_t              op_frame_hit_a;
-  logic         [FRAMES-1:0] op_match_a;
 
   assign lane_page_a = haz_pbuf_write_valid ? haz_pbuf_write.page : haz_pbuf_op.page;
 
@@ -153,12 +125,6 @@ module rga_pbuf
     end
   end
 
-  assign write_match_a = lane_match_a;
-  assign write_hit_a = lane_hit_a;
-  assign write_frame_hit_a = lane_frame_a;
-  assign op_match_a = lane_match_a;
-  assign op_hit_a = lane_hit_a;
-  assign op_frame_hit_a = lane_frame_a;
 
   // Bank arbitration, reads first
   logic         read_go_a;
@@ -168,19 +134,18 @@ module rga_pbuf
   logic         fill_go_a;
   logic         stream_go_a;
   stream_t      stream_pick_a;
-  stream_t      stream_rr_q;
 
   assign pbuf_haz_read_ready = 1'b1;
   assign read_go_a = haz_pbuf_read_valid;
 
-  assign pbuf_haz_write_ready = (write_hit_a || reserve_valid_q) && !(read_go_a && (line_bank(
+  assign pbuf_haz_write_ready = (lane_hit_a || reserve_valid_q) && !(read_go_a && (line_bank(
       haz_pbuf_read.line
   ) == line_bank(
       haz_pbuf_write.line
   )));
   assign write_go_a = haz_pbuf_write_valid && pbuf_haz_write_ready;
-  assign write_alloc_a = write_go_a && !write_hit_a;
-  assign write_frame_a = write_hit_a ? write_frame_hit_a : reserve_frame_q;
+  assign write_alloc_a = write_go_a && !lane_hit_a;
+  assign write_frame_a = lane_hit_a ? lane_frame_a : reserve_frame_q;
   assign pbuf_fill_ready = !(read_go_a && (line_bank(
       haz_pbuf_read.line
   ) == line_bank(
@@ -192,43 +157,9 @@ module rga_pbuf
   )));
   assign fill_go_a = fill_pbuf_valid && pbuf_fill_ready;
 
-  // Stream reads take a bank nobody else wants, round robin over streams
-  logic    [STREAMS-1:0] stream_want_a;
-  credit_t               stream_pop_count[STREAMS];
-  logic                  stream_pop      [STREAMS];
-  int                    stream_index;
-
-  always_comb begin
-    for (int s = 0; s < STREAMS; s++) begin
-      stream_pop_count[s] = credit_t'(stream_pop[s]);
-      stream_want_a[s] = slot_q[s].active && !slot_q[s].issued[LINE_INDEX_WIDTH] &&
-          ((slot_q[s].outstanding - stream_pop_count[s]) < credit_t'(STREAM_DEPTH)) &&
-          !(read_go_a &&
-            (line_bank(haz_pbuf_read.line) == line_bank(slot_q[s].issued[LINE_INDEX_WIDTH-1:0]))) &&
-          !(write_go_a && (line_bank(haz_pbuf_write.line) ==
-                           line_bank(slot_q[s].issued[LINE_INDEX_WIDTH-1:0]))) &&
-          !(fill_go_a &&
-            (line_bank(fill_pbuf_line.line) == line_bank(slot_q[s].issued[LINE_INDEX_WIDTH-1:0])));
-    end
-    stream_go_a   = 1'b0;
-    stream_pick_a = '0;
-    for (int k = STREAMS - 1; k >= 0; k--) begin
-      stream_index = int'(stream_rr_q) + k;
-      if (stream_index >= STREAMS) begin
-        stream_index = stream_index - STREAMS;
-      end
-      if (stream_want_a[stream_index]) begin
-        stream_go_a   = 1'b1;
-        stream_pick_a = stream_t'(stream_index);
-      end
-    end
-  end
-
   line_t        stream_line_a;
   page_t        stream_page_b;
   frame_index_t stream_frame_a;
-
-  assign stream_line_a = slot_q[stream_pick_a].issued[LINE_INDEX_WIDTH-1:0];
 
   // Frame pages for the stream beats, written when a frame is allocated and
   // read beside the line RAM at stage A
@@ -244,29 +175,17 @@ module rga_pbuf
       .ram_write_addr(reserve_frame_q),
       .ram_wdata(haz_pbuf_write.page)
   );
-  assign stream_frame_a = slot_q[stream_pick_a].frame;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stream_rr_q <= '0;
-    end else if (stream_go_a) begin
-      stream_rr_q <= (int'(stream_pick_a) == STREAMS - 1) ? '0 : stream_pick_a + 1'b1;
-    end
-  end
 
   // Write data from the host write buffer arrives at B
   assign pbuf_host_wbuf_read = write_go_a;
   assign pbuf_host_wbuf_tag  = haz_pbuf_write.tag;
 
-  // Wipe of dropped frames
+  // Wipe writes of dropped frames
   logic [LINE_BANKS-1:0] lane_bank_busy_a;
   logic [LINE_BANKS-1:0] wipe_go_a;
   frame_index_t wipe_frame_a;
   logic [LINE_BANKS-1:0][ROW_WIDTH-1:0] wipe_row_a;
-  logic wipe_take;
-  logic wipe_free_valid;
   logic wipe_busy;
-  frame_index_t wipe_free_frame;
 
   // Only lanes that go take a write port. A write held for a free frame
   // must not block the wipe of the frame it is waiting for.
@@ -280,24 +199,6 @@ module rga_pbuf
     end
   end
 
-  rga_pbuf_wipe #(
-      .FRAMES(FRAMES)
-  ) wipe (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .top_pbuf_clear       (top_pbuf_clear),
-      .pick_wipe_valid      (pick_valid_q[PICK_WIPE]),
-      .pick_wipe_frame      (pick_frame_q[PICK_WIPE]),
-      .wipe_pick_take       (wipe_take),
-      .lane_wipe_bank_busy_a(lane_bank_busy_a),
-      .wipe_lines_go_a      (wipe_go_a),
-      .wipe_lines_frame_a   (wipe_frame_a),
-      .wipe_lines_row_a     (wipe_row_a),
-      .wipe_free_valid      (wipe_free_valid),
-      .wipe_busy            (wipe_busy),
-      .wipe_free_frame      (wipe_free_frame)
-  );
-
   // Line store
   logic              stream_b_valid;
   stream_t           stream_b_stream;
@@ -306,14 +207,17 @@ module rga_pbuf
   pbuf_stream_line_t stream_beat_b;
   logic              write_b_valid;
   frame_index_t      write_b_frame;
+  line_t             write_b_line;
   logic              fill_b_valid;
   frame_index_t      fill_b_frame;
+  line_t             fill_b_line;
   logic              write_c_valid;
   frame_index_t      write_c_frame;
   line_t             write_c_line;
   logic              write_c_now_full;
   logic              fill_c_valid;
   frame_index_t      fill_c_frame;
+  line_t             fill_c_line;
   logic              fill_c_now_full;
 
   rga_pbuf_lines #(
@@ -347,14 +251,17 @@ module rga_pbuf
       .stream_beat_b(stream_beat_b),
       .write_b_valid(write_b_valid),
       .write_b_frame(write_b_frame),
+      .write_b_line(write_b_line),
       .fill_b_valid(fill_b_valid),
       .fill_b_frame(fill_b_frame),
+      .fill_b_line(fill_b_line),
       .write_c_valid(write_c_valid),
       .write_c_frame(write_c_frame),
       .write_c_line(write_c_line),
       .write_c_now_full(write_c_now_full),
       .fill_c_valid(fill_c_valid),
       .fill_c_frame(fill_c_frame),
+      .fill_c_line(fill_c_line),
       .fill_c_now_full(fill_c_now_full),
       .pbuf_haz_rsp_valid_c_q(pbuf_haz_rsp_valid_c_q),
       .pbuf_haz_rsp_c_q(pbuf_haz_rsp_c_q),
@@ -362,53 +269,11 @@ module rga_pbuf
       .pbuf_host_done_c_q(pbuf_host_done_c_q)
   );
 
-  // Eviction streams
-  logic stream_in_valid[STREAMS];
-  logic stream_in_ready[STREAMS];
-
-
-  for (genvar s = 0; s < STREAMS; s++) begin : g_stream
-    assign stream_in_valid[s] = stream_b_valid && (int'(stream_b_stream) == s);
-    assign stream_pop[s] = pbuf_lzc_valid[s] && lzc_pbuf_ready[s];
-
-    rga_fifo #(
-        .DEPTH (STREAM_DEPTH),
-        .data_t(pbuf_stream_line_t)
-    ) stream_fifo (
-        .clk(clk),
-        .rst_n(rst_n),
-        .in_valid(stream_in_valid[s]),
-        .in_ready(stream_in_ready[s]),
-        .in_data(stream_beat_b),
-        .out_valid(pbuf_lzc_valid[s]),
-        .out_ready(lzc_pbuf_ready[s]),
-        .out_data(pbuf_lzc_line[s]),
-        .fifo_count()
-    );
-  end
-
-  // Frame picks, one for free frames and one for frames queued to stream
-
-  for (genvar k = 0; k < PICKS; k++) begin : g_pick
-    rga_pbuf_pick #(
-        .FRAMES(FRAMES)
-    ) pick (
-        .clk                 (clk),
-        .rst_n               (rst_n),
-        .top_pick_clear      (top_pbuf_clear),
-        .frame_pick_candidate(pick_candidate[k]),
-        .frame_pick_take     (pick_take[k]),
-        .pick_frame_valid_q  (pick_valid_q[k]),
-        .pick_frame_q        (pick_frame_q[k])
-    );
-  end
-
   // Next queued frame to stream
   logic         [FRAMES-1:0] queued;
   logic                      queue_pick_valid_q;
   frame_index_t              queue_pick_q;
   logic                      stream_start;
-  stream_t                   stream_start_slot;
 
   always_comb begin
     for (int f = 0; f < FRAMES; f++) begin
@@ -416,22 +281,17 @@ module rga_pbuf
     end
   end
 
-  assign pick_candidate[PICK_QUEUE] = queued;
-  assign pick_take[PICK_QUEUE] = stream_start;
-  assign queue_pick_valid_q = pick_valid_q[PICK_QUEUE];
-  assign queue_pick_q = pick_frame_q[PICK_QUEUE];
-
-  always_comb begin
-    stream_start      = 1'b0;
-    stream_start_slot = '0;
-    for (int s = STREAMS - 1; s >= 0; s--) begin
-      if (!slot_q[s].active && (slot_q[s].outstanding == '0)) begin
-        stream_start      = 1'b1;
-        stream_start_slot = stream_t'(s);
-      end
-    end
-    stream_start = stream_start && queue_pick_valid_q && !top_pbuf_clear;
-  end
+  rga_pbuf_pick #(
+      .FRAMES(FRAMES)
+  ) queue_pick (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .top_pick_clear      (top_pbuf_clear),
+      .frame_pick_candidate(queued),
+      .frame_pick_take     (stream_start),
+      .pick_frame_valid_q  (queue_pick_valid_q),
+      .pick_frame_q        (queue_pick_q)
+  );
 
   logic         stream_done_b;
   frame_index_t stream_done_frame_b;
@@ -439,47 +299,56 @@ module rga_pbuf
   assign stream_done_b = stream_b_valid && (stream_b_line == line_t'(LINES_PER_PAGE - 1));
   assign stream_done_frame_b = stream_b_frame;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int s = 0; s < STREAMS; s++) begin
-        slot_q[s] <= '0;
-      end
-    end else begin
-      for (int s = 0; s < STREAMS; s++) begin
-        if (stream_start && (int'(stream_start_slot) == s)) begin
-          slot_q[s].active <= 1'b1;
-          slot_q[s].frame  <= queue_pick_q;
-          slot_q[s].issued <= '0;
-          slot_q[s].read   <= '0;
-        end
-        if (stream_go_a && (int'(stream_pick_a) == s)) begin
-          slot_q[s].issued <= slot_q[s].issued + 1'b1;
-        end
-        if (stream_b_valid && (int'(stream_b_stream) == s)) begin
-          slot_q[s].read <= slot_q[s].read + 1'b1;
-          if (stream_done_b) begin
-            slot_q[s].active <= 1'b0;
-          end
-        end
-        if ((stream_go_a && (int'(stream_pick_a) == s)) != stream_pop[s]) begin
-          slot_q[s].outstanding <= stream_pop[s] ? slot_q[s].outstanding - 1'b1 :
-              slot_q[s].outstanding + 1'b1;
-        end
-      end
+  // Eviction streams
+  logic                  stream_redirty_c;
+  logic [LINE_BANKS-1:0] stream_bank_busy_a;
+
+  always_comb begin
+    stream_bank_busy_a = lane_bank_busy_a;
+    if (read_go_a) begin
+      stream_bank_busy_a[line_bank(haz_pbuf_read.line)] = 1'b1;
     end
   end
 
+  rga_pbuf_stream #(
+      .FRAMES (FRAMES),
+      .STREAMS(STREAMS)
+  ) stream (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .top_pbuf_clear            (top_pbuf_clear),
+      .pick_stream_valid         (queue_pick_valid_q),
+      .pick_stream_frame         (queue_pick_q),
+      .stream_pick_take          (stream_start),
+      .lane_stream_bank_busy_a   (stream_bank_busy_a),
+      .lines_stream_write_b_valid(write_b_valid),
+      .lines_stream_write_b_frame(write_b_frame),
+      .lines_stream_write_b_line (write_b_line),
+      .lines_stream_fill_b_valid (fill_b_valid),
+      .lines_stream_fill_b_frame (fill_b_frame),
+      .lines_stream_fill_b_line  (fill_b_line),
+      .lines_stream_write_c_valid(write_c_valid),
+      .lines_stream_write_c_frame(write_c_frame),
+      .lines_stream_write_c_line (write_c_line),
+      .lines_stream_fill_c_valid (fill_c_valid),
+      .lines_stream_fill_c_frame (fill_c_frame),
+      .lines_stream_fill_c_line  (fill_c_line),
+      .stream_lines_go_a         (stream_go_a),
+      .stream_lines_pick_a       (stream_pick_a),
+      .stream_lines_frame_a      (stream_frame_a),
+      .stream_lines_line_a       (stream_line_a),
+      .lines_stream_valid_b      (stream_b_valid),
+      .lines_stream_pick_b       (stream_b_stream),
+      .lines_stream_beat_b       (stream_beat_b),
+      .stream_frame_redirty_c    (stream_redirty_c),
+      .pbuf_lzc_valid            (pbuf_lzc_valid),
+      .lzc_pbuf_ready            (lzc_pbuf_ready),
+      .pbuf_lzc_line             (pbuf_lzc_line)
+  );
+
   // Re-dirty: the stream of this frame has already read the line, or has finished
-  always_comb begin
-    write_redirty_c = (phase_q[write_c_frame] == EVICT_ENCODE);
-    for (int s = 0; s < STREAMS; s++) begin
-      if (slot_q[s].active && (slot_q[s].frame == write_c_frame) &&
-          (slot_q[s].read > line_count_t'(write_c_line))) begin
-        write_redirty_c = 1'b1;
-      end
-    end
-    write_redirty_c = write_redirty_c && write_c_valid;
-  end
+  assign write_redirty_c = write_c_valid &&
+      ((phase_q[write_c_frame] == EVICT_ENCODE) || stream_redirty_c);
 
   // Page operations
   logic                      op_go_a;
@@ -495,7 +364,7 @@ module rga_pbuf
   logic         [FRAMES-1:0] frame_idle;
 
   assign op_frame_a = (haz_pbuf_op.op == PBUF_OP_DROP || haz_pbuf_op.op == PBUF_OP_DROP_CLEAN) ?
-      op_frame_hit_a : haz_pbuf_op.frame[FRAME_BITS-1:0];
+      lane_frame_a : haz_pbuf_op.frame[FRAME_BITS-1:0];
 
   // A drop waits until no merge of its frame is left in the pipeline
   assign op_busy_a = (write_b_valid && (write_b_frame == op_frame_a)) ||
@@ -503,7 +372,7 @@ module rga_pbuf
       (fill_b_valid && (fill_b_frame == op_frame_a)) ||
       (fill_c_valid && (fill_c_frame == op_frame_a));
   assign pbuf_haz_op_ready = !((haz_pbuf_op.op == PBUF_OP_DROP ||
-                                haz_pbuf_op.op == PBUF_OP_DROP_CLEAN) && op_hit_a && op_busy_a);
+                                haz_pbuf_op.op == PBUF_OP_DROP_CLEAN) && lane_hit_a && op_busy_a);
   assign op_go_a = haz_pbuf_op_valid && pbuf_haz_op_ready;
 
   assign commit_a = op_go_a && (haz_pbuf_op.op == PBUF_OP_COMMIT);
@@ -517,9 +386,9 @@ module rga_pbuf
     end
   end
 
-  assign op_page_dirty_a = |(op_match_a & dirty_q);
-  assign op_page_idle_a = |(op_match_a & frame_idle);
-  assign op_drop_a = op_go_a && op_hit_a &&
+  assign op_page_dirty_a = |(lane_match_a & dirty_q);
+  assign op_page_idle_a = |(lane_match_a & frame_idle);
+  assign op_drop_a = op_go_a && lane_hit_a &&
       ((haz_pbuf_op.op == PBUF_OP_DROP) ||
        ((haz_pbuf_op.op == PBUF_OP_DROP_CLEAN) && !op_page_dirty_a && op_page_idle_a));
 
@@ -566,7 +435,8 @@ module rga_pbuf
       .rst_n(rst_n),
       .frame_victim_evict_ok(evict_ok & sweep_evict_mask),
       .frame_victim_drop_ok(drop_ok),
-      .frame_victim_age(age_q),
+      .lane_victim_write(write_go_a),
+      .lane_victim_write_frame(write_frame_a),
       .victim_evict_valid_q(victim_evict_valid_q),
       .victim_evict_frame_q(victim_evict_frame_q),
       .victim_drop_valid_q(victim_drop_valid_q),
@@ -574,42 +444,80 @@ module rga_pbuf
   );
 
   assign victim_evict_index = victim_evict_frame_q[FRAME_BITS-1:0];
-  assign victim_drop_index = victim_drop_frame_q[FRAME_BITS-1:0];
+  assign victim_drop_index  = victim_drop_frame_q[FRAME_BITS-1:0];
 
-  // The sweep result may be stale, so check the frame again before offering
-  // it. Drops of the invalidate walk go first.
-  assign offer_scan = scan_offer_valid;
-  assign offer_drop = offer_scan ||
-      (drop_wanted_q && victim_drop_valid_q && drop_ok[victim_drop_index]);
-  assign offer_evict = !offer_drop && evict_wanted_q && victim_evict_valid_q &&
-      evict_ok[victim_evict_index];
-  assign drop_frame = offer_scan ? scan_offer_frame : victim_drop_index;
-  assign victim_frame = offer_drop ? drop_frame : victim_evict_index;
+  // The sweep result may be stale, so the frame is checked when it is chosen
+  // and again when it is offered a cycle later, beside its page from the
+  // RAM. A frame allocated in between keeps its new page from the offer.
+  // Drops of the invalidate walk go first.
+  typedef struct packed {
+    logic valid;
+    logic drop;
+    logic scan;
+    frame_index_t frame;
+  } offer_t;
+
+  offer_t              offer_next;
+  offer_t              offer_q;
+  logic                offer_realloc_q;
+  logic   [FRAMES-1:0] frame_full;
+
+  always_comb begin
+    offer_next.scan = scan_offer_valid;
+    offer_next.drop = scan_offer_valid ||
+        (drop_wanted_q && victim_drop_valid_q && drop_ok[victim_drop_index]);
+    offer_next.valid = offer_next.drop ||
+        (evict_wanted_q && victim_evict_valid_q && evict_ok[victim_evict_index]);
+    offer_next.frame = scan_offer_valid ? scan_offer_frame :
+        (offer_next.drop ? victim_drop_index : victim_evict_index);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_q         <= '0;
+      offer_realloc_q <= 1'b0;
+    end else begin
+      offer_q         <= offer_next;
+      offer_realloc_q <= write_alloc_a && (reserve_frame_q == offer_next.frame);
+    end
+  end
+
+  rga_ram_1r1w #(
+      .DEPTH(FRAMES),
+      .WIDTH($bits(page_t))
+  ) offer_page_ram (
+      .clk(clk),
+      .ram_read(1'b1),
+      .ram_read_addr(offer_next.frame),
+      .ram_rdata(pbuf_haz_victim.page),
+      .ram_write(write_alloc_a),
+      .ram_write_addr(reserve_frame_q),
+      .ram_wdata(haz_pbuf_write.page)
+  );
+
+  // A count never passes 64, so its top bit alone means full
+  always_comb begin
+    for (int f = 0; f < FRAMES; f++) begin
+      frame_full[f] = full_lines_q[f][LINE_INDEX_WIDTH];
+    end
+  end
+
+  assign victim_frame = offer_q.frame;
+  assign drop_frame = offer_q.frame;
+  assign offer_scan = offer_q.scan;
+  assign offer_drop = offer_q.valid && offer_q.drop && !offer_realloc_q && drop_ok[victim_frame] &&
+      (offer_q.scan || drop_wanted_q);
+  assign offer_evict = offer_q.valid && !offer_q.drop && !offer_realloc_q &&
+      evict_ok[victim_frame] && evict_wanted_q;
 
   assign pbuf_haz_victim_valid = offer_drop || offer_evict;
-  assign pbuf_haz_victim.kind = offer_drop ? VICTIM_DROP : VICTIM_EVICT;
-  assign pbuf_haz_victim.page = tag_page_q[victim_frame];
+  assign pbuf_haz_victim.kind = offer_q.drop ? VICTIM_DROP : VICTIM_EVICT;
   assign pbuf_haz_victim.frame = frame_t'(victim_frame);
-  assign pbuf_haz_victim.full = (full_lines_q[victim_frame] == line_count_t'(LINES_PER_PAGE));
+  assign pbuf_haz_victim.full = frame_full[victim_frame];
 
   assign victim_go = pbuf_haz_victim_valid && haz_pbuf_victim_ready;
   assign victim_drop_go = victim_go && offer_drop;
   assign victim_evict_go = victim_go && offer_evict;
-
-  // Free frames: a bitmap, a spare picked from it in two stages, and the
-  // reserved frame, which the spare refills in the cycle it is taken
-  logic         refill;
-  logic         spare_valid_q;
-  frame_index_t spare_frame_q;
-
-  assign pick_candidate[PICK_FREE] = free_q;
-  assign pick_candidate[PICK_WIPE] = wipe_q;
-  assign pick_take[PICK_WIPE] = wipe_take;
-  assign pick_take[PICK_FREE] = refill;
-  assign spare_valid_q = pick_valid_q[PICK_FREE];
-  assign spare_frame_q = pick_frame_q[PICK_FREE];
-
-  assign refill = (!reserve_valid_q || write_alloc_a) && spare_valid_q && !top_pbuf_clear;
 
   // Frame counters
   logic        drop_same;
@@ -621,75 +529,12 @@ module rga_pbuf
 
   assign drop_same = victim_drop_go && op_drop_a && (drop_frame == op_frame_a);
   assign drops = free_count_t'(victim_drop_go) + free_count_t'(op_drop_a && !drop_same);
-  assign write_to_clean = write_go_a && |(write_match_a & ~dirty_q);
+  assign write_to_clean = write_go_a && |(lane_match_a & ~dirty_q);
   assign commit_clean = commit_a && !commit_redirty_a &&
       !(write_go_a && (write_frame_a == op_frame_a));
   assign clean_up = free_count_t'(commit_clean);
   assign clean_down = free_count_t'(write_to_clean) + free_count_t'(victim_drop_go) +
       free_count_t'(op_drop_a && !drop_same && !op_page_dirty_a);
-
-  // Every frame is wiped after reset and init, because the line RAM keeps
-  // no reset state
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_q           <= '0;
-      wipe_q           <= '1;
-      reserve_valid_q  <= 1'b0;
-      reserve_frame_q  <= '0;
-      free_count_q     <= free_count_t'(FRAMES);
-      clean_count_q    <= '0;
-      evicting_count_q <= '0;
-      drop_wanted_q    <= 1'b0;
-      evict_wanted_q   <= 1'b0;
-      write_age_q      <= '0;
-    end else if (top_pbuf_clear) begin
-      free_q           <= '0;
-      wipe_q           <= '1;
-      reserve_valid_q  <= 1'b0;
-      free_count_q     <= free_count_t'(FRAMES);
-      clean_count_q    <= '0;
-      evicting_count_q <= '0;
-      drop_wanted_q    <= 1'b0;
-      evict_wanted_q   <= 1'b0;
-    end else begin
-      for (int f = 0; f < FRAMES; f++) begin
-        if (refill && (spare_frame_q == frame_index_t'(f))) begin
-          free_q[f] <= 1'b0;
-        end
-        if (wipe_free_valid && (wipe_free_frame == frame_index_t'(f))) begin
-          free_q[f] <= 1'b1;
-        end
-        if (wipe_take && (pick_frame_q[PICK_WIPE] == frame_index_t'(f))) begin
-          wipe_q[f] <= 1'b0;
-        end
-        if ((victim_drop_go && (drop_frame == frame_index_t'(f))) ||
-            (op_drop_a && op_match_a[f])) begin
-          wipe_q[f] <= 1'b1;
-        end
-      end
-      if (refill) begin
-        reserve_frame_q <= spare_frame_q;
-      end
-      if (refill || write_alloc_a) begin
-        reserve_valid_q <= refill;
-      end
-      free_count_q  <= free_count_q + drops - free_count_t'(write_alloc_a);
-      clean_count_q <= clean_count_q + clean_up - clean_down;
-      if (victim_evict_go || commit_a || withdraw_a) begin
-        evicting_count_q <= evicting_count_q + free_count_t'(victim_evict_go) -
-            free_count_t'(commit_a || withdraw_a);
-      end
-      drop_wanted_q <= ({{(FREE_LOW_WIDTH - FREE_COUNT_WIDTH) {1'b0}}, free_count_q} <
-                        csr_pbuf_free_low);
-      evict_wanted_q <= sweep_flush ||
-          ({{(FREE_LOW_WIDTH - FREE_COUNT_WIDTH) {1'b0}}, free_count_q} +
-           {{(FREE_LOW_WIDTH - FREE_COUNT_WIDTH) {1'b0}}, clean_count_q} +
-           {{(FREE_LOW_WIDTH - FREE_COUNT_WIDTH) {1'b0}}, evicting_count_q} < csr_pbuf_free_low);
-      if (write_go_a) begin
-        write_age_q <= write_age_q + 1'b1;
-      end
-    end
-  end
 
   assign pbuf_csr_free_frames = FREE_LOW_WIDTH'(free_count_q);
 
@@ -699,35 +544,73 @@ module rga_pbuf
   always_comb begin
     for (int f = 0; f < FRAMES; f++) begin
       frame_dropped[f] = (victim_drop_go && (drop_frame == frame_index_t'(f))) ||
-          (op_drop_a && op_match_a[f]);
+          (op_drop_a && lane_match_a[f]);
     end
   end
+
+  // Free frames and the wipe
+  logic         spare_valid_q;
+  frame_index_t spare_frame_q;
+
+  rga_pbuf_free #(
+      .FRAMES(FRAMES)
+  ) free (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .top_pbuf_clear            (top_pbuf_clear),
+      .frame_free_dropped        (frame_dropped),
+      .frame_free_drops          (drops),
+      .lane_free_alloc_a         (write_alloc_a),
+      .free_lane_reserve_valid_q (reserve_valid_q),
+      .free_lane_reserve_frame_q (reserve_frame_q),
+      .free_lane_spare_valid_q   (spare_valid_q),
+      .free_lane_count_q         (free_count_q),
+      .csr_pbuf_free_low         (csr_pbuf_free_low),
+      .cmd_free_flush            (sweep_flush),
+      .frame_free_clean_up       (clean_up),
+      .frame_free_clean_down     (clean_down),
+      .frame_free_evict_start    (victim_evict_go),
+      .frame_free_evict_end      (commit_a || withdraw_a),
+      .free_victim_drop_wanted_q (drop_wanted_q),
+      .free_victim_evict_wanted_q(evict_wanted_q),
+      .clean_count_q             (clean_count_q),
+      .evicting_count_q          (evicting_count_q),
+      .lane_free_bank_busy_a     (lane_bank_busy_a),
+      .free_lines_wipe_go_a      (wipe_go_a),
+      .free_lines_wipe_frame_a   (wipe_frame_a),
+      .free_lines_wipe_row_a     (wipe_row_a),
+      .free_q                    (free_q),
+      .wipe_q                    (wipe_q),
+      .wipe_busy                 (wipe_busy),
+      .spare_frame_q             (spare_frame_q)
+  );
 
   rga_pbuf_cmd #(
       .FRAMES(FRAMES)
   ) command (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .top_pbuf_clear           (top_pbuf_clear),
-      .cmd_pbuf_flush_start     (cmd_pbuf_flush_start),
+      .clk(clk),
+      .rst_n(rst_n),
+      .top_pbuf_clear(top_pbuf_clear),
+      .cmd_pbuf_flush_start(cmd_pbuf_flush_start),
       .cmd_pbuf_invalidate_start(cmd_pbuf_invalidate_start),
-      .pbuf_cmd_flush_busy      (pbuf_cmd_flush_busy),
-      .pbuf_cmd_invalidate_busy (pbuf_cmd_invalidate_busy),
-      .frame_cmd_dirty          (tag_valid_q & dirty_q),
-      .frame_cmd_drop_ok        (drop_ok),
-      .frame_cmd_evict_start    (victim_evict_go),
-      .frame_cmd_evict_frame    (victim_evict_index),
-      .frame_cmd_commit         (commit_a),
-      .frame_cmd_commit_frame   (op_frame_a),
-      .frame_cmd_commit_clean   (commit_clean),
-      .frame_cmd_withdraw       (withdraw_a),
-      .frame_cmd_withdraw_frame (op_frame_a),
-      .frame_cmd_dropped        (frame_dropped),
-      .cmd_sweep_flush          (sweep_flush),
-      .cmd_sweep_evict_mask     (sweep_evict_mask),
-      .cmd_offer_valid          (scan_offer_valid),
-      .cmd_offer_frame          (scan_offer_frame),
-      .offer_cmd_taken          (victim_drop_go && offer_scan)
+      .pbuf_cmd_flush_busy(pbuf_cmd_flush_busy),
+      .pbuf_cmd_invalidate_busy(pbuf_cmd_invalidate_busy),
+      .frame_cmd_dirty(tag_valid_q & dirty_q),
+      .frame_cmd_drop_ok(drop_ok),
+      .frame_cmd_evict_start(victim_evict_go),
+      .frame_cmd_evict_frame(victim_frame),
+      .frame_cmd_commit(commit_a),
+      .frame_cmd_commit_frame(op_frame_a),
+      .frame_cmd_commit_clean(commit_clean),
+      .frame_cmd_withdraw(withdraw_a),
+      .frame_cmd_withdraw_frame(op_frame_a),
+      .frame_cmd_dropped(frame_dropped),
+      .cmd_sweep_flush(sweep_flush),
+      .cmd_sweep_evict_mask(sweep_evict_mask),
+      .cmd_offer_valid(scan_offer_valid),
+      .cmd_offer_frame(scan_offer_frame),
+      .offer_cmd_taken          (victim_drop_go && offer_scan && scan_offer_valid &&
+                                 (scan_offer_frame == victim_frame))
   );
 
   // Frame credit for a write placed now and presented next cycle. The
@@ -736,20 +619,6 @@ module rga_pbuf
   // compare.
   assign pbuf_haz_frame_ready = !top_pbuf_clear && reserve_valid_q &&
       (spare_valid_q || !haz_pbuf_write_valid);
-
-  // Age clamp sweep keeps every age within a quarter of the range of the newest
-  frame_index_t clamp_index_q;
-  age_t         clamp_distance;
-
-  assign clamp_distance = write_age_q - age_q[clamp_index_q];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clamp_index_q <= '0;
-    end else begin
-      clamp_index_q <= clamp_index_q + 1'b1;
-    end
-  end
 
   // Per-frame state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -762,7 +631,6 @@ module rga_pbuf
         tag_page_q[f]   <= '0;
         phase_q[f]      <= EVICT_NONE;
         full_lines_q[f] <= '0;
-        age_q[f]        <= '0;
       end
     end else if (top_pbuf_clear) begin
       tag_valid_q <= '0;
@@ -794,16 +662,9 @@ module rga_pbuf
               (fill_c_valid && fill_c_now_full && (fill_c_frame == frame_index_t'(f))));
         end
 
-        // Age clamp
-        if ((clamp_index_q == frame_index_t'(f)) &&
-            (clamp_distance[AGE_WIDTH-1:AGE_CLAMP_BIT] != '0)) begin
-          age_q[f] <= write_age_q - age_t'(1 << AGE_CLAMP_BIT);
-        end
-
         // Host write placed at A
         if (write_go_a && (write_frame_a == frame_index_t'(f))) begin
           dirty_q[f] <= 1'b1;
-          age_q[f]   <= write_age_q;
         end
         if (write_alloc_a && (reserve_frame_q == frame_index_t'(f))) begin
           tag_valid_q[f]  <= 1'b1;
@@ -815,7 +676,7 @@ module rga_pbuf
         end
 
         // Eviction start and stream progress
-        if (victim_evict_go && (victim_evict_index == frame_index_t'(f))) begin
+        if (victim_evict_go && (victim_frame == frame_index_t'(f))) begin
           phase_q[f] <= pbuf_haz_victim.full ? EVICT_QUEUED : EVICT_FILL;
         end
         if (fill_done_a && (op_frame_a == frame_index_t'(f))) begin
@@ -842,7 +703,7 @@ module rga_pbuf
 
         // Drops
         if ((victim_drop_go && (drop_frame == frame_index_t'(f))) ||
-            (op_drop_a && op_match_a[f])) begin
+            (op_drop_a && lane_match_a[f])) begin
           tag_valid_q[f] <= 1'b0;
           dirty_q[f]     <= 1'b0;
           redirty_q[f]   <= 1'b0;

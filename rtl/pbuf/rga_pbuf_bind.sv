@@ -22,8 +22,6 @@ bind rga_pbuf rga_pbuf_checker #(
     .pbuf_lzc_valid(pbuf_lzc_valid),
     .lzc_pbuf_ready(lzc_pbuf_ready),
     .pbuf_lzc_line(pbuf_lzc_line),
-    .stream_in_valid(stream_in_valid),
-    .stream_in_ready(stream_in_ready),
     .pbuf_haz_victim_valid(pbuf_haz_victim_valid),
     .haz_pbuf_victim_ready(haz_pbuf_victim_ready),
     .pbuf_haz_victim(pbuf_haz_victim),
@@ -80,4 +78,13 @@ bind rga_pbuf_cmd rga_pbuf_cmd_checker #(
     .offer_cmd_taken(offer_cmd_taken),
     .pending_q(pending_q),
     .owned_q(owned_q)
+);
+
+bind rga_pbuf_stream rga_pbuf_stream_checker #(
+    .STREAMS(STREAMS)
+) stream_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .stream_in_valid(stream_in_valid),
+    .stream_in_ready(stream_in_ready)
 );

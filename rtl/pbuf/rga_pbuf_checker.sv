@@ -26,8 +26,6 @@ module rga_pbuf_checker
     input logic                                     pbuf_lzc_valid          [STREAMS],
     input logic                                     lzc_pbuf_ready          [STREAMS],
     input pbuf_stream_line_t                        pbuf_lzc_line           [STREAMS],
-    input logic                                     stream_in_valid         [STREAMS],
-    input logic                                     stream_in_ready         [STREAMS],
     input logic                                     pbuf_haz_victim_valid,
     input logic                                     haz_pbuf_victim_ready,
     input pbuf_victim_t                             pbuf_haz_victim,
@@ -218,8 +216,6 @@ module rga_pbuf_checker
       end
     end
 
-    a_stream_room :
-    assert property (@(posedge clk) disable iff (!rst_n) stream_in_valid[s] |-> stream_in_ready[s]);
     a_stream_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
         stream_held_q |-> (pbuf_lzc_valid[s] && (pbuf_lzc_line[s] == stream_line_q)));

@@ -47,8 +47,10 @@ module rga_pbuf_lines
     output pbuf_stream_line_t                   stream_beat_b,
     output logic                                write_b_valid,
     output logic              [ FRAME_BITS-1:0] write_b_frame,
+    output line_t                               write_b_line,
     output logic                                fill_b_valid,
     output logic              [ FRAME_BITS-1:0] fill_b_frame,
+    output line_t                               fill_b_line,
 
     // Stage C
     output logic                              write_c_valid,
@@ -57,6 +59,7 @@ module rga_pbuf_lines
     output logic                              write_c_now_full,
     output logic                              fill_c_valid,
     output logic             [FRAME_BITS-1:0] fill_c_frame,
+    output line_t                             fill_c_line,
     output logic                              fill_c_now_full,
     output logic                              pbuf_haz_rsp_valid_c_q,
     output pbuf_read_rsp_t                    pbuf_haz_rsp_c_q,
@@ -176,10 +179,12 @@ module rga_pbuf_lines
         bank_write_addr[b] = bank_addr_of(fill_c_q.frame, fill_c_q.line);
         bank_wdata[b]      = fill_c_q.word;
       end
+      // Bytes under a clear mask are never used, so a wipe clears only the mask and poison
       if (wipe_c_q.valid[b]) begin
-        bank_write[b]      = 1'b1;
-        bank_write_addr[b] = {wipe_c_q.frame, wipe_c_q.row[b]};
-        bank_wdata[b]      = '0;
+        bank_write[b]        = 1'b1;
+        bank_write_addr[b]   = {wipe_c_q.frame, wipe_c_q.row[b]};
+        bank_wdata[b].mask   = '0;
+        bank_wdata[b].poison = 1'b0;
       end
     end
   end
@@ -199,77 +204,68 @@ module rga_pbuf_lines
     );
   end
 
-  // Stage B word: RAM output, then the write of the previous cycle, then this cycle's write
-  function automatic pbuf_word_t overlay(input pbuf_word_t ram_word, input frame_index_t frame,
-                                         input line_t line, input ram_write_t write_prev,
-                                         input ram_write_t fill_prev, input ram_write_t write_now,
-                                         input ram_write_t fill_now);
+  // Stage B word: the RAM word, under the write of the previous cycle, under
+  // this cycle's write. The write and fill of one cycle are in different
+  // banks, so at most one of each pair matches and the selection is a single
+  // AND-OR over the banks and the four writes.
+  function automatic pbuf_word_t overlay(input pbuf_word_t [LINE_BANKS-1:0] ram_words,
+                                         input frame_index_t frame, input line_t line,
+                                         input ram_write_t write_prev, input ram_write_t fill_prev,
+                                         input ram_write_t write_now, input ram_write_t fill_now);
+    logic hit_write_prev;
+    logic hit_fill_prev;
+    logic hit_write_now;
+    logic hit_fill_now;
+    logic hit_now;
+    logic hit_any;
     pbuf_word_t word;
-    word = ram_word;
-    if (write_prev.valid && (write_prev.frame == frame) && (write_prev.line == line)) begin
-      word = write_prev.word;
+    hit_write_prev = write_prev.valid && (write_prev.frame == frame) && (write_prev.line == line);
+    hit_fill_prev = fill_prev.valid && (fill_prev.frame == frame) && (fill_prev.line == line);
+    hit_write_now = write_now.valid && (write_now.frame == frame) && (write_now.line == line);
+    hit_fill_now = fill_now.valid && (fill_now.frame == frame) && (fill_now.line == line);
+    hit_now = hit_write_now || hit_fill_now;
+    hit_any = hit_now || hit_write_prev || hit_fill_prev;
+    word = '0;
+    for (int b = 0; b < LINE_BANKS; b++) begin
+      word |= ram_words[b] & {$bits(pbuf_word_t) {!hit_any && (line_bank(line) == bank_t'(b))}};
     end
-    if (fill_prev.valid && (fill_prev.frame == frame) && (fill_prev.line == line)) begin
-      word = fill_prev.word;
-    end
-    if (write_now.valid && (write_now.frame == frame) && (write_now.line == line)) begin
-      word = write_now.word;
-    end
-    if (fill_now.valid && (fill_now.frame == frame) && (fill_now.line == line)) begin
-      word = fill_now.word;
-    end
+    word |= write_prev.word & {$bits(pbuf_word_t) {hit_write_prev && !hit_now}};
+    word |= fill_prev.word & {$bits(pbuf_word_t) {hit_fill_prev && !hit_now}};
+    word |= write_now.word & {$bits(pbuf_word_t) {hit_write_now}};
+    word |= fill_now.word & {$bits(pbuf_word_t) {hit_fill_now}};
     return word;
   endfunction
 
+  pbuf_word_t [LINE_BANKS-1:0] bank_words;
   pbuf_word_t read_word_b;
   pbuf_word_t write_word_b;
   pbuf_word_t fill_word_b;
   pbuf_word_t stream_word_b;
 
+  always_comb begin
+    for (int b = 0; b < LINE_BANKS; b++) begin
+      bank_words[b] = bank_rdata[b];
+    end
+  end
+
   assign read_word_b = overlay(
-      bank_rdata[line_bank(
-          read_b_q.line
-      )],
-      read_b_q.frame,
-      read_b_q.line,
-      write_cp_q,
-      fill_cp_q,
-      write_c_q,
-      fill_c_q
+      bank_words, read_b_q.frame, read_b_q.line, write_cp_q, fill_cp_q, write_c_q, fill_c_q
   );
   assign write_word_b = overlay(
-      bank_rdata[line_bank(
-          write_b_q.line
-      )],
-      write_b_q.frame,
-      write_b_q.line,
-      write_cp_q,
-      fill_cp_q,
-      write_c_q,
-      fill_c_q
+      bank_words, write_b_q.frame, write_b_q.line, write_cp_q, fill_cp_q, write_c_q, fill_c_q
   );
   assign fill_word_b = overlay(
-      bank_rdata[line_bank(
-          fill_b_q.line
-      )],
-      fill_b_q.frame,
-      fill_b_q.line,
-      write_cp_q,
-      fill_cp_q,
-      write_c_q,
-      fill_c_q
+      bank_words, fill_b_q.frame, fill_b_q.line, write_cp_q, fill_cp_q, write_c_q, fill_c_q
   );
-  assign stream_word_b = overlay(
-      bank_rdata[line_bank(
-          stream_b_q.line
-      )],
-      stream_b_q.frame,
-      stream_b_q.line,
-      write_cp_q,
-      fill_cp_q,
-      write_c_q,
-      fill_c_q
-  );
+
+  // A stream read waits while a merge of its line is at B or C, so it needs no overlay
+  always_comb begin
+    stream_word_b = '0;
+    for (int b = 0; b < LINE_BANKS; b++) begin
+      stream_word_b |= bank_words[b] &
+          {$bits(pbuf_word_t) {line_bank(stream_b_q.line) == bank_t'(b)}};
+    end
+  end
 
   // Write merge
   ram_write_t write_merge_b;
@@ -414,14 +410,17 @@ module rga_pbuf_lines
   assign stream_b_line = stream_b_q.line;
   assign write_b_valid = write_b_q.valid;
   assign write_b_frame = write_b_q.frame;
+  assign write_b_line = write_b_q.line;
   assign fill_b_valid = fill_b_q.valid;
   assign fill_b_frame = fill_b_q.frame;
+  assign fill_b_line = fill_b_q.line;
   assign write_c_valid = write_c_q.valid;
   assign write_c_frame = write_c_q.frame;
   assign write_c_line = write_c_q.line;
   assign write_c_now_full = write_c_q.now_full;
   assign fill_c_valid = fill_c_q.valid;
   assign fill_c_frame = fill_c_q.frame;
+  assign fill_c_line = fill_c_q.line;
   assign fill_c_now_full = fill_c_q.now_full;
 
   // Wipe stages

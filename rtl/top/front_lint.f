@@ -10,6 +10,7 @@ rtl/host/rga_host_hazard_checker.sv
 rtl/host/rga_host_hazard_readers_checker.sv
 rtl/host/rga_host_hazard_bind.sv
 rtl/pbuf/rga_pbuf_checker.sv
+rtl/pbuf/rga_pbuf_stream_checker.sv
 rtl/pbuf/rga_pbuf_cmd_checker.sv
 rtl/pbuf/rga_pbuf_bind.sv
 rtl/map/rga_map_checker.sv
