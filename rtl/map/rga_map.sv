@@ -48,14 +48,11 @@ module rga_map
     output map_error_t map_csr_error
 );
 
-  localparam int unsigned SUB_BITS = $clog2(SUBS);
   localparam int unsigned SETS = CFG.map_entries / (MAP_ENTRIES_PER_STRIPE * MAP_WAYS);
   localparam int unsigned SET_BITS = $clog2(SETS);
   localparam int unsigned TAG_WIDTH = CFG.page_width - ENTRY_INDEX_WIDTH - SET_BITS;
   localparam int unsigned DATA_DEPTH = SETS * MAP_WAYS;
   localparam int unsigned DATA_ADDR_WIDTH = SET_BITS + WAY_WIDTH;
-  localparam int unsigned MSHR_COUNT_WIDTH = $clog2(MAP_MSHRS + 1);
-  localparam int unsigned WAITER_COUNT_WIDTH = $clog2(MAP_WAITERS + 1);
 
   typedef logic [SET_BITS-1:0] set_t;
   typedef logic [TAG_WIDTH-1:0] tag_t;
@@ -206,15 +203,11 @@ module rga_map
   );
 
   // Request credit, counting the MSHR and waiter slot the request in B may take
-  logic [MSHR_COUNT_WIDTH-1:0] mshr_free_count;
-  logic [WAITER_COUNT_WIDTH-1:0] waiter_free_count;
   logic request_in_b;
   logic request_credit;
   logic replay_go;
 
   assign request_in_b = valid_b && (op_b.source == SOURCE_REQUEST);
-  assign request_credit = (mshr_free_count > MSHR_COUNT_WIDTH'(request_in_b)) &&
-      (waiter_free_count > WAITER_COUNT_WIDTH'(request_in_b));
   assign replay_go = replay_payload_q && !set_busy(line_set(page_line(waiter_rdata.page)));
 
   // Scan ops alternate with requests, and take stage A when no request waits
@@ -573,46 +566,50 @@ module rga_map
   assign map_haz_result = result_d;
 
   // Miss handling
-  rga_map_mshr miss (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .mshr_map_free_mshr        (alloc_mshr_b),
-      .mshr_map_mshr_free_count  (mshr_free_count),
-      .mshr_map_waiter_free_count(waiter_free_count),
-      .map_mshr_alloc_b          (valid_b && alloc_b),
-      .map_mshr_alloc_walk_b     (alloc_walk_b),
-      .map_mshr_alloc_wb_b       (alloc_wb_b),
-      .map_mshr_line_b           (line_b),
-      .map_mshr_attach_b         (valid_b && attach_b),
-      .map_mshr_attach_index_b   (op_b.match_mshr),
-      .map_mshr_req_b            (op_b.req),
-      .mshr_map_valid_q          (mshr_valid_q),
-      .mshr_map_line_q           (mshr_line_q),
-      .mshr_map_walk_q           (mshr_walk_q),
-      .mshr_map_dirty_q          (mshr_dirty_q),
-      .mshr_map_waiter_valid_q   (waiter_valid_q),
-      .walk_mshr_issued          (walk_issued),
-      .map_mshr_copy_c           (valid_c && op_c.wb_copy),
-      .map_mshr_copy_index_c     (op_c.pending_mshr),
-      .map_mshr_copy_line_c      (wb_map_data[op_c.wb_index]),
-      .walk_mshr_fill_valid      (fill_valid),
-      .mshr_walk_fill_ready      (fill_ready),
-      .walk_mshr_fill_mshr       (fill_mshr),
-      .walk_mshr_fill_line       (fill_line),
-      .walk_mshr_fill_error      (fill_error),
-      .mshr_map_line_write       (install_queue_push),
-      .mshr_map_line_write_mshr  (install_queue_push_mshr),
-      .mshr_map_install_valid    (install_queue_valid),
-      .mshr_map_install_mshr     (install_queue_mshr),
-      .mshr_map_install_line     (install_line),
-      .map_mshr_install_go       (install_go),
-      .mshr_map_install_words    (install_words),
-      .map_mshr_replay_start     (valid_d && install_d),
-      .map_mshr_replay_mshr      (install_mshr_d),
-      .map_mshr_replay_go        (replay_go),
-      .mshr_map_replay_active_q  (replay_active_q),
-      .mshr_map_replay_payload_q (replay_payload_q),
-      .mshr_map_replay_req       (waiter_rdata)
+  rga_map_mshr #(
+      .SUBS(SUBS)
+  ) miss (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .mshr_map_free_mshr       (alloc_mshr_b),
+      .map_mshr_request_in_b    (request_in_b),
+      .mshr_map_credit          (request_credit),
+      .map_mshr_alloc_b         (valid_b && alloc_b),
+      .map_mshr_alloc_walk_b    (alloc_walk_b),
+      .map_mshr_alloc_wb_b      (alloc_wb_b),
+      .map_mshr_line_b          (line_b),
+      .map_mshr_attach_b        (valid_b && attach_b),
+      .map_mshr_attach_index_b  (op_b.match_mshr),
+      .map_mshr_req_b           (op_b.req),
+      .mshr_map_valid_q         (mshr_valid_q),
+      .mshr_map_line_q          (mshr_line_q),
+      .mshr_map_walk_q          (mshr_walk_q),
+      .mshr_map_dirty_q         (mshr_dirty_q),
+      .mshr_map_waiter_valid_q  (waiter_valid_q),
+      .walk_mshr_issued         (walk_issued),
+      .map_mshr_copy_c          (valid_c && op_c.wb_copy),
+      .map_mshr_copy_index_c    (op_c.pending_mshr),
+      .map_mshr_copy_line_c     (wb_map_data[op_c.wb_index]),
+      .walk_mshr_fill_valid     (fill_valid),
+      .mshr_walk_fill_ready     (fill_ready),
+      .walk_mshr_fill_mshr      (fill_mshr),
+      .walk_mshr_fill_line      (fill_line),
+      .walk_mshr_fill_error     (fill_error),
+      .mshr_map_line_write      (install_queue_push),
+      .mshr_map_line_write_mshr (install_queue_push_mshr),
+      .mshr_map_install_valid   (install_queue_valid),
+      .mshr_map_install_mshr    (install_queue_mshr),
+      .mshr_map_install_line    (install_line),
+      .map_mshr_install_go      (install_go),
+      .mshr_map_install_words   (install_words),
+      .map_mshr_replay_start    (valid_d && install_d),
+      .map_mshr_replay_mshr     (install_mshr_d),
+      .map_mshr_replay_go       (replay_go),
+      .mshr_map_replay_active_q (replay_active_q),
+      .mshr_map_replay_payload_q(replay_payload_q),
+      .mshr_map_replay_req      (waiter_rdata),
+      .map_csr_error_valid      (map_csr_error_valid),
+      .map_csr_error            (map_csr_error)
   );
 
   // Write-back buffer
@@ -719,21 +716,5 @@ module rga_map
   assign map_top_idle = !init_active_q && !valid_b && !valid_c && !valid_d &&
       (mshr_valid_q == '0) && !install_queue_valid && !replay_active_q && (wb_map_valid == '0) &&
       !map_top_scan_busy;
-
-  // Error log
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      map_csr_error_valid <= 1'b0;
-    end else begin
-      map_csr_error_valid <= fill_valid && fill_ready && fill_error;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fill_valid && fill_ready && fill_error) begin
-      map_csr_error.sub  <= sub_t'(mshr_line_q[fill_mshr][SUB_BITS-1:0]);
-      map_csr_error.addr <= stripe_addr_t'(mshr_line_q[fill_mshr]) >> SUB_BITS;
-    end
-  end
 
 endmodule

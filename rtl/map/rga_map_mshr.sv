@@ -9,16 +9,18 @@ module rga_map_mshr
   import rga_pkg::*;
   import rga_map_pkg::*;
 #(
-    localparam int unsigned MSHR_COUNT_WIDTH   = $clog2(MAP_MSHRS + 1),
+    parameter int unsigned SUBS = 4,
+    localparam int unsigned SUB_BITS = $clog2(SUBS),
+    localparam int unsigned MSHR_COUNT_WIDTH = $clog2(MAP_MSHRS + 1),
     localparam int unsigned WAITER_COUNT_WIDTH = $clog2(MAP_WAITERS + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
     // Free slots for the request at stage B
-    output mshr_t                          mshr_map_free_mshr,
-    output logic  [  MSHR_COUNT_WIDTH-1:0] mshr_map_mshr_free_count,
-    output logic  [WAITER_COUNT_WIDTH-1:0] mshr_map_waiter_free_count,
+    output mshr_t mshr_map_free_mshr,
+    input  logic  map_mshr_request_in_b,
+    output logic  mshr_map_credit,
 
     // Stage B: a new MSHR, or a waiter behind an existing one
     input logic         map_mshr_alloc_b,
@@ -62,7 +64,11 @@ module rga_map_mshr
     input  logic     map_mshr_replay_go,
     output logic     mshr_map_replay_active_q,
     output logic     mshr_map_replay_payload_q,
-    output map_req_t mshr_map_replay_req
+    output map_req_t mshr_map_replay_req,
+
+    // Uncorrectable map-table stripes
+    output logic       map_csr_error_valid,
+    output map_error_t map_csr_error
 );
 
   waiter_t [MAP_MSHRS-1:0] head_q;
@@ -86,8 +92,13 @@ module rga_map_mshr
     end
   end
 
-  assign mshr_map_mshr_free_count   = MSHR_COUNT_WIDTH'($countones(~mshr_map_valid_q));
-  assign mshr_map_waiter_free_count = WAITER_COUNT_WIDTH'($countones(~mshr_map_waiter_valid_q));
+  logic [  MSHR_COUNT_WIDTH-1:0] mshr_free_count;
+  logic [WAITER_COUNT_WIDTH-1:0] waiter_free_count;
+
+  assign mshr_free_count = MSHR_COUNT_WIDTH'($countones(~mshr_map_valid_q));
+  assign waiter_free_count = WAITER_COUNT_WIDTH'($countones(~mshr_map_waiter_valid_q));
+  assign mshr_map_credit = (mshr_free_count > MSHR_COUNT_WIDTH'(map_mshr_request_in_b)) &&
+      (waiter_free_count > WAITER_COUNT_WIDTH'(map_mshr_request_in_b));
 
   // Fetched lines wait here for their install
   map_line_t line_wdata;
@@ -222,6 +233,26 @@ module rga_map_mshr
         tail_q[map_mshr_attach_index_b]         <= free_waiter;
         next_q[tail_q[map_mshr_attach_index_b]] <= free_waiter;
       end
+    end
+  end
+
+  // Error log
+  logic fill_error_take;
+
+  assign fill_error_take = walk_mshr_fill_valid && mshr_walk_fill_ready && walk_mshr_fill_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_csr_error_valid <= 1'b0;
+    end else begin
+      map_csr_error_valid <= fill_error_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_error_take) begin
+      map_csr_error.sub  <= sub_t'(mshr_map_line_q[walk_mshr_fill_mshr][SUB_BITS-1:0]);
+      map_csr_error.addr <= stripe_addr_t'(mshr_map_line_q[walk_mshr_fill_mshr]) >> SUB_BITS;
     end
   end
 
