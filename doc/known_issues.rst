@@ -246,10 +246,6 @@ Weaknesses
        single-device budget of L + 48 needs.
    * - The error log's source field gives the stripe job kind.
      - The log takes what ``rga_integ_rd`` reports.
-   * - ``rga_pbuf.sv`` holds about 713 lines of logic and ``rga_map.sv``
-       about 783, past the 600-line limit of the house rules.
-     - The stream section of the page buffer and the scan path of the map
-       belong in modules of their own.
    * - Elaboration of ``rga_top`` needs about 5.3 GB of memory and the
        Verilator lint of the Large top about 3.2 GB.
      - The four-sequence decoder's loops.

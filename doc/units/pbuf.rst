@@ -66,28 +66,28 @@ and the map cache.
        without a frame takes the reserved free frame. The line RAM bank is
        read, and a write also asks the host write buffer for its data.
    * - B
-     - The RAM word arrives and is overlaid first with the word written at
-       C in the previous cycle and then with the word written at C in this
-       cycle. A write merges its strobed bytes, a fill merges its bytes
-       into the bytes whose mask bit is clear, a read forms its result and
-       a stream read pushes its line into the stream's output FIFO. The
-       stream lane has no overlay (see Eviction).
+     - The RAM word arrives and is overlaid with the word that was written
+       in the previous cycle. A write merges its strobed bytes, a fill
+       merges its bytes into the bytes whose mask bit is clear, and the
+       merged word is written back whole at the end of the cycle. A read
+       forms its result and a stream read pushes its line into the
+       stream's output FIFO. The stream lane has no overlay (see Eviction).
    * - C
-     - The merged word is written back whole. The read result and the
+     - The merged word is kept for the overlay. The read result and the
        write completion leave from registers.
 
 The overlay is needed because the RAM wrappers have no write mask and a
-read of an address written in the same cycle returns the old word. For
+read of an address written in the same cycle returns the old word. A
+merge writes at the end of B, so the only word a lane at B can miss is the
+one written in the cycle of its own read, which sits at C by then. For
 example, two partial writes to line 5 of one frame in consecutive cycles
 followed by a read in the next cycle: the second write sees the first one
-through the current-cycle overlay, and the read sees the second write
-through the previous-cycle overlay.
+at C, and the read sees the second one at C.
 
-The write and the fill at C are always in different banks, so at most one
-of the two current-cycle words and one of the two previous-cycle words can
-match a lane's line. The bank select and the overlay are therefore one
-AND-OR per lane over the eight bank outputs and the four C-stage words,
-with the current cycle ahead of the previous one.
+The write and the fill of one cycle are always in different banks, so at
+most one of the two C-stage words can match a lane's line. The bank
+select and the overlay are therefore one AND-OR per lane over the eight
+bank outputs and the two C-stage words.
 
 A read result and a write completion come exactly two cycles after stage
 A. Reads are never refused.
@@ -101,8 +101,8 @@ poison). A bank serves one read and one write per cycle. Reads have the
 bank first, then writes, then fills, then the eviction streams, so the
 four lanes go in the same cycle whenever they use different banks. A
 write or a fill that loses its bank waits with ready low. Because every
-read-modify-write lane writes its bank exactly two cycles after it read
-it, lanes that did not collide at stage A do not collide at stage C.
+read-modify-write lane writes its bank exactly one cycle after it read
+it, lanes that did not collide at stage A do not collide at stage B.
 
 Frame state
 -----------
@@ -137,8 +137,8 @@ Writes
 ------
 
 A write is ready when its page has a frame or a free frame is reserved,
-and its bank is free. It sets dirty and the write age at stage A, merges
-at B and writes the line at C. A line whose mask becomes all ones loses
+and its bank is free. It sets dirty and the write age at stage A, and
+merges and writes the line at B. A line whose mask becomes all ones loses
 its poison, whether one full-strobe write or several partial writes
 filled it. The completion ``pbuf_host_done`` goes out at C with OKAY.
 
@@ -201,12 +201,13 @@ one line every two cycles. That is four times what a compressor takes at
 same line is at B or C, so it reads the RAM after every merge that came
 before it and needs no overlay.
 
-A write re-dirties the frame if it merges (stage C) into a line that the
-frame's stream already read at stage B in an earlier cycle, or into any
-line once the stream has finished. A write at C and a stream read of the
-same line at B in one cycle cannot happen, because the stream read waits
-for that write. The decision is made at C because a write accepted before
-the stream reads its line can still merge after it.
+A write re-dirties the frame if, one cycle after its merge (stage C), the
+frame's stream has already read that line, or the stream has finished.
+Because a stream read waits for a merge of its line at B, a write that
+merged before the stream read its line is always seen by the stream, and
+one that merged later always finds the line counted as read. The decision
+is made at C because a write accepted before the stream reads its line can
+still merge after it.
 
 ``PBUF_OP_COMMIT`` leaves the frame clean unless it was re-dirtied or a
 write of the frame is still at B or C (such a write merges after the
@@ -231,7 +232,7 @@ mask and poison of each of its 64 lines, eight banks side by side. The
 data bytes are left as they are, because no result, merge or stream uses
 a byte whose mask bit is clear. A bank is written
 only when no host write or fill takes it at stage A, so its write port is
-free when the wipe word reaches stage C two cycles later. The check uses
+free when the wipe word is written at B one cycle later. The check uses
 the lanes that go, not the ones that wait, because a write waiting for a
 free frame would otherwise hold off the wipe it waits for. An idle frame
 therefore takes 8 cycles plus 3 of pipeline and hand-over. The frame is

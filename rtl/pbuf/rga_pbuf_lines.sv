@@ -103,7 +103,7 @@ module rga_pbuf_lines
     line_t line;
   } stream_stage_t;
 
-  // Whole-word write at C, kept one more cycle for forwarding
+  // Whole-word write, to the RAM at B and kept at C for forwarding
   typedef struct packed {
     logic valid;
     frame_index_t frame;
@@ -122,11 +122,9 @@ module rga_pbuf_lines
   stream_stage_t stream_b_q;
   ram_write_t    write_c_q;
   ram_write_t    fill_c_q;
-  ram_write_t    write_cp_q;
-  ram_write_t    fill_cp_q;
   frame_index_t  fill_frame_a;
 
-  // Wipe writes, issued at A and written at C like the merges
+  // Wipe writes, issued at A and written at B like the merges
   typedef struct packed {
     logic [LINE_BANKS-1:0] valid;
     frame_index_t frame;
@@ -134,7 +132,6 @@ module rga_pbuf_lines
   } wipe_stage_t;
 
   wipe_stage_t wipe_b_q;
-  wipe_stage_t wipe_c_q;
 
   assign fill_frame_a = fill_req_a.frame[FRAME_BITS-1:0];
 
@@ -148,11 +145,8 @@ module rga_pbuf_lines
 
   always_comb begin
     for (int b = 0; b < LINE_BANKS; b++) begin
-      bank_read[b]       = 1'b0;
-      bank_read_addr[b]  = '0;
-      bank_write[b]      = 1'b0;
-      bank_write_addr[b] = '0;
-      bank_wdata[b]      = write_c_q.word;
+      bank_read[b]      = 1'b0;
+      bank_read_addr[b] = '0;
       if (read_go_a && (int'(line_bank(read_req_a.line)) == b)) begin
         bank_read[b]      = 1'b1;
         bank_read_addr[b] = bank_addr_of(read_frame_a, read_req_a.line);
@@ -168,23 +162,6 @@ module rga_pbuf_lines
       if (stream_go_a && (int'(line_bank(stream_line_a)) == b)) begin
         bank_read[b]      = 1'b1;
         bank_read_addr[b] = bank_addr_of(stream_frame_a, stream_line_a);
-      end
-      if (write_c_q.valid && (int'(line_bank(write_c_q.line)) == b)) begin
-        bank_write[b]      = 1'b1;
-        bank_write_addr[b] = bank_addr_of(write_c_q.frame, write_c_q.line);
-        bank_wdata[b]      = write_c_q.word;
-      end
-      if (fill_c_q.valid && (int'(line_bank(fill_c_q.line)) == b)) begin
-        bank_write[b]      = 1'b1;
-        bank_write_addr[b] = bank_addr_of(fill_c_q.frame, fill_c_q.line);
-        bank_wdata[b]      = fill_c_q.word;
-      end
-      // Bytes under a clear mask are never used, so a wipe clears only the mask and poison
-      if (wipe_c_q.valid[b]) begin
-        bank_write[b]        = 1'b1;
-        bank_write_addr[b]   = {wipe_c_q.frame, wipe_c_q.row[b]};
-        bank_wdata[b].mask   = '0;
-        bank_wdata[b].poison = 1'b0;
       end
     end
   end
@@ -204,35 +181,25 @@ module rga_pbuf_lines
     );
   end
 
-  // Stage B word: the RAM word, under the write of the previous cycle, under
-  // this cycle's write. The write and fill of one cycle are in different
-  // banks, so at most one of each pair matches and the selection is a single
-  // AND-OR over the banks and the four writes.
+  // Stage B word: the RAM word, under the word written in the previous
+  // cycle, which the RAM returns old on a same-cycle read. The write and
+  // fill of one cycle are in different banks, so at most one of them matches
+  // and the selection is a single AND-OR over the banks and the two words.
   function automatic pbuf_word_t overlay(input pbuf_word_t [LINE_BANKS-1:0] ram_words,
                                          input frame_index_t frame, input line_t line,
-                                         input ram_write_t write_prev, input ram_write_t fill_prev,
-                                         input ram_write_t write_now, input ram_write_t fill_now);
-    logic hit_write_prev;
-    logic hit_fill_prev;
-    logic hit_write_now;
-    logic hit_fill_now;
-    logic hit_now;
-    logic hit_any;
+                                         input ram_write_t write_prev, input ram_write_t fill_prev);
+    logic hit_write;
+    logic hit_fill;
     pbuf_word_t word;
-    hit_write_prev = write_prev.valid && (write_prev.frame == frame) && (write_prev.line == line);
-    hit_fill_prev = fill_prev.valid && (fill_prev.frame == frame) && (fill_prev.line == line);
-    hit_write_now = write_now.valid && (write_now.frame == frame) && (write_now.line == line);
-    hit_fill_now = fill_now.valid && (fill_now.frame == frame) && (fill_now.line == line);
-    hit_now = hit_write_now || hit_fill_now;
-    hit_any = hit_now || hit_write_prev || hit_fill_prev;
+    hit_write = write_prev.valid && (write_prev.frame == frame) && (write_prev.line == line);
+    hit_fill = fill_prev.valid && (fill_prev.frame == frame) && (fill_prev.line == line);
     word = '0;
     for (int b = 0; b < LINE_BANKS; b++) begin
-      word |= ram_words[b] & {$bits(pbuf_word_t) {!hit_any && (line_bank(line) == bank_t'(b))}};
+      word |= ram_words[b] &
+          {$bits(pbuf_word_t) {!hit_write && !hit_fill && (line_bank(line) == bank_t'(b))}};
     end
-    word |= write_prev.word & {$bits(pbuf_word_t) {hit_write_prev && !hit_now}};
-    word |= fill_prev.word & {$bits(pbuf_word_t) {hit_fill_prev && !hit_now}};
-    word |= write_now.word & {$bits(pbuf_word_t) {hit_write_now}};
-    word |= fill_now.word & {$bits(pbuf_word_t) {hit_fill_now}};
+    word |= write_prev.word & {$bits(pbuf_word_t) {hit_write}};
+    word |= fill_prev.word & {$bits(pbuf_word_t) {hit_fill}};
     return word;
   endfunction
 
@@ -248,15 +215,9 @@ module rga_pbuf_lines
     end
   end
 
-  assign read_word_b = overlay(
-      bank_words, read_b_q.frame, read_b_q.line, write_cp_q, fill_cp_q, write_c_q, fill_c_q
-  );
-  assign write_word_b = overlay(
-      bank_words, write_b_q.frame, write_b_q.line, write_cp_q, fill_cp_q, write_c_q, fill_c_q
-  );
-  assign fill_word_b = overlay(
-      bank_words, fill_b_q.frame, fill_b_q.line, write_cp_q, fill_cp_q, write_c_q, fill_c_q
-  );
+  assign read_word_b  = overlay(bank_words, read_b_q.frame, read_b_q.line, write_c_q, fill_c_q);
+  assign write_word_b = overlay(bank_words, write_b_q.frame, write_b_q.line, write_c_q, fill_c_q);
+  assign fill_word_b  = overlay(bank_words, fill_b_q.frame, fill_b_q.line, write_c_q, fill_c_q);
 
   // A stream read waits while a merge of its line is at B or C, so it needs no overlay
   always_comb begin
@@ -299,6 +260,32 @@ module rga_pbuf_lines
     end
   end
 
+  // Merged words go to the RAM at B, wipes into banks no merge takes.
+  // Bytes under a clear mask are never used, so a wipe clears only the
+  // mask and poison.
+  always_comb begin
+    for (int b = 0; b < LINE_BANKS; b++) begin
+      bank_write[b] = 1'b0;
+      bank_write_addr[b] = '0;
+      bank_wdata[b] = write_merge_b.word;
+      if (write_merge_b.valid && (int'(line_bank(write_merge_b.line)) == b)) begin
+        bank_write[b] = 1'b1;
+        bank_write_addr[b] = bank_addr_of(write_merge_b.frame, write_merge_b.line);
+      end
+      if (fill_merge_b.valid && (int'(line_bank(fill_merge_b.line)) == b)) begin
+        bank_write[b] = 1'b1;
+        bank_write_addr[b] = bank_addr_of(fill_merge_b.frame, fill_merge_b.line);
+        bank_wdata[b] = fill_merge_b.word;
+      end
+      if (wipe_b_q.valid[b]) begin
+        bank_write[b] = 1'b1;
+        bank_write_addr[b] = {wipe_b_q.frame, wipe_b_q.row[b]};
+        bank_wdata[b].mask = '0;
+        bank_wdata[b].poison = 1'b0;
+      end
+    end
+  end
+
   // Read result
   pbuf_read_rsp_t read_rsp_b;
 
@@ -321,8 +308,6 @@ module rga_pbuf_lines
       stream_b_q <= '0;
       write_c_q  <= '0;
       fill_c_q   <= '0;
-      write_cp_q <= '0;
-      fill_cp_q  <= '0;
     end else begin
       read_b_q.valid <= read_go_a;
       if (read_go_a) begin
@@ -358,14 +343,6 @@ module rga_pbuf_lines
       fill_c_q.valid <= fill_merge_b.valid;
       if (fill_merge_b.valid) begin
         fill_c_q <= fill_merge_b;
-      end
-      write_cp_q.valid <= write_c_q.valid;
-      if (write_c_q.valid) begin
-        write_cp_q <= write_c_q;
-      end
-      fill_cp_q.valid <= fill_c_q.valid;
-      if (fill_c_q.valid) begin
-        fill_cp_q <= fill_c_q;
       end
     end
   end
@@ -427,14 +404,12 @@ module rga_pbuf_lines
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wipe_b_q <= '0;
-      wipe_c_q <= '0;
     end else begin
       wipe_b_q.valid <= wipe_go_a;
       if (wipe_go_a != '0) begin
         wipe_b_q.frame <= wipe_frame_a;
         wipe_b_q.row   <= wipe_row_a;
       end
-      wipe_c_q <= wipe_b_q;
     end
   end
 
