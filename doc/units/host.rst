@@ -28,7 +28,7 @@ completion ports below.
      - Per-ID response order, used by both sides
    * - ``rga_host_pick.sv``
      - Round-robin pick of the next response
-   * - ``rga_host_queue.sv``
+   * - ``rtl/common/rga_fifo_ram.sv``
      - FIFO with its entries in an ``rga_ram_1r1w`` and the two oldest in
        flops, used for the free-tracker, pairing and join queues. It shows
        a push into an empty queue in the next cycle, like ``rga_fifo``.
@@ -52,7 +52,9 @@ cycle after the handshake, the read takes a tracker and is classified.
 
 The read-data buffer is two RAMs of 256 words, one for the frame bytes
 with their byte mask and one for the decoded line, so neither completion
-needs a read-modify-write. The hazard table first sends
+needs a read-modify-write. A third RAM holds the response code and burst
+length that the read got at its classification, and a flag per tracker
+records a later error. The hazard table first sends
 ``host_read_frame_t`` for every read it accepted. Its mask holds the bytes
 the frame had at the read's place in order. With ``done`` set the read is
 complete (a hit sends a full mask, a zero-mode page a partial one whose
@@ -104,25 +106,46 @@ Response order
 --------------
 
 ``rga_host_order`` keeps a linked list of pending trackers per ID without
-any search. A 1024-entry RAM holds the newest tracker of each ID. When a
-tracker is allocated we read that entry and write the new tracker in the
-same cycle, so the read returns the previous tracker. One cycle later the
-new tracker links behind it if that tracker is still pending with the
-same ID and is not being issued in that cycle, and otherwise the new
-tracker starts as the head of its list. Stale RAM entries are harmless
-because they fail this check. A tracker is eligible when it is complete
-and the head of its list. ``rga_host_pick`` picks one eligible tracker per
-cycle, round robin over groups of 16 and lowest index inside a group.
-Each linked tracker keeps its predecessor and compares it with the
-issued index, so issuing a tracker makes its successor the head in the
-next cycle without a lookup, and one ID can send a response every cycle. Issued trackers pass through a
-four-entry response queue to R or B and are freed at the last R beat or at
-the B handshake.
+any search, with the lists in RAMs and only a few flags per tracker in
+flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Storage
+     - Contents
+   * - tail RAM
+     - The newest tracker of each of the 1024 IDs
+   * - two ID RAMs
+     - The ID of each tracker, one read for the link check and one for the
+       response
+   * - next RAM
+     - The successor of each tracker that has one
+   * - flags
+     - Pending, complete, head and has-successor, per tracker
+
+When a tracker is allocated (s1) we read the tail entry of its ID and
+write the new tracker in the same cycle, so the read returns the previous
+tracker. At s2 the ID of that tracker is read, and at s3 the new tracker
+links behind it if it is still pending with the same ID, was not taken by
+the allocation at s2 and is not being issued at s3. Stale RAM entries are
+harmless because they fail this check. A linked tracker is written into
+the next RAM at its predecessor's index, and otherwise the new tracker
+starts as the head of its list, already eligible at s3.
+
+A tracker is eligible when it is complete and the head of its list.
+``rga_host_pick`` picks one eligible tracker per cycle, round robin over
+groups of 16 and lowest index inside a group. The issue reads the next RAM
+at the issued index, and in the next cycle the successor counts as a head
+before its head flag is set, so one ID can still send a response every
+cycle. Issued trackers pass through a four-entry response queue to R or B
+and are freed at the last R beat or at the B handshake.
 
 For example, three reads with ID 5 take trackers 7, 12 and 3. Tracker 12
 links behind 7 and tracker 3 behind 12. If 3 completes first it waits. When
-7 completes it is issued, 12 becomes the head and is issued as soon as it
-completes, then 3.
+7 completes it is issued, the next RAM gives 12, which becomes the head
+and is issued as soon as it completes, then 3.
 
 Latency and rate
 ----------------
@@ -214,32 +237,25 @@ that measure the response rate.
 Synthesis
 ---------
 
-Large build, before placement. The figures before the free-tracker,
-pairing and join queues moved into ``rga_host_queue`` are those of
-``make synth`` in the Synthesis and timing chapter, and the figures after
-the move come from ``make synth-unit-rga_host_axi``.
+Large build, before placement, from ``make synth-unit-rga_host_axi``.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 20 20 30
 
    * - Figure
-     - Before the move
-     - After
+     - Order lists in flops
+     - Order lists in RAMs
      - Budget
    * - Cells after buffering
-     - 116,261
      - 85,804
+     - 34,737
      - 60,000
    * - Worst setup slack
-     - +850 ps
      - +864 ps
+     - +364 ps
      - at least +150 ps
 
-The worst path now runs from ``rd.order.pending_q`` to ``rd.order.head_q``
-in 30 levels. The unit is still over its cell budget. Most of what is left is per-tracker state in flops: the
-per-ID order lists of ``rga_host_order`` (predecessor index, ID and flags
-for each of the 384 trackers, with a compare of every predecessor against
-the issued index) and the response, length and completion flags of the
-read trackers. A linked list with successor pointers in a RAM would remove
-the compares.
+The worst path runs from the link stage of the read order lists
+(``rd.order.tail_index_s3_q``) through the tail check, the pick and the
+issue into ``rd.order.head_q``, in 44 levels.

@@ -19,7 +19,16 @@ port has accepted the write.
    * - ``rga_map_pkg.sv``
      - Request and result structs, MSHR, waiter and write-back sizes
    * - ``rga_map.sv``
-     - Pipeline, tag and entry RAMs, MSHRs, waiter lists, replay
+     - Pipeline, tag and entry RAMs, request credit and stage-A arbitration
+   * - ``rga_map_mshr.sv``
+     - MSHRs, waiter lists and their RAM, fetched-line RAM, install queue,
+       replay
+   * - ``rga_map_ways.sv``
+     - Hit, victim and dirty-way choice of a set at stage B, and its tag
+       word update at stage D
+   * - ``rga_map_merge.sv``
+     - Entry select and the change a commit, zero or poison request makes
+       at stage C
    * - ``rga_map_wb.sv``
      - Write-back buffer, send order, write completions, flush marks
    * - ``rga_map_scan.sv``

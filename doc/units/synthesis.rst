@@ -247,9 +247,10 @@ Results
 Measured on the Large build before placement, at the slow corner. Slack
 is the worst setup slack of the block alone, positive when met, with the
 port budgets above. Cells and area are after buffering and leave out the
-RAMs. All rows except the last were measured by ``make synth``, which
-synthesizes each distinct block once, so the count column says how many
-instances of ``rga_top`` share the row. The units were still being edited
+RAMs. The rows that name a ``make synth-unit-<unit>`` target were measured
+by that target alone, after the unit's area rework. All other rows were
+measured by ``make synth``, which synthesizes each distinct block once, so
+the count column says how many instances of ``rga_top`` share the row. The units were still being edited
 while it ran. ``rtl/top/top.f`` lacked three new files at the time
 (``rga_lzd_mark``, ``rga_lzd_pick`` and ``rga_top_memory_ecc``), so the
 glue was timed from a copy of the list with them added, and with
@@ -279,14 +280,14 @@ measured again.
      - 0
      - 50
      - ``stats.g_mode[5].read_s2_q`` to ``stats.reads_q[287]``
-   * - ``rga_host_axi``
+   * - ``rga_host_axi``, ``make synth-unit-rga_host_axi``
      - 1
-     - 116,261
-     - 17,525
-     - 850
+     - 34,737
+     - 5,124
+     - 364
      - 0
-     - 23
-     - ``csr_host_open_pages[0]`` to ``rd.req_queue.slots[0][32]``
+     - 44
+     - ``rd.order.tail_index_s3_q[1]`` to ``rd.order.head_q[131]``
    * - ``rga_host_hazard``
      - 1
      - 54,970
