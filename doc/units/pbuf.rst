@@ -194,12 +194,10 @@ in zero mode. Queued frames take a free stream, one per compressor. A
 stream reads lines 0 to 63, one whole line per bank access, and delivers
 them in order with the page, the frame, the poison bit and ``last`` on
 line 63. Bytes without a mask bit stream as zero. Each stream has a
-one-line output register and reads its next line only when the line in
-flight and the one waiting will have left, so a stream delivers at most
-one line every two cycles. That is four times what a compressor takes at
-8 bytes per cycle. A stream read also waits while a write or fill of the
-same line is at B or C, so it reads the RAM after every merge that came
-before it and needs no overlay.
+two-line FIFO and only reads a line when the FIFO has room for it,
+counting the line at B. A stream read also waits while a write or fill of
+the same line is at B or C, so it reads the RAM after every merge that
+came before it and needs no overlay.
 
 A write re-dirties the frame if, one cycle after its merge (stage C), the
 frame's stream has already read that line, or the stream has finished.
