@@ -94,8 +94,9 @@ Missed targets and failing tests
    * - Timing at 450 MHz is not closed. Before placement at the slow
        corner ``rga_lzd`` misses by 3213 ps and the logic above the units
        by 851 ps (``make synth``, Large build, before the decoder
-       restart). ``rga_pbuf`` after its area rework, ``rga_infl`` and
-       ``rga_integ_fix`` have no timing figure.
+       restart). ``rga_infl`` and ``rga_integ_fix`` have no timing
+       figure. ``rga_pbuf`` meets the clock but with less than the +150 ps
+       of margin the Area section asks for (see its row below).
      - The decoder's token marker walks eight groups per cycle, and the
        decoder crossbar and several unit outputs are not registered. The
        restart adds a third input to every stream-buffer byte select.
@@ -103,13 +104,28 @@ Missed targets and failing tests
        not expected to meet the clock. Synthesis runs of ``rga_pbuf``,
        ``rga_infl`` and ``rga_integ_fix`` did not finish on a loaded
        machine.
-   * - Units over their cell budget (``make synth-unit-<unit>``, before
-       buffering): ``rga_lzd`` about 678,000 against 200,000,
-       ``rga_pbuf`` 202,576 against 150,000, ``rga_host_axi`` 85,804
-       against 60,000.
-     - ``rga_lzd``'s stream buffer, picker and gather are not reworked.
-       ``rga_pbuf`` keeps its frame state in flops, and ``rga_host_axi``
-       keeps its per-ID order lists and tracker flags in flops.
+   * - ``rga_lzd`` is over its cell budget (``make synth-unit-rga_lzd``,
+       before buffering): about 678,000 against 200,000.
+     - Its stream buffer, picker and gather are not reworked.
+   * - ``rga_pbuf`` (``make synth-unit-rga_pbuf``, Large build) with
+       one-line stream FIFOs measured 145,087 cells after buffering and
+       +77 ps of slack. The committed two-line FIFOs add about 2,200 flops
+       and their muxes, which puts the unit at or just over its budget of
+       150,000 cells. Slack is short of +150 ps in every measured version.
+     - The worst path runs from the op lane's page through the 256-way tag
+       compare into the write lane's go, the fill and stream bank choice
+       and the line RAM read address. The page tags (7,168 flops in
+       Large) and the two tag compares are most of what is left. The
+       one-line FIFOs were given up because of the front-end failure in
+       the next row.
+   * - With one-line eviction-stream FIFOs in ``rga_pbuf``,
+       ``make test-front`` (seed 7) failed: requests did not drain, reads
+       of page 3 line 25 and page 4 line 28 returned their old data, the
+       flush reported those lines not written back and page 25's map
+       entry was stale. ``make test-pbuf`` passed with them, and no
+       assertion fired.
+     - Not found. Only the stream timing differs, so it may be an ordering
+       race outside the page buffer that the slower streams expose.
    * - Read-side integrity takes 60.1 bytes per cycle of stripe data over
        a run of jobs (``make test-integ``), against the 80 bytes per cycle
        of a stripe port.

@@ -465,13 +465,47 @@ at acceptance.
 Synthesis
 ---------
 
-``make synth-unit-rga_pbuf`` (Large build) mapped the unit to 202,576
-cells before buffering (``cells.rpt``), down from 363,973 with the
-per-line valid bits and three tag compares. The timing step did not finish
-in the time available, so no slack figure is given here. The budget is
-150,000 cells after buffering, so the unit is still over it. The tag
-compares (two 256-way compares of the page), the 256-way selects of the
-frame tags for the victim offer and the age flops are the next candidates.
+Every figure below comes from ``make synth-unit-rga_pbuf`` on the Large
+build (256 frames, four streams), at the slow corner before placement.
+Cells leave out the RAM wrappers. The budget is 150,000 cells after
+buffering and at least +150 ps of slack.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 12 18
+
+   * - Version
+     - Cells before buffering
+     - Cells after buffering
+     - Slack
+     - Stream FIFO depth
+   * - Ages and victim pages in flops, merges written at C
+     - 202,376
+     - 231,263
+     - +240 ps
+     - 2
+   * - Ages in RAMs, registered offer, AND-OR selects, merges written at C
+     - 133,271
+     - 153,044
+     - +188 ps
+     - 1
+   * - As above, merges written at B
+     - 125,840
+     - 145,087
+     - +77 ps
+     - 1
+
+The committed version has merges written at B and two-line stream FIFOs,
+which ``make test-front`` needs (see the Known issues chapter). Its figures
+are given there. Every worst path of these runs starts at the op lane's
+page (``haz_pbuf_op``) or the write valid and ends at a line RAM read
+address: the tag compare of the write lane decides whether the write goes,
+the fill and stream lanes take only banks the write leaves, and the bank
+address is chosen from all four. Claiming the bank with the write as
+presented takes the compare out of that path, but a write that waits for a
+frame then holds its bank, and in ``make test-pbuf`` streams and fills
+stalled behind such writes (33,691 lines streamed instead of 194,595), so
+that change was not kept.
 
 Not built yet
 -------------

@@ -101,7 +101,7 @@ The front end (``read_slang``, ``proc``, ``opt``, ``memory``, ``flatten``,
 ``techmap``) took 1.5 to 4 minutes on both, so it was never the problem.
 Both units now map in about 2 to 3 minutes of ABC time. Without choices
 ``&nf`` maps the structure it is given, so a long mux chain written as a
-priority loop stays a long chain (see ``rga_pbuf`` below).
+priority loop stays a long chain.
 
 Constraints
 -----------
@@ -406,22 +406,6 @@ Paths to fix
 Every group of failing endpoints is listed in the block's
 ``violators.rpt``. The groups and what we would change:
 
-``rga_pbuf``, -3,393 ps, from ``phase_q`` to ``queue_pick_q``
-   The next frame to stream is found by a loop over all 256 frames that
-   keeps the lowest one in ``EVICT_QUEUED``. Written as a loop with the last
-   match winning, it becomes a chain of 256 muxes (131 levels). Frames
-   enter the queued phase one at a time, so a small FIFO of frame numbers,
-   pushed when a frame is queued and popped when a stream starts, removes
-   the search. A two-level search (16 groups of 16, group flags registered)
-   would also fit, with the queued phase checked again as the victim sweep
-   already does.
-``rga_pbuf``, -2,565 ps over 256 endpoints, from ``free_q`` to ``free_q`` and ``reserve_frame_q``
-   ``refill_frame`` is the lowest set bit of the 256-bit free map, and it is
-   decoded back into every ``free_q`` bit in the same cycle. The reserve
-   register already hides one cycle, so the search can take two (group
-   flags in the first), or the free frames can be kept in a FIFO of frame
-   numbers (256 entries of 8 bits, pushed on a drop and popped into the
-   reserve).
 ``rga_lzd``, -3,213 ps, from ``mark.window_mk`` to ``mark.entry_mk``, ``mark.window_mk`` and ``mark.mark_pick_marks_mk``
    The marker walks the token chain across all eight 8-byte groups of a
    64-byte window in one cycle: the entry decode from ``entry_mk``, eight
@@ -467,10 +451,11 @@ Glue of ``rga_top``, -851 ps over 12,456 endpoints, from ``integ_rd`` (``integ_d
    it enters ``rga_lzd``, as should the ready going back
    (``lzd_integ_beat_ready`` to ``integ_dec_beat_ready``, -390 ps).
 Glue of ``rga_top``, -775 ps, from ``rga_pbuf`` (``pbuf_haz_victim``) to ``rga_host_hazard``
-   The victim offer is muxed from the frame tags after the sweep result in
-   the same cycle and goes straight into the hazard table's op lane. A
-   register on the offer in ``rga_pbuf`` (the sweep result is already one
-   cycle old, so one more is harmless) fixes both sides.
+   The victim offer was muxed from the frame tags after the sweep result in
+   the same cycle and went straight into the hazard table's op lane. The
+   offer's frame, kind and page now come from registers and a RAM in
+   ``rga_pbuf``, and only a recheck of the frame's state is left in front
+   of the port. The glue has not been timed again since.
 Glue of ``rga_top``, -408 to -330 ps, from ``rga_chan`` to ``rga_integ_rd`` (``chan_integ_job``, ``chan_integ_beat``), ``rga_alloc`` (``chan_alloc_rsp``) and ``rga_map`` (``chan_map_rsp``)
    The channel's outputs settle late and the receivers decode them in the
    arrival cycle. Registering the job and response outputs of ``rga_chan``
