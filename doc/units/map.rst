@@ -360,7 +360,9 @@ worst slack of +144 ps, on the path from the waiter-slot flags through the
 free-slot count to ``map_haz_req_ready``. The worst register-to-register
 slack is +359 ps (install queue head through the same-set check into stage
 B). The two RS encoders, 128 XOR trees over 512 bits each, are most of the
-cells.
+cells. These figures predate the move of the MSHRs, the way lookup and the
+entry merge into modules of their own, which keeps the logic as it was,
+and the unit has not been synthesized since.
 
 Not built
 ---------
