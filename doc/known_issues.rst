@@ -95,8 +95,7 @@ Missed targets and failing tests
        corner ``rga_lzd`` misses by 3213 ps and the logic above the units
        by 851 ps (``make synth``, Large build, before the decoder
        restart). ``rga_infl`` and ``rga_integ_fix`` have no timing
-       figure. ``rga_pbuf`` meets the clock but with less than the +150 ps
-       of margin the Area section asks for (see its row below).
+       figure.
      - The decoder's token marker walks eight groups per cycle, and the
        decoder crossbar and several unit outputs are not registered. The
        restart adds a third input to every stream-buffer byte select.
@@ -107,17 +106,14 @@ Missed targets and failing tests
    * - ``rga_lzd`` is over its cell budget (``make synth-unit-rga_lzd``,
        before buffering): about 678,000 against 200,000.
      - Its stream buffer, picker and gather are not reworked.
-   * - ``rga_pbuf`` (``make synth-unit-rga_pbuf``, Large build) with
-       one-line stream FIFOs measured 145,087 cells after buffering and
-       +77 ps of slack. The committed two-line FIFOs add about 2,200 flops
-       and their muxes, which puts the unit at or just over its budget of
-       150,000 cells. Slack is short of +150 ps in every measured version.
-     - The worst path runs from the op lane's page through the 256-way tag
-       compare into the write lane's go, the fill and stream bank choice
-       and the line RAM read address. The page tags (7,168 flops in
-       Large) and the two tag compares are most of what is left. The
-       one-line FIFOs were given up because of the front-end failure in
-       the next row.
+   * - ``rga_pbuf`` is over its cell budget: 158,411 cells after
+       buffering against 150,000 (``make synth-unit-rga_pbuf``, Large
+       build, +169 ps of slack).
+     - The two-line eviction-stream FIFOs cost about 13,000 cells, and the
+       one-line FIFOs that measured 145,087 cells were given up because of
+       the front-end failure in the next row. The page tags (7,168 flops
+       in Large) and the two 256-way tag compares are most of what is
+       left.
    * - With one-line eviction-stream FIFOs in ``rga_pbuf``,
        ``make test-front`` (seed 7) failed: requests did not drain, reads
        of page 3 line 25 and page 4 line 28 returned their old data, the

@@ -494,12 +494,17 @@ buffering and at least +150 ps of slack.
      - 145,087
      - +77 ps
      - 1
+   * - As above, two-line stream FIFOs (the committed version)
+     - 138,119
+     - 158,411
+     - +169 ps
+     - 2
 
-The committed version has merges written at B and two-line stream FIFOs,
-which ``make test-front`` needs (see the Known issues chapter). Its figures
-are given there. Every worst path of these runs starts at the op lane's
-page (``haz_pbuf_op``) or the write valid and ends at a line RAM read
-address: the tag compare of the write lane decides whether the write goes,
+The committed version needs the two-line stream FIFOs for
+``make test-front`` (see the Known issues chapter), and they put it 8,411
+cells over its budget. Every worst path of these runs starts at the op
+lane's page (``haz_pbuf_op``) or the write valid and ends at a line RAM
+read address: the tag compare of the write lane decides whether the write goes,
 the fill and stream lanes take only banks the write leaves, and the bank
 address is chosen from all four. Claiming the bank with the write as
 presented takes the compare out of that path, but a write that waits for a

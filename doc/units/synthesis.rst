@@ -296,14 +296,14 @@ measured again.
      - 0
      - 32
      - ``host_haz_write[77]`` to ``haz_commit_ready``
-   * - ``rga_pbuf``
+   * - ``rga_pbuf``, ``make synth-unit-rga_pbuf``
      - 1
-     - 405,849
-     - 53,343
-     - -3,393
-     - -653,912
-     - 131
-     - ``phase_q[1]`` to ``queue_pick_q[0]``
+     - 158,411
+     - 22,187
+     - 169
+     - 0
+     - 39
+     - ``haz_pbuf_write_valid`` to ``lines.g_bank[0].line_ram`` read address
    * - ``rga_map``
      - 1
      - 100,484
