@@ -124,8 +124,9 @@ Missed targets and failing tests
        and the logic above the units by 851 ps (``make synth``, Large
        build, before the decoder restart and the marker rework).
        ``rga_infl`` misses by 4,635 ps, and by 3,286 ps in its decode loop
-       (``make synth-unit-rga_infl``). ``rga_pbuf`` after its area rework
-       and ``rga_integ_fix`` have no timing figure.
+       (``make synth-unit-rga_infl``). ``rga_pbuf`` meets with +169 ps
+       (``make synth-unit-rga_pbuf``). ``rga_integ_fix`` has no timing
+       figure.
      - In the decoder, the scheduler plans from the queue head through
        the read-index select, the fetch stage feeds the queue write in
        the cycle it decodes, and the marker's table stage, the rewind
@@ -134,19 +135,16 @@ Missed targets and failing tests
        several unit outputs are not registered. ``rga_infl`` decodes
        three code-length symbols in series per cycle, counts 16 symbols
        in series in its rank pass and decodes a whole symbol step in one
-       cycle (Deflate decoder chapter, Timing and area). Synthesis runs of
-       ``rga_pbuf`` and ``rga_integ_fix`` did not finish on a loaded
-       machine.
+       cycle (Deflate decoder chapter, Timing and area). The synthesis run of
+       ``rga_integ_fix`` did not finish on a loaded machine.
    * - Units over their cell budget (``make synth-unit-<unit>``, before
-       buffering): ``rga_lzd`` 519,040 against 200,000,
-       ``rga_pbuf`` 202,576 against 150,000, ``rga_host_axi`` 85,804
-       against 60,000, ``rga_infl`` 138,389 for one lane against the
-       60,000 of its chapter.
+       buffering): ``rga_lzd`` 519,040 against 200,000 and ``rga_infl``
+       138,389 for one lane against the 60,000 of its chapter.
+       ``rga_host_axi`` now meets its budget (34,737 cells after
+       buffering against 60,000, +364 ps).
      - ``rga_lzd`` keeps its 512-byte stream buffer, with a header
        summary and a class per byte, in flops and reads it at random in
        the pick, fetch and lanes stages, and its gather is not reworked.
-       ``rga_pbuf`` keeps its frame state in flops, and ``rga_host_axi``
-       keeps its per-ID order lists and tracker flags in flops.
        ``rga_infl`` keeps its tables in flops and matches all 316 slots
        every cycle. Its cells have not been broken down by stage.
    * - The decoder's marker has a table stage, so a line leaves
@@ -156,6 +154,22 @@ Missed targets and failing tests
        against 100), and ``make test-lzd`` measures a worst margin of 0
        cycles against C(p) + 10.
      - The cycle has not been paid back elsewhere on the read path.
+   * - ``rga_pbuf`` is over its cell budget: 158,411 cells after
+       buffering against 150,000 (``make synth-unit-rga_pbuf``, Large
+       build, +169 ps of slack).
+     - The two-line eviction-stream FIFOs cost about 13,000 cells, and the
+       one-line FIFOs that measured 145,087 cells were given up because of
+       the front-end failure in the next row. The page tags (7,168 flops
+       in Large) and the two 256-way tag compares are most of what is
+       left.
+   * - With one-line eviction-stream FIFOs in ``rga_pbuf``,
+       ``make test-front`` (seed 7) failed: requests did not drain, reads
+       of page 3 line 25 and page 4 line 28 returned their old data, the
+       flush reported those lines not written back and page 25's map
+       entry was stale. ``make test-pbuf`` passed with them, and no
+       assertion fired.
+     - Not found. Only the stream timing differs, so it may be an ordering
+       race outside the page buffer that the slower streams expose.
    * - Read-side integrity takes 60.1 bytes per cycle of stripe data over
        a run of jobs (``make test-integ``), against the 80 bytes per cycle
        of a stripe port.
@@ -289,16 +303,22 @@ Weaknesses
        the recheck would need the verdict to follow the beats.
    * - The error log's source field gives the stripe job kind.
      - The log takes what ``rga_integ_rd`` reports.
-   * - ``rga_pbuf.sv`` holds about 713 lines of logic and ``rga_map.sv``
-       about 783, past the 600-line limit of the house rules.
-       ``rga_top_memory_ecc.sv`` holds about 736 and ``rga_integ_rd.sv``
-       about 610.
-     - The stream section of the page buffer and the scan path of the map
-       belong in modules of their own, and so do the intake and the
-       correction engine of the error path.
+   * - ``rga_top_memory_ecc.sv`` holds about 736 lines of logic and
+       ``rga_integ_rd.sv`` about 610, past the 600-line limit of the house
+       rules. ``rga_map.sv`` holds about 610 after its split.
+     - The intake and the correction engine of the error path belong in
+       modules of their own.
    * - Elaboration of ``rga_top`` needs about 5.3 GB of memory and the
        Verilator lint of the Large top about 3.2 GB.
      - The four-sequence decoder's loops.
+   * - Mutant rows M24 and M25 (``rga_map.sv``) and M26 and M28
+       (``rga_pbuf.sv``) no longer match their lines, so ``make mutants``
+       reports them as line-gone.
+     - Their code moved into ``rga_map_mshr``, ``rga_map``'s write-back
+       connection further down the file, ``rga_pbuf_free`` and
+       ``rga_pbuf_stream`` when the two files were split. The table keeps
+       its rows as drawn. The same four faults applied at their new lines
+       were each killed by ``test-map`` and ``test-pbuf``.
    * - Two surviving mutants are waived as equivalent (``dv/mutants``).
      - Each adds one pass to a constant loop that only indexes past an
        array.

@@ -101,7 +101,7 @@ The front end (``read_slang``, ``proc``, ``opt``, ``memory``, ``flatten``,
 ``techmap``) took 1.5 to 4 minutes on both, so it was never the problem.
 Both units now map in about 2 to 3 minutes of ABC time. Without choices
 ``&nf`` maps the structure it is given, so a long mux chain written as a
-priority loop stays a long chain (see ``rga_pbuf`` below).
+priority loop stays a long chain.
 
 Constraints
 -----------
@@ -247,9 +247,10 @@ Results
 Measured on the Large build before placement, at the slow corner. Slack
 is the worst setup slack of the block alone, positive when met, with the
 port budgets above. Cells and area are after buffering and leave out the
-RAMs. All rows except the last were measured by ``make synth``, which
-synthesizes each distinct block once, so the count column says how many
-instances of ``rga_top`` share the row. The units were still being edited
+RAMs. The rows that name a ``make synth-unit-<unit>`` target were measured
+by that target alone, after the unit's area rework. All other rows were
+measured by ``make synth``, which synthesizes each distinct block once, so
+the count column says how many instances of ``rga_top`` share the row. The units were still being edited
 while it ran. ``rtl/top/top.f`` lacked three new files at the time
 (``rga_lzd_mark``, ``rga_lzd_pick`` and ``rga_top_memory_ecc``), so the
 glue was timed from a copy of the list with them added, and with
@@ -278,14 +279,14 @@ rework, so the glue paths into ``rga_lzd`` must be measured again.
      - 0
      - 50
      - ``stats.g_mode[5].read_s2_q`` to ``stats.reads_q[287]``
-   * - ``rga_host_axi``
+   * - ``rga_host_axi``, ``make synth-unit-rga_host_axi``
      - 1
-     - 116,261
-     - 17,525
-     - 850
+     - 34,737
+     - 5,124
+     - 364
      - 0
-     - 23
-     - ``csr_host_open_pages[0]`` to ``rd.req_queue.slots[0][32]``
+     - 44
+     - ``rd.order.tail_index_s3_q[1]`` to ``rd.order.head_q[131]``
    * - ``rga_host_hazard``
      - 1
      - 54,970
@@ -294,14 +295,14 @@ rework, so the glue paths into ``rga_lzd`` must be measured again.
      - 0
      - 32
      - ``host_haz_write[77]`` to ``haz_commit_ready``
-   * - ``rga_pbuf``
+   * - ``rga_pbuf``, ``make synth-unit-rga_pbuf``
      - 1
-     - 405,849
-     - 53,343
-     - -3,393
-     - -653,912
-     - 131
-     - ``phase_q[1]`` to ``queue_pick_q[0]``
+     - 158,411
+     - 22,187
+     - 169
+     - 0
+     - 39
+     - ``haz_pbuf_write_valid`` to ``lines.g_bank[0].line_ram`` read address
    * - ``rga_map``
      - 1
      - 100,484
@@ -406,22 +407,6 @@ Paths to fix
 Every group of failing endpoints is listed in the block's
 ``violators.rpt``. The groups and what we would change:
 
-``rga_pbuf``, -3,393 ps, from ``phase_q`` to ``queue_pick_q``
-   The next frame to stream is found by a loop over all 256 frames that
-   keeps the lowest one in ``EVICT_QUEUED``. Written as a loop with the last
-   match winning, it becomes a chain of 256 muxes (131 levels). Frames
-   enter the queued phase one at a time, so a small FIFO of frame numbers,
-   pushed when a frame is queued and popped when a stream starts, removes
-   the search. A two-level search (16 groups of 16, group flags registered)
-   would also fit, with the queued phase checked again as the victim sweep
-   already does.
-``rga_pbuf``, -2,565 ps over 256 endpoints, from ``free_q`` to ``free_q`` and ``reserve_frame_q``
-   ``refill_frame`` is the lowest set bit of the 256-bit free map, and it is
-   decoded back into every ``free_q`` bit in the same cycle. The reserve
-   register already hides one cycle, so the search can take two (group
-   flags in the first), or the free frames can be kept in a FIFO of frame
-   numbers (256 entries of 8 bits, pushed on a drop and popped into the
-   reserve).
 ``rga_lzd``, -1,520 to -826 ps, from ``seq_queue.read_index`` to ``sched.out_pos_sc``, ``sched.sched_lanes_plan_sc``, ``sched.consumed_sc``, ``sched.halted_sc`` and the queue indices
    The scheduler reads the queue head through the read-index mux and plans
    the lanes in the same cycle, and its consumed count steps the index.
@@ -469,10 +454,11 @@ Glue of ``rga_top``, -851 ps over 12,456 endpoints, from ``integ_rd`` (``integ_d
    going back
    (``lzd_integ_beat_ready`` to ``integ_dec_beat_ready``, -390 ps).
 Glue of ``rga_top``, -775 ps, from ``rga_pbuf`` (``pbuf_haz_victim``) to ``rga_host_hazard``
-   The victim offer is muxed from the frame tags after the sweep result in
-   the same cycle and goes straight into the hazard table's op lane. A
-   register on the offer in ``rga_pbuf`` (the sweep result is already one
-   cycle old, so one more is harmless) fixes both sides.
+   The victim offer was muxed from the frame tags after the sweep result in
+   the same cycle and went straight into the hazard table's op lane. The
+   offer's frame, kind and page now come from registers and a RAM in
+   ``rga_pbuf``, and only a recheck of the frame's state is left in front
+   of the port. The glue has not been timed again since.
 Glue of ``rga_top``, -408 to -330 ps, from ``rga_chan`` to ``rga_integ_rd`` (``chan_integ_job``, ``chan_integ_beat``), ``rga_alloc`` (``chan_alloc_rsp``) and ``rga_map`` (``chan_map_rsp``)
    The channel's outputs settle late and the receivers decode them in the
    arrival cycle. Registering the job and response outputs of ``rga_chan``

@@ -47,8 +47,10 @@ module rga_pbuf_lines
     output pbuf_stream_line_t                   stream_beat_b,
     output logic                                write_b_valid,
     output logic              [ FRAME_BITS-1:0] write_b_frame,
+    output line_t                               write_b_line,
     output logic                                fill_b_valid,
     output logic              [ FRAME_BITS-1:0] fill_b_frame,
+    output line_t                               fill_b_line,
 
     // Stage C
     output logic                              write_c_valid,
@@ -57,6 +59,7 @@ module rga_pbuf_lines
     output logic                              write_c_now_full,
     output logic                              fill_c_valid,
     output logic             [FRAME_BITS-1:0] fill_c_frame,
+    output line_t                             fill_c_line,
     output logic                              fill_c_now_full,
     output logic                              pbuf_haz_rsp_valid_c_q,
     output pbuf_read_rsp_t                    pbuf_haz_rsp_c_q,
@@ -100,7 +103,7 @@ module rga_pbuf_lines
     line_t line;
   } stream_stage_t;
 
-  // Whole-word write at C, kept one more cycle for forwarding
+  // Whole-word write, to the RAM at B and kept at C for forwarding
   typedef struct packed {
     logic valid;
     frame_index_t frame;
@@ -119,11 +122,9 @@ module rga_pbuf_lines
   stream_stage_t stream_b_q;
   ram_write_t    write_c_q;
   ram_write_t    fill_c_q;
-  ram_write_t    write_cp_q;
-  ram_write_t    fill_cp_q;
   frame_index_t  fill_frame_a;
 
-  // Wipe writes, issued at A and written at C like the merges
+  // Wipe writes, issued at A and written at B like the merges
   typedef struct packed {
     logic [LINE_BANKS-1:0] valid;
     frame_index_t frame;
@@ -131,7 +132,6 @@ module rga_pbuf_lines
   } wipe_stage_t;
 
   wipe_stage_t wipe_b_q;
-  wipe_stage_t wipe_c_q;
 
   assign fill_frame_a = fill_req_a.frame[FRAME_BITS-1:0];
 
@@ -145,11 +145,8 @@ module rga_pbuf_lines
 
   always_comb begin
     for (int b = 0; b < LINE_BANKS; b++) begin
-      bank_read[b]       = 1'b0;
-      bank_read_addr[b]  = '0;
-      bank_write[b]      = 1'b0;
-      bank_write_addr[b] = '0;
-      bank_wdata[b]      = write_c_q.word;
+      bank_read[b]      = 1'b0;
+      bank_read_addr[b] = '0;
       if (read_go_a && (int'(line_bank(read_req_a.line)) == b)) begin
         bank_read[b]      = 1'b1;
         bank_read_addr[b] = bank_addr_of(read_frame_a, read_req_a.line);
@@ -165,21 +162,6 @@ module rga_pbuf_lines
       if (stream_go_a && (int'(line_bank(stream_line_a)) == b)) begin
         bank_read[b]      = 1'b1;
         bank_read_addr[b] = bank_addr_of(stream_frame_a, stream_line_a);
-      end
-      if (write_c_q.valid && (int'(line_bank(write_c_q.line)) == b)) begin
-        bank_write[b]      = 1'b1;
-        bank_write_addr[b] = bank_addr_of(write_c_q.frame, write_c_q.line);
-        bank_wdata[b]      = write_c_q.word;
-      end
-      if (fill_c_q.valid && (int'(line_bank(fill_c_q.line)) == b)) begin
-        bank_write[b]      = 1'b1;
-        bank_write_addr[b] = bank_addr_of(fill_c_q.frame, fill_c_q.line);
-        bank_wdata[b]      = fill_c_q.word;
-      end
-      if (wipe_c_q.valid[b]) begin
-        bank_write[b]      = 1'b1;
-        bank_write_addr[b] = {wipe_c_q.frame, wipe_c_q.row[b]};
-        bank_wdata[b]      = '0;
       end
     end
   end
@@ -199,77 +181,52 @@ module rga_pbuf_lines
     );
   end
 
-  // Stage B word: RAM output, then the write of the previous cycle, then this cycle's write
-  function automatic pbuf_word_t overlay(input pbuf_word_t ram_word, input frame_index_t frame,
-                                         input line_t line, input ram_write_t write_prev,
-                                         input ram_write_t fill_prev, input ram_write_t write_now,
-                                         input ram_write_t fill_now);
+  // Stage B word: the RAM word, under the word written in the previous
+  // cycle, which the RAM returns old on a same-cycle read. The write and
+  // fill of one cycle are in different banks, so at most one of them matches
+  // and the selection is a single AND-OR over the banks and the two words.
+  function automatic pbuf_word_t overlay(input pbuf_word_t [LINE_BANKS-1:0] ram_words,
+                                         input frame_index_t frame, input line_t line,
+                                         input ram_write_t write_prev, input ram_write_t fill_prev);
+    logic hit_write;
+    logic hit_fill;
     pbuf_word_t word;
-    word = ram_word;
-    if (write_prev.valid && (write_prev.frame == frame) && (write_prev.line == line)) begin
-      word = write_prev.word;
+    hit_write = write_prev.valid && (write_prev.frame == frame) && (write_prev.line == line);
+    hit_fill = fill_prev.valid && (fill_prev.frame == frame) && (fill_prev.line == line);
+    word = '0;
+    for (int b = 0; b < LINE_BANKS; b++) begin
+      word |= ram_words[b] &
+          {$bits(pbuf_word_t) {!hit_write && !hit_fill && (line_bank(line) == bank_t'(b))}};
     end
-    if (fill_prev.valid && (fill_prev.frame == frame) && (fill_prev.line == line)) begin
-      word = fill_prev.word;
-    end
-    if (write_now.valid && (write_now.frame == frame) && (write_now.line == line)) begin
-      word = write_now.word;
-    end
-    if (fill_now.valid && (fill_now.frame == frame) && (fill_now.line == line)) begin
-      word = fill_now.word;
-    end
+    word |= write_prev.word & {$bits(pbuf_word_t) {hit_write}};
+    word |= fill_prev.word & {$bits(pbuf_word_t) {hit_fill}};
     return word;
   endfunction
 
+  pbuf_word_t [LINE_BANKS-1:0] bank_words;
   pbuf_word_t read_word_b;
   pbuf_word_t write_word_b;
   pbuf_word_t fill_word_b;
   pbuf_word_t stream_word_b;
 
-  assign read_word_b = overlay(
-      bank_rdata[line_bank(
-          read_b_q.line
-      )],
-      read_b_q.frame,
-      read_b_q.line,
-      write_cp_q,
-      fill_cp_q,
-      write_c_q,
-      fill_c_q
-  );
-  assign write_word_b = overlay(
-      bank_rdata[line_bank(
-          write_b_q.line
-      )],
-      write_b_q.frame,
-      write_b_q.line,
-      write_cp_q,
-      fill_cp_q,
-      write_c_q,
-      fill_c_q
-  );
-  assign fill_word_b = overlay(
-      bank_rdata[line_bank(
-          fill_b_q.line
-      )],
-      fill_b_q.frame,
-      fill_b_q.line,
-      write_cp_q,
-      fill_cp_q,
-      write_c_q,
-      fill_c_q
-  );
-  assign stream_word_b = overlay(
-      bank_rdata[line_bank(
-          stream_b_q.line
-      )],
-      stream_b_q.frame,
-      stream_b_q.line,
-      write_cp_q,
-      fill_cp_q,
-      write_c_q,
-      fill_c_q
-  );
+  always_comb begin
+    for (int b = 0; b < LINE_BANKS; b++) begin
+      bank_words[b] = bank_rdata[b];
+    end
+  end
+
+  assign read_word_b  = overlay(bank_words, read_b_q.frame, read_b_q.line, write_c_q, fill_c_q);
+  assign write_word_b = overlay(bank_words, write_b_q.frame, write_b_q.line, write_c_q, fill_c_q);
+  assign fill_word_b  = overlay(bank_words, fill_b_q.frame, fill_b_q.line, write_c_q, fill_c_q);
+
+  // A stream read waits while a merge of its line is at B or C, so it needs no overlay
+  always_comb begin
+    stream_word_b = '0;
+    for (int b = 0; b < LINE_BANKS; b++) begin
+      stream_word_b |= bank_words[b] &
+          {$bits(pbuf_word_t) {line_bank(stream_b_q.line) == bank_t'(b)}};
+    end
+  end
 
   // Write merge
   ram_write_t write_merge_b;
@@ -303,6 +260,32 @@ module rga_pbuf_lines
     end
   end
 
+  // Merged words go to the RAM at B, wipes into banks no merge takes.
+  // Bytes under a clear mask are never used, so a wipe clears only the
+  // mask and poison.
+  always_comb begin
+    for (int b = 0; b < LINE_BANKS; b++) begin
+      bank_write[b] = 1'b0;
+      bank_write_addr[b] = '0;
+      bank_wdata[b] = write_merge_b.word;
+      if (write_merge_b.valid && (int'(line_bank(write_merge_b.line)) == b)) begin
+        bank_write[b] = 1'b1;
+        bank_write_addr[b] = bank_addr_of(write_merge_b.frame, write_merge_b.line);
+      end
+      if (fill_merge_b.valid && (int'(line_bank(fill_merge_b.line)) == b)) begin
+        bank_write[b] = 1'b1;
+        bank_write_addr[b] = bank_addr_of(fill_merge_b.frame, fill_merge_b.line);
+        bank_wdata[b] = fill_merge_b.word;
+      end
+      if (wipe_b_q.valid[b]) begin
+        bank_write[b] = 1'b1;
+        bank_write_addr[b] = {wipe_b_q.frame, wipe_b_q.row[b]};
+        bank_wdata[b].mask = '0;
+        bank_wdata[b].poison = 1'b0;
+      end
+    end
+  end
+
   // Read result
   pbuf_read_rsp_t read_rsp_b;
 
@@ -325,8 +308,6 @@ module rga_pbuf_lines
       stream_b_q <= '0;
       write_c_q  <= '0;
       fill_c_q   <= '0;
-      write_cp_q <= '0;
-      fill_cp_q  <= '0;
     end else begin
       read_b_q.valid <= read_go_a;
       if (read_go_a) begin
@@ -362,14 +343,6 @@ module rga_pbuf_lines
       fill_c_q.valid <= fill_merge_b.valid;
       if (fill_merge_b.valid) begin
         fill_c_q <= fill_merge_b;
-      end
-      write_cp_q.valid <= write_c_q.valid;
-      if (write_c_q.valid) begin
-        write_cp_q <= write_c_q;
-      end
-      fill_cp_q.valid <= fill_c_q.valid;
-      if (fill_c_q.valid) begin
-        fill_cp_q <= fill_c_q;
       end
     end
   end
@@ -414,28 +387,29 @@ module rga_pbuf_lines
   assign stream_b_line = stream_b_q.line;
   assign write_b_valid = write_b_q.valid;
   assign write_b_frame = write_b_q.frame;
+  assign write_b_line = write_b_q.line;
   assign fill_b_valid = fill_b_q.valid;
   assign fill_b_frame = fill_b_q.frame;
+  assign fill_b_line = fill_b_q.line;
   assign write_c_valid = write_c_q.valid;
   assign write_c_frame = write_c_q.frame;
   assign write_c_line = write_c_q.line;
   assign write_c_now_full = write_c_q.now_full;
   assign fill_c_valid = fill_c_q.valid;
   assign fill_c_frame = fill_c_q.frame;
+  assign fill_c_line = fill_c_q.line;
   assign fill_c_now_full = fill_c_q.now_full;
 
   // Wipe stages
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wipe_b_q <= '0;
-      wipe_c_q <= '0;
     end else begin
       wipe_b_q.valid <= wipe_go_a;
       if (wipe_go_a != '0) begin
         wipe_b_q.frame <= wipe_frame_a;
         wipe_b_q.row   <= wipe_row_a;
       end
-      wipe_c_q <= wipe_b_q;
     end
   end
 

@@ -3,7 +3,7 @@ rtl/host/rga_host_pkg.sv
 rtl/host/rga_host_hazard_pkg.sv
 rtl/host/rga_host_pick.sv
 rtl/host/rga_host_order.sv
-rtl/host/rga_host_queue.sv
+rtl/common/rga_fifo_ram.sv
 rtl/host/rga_host_rd.sv
 rtl/host/rga_host_wr.sv
 rtl/host/rga_host_axi.sv
@@ -13,8 +13,10 @@ rtl/pbuf/rga_pbuf_pkg.sv
 rtl/pbuf/rga_pbuf_victim.sv
 rtl/pbuf/rga_pbuf_pick.sv
 rtl/pbuf/rga_pbuf_wipe.sv
+rtl/pbuf/rga_pbuf_free.sv
 rtl/pbuf/rga_pbuf_cmd.sv
 rtl/pbuf/rga_pbuf_lines.sv
+rtl/pbuf/rga_pbuf_stream.sv
 rtl/pbuf/rga_pbuf.sv
 rtl/chan/rga_chan_pkg.sv
 rtl/map/rga_map_pkg.sv
@@ -24,6 +26,9 @@ rtl/map/rga_map_rsenc.sv
 rtl/map/rga_map_walker.sv
 rtl/map/rga_map_wb.sv
 rtl/map/rga_map_scan.sv
+rtl/map/rga_map_mshr.sv
+rtl/map/rga_map_ways.sv
+rtl/map/rga_map_merge.sv
 rtl/map/rga_map.sv
 rtl/lzd/rga_lzd_pkg.sv
 rtl/csr/rga_csr_pkg.sv

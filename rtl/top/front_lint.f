@@ -3,12 +3,14 @@
 rtl/host/rga_host_rd_checker.sv
 rtl/host/rga_host_wr_checker.sv
 rtl/host/rga_host_order_checker.sv
-rtl/host/rga_host_queue_checker.sv
+rtl/common/rga_fifo_ram_checker.sv
+rtl/common/rga_fifo_ram_bind.sv
 rtl/host/rga_host_bind.sv
 rtl/host/rga_host_hazard_checker.sv
 rtl/host/rga_host_hazard_readers_checker.sv
 rtl/host/rga_host_hazard_bind.sv
 rtl/pbuf/rga_pbuf_checker.sv
+rtl/pbuf/rga_pbuf_stream_checker.sv
 rtl/pbuf/rga_pbuf_cmd_checker.sv
 rtl/pbuf/rga_pbuf_bind.sv
 rtl/map/rga_map_checker.sv
