@@ -311,14 +311,6 @@ Weaknesses
    * - Elaboration of ``rga_top`` needs about 5.3 GB of memory and the
        Verilator lint of the Large top about 3.2 GB.
      - The four-sequence decoder's loops.
-   * - Mutant rows M24 and M25 (``rga_map.sv``) and M26 and M28
-       (``rga_pbuf.sv``) no longer match their lines, so ``make mutants``
-       reports them as line-gone.
-     - Their code moved into ``rga_map_mshr``, ``rga_map``'s write-back
-       connection further down the file, ``rga_pbuf_free`` and
-       ``rga_pbuf_stream`` when the two files were split. The table keeps
-       its rows as drawn. The same four faults applied at their new lines
-       were each killed by ``test-map`` and ``test-pbuf``.
    * - Two surviving mutants are waived as equivalent (``dv/mutants``).
      - Each adds one pass to a constant loop that only indexes past an
        array.

@@ -77,6 +77,8 @@ def main():
     parser.add_argument("count", type=int)
     parser.add_argument("test")
     parser.add_argument("--only", default="", help="draw only from files whose name contains this")
+    parser.add_argument("--kind", choices=["control", "data"],
+                        help="draw only this kind, to replace a row of that kind")
     parser.add_argument("--test-for", action="append", default=[],
                         help="FILE_SUBSTRING=TEST for files another test covers")
     args = parser.parse_args()
@@ -98,6 +100,9 @@ def main():
     shuffled = [line for line in shuffled if line]
 
     want = {"control": (args.count + 1) // 2, "data": args.count // 2}
+    if args.kind:
+        want = {args.kind: args.count}
+        shuffled = [line for line in shuffled if line.split("\t")[0] == args.kind]
     picked = []
     for line in shuffled:
         kind = line.split("\t")[0]
