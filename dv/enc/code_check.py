@@ -12,6 +12,7 @@ from deflate_model import (BitWriter, DIST_SYMBOLS, LITLEN_SYMBOLS, block_length
 HIST_WORDS = 79
 SET_ORDER = [1, 2, 3, 4, 0]
 PERIOD = 512 / 5
+CHUNK_LEN_MAX = (1 << 13) - 1
 
 
 def main():
@@ -30,19 +31,23 @@ def main():
         if fields[0] == "E":
             ended = True
             continue
-        phase = phases.setdefault(int(fields[1]), {"lengths": {}, "sizes": {}, "timing": None})
+        phase = phases.setdefault(int(fields[1]), {"lengths": {}, "sizes": {}, "streams": {},
+                                                        "timing": None})
         if fields[0] == "L":
             number, set_index, word = int(fields[2]), int(fields[3]), int(fields[4])
             phase["lengths"].setdefault(number, []).append((set_index, word,
                                                             [int(v) for v in fields[5:9]]))
         elif fields[0] == "S":
             phase["sizes"][int(fields[2])] = (int(fields[3]), int(fields[4]))
+        elif fields[0] == "Z":
+            phase["streams"][int(fields[2])] = (int(fields[3]), int(fields[4]))
         elif fields[0] == "T":
             phase["timing"] = [int(v) for v in fields[2:]]
     if not ended:
         errors.append("log has no end marker")
 
     decoded = 0
+    sized = 0
     for phase_number in (1, 2):
         phase = phases.get(phase_number)
         if phase is None:
@@ -73,13 +78,21 @@ def main():
             size = phase["sizes"].get(number)
             if size is None or size[1] != expected_bits:
                 errors.append("%s: body bits %s, expected %d" % (where, size, expected_bits))
+            expected_bytes = min(CHUNK_LEN_MAX, (header_bits(litlen_lengths, dist_lengths)
+                                                 + expected_bits + 7) // 8)
+            stream_size = phase["streams"].get(number)
+            if stream_size != (SET_ORDER[number % 5], expected_bytes):
+                errors.append("%s: stream size %s, expected %d" % (where, stream_size,
+                                                                   expected_bytes))
+            else:
+                sized += 1
             if phase_number == 1 and entry["tokens"] is not None:
                 tokens = [t if isinstance(t, int) else tuple(t) for t in entry["tokens"]]
                 writer = BitWriter()
                 write_block(writer, tokens, litlen_lengths, dist_lengths)
                 stream = writer.data()
                 bits = header_bits(litlen_lengths, dist_lengths) + expected_bits
-                if len(stream) != (bits + 7) // 8:
+                if len(stream) != (bits + 7) // 8 or len(stream) != expected_bytes:
                     errors.append("%s: stream of %d bytes, size model %d bits" % (
                         where, len(stream), bits))
                 try:
@@ -99,7 +112,8 @@ def main():
             errors.append("MISS: %.1f cycles per page of five sets" % (per_set * 5))
     else:
         errors.append("no timing record")
-    print("sets checked: %d per phase, streams decoded by zlib: %d" % (len(sets), decoded))
+    print("sets checked: %d per phase, streams decoded by zlib: %d, stream sizes matched: %d"
+          % (len(sets), decoded, sized))
     for error in errors[:30]:
         print("FAIL " + error)
     if errors:

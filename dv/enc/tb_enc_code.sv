@@ -39,6 +39,21 @@ module tb_enc_code;
       .code_top_sizes        (sizes)
   );
 
+  // Header size of every set, joined with its body size
+  logic head_valid;
+  deflate_set_size_t head_size;
+
+  rga_enc_head head (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .code_head_lengths_valid(lengths_valid),
+      .code_head_lengths      (lengths),
+      .code_head_sizes_valid  (sizes_valid),
+      .code_head_sizes        (sizes),
+      .head_top_valid         (head_valid),
+      .head_top_size          (head_size)
+  );
+
   // Histogram sets, 79 words each, and their totals
   hist_counts_t set_words[MAX_SETS*HIST_WORDS];
   logic [15:0] set_totals[MAX_SETS*2];
@@ -89,6 +104,7 @@ module tb_enc_code;
   // Outputs arrive in set order
   int lengths_seen;
   int sizes_seen;
+  int heads_seen;
   longint first_done_cycle;
   longint last_sizes_cycle;
 
@@ -96,7 +112,12 @@ module tb_enc_code;
     if (!rst_n) begin
       lengths_seen <= 0;
       sizes_seen   <= 0;
+      heads_seen   <= 0;
     end else begin
+      if (head_valid) begin
+        $fwrite(dump, "Z %0d %0d %0d %0d\n", phase, heads_seen, head_size.set, head_size.bytes);
+        heads_seen <= heads_seen + 1;
+      end
       if (done_valid && issued == 1) first_done_cycle = cycle;
       if (lengths_valid) begin
         $fwrite(dump, "L %0d %0d %0d %0d %0d %0d %0d %0d\n", phase, sizes_seen, lengths.set,
@@ -121,7 +142,7 @@ module tb_enc_code;
     gap_percent = gaps;
     rst_n = 1'b1;
     start = cycle;
-    while (sizes_seen < set_total) begin
+    while (sizes_seen < set_total || heads_seen < set_total) begin
       @(posedge clk);
       if (cycle - start > WATCHDOG) $fatal(1, "tb_enc_code: watchdog in phase %s", name);
     end

@@ -54,6 +54,17 @@ package rga_enc_pkg;
     logic [CODE_BITS_WIDTH-1:0] body_bits;
   } code_sizes_t;
 
+  // Deflate header bits of one set: 17 fixed bits, 3 per code-length length
+  // and at most 316 run-length symbols of 14 bits
+  localparam int unsigned HEAD_BITS_WIDTH = 13;
+
+  // Deflate stream size of one histogram set, header and body
+  typedef struct packed {
+    logic page_select;
+    logic [rga_lzc_pkg::HIST_SET_WIDTH-1:0] set;
+    chunk_len_t bytes;
+  } deflate_set_size_t;
+
   // Sent by rga_lzc with the transfer of beat 511 (lz_beat_t.last)
   typedef struct packed {logic zero_page;} lz_page_end_t;
 
