@@ -8,6 +8,7 @@ import sys
 
 import lz4.block
 
+from deflate_model import LITLEN_SYMBOLS, block_counts, stream_bytes
 from enc_model import (CHUNK_BYTES, COVERED, LITERAL, MATCH, PAGE_BYTES, choose_mode, page_blocks,
                        slab_class, tokenize_page)
 
@@ -129,6 +130,33 @@ def beat_value(page, stream_4k, stream_1k, beat):
     return value
 
 
+def deflate_tokens(page, stream, start):
+    """Literal bytes and (length, distance) pairs of a lane stream from page offset start."""
+    tokens = []
+    for index, (kind, length, dist) in enumerate(stream):
+        if kind == LITERAL:
+            tokens.append(page[start + index])
+        elif kind == MATCH:
+            tokens.append((length, dist))
+    return tokens
+
+
+def histogram_words(tokens):
+    """The compressor's histogram set of a token list: 79 words of four 13-bit counts,
+    and the literal/length and distance totals, end-of-block not counted."""
+    litlen, dist = block_counts(tokens)
+    counts = litlen + dist
+    words = []
+    for word in range(len(counts) // 4):
+        value = 0
+        for lane in range(4):
+            value |= counts[4 * word + lane] << (13 * lane)
+        words.append(f"{value:013x}")
+    totals = (sum(litlen) << 13) | sum(dist)
+    assert len(counts) == LITLEN_SYMBOLS + 30 and len(words) == 79
+    return words, f"{totals:07x}"
+
+
 def check_stream(page, stream, start, end):
     """Tokenizer self-check: legal LZ4 block tokens for data[start:end]."""
     pos = start
@@ -211,7 +239,7 @@ def main():
         corpus = [blob[i:i + PAGE_BYTES] for i in range(0, len(blob) - PAGE_BYTES + 1, PAGE_BYTES)]
     print(f"enc_cases: {len(corpus)} corpus pages from {args.corpus}")
 
-    phases, pages, beats = [], [], []
+    phases, pages, beats, hist_words, hist_totals = [], [], [], [], []
     page_number = 0x100
     for line in open(args.cases, encoding="utf-8"):
         line = line.split("#")[0].split()
@@ -244,6 +272,15 @@ def main():
             for c in range(4):
                 assert lz4.block.decompress(blocks_1k[c], uncompressed_size=CHUNK_BYTES) == \
                     page[c * CHUNK_BYTES:(c + 1) * CHUNK_BYTES]
+            # Histogram sets in the compressor's numbering: set 0 is the 4 KB stream
+            token_sets = [deflate_tokens(page, stream_4k, 0)] + [
+                deflate_tokens(page, stream_1k[c * CHUNK_BYTES:(c + 1) * CHUNK_BYTES],
+                               c * CHUNK_BYTES) for c in range(4)]
+            for tokens in token_sets:
+                words, totals = histogram_words(tokens)
+                hist_words.extend(words)
+                hist_totals.append(totals)
+            deflate_sizes = [len(stream_bytes(tokens)) for tokens in token_sets]
             poison = 0
             if poisoned:
                 poison = rng.choice([1 << rng.randrange(64), (1 << 64) - 1,
@@ -252,7 +289,8 @@ def main():
                           "poison": poison,
                           "kind": recipe, "withdraw": withdraw, "zero": not any(page),
                           "data": page.hex(), "block_4k": block_4k.hex(),
-                          "blocks_1k": [b.hex() for b in blocks_1k]})
+                          "blocks_1k": [b.hex() for b in blocks_1k],
+                          "deflate_4k": deflate_sizes[0], "deflate_1k": deflate_sizes[1:]})
             for beat in range(BEATS):
                 beats.append(f"{beat_value(page, stream_4k, stream_1k, beat):0111x}")
             page_number += 1
@@ -279,6 +317,10 @@ def main():
 
     with open(os.path.join(args.out, "beats.hex"), "w") as handle:
         handle.write("\n".join(beats) + "\n")
+    with open(os.path.join(args.out, "hist.hex"), "w") as handle:
+        handle.write("\n".join(hist_words) + "\n")
+    with open(os.path.join(args.out, "hist_totals.hex"), "w") as handle:
+        handle.write("\n".join(hist_totals) + "\n")
     with open(os.path.join(args.out, "pages.hex"), "w") as handle:
         for page in pages:
             value = (page["phase"] << 38) | (int(page["withdraw"]) << 37) | \

@@ -29,7 +29,7 @@ def main():
     pages, phases = expect["pages"], expect["phases"]
 
     failures = []
-    heads, beats, withdraws, requests, grants = {}, {}, {}, {}, {}
+    heads, beats, withdraws, requests, grants, candidates = {}, {}, {}, {}, {}, {}
     page_phase_reset = set()
     throughput = []
     phase = None
@@ -65,6 +65,8 @@ def main():
             count, chunk_last, page_last = int(fields[2]), int(fields[3]), int(fields[4])
             data = bytes.fromhex(fields[5])[::-1][:count]
             beats.setdefault(index, []).append((data, chunk_last, page_last))
+        elif tag == "D":
+            candidates[int(fields[1])] = [int(x) for x in fields[2:7]]
         elif tag == "W":
             withdraws[int(fields[1])] = int(fields[2])
         elif tag == "T":
@@ -75,13 +77,21 @@ def main():
     if not ended:
         failures.append("log has no end marker")
 
-    checked = {"pages": 0, "chunks": 0, "withdrawn": 0, "poisoned": 0, "modes": [0] * 6}
+    checked = {"pages": 0, "chunks": 0, "withdrawn": 0, "poisoned": 0, "modes": [0] * 6,
+               "candidates": 0}
     for index, page in enumerate(pages):
         data = bytes.fromhex(page["data"])
         name = f"page {index} ({phases[page['phase']]['name']} {page['kind']})"
         done = index in heads or index in withdraws
         if index in page_phase_reset and not done:
             continue
+        if index in candidates:
+            want = [page["deflate_4k"]] + page["deflate_1k"]
+            if candidates[index] != want:
+                failures.append(f"{name}: Deflate stream sizes {candidates[index]}, model {want}")
+            checked["candidates"] += 1
+        else:
+            failures.append(f"{name}: no Deflate candidate sizes at selection")
         if page["withdraw"] and page["mode"] != MODE_ZERO:
             if index not in withdraws or index in heads:
                 failures.append(f"{name}: expected a withdraw and no header")
@@ -181,6 +191,8 @@ def main():
     print(f"enc_check: {checked['pages']} pages checked, {checked['chunks']} chunks decoded "
           f"bit-exact, {checked['withdrawn']} withdrawn, {checked['poisoned']} raw with a "
           f"line-poison mask")
+    print(f"enc_check: Deflate candidate sizes of {checked['candidates']} pages equal to the "
+          f"model's streams")
     print("enc_check: modes " + ", ".join(f"{MODE_NAMES[m]} {n}"
                                           for m, n in enumerate(checked["modes"]) if n))
     if reset_phase is None:

@@ -13,6 +13,8 @@ module tb_enc;
   localparam int unsigned TRAFFIC_RANDOM = 0;
   localparam int unsigned TRAFFIC_BURST = 1;
   localparam int unsigned TRAFFIC_RESET = 2;
+  localparam int unsigned HIST_SETS_PER_PAGE = rga_lzc_pkg::HIST_SETS;
+  localparam int unsigned HIST_COPY_CYCLES = 80;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -24,6 +26,8 @@ module tb_enc;
   line_mask_t poison_mem[PAGES];
   logic [103:0] phase_mem[PHASES];
   logic [247:0] select_mem[SELECT_VECTORS];
+  rga_lzc_pkg::hist_counts_t hist_mem[PAGES*HIST_SETS_PER_PAGE*rga_lzc_pkg::HIST_WORDS];
+  logic [25:0] hist_totals_mem[PAGES*HIST_SETS_PER_PAGE];
 
   // DUT ports
   logic lzc_enc_job_valid;
@@ -55,6 +59,12 @@ module tb_enc;
   logic enc_integ_chunk_valid;
   logic enc_integ_chunk_ready;
   chunk_beat_t enc_integ_chunk;
+  logic lzc_enc_hist_done_valid;
+  rga_lzc_pkg::hist_done_t lzc_enc_hist_done;
+  logic enc_lzc_hist_read;
+  rga_lzc_pkg::hist_addr_t enc_lzc_hist_addr;
+  rga_lzc_pkg::hist_counts_t lzc_enc_hist_counts;
+  logic enc_lzc_hist_release;
 
   rga_enc dut (
       .clk                    (clk),
@@ -67,6 +77,12 @@ module tb_enc;
       .lzc_enc_beat_ready     (lzc_enc_beat_ready),
       .lzc_enc_beat           (lzc_enc_beat),
       .lzc_enc_page_end       (lzc_enc_page_end),
+      .lzc_enc_hist_done_valid(lzc_enc_hist_done_valid),
+      .lzc_enc_hist_done      (lzc_enc_hist_done),
+      .enc_lzc_hist_read      (enc_lzc_hist_read),
+      .enc_lzc_hist_addr      (enc_lzc_hist_addr),
+      .lzc_enc_hist_counts    (lzc_enc_hist_counts),
+      .enc_lzc_hist_release   (enc_lzc_hist_release),
       .csr_enc_mu_blk         (csr_mu_blk),
       .csr_enc_mu_huff        (csr_mu_huff),
       .csr_enc_phi            (csr_phi),
@@ -162,7 +178,7 @@ module tb_enc;
       if (lzc_enc_beat_valid && !lzc_enc_beat_ready) begin
         lzc_enc_beat_valid <= 1'b1;
       end else if ((upcoming < (phase_first + phase_count) * BEATS_PER_PAGE) &&
-                   ((traffic == TRAFFIC_BURST) || chance(
+                   hist_slot_free(upcoming) && ((traffic == TRAFFIC_BURST) || chance(
               85
           ))) begin
         lzc_enc_beat_valid <= 1'b1;
@@ -172,6 +188,93 @@ module tb_enc;
       end else begin
         lzc_enc_beat_valid <= 1'b0;
       end
+    end
+  end
+
+  // Histogram model of the compressor. A page's sets are announced in the
+  // compressor's order (chunks 0 to 3, then the 4 KB set) a copy time after
+  // their last beat, into page slot k mod 2 of the k-th page since reset. The
+  // first beat of page k waits until page k - 2 has been released, which is
+  // when the compressor would hold its beats.
+  typedef struct {
+    int page_index;
+    int slot;
+    int set;
+    int due;
+  } hist_pending_t;
+  hist_pending_t hist_queue[$];
+  int hist_pages_started;
+  int hist_released;
+  int hist_page_of_slot[2];
+  int hist_slot_of[int];
+  int hist_last_due;
+
+  function automatic logic hist_slot_free(int beat_index);
+    return (beat_index % BEATS_PER_PAGE != 0) || (hist_pages_started < hist_released + 2);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hist_queue.delete();
+      hist_pages_started <= 0;
+      hist_released <= 0;
+      hist_last_due <= 0;
+      lzc_enc_hist_done_valid <= 1'b0;
+    end else begin
+      int page_index;
+      int beat;
+      int due;
+      lzc_enc_hist_done_valid <= 1'b0;
+      if (lzc_enc_beat_valid && lzc_enc_beat_ready) begin
+        page_index = beat_next / BEATS_PER_PAGE;
+        beat = beat_next % BEATS_PER_PAGE;
+        if (beat == 0) begin
+          hist_page_of_slot[hist_pages_started%2] = page_index;
+          hist_slot_of[page_index] = hist_pages_started % 2;
+          hist_pages_started <= hist_pages_started + 1;
+        end
+        if (beat % BEATS_PER_1K == BEATS_PER_1K - 1) begin
+          due = cycle + HIST_COPY_CYCLES + ((traffic == TRAFFIC_BURST) ? 0 : $urandom_range(60));
+          if (due <= hist_last_due) due = hist_last_due + 1;
+          hist_queue.push_back('{page_index, hist_slot_of[page_index], 1 + beat / BEATS_PER_1K,
+                                 due});
+          if (beat == BEATS_PER_PAGE - 1) begin
+            hist_queue.push_back('{page_index, hist_slot_of[page_index], 0,
+                                   due + HIST_COPY_CYCLES});
+            due = due + HIST_COPY_CYCLES;
+          end
+          hist_last_due <= due;
+        end
+      end
+      if (hist_queue.size() != 0 && hist_queue[0].due <= cycle) begin
+        hist_pending_t entry;
+        entry = hist_queue.pop_front();
+        lzc_enc_hist_done_valid <= 1'b1;
+        lzc_enc_hist_done.page_select <= 1'(entry.slot);
+        lzc_enc_hist_done.set <= 3'(entry.set);
+        lzc_enc_hist_done.totals <= hist_totals_mem[entry.page_index*HIST_SETS_PER_PAGE+entry.set];
+      end
+      if (enc_lzc_hist_release) begin
+        hist_released <= hist_released + 1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (enc_lzc_hist_read) begin
+      lzc_enc_hist_counts <= hist_mem[(hist_page_of_slot[enc_lzc_hist_addr.page_select]*
+          HIST_SETS_PER_PAGE+int'(enc_lzc_hist_addr.set))*rga_lzc_pkg::HIST_WORDS+
+          int'(enc_lzc_hist_addr.word)];
+    end
+  end
+
+  // Deflate candidate sizes as the select stage takes a page
+  always @(posedge clk) begin
+    if (rst_n && dut.top_select_valid && dut.top_select_ready) begin
+      $fdisplay(log_file, "D %0d %0d %0d %0d %0d %0d", page_of[int'(dut.slot_job_q[dut.select_slot_q].page)],
+                dut.huff_top_sizes.size_4k, dut.huff_top_sizes.size_1k[0],
+                dut.huff_top_sizes.size_1k[1], dut.huff_top_sizes.size_1k[2],
+                dut.huff_top_sizes.size_1k[3]);
     end
   end
 
@@ -317,6 +420,8 @@ module tb_enc;
     $readmemh("poison.hex", poison_mem);
     $readmemh("phases.hex", phase_mem);
     $readmemh("select.hex", select_mem);
+    $readmemh("hist.hex", hist_mem);
+    $readmemh("hist_totals.hex", hist_totals_mem);
     for (int index = 0; index < PAGES; index++) begin
       page_of[int'(page_mem[index][27:0])] = index;
     end

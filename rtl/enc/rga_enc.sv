@@ -18,6 +18,13 @@ module rga_enc
     output logic                               lzc_enc_beat_ready,
     input  lz_beat_t                           lzc_enc_beat,
     input  lz_page_end_t                       lzc_enc_page_end,
+    // Deflate histograms of the compressor
+    input  logic                               lzc_enc_hist_done_valid,
+    input  rga_lzc_pkg::hist_done_t            lzc_enc_hist_done,
+    output logic                               enc_lzc_hist_read,
+    output rga_lzc_pkg::hist_addr_t            enc_lzc_hist_addr,
+    input  rga_lzc_pkg::hist_counts_t          lzc_enc_hist_counts,
+    output logic                               enc_lzc_hist_release,
     // Thresholds
     input  logic          [     CSR_WIDTH-1:0] csr_enc_mu_blk,
     input  logic          [     CSR_WIDTH-1:0] csr_enc_mu_huff,
@@ -217,6 +224,25 @@ module rga_enc
       .size_top_bytes(size_1k_top_bytes)
   );
 
+  // Deflate candidate sizes, one entry per page in page order
+  logic huff_top_sizes_valid;
+  logic huff_top_sizes_ready;
+  deflate_sizes_t huff_top_sizes;
+
+  rga_enc_huff huff (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .lzc_huff_done_valid  (lzc_enc_hist_done_valid),
+      .lzc_huff_done        (lzc_enc_hist_done),
+      .huff_lzc_hist_read   (enc_lzc_hist_read),
+      .huff_lzc_hist_addr   (enc_lzc_hist_addr),
+      .lzc_huff_hist_counts (lzc_enc_hist_counts),
+      .huff_lzc_hist_release(enc_lzc_hist_release),
+      .huff_top_sizes_valid (huff_top_sizes_valid),
+      .huff_top_sizes_ready (huff_top_sizes_ready),
+      .huff_top_sizes       (huff_top_sizes)
+  );
+
   // Select stage
   logic [SLOT_WIDTH-1:0] select_slot_q;
   logic top_select_valid;
@@ -226,11 +252,15 @@ module rga_enc
   deflate_sizes_t deflate_select_sizes;
 
   assign top_select_valid = (slot_state_q[select_slot_q] == SLOT_FULL) &&
-      slot_sized_q[select_slot_q];
+      slot_sized_q[select_slot_q] && huff_top_sizes_valid;
+  assign huff_top_sizes_ready = top_select_valid && top_select_ready;
 
-  // No Deflate candidate exists until the Deflate encoder is added, so the
-  // Deflate branch of the mode rule stays closed whatever deflate_enable says.
-  assign deflate_select_sizes = '0;
+  // The Deflate writer is not built, so the Deflate branch of the mode rule
+  // stays closed whatever deflate_enable says
+  always_comb begin
+    deflate_select_sizes = huff_top_sizes;
+    deflate_select_sizes.valid = 1'b0;
+  end
 
   rga_enc_select select (
       .clk                    (clk),
