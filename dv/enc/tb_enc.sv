@@ -207,6 +207,7 @@ module tb_enc;
   int hist_released;
   int hist_page_of_slot[2];
   int hist_slot_of[int];
+  int hist_started[int];
   int hist_last_due;
 
   function automatic logic hist_slot_free(int beat_index);
@@ -229,6 +230,7 @@ module tb_enc;
         page_index = beat_next / BEATS_PER_PAGE;
         beat = beat_next % BEATS_PER_PAGE;
         if (beat == 0) begin
+          hist_started[hist_pages_started] = page_index;
           hist_page_of_slot[hist_pages_started%2] = page_index;
           hist_slot_of[page_index] = hist_pages_started % 2;
           hist_pages_started <= hist_pages_started + 1;
@@ -268,13 +270,18 @@ module tb_enc;
     end
   end
 
-  // Deflate candidate sizes as the select stage takes a page
+  // Deflate candidate sizes as they leave their queue, in page order since reset
+  int sizes_taken;
+
   always @(posedge clk) begin
-    if (rst_n && dut.top_select_valid && dut.top_select_ready) begin
-      $fdisplay(log_file, "D %0d %0d %0d %0d %0d %0d", page_of[int'(dut.slot_job_q[dut.select_slot_q].page)],
+    if (!rst_n) begin
+      sizes_taken <= 0;
+    end else if (dut.huff_top_sizes_valid && dut.huff_top_sizes_ready) begin
+      $fdisplay(log_file, "D %0d %0d %0d %0d %0d %0d", hist_started[sizes_taken],
                 dut.huff_top_sizes.size_4k, dut.huff_top_sizes.size_1k[0],
                 dut.huff_top_sizes.size_1k[1], dut.huff_top_sizes.size_1k[2],
                 dut.huff_top_sizes.size_1k[3]);
+      sizes_taken <= sizes_taken + 1;
     end
   end
 

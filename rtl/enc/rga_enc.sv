@@ -251,9 +251,28 @@ module rga_enc
   page_choice_t select_top_choice;
   deflate_sizes_t deflate_select_sizes;
 
+  // A page waits for its Deflate sizes only when the Deflate branch is open.
+  // Otherwise it goes ahead, and its queue entry is dropped when it arrives.
+  logic [SLOT_WIDTH:0] sizes_skip_q;
+  logic sizes_wanted;
+  logic sizes_drop;
+  logic select_take;
+
+  assign sizes_wanted = csr_enc_deflate_enable;
+  assign sizes_drop = huff_top_sizes_valid && (sizes_skip_q != '0);
   assign top_select_valid = (slot_state_q[select_slot_q] == SLOT_FULL) &&
-      slot_sized_q[select_slot_q] && huff_top_sizes_valid;
-  assign huff_top_sizes_ready = top_select_valid && top_select_ready;
+      slot_sized_q[select_slot_q] &&
+      (!sizes_wanted || (huff_top_sizes_valid && (sizes_skip_q == '0)));
+  assign select_take = top_select_valid && top_select_ready;
+  assign huff_top_sizes_ready = sizes_drop || (select_take && sizes_wanted);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sizes_skip_q <= '0;
+    end else if (sizes_drop != (select_take && !sizes_wanted)) begin
+      sizes_skip_q <= sizes_drop ? sizes_skip_q - 1'b1 : sizes_skip_q + 1'b1;
+    end
+  end
 
   // The Deflate writer is not built, so the Deflate branch of the mode rule
   // stays closed whatever deflate_enable says

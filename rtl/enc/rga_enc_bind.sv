@@ -53,3 +53,29 @@ bind rga_enc_ring rga_enc_ring_checker ring_checker (
     .beat_count    (beat_count),
     .ring_out_valid(ring_out_valid)
 );
+
+bind rga_enc_head rga_enc_head_checker head_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .cl_load              (valid_p3 && last_p3),
+    .cl_idle              (cl_state_q == CL_IDLE),
+    .cl_push              (cl_state_q == CL_PUSH),
+    .head_push_ready      (head_push_ready),
+    .code_head_sizes_valid(code_head_sizes_valid),
+    .body_push_ready      (body_push_ready),
+    .head_count           (head_count),
+    .body_count           (body_count),
+    .join_take            (join_take),
+    .head_out_page_select (head_out.id.page_select),
+    .head_out_set         (head_out.id.set),
+    .body_out_page_select (body_out.page_select),
+    .body_out_set         (body_out.set)
+);
+
+bind rga_enc_huff rga_enc_huff_checker huff_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .page_complete(page_complete),
+    .queue_ready  (queue_ready),
+    .queue_count  (queue_count)
+);

@@ -56,6 +56,7 @@ module rga_enc_code
     rank_t [LEVELS-1:0] per_level;
     rank_t used;
     symbol_t first;
+    symbol_t last;
   } alphabet_stats_t;
 
   typedef struct packed {
@@ -260,6 +261,8 @@ module rga_enc_code
           read_stats_next[copy_dist_r2[slot]].first = symbol_t'({copy_word_r2, 2'(slot)})
               - (copy_dist_r2[slot] ? symbol_t'(DIST_BASE) : '0);
         end
+        read_stats_next[copy_dist_r2[slot]].last = symbol_t'({copy_word_r2, 2'(slot)})
+            - (copy_dist_r2[slot] ? symbol_t'(DIST_BASE) : '0);
         read_stats_next[copy_dist_r2[slot]].used = read_stats_next[copy_dist_r2[slot]].used + 1'b1;
       end
     end
@@ -598,6 +601,26 @@ module rga_enc_code
   scan_slot_t [COUNTS-1:0] slot_k4;
   level_t [COUNTS-1:0] length_k4;
 
+  // End of each alphabet's nonzero lengths, which sets HLIT and HDIST
+  symbol_t [ALPHABETS-1:0] alphabet_end_k3;
+
+  always_comb begin
+    for (int alphabet = 0; alphabet < ALPHABETS; alphabet++) begin
+      symbol_t lone;
+      symbol_t second;
+      lone = (rank_stats_q[alphabet].used == '0) ? '0 : rank_stats_q[alphabet].first;
+      second = (lone == '0) ? symbol_t'(1) : '0;
+      if (rank_stats_q[alphabet].used >= rank_t'(2)) begin
+        alphabet_end_k3[alphabet] = rank_stats_q[alphabet].last + 1'b1;
+      end else begin
+        alphabet_end_k3[alphabet] = ((lone > second) ? lone : second) + 1'b1;
+      end
+      if (alphabet == 1) begin
+        alphabet_end_k3[alphabet] = alphabet_end_k3[alphabet] + symbol_t'(DIST_BASE);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_valid_k4 <= 1'b0;
@@ -617,6 +640,8 @@ module rga_enc_code
       code_top_lengths.set <= rank_set_q.set;
       code_top_lengths.word <= WORD_WIDTH'(slot_k3[0].symbol >> 2);
       code_top_lengths.lengths <= length_k3;
+      code_top_lengths.litlen_end <= alphabet_end_k3[0];
+      code_top_lengths.dist_end <= alphabet_end_k3[1];
     end
   end
 

@@ -1,9 +1,8 @@
-// Deflate header size of one histogram set. The code lengths are copied into
-// a buffer bank as they arrive, noting the last used symbol of each alphabet,
-// and then read back four per cycle to count the code-length symbols of the
-// run-length coded lit[0:HLIT] and dist[0:HDIST]. A short step sequence builds
-// the code-length code from those counts, adds up the header bits and joins
-// them with the body size of the same set.
+// Deflate header size of one histogram set. As the code lengths arrive, four
+// per cycle, we follow the runs of equal lengths in lit[0:HLIT] and
+// dist[0:HDIST] and count the code-length symbols each closed run takes. A
+// short step sequence then builds the code-length code from those counts,
+// adds up the header bits and joins them with the body size of the same set.
 module rga_enc_head
   import rga_pkg::*;
   import rga_lzc_pkg::*;
@@ -22,8 +21,6 @@ module rga_enc_head
   localparam int unsigned WORDS = HIST_WORDS;
   localparam int unsigned WORD_WIDTH = HIST_WORD_WIDTH;
   localparam int unsigned COUNTS = HIST_WORD_COUNTS;
-  localparam int unsigned BUFFER_DEPTH = 2 * (2 ** WORD_WIDTH);
-  localparam int unsigned LENGTH_BITS = COUNTS * CODE_LEN_WIDTH;
   localparam int unsigned RUN_WIDTH = HIST_SYMBOL_WIDTH;
   localparam int unsigned CL_SYMBOLS = 19;
   localparam int unsigned CL_LEVELS = 7;
@@ -77,100 +74,6 @@ module rga_enc_head
     5'd10, 5'd6, 5'd9, 5'd7, 5'd8, 5'd0, 5'd18, 5'd17, 5'd16
   };
 
-  // Copy into a buffer bank
-  logic copy_bank_q;
-  symbol_t copy_last_litlen_q;
-  symbol_t copy_last_dist_q;
-  symbol_t copy_last_litlen;
-  symbol_t copy_last_dist;
-  logic copy_end;
-  logic copy_first;
-
-  assign copy_first = (code_head_lengths.word == '0);
-  assign copy_end = code_head_lengths_valid &&
-      (code_head_lengths.word == WORD_WIDTH'(WORDS - 1));
-
-  always_comb begin
-    copy_last_litlen = copy_first ? '0 : copy_last_litlen_q;
-    copy_last_dist   = copy_first ? symbol_t'(HIST_LITLEN_SYMBOLS) : copy_last_dist_q;
-    for (int lane = 0; lane < COUNTS; lane++) begin
-      symbol_t symbol;
-      symbol = {code_head_lengths.word, 2'(lane)};
-      if (code_head_lengths.lengths[lane] != '0) begin
-        if (symbol < symbol_t'(HIST_LITLEN_SYMBOLS)) begin
-          copy_last_litlen = symbol;
-        end else if (symbol < symbol_t'(HIST_SYMBOLS)) begin
-          copy_last_dist = symbol;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      copy_bank_q <= 1'b0;
-    end else if (copy_end) begin
-      copy_bank_q <= !copy_bank_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (code_head_lengths_valid) begin
-      copy_last_litlen_q <= copy_last_litlen;
-      copy_last_dist_q   <= copy_last_dist;
-    end
-  end
-
-  // Scan of a full bank
-  logic scan_active_q;
-  logic scan_bank_q;
-  logic [WORD_WIDTH-1:0] scan_word_q;
-  symbol_t scan_litlen_end_q;
-  symbol_t scan_dist_end_q;
-  set_id_t scan_id_q;
-  logic scan_read;
-  logic [LENGTH_BITS-1:0] buffer_rdata;
-
-  assign scan_read = scan_active_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_active_q <= 1'b0;
-      scan_word_q   <= '0;
-    end else if (copy_end) begin
-      scan_active_q <= 1'b1;
-      scan_word_q   <= '0;
-    end else if (scan_active_q) begin
-      scan_word_q <= scan_word_q + 1'b1;
-      if (scan_word_q == WORD_WIDTH'(WORDS - 1)) begin
-        scan_active_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (copy_end) begin
-      scan_bank_q       <= copy_bank_q;
-      scan_litlen_end_q <= copy_last_litlen + 1'b1;
-      scan_dist_end_q   <= copy_last_dist + 1'b1;
-      scan_id_q         <= '{page_select: code_head_lengths.page_select,
-                             set: code_head_lengths.set};
-    end
-  end
-
-  rga_ram_1r1w #(
-      .DEPTH(BUFFER_DEPTH),
-      .WIDTH(LENGTH_BITS)
-  ) length_ram (
-      .clk           (clk),
-      .ram_read      (scan_read),
-      .ram_read_addr ({scan_bank_q, scan_word_q}),
-      .ram_rdata     (buffer_rdata),
-      .ram_write     (code_head_lengths_valid),
-      .ram_write_addr({copy_bank_q, code_head_lengths.word}),
-      .ram_wdata     (code_head_lengths.lengths)
-  );
-
   // Runs of the word: a lane outside lit[0:HLIT] and dist[0:HDIST] is
   // skipped, so a run may continue across the alphabet boundary
   logic valid_p1;
@@ -187,21 +90,10 @@ module rga_enc_head
   run_t run_index;
   run_close_t [CLOSE_SLOTS-1:0] close_p1;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_p1 <= 1'b0;
-    end else begin
-      valid_p1 <= scan_read;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (scan_read) begin
-      word_p1  <= scan_word_q;
-      first_p1 <= (scan_word_q == '0);
-      last_p1  <= (scan_word_q == WORD_WIDTH'(WORDS - 1));
-    end
-  end
+  assign valid_p1 = code_head_lengths_valid;
+  assign word_p1 = code_head_lengths.word;
+  assign first_p1 = (word_p1 == '0);
+  assign last_p1 = (word_p1 == WORD_WIDTH'(WORDS - 1));
 
   always_comb begin
     run_open  = !first_p1 && run_open_q;
@@ -214,9 +106,9 @@ module rga_enc_head
       length_t value;
       logic active;
       symbol = {word_p1, 2'(lane)};
-      value = buffer_rdata[lane*CODE_LEN_WIDTH+:CODE_LEN_WIDTH];
-      active = (symbol < scan_litlen_end_q) ||
-          ((symbol >= symbol_t'(HIST_LITLEN_SYMBOLS)) && (symbol < scan_dist_end_q));
+      value = code_head_lengths.lengths[lane];
+      active = (symbol < code_head_lengths.litlen_end) ||
+          ((symbol >= symbol_t'(HIST_LITLEN_SYMBOLS)) && (symbol < code_head_lengths.dist_end));
       if (active) begin
         if (!run_open || (value != run_value)) begin
           close_p1[lane].valid  = run_open;
@@ -289,6 +181,9 @@ module rga_enc_head
       run_t remainder;
       logic [RUN_WIDTH+SIXTH_SHIFT-1:0] product;
       rest = close_p2[slot].length;
+      product = '0;
+      sixths = '0;
+      remainder = '0;
       if (close_p2[slot].valid) begin
         if (close_p2[slot].value == '0) begin
           for (int step = 0; step < 3; step++) begin
@@ -377,9 +272,9 @@ module rga_enc_head
   cl_state_e cl_state_q;
   logic [2:0] cl_level_q;
   set_id_t cl_id_q;
-  set_id_t scan_id_p1;
-  set_id_t scan_id_p2;
-  set_id_t scan_id_p3;
+  set_id_t set_id_p1;
+  set_id_t set_id_p2;
+  set_id_t set_id_p3;
   logic [CL_SYMBOLS-1:0][CL_COUNT_WIDTH-1:0] cl_count_q;
   cl_count_t cl_total_q;
   logic [CL_SYMBOLS-1:0][CL_BUMPED_WIDTH-1:0] cl_bumped_q;
@@ -394,23 +289,21 @@ module rga_enc_head
   fill_t cl_cumulative_q;
   logic [CL_LEVELS:0][CL_RANK_WIDTH-1:0] cl_filled_q;
   logic [CL_SYMBOLS-1:0][CL_RANK_WIDTH-1:0] cl_rank_q;
-  logic [CL_SYMBOLS-1:0] cl_length_q;
   cl_length_t [CL_SYMBOLS-1:0] cl_lengths_q;
   logic [HEAD_BITS_WIDTH-1:0] cl_product_q;
   logic [4:0] cl_hclen_q;
   logic [HEAD_BITS_WIDTH-1:0] cl_bits_q;
   logic head_push_ready;
 
-  // The set id follows the scan pipeline to the tally
+  // The set id follows the pipeline to the tally
+  assign set_id_p1 = '{page_select: code_head_lengths.page_select, set: code_head_lengths.set};
+
   always_ff @(posedge clk) begin
-    if (scan_read) begin
-      scan_id_p1 <= scan_id_q;
-    end
     if (valid_p1) begin
-      scan_id_p2 <= scan_id_p1;
+      set_id_p2 <= set_id_p1;
     end
     if (valid_p2) begin
-      scan_id_p3 <= scan_id_p2;
+      set_id_p3 <= set_id_p2;
     end
   end
 
@@ -458,7 +351,7 @@ module rga_enc_head
   always_ff @(posedge clk) begin
     if ((cl_state_q == CL_IDLE) && valid_p3 && last_p3) begin
       cl_count_q <= tally_next;
-      cl_id_q    <= scan_id_p3;
+      cl_id_q    <= set_id_p3;
     end
     if (cl_state_q == CL_TOTAL) begin
       cl_count_t sum;

@@ -39,12 +39,15 @@ package rga_enc_pkg;
   localparam int unsigned CODE_LEN_WIDTH = 4;
   localparam int unsigned CODE_BITS_WIDTH = 17;
 
-  // Code lengths of four consecutive symbols of one histogram set
+  // Code lengths of four consecutive symbols of one histogram set, with the
+  // end (one past the last nonzero length) of each alphabet
   typedef struct packed {
     logic page_select;
     logic [rga_lzc_pkg::HIST_SET_WIDTH-1:0] set;
     logic [rga_lzc_pkg::HIST_WORD_WIDTH-1:0] word;
     logic [rga_lzc_pkg::HIST_WORD_COUNTS-1:0][CODE_LEN_WIDTH-1:0] lengths;
+    logic [rga_lzc_pkg::HIST_SYMBOL_WIDTH-1:0] litlen_end;
+    logic [rga_lzc_pkg::HIST_SYMBOL_WIDTH-1:0] dist_end;
   } code_word_t;
 
   // Bits of a set's symbols and extra bits, end-of-block included

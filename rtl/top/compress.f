@@ -3,6 +3,9 @@ rtl/csr/rga_csr_pkg.sv
 rtl/pbuf/rga_pbuf_pkg.sv
 rtl/chan/rga_chan_pkg.sv
 rtl/enc/rga_enc_pkg.sv
+rtl/enc/rga_enc_code.sv
+rtl/enc/rga_enc_head.sv
+rtl/enc/rga_enc_huff.sv
 rtl/enc/rga_enc_size.sv
 rtl/enc/rga_enc_select.sv
 rtl/enc/rga_enc_pack.sv

@@ -3,6 +3,9 @@ rtl/csr/rga_csr_pkg.sv
 rtl/pbuf/rga_pbuf_pkg.sv
 rtl/chan/rga_chan_pkg.sv
 rtl/enc/rga_enc_pkg.sv
+rtl/enc/rga_enc_code.sv
+rtl/enc/rga_enc_head.sv
+rtl/enc/rga_enc_huff.sv
 rtl/enc/rga_enc_size.sv
 rtl/enc/rga_enc_select.sv
 rtl/enc/rga_enc_pack.sv
@@ -10,7 +13,11 @@ rtl/enc/rga_enc_ring.sv
 rtl/enc/rga_enc.sv
 rtl/enc/rga_enc_checker.sv
 rtl/enc/rga_enc_ring_checker.sv
+rtl/enc/rga_enc_code_checker.sv
+rtl/enc/rga_enc_head_checker.sv
+rtl/enc/rga_enc_huff_checker.sv
 rtl/enc/rga_enc_bind.sv
+rtl/enc/rga_enc_code_bind.sv
 rtl/integ/rga_integ_table_pkg.sv
 rtl/integ/rga_integ_pkg.sv
 rtl/integ/rga_integ_crc.sv

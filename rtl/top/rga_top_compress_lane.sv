@@ -76,13 +76,13 @@ module rga_top_compress_lane
   lz_beat_t lzc_enc_beat;
   rga_lzc_pkg::lzc_side_t lzc_enc_side;
 
-  // Nothing reads the histograms yet, so each page's slot is released as soon
-  // as its last set (the 4 KB set 0) has been copied.
+  // Deflate histograms, read by the encoder
   logic lzc_enc_hist_done_valid;
   rga_lzc_pkg::hist_done_t lzc_enc_hist_done;
+  logic enc_lzc_hist_read;
+  rga_lzc_pkg::hist_addr_t enc_lzc_hist_addr;
+  rga_lzc_pkg::hist_counts_t lzc_enc_hist_counts;
   logic enc_lzc_hist_release;
-
-  assign enc_lzc_hist_release = lzc_enc_hist_done_valid && (lzc_enc_hist_done.set == '0);
 
   rga_lzc lzc (
       .clk                    (clk),
@@ -97,9 +97,9 @@ module rga_top_compress_lane
       .lzc_enc_beat_ready     (lzc_enc_beat_ready),
       .lzc_enc_beat           (lzc_enc_beat),
       .lzc_enc_side           (lzc_enc_side),
-      .enc_lzc_hist_read      (1'b0),
-      .enc_lzc_hist_addr      ('0),
-      .lzc_enc_hist_counts    (),
+      .enc_lzc_hist_read      (enc_lzc_hist_read),
+      .enc_lzc_hist_addr      (enc_lzc_hist_addr),
+      .lzc_enc_hist_counts    (lzc_enc_hist_counts),
       .lzc_enc_hist_done_valid(lzc_enc_hist_done_valid),
       .lzc_enc_hist_done      (lzc_enc_hist_done),
       .enc_lzc_hist_release   (enc_lzc_hist_release)
@@ -142,6 +142,12 @@ module rga_top_compress_lane
       .lzc_enc_beat_ready     (enc_adapt_beat_ready),
       .lzc_enc_beat           (lzc_enc_beat),
       .lzc_enc_page_end       (adapt_enc_page_end),
+      .lzc_enc_hist_done_valid(lzc_enc_hist_done_valid),
+      .lzc_enc_hist_done      (lzc_enc_hist_done),
+      .enc_lzc_hist_read      (enc_lzc_hist_read),
+      .enc_lzc_hist_addr      (enc_lzc_hist_addr),
+      .lzc_enc_hist_counts    (lzc_enc_hist_counts),
+      .enc_lzc_hist_release   (enc_lzc_hist_release),
       .csr_enc_mu_blk         (csr_cfg.mu_blk),
       .csr_enc_mu_huff        (csr_cfg.mu_huff),
       .csr_enc_phi            (rga_enc_pkg::CSR_WIDTH'(csr_cfg.phi)),

@@ -53,6 +53,9 @@ rtl/lzc/rga_lzc_hist_count.sv
 rtl/lzc/rga_lzc_hist.sv
 rtl/lzc/rga_lzc.sv
 rtl/enc/rga_enc_pkg.sv
+rtl/enc/rga_enc_code.sv
+rtl/enc/rga_enc_head.sv
+rtl/enc/rga_enc_huff.sv
 rtl/enc/rga_enc_size.sv
 rtl/enc/rga_enc_select.sv
 rtl/enc/rga_enc_pack.sv

@@ -29,7 +29,11 @@ rtl/lzc/rga_lzc_hist_slot_checker.sv
 rtl/lzc/rga_lzc_bind.sv
 rtl/enc/rga_enc_checker.sv
 rtl/enc/rga_enc_ring_checker.sv
+rtl/enc/rga_enc_code_checker.sv
+rtl/enc/rga_enc_head_checker.sv
+rtl/enc/rga_enc_huff_checker.sv
 rtl/enc/rga_enc_bind.sv
+rtl/enc/rga_enc_code_bind.sv
 rtl/integ/rga_integ_rsdec_bm.sv
 rtl/integ/rga_integ_rsdec_forney.sv
 rtl/integ/rga_integ_rsdec.sv
