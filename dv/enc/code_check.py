@@ -6,13 +6,49 @@ import json
 import sys
 import zlib
 
-from deflate_model import (BitWriter, DIST_SYMBOLS, LITLEN_SYMBOLS, block_lengths, body_bits,
-                           header_bits, write_block)
+from deflate_model import (BitWriter, CL_EXTRA, CL_ORDER, DIST_SYMBOLS, LITLEN_SYMBOLS,
+                           block_lengths, body_bits, canonical_codes, header, header_bits,
+                           write_block)
 
 HIST_WORDS = 79
 SET_ORDER = [1, 2, 3, 4, 0]
 PERIOD = 512 / 5
 CHUNK_LEN_MAX = (1 << 13) - 1
+
+
+def model_header(litlen_lengths, dist_lengths):
+    """The model's dynamic header as an LSB-first integer and its bit count."""
+    hlit, hdist, hclen, symbols, cl_lengths = header(litlen_lengths, dist_lengths)
+    writer = BitWriter()
+    writer.put(1, 1)
+    writer.put(2, 2)
+    writer.put(hlit - 257, 5)
+    writer.put(hdist - 1, 5)
+    writer.put(hclen - 4, 4)
+    for position in range(hclen):
+        writer.put(cl_lengths[CL_ORDER[position]], 3)
+    cl_codes = canonical_codes(cl_lengths)
+    for symbol, extra in symbols:
+        writer.put_code(*cl_codes[symbol])
+        if symbol in CL_EXTRA:
+            writer.put(extra, CL_EXTRA[symbol])
+    return writer.value, writer.count
+
+
+def codes_match(codes, litlen_lengths, dist_lengths):
+    """Stored bit-reversed codes against the canonical codes of both alphabets."""
+    want = canonical_codes(litlen_lengths) + canonical_codes(dist_lengths)
+    for symbol in range(LITLEN_SYMBOLS + DIST_SYMBOLS):
+        word = codes.get(symbol // 4)
+        if word is None:
+            return False
+        code, length = word[symbol % 4]
+        want_code, want_length = want[symbol]
+        if length != want_length:
+            return False
+        if length and int(format(code, "0{}b".format(length))[::-1], 2) != want_code:
+            return False
+    return True
 
 
 def main():
@@ -32,13 +68,26 @@ def main():
             ended = True
             continue
         phase = phases.setdefault(int(fields[1]), {"lengths": {}, "sizes": {}, "streams": {},
-                                                        "timing": None})
+                                                        "pending_words": {}, "pending_codes": {},
+                                                        "written": [], "timing": None})
         if fields[0] == "L":
             number, set_index, word = int(fields[2]), int(fields[3]), int(fields[4])
             phase["lengths"].setdefault(number, []).append((set_index, word,
                                                             [int(v) for v in fields[5:9]]))
         elif fields[0] == "S":
             phase["sizes"][int(fields[2])] = (int(fields[3]), int(fields[4]))
+        elif fields[0] == "CW":
+            ring, set_index, word = int(fields[2]), int(fields[3]), int(fields[4])
+            pairs = [int(v) for v in fields[5:13]]
+            phase["pending_codes"].setdefault((ring, set_index), {})[word] = [
+                (pairs[2 * lane], pairs[2 * lane + 1]) for lane in range(4)]
+        elif fields[0] == "HW":
+            ring, set_index, word = int(fields[2]), int(fields[3]), int(fields[4])
+            phase["pending_words"].setdefault((ring, set_index), {})[word] = int(fields[5], 16)
+        elif fields[0] == "HB":
+            key = (int(fields[2]), int(fields[3]))
+            phase["written"].append((key, int(fields[4]), phase["pending_words"].pop(key, {}),
+                                     phase["pending_codes"].pop(key, {})))
         elif fields[0] == "Z":
             phase["streams"][int(fields[2])] = (int(fields[3]), int(fields[4]))
         elif fields[0] == "T":
@@ -48,6 +97,7 @@ def main():
 
     decoded = 0
     sized = 0
+    headers = 0
     for phase_number in (1, 2):
         phase = phases.get(phase_number)
         if phase is None:
@@ -86,6 +136,27 @@ def main():
                                                                    expected_bytes))
             else:
                 sized += 1
+            written = phase["written"][number] if number < len(phase["written"]) else None
+            page = number // 5
+            want_key = (((page // 2) % 2) * 2 + page % 2, SET_ORDER[number % 5])
+            if written is None:
+                errors.append("%s: no header written" % where)
+            else:
+                key, bits, words, codes = written
+                want_value, want_bits = model_header(litlen_lengths, dist_lengths)
+                full = bits // 128
+                value = sum(words.get(1 + index, 0) << (128 * index) for index in range(full))
+                value |= words.get(0, 0) << (128 * full)
+                if key != want_key:
+                    errors.append("%s: header stored at %s, expected %s" % (where, key, want_key))
+                elif bits != want_bits or value != want_value or \
+                        sorted(words) != list(range(full + 1)):
+                    errors.append("%s: header of %d bits differs from the model's %d" % (
+                        where, bits, want_bits))
+                elif not codes_match(codes, litlen_lengths, dist_lengths):
+                    errors.append("%s: stored codes differ from the canonical codes" % where)
+                else:
+                    headers += 1
             if phase_number == 1 and entry["tokens"] is not None:
                 tokens = [t if isinstance(t, int) else tuple(t) for t in entry["tokens"]]
                 writer = BitWriter()
@@ -112,8 +183,8 @@ def main():
             errors.append("MISS: %.1f cycles per page of five sets" % (per_set * 5))
     else:
         errors.append("no timing record")
-    print("sets checked: %d per phase, streams decoded by zlib: %d, stream sizes matched: %d"
-          % (len(sets), decoded, sized))
+    print("sets checked: %d per phase, streams decoded by zlib: %d, stream sizes matched: %d, "
+          "headers and code tables matched: %d" % (len(sets), decoded, sized, headers))
     for error in errors[:30]:
         print("FAIL " + error)
     if errors:

@@ -41,6 +41,9 @@ def make_page(kind, seed, corpus):
         for _ in range(rng.randrange(3, 12)):
             page[rng.randrange(PAGE_BYTES)] = rng.randrange(1, 256)
         page = bytes(page)
+    elif kind == "single":
+        # One byte value: one literal, then matches at distance 1
+        page = bytes([rng.randrange(1, 256)]) * PAGE_BYTES
     elif kind == "repeat":
         period = bytes(rng.randrange(256) for _ in range(rng.randrange(1, 9)))
         page = (period * PAGE_BYTES)[:PAGE_BYTES]
@@ -280,7 +283,8 @@ def main():
                 words, totals = histogram_words(tokens)
                 hist_words.extend(words)
                 hist_totals.append(totals)
-            deflate_sizes = [len(stream_bytes(tokens)) for tokens in token_sets]
+            deflate_streams = [stream_bytes(tokens) for tokens in token_sets]
+            deflate_sizes = [len(stream) for stream in deflate_streams]
             poison = 0
             if poisoned:
                 poison = rng.choice([1 << rng.randrange(64), (1 << 64) - 1,
@@ -290,7 +294,9 @@ def main():
                           "kind": recipe, "withdraw": withdraw, "zero": not any(page),
                           "data": page.hex(), "block_4k": block_4k.hex(),
                           "blocks_1k": [b.hex() for b in blocks_1k],
-                          "deflate_4k": deflate_sizes[0], "deflate_1k": deflate_sizes[1:]})
+                          "deflate_4k": deflate_sizes[0], "deflate_1k": deflate_sizes[1:],
+                          "stream_4k": deflate_streams[0].hex(),
+                          "streams_1k": [stream.hex() for stream in deflate_streams[1:]]})
             for beat in range(BEATS):
                 beats.append(f"{beat_value(page, stream_4k, stream_1k, beat):0111x}")
             page_number += 1
@@ -306,7 +312,8 @@ def main():
         for page in pages[first:]:
             sizes_1k = [len(b) // 2 for b in page["blocks_1k"]]
             mode, seg, klass, lengths = choose_mode(page["zero"], len(page["block_4k"]) // 2,
-                                                    sizes_1k, csr)
+                                                    sizes_1k, csr,
+                                                    (page["deflate_4k"], page["deflate_1k"]))
             if page["poison"]:
                 # Poisoned lines skip the rule: raw, one segment per chunk
                 mode, seg, klass, lengths = 1, 0, 65, [CHUNK_BYTES] * 4

@@ -4,9 +4,12 @@ import argparse
 import json
 import sys
 
+import zlib
+
 import lz4.block
 
-from enc_model import CHUNK_BYTES, MODE_NAMES, MODE_RAW, MODE_ZERO, PAGE_BYTES, slab_class
+from enc_model import (CHUNK_BYTES, MODE_DEFL_1K, MODE_DEFL_4K, MODE_NAMES, MODE_RAW, MODE_ZERO,
+                       PAGE_BYTES, slab_class)
 
 TARGET_CYCLES_PER_PAGE = 512
 
@@ -78,7 +81,7 @@ def main():
         failures.append("log has no end marker")
 
     checked = {"pages": 0, "chunks": 0, "withdrawn": 0, "poisoned": 0, "modes": [0] * 6,
-               "candidates": 0}
+               "candidates": 0, "inflated": 0}
     for index, page in enumerate(pages):
         data = bytes.fromhex(page["data"])
         name = f"page {index} ({phases[page['phase']]['name']} {page['kind']})"
@@ -150,8 +153,13 @@ def main():
         else:
             if not page_last_seen:
                 failures.append(f"{name}: no page_last")
+            deflate = page["mode"] in (MODE_DEFL_4K, MODE_DEFL_1K)
             if page["mode"] == MODE_RAW:
                 want = [data[c * CHUNK_BYTES:(c + 1) * CHUNK_BYTES] for c in range(4)]
+            elif page["mode"] == MODE_DEFL_4K:
+                want = [bytes.fromhex(page["stream_4k"])]
+            elif page["mode"] == MODE_DEFL_1K:
+                want = [bytes.fromhex(b) for b in page["streams_1k"]]
             elif entry["chunk_len"][1] == 0 and page["mode"] == 2:
                 want = [bytes.fromhex(page["block_4k"])]
             else:
@@ -164,9 +172,19 @@ def main():
                     failures.append(f"{name}: chunk {number} has {len(chunk)} bytes, header "
                                     f"says {entry['chunk_len'][number]}")
                 if chunk != want[number]:
-                    failures.append(f"{name}: chunk {number} differs from the reference LZ4 "
-                                    f"writer")
-                if page["mode"] != MODE_RAW:
+                    failures.append(f"{name}: chunk {number} differs from the reference "
+                                    f"{'Deflate' if deflate else 'LZ4'} writer")
+                if deflate:
+                    size = PAGE_BYTES if len(chunks) == 1 else CHUNK_BYTES
+                    try:
+                        plain = zlib.decompress(chunk, -15)
+                    except zlib.error as error:
+                        failures.append(f"{name}: zlib refuses chunk {number}: {error}")
+                        continue
+                    if plain != data[number * size:(number + 1) * size]:
+                        failures.append(f"{name}: chunk {number} inflates to other data")
+                    checked["inflated"] += 1
+                elif page["mode"] != MODE_RAW:
                     size = PAGE_BYTES if len(chunks) == 1 else CHUNK_BYTES
                     try:
                         plain = lz4.block.decompress(chunk, uncompressed_size=size)
@@ -191,6 +209,7 @@ def main():
     print(f"enc_check: {checked['pages']} pages checked, {checked['chunks']} chunks decoded "
           f"bit-exact, {checked['withdrawn']} withdrawn, {checked['poisoned']} raw with a "
           f"line-poison mask")
+    print(f"enc_check: {checked['inflated']} Deflate chunks inflated by zlib to their page bytes")
     print(f"enc_check: Deflate candidate sizes of {checked['candidates']} pages equal to the "
           f"model's streams")
     print("enc_check: modes " + ", ".join(f"{MODE_NAMES[m]} {n}"

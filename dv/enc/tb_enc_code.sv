@@ -43,6 +43,9 @@ module tb_enc_code;
   logic head_valid;
   deflate_set_size_t head_size;
 
+  logic cl_valid;
+  cl_code_t cl_code;
+
   rga_enc_head head (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -51,8 +54,66 @@ module tb_enc_code;
       .code_head_sizes_valid  (sizes_valid),
       .code_head_sizes        (sizes),
       .head_top_valid         (head_valid),
-      .head_top_size          (head_size)
+      .head_top_size          (head_size),
+      .head_write_cl_valid    (cl_valid),
+      .head_write_cl          (cl_code)
   );
+
+  // Codes and headers of every set
+  logic code_write_valid;
+  code_addr_t code_write_addr;
+  code_entries_t code_write;
+  logic head_write_valid;
+  head_addr_t head_write_addr;
+  logic [HEAD_WORD_BITS-1:0] head_write;
+  logic bits_write_valid;
+  logic [RING_WIDTH-1:0] bits_write_ring;
+  logic [2:0] bits_write_set;
+  logic [HEAD_BITS_WIDTH-1:0] bits_write;
+
+  rga_enc_hwrite hwrite (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .code_write_lengths_valid(lengths_valid),
+      .code_write_lengths      (lengths),
+      .head_write_cl_valid     (cl_valid),
+      .head_write_cl           (cl_code),
+      .write_store_code_valid  (code_write_valid),
+      .write_store_code_addr   (code_write_addr),
+      .write_store_code        (code_write),
+      .write_store_head_valid  (head_write_valid),
+      .write_store_head_addr   (head_write_addr),
+      .write_store_head        (head_write),
+      .write_store_bits_valid  (bits_write_valid),
+      .write_store_bits_ring   (bits_write_ring),
+      .write_store_bits_set    (bits_write_set),
+      .write_store_bits        (bits_write)
+  );
+
+  int written_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      written_seen <= 0;
+    end else begin
+      if (code_write_valid) begin
+        $fwrite(dump, "CW %0d %0d %0d %0d", phase, code_write_addr.ring, code_write_addr.set,
+                code_write_addr.word);
+        for (int lane = 0; lane < 4; lane++) begin
+          $fwrite(dump, " %0d %0d", code_write[lane].code, code_write[lane].length);
+        end
+        $fwrite(dump, "\n");
+      end
+      if (head_write_valid) begin
+        $fwrite(dump, "HW %0d %0d %0d %0d %032x\n", phase, head_write_addr.ring,
+                head_write_addr.set, head_write_addr.word, head_write);
+      end
+      if (bits_write_valid) begin
+        $fwrite(dump, "HB %0d %0d %0d %0d\n", phase, bits_write_ring, bits_write_set, bits_write);
+        written_seen <= written_seen + 1;
+      end
+    end
+  end
 
   // Histogram sets, 79 words each, and their totals
   hist_counts_t set_words[MAX_SETS*HIST_WORDS];
@@ -142,7 +203,7 @@ module tb_enc_code;
     gap_percent = gaps;
     rst_n = 1'b1;
     start = cycle;
-    while (sizes_seen < set_total || heads_seen < set_total) begin
+    while (sizes_seen < set_total || heads_seen < set_total || written_seen < set_total) begin
       @(posedge clk);
       if (cycle - start > WATCHDOG) $fatal(1, "tb_enc_code: watchdog in phase %s", name);
     end

@@ -57,6 +57,7 @@ module rga_enc
   localparam int unsigned RECORD_BITS = $bits(seq_record_t);
   localparam int unsigned HEAD_DEPTH = 4;
   localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned ORDER_DEPTH = 4;
 
   typedef enum logic [1:0] {
     SLOT_FREE,
@@ -74,6 +75,7 @@ module rga_enc
   chunk_len_t [ENC_SLOTS-1:0] slot_size_4k_q;
   chunk_len_t [ENC_SLOTS-1:0][CHUNKS_PER_PAGE-1:0] slot_size_1k_q;
   page_choice_t [ENC_SLOTS-1:0] slot_choice_q;
+  logic [ENC_SLOTS-1:0][RING_WIDTH-1:0] slot_ring_q;
 
   function automatic logic [SLOT_WIDTH-1:0] next_slot(input logic [SLOT_WIDTH-1:0] slot);
     return (slot == SLOT_WIDTH'(ENC_SLOTS - 1)) ? '0 : slot + 1'b1;
@@ -228,6 +230,17 @@ module rga_enc
   logic huff_top_sizes_valid;
   logic huff_top_sizes_ready;
   deflate_sizes_t huff_top_sizes;
+  logic [RING_WIDTH-1:0] huff_top_ring;
+  logic dcode_huff_code_read;
+  code_addr_t dcode_huff_code_addr;
+  code_entries_t huff_dcode_code;
+  logic pack_huff_head_read;
+  head_addr_t pack_huff_head_addr;
+  logic [HEAD_WORD_BITS-1:0] huff_pack_head;
+  logic [RING_WIDTH-1:0] flow_huff_ring;
+  logic [rga_lzc_pkg::HIST_SET_WIDTH-1:0] flow_huff_set;
+  logic [HEAD_BITS_WIDTH-1:0] huff_flow_bits;
+  logic huff_flow_written;
 
   rga_enc_huff huff (
       .clk                  (clk),
@@ -240,7 +253,18 @@ module rga_enc
       .huff_lzc_hist_release(enc_lzc_hist_release),
       .huff_top_sizes_valid (huff_top_sizes_valid),
       .huff_top_sizes_ready (huff_top_sizes_ready),
-      .huff_top_sizes       (huff_top_sizes)
+      .huff_top_sizes       (huff_top_sizes),
+      .huff_top_ring        (huff_top_ring),
+      .top_huff_code_read   (dcode_huff_code_read),
+      .top_huff_code_addr   (dcode_huff_code_addr),
+      .huff_top_code        (huff_dcode_code),
+      .top_huff_head_read   (pack_huff_head_read),
+      .top_huff_head_addr   (pack_huff_head_addr),
+      .huff_top_head        (huff_pack_head),
+      .top_huff_bits_ring   (flow_huff_ring),
+      .top_huff_bits_set    (flow_huff_set),
+      .huff_top_bits        (huff_flow_bits),
+      .huff_top_written     (huff_flow_written)
   );
 
   // Select stage
@@ -274,11 +298,9 @@ module rga_enc
     end
   end
 
-  // The Deflate writer is not built, so the Deflate branch of the mode rule
-  // stays closed whatever deflate_enable says
   always_comb begin
     deflate_select_sizes = huff_top_sizes;
-    deflate_select_sizes.valid = 1'b0;
+    deflate_select_sizes.valid = sizes_wanted;
   end
 
   rga_enc_select select (
@@ -335,16 +357,35 @@ module rga_enc
   rga_mode_e issue_mode;
   logic [BUFFER_ADDR_WIDTH-1:0] issue_addr;
 
+  // A Deflate beat also needs a place in the packer's item queue, and the
+  // first beat of a chunk needs the chunk's codes in the table
+  logic issue_deflate;
+  logic issue_chunk_start;
+  logic deflate_go;
+  logic pack_top_room;
+  logic flow_scan_table_ready;
+  logic flow_scan_bank;
+
+  function automatic logic mode_deflate(input rga_mode_e mode);
+    return (mode == MODE_DEFL_4K) || (mode == MODE_DEFL_1K);
+  endfunction
+
   assign serial_choice = slot_choice_q[serial_slot_q];
   assign serial_ready = (slot_state_q[serial_slot_q] == SLOT_READY);
   assign serial_scans = !serial_choice.drop && (serial_choice.mode != MODE_ZERO);
-  assign page_start = scan_enable && !scan_active_q && serial_ready &&
-      (head_push_ready || serial_choice.drop);
-  assign issue = scan_active_q ? scan_enable : (page_start && serial_scans);
   assign issue_beat = scan_active_q ? scan_beat_q : '0;
   assign issue_mode = scan_active_q ? scan_mode_q : serial_choice.mode;
+  assign issue_deflate = mode_deflate(issue_mode);
+  assign issue_chunk_start = (issue_mode == MODE_DEFL_4K) ? (issue_beat == '0) :
+      (issue_beat[$clog2(BEATS_PER_1K)-1:0] == '0);
+  assign deflate_go = pack_top_room && (!issue_chunk_start || flow_scan_table_ready);
+  assign page_start = scan_enable && !scan_active_q && serial_ready &&
+      (head_push_ready || serial_choice.drop) &&
+      !(serial_scans && issue_deflate && !deflate_go);
+  assign issue = scan_active_q ? (scan_enable && (!issue_deflate || deflate_go)) :
+      (page_start && serial_scans);
   assign issue_addr = {serial_slot_q, issue_beat};
-  assign page_release = (scan_active_q && scan_enable &&
+  assign page_release = (scan_active_q && issue &&
       (scan_beat_q == BEAT_WIDTH'(BEATS_PER_PAGE - 1))) || (page_start && !serial_scans);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -358,7 +399,7 @@ module rga_enc
         scan_active_q <= 1'b1;
         scan_beat_q   <= BEAT_WIDTH'(1);
         scan_mode_q   <= serial_choice.mode;
-      end else if (scan_active_q && scan_enable) begin
+      end else if (scan_active_q && issue) begin
         scan_beat_q <= scan_beat_q + 1'b1;
         if (scan_beat_q == BEAT_WIDTH'(BEATS_PER_PAGE - 1)) begin
           scan_active_q <= 1'b0;
@@ -379,8 +420,8 @@ module rga_enc
   logic read_4k;
   logic read_1k;
 
-  assign read_4k = issue && (issue_mode == MODE_LZ4_4K);
-  assign read_1k = issue && (issue_mode == MODE_LZ4_1K);
+  assign read_4k = issue && ((issue_mode == MODE_LZ4_4K) || (issue_mode == MODE_DEFL_4K));
+  assign read_1k = issue && ((issue_mode == MODE_LZ4_1K) || (issue_mode == MODE_DEFL_1K));
 
   rga_ram_1r1w #(
       .DEPTH(BUFFER_DEPTH),
@@ -456,17 +497,22 @@ module rga_enc
   logic scan_chunk_first_s1;
   logic scan_page_first_s1;
   byte_flags_t scan_flags_s1;
+  logic scan_deflate_s1;
+  logic scan_bank_s1;
+  logic chunk_bank_q;
+  logic deflate_chunk_issue;
   logic issue_4k;
   logic issue_chunk_first;
   logic issue_chunk_last;
 
-  assign issue_4k = (issue_mode == MODE_LZ4_4K);
+  assign issue_4k = (issue_mode == MODE_LZ4_4K) || (issue_mode == MODE_DEFL_4K);
   assign issue_chunk_first = issue_4k ? (issue_beat == '0) : (issue_beat[$clog2(
       BEATS_PER_1K
   )-1:0] == '0);
   assign issue_chunk_last = issue_4k ? (issue_beat == '1) : (issue_beat[$clog2(
       BEATS_PER_1K
   )-1:0] == '1);
+  assign deflate_chunk_issue = issue && issue_deflate && issue_chunk_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -484,6 +530,17 @@ module rga_enc
       scan_page_first_s1       <= (issue_beat == '0);
       scan_flags_s1.chunk_last <= issue_chunk_last;
       scan_flags_s1.page_last  <= (issue_beat == '1);
+      scan_deflate_s1          <= issue_deflate;
+      scan_bank_s1             <= issue_chunk_start ? flow_scan_bank : chunk_bank_q;
+    end
+  end
+
+  // Table bank of the Deflate chunk being scanned
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_bank_q <= 1'b0;
+    end else if (deflate_chunk_issue) begin
+      chunk_bank_q <= flow_scan_bank;
     end
   end
 
@@ -500,7 +557,7 @@ module rga_enc
       .clk                  (clk),
       .rst_n                (rst_n),
       .scan_pack_enable     (scan_enable),
-      .scan_pack_valid      (scan_valid_s1),
+      .scan_pack_valid      (scan_valid_s1 && !scan_deflate_s1),
       .scan_pack_raw        (scan_raw_s1),
       .scan_pack_chunk_first(scan_chunk_first_s1),
       .scan_pack_page_first (scan_page_first_s1),
@@ -512,6 +569,89 @@ module rga_enc
       .pack_ring_data       (pack_ring_data),
       .pack_ring_count      (pack_ring_count),
       .pack_ring_flags      (pack_ring_flags)
+  );
+
+  // Deflate serializer: chunk flow, symbol coder and packer
+  logic flow_dcode_load_valid;
+  logic flow_dcode_load_ready;
+  deflate_load_t flow_dcode_load;
+  logic dcode_flow_load_done;
+  logic flow_pack_chunk_valid;
+  logic flow_pack_chunk_ready;
+  deflate_chunk_t flow_pack_chunk;
+  logic dcode_pack_valid;
+  deflate_item_t dcode_pack_item;
+  logic pack_top_beat_valid;
+  logic pack_top_beat_ready;
+  chunk_beat_t pack_top_beat;
+  logic [ENC_SLOTS-1:0] slot_ready;
+
+  always_comb begin
+    for (int slot = 0; slot < ENC_SLOTS; slot++) begin
+      slot_ready[slot] = (slot_state_q[slot] == SLOT_READY);
+    end
+  end
+
+  rga_enc_dflow flow (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .top_flow_ready       (slot_ready),
+      .top_flow_choice      (slot_choice_q),
+      .top_flow_ring        (slot_ring_q),
+      .top_flow_release     (page_release),
+      .top_flow_release_slot(serial_slot_q),
+      .flow_huff_ring       (flow_huff_ring),
+      .flow_huff_set        (flow_huff_set),
+      .huff_flow_written    (huff_flow_written),
+      .huff_flow_bits       (huff_flow_bits),
+      .flow_dcode_load_valid(flow_dcode_load_valid),
+      .flow_dcode_load_ready(flow_dcode_load_ready),
+      .flow_dcode_load      (flow_dcode_load),
+      .dcode_flow_load_done (dcode_flow_load_done),
+      .flow_pack_chunk_valid(flow_pack_chunk_valid),
+      .flow_pack_chunk_ready(flow_pack_chunk_ready),
+      .flow_pack_chunk      (flow_pack_chunk),
+      .scan_flow_chunk_start(deflate_chunk_issue),
+      .dcode_flow_chunk_end (dcode_pack_valid && dcode_pack_item.flags.chunk_last),
+      .flow_scan_table_ready(flow_scan_table_ready),
+      .flow_scan_bank       (flow_scan_bank)
+  );
+
+  rga_enc_dcode dcode (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .top_dcode_load_valid(flow_dcode_load_valid),
+      .top_dcode_load_ready(flow_dcode_load_ready),
+      .top_dcode_load      (flow_dcode_load),
+      .dcode_top_load_done (dcode_flow_load_done),
+      .dcode_huff_code_read(dcode_huff_code_read),
+      .dcode_huff_code_addr(dcode_huff_code_addr),
+      .huff_dcode_code     (huff_dcode_code),
+      .scan_dcode_valid    (scan_valid_s1 && scan_enable && scan_deflate_s1),
+      .scan_dcode_bank     (scan_bank_s1),
+      .scan_dcode_flags    (scan_flags_s1),
+      .scan_dcode_data     (data_rdata),
+      .scan_dcode_lanes    (scan_use_4k_s1 ? lanes_4k_rdata : lanes_1k_rdata),
+      .dcode_pack_valid    (dcode_pack_valid),
+      .dcode_pack_item     (dcode_pack_item)
+  );
+
+  rga_enc_dpack dpack (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .top_pack_issue      (issue && issue_deflate),
+      .pack_top_room       (pack_top_room),
+      .dcode_pack_valid    (dcode_pack_valid),
+      .dcode_pack_item     (dcode_pack_item),
+      .top_pack_chunk_valid(flow_pack_chunk_valid),
+      .top_pack_chunk_ready(flow_pack_chunk_ready),
+      .top_pack_chunk      (flow_pack_chunk),
+      .pack_huff_head_read (pack_huff_head_read),
+      .pack_huff_head_addr (pack_huff_head_addr),
+      .huff_pack_head      (huff_pack_head),
+      .pack_top_beat_valid (pack_top_beat_valid),
+      .top_pack_beat_ready (pack_top_beat_ready),
+      .pack_top_beat       (pack_top_beat)
   );
 
   rga_enc_ring ring (
@@ -568,15 +708,46 @@ module rga_enc
       .fifo_count(head_count)
   );
 
+  // Pages leave in scan order, each from the path that serialized it
+  logic order_push_ready;
+  logic order_deflate;
+  logic order_valid;
+  logic order_pop;
+  logic [$clog2(ORDER_DEPTH+1)-1:0] order_count;
+  logic merge_valid;
+  logic merge_ready;
+  chunk_beat_t merge_beat;
+
+  rga_fifo #(
+      .DEPTH (ORDER_DEPTH),
+      .data_t(logic)
+  ) order_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (page_start && serial_scans),
+      .in_ready  (order_push_ready),
+      .in_data   (issue_deflate),
+      .out_valid (order_valid),
+      .out_ready (order_pop),
+      .out_data  (order_deflate),
+      .fifo_count(order_count)
+  );
+
+  assign merge_valid = order_valid && (order_deflate ? pack_top_beat_valid : ring_out_valid);
+  assign merge_beat = order_deflate ? pack_top_beat : ring_out_beat;
+  assign ring_out_ready = order_valid && !order_deflate && merge_ready;
+  assign pack_top_beat_ready = order_valid && order_deflate && merge_ready;
+  assign order_pop = merge_valid && merge_ready && merge_beat.page_last;
+
   rga_fifo #(
       .DEPTH (OUT_DEPTH),
       .data_t(chunk_beat_t)
   ) beat_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .in_valid  (ring_out_valid),
-      .in_ready  (ring_out_ready),
-      .in_data   (ring_out_beat),
+      .in_valid  (merge_valid),
+      .in_ready  (merge_ready),
+      .in_data   (merge_beat),
       .out_valid (beat_out_valid),
       .out_ready (beat_out_ready),
       .out_data  (enc_integ_chunk),
@@ -643,6 +814,9 @@ module rga_enc
       end
       if (select_top_valid && (select_slot_q == SLOT_WIDTH'(slot))) begin
         slot_choice_q[slot] <= select_top_choice;
+      end
+      if (select_take && (select_slot_q == SLOT_WIDTH'(slot))) begin
+        slot_ring_q[slot] <= huff_top_ring;
       end
     end
   end

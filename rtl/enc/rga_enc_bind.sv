@@ -79,3 +79,28 @@ bind rga_enc_huff rga_enc_huff_checker huff_checker (
     .queue_ready  (queue_ready),
     .queue_count  (queue_count)
 );
+
+bind rga_enc_hwrite rga_enc_hwrite_checker hwrite_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .copy_end        (copy_end),
+    .copy_push_ready (copy_push_ready),
+    .copy_count      (copy_count),
+    .copy_start      (code_write_lengths_valid && copy_first),
+    .copy_bank       (copy_bank_q),
+    .back_active     (back_active_q),
+    .back_bank       (back_desc_q.bank),
+    .fore_busy       (fore_state_q != FORE_IDLE),
+    .fore_bank       (fore_desc_q.bank),
+    .fore_count      (fore_count),
+    .cl_valid        (head_write_cl_valid),
+    .cl_push_ready   (cl_push_ready),
+    .cl_count        (cl_count),
+    .cl_page_select  (fore_cl_q.page_select),
+    .cl_set          (fore_cl_q.set),
+    .desc_page_select(fore_desc_q.ring[0]),
+    .desc_set        (fore_desc_q.set),
+    .bits_valid      (write_store_bits_valid),
+    .bits            (write_store_bits),
+    .cl_bits         (fore_cl_q.bits)
+);

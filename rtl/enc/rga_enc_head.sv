@@ -15,14 +15,15 @@ module rga_enc_head
     input  logic              code_head_sizes_valid,
     input  code_sizes_t       code_head_sizes,
     output logic              head_top_valid,
-    output deflate_set_size_t head_top_size
+    output deflate_set_size_t head_top_size,
+    output logic              head_write_cl_valid,
+    output cl_code_t          head_write_cl
 );
 
   localparam int unsigned WORDS = HIST_WORDS;
   localparam int unsigned WORD_WIDTH = HIST_WORD_WIDTH;
   localparam int unsigned COUNTS = HIST_WORD_COUNTS;
   localparam int unsigned RUN_WIDTH = HIST_SYMBOL_WIDTH;
-  localparam int unsigned CL_SYMBOLS = 19;
   localparam int unsigned CL_LEVELS = 7;
   localparam int unsigned CL_PLAIN = 16;
   localparam int unsigned CL_REPEAT = 16;
@@ -512,6 +513,16 @@ module rga_enc_head
           HEAD_BITS_WIDTH'(cl_hclen_q) * HEAD_BITS_WIDTH'(3);
     end
   end
+
+  // Code-length code for the header writer
+  assign head_write_cl_valid = (cl_state_q == CL_PUSH) && head_push_ready;
+  assign head_write_cl = '{
+          page_select: cl_id_q.page_select,
+          set: cl_id_q.set,
+          lengths: cl_lengths_q,
+          hclen: cl_hclen_q,
+          bits: cl_bits_q
+      };
 
   // Join with the body size of the same set
   head_bits_t head_push;

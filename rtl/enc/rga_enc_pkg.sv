@@ -68,6 +68,46 @@ package rga_enc_pkg;
     chunk_len_t bytes;
   } deflate_set_size_t;
 
+  // Code-length code of one set, for the header writer
+  localparam int unsigned CL_SYMBOLS = 19;
+  localparam int unsigned CL_LEN_WIDTH = 3;
+  localparam int unsigned HCLEN_WIDTH = 5;
+
+  typedef struct packed {
+    logic page_select;
+    logic [rga_lzc_pkg::HIST_SET_WIDTH-1:0] set;
+    logic [CL_SYMBOLS-1:0][CL_LEN_WIDTH-1:0] lengths;
+    logic [HCLEN_WIDTH-1:0] hclen;
+    logic [HEAD_BITS_WIDTH-1:0] bits;
+  } cl_code_t;
+
+  // Deflate stores: four pages of five sets, code words and header words
+  localparam int unsigned STORE_PAGES = 4;
+  localparam int unsigned RING_WIDTH = 2;
+  localparam int unsigned HEAD_WORD_BITS = 128;
+  localparam int unsigned HEAD_WORD_WIDTH = 6;
+  localparam int unsigned CODE_WIDTH = CODE_MAX_BITS;
+
+  // Canonical code of one symbol, bit-reversed for LSB-first output
+  typedef struct packed {
+    logic [CODE_WIDTH-1:0] code;
+    logic [CODE_LEN_WIDTH-1:0] length;
+  } code_entry_t;
+
+  typedef code_entry_t [rga_lzc_pkg::HIST_WORD_COUNTS-1:0] code_entries_t;
+
+  typedef struct packed {
+    logic [RING_WIDTH-1:0] ring;
+    logic [rga_lzc_pkg::HIST_SET_WIDTH-1:0] set;
+    logic [rga_lzc_pkg::HIST_WORD_WIDTH-1:0] word;
+  } code_addr_t;
+
+  typedef struct packed {
+    logic [RING_WIDTH-1:0] ring;
+    logic [rga_lzc_pkg::HIST_SET_WIDTH-1:0] set;
+    logic [HEAD_WORD_WIDTH-1:0] word;
+  } head_addr_t;
+
   // Sent by rga_lzc with the transfer of beat 511 (lz_beat_t.last)
   typedef struct packed {logic zero_page;} lz_page_end_t;
 
@@ -114,5 +154,27 @@ package rga_enc_pkg;
     logic page_last;
     logic chunk_last;
   } byte_flags_t;
+
+  // Deflate serializer: table loads, bit items of one beat, chunk headers
+  localparam int unsigned DEFLATE_ITEM_BITS = 168;
+  localparam int unsigned DEFLATE_ITEM_COUNT_WIDTH = 8;
+
+  typedef struct packed {
+    logic [RING_WIDTH-1:0] ring;
+    logic [rga_lzc_pkg::HIST_SET_WIDTH-1:0] set;
+    logic bank;
+  } deflate_load_t;
+
+  typedef struct packed {
+    logic [DEFLATE_ITEM_BITS-1:0] bits;
+    logic [DEFLATE_ITEM_COUNT_WIDTH-1:0] count;
+    byte_flags_t flags;
+  } deflate_item_t;
+
+  typedef struct packed {
+    logic [RING_WIDTH-1:0] ring;
+    logic [rga_lzc_pkg::HIST_SET_WIDTH-1:0] set;
+    logic [HEAD_BITS_WIDTH-1:0] bits;
+  } deflate_chunk_t;
 
 endpackage

@@ -5,17 +5,22 @@ rtl/chan/rga_chan_pkg.sv
 rtl/enc/rga_enc_pkg.sv
 rtl/enc/rga_enc_code.sv
 rtl/enc/rga_enc_head.sv
+rtl/enc/rga_enc_hwrite.sv
 rtl/enc/rga_enc_huff.sv
 rtl/enc/rga_enc_size.sv
 rtl/enc/rga_enc_select.sv
 rtl/enc/rga_enc_pack.sv
 rtl/enc/rga_enc_ring.sv
+rtl/enc/rga_enc_dflow.sv
+rtl/enc/rga_enc_dcode.sv
+rtl/enc/rga_enc_dpack.sv
 rtl/enc/rga_enc.sv
 rtl/enc/rga_enc_checker.sv
 rtl/enc/rga_enc_ring_checker.sv
 rtl/enc/rga_enc_code_checker.sv
 rtl/enc/rga_enc_head_checker.sv
 rtl/enc/rga_enc_huff_checker.sv
+rtl/enc/rga_enc_hwrite_checker.sv
 rtl/enc/rga_enc_bind.sv
 rtl/enc/rga_enc_code_bind.sv
 rtl/integ/rga_integ_table_pkg.sv
