@@ -30,9 +30,9 @@ module rga_enc_dpack
     output chunk_beat_t                 pack_top_beat
 );
 
-  localparam int unsigned ITEM_DEPTH = 8;
-  localparam int unsigned ITEM_PTR_WIDTH = 3;
-  localparam int unsigned CREDIT_WIDTH = 4;
+  localparam int unsigned ITEM_DEPTH = 16;
+  localparam int unsigned ITEM_PTR_WIDTH = 4;
+  localparam int unsigned CREDIT_WIDTH = 5;
   localparam int unsigned ACC_BITS = 512;
   localparam int unsigned ACC_COUNT_WIDTH = 10;
   localparam int unsigned WORD_BYTES = HEAD_WORD_BITS / 8;

@@ -4,7 +4,7 @@ package rga_enc_pkg;
   import rga_pkg::*;
 
   // Page buffering
-  localparam int unsigned ENC_SLOTS = 3;
+  localparam int unsigned ENC_SLOTS = 4;
   localparam int unsigned SLOT_WIDTH = 2;
   localparam int unsigned BEAT_WIDTH = 9;
   localparam int unsigned BEATS_PER_PAGE = LZC_BEATS_PER_PAGE;
