@@ -585,10 +585,14 @@ module rga_enc
   logic pack_top_beat_ready;
   chunk_beat_t pack_top_beat;
   logic [ENC_SLOTS-1:0] slot_ready;
+  rga_mode_e [ENC_SLOTS-1:0] slot_mode;
+  logic [ENC_SLOTS-1:0] slot_drop;
 
   always_comb begin
     for (int slot = 0; slot < ENC_SLOTS; slot++) begin
       slot_ready[slot] = (slot_state_q[slot] == SLOT_READY);
+      slot_mode[slot]  = slot_choice_q[slot].mode;
+      slot_drop[slot]  = slot_choice_q[slot].drop;
     end
   end
 
@@ -596,7 +600,8 @@ module rga_enc
       .clk                  (clk),
       .rst_n                (rst_n),
       .top_flow_ready       (slot_ready),
-      .top_flow_choice      (slot_choice_q),
+      .top_flow_mode        (slot_mode),
+      .top_flow_drop        (slot_drop),
       .top_flow_ring        (slot_ring_q),
       .top_flow_release     (page_release),
       .top_flow_release_slot(serial_slot_q),

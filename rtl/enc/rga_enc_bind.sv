@@ -93,6 +93,7 @@ bind rga_enc_hwrite rga_enc_hwrite_checker hwrite_checker (
     .fore_busy       (fore_state_q != FORE_IDLE),
     .fore_bank       (fore_desc_q.bank),
     .fore_count      (fore_count),
+    .rem_push        (back_valid_b1 && back_last_b1),
     .cl_valid        (head_write_cl_valid),
     .cl_push_ready   (cl_push_ready),
     .cl_count        (cl_count),
@@ -103,4 +104,41 @@ bind rga_enc_hwrite rga_enc_hwrite_checker hwrite_checker (
     .bits_valid      (write_store_bits_valid),
     .bits            (write_store_bits),
     .cl_bits         (fore_cl_q.bits)
+);
+
+bind rga_enc rga_enc_deflate_checker deflate_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .order_push           (page_start && serial_scans),
+    .order_push_ready     (order_push_ready),
+    .order_count          (order_count),
+    .deflate_issue        (issue && issue_deflate),
+    .deflate_chunk_issue  (deflate_chunk_issue),
+    .pack_top_room        (pack_top_room),
+    .flow_scan_table_ready(flow_scan_table_ready)
+);
+
+bind rga_enc_dflow rga_enc_dflow_checker dflow_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .load_issue      (load_issue),
+    .loads_issued_q  (loads_issued_q),
+    .loads_done_q    (loads_done_q),
+    .chunks_started_q(chunks_started_q),
+    .chunks_done_q   (chunks_done_q)
+);
+
+bind rga_enc_dpack rga_enc_dpack_checker dpack_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .dcode_pack_valid(dcode_pack_valid),
+    .item_count_q    (item_count_q),
+    .credit_q        (credit_q),
+    .chunk_count     (chunk_count),
+    .seed_push       (read_seed_r1),
+    .seed_push_ready (seed_push_ready),
+    .info_push_ready (info_push_ready),
+    .hword_push      (read_word_r1),
+    .hword_push_ready(hword_push_ready),
+    .body_count      (body_count)
 );

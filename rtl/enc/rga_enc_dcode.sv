@@ -23,12 +23,13 @@ module rga_enc_dcode
     input  logic                              scan_dcode_bank,
     input  byte_flags_t                       scan_dcode_flags,
     input  logic          [LZC_BYTES_PER_CYCLE*8-1:0] scan_dcode_data,
-    input  lz_lane_t      [              LANES-1:0] scan_dcode_lanes,
+    input  lz_lane_t      [   rga_enc_pkg::LANES-1:0] scan_dcode_lanes,
     // Bit items
     output logic                              dcode_pack_valid,
     output deflate_item_t                     dcode_pack_item
 );
 
+  localparam int unsigned BEAT_LANES = rga_enc_pkg::LANES;
   localparam int unsigned WORDS = HIST_WORDS;
   localparam int unsigned WORD_WIDTH = HIST_WORD_WIDTH;
   localparam int unsigned TABLE_DEPTH = 2 * (2 ** WORD_WIDTH);
@@ -39,7 +40,7 @@ module rga_enc_dcode
   localparam int unsigned ITEM_LANE_COUNT_WIDTH = 6;
   localparam int unsigned PAIR_ITEM_BITS = 2 * LANE_ITEM_BITS;
   localparam int unsigned PAIR_COUNT_WIDTH = 7;
-  localparam int unsigned PAIRS = LANES / 2;
+  localparam int unsigned PAIRS = BEAT_LANES / 2;
 
   typedef logic [HIST_SYMBOL_WIDTH-1:0] symbol_t;
 
@@ -67,7 +68,7 @@ module rga_enc_dcode
       extra_bits = '0;
     end else begin
       extra_bits = top - 3'd2;
-      symbol = symbol_t'(257) + (symbol_t'(top - 3'd1) << 2) +
+      symbol = symbol_t'(257) + (symbol_t'(3'(top - 3'd1)) << 2) +
           symbol_t'(2'(excess >> extra_bits));
       extra = 5'(excess & ((8'd1 << extra_bits) - 8'd1));
     end
@@ -161,16 +162,16 @@ module rga_enc_dcode
   end
 
   // Lane lookups, one table copy per lane
-  symbol_t [LANES-1:0] symbol_c0;
-  logic [LANES-1:0][4:0] length_extra_c0;
-  logic [LANES-1:0][2:0] length_extra_bits_c0;
-  logic [LANES-1:0][4:0] dist_symbol_c0;
-  logic [LANES-1:0][9:0] dist_extra_c0;
-  logic [LANES-1:0][3:0] dist_extra_bits_c0;
-  code_entries_t [LANES-1:0] table_rdata;
+  symbol_t [BEAT_LANES-1:0] symbol_c0;
+  logic [BEAT_LANES-1:0][4:0] length_extra_c0;
+  logic [BEAT_LANES-1:0][2:0] length_extra_bits_c0;
+  logic [BEAT_LANES-1:0][4:0] dist_symbol_c0;
+  logic [BEAT_LANES-1:0][9:0] dist_extra_c0;
+  logic [BEAT_LANES-1:0][3:0] dist_extra_bits_c0;
+  code_entries_t [BEAT_LANES-1:0] table_rdata;
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < BEAT_LANES; lane++) begin
       symbol_t match_symbol;
       length_code(scan_dcode_lanes[lane].match_len, match_symbol, length_extra_c0[lane],
                   length_extra_bits_c0[lane]);
@@ -181,7 +182,7 @@ module rga_enc_dcode
     end
   end
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_table
+  for (genvar lane = 0; lane < BEAT_LANES; lane++) begin : g_lane_table
     rga_ram_1r1w #(
         .DEPTH(TABLE_DEPTH),
         .WIDTH($bits(code_entries_t))
@@ -199,13 +200,13 @@ module rga_enc_dcode
   logic valid_c1;
   logic bank_c1;
   byte_flags_t flags_c1;
-  lane_kind_e [LANES-1:0] kind_c1;
-  logic [LANES-1:0][1:0] entry_c1;
-  logic [LANES-1:0][4:0] length_extra_c1;
-  logic [LANES-1:0][2:0] length_extra_bits_c1;
-  logic [LANES-1:0][4:0] dist_symbol_c1;
-  logic [LANES-1:0][9:0] dist_extra_c1;
-  logic [LANES-1:0][3:0] dist_extra_bits_c1;
+  lane_kind_e [BEAT_LANES-1:0] kind_c1;
+  logic [BEAT_LANES-1:0][1:0] entry_c1;
+  logic [BEAT_LANES-1:0][4:0] length_extra_c1;
+  logic [BEAT_LANES-1:0][2:0] length_extra_bits_c1;
+  logic [BEAT_LANES-1:0][4:0] dist_symbol_c1;
+  logic [BEAT_LANES-1:0][9:0] dist_extra_c1;
+  logic [BEAT_LANES-1:0][3:0] dist_extra_bits_c1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,7 +220,7 @@ module rga_enc_dcode
     if (scan_dcode_valid) begin
       bank_c1 <= scan_dcode_bank;
       flags_c1 <= scan_dcode_flags;
-      for (int lane = 0; lane < LANES; lane++) begin
+      for (int lane = 0; lane < BEAT_LANES; lane++) begin
         kind_c1[lane] <= scan_dcode_lanes[lane].kind;
         entry_c1[lane] <= symbol_c0[lane][1:0];
       end
@@ -233,11 +234,11 @@ module rga_enc_dcode
 
   // Lane bits: a literal code, or length code, length extra bits, distance
   // code and distance extra bits
-  logic [LANES-1:0][LANE_ITEM_BITS-1:0] lane_bits_c1;
-  logic [LANES-1:0][ITEM_LANE_COUNT_WIDTH-1:0] lane_count_c1;
+  logic [BEAT_LANES-1:0][LANE_ITEM_BITS-1:0] lane_bits_c1;
+  logic [BEAT_LANES-1:0][ITEM_LANE_COUNT_WIDTH-1:0] lane_count_c1;
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < BEAT_LANES; lane++) begin
       code_entry_t code;
       code_entry_t dist_entry;
       logic [ITEM_LANE_COUNT_WIDTH-1:0] offset;
@@ -265,8 +266,8 @@ module rga_enc_dcode
   logic valid_c2;
   logic bank_c2;
   byte_flags_t flags_c2;
-  logic [LANES-1:0][LANE_ITEM_BITS-1:0] lane_bits_c2;
-  logic [LANES-1:0][ITEM_LANE_COUNT_WIDTH-1:0] lane_count_c2;
+  logic [BEAT_LANES-1:0][LANE_ITEM_BITS-1:0] lane_bits_c2;
+  logic [BEAT_LANES-1:0][ITEM_LANE_COUNT_WIDTH-1:0] lane_count_c2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -12,7 +12,8 @@ module rga_enc_dflow
     input  logic                                   rst_n,
     // Buffer slots after the select stage
     input  logic           [        ENC_SLOTS-1:0] top_flow_ready,
-    input  page_choice_t   [        ENC_SLOTS-1:0] top_flow_choice,
+    input  rga_mode_e      [        ENC_SLOTS-1:0] top_flow_mode,
+    input  logic           [        ENC_SLOTS-1:0] top_flow_drop,
     input  logic           [        ENC_SLOTS-1:0][RING_WIDTH-1:0] top_flow_ring,
     input  logic                                   top_flow_release,
     input  logic           [       SLOT_WIDTH-1:0] top_flow_release_slot,
@@ -79,7 +80,7 @@ module rga_enc_dflow
   logic [SLOT_WIDTH-1:0] load_slot_q;
   logic [1:0] load_chunk_q;
   logic [ENC_SLOTS-1:0] slot_done_q;
-  page_choice_t load_choice;
+  rga_mode_e load_mode;
   logic load_here;
   logic load_deflate;
   logic load_last_chunk;
@@ -87,15 +88,15 @@ module rga_enc_dflow
   logic load_issue;
   logic load_skip;
 
-  assign load_choice = top_flow_choice[load_slot_q];
+  assign load_mode = top_flow_mode[load_slot_q];
   assign load_here = top_flow_ready[load_slot_q] && !slot_done_q[load_slot_q];
-  assign load_deflate = !load_choice.drop &&
-      ((load_choice.mode == MODE_DEFL_4K) || (load_choice.mode == MODE_DEFL_1K));
-  assign load_last_chunk = (load_choice.mode == MODE_DEFL_4K) || (load_chunk_q == 2'd3);
+  assign load_deflate = !top_flow_drop[load_slot_q] &&
+      ((load_mode == MODE_DEFL_4K) || (load_mode == MODE_DEFL_1K));
+  assign load_last_chunk = (load_mode == MODE_DEFL_4K) || (load_chunk_q == 2'd3);
   assign load_bank_free = ((loads_issued_q - chunks_done_q) < count_t'(2));
 
   assign flow_huff_ring = top_flow_ring[load_slot_q];
-  assign flow_huff_set = (load_choice.mode == MODE_DEFL_4K) ? '0 :
+  assign flow_huff_set = (load_mode == MODE_DEFL_4K) ? '0 :
       HIST_SET_WIDTH'(load_chunk_q) + 1'b1;
 
   assign load_skip = load_here && !load_deflate;

@@ -123,8 +123,10 @@ module rga_enc_dpack
   logic hword_push_ready;
 
   assign reader_words = HEAD_WORD_WIDTH'(reader_chunk_q.bits >> 7);
-  assign reader_seed_room = (seed_count == '0) && (info_count < INFO_DEPTH - 1) && !read_seed_r1;
-  assign reader_word_room = (hword_count + 2'(read_word_r1) < HWORD_DEPTH - 1);
+  assign reader_seed_room = (seed_count == '0) && !read_seed_r1 &&
+      (info_count < $bits(info_count)'(INFO_DEPTH - 1));
+  assign reader_word_room = ((hword_count + $bits(hword_count)'(read_word_r1)) <
+                             $bits(hword_count)'(HWORD_DEPTH - 1));
   assign chunk_pop = !reader_active_q && chunk_valid && reader_seed_room;
 
   always_ff @(posedge clk or negedge rst_n) begin

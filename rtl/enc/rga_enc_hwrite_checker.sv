@@ -12,6 +12,7 @@ module rga_enc_hwrite_checker (
     input logic        fore_busy,
     input logic [1:0]  fore_bank,
     input logic        fore_count,
+    input logic        rem_push,
     input logic        cl_valid,
     input logic        cl_push_ready,
     input logic [1:0]  cl_count,
@@ -32,7 +33,11 @@ module rga_enc_hwrite_checker (
 
   queue_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (copy_count <= 2'd2) && (cl_count <= 2'd2) && (fore_count <= 1'b1));
+                   (copy_count <= 2'd2) && (cl_count <= 2'd2));
+
+  // The backward pass hands over only to an idle forward pass queue
+  rem_handover_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rem_push |-> !fore_count);
 
   // A set is copied only into a bank that neither pass still reads
   bank_free_a :
