@@ -7,6 +7,8 @@ import os
 import sys
 
 import crc32c
+import zlib
+
 import lz4.block
 import reedsolo
 
@@ -21,8 +23,10 @@ CHECK = 16
 RAW_CLASS = 65
 MASK_OFFSET = 4112
 JOB_EVICT_WRITE = 6
-MODE_ZERO, MODE_RAW, MODE_LZ4_4K, MODE_LZ4_1K = range(4)
-MODE_NAMES = {MODE_ZERO: "zero", MODE_RAW: "raw", MODE_LZ4_4K: "lz4-4k", MODE_LZ4_1K: "lz4-1k"}
+MODE_ZERO, MODE_RAW, MODE_LZ4_4K, MODE_LZ4_1K, MODE_DEFL_4K, MODE_DEFL_1K = range(6)
+MODE_NAMES = {MODE_ZERO: "zero", MODE_RAW: "raw", MODE_LZ4_4K: "lz4-4k", MODE_LZ4_1K: "lz4-1k",
+              MODE_DEFL_4K: "deflate-4k", MODE_DEFL_1K: "deflate-1k"}
+MODES_4K = (MODE_LZ4_4K, MODE_DEFL_4K)
 RATE_TARGET = 512
 RS = reedsolo.RSCodec(CHECK)
 
@@ -59,6 +63,8 @@ def read_events(path):
             if fields[0] == "M":
                 rate_start = int(fields[1])
                 continue
+            if fields[0] == "N":
+                continue
             events.append(fields)
     return events, rate_start
 
@@ -66,6 +72,7 @@ def read_events(path):
 class Report:
     def __init__(self):
         self.errors = []
+        self.deflate_chunks = 0
 
     def fail(self, text):
         if len(self.errors) < 40:
@@ -82,7 +89,7 @@ def segments(length, seg_log2):
 def decode_slab(entry, stripes, page, mask, report, name):
     """Rebuild the expanded block from the stripes and decode it to the page."""
     mode = entry["mode"]
-    lengths = entry["chunk_len"][:1] if mode == MODE_LZ4_4K else entry["chunk_len"]
+    lengths = entry["chunk_len"][:1] if mode in MODES_4K else entry["chunk_len"]
     nseg = 1 << entry["seg_log2"]
     expanded_len = sum(lengths) + 4 * nseg * len(lengths)
     if entry["poison"]:
@@ -125,17 +132,29 @@ def decode_slab(entry, stripes, page, mask, report, name):
         if int.from_bytes(raw_mask, "little") != mask or stored != crc32c.crc32c(raw_mask):
             report.fail("%s: line-poison mask or its CRC" % name)
 
-    # Page bytes back
+    # Page bytes back: LZ4 blocks by the lz4 library, Deflate chunks as raw
+    # streams by zlib
     try:
         if mode == MODE_RAW:
             decoded = b"".join(chunks)
         elif mode == MODE_LZ4_4K:
             decoded = lz4.block.decompress(chunks[0], uncompressed_size=4096)
-        else:
+        elif mode == MODE_LZ4_1K:
             decoded = b"".join(lz4.block.decompress(chunk, uncompressed_size=1024)
                                for chunk in chunks)
+        else:
+            decoded = b""
+            for chunk in chunks:
+                inflater = zlib.decompressobj(-15)
+                decoded += inflater.decompress(chunk)
+                if not inflater.eof or inflater.unused_data:
+                    report.fail("%s: a Deflate chunk does not end with its final block" % name)
+            report.deflate_chunks += len(chunks)
     except lz4.block.LZ4BlockError as error:
         report.fail("%s: lz4 refuses the block (%s)" % (name, error))
+        return
+    except zlib.error as error:
+        report.fail("%s: zlib refuses a chunk (%s)" % (name, error))
         return
     if decoded != page:
         report.fail("%s: decoded bytes differ from the page" % name)
@@ -183,7 +202,8 @@ def check(args):
                 "lane": values[0], "zero": values[2], "size_4k": values[3],
                 "sizes_1k": values[4:8], "csr": {"mu_blk": values[8], "mu_huff": values[9],
                                                   "phi": values[10], "seg_log2": values[11],
-                                                  "deflate_enable": values[12]}})
+                                                  "deflate_enable": values[12]},
+                "deflate": (values[14], values[15:19]) if values[13] else None})
 
     used = set()
     modes = {}
@@ -226,7 +246,7 @@ def check(args):
             if page in grants:
                 report.fail("%s: zero page asked for a slab" % name)
             continue
-        elif fields["mode"] not in (MODE_RAW, MODE_LZ4_4K, MODE_LZ4_1K) or fields["poison"]:
+        elif fields["mode"] not in MODE_NAMES or fields["poison"]:
             report.fail("%s: mode %d" % (name, fields["mode"]))
             continue
         else:
@@ -236,7 +256,7 @@ def check(args):
                 continue
             record = seen[0]
             expected = choose_mode(record["zero"], record["size_4k"], record["sizes_1k"],
-                                   record["csr"])
+                                   record["csr"], record["deflate"])
             got = (fields["mode"], fields["seg_log2"], fields["class"], fields["chunk_len"])
             if record["zero"] or tuple(expected[:3]) != got[:3] or list(expected[3]) != list(got[3]):
                 report.fail("%s: mode rule on candidates %r gives %r, entry has %r" % (
@@ -306,6 +326,7 @@ def check(args):
 
     print("modes: " + ", ".join("%s %d" % item for item in sorted(modes.items())))
     print("mode rule checked on the candidate sizes of %d stored pages" % rule_checked)
+    print("Deflate chunks inflated by zlib: %d" % report.deflate_chunks)
     print("pages checked: %d, stripes decoded: %d" % (len(checked), len(used)))
     if report.errors:
         print("FAIL: %d errors" % len(report.errors))

@@ -12,6 +12,7 @@ LINES = 64
 PHASE_RESET = 0
 PHASE_RANDOM = 1
 PHASE_RATE = 2
+PHASE_DEFLATE = 3
 
 PLAN = [
     # Cut short by the reset in the middle of the stream
@@ -42,6 +43,15 @@ RATE_CORPUS = (
 )
 PLAN += [(PHASE_RATE, lane, 300 + 100 * lane + k, index, 0, ())
          for lane, indices in enumerate(RATE_CORPUS) for k, index in enumerate(indices)]
+
+# Deflate allowed, with random gaps and backpressure
+DEFLATE_CORPUS = (
+    (0, 7, 11, 16, 28, 33, 41, 45),
+    (3, 6, 12, 19, 26, 32, 40, 44),
+)
+PLAN += [(PHASE_DEFLATE, lane, 500 + 100 * lane + k, index, int(k == 4 and lane == 1),
+          (9,) if (k == 6 and lane == 0) else ())
+         for lane, indices in enumerate(DEFLATE_CORPUS) for k, index in enumerate(indices)]
 
 
 def load_corpus(path):

@@ -13,6 +13,7 @@ module tb_compress;
   localparam int unsigned PHASE_RESET = 0;
   localparam int unsigned PHASE_RANDOM = 1;
   localparam int unsigned PHASE_RATE = 2;
+  localparam int unsigned PHASE_DEFLATE = 3;
   localparam int unsigned RESET_AFTER = 700;
   localparam logic [31:0] SLAB_BASE = 32'd4096;
 
@@ -115,6 +116,11 @@ module tb_compress;
     csr_cfg.phi = 8'h40;
     csr_cfg.seg_log2 = 2'd2;
     csr_cfg.deflate_enable = 1'b0;
+    // Deflate allowed, and kept whenever it is smaller than LZ4
+    if (phase == PHASE_DEFLATE) begin
+      csr_cfg.phi = 8'hff;
+      csr_cfg.deflate_enable = 1'b1;
+    end
   end
 
   function automatic int next_entry(input int lane, input int after);
@@ -318,7 +324,7 @@ module tb_compress;
     always @(posedge clk) begin
       if (rst_n && dut.g_lane[lane].compress_lane.enc.top_select_valid
           && dut.g_lane[lane].compress_lane.enc.top_select_ready) begin
-        $fwrite(log_file, "K %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle,
+        $fwrite(log_file, "K %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle,
                 lane, dut.g_lane[lane].compress_lane.enc.select.top_select_job.page,
                 dut.g_lane[lane].compress_lane.enc.select.top_select_zero,
                 dut.g_lane[lane].compress_lane.enc.select.top_select_size_4k,
@@ -330,7 +336,13 @@ module tb_compress;
                 dut.g_lane[lane].compress_lane.enc.csr_enc_mu_huff,
                 dut.g_lane[lane].compress_lane.enc.csr_enc_phi,
                 dut.g_lane[lane].compress_lane.enc.csr_enc_seg_log2,
-                dut.g_lane[lane].compress_lane.enc.csr_enc_deflate_enable);
+                dut.g_lane[lane].compress_lane.enc.csr_enc_deflate_enable,
+                dut.g_lane[lane].compress_lane.enc.deflate_select_sizes.valid,
+                dut.g_lane[lane].compress_lane.enc.deflate_select_sizes.size_4k,
+                dut.g_lane[lane].compress_lane.enc.deflate_select_sizes.size_1k[0],
+                dut.g_lane[lane].compress_lane.enc.deflate_select_sizes.size_1k[1],
+                dut.g_lane[lane].compress_lane.enc.deflate_select_sizes.size_1k[2],
+                dut.g_lane[lane].compress_lane.enc.deflate_select_sizes.size_1k[3]);
       end
     end
   end
@@ -484,6 +496,14 @@ module tb_compress;
     $fwrite(log_file, "M %0d\n", cycle);
     restart_streams(PHASE_RATE);
     run_phase(PHASE_RATE, "rate");
+
+    line_gap_percent = 25;
+    write_ready_percent = 60;
+    front_ready_percent = 50;
+    late_done_percent = 30;
+    $fwrite(log_file, "N %0d\n", cycle);
+    restart_streams(PHASE_DEFLATE);
+    run_phase(PHASE_DEFLATE, "deflate");
 
     if (withdraw_pulses != withdraw_taken) begin
       $fatal(1, "tb_compress: %0d withdrawn pulses for %0d withdraws", withdraw_pulses,
