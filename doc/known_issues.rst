@@ -16,17 +16,13 @@ Not built or not connected
 
    * - Issue
      - Reason
-   * - The Deflate encoder is only partly built. ``rga_enc_code`` builds
-       the code lengths and body size of one histogram set and is tested
-       alone, but it is not instantiated in ``rga_enc``, and the header
-       writer and the Deflate serializer do not exist. Deflate is never
-       chosen and ``DEFLATE_ENABLE`` has no effect.
-     - The histogram counters of ``rga_lzc`` now sit in RAM wrappers with
-       a release handshake, but nothing reads them yet, so each
-       compression lane releases its set as soon as it is announced. No
-       Deflate stream written by the RTL has been decoded by zlib, only
-       streams written by the Python model with the RTL's code lengths
-       (``make test-enc-code``).
+   * - ``rga_enc`` keeps four pages in its buffer slots, not the three of
+       the architecture's encoder plan.
+     - A Deflate page can be serialized only once its 4 KB set's codes,
+       header and first table are ready, about 600 cycles after its last
+       beat, so with three slots Deflate pages missed one page per 512
+       cycles (541 measured, ``make test-enc``). The plan's chapters that
+       describe three slots need the change and its review.
    * - ``rga_infl`` does not double-buffer its tables, so the next job's
        header is not parsed while the current job decodes.
      - The loaded Deflate bound relies on it. The decoder is otherwise
@@ -65,7 +61,11 @@ Not built or not connected
        port are in place.
    * - The top-level mode-rule check has no source for the candidate
        sizes.
-     - No port or register shows an eviction's candidate sizes.
+     - No port or register shows an eviction's candidate sizes. The
+       compression-cluster testbench reads them at the inputs of each
+       encoder's select stage (``top_select_size_4k``,
+       ``top_select_size_1k`` and ``deflate_select_sizes``), and the
+       top-level testbench could do the same, but does not yet.
        ``make test-compress`` checks the rule on every stored page from
        the sizes it reads inside the compression path.
    * - ``make coverage`` and ``make pnr`` are not in place.
@@ -80,7 +80,8 @@ Not built or not connected
      - See the Formal verification chapter for each depth and why it was
        chosen. ``make formal`` is outside CI.
    * - The Small build's loaded Deflate-1K bound is not measured.
-     - Deflate is never chosen by the encoder yet.
+     - The encoder now writes Deflate pages, but the top-level Deflate
+       tests have not been run with it.
 
 Missed targets and failing tests
 --------------------------------
@@ -145,8 +146,10 @@ Missed targets and failing tests
        ``top_poison_raw_page``, ``top_map_stripe_fault``), and so do
        ``top_scrub`` and the Deflate tests (``top_deflate_single_symbol``,
        ``top_deflate_idle_latency``, ``top_deflate_loaded``).
-     - Fault recovery, scrub and the Deflate encoder are not built. These
-       tests stay outside the CI set until they are.
+     - Fault recovery and scrub are not built. The Deflate encoder is
+       built and tested at unit and compression-cluster level, but the
+       top-level Deflate tests have not been run with it. These tests stay
+       outside the CI set until they pass.
    * - ``test-top-small`` fails in ``top_idle_latency`` on the Small build
        at 4096 pages. With the default drain by pressure no candidate page
        is stored as LZ4-1K or LZ4-4K, because at that capacity the drain
@@ -235,6 +238,18 @@ Weaknesses
        cycles, and its codes come from Shannon lengths with a complete
        fill, not optimal Huffman codes.
      - Their size cost against zlib is not measured.
+   * - A Deflate page leaves ``rga_enc`` about 1000 to 1140 cycles after its
+       last beat, against about 535 for LZ4.
+     - The 4 KB set is announced last and is built after chunk 3, and the
+       header writer's backward and forward passes and the first table
+       load follow. The fourth buffer slot keeps the throughput.
+   * - A chunk header longer than about 16 words (2 Kibit) can hold the
+       Deflate scan for a few cycles.
+     - The header's whole words go out before the chunk's body, which
+       waits in the packer's queues meanwhile. Headers of the corpus
+       pages are far shorter, and back-to-back Deflate runs keep 512
+       cycles per page (``make test-enc``), but the worst case is not
+       bounded.
    * - ``rga_lzc`` takes no lines for 79 cycles after reset while its
        histogram counter RAMs are cleared.
      - The counters are RAMs without a reset.

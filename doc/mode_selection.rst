@@ -3,14 +3,12 @@ Mode selection
 
 Every evicted page is compressed both ways at once. The fused compressor
 produces a 4 KiB LZ4 stream and a stream of four independent 1 KiB blocks
-in one pass, and once the Deflate encoder is in place it also produces
-the Deflate streams of both granularities. The encoder measures all
-candidates and picks the mode by the rule below, which combines the
-adaptive granularity of "ZipCXL: CXL-based Main Memory Compression at Low
-Performance Penalty", section 3.1, with its entropy-coding bypass,
-section 3.2. Zero, raw, LZ4-4K and LZ4-1K are built now. Deflate-4K and
-Deflate-1K are specified here and come next, and until then
-``DEFLATE_ENABLE`` stays 0.
+in one pass, and the encoder builds the Deflate streams of both
+granularities from the histograms the compressor gathers on the way. The
+encoder measures all candidates and picks the mode by the rule below,
+which combines the adaptive granularity of "ZipCXL: CXL-based Main Memory
+Compression at Low Performance Penalty", section 3.1, with its
+entropy-coding bypass, section 3.2.
 
 Inputs
 ------
@@ -30,8 +28,8 @@ Inputs
      - s_0 + s_1 + s_2 + s_3
    * - Z4
      - Size in bytes of the Deflate-4K stream, one dynamic block with the
-       codes of the "rga_enc page encoder" chapter, section "Deflate code
-       construction": header and symbol bits, rounded up to a whole byte
+       codes of the "rga_enc page encoder" chapter, section "Deflate
+       codes": header and symbol bits, rounded up to a whole byte
    * - Z1
      - Sum of the four Deflate-1K stream sizes, each rounded up alone
    * - mu_blk
@@ -108,6 +106,8 @@ Checking it
 -----------
 
 Every mode choice must equal this rule applied to the candidate sizes.
-The encoder's tests check it in Python for several register settings, and
-the top-level tests check it for every page they store, from sizes the
-testbench computes itself.
+The encoder's tests check it in Python for several register settings,
+with LZ4 and Deflate sizes that the reference model computes itself. The
+compression-cluster test checks it for every page it stores, from the
+candidate sizes at the inputs of the encoder's select stage, and inflates
+every stored Deflate chunk with zlib.

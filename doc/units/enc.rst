@@ -3,11 +3,14 @@ rga_enc page encoder
 
 ``rga_enc`` sits between a compressor and the write side of ``rga_integ``.
 It takes the two token streams of a page from ``rga_lzc``, measures the
-exact LZ4 block sizes while the page arrives, picks the page mode, asks
-``rga_alloc`` for a slab and then writes the chosen chunks out as LZ4
-blocks or raw bytes. The page goes through three stages of at most 512
-cycles each, and each stage works on its own buffer slot, so a new page can
-enter every 512 cycles in every mode.
+exact LZ4 block sizes while the page arrives, and reads the compressor's
+Deflate histograms to build the page's Deflate codes, headers and stream
+sizes. It then picks the page mode, asks ``rga_alloc`` for a slab and
+writes the chosen chunks out as LZ4 blocks, raw Deflate streams or raw
+bytes. The page goes through three stages of at most 512 cycles each
+(receive, select, serialize) over four buffer slots, so a new page can
+enter every 512 cycles in every mode. The fourth slot lets a page wait
+between select and serialize while its Deflate codes are finished.
 
 .. list-table::
    :header-rows: 1
@@ -17,7 +20,7 @@ enter every 512 cycles in every mode.
      - Contents
    * - ``rga_enc_pkg.sv``
      - Sizing, the page-end sideband, sequence records, stage 2 result,
-       line-poison mask
+       line-poison mask, Deflate store addresses and items
    * - ``rga_enc.sv``
      - Slots, receive stage, buffers, serializer control, output queues
    * - ``rga_enc_size.sv``
@@ -28,10 +31,26 @@ enter every 512 cycles in every mode.
      - Serializer lanes: one beat of tokens into one byte packet
    * - ``rga_enc_ring.sv``
      - Output ring: packets into 16-byte chunk beats
+   * - ``rga_enc_huff.sv``
+     - Deflate side of stage 1 and 2: code construction, header sizes,
+       stored codes and headers, the per-page size queue
    * - ``rga_enc_code.sv``
      - Deflate code lengths and coded body size of one histogram set
+   * - ``rga_enc_head.sv``
+     - Header size of one set and its stream size
+   * - ``rga_enc_hwrite.sv``
+     - Canonical codes and dynamic header of one set, into the stores
+   * - ``rga_enc_dflow.sv``
+     - Deflate chunk order of the serializer, table loads
+   * - ``rga_enc_dcode.sv``
+     - Lane tables and the Deflate symbol coder
+   * - ``rga_enc_dpack.sv``
+     - Deflate bit packer and chunk output
    * - ``rga_enc_checker.sv``, ``rga_enc_ring_checker.sv``,
-       ``rga_enc_code_checker.sv``, ``rga_enc_bind.sv``,
+       ``rga_enc_code_checker.sv``, ``rga_enc_head_checker.sv``,
+       ``rga_enc_huff_checker.sv``, ``rga_enc_hwrite_checker.sv``,
+       ``rga_enc_deflate_checker.sv``, ``rga_enc_dflow_checker.sv``,
+       ``rga_enc_dpack_checker.sv``, ``rga_enc_bind.sv``,
        ``rga_enc_code_bind.sv``
      - Assertions
 
@@ -62,6 +81,18 @@ The unit does not depend on the build configuration.
      - in
      - ``lz_page_end_t``. Its ``zero_page`` bit is read with the transfer of
        beat 511 and is set when all 4096 bytes are zero
+   * - ``lzc_enc_hist_done_valid``, ``lzc_enc_hist_done``
+     - in
+     - A closed histogram set of the compressor (``hist_done_t``)
+   * - ``enc_lzc_hist_read``, ``enc_lzc_hist_addr``
+     - out
+     - Histogram read, one word of four counts (``hist_addr_t``)
+   * - ``lzc_enc_hist_counts``
+     - in
+     - Read data, one cycle after the read
+   * - ``enc_lzc_hist_release``
+     - out
+     - Pulse when the oldest held page slot has been read
    * - ``csr_enc_mu_blk``, ``csr_enc_mu_huff``, ``csr_enc_phi``
      - in
      - Thresholds, 16-bit 8.8 values
@@ -111,7 +142,9 @@ Receive
 
 Stage 1 takes one beat per cycle into the slot that is free. The page
 bytes and both token streams are written to the slot's part of three
-buffers, addressed by slot and beat. The slot is closed when beat 511 and
+buffers, addressed by slot and beat. The histogram sets of the page
+arrive separately on the histogram port and are handled by
+``rga_enc_huff`` (see Deflate codes below). The slot is closed when beat 511 and
 the job are both in, and the next page starts in the next slot in the
 following cycle.
 
@@ -123,13 +156,13 @@ following cycle.
      - Size
      - Contents
    * - ``page_ram``
-     - 1536 x 64
-     - Page bytes, three pages
+     - 2048 x 64
+     - Page bytes, four pages
    * - ``lanes_4k_ram``, ``lanes_1k_ram``
-     - 1536 x 184
+     - 2048 x 184
      - The eight ``lz_lane_t`` of each beat, per stream
    * - ``records_4k_ram``, ``records_1k_ram``
-     - 2 x 1536 x 21
+     - 2 x 2048 x 21
      - Sequence records, two banks per stream
 
 All of them are ``rga_ram_1r1w`` with one write port for stage 1 and one
@@ -173,6 +206,11 @@ expanded length with CRC bytes, the stripe-count formula and the raw
 decision. All products are exact, and the class comes from the package's
 ``data_stripes`` and ``ecc_stripes``.
 
+While ``DEFLATE_ENABLE`` is set, a page enters stage 2 only once its
+Deflate sizes have left the size queue of ``rga_enc_huff``. While it is
+clear, the page goes ahead without them, and its queue entry is dropped
+when it arrives, so the LZ4 path never waits for code construction.
+
 * A zero page skips the rule and asks for no slab.
 * A frame with a nonzero line-poison mask skips the rule too. It is stored
   raw with n = 1 (``seg_log2`` 0), class 65 and ``poison`` set in the
@@ -182,16 +220,18 @@ decision. All products are exact, and the class comes from the package's
   low turns into a withdraw carrying the page's job, and the slot is freed
   without any output.
 
-The Deflate branch is built and is checked against the rule with random
-Deflate sizes. No Deflate candidate exists in the unit yet, so the branch
-is never taken whatever ``csr_enc_deflate_enable`` says. The Deflate
-encoder will supply its sizes through ``deflate_select_sizes``.
+The Deflate sizes reach the rule through ``deflate_select_sizes``, and
+for a Deflate mode the entry's chunk lengths are the stream sizes.
 
 Serialize
 ---------
 
 Stage 3 reads the slot back at one beat per cycle and pushes the header
-into a four-entry queue as it starts the page. A page that follows in the
+into a four-entry queue as it starts the page. LZ4 and raw pages go
+through ``rga_enc_pack`` and ``rga_enc_ring`` as below, and Deflate pages
+through the Deflate serializer of the next section. A small order queue
+remembers which path each started page took, and the output takes beats
+only from the path of the oldest page until its ``page_last``. A page that follows in the
 next slot starts in the cycle after beat 511 of the one before, so the
 scan has no gap between pages.
 
@@ -212,23 +252,47 @@ LZ4 output averages about 8 bytes per beat while the ring drains 16 per
 cycle. The scan therefore stops only when ``rga_integ`` holds the output
 back.
 
-Deflate code construction
--------------------------
+Deflate codes
+-------------
+
+Every page gets a Deflate candidate at both granularities, whatever the
+register settings, so the sizes are there when the rule needs them. The
+compressor counts five histogram sets per page (the 4 KB stream as set 0
+and each 1 KB chunk as set 1 + c), and ``rga_enc_huff`` runs each set
+through three units in a row:
+
+#. ``rga_enc_code`` reads the set and gives its code lengths, four per
+   cycle in symbol order, and the bits of its body.
+#. ``rga_enc_head`` follows the lengths as they pass and counts the
+   header bits. Adding the body bits and rounding up gives the stream
+   size in bytes.
+#. ``rga_enc_hwrite`` writes the set's canonical codes into the code store
+   and its whole dynamic header into the header store, where the
+   serializer picks them up.
+
+Sizes are collected per compressor page slot and enter a four-entry queue
+once all five sets of a page are in. Pages complete in page order, so the
+queue pairs with the pages of stage 2. The stores hold four pages, and a
+page's store slot alternates between two per compressor page slot, so the
+sets of page k + 4 overwrite those of page k only after page k has left
+stage 3 (its buffer slot must be free before page k + 4 can enter).
+
+Code construction
+~~~~~~~~~~~~~~~~~
 
 ``rga_enc_code`` turns one histogram set of ``rga_lzc`` (the 4 KB stream of
 a page, or one 1 KB chunk) into the code lengths of its literal/length and
 distance alphabets, and adds up how many bits the symbols of the set take
-with those codes. It is built and tested on its own. It is not yet
-instantiated in ``rga_enc``, because the header writer and the Deflate
-serializer that would use its lengths do not exist yet.
+with those codes. With each word of lengths it also gives the end of each
+alphabet (one past its last nonzero length), which sets HLIT and HDIST.
 
 The codes are not Huffman codes. A sort of 286 symbols does not fit the
 budget, so we give every symbol its Shannon length and then shorten some
 of them until the code is complete. The result is never longer than 15
 bits and is within one bit per symbol of the entropy.
 
-The rule
-~~~~~~~~
+The length rule
+~~~~~~~~~~~~~~~
 
 For one alphabet with counts f (end-of-block counts once, on top of the
 histogram) and T the sum of the counts:
@@ -266,9 +330,11 @@ Code lengths run-length code with 16, 17 and 18 as zlib does: a run of
 zeros of 11 or more takes 18s of at most 138, a rest of 3 to 10 one 17,
 and a shorter rest plain zeros. A run of a nonzero length is one plain
 length followed by 16s of at most 6 repeats, and a rest below 3 goes out
-plain. HLIT and HDIST cover up to the last nonzero length, at least 257
-and 1, and HCLEN covers up to the last nonzero code-length length in the
-RFC 1951 order, at least 4.
+plain. Runs are taken over lit[0:HLIT] followed by dist[0:HDIST], so a
+run may go on from the last literal/length code into the distance codes.
+HLIT and HDIST cover up to the last nonzero length, at least 257 and 1,
+and HCLEN covers up to the last nonzero code-length length in the RFC
+1951 order, at least 4.
 
 Pipeline
 ~~~~~~~~
@@ -280,8 +346,10 @@ A set queue (ten entries, two pages of sets) takes the
    set. Then the 79 words are read, one per cycle, and each of the four
    counts is compared with the ceilings, so its Shannon length is a count
    of the comparisons it fails. Counts and lengths go into one bank of a
-   158-word buffer RAM, and per-level symbol counts are kept in flops.
-   The page's histogram slot is released when its 4 KB set has been read.
+   158-word buffer RAM, and per-level symbol counts and the first and
+   last used symbol of each alphabet are kept in flops. The page's
+   histogram slot is released when its 4 KB set has been read, which is
+   the last set of a page that the compressor announces.
 #. **Fill.** One level per cycle for both alphabets at once, 15 cycles,
    which gives the first rank of each level and F(l).
 #. **Rank.** The buffer is read again, one word per cycle. A symbol's rank
@@ -298,14 +366,118 @@ test-enc-code``), so the five sets of a page take 499 cycles against the
 been ranked, while its products are still being summed. Nothing waits on a search, and no step divides: the
 ceilings are a shift and an add.
 
+Header size
+~~~~~~~~~~~
+
+``rga_enc_head`` follows the runs of equal lengths in the length words as
+they leave ``rga_enc_code``. Lanes outside lit[0:HLIT] and dist[0:HDIST]
+are skipped, and a lane whose length differs from the run before it
+closes that run. A word can close up to four runs, and the last word also
+closes the final one. Each closed run of value v and length r adds its
+code-length symbols to a 19-entry tally in closed form: for a zero run,
+up to three 18s, then a 17 or up to two plain zeros; for a nonzero run,
+one plain v, floor((r - 1) / 6) 16s (a multiply by 683 and a shift of 12,
+exact for every r here), one more 16 for a rest of 3 to 5, or up to two
+more plain v.
+
+After the last word a step sequence of about 18 cycles builds the
+code-length code from the tally by the length rule above (7 levels), then
+adds 17 + 3 HCLEN + the sum of count x (length + extra bits) over the 19
+symbols. The result is joined with the body bits of the same set, and the
+stream size is (header bits + body bits + 7) / 8, saturated at 8191.
+
+Header and code writer
+~~~~~~~~~~~~~~~~~~~~~~
+
+``rga_enc_hwrite`` copies each set's lengths into a three-bank buffer as
+they arrive and counts the symbols of each length per alphabet. Two passes
+then read the buffer back, four lengths per cycle:
+
+#. **Backward.** From word 78 down to 0, each active position gets the
+   number of positions from it to the end of its run. The counts go into
+   a two-bank run RAM. Meanwhile the first canonical code of each length
+   is computed from the length counts, one length per cycle.
+#. **Forward.** Each position now knows its run's length r (at the first
+   position of the run) and its offset o in it, so it emits at most one
+   code-length symbol. For a zero run that is an 18 at o = 0, 138 and 276
+   while at least 11 positions are left, then a 17 or plain zeros at the
+   rest. For a nonzero run it is a plain value at o = 0, a 16 at o = 1,
+   7, 13 and so on, and plain values at a short tail. The symbols take
+   the code-length code built by ``rga_enc_head``, and with the header
+   prefix (BFINAL, BTYPE, HLIT, HDIST, HCLEN and the code-length lengths)
+   they are packed into 128-bit words. In the same pass every symbol gets
+   its canonical code (the length's first code plus the symbols of that
+   length before it), bit-reversed for LSB-first output, and each word of
+   four codes is written to the code store.
+
+Whole header words go to header-store addresses 1 and up, and the partial
+last word goes to address 0, so the serializer reads the partial word
+first. The header length is kept per stored set and is checked against
+the size from ``rga_enc_head``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Store
+     - Size
+     - Contents
+   * - ``code_store``
+     - 4096 x 76
+     - Codes of four symbols per word, addressed by store slot, set and word
+   * - ``head_store``
+     - 2048 x 128
+     - Header words, addressed by store slot, set and word
+   * - ``back_ram``, ``fore_ram``
+     - 512 x 16 each
+     - Length buffer of three sets, one copy per pass
+   * - ``rem_ram``
+     - 256 x 36
+     - Run counts of two sets
+
+Deflate serializer
+------------------
+
+A Deflate chunk is its stored header followed by the coded symbols of its
+tokens and the end-of-block code, padded to a byte. Three units make it.
+
+``rga_enc_dflow`` walks the buffer slots in page order after stage 2. For
+every chunk of a Deflate page it loads the chunk's stored codes into the
+idle bank of the coder's tables, once the set's header writing has
+finished, and queues the chunk's header for the packer. Two banks let the
+next chunk load while the current one is coded, and a chunk's first beat
+is issued only once its bank holds its codes.
+
+``rga_enc_dcode`` codes one beat per cycle in four stages. Each lane looks
+up its literal byte or its match's length code in its own copy of the
+literal/length table (a 256 x 76 RAM per lane holding both banks), and the
+distance code comes from a 30-entry table in flops. The length and
+distance codes and their extra bits are computed from the match length
+and distance with a leading-one search, not a table. Lane bits are joined
+in pairs and then into one item of at most 150 bits, and the last beat of
+a chunk appends the end-of-block code.
+
+``rga_enc_dpack`` turns items into chunk beats. For each chunk it reads the
+header's partial word first and seeds a 512-bit packer with it, then reads
+the header's whole words, which go out directly. The packer appends up to
+two items per cycle and emits one 16-byte word per cycle. At the chunk's
+last item it pads to a byte and emits the rest, with ``chunk_last`` on
+the last word. The scan issues a Deflate beat only against a credit for
+one of the 16 places in the item queue. A chunk end costs the packer up to
+five cycles without an item, and taking two items per cycle wins them
+back, so the scan is not held up.
+
 Throughput and latency
 ----------------------
 
-With no backpressure a page enters every 512 cycles and its last byte leaves
-about 535 cycles after its last beat came in. Stage 2 takes about 10 cycles
-plus the allocator's answer. By our count the allocator can take close to
-500 cycles before stage 1 runs out of free slots, but this has not been
-measured.
+With no backpressure a page enters every 512 cycles in every mode. Its
+last byte leaves about 535 cycles after its last beat came in for LZ4 and
+raw pages, and about 1000 to 1140 cycles for Deflate pages, because a
+Deflate page waits for its codes: the 4 KB set is announced about 160
+cycles after the page's last beat, its lengths leave ``rga_enc_code``
+about 190 cycles later, and the writer and the first table load take
+about 250 more. The fourth buffer slot covers that wait. Stage 2 itself
+takes about 10 cycles plus the allocator's answer.
 
 Reset
 -----
@@ -342,7 +514,23 @@ Assertions
    * - ``out_beat_shape_a``, ``beat_after_head_a``, ``head_entry_a``
      - Output beat counts and flags, header before beats, entry fields
        and the poison mask
-
+   * - ``join_same_set_a``, ``header_bits_a``, ``same_set_a``
+     - Header and body sizes of one set meet, and the written header has
+       the length the size stage counted
+   * - ``steps_free_a``, ``bank_free_a`` (writer), ``rem_handover_a``
+     - A set's counts, buffer bank and run RAM bank are free when it
+       reaches them
+   * - ``queue_room_a`` (sizes), ``copy_room_a``, ``cl_room_a``,
+       ``head_room_a``, ``body_room_a``
+     - The size, copy and code-length queues never overflow
+   * - ``issue_credit_a``, ``chunk_table_a``, ``item_room_a``,
+       ``credit_bound_a``
+     - A Deflate beat is issued only against a credit, and a chunk starts
+       only once its table is loaded
+   * - ``bank_free_a`` (flow), ``counter_order_a``
+     - A table bank is loaded only after the chunk that used it is coded
+   * - ``order_room_a``, ``seed_room_a``, ``hword_room_a``, ``body_bound_a``
+     - Output order queue and packer queues
 The header and beat queues and the chunk-end queue are ``rga_fifo``
 instances and carry its own checker.
 
@@ -361,6 +549,12 @@ that stripe makes class 65 and the page must go raw. The model's own LZ4
 writer makes the expected blocks, and every one of them is decoded with
 ``lz4.block.decompress`` before the run.
 
+The testbench also plays the compressor's histogram RAM. It counts the
+five sets of every page from the model's tokens, announces each set a copy
+time after the last beat it covers (the 4 KB set after chunk 3, as
+``rga_lzc`` does), answers reads from the page's slot and holds the first
+beat of a page until the page two before it has been released.
+
 The testbench drives every handshake with random stalls, answers slab
 requests in both allocator styles with random delays, refuses some pages a
 slab, and resets the unit in the middle of a phase while offering the next
@@ -370,7 +564,15 @@ size sets against the rule, with Deflate candidates and exact ties on both
 thresholds. ``dv/enc/enc_check.py`` then checks every header (mode,
 segments, class by the stripe-count formula, chunk lengths, subchannel and
 stripe from the grant, poison mask), splits the beats into chunks, compares
-each chunk with the expected block and decodes it with the lz4 library.
+each chunk with the expected block or stream, and decodes LZ4 chunks with
+the lz4 library and Deflate chunks with ``zlib.decompress(chunk, -15)``.
+The expected Deflate streams and sizes come from ``dv/enc/deflate_model.py``
+writing the model's tokens, and the expected mode from the rule applied to
+the model's LZ4 and Deflate sizes. The Deflate phases use ``PHI`` 0xff, so
+Deflate is kept whenever it is smaller, and cover both granularities, all
+segment counts, a page of one byte value (one distance code), all-literal
+pages (no distance code), withdraws, poison, a reset and back-to-back
+runs.
 
 .. list-table::
    :header-rows: 1
@@ -380,10 +582,16 @@ each chunk with the expected block and decodes it with the lz4 library.
      - Measured
      - Target
    * - Pages checked, chunks decoded bit-exact
-     - 119, 310
+     - 189, 497
+     - all
+   * - Deflate chunks inflated by zlib to their page bytes
+     - 175 (27 Deflate-4K and 37 Deflate-1K pages)
+     - all
+   * - Deflate stream sizes at selection equal to the model's
+     - 194 pages
      - all
    * - Withdrawn, raw with a poison mask
-     - 4, 3
+     - 5, 4
      - all
    * - Mode rule vectors
      - 400 with 0 mismatches
@@ -403,17 +611,29 @@ each chunk with the expected block and decodes it with the lz4 library.
    * - Cycles per page, mixed modes back to back
      - 512.0 in, 512.0 out
      - 512
+   * - Cycles per page, Deflate-4K back to back
+     - 512.0 in, 512.0 out
+     - 512
+   * - Cycles per page, Deflate-1K back to back
+     - 512.0 in, 512.0 out
+     - 512
+   * - Cycles per page, mixed with Deflate back to back
+     - 512.0 in, 511.9 out
+     - 512
 
 ``make test-enc-code`` runs ``dv/enc/tb_enc_code.sv``, which plays the
 compressor's histogram RAM and its page slots, announces a page only once
 the page two before it has been released, and resets the unit in the
-middle of a run. ``dv/enc/code_cases.py`` makes 110 sets: the five sets of
+middle of a run. It runs ``rga_enc_head`` and ``rga_enc_hwrite`` behind
+``rga_enc_code`` and logs every stream size, header word and code word. ``dv/enc/code_cases.py`` makes 110 sets: the five sets of
 every fourth corpus page and of six made-up pages (one byte repeated,
 random, two symbols, literals only, minimum-length matches, a skewed
 literal distribution) as tokenized by the encoder model, and 20 made-up
 histograms (geometric, flat, one symbol, only the last distance code).
 ``dv/enc/code_check.py`` compares every length and body size with
-``dv/enc/deflate_model.py``, which implements the rule above. For every
+``dv/enc/deflate_model.py``, which implements the rule above, and every
+stream size, stored header (bit for bit) and stored code with the model's
+header writer and canonical codes. For every
 set that comes from tokens it then writes a raw Deflate block with the
 unit's lengths and the model's header and decodes it with
 ``zlib.decompress(stream, -15)``. It also checks that the model's header
@@ -428,6 +648,9 @@ and body sizes add up to the length of the written stream.
      - Target
    * - Sets checked against the model, two phases
      - 110 and 110
+     - all
+   * - Stream sizes, headers and code tables equal to the model's
+     - 220
      - all
    * - Streams decoded by zlib
      - 90

@@ -28,16 +28,15 @@ The design, as specified in `doc/`:
 
 ## Status
 
-The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. Flush and invalidate act as the Interface chapter specifies. The top-level suite runs it against a page model and a Python decode of every stored page, on the reduced build (`make test-top`) and on the Small build at a small configured capacity (`make test-top-small`, where reset and backpressure pass and the write/read and idle-latency tests still fail). The Deflate decoder pool decodes dynamic-Huffman chunks, but the encoder does not write Deflate yet, so no page is stored as Deflate. Fault recovery stops after the ECC fetch (a failing CRC segment gives SLVERR), although the correction engine and the LZ4 decoder's restart are built and tested as units.
+The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. Flush and invalidate act as the Interface chapter specifies. The top-level suite runs it against a page model and a Python decode of every stored page, on the reduced build (`make test-top`) and on the Small build at a small configured capacity (`make test-top-small`, where reset and backpressure pass and the write/read and idle-latency tests still fail). The encoder writes Deflate pages (one dynamic block per chunk) when `DEFLATE_ENABLE` is set and the mode rule keeps them, and the compression-path test inflates them with zlib, but the top-level Deflate tests have not been run with it. Fault recovery stops after the ECC fetch (a failing CRC segment gives SLVERR), although the correction engine and the LZ4 decoder's restart are built and tested as units.
 
 | Part | What is built |
 |---|---|
 | `rga_top` | Register block, front end, compression path and memory side |
 | Front end | AXI4 front end and hazard table of `rga_host`, `rga_pbuf`, `rga_map`, read completion, read jobs, fills, commits, init, zero-range, flush and invalidate |
-| Compression path | Per compressor `rga_lzc` (histograms in RAM), `rga_enc` and write-side `rga_integ`, slab requests, commits held until their stripes are written |
+| Compression path | Per compressor `rga_lzc` (histograms in RAM), `rga_enc` (LZ4 and Deflate writers, mode selection) and write-side `rga_integ`, slab requests, commits held until their stripes are written |
 | Memory side | `rga_alloc`, `rga_chan_dispatch`, `rga_chan` and read-side `rga_integ` per subchannel, the `rga_lzd` and `rga_infl` pools, raw-line builders, one ECC fetch per failing segment |
 | `rga_integ` | CRC-32C, RS(80,64) encoder, errors-and-erasures decoder and the segment correction engine `rga_integ_fix` (the last two tested alone and not yet connected) |
-| `rga_enc_code` | Deflate code lengths and body size from one histogram set (tested alone, not yet in `rga_enc`) |
 | `rga_csr` | APB4 registers |
 
 The known-issues list, [doc/known_issues.rst](doc/known_issues.rst), names every missing part, failing test and missed target.
@@ -76,7 +75,9 @@ Each figure names the make target that printed it. Top-level figures are from th
 | 4 KB LZ4 output over the corpus | 1.115 times lz4's default | at most 1.15 | `make test-lzc-ratio` |
 | Compressor throughput, back to back | 511.9 cycles per page | 512 | `make test-lzc` |
 | Compression path, commits per compressor, steady state | 512 cycles per page | 512 | `make test-compress` |
-| Encoder throughput in every built mode | 512 cycles per page | 512 | `make test-enc` |
+| Encoder throughput in every mode, Deflate included | 512 cycles per page | 512 | `make test-enc` |
+| Deflate chunks written by the encoder, inflated by zlib to their pages | 175 of 175 | all | `make test-enc` |
+| Deflate chunks stored by the compression path, inflated by zlib | 45 of 45 | all | `make test-compress` |
 | LZ4 decoder on shaped streams, four sequences per cycle, worst line | 1 cycle inside C(p) + 10 | within C(p) + 10 | `make test-lzd` |
 | Write-side integrity, worst page (raw) | one page every 326 cycles | 512 | `make test-integ` |
 | Read-side integrity intake over a run of jobs | 60.1 bytes per cycle (missed) | 80 | `make test-integ` |
