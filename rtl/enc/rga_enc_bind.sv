@@ -57,7 +57,7 @@ bind rga_enc_ring rga_enc_ring_checker ring_checker (
 bind rga_enc_head rga_enc_head_checker head_checker (
     .clk                  (clk),
     .rst_n                (rst_n),
-    .cl_load              (valid_p3 && last_p3),
+    .cl_load              (valid_p4 && last_p4),
     .cl_idle              (cl_state_q == CL_IDLE),
     .cl_push              (cl_state_q == CL_PUSH),
     .head_push_ready      (head_push_ready),

@@ -166,59 +166,65 @@ module rga_enc_head
   // Code-length symbols of each closed run. A zero run takes 18s of at most
   // 138, then one 17 for a rest of 3 to 10 or plain zeros. A run of a nonzero
   // length takes one plain length and 16s of at most six repeats.
-  logic [CL_PLAIN-1:0][CL_COUNT_WIDTH-1:0] plain_add_p2;
-  cl_count_t repeat_add_p2;
-  cl_count_t zeros_short_add_p2;
-  cl_count_t zeros_long_add_p2;
+  typedef struct packed {
+    length_t value;
+    logic [1:0] plain;
+    logic [5:0] repeats;
+    logic zeros_short;
+    logic [1:0] zeros_long;
+  } run_add_t;
+
+  run_add_t [CLOSE_SLOTS-1:0] run_add_p2;
 
   always_comb begin
-    plain_add_p2       = '0;
-    repeat_add_p2      = '0;
-    zeros_short_add_p2 = '0;
-    zeros_long_add_p2  = '0;
     for (int slot = 0; slot < CLOSE_SLOTS; slot++) begin
+      run_t length;
+      run_t tail;
       run_t rest;
       run_t sixths;
       run_t remainder;
       logic [RUN_WIDTH+SIXTH_SHIFT-1:0] product;
-      rest = close_p2[slot].length;
-      product = '0;
-      sixths = '0;
-      remainder = '0;
-      if (close_p2[slot].valid) begin
-        if (close_p2[slot].value == '0) begin
-          for (int step = 0; step < 3; step++) begin
-            if (rest >= run_t'(ZEROS_LONG_MIN)) begin
-              zeros_long_add_p2 = zeros_long_add_p2 + 1'b1;
-              rest = (rest > run_t'(ZEROS_LONG_MAX)) ? rest - run_t'(ZEROS_LONG_MAX) : '0;
-            end
-          end
-          if (rest >= run_t'(ZEROS_SHORT_MIN)) begin
-            zeros_short_add_p2 = zeros_short_add_p2 + 1'b1;
-          end else begin
-            plain_add_p2[0] = plain_add_p2[0] + cl_count_t'(rest);
-          end
+      length = close_p2[slot].length;
+      run_add_p2[slot] = '0;
+      run_add_p2[slot].value = close_p2[slot].value;
+      tail = '0;
+      rest = length - 1'b1;
+      product = (RUN_WIDTH + SIXTH_SHIFT)'(rest) * (RUN_WIDTH + SIXTH_SHIFT)'(SIXTH_MULTIPLIER);
+      sixths = run_t'(product >> SIXTH_SHIFT);
+      remainder = rest - run_t'(sixths * run_t'(REPEAT_MAX));
+      if (!close_p2[slot].valid) begin
+        run_add_p2[slot] = '0;
+      end else if (close_p2[slot].value == '0) begin
+        if (length < run_t'(ZEROS_LONG_MIN)) begin
+          tail = length;
+        end else if (length <= run_t'(ZEROS_LONG_MAX)) begin
+          run_add_p2[slot].zeros_long = 2'd1;
+        end else if (length < run_t'(ZEROS_LONG_MAX + ZEROS_LONG_MIN)) begin
+          run_add_p2[slot].zeros_long = 2'd1;
+          tail = length - run_t'(ZEROS_LONG_MAX);
+        end else if (length <= run_t'(2 * ZEROS_LONG_MAX)) begin
+          run_add_p2[slot].zeros_long = 2'd2;
+        end else if (length < run_t'(2 * ZEROS_LONG_MAX + ZEROS_LONG_MIN)) begin
+          run_add_p2[slot].zeros_long = 2'd2;
+          tail = length - run_t'(2 * ZEROS_LONG_MAX);
         end else begin
-          rest = rest - 1'b1;
-          product = (RUN_WIDTH + SIXTH_SHIFT)'(rest) * (RUN_WIDTH + SIXTH_SHIFT)'(SIXTH_MULTIPLIER);
-          sixths = run_t'(product >> SIXTH_SHIFT);
-          remainder = rest - run_t'(sixths * run_t'(REPEAT_MAX));
-          repeat_add_p2 = repeat_add_p2 + cl_count_t'(sixths);
-          if (remainder >= run_t'(REPEAT_MIN)) begin
-            repeat_add_p2 = repeat_add_p2 + 1'b1;
-            plain_add_p2[close_p2[slot].value] = plain_add_p2[close_p2[slot].value] + 1'b1;
-          end else begin
-            plain_add_p2[close_p2[slot].value] = plain_add_p2[close_p2[slot].value] + 1'b1 +
-                cl_count_t'(remainder);
-          end
+          run_add_p2[slot].zeros_long = 2'd3;
         end
+        if (tail >= run_t'(ZEROS_SHORT_MIN)) begin
+          run_add_p2[slot].zeros_short = 1'b1;
+        end else begin
+          run_add_p2[slot].plain = 2'(tail);
+        end
+      end else begin
+        run_add_p2[slot].repeats = 6'(sixths) + 6'(remainder >= run_t'(REPEAT_MIN));
+        run_add_p2[slot].plain = (remainder >= run_t'(REPEAT_MIN)) ? 2'd1 : 2'(remainder + 1'b1);
       end
     end
   end
 
   logic valid_p3;
   logic last_p3;
-  logic [CL_SYMBOLS-1:0][CL_COUNT_WIDTH-1:0] add_p3;
+  run_add_t [CLOSE_SLOTS-1:0] run_add_p3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -232,7 +238,44 @@ module rga_enc_head
 
   always_ff @(posedge clk) begin
     if (valid_p2) begin
-      add_p3 <= {zeros_long_add_p2, zeros_short_add_p2, repeat_add_p2, plain_add_p2};
+      run_add_p3 <= run_add_p2;
+    end
+  end
+
+  // The five runs summed per code-length symbol
+  logic [CL_SYMBOLS-1:0][CL_COUNT_WIDTH-1:0] add_p3;
+
+  always_comb begin
+    add_p3 = '0;
+    for (int slot = 0; slot < CLOSE_SLOTS; slot++) begin
+      for (int symbol = 0; symbol < CL_PLAIN; symbol++) begin
+        if (run_add_p3[slot].value == length_t'(symbol)) begin
+          add_p3[symbol] = add_p3[symbol] + cl_count_t'(run_add_p3[slot].plain);
+        end
+      end
+      add_p3[CL_REPEAT] = add_p3[CL_REPEAT] + cl_count_t'(run_add_p3[slot].repeats);
+      add_p3[CL_ZEROS_SHORT] = add_p3[CL_ZEROS_SHORT] + cl_count_t'(run_add_p3[slot].zeros_short);
+      add_p3[CL_ZEROS_LONG] = add_p3[CL_ZEROS_LONG] + cl_count_t'(run_add_p3[slot].zeros_long);
+    end
+  end
+
+  logic valid_p4;
+  logic last_p4;
+  logic [CL_SYMBOLS-1:0][CL_COUNT_WIDTH-1:0] add_p4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_p4 <= 1'b0;
+      last_p4  <= 1'b0;
+    end else begin
+      valid_p4 <= valid_p3;
+      last_p4  <= last_p3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_p3) begin
+      add_p4 <= add_p3;
     end
   end
 
@@ -242,15 +285,15 @@ module rga_enc_head
 
   always_comb begin
     for (int symbol = 0; symbol < CL_SYMBOLS; symbol++) begin
-      tally_next[symbol] = tally_q[symbol] + add_p3[symbol];
+      tally_next[symbol] = tally_q[symbol] + add_p4[symbol];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tally_q <= '0;
-    end else if (valid_p3) begin
-      tally_q <= last_p3 ? '0 : tally_next;
+    end else if (valid_p4) begin
+      tally_q <= last_p4 ? '0 : tally_next;
     end
   end
 
@@ -262,6 +305,7 @@ module rga_enc_head
     CL_BUMP_TOTAL,
     CL_THRESHOLD,
     CL_SHANNON,
+    CL_LEVEL,
     CL_FILL,
     CL_RANK,
     CL_LENGTH,
@@ -276,6 +320,7 @@ module rga_enc_head
   set_id_t set_id_p1;
   set_id_t set_id_p2;
   set_id_t set_id_p3;
+  set_id_t set_id_p4;
   logic [CL_SYMBOLS-1:0][CL_COUNT_WIDTH-1:0] cl_count_q;
   cl_count_t cl_total_q;
   logic [CL_SYMBOLS-1:0][CL_BUMPED_WIDTH-1:0] cl_bumped_q;
@@ -306,6 +351,9 @@ module rga_enc_head
     if (valid_p2) begin
       set_id_p3 <= set_id_p2;
     end
+    if (valid_p3) begin
+      set_id_p4 <= set_id_p3;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -315,7 +363,7 @@ module rga_enc_head
     end else begin
       unique case (cl_state_q)
         CL_IDLE: begin
-          if (valid_p3 && last_p3) begin
+          if (valid_p4 && last_p4) begin
             cl_state_q <= CL_TOTAL;
           end
         end
@@ -323,7 +371,8 @@ module rga_enc_head
         CL_BUMP:       cl_state_q <= CL_BUMP_TOTAL;
         CL_BUMP_TOTAL: cl_state_q <= CL_THRESHOLD;
         CL_THRESHOLD:  cl_state_q <= CL_SHANNON;
-        CL_SHANNON: begin
+        CL_SHANNON:    cl_state_q <= CL_LEVEL;
+        CL_LEVEL: begin
           cl_state_q <= CL_FILL;
           cl_level_q <= 3'd1;
         end
@@ -350,9 +399,9 @@ module rga_enc_head
   // Counts, totals and Shannon lengths. Every used count is raised by
   // total / 64 + 1 first, which keeps the Shannon lengths within 7 bits.
   always_ff @(posedge clk) begin
-    if ((cl_state_q == CL_IDLE) && valid_p3 && last_p3) begin
+    if ((cl_state_q == CL_IDLE) && valid_p4 && last_p4) begin
       cl_count_q <= tally_next;
-      cl_id_q    <= set_id_p3;
+      cl_id_q    <= set_id_p4;
     end
     if (cl_state_q == CL_TOTAL) begin
       cl_count_t sum;
@@ -388,8 +437,6 @@ module rga_enc_head
       end
     end
     if (cl_state_q == CL_SHANNON) begin
-      logic [CL_LEVELS:0][CL_RANK_WIDTH-1:0] per_level;
-      per_level = '0;
       for (int symbol = 0; symbol < CL_SYMBOLS; symbol++) begin
         logic [2:0] shannon;
         shannon = 3'd1;
@@ -399,11 +446,17 @@ module rga_enc_head
           end
         end
         cl_shannon_q[symbol] <= shannon;
-        if (cl_used_q[symbol]) begin
-          per_level[shannon] = per_level[shannon] + 1'b1;
-        end
       end
-      cl_level_count_q <= per_level;
+    end
+    if (cl_state_q == CL_LEVEL) begin
+      for (int level = 0; level <= CL_LEVELS; level++) begin
+        logic [CL_RANK_WIDTH-1:0] count;
+        count = '0;
+        for (int symbol = 0; symbol < CL_SYMBOLS; symbol++) begin
+          count = count + CL_RANK_WIDTH'(cl_used_q[symbol] && (cl_shannon_q[symbol] == 3'(level)));
+        end
+        cl_level_count_q[level] <= count;
+      end
     end
   end
 
@@ -424,7 +477,7 @@ module rga_enc_head
   end
 
   always_ff @(posedge clk) begin
-    if (cl_state_q == CL_SHANNON) begin
+    if (cl_state_q == CL_LEVEL) begin
       cl_slots_q      <= fill_t'(2);
       cl_placed_q     <= '0;
       cl_cumulative_q <= '0;

@@ -485,7 +485,7 @@ module rga_enc_hwrite
         end
         FORE_DRAIN: begin
           drain_q <= drain_q + 1'b1;
-          if ((drain_q >= 3'd3) && pack_empty) begin
+          if ((drain_q >= 3'd4) && pack_empty) begin
             fore_state_q <= FORE_TAIL;
           end
         end
@@ -502,21 +502,22 @@ module rga_enc_hwrite
       fore_cl_q   <= cl_out;
     end
     if (fore_state_q == FORE_RANK) begin
-      logic [CL_LEVELS-1:0][4:0] per_length;
-      per_length = '0;
       for (int symbol = 0; symbol < CL_SYMBOLS; symbol++) begin
         logic [4:0] rank;
         rank = '0;
         for (int other = 0; other < symbol; other++) begin
-          if (fore_cl_q.lengths[other] == fore_cl_q.lengths[symbol]) begin
-            rank = rank + 1'b1;
-          end
+          rank = rank + 5'(fore_cl_q.lengths[other] == fore_cl_q.lengths[symbol]);
         end
         cl_rank_q[symbol] <= rank;
-        per_length[fore_cl_q.lengths[symbol]] = per_length[fore_cl_q.lengths[symbol]] + 1'b1;
       end
-      per_length[0] = '0;
-      cl_per_length_q <= per_length;
+      for (int level = 0; level < CL_LEVELS; level++) begin
+        logic [4:0] count;
+        count = '0;
+        for (int symbol = 0; symbol < CL_SYMBOLS; symbol++) begin
+          count = count + 5'((level != 0) && (fore_cl_q.lengths[symbol] == CL_LEN_WIDTH'(level)));
+        end
+        cl_per_length_q[level] <= count;
+      end
     end
     if (fore_state_q == FORE_CODE) begin
       logic [CL_LEVELS-1:0][CL_CODE_WIDTH:0] first;
@@ -560,124 +561,41 @@ module rga_enc_hwrite
 
   // Runs: the first position of a run knows its length from the backward
   // pass, and every position knows how far into its run it is
+  typedef struct packed {
+    logic active;
+    length_t value;
+    run_t rem;
+    run_t length;
+    run_t offset;
+  } lane_run_t;
+
   logic head_open_q;
   length_t head_value_q;
   run_t head_length_q;
   logic head_open;
   length_t head_value;
   run_t head_length;
-  cl_item_t [COUNTS-1:0] item_f1;
+  lane_run_t [COUNTS-1:0] run_f1;
 
   always_comb begin
     head_open   = !(fore_word_f1 == '0) && head_open_q;
     head_value  = head_value_q;
     head_length = head_length_q;
-    item_f1     = '0;
+    run_f1      = '0;
     for (int lane = 0; lane < COUNTS; lane++) begin
       symbol_t symbol;
-      length_t value;
-      run_t rem;
-      run_t offset;
-      run_t tail;
-      run_t zero_end;
-      run_t step;
-      run_t slot;
-      run_t group;
-      run_t phase;
-      run_t rest;
-      run_t groups;
-      run_t left;
       symbol = {fore_word_f1, 2'(lane)};
-      value = fore_rdata[lane*CODE_LEN_WIDTH+:CODE_LEN_WIDTH];
-      rem = fore_rem_rdata[lane*RUN_WIDTH+:RUN_WIDTH];
-      offset = '0;
-      tail = '0;
-      zero_end = '0;
-      step = '0;
-      slot = '0;
-      group = '0;
-      phase = '0;
-      rest = '0;
-      groups = '0;
-      left = '0;
+      run_f1[lane].value = fore_rdata[lane*CODE_LEN_WIDTH+:CODE_LEN_WIDTH];
+      run_f1[lane].rem = fore_rem_rdata[lane*RUN_WIDTH+:RUN_WIDTH];
       if (symbol_active(symbol, fore_desc_q.litlen_end, fore_desc_q.dist_end)) begin
-        if (!head_open || (value != head_value)) begin
+        if (!head_open || (run_f1[lane].value != head_value)) begin
           head_open   = 1'b1;
-          head_value  = value;
-          head_length = rem;
+          head_value  = run_f1[lane].value;
+          head_length = run_f1[lane].rem;
         end
-        offset = head_length - rem;
-        if (value == '0) begin
-          // 18s of at most 138 from offsets 0, 138 and 276, then a 17 or
-          // plain zeros for a rest below 11
-          if (head_length < run_t'(ZEROS_LONG_MIN)) begin
-            tail = head_length;
-            zero_end = '0;
-          end else if (head_length > run_t'(ZEROS_LONG_MAX) &&
-                       head_length < run_t'(ZEROS_LONG_MAX + ZEROS_LONG_MIN)) begin
-            tail = head_length - run_t'(ZEROS_LONG_MAX);
-            zero_end = run_t'(ZEROS_LONG_MAX);
-          end else if (head_length > run_t'(2 * ZEROS_LONG_MAX) &&
-                       head_length < run_t'(2 * ZEROS_LONG_MAX + ZEROS_LONG_MIN)) begin
-            tail = head_length - run_t'(2 * ZEROS_LONG_MAX);
-            zero_end = run_t'(2 * ZEROS_LONG_MAX);
-          end
-          step = (rem > run_t'(ZEROS_LONG_MAX)) ? run_t'(ZEROS_LONG_MAX) : rem;
-          if (((offset == '0) || (offset == run_t'(ZEROS_LONG_MAX)) ||
-               (offset == run_t'(2 * ZEROS_LONG_MAX))) && (rem >= run_t'(ZEROS_LONG_MIN))) begin
-            item_f1[lane] = '{
-                emit: 1'b1,
-                symbol: 5'(SYMBOL_ZEROS_LONG),
-                extra: 7'(step - run_t'(ZEROS_LONG_MIN)),
-                extra_bits: 3'd7
-            };
-          end else if ((tail != '0) && (offset >= zero_end)) begin
-            if (tail >= run_t'(ZEROS_SHORT_MIN)) begin
-              if (offset == zero_end) begin
-                item_f1[lane] = '{
-                    emit: 1'b1,
-                    symbol: 5'(SYMBOL_ZEROS_SHORT),
-                    extra: 7'(tail - run_t'(ZEROS_SHORT_MIN)),
-                    extra_bits: 3'd3
-                };
-              end
-            end else begin
-              item_f1[lane] = '{emit: 1'b1, symbol: '0, extra: '0, extra_bits: '0};
-            end
-          end
-        end else if (offset == '0) begin
-          item_f1[lane] = '{emit: 1'b1, symbol: 5'(value), extra: '0, extra_bits: '0};
-        end else begin
-          // One plain length, then 16s of six repeats, then a 16 for a rest
-          // of three to five or plain lengths for a shorter rest
-          slot = offset - 1'b1;
-          group = sixth(slot);
-          phase = slot - group * run_t'(REPEAT_MAX);
-          rest = head_length - 1'b1;
-          groups = sixth(rest);
-          left = rest - groups * run_t'(REPEAT_MAX);
-          if (group < groups) begin
-            if (phase == '0) begin
-              item_f1[lane] = '{
-                  emit: 1'b1,
-                  symbol: 5'(SYMBOL_REPEAT),
-                  extra: 7'(REPEAT_MAX - 3),
-                  extra_bits: 3'd2
-              };
-            end
-          end else if (left >= run_t'(3)) begin
-            if (phase == '0) begin
-              item_f1[lane] = '{
-                  emit: 1'b1,
-                  symbol: 5'(SYMBOL_REPEAT),
-                  extra: 7'(left - run_t'(3)),
-                  extra_bits: 3'd2
-              };
-            end
-          end else begin
-            item_f1[lane] = '{emit: 1'b1, symbol: 5'(value), extra: '0, extra_bits: '0};
-          end
-        end
+        run_f1[lane].active = 1'b1;
+        run_f1[lane].length = head_length;
+        run_f1[lane].offset = head_length - run_f1[lane].rem;
       end
     end
   end
@@ -694,6 +612,119 @@ module rga_enc_hwrite
     if (fore_valid_f1) begin
       head_value_q  <= head_value;
       head_length_q <= head_length;
+    end
+  end
+
+  logic fore_valid_f2;
+  lane_run_t [COUNTS-1:0] run_f2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fore_valid_f2 <= 1'b0;
+    end else begin
+      fore_valid_f2 <= fore_valid_f1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fore_valid_f1) begin
+      run_f2 <= run_f1;
+    end
+  end
+
+  // The code-length symbol of each position, if any
+  cl_item_t [COUNTS-1:0] item_f2;
+
+  always_comb begin
+    item_f2 = '0;
+    for (int lane = 0; lane < COUNTS; lane++) begin
+      run_t rem;
+      run_t offset;
+      run_t length;
+      run_t tail;
+      run_t zero_end;
+      run_t step;
+      run_t slot;
+      run_t group;
+      run_t phase;
+      run_t rest;
+      run_t groups;
+      run_t left;
+      rem = run_f2[lane].rem;
+      offset = run_f2[lane].offset;
+      length = run_f2[lane].length;
+      tail = '0;
+      zero_end = '0;
+      step = (rem > run_t'(ZEROS_LONG_MAX)) ? run_t'(ZEROS_LONG_MAX) : rem;
+      slot = offset - 1'b1;
+      group = sixth(slot);
+      phase = slot - group * run_t'(REPEAT_MAX);
+      rest = length - 1'b1;
+      groups = sixth(rest);
+      left = rest - groups * run_t'(REPEAT_MAX);
+      if (length < run_t'(ZEROS_LONG_MIN)) begin
+        tail = length;
+      end else if (length > run_t'(ZEROS_LONG_MAX) &&
+                   length < run_t'(ZEROS_LONG_MAX + ZEROS_LONG_MIN)) begin
+        tail = length - run_t'(ZEROS_LONG_MAX);
+        zero_end = run_t'(ZEROS_LONG_MAX);
+      end else if (length > run_t'(2 * ZEROS_LONG_MAX) &&
+                   length < run_t'(2 * ZEROS_LONG_MAX + ZEROS_LONG_MIN)) begin
+        tail = length - run_t'(2 * ZEROS_LONG_MAX);
+        zero_end = run_t'(2 * ZEROS_LONG_MAX);
+      end
+      if (!run_f2[lane].active) begin
+        item_f2[lane] = '0;
+      end else if (run_f2[lane].value == '0) begin
+        // 18s of at most 138 from offsets 0, 138 and 276, then a 17 or
+        // plain zeros for a rest below 11
+        if (((offset == '0) || (offset == run_t'(ZEROS_LONG_MAX)) ||
+             (offset == run_t'(2 * ZEROS_LONG_MAX))) && (rem >= run_t'(ZEROS_LONG_MIN))) begin
+          item_f2[lane] = '{
+              emit: 1'b1,
+              symbol: 5'(SYMBOL_ZEROS_LONG),
+              extra: 7'(step - run_t'(ZEROS_LONG_MIN)),
+              extra_bits: 3'd7
+          };
+        end else if ((tail != '0) && (offset >= zero_end)) begin
+          if (tail >= run_t'(ZEROS_SHORT_MIN)) begin
+            if (offset == zero_end) begin
+              item_f2[lane] = '{
+                  emit: 1'b1,
+                  symbol: 5'(SYMBOL_ZEROS_SHORT),
+                  extra: 7'(tail - run_t'(ZEROS_SHORT_MIN)),
+                  extra_bits: 3'd3
+              };
+            end
+          end else begin
+            item_f2[lane] = '{emit: 1'b1, symbol: '0, extra: '0, extra_bits: '0};
+          end
+        end
+      end else if (offset == '0) begin
+        item_f2[lane] = '{emit: 1'b1, symbol: 5'(run_f2[lane].value), extra: '0, extra_bits: '0};
+      end else if (group < groups) begin
+        // One plain length, then 16s of six repeats, then a 16 for a rest
+        // of three to five or plain lengths for a shorter rest
+        if (phase == '0) begin
+          item_f2[lane] = '{
+              emit: 1'b1,
+              symbol: 5'(SYMBOL_REPEAT),
+              extra: 7'(REPEAT_MAX - 3),
+              extra_bits: 3'd2
+          };
+        end
+      end else if (left >= run_t'(3)) begin
+        if (phase == '0) begin
+          item_f2[lane] = '{
+              emit: 1'b1,
+              symbol: 5'(SYMBOL_REPEAT),
+              extra: 7'(left - run_t'(3)),
+              extra_bits: 3'd2
+          };
+        end
+      end else begin
+        item_f2[lane] = '{emit: 1'b1, symbol: 5'(run_f2[lane].value), extra: '0, extra_bits: '0};
+      end
     end
   end
 
@@ -771,40 +802,40 @@ module rga_enc_hwrite
   end
 
   // Header bits of the word's symbols
-  logic fore_valid_f2;
-  cl_item_t [COUNTS-1:0] item_f2;
+  logic fore_valid_f3;
+  cl_item_t [COUNTS-1:0] item_f3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fore_valid_f2 <= 1'b0;
+      fore_valid_f3 <= 1'b0;
     end else begin
-      fore_valid_f2 <= fore_valid_f1;
+      fore_valid_f3 <= fore_valid_f2;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fore_valid_f1) begin
-      item_f2 <= item_f1;
+    if (fore_valid_f2) begin
+      item_f3 <= item_f2;
     end
   end
 
-  logic [WORD_ITEM_BITS-1:0] word_bits_f2;
-  logic [5:0] word_count_f2;
+  logic [WORD_ITEM_BITS-1:0] word_bits_f3;
+  logic [5:0] word_count_f3;
 
   always_comb begin
-    word_bits_f2  = '0;
-    word_count_f2 = '0;
+    word_bits_f3  = '0;
+    word_count_f3 = '0;
     for (int lane = 0; lane < COUNTS; lane++) begin
       logic [ITEM_BITS-1:0] bits;
       logic [3:0] count;
       logic [2:0] code_length;
-      code_length = fore_cl_q.lengths[item_f2[lane].symbol];
-      bits = ITEM_BITS'(cl_reversed_q[item_f2[lane].symbol]) |
-          (ITEM_BITS'(item_f2[lane].extra) << code_length);
-      count = 4'(code_length) + 4'(item_f2[lane].extra_bits);
-      if (item_f2[lane].emit) begin
-        word_bits_f2 = word_bits_f2 | (WORD_ITEM_BITS'(bits) << word_count_f2);
-        word_count_f2 = word_count_f2 + 6'(count);
+      code_length = fore_cl_q.lengths[item_f3[lane].symbol];
+      bits = ITEM_BITS'(cl_reversed_q[item_f3[lane].symbol]) |
+          (ITEM_BITS'(item_f3[lane].extra) << code_length);
+      count = 4'(code_length) + 4'(item_f3[lane].extra_bits);
+      if (item_f3[lane].emit) begin
+        word_bits_f3 = word_bits_f3 | (WORD_ITEM_BITS'(bits) << word_count_f3);
+        word_count_f3 = word_count_f3 + 6'(count);
       end
     end
   end
@@ -830,28 +861,28 @@ module rga_enc_hwrite
     prefix_count = 7'(17) + 7'(fore_cl_q.hclen) * 7'(3);
   end
 
-  logic fore_valid_f3;
-  logic [WORD_ITEM_BITS-1:0] word_bits_f3;
-  logic [5:0] word_count_f3;
+  logic fore_valid_f4;
+  logic [WORD_ITEM_BITS-1:0] word_bits_f4;
+  logic [5:0] word_count_f4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fore_valid_f3 <= 1'b0;
+      fore_valid_f4 <= 1'b0;
     end else begin
-      fore_valid_f3 <= fore_valid_f2;
+      fore_valid_f4 <= fore_valid_f3;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fore_valid_f2) begin
-      word_bits_f3  <= word_bits_f2;
-      word_count_f3 <= word_count_f2;
+    if (fore_valid_f3) begin
+      word_bits_f4  <= word_bits_f3;
+      word_count_f4 <= word_count_f3;
     end
   end
 
-  assign pack_valid = (fore_state_q == FORE_PREFIX) || fore_valid_f3;
-  assign pack_bits = (fore_state_q == FORE_PREFIX) ? prefix_bits : PACK_IN_BITS'(word_bits_f3);
-  assign pack_count = (fore_state_q == FORE_PREFIX) ? prefix_count : 7'(word_count_f3);
+  assign pack_valid = (fore_state_q == FORE_PREFIX) || fore_valid_f4;
+  assign pack_bits = (fore_state_q == FORE_PREFIX) ? prefix_bits : PACK_IN_BITS'(word_bits_f4);
+  assign pack_count = (fore_state_q == FORE_PREFIX) ? prefix_count : 7'(word_count_f4);
 
   logic [ACC_BITS-1:0] acc_q;
   logic [ACC_COUNT_WIDTH-1:0] acc_count_q;
@@ -861,7 +892,8 @@ module rga_enc_hwrite
 
   assign acc_emit = (acc_count_q >= ACC_COUNT_WIDTH'(HEAD_WORD_BITS));
   assign acc_base = acc_emit ? acc_count_q - ACC_COUNT_WIDTH'(HEAD_WORD_BITS) : acc_count_q;
-  assign pack_empty = !acc_emit && !fore_valid_f1 && !fore_valid_f2 && !fore_valid_f3;
+  assign pack_empty = !acc_emit && !fore_valid_f1 && !fore_valid_f2 && !fore_valid_f3 &&
+      !fore_valid_f4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
