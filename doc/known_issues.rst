@@ -243,6 +243,12 @@ Weaknesses
      - The 4 KB set is announced last and is built after chunk 3, and the
        header writer's backward and forward passes and the first table
        load follow. The fourth buffer slot keeps the throughput.
+   * - ``rga_enc`` synthesizes to 189,792 cells with its Deflate writer,
+       against 52,183 before it (``make synth-unit-rga_enc``).
+     - The layout flow takes modules of about 50,000 cells, and the
+       Deflate units have not been synthesized alone to show that each of
+       them fits. The largest parts are the coder's eight lane lookups,
+       the packer's two 512-bit shifts and the writer's four lanes.
    * - A chunk header longer than about 16 words (2 Kibit) can hold the
        Deflate scan for a few cycles.
      - The header's whole words go out before the chunk's body, which

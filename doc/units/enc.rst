@@ -698,10 +698,15 @@ not synthesized.
      - Level counts of the read stage (``make synth-unit-rga_enc_code``,
        25,281 cells)
 
-``make synth-unit-rga_enc`` maps the whole unit to 52,183 cells with
-596 ps of slack at 2220 ps (RAMs excluded, before placement). The worst
-path is one multiply step of the mode rule. This figure does not include
-``rga_enc_code``, which is not instantiated yet.
+``make synth-unit-rga_enc`` maps the whole unit, Deflate writer included,
+to 189,792 cells (209,537 after OpenROAD's buffering) with 158 ps of
+slack at 2220 ps (RAMs excluded, before placement). The worst path runs
+from the writer's length buffer through the canonical code count of a
+length (``seen_q`` of ``rga_enc_hwrite``). About 23,000 of the cells are
+flops. The Deflate units were not synthesized alone, so their share is
+not split out. Most of it is the coder's eight lane lookups and joins,
+the packer's two 512-bit shifts and item queue, and the writer's four
+lanes of run and code logic.
 
 The two tight paths are set by fanout rather than logic depth, so they
 depend on how placement buffers them. If they fail after placement, the
