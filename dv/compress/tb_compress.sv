@@ -324,25 +324,27 @@ module tb_compress;
     always @(posedge clk) begin
       if (rst_n && dut.g_lane[lane].compress_lane.enc.top_select_valid
           && dut.g_lane[lane].compress_lane.enc.top_select_ready) begin
-        $fwrite(log_file, "K %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle,
-                lane, dut.g_lane[lane].compress_lane.enc.select.top_select_job.page,
-                dut.g_lane[lane].compress_lane.enc.select.top_select_zero,
-                dut.g_lane[lane].compress_lane.enc.select.top_select_size_4k,
-                dut.g_lane[lane].compress_lane.enc.select.top_select_size_1k[0],
-                dut.g_lane[lane].compress_lane.enc.select.top_select_size_1k[1],
-                dut.g_lane[lane].compress_lane.enc.select.top_select_size_1k[2],
-                dut.g_lane[lane].compress_lane.enc.select.top_select_size_1k[3],
-                dut.g_lane[lane].compress_lane.enc.csr_enc_mu_blk,
-                dut.g_lane[lane].compress_lane.enc.csr_enc_mu_huff,
-                dut.g_lane[lane].compress_lane.enc.csr_enc_phi,
-                dut.g_lane[lane].compress_lane.enc.csr_enc_seg_log2,
-                dut.g_lane[lane].compress_lane.enc.csr_enc_deflate_enable,
-                dut.g_lane[lane].compress_lane.enc.deflate_select_sizes.valid,
-                dut.g_lane[lane].compress_lane.enc.deflate_select_sizes.size_4k,
-                dut.g_lane[lane].compress_lane.enc.deflate_select_sizes.size_1k[0],
-                dut.g_lane[lane].compress_lane.enc.deflate_select_sizes.size_1k[1],
-                dut.g_lane[lane].compress_lane.enc.deflate_select_sizes.size_1k[2],
-                dut.g_lane[lane].compress_lane.enc.deflate_select_sizes.size_1k[3]);
+        $fwrite(
+            log_file,
+            "K %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+            cycle, lane, dut.g_lane[lane].compress_lane.enc.select.top_select_job.page,
+            dut.g_lane[lane].compress_lane.enc.select.top_select_zero,
+            dut.g_lane[lane].compress_lane.enc.select.top_select_size_4k,
+            dut.g_lane[lane].compress_lane.enc.select.top_select_size_1k[0],
+            dut.g_lane[lane].compress_lane.enc.select.top_select_size_1k[1],
+            dut.g_lane[lane].compress_lane.enc.select.top_select_size_1k[2],
+            dut.g_lane[lane].compress_lane.enc.select.top_select_size_1k[3],
+            dut.g_lane[lane].compress_lane.enc.csr_enc_mu_blk,
+            dut.g_lane[lane].compress_lane.enc.csr_enc_mu_huff,
+            dut.g_lane[lane].compress_lane.enc.csr_enc_phi,
+            dut.g_lane[lane].compress_lane.enc.csr_enc_seg_log2,
+            dut.g_lane[lane].compress_lane.enc.csr_enc_deflate_enable,
+            dut.g_lane[lane].compress_lane.enc.deflate_select_sizes.valid,
+            dut.g_lane[lane].compress_lane.enc.deflate_select_sizes.size_4k,
+            dut.g_lane[lane].compress_lane.enc.deflate_select_sizes.size_1k[0],
+            dut.g_lane[lane].compress_lane.enc.deflate_select_sizes.size_1k[1],
+            dut.g_lane[lane].compress_lane.enc.deflate_select_sizes.size_1k[2],
+            dut.g_lane[lane].compress_lane.enc.deflate_select_sizes.size_1k[3]);
       end
     end
   end

@@ -177,8 +177,9 @@ module tb_enc;
       end
       if (lzc_enc_beat_valid && !lzc_enc_beat_ready) begin
         lzc_enc_beat_valid <= 1'b1;
-      end else if ((upcoming < (phase_first + phase_count) * BEATS_PER_PAGE) &&
-                   hist_slot_free(upcoming) && ((traffic == TRAFFIC_BURST) || chance(
+      end else if ((upcoming < (phase_first + phase_count) * BEATS_PER_PAGE) && hist_slot_free(
+              upcoming
+          ) && ((traffic == TRAFFIC_BURST) || chance(
               85
           ))) begin
         lzc_enc_beat_valid <= 1'b1;
@@ -238,11 +239,11 @@ module tb_enc;
         if (beat % BEATS_PER_1K == BEATS_PER_1K - 1) begin
           due = cycle + HIST_COPY_CYCLES + ((traffic == TRAFFIC_BURST) ? 0 : $urandom_range(60));
           if (due <= hist_last_due) due = hist_last_due + 1;
-          hist_queue.push_back('{page_index, hist_slot_of[page_index], 1 + beat / BEATS_PER_1K,
-                                 due});
+          hist_queue.push_back('{page_index, hist_slot_of[page_index], 1 + beat / BEATS_PER_1K, due
+                               });
           if (beat == BEATS_PER_PAGE - 1) begin
-            hist_queue.push_back('{page_index, hist_slot_of[page_index], 0,
-                                   due + HIST_COPY_CYCLES});
+            hist_queue.push_back('{page_index, hist_slot_of[page_index], 0, due + HIST_COPY_CYCLES
+                                 });
             due = due + HIST_COPY_CYCLES;
           end
           hist_last_due <= due;

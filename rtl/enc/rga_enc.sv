@@ -7,49 +7,49 @@ module rga_enc
   import rga_pkg::*;
   import rga_enc_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
     // Page job and token beats from rga_lzc
-    input  logic                               lzc_enc_job_valid,
-    output logic                               lzc_enc_job_ready,
-    input  evict_job_t                         lzc_enc_job,
-    input  line_mask_t                         lzc_enc_poison,
-    input  logic                               lzc_enc_beat_valid,
-    output logic                               lzc_enc_beat_ready,
-    input  lz_beat_t                           lzc_enc_beat,
-    input  lz_page_end_t                       lzc_enc_page_end,
+    input  logic                                           lzc_enc_job_valid,
+    output logic                                           lzc_enc_job_ready,
+    input  evict_job_t                                     lzc_enc_job,
+    input  line_mask_t                                     lzc_enc_poison,
+    input  logic                                           lzc_enc_beat_valid,
+    output logic                                           lzc_enc_beat_ready,
+    input  lz_beat_t                                       lzc_enc_beat,
+    input  lz_page_end_t                                   lzc_enc_page_end,
     // Deflate histograms of the compressor
-    input  logic                               lzc_enc_hist_done_valid,
-    input  rga_lzc_pkg::hist_done_t            lzc_enc_hist_done,
-    output logic                               enc_lzc_hist_read,
-    output rga_lzc_pkg::hist_addr_t            enc_lzc_hist_addr,
-    input  rga_lzc_pkg::hist_counts_t          lzc_enc_hist_counts,
-    output logic                               enc_lzc_hist_release,
+    input  logic                                           lzc_enc_hist_done_valid,
+    input  rga_lzc_pkg::hist_done_t                        lzc_enc_hist_done,
+    output logic                                           enc_lzc_hist_read,
+    output rga_lzc_pkg::hist_addr_t                        enc_lzc_hist_addr,
+    input  rga_lzc_pkg::hist_counts_t                      lzc_enc_hist_counts,
+    output logic                                           enc_lzc_hist_release,
     // Thresholds
-    input  logic          [     CSR_WIDTH-1:0] csr_enc_mu_blk,
-    input  logic          [     CSR_WIDTH-1:0] csr_enc_mu_huff,
-    input  logic          [     CSR_WIDTH-1:0] csr_enc_phi,
-    input  logic          [SEG_LOG2_WIDTH-1:0] csr_enc_seg_log2,
-    input  logic                               csr_enc_deflate_enable,
+    input  logic                      [     CSR_WIDTH-1:0] csr_enc_mu_blk,
+    input  logic                      [     CSR_WIDTH-1:0] csr_enc_mu_huff,
+    input  logic                      [     CSR_WIDTH-1:0] csr_enc_phi,
+    input  logic                      [SEG_LOG2_WIDTH-1:0] csr_enc_seg_log2,
+    input  logic                                           csr_enc_deflate_enable,
     // Slab allocation
-    output logic                               enc_alloc_req_valid,
-    input  logic                               enc_alloc_req_ready,
-    output slab_req_t                          enc_alloc_req,
-    input  logic                               alloc_enc_grant_valid,
-    output logic                               alloc_enc_grant_ready,
-    input  slab_grant_t                        alloc_enc_grant,
+    output logic                                           enc_alloc_req_valid,
+    input  logic                                           enc_alloc_req_ready,
+    output slab_req_t                                      enc_alloc_req,
+    input  logic                                           alloc_enc_grant_valid,
+    output logic                                           alloc_enc_grant_ready,
+    input  slab_grant_t                                    alloc_enc_grant,
     // Withdrawn eviction
-    output logic                               enc_pbuf_withdraw_valid,
-    input  logic                               enc_pbuf_withdraw_ready,
-    output evict_job_t                         enc_pbuf_withdraw_job,
+    output logic                                           enc_pbuf_withdraw_valid,
+    input  logic                                           enc_pbuf_withdraw_ready,
+    output evict_job_t                                     enc_pbuf_withdraw_job,
     // Page header and chunk bytes to write-side rga_integ
-    output logic                               enc_integ_commit_valid,
-    input  logic                               enc_integ_commit_ready,
-    output evict_commit_t                      enc_integ_commit,
-    output line_poison_t                       enc_integ_poison,
-    output logic                               enc_integ_chunk_valid,
-    input  logic                               enc_integ_chunk_ready,
-    output chunk_beat_t                        enc_integ_chunk
+    output logic                                           enc_integ_commit_valid,
+    input  logic                                           enc_integ_commit_ready,
+    output evict_commit_t                                  enc_integ_commit,
+    output line_poison_t                                   enc_integ_poison,
+    output logic                                           enc_integ_chunk_valid,
+    input  logic                                           enc_integ_chunk_ready,
+    output chunk_beat_t                                    enc_integ_chunk
 );
 
   localparam int unsigned LANE_BITS = $bits(lz_lane_t) * LANES;
@@ -376,8 +376,9 @@ module rga_enc
   assign issue_beat = scan_active_q ? scan_beat_q : '0;
   assign issue_mode = scan_active_q ? scan_mode_q : serial_choice.mode;
   assign issue_deflate = mode_deflate(issue_mode);
-  assign issue_chunk_start = (issue_mode == MODE_DEFL_4K) ? (issue_beat == '0) :
-      (issue_beat[$clog2(BEATS_PER_1K)-1:0] == '0);
+  assign issue_chunk_start = (issue_mode == MODE_DEFL_4K) ? (issue_beat == '0) : (issue_beat[$clog2(
+      BEATS_PER_1K
+  )-1:0] == '0);
   assign deflate_go = pack_top_room && (!issue_chunk_start || flow_scan_table_ready);
   assign page_start = scan_enable && !scan_active_q && serial_ready &&
       (head_push_ready || serial_choice.drop) &&

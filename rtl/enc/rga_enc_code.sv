@@ -608,7 +608,7 @@ module rga_enc_code
     for (int alphabet = 0; alphabet < ALPHABETS; alphabet++) begin
       symbol_t lone;
       symbol_t second;
-      lone = (rank_stats_q[alphabet].used == '0) ? '0 : rank_stats_q[alphabet].first;
+      lone   = (rank_stats_q[alphabet].used == '0) ? '0 : rank_stats_q[alphabet].first;
       second = (lone == '0) ? symbol_t'(1) : '0;
       if (rank_stats_q[alphabet].used >= rank_t'(2)) begin
         alphabet_end_k3[alphabet] = rank_stats_q[alphabet].last + 1'b1;

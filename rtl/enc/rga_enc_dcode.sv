@@ -8,25 +8,25 @@ module rga_enc_dcode
   import rga_lzc_pkg::*;
   import rga_enc_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
+    input  logic                                      clk,
+    input  logic                                      rst_n,
     // Table loads
-    input  logic                              top_dcode_load_valid,
-    output logic                              top_dcode_load_ready,
-    input  deflate_load_t                     top_dcode_load,
-    output logic                              dcode_top_load_done,
-    output logic                              dcode_huff_code_read,
-    output code_addr_t                        dcode_huff_code_addr,
-    input  code_entries_t                     huff_dcode_code,
+    input  logic                                      top_dcode_load_valid,
+    output logic                                      top_dcode_load_ready,
+    input  deflate_load_t                             top_dcode_load,
+    output logic                                      dcode_top_load_done,
+    output logic                                      dcode_huff_code_read,
+    output code_addr_t                                dcode_huff_code_addr,
+    input  code_entries_t                             huff_dcode_code,
     // Beats of the serializer scan
-    input  logic                              scan_dcode_valid,
-    input  logic                              scan_dcode_bank,
-    input  byte_flags_t                       scan_dcode_flags,
+    input  logic                                      scan_dcode_valid,
+    input  logic                                      scan_dcode_bank,
+    input  byte_flags_t                               scan_dcode_flags,
     input  logic          [LZC_BYTES_PER_CYCLE*8-1:0] scan_dcode_data,
     input  lz_lane_t      [   rga_enc_pkg::LANES-1:0] scan_dcode_lanes,
     // Bit items
-    output logic                              dcode_pack_valid,
-    output deflate_item_t                     dcode_pack_item
+    output logic                                      dcode_pack_valid,
+    output deflate_item_t                             dcode_pack_item
 );
 
   localparam int unsigned BEAT_LANES = rga_enc_pkg::LANES;
@@ -218,10 +218,10 @@ module rga_enc_dcode
 
   always_ff @(posedge clk) begin
     if (scan_dcode_valid) begin
-      bank_c1 <= scan_dcode_bank;
+      bank_c1  <= scan_dcode_bank;
       flags_c1 <= scan_dcode_flags;
       for (int lane = 0; lane < BEAT_LANES; lane++) begin
-        kind_c1[lane] <= scan_dcode_lanes[lane].kind;
+        kind_c1[lane]  <= scan_dcode_lanes[lane].kind;
         entry_c1[lane] <= symbol_c0[lane][1:0];
       end
       length_extra_c1 <= length_extra_c0;
@@ -248,7 +248,7 @@ module rga_enc_dcode
       lane_bits_c1[lane] = '0;
       lane_count_c1[lane] = '0;
       if (kind_c1[lane] == LANE_LITERAL) begin
-        lane_bits_c1[lane] = LANE_ITEM_BITS'(code.code);
+        lane_bits_c1[lane]  = LANE_ITEM_BITS'(code.code);
         lane_count_c1[lane] = ITEM_LANE_COUNT_WIDTH'(code.length);
       end else if (kind_c1[lane] == LANE_MATCH) begin
         offset = ITEM_LANE_COUNT_WIDTH'(code.length);
@@ -287,7 +287,7 @@ module rga_enc_dcode
   end
 
   // Lanes joined in pairs
-  logic [PAIRS-1:0][PAIR_ITEM_BITS-1:0] pair_bits_c2;
+  logic [PAIRS-1:0][  PAIR_ITEM_BITS-1:0] pair_bits_c2;
   logic [PAIRS-1:0][PAIR_COUNT_WIDTH-1:0] pair_count_c2;
 
   always_comb begin

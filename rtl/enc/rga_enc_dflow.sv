@@ -8,33 +8,33 @@ module rga_enc_dflow
   import rga_lzc_pkg::*;
   import rga_enc_pkg::*;
 (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
     // Buffer slots after the select stage
-    input  logic           [        ENC_SLOTS-1:0] top_flow_ready,
-    input  rga_mode_e      [        ENC_SLOTS-1:0] top_flow_mode,
-    input  logic           [        ENC_SLOTS-1:0] top_flow_drop,
-    input  logic           [        ENC_SLOTS-1:0][RING_WIDTH-1:0] top_flow_ring,
-    input  logic                                   top_flow_release,
-    input  logic           [       SLOT_WIDTH-1:0] top_flow_release_slot,
+    input  logic           [      ENC_SLOTS-1:0]                 top_flow_ready,
+    input  rga_mode_e      [      ENC_SLOTS-1:0]                 top_flow_mode,
+    input  logic           [      ENC_SLOTS-1:0]                 top_flow_drop,
+    input  logic           [      ENC_SLOTS-1:0][RING_WIDTH-1:0] top_flow_ring,
+    input  logic                                                 top_flow_release,
+    input  logic           [     SLOT_WIDTH-1:0]                 top_flow_release_slot,
     // Stored headers
-    output logic           [       RING_WIDTH-1:0] flow_huff_ring,
-    output logic           [   HIST_SET_WIDTH-1:0] flow_huff_set,
-    input  logic                                   huff_flow_written,
-    input  logic           [  HEAD_BITS_WIDTH-1:0] huff_flow_bits,
+    output logic           [     RING_WIDTH-1:0]                 flow_huff_ring,
+    output logic           [ HIST_SET_WIDTH-1:0]                 flow_huff_set,
+    input  logic                                                 huff_flow_written,
+    input  logic           [HEAD_BITS_WIDTH-1:0]                 huff_flow_bits,
     // Table loads and chunk headers
-    output logic                                   flow_dcode_load_valid,
-    input  logic                                   flow_dcode_load_ready,
-    output deflate_load_t                          flow_dcode_load,
-    input  logic                                   dcode_flow_load_done,
-    output logic                                   flow_pack_chunk_valid,
-    input  logic                                   flow_pack_chunk_ready,
-    output deflate_chunk_t                         flow_pack_chunk,
+    output logic                                                 flow_dcode_load_valid,
+    input  logic                                                 flow_dcode_load_ready,
+    output deflate_load_t                                        flow_dcode_load,
+    input  logic                                                 dcode_flow_load_done,
+    output logic                                                 flow_pack_chunk_valid,
+    input  logic                                                 flow_pack_chunk_ready,
+    output deflate_chunk_t                                       flow_pack_chunk,
     // Chunks of the scan
-    input  logic                                   scan_flow_chunk_start,
-    input  logic                                   dcode_flow_chunk_end,
-    output logic                                   flow_scan_table_ready,
-    output logic                                   flow_scan_bank
+    input  logic                                                 scan_flow_chunk_start,
+    input  logic                                                 dcode_flow_chunk_end,
+    output logic                                                 flow_scan_table_ready,
+    output logic                                                 flow_scan_bank
 );
 
   localparam int unsigned COUNT_WIDTH = 3;
@@ -96,8 +96,7 @@ module rga_enc_dflow
   assign load_bank_free = ((loads_issued_q - chunks_done_q) < count_t'(2));
 
   assign flow_huff_ring = top_flow_ring[load_slot_q];
-  assign flow_huff_set = (load_mode == MODE_DEFL_4K) ? '0 :
-      HIST_SET_WIDTH'(load_chunk_q) + 1'b1;
+  assign flow_huff_set = (load_mode == MODE_DEFL_4K) ? '0 : HIST_SET_WIDTH'(load_chunk_q) + 1'b1;
 
   assign load_skip = load_here && !load_deflate;
   assign load_issue = load_here && load_deflate && load_bank_free && huff_flow_written &&

@@ -8,26 +8,26 @@ module rga_enc_dpack
   import rga_pkg::*;
   import rga_enc_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input  logic                                clk,
+    input  logic                                rst_n,
     // Credits of the item queue
-    input  logic                        top_pack_issue,
-    output logic                        pack_top_room,
+    input  logic                                top_pack_issue,
+    output logic                                pack_top_room,
     // Beat items
-    input  logic                        dcode_pack_valid,
-    input  deflate_item_t               dcode_pack_item,
+    input  logic                                dcode_pack_valid,
+    input  deflate_item_t                       dcode_pack_item,
     // Chunks in the order they are coded
-    input  logic                        top_pack_chunk_valid,
-    output logic                        top_pack_chunk_ready,
-    input  deflate_chunk_t              top_pack_chunk,
+    input  logic                                top_pack_chunk_valid,
+    output logic                                top_pack_chunk_ready,
+    input  deflate_chunk_t                      top_pack_chunk,
     // Header store
-    output logic                        pack_huff_head_read,
-    output head_addr_t                  pack_huff_head_addr,
-    input  logic [  HEAD_WORD_BITS-1:0] huff_pack_head,
+    output logic                                pack_huff_head_read,
+    output head_addr_t                          pack_huff_head_addr,
+    input  logic           [HEAD_WORD_BITS-1:0] huff_pack_head,
     // Chunk bytes
-    output logic                        pack_top_beat_valid,
-    input  logic                        top_pack_beat_ready,
-    output chunk_beat_t                 pack_top_beat
+    output logic                                pack_top_beat_valid,
+    input  logic                                top_pack_beat_ready,
+    output chunk_beat_t                         pack_top_beat
 );
 
   localparam int unsigned ITEM_DEPTH = 16;
@@ -123,10 +123,14 @@ module rga_enc_dpack
   logic hword_push_ready;
 
   assign reader_words = HEAD_WORD_WIDTH'(reader_chunk_q.bits >> 7);
-  assign reader_seed_room = (seed_count == '0) && !read_seed_r1 &&
-      (info_count < $bits(info_count)'(INFO_DEPTH - 1));
-  assign reader_word_room = ((hword_count + $bits(hword_count)'(read_word_r1)) <
-                             $bits(hword_count)'(HWORD_DEPTH - 1));
+  assign reader_seed_room = (seed_count == '0) && !read_seed_r1 && (info_count < $bits(
+      info_count
+  )'(INFO_DEPTH - 1));
+  assign reader_word_room = ((hword_count + $bits(
+      hword_count
+  )'(read_word_r1)) < $bits(
+      hword_count
+  )'(HWORD_DEPTH - 1));
   assign chunk_pop = !reader_active_q && chunk_valid && reader_seed_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -272,8 +276,7 @@ module rga_enc_dpack
       if ((take_first && item_first.flags.chunk_last) ||
           (take_second && item_second.flags.chunk_last)) begin
         acc_flush_q     <= 1'b1;
-        acc_page_last_q <= take_second ? item_second.flags.page_last :
-            item_first.flags.page_last;
+        acc_page_last_q <= take_second ? item_second.flags.page_last : item_first.flags.page_last;
       end
     end
   end
@@ -325,7 +328,8 @@ module rga_enc_dpack
   assign out_header = (out_headers_q != '0);
   assign pack_top_beat_valid = out_active_q && (out_header ? hword_valid : body_valid);
   assign pack_top_beat = out_header ?
-      '{data: hword_head, count: 5'(WORD_BYTES), chunk_last: 1'b0, page_last: 1'b0} : body_head;
+      '{data: hword_head, count: 5'(WORD_BYTES), chunk_last: 1'b0, page_last: 1'b0}
+      : body_head;
   assign hword_pop = out_active_q && out_header && top_pack_beat_ready;
   assign body_pop = out_active_q && !out_header && top_pack_beat_ready;
 

@@ -71,8 +71,25 @@ module rga_enc_head
 
   // RFC 1951 order of the code-length code lengths in the header
   localparam logic [CL_SYMBOLS-1:0][4:0] CL_ORDER = {
-    5'd15, 5'd1, 5'd14, 5'd2, 5'd13, 5'd3, 5'd12, 5'd4, 5'd11, 5'd5,
-    5'd10, 5'd6, 5'd9, 5'd7, 5'd8, 5'd0, 5'd18, 5'd17, 5'd16
+    5'd15,
+    5'd1,
+    5'd14,
+    5'd2,
+    5'd13,
+    5'd3,
+    5'd12,
+    5'd4,
+    5'd11,
+    5'd5,
+    5'd10,
+    5'd6,
+    5'd9,
+    5'd7,
+    5'd8,
+    5'd0,
+    5'd18,
+    5'd17,
+    5'd16
   };
 
   // Runs of the word: a lane outside lit[0:HLIT] and dist[0:HDIST] is
@@ -92,9 +109,9 @@ module rga_enc_head
   run_close_t [CLOSE_SLOTS-1:0] close_p1;
 
   assign valid_p1 = code_head_lengths_valid;
-  assign word_p1 = code_head_lengths.word;
+  assign word_p1  = code_head_lengths.word;
   assign first_p1 = (word_p1 == '0);
-  assign last_p1 = (word_p1 == WORD_WIDTH'(WORDS - 1));
+  assign last_p1  = (word_p1 == WORD_WIDTH'(WORDS - 1));
 
   always_comb begin
     run_open  = !first_p1 && run_open_q;
@@ -217,7 +234,7 @@ module rga_enc_head
         end
       end else begin
         run_add_p2[slot].repeats = 6'(sixths) + 6'(remainder >= run_t'(REPEAT_MIN));
-        run_add_p2[slot].plain = (remainder >= run_t'(REPEAT_MIN)) ? 2'd1 : 2'(remainder + 1'b1);
+        run_add_p2[slot].plain   = (remainder >= run_t'(REPEAT_MIN)) ? 2'd1 : 2'(remainder + 1'b1);
       end
     end
   end
@@ -382,16 +399,16 @@ module rga_enc_head
             cl_state_q <= CL_RANK;
           end
         end
-        CL_RANK:    cl_state_q <= CL_LENGTH;
-        CL_LENGTH:  cl_state_q <= CL_PRODUCT;
-        CL_PRODUCT: cl_state_q <= CL_BITS;
-        CL_BITS:    cl_state_q <= CL_PUSH;
+        CL_RANK:       cl_state_q <= CL_LENGTH;
+        CL_LENGTH:     cl_state_q <= CL_PRODUCT;
+        CL_PRODUCT:    cl_state_q <= CL_BITS;
+        CL_BITS:       cl_state_q <= CL_PUSH;
         CL_PUSH: begin
           if (head_push_ready) begin
             cl_state_q <= CL_IDLE;
           end
         end
-        default: cl_state_q <= CL_IDLE;
+        default:       cl_state_q <= CL_IDLE;
       endcase
     end
   end
@@ -420,7 +437,7 @@ module rga_enc_head
     end
     if (cl_state_q == CL_BUMP_TOTAL) begin
       logic [CL_BUMPED_WIDTH-1:0] sum;
-      logic [CL_RANK_WIDTH-1:0] used;
+      logic [  CL_RANK_WIDTH-1:0] used;
       sum  = '0;
       used = '0;
       for (int symbol = 0; symbol < CL_SYMBOLS; symbol++) begin

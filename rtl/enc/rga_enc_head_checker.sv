@@ -1,21 +1,20 @@
 // Header size: bank and step overlap, join order
-module rga_enc_head_checker
-(
-    input logic        clk,
-    input logic        rst_n,
-    input logic        cl_load,
-    input logic        cl_idle,
-    input logic        cl_push,
-    input logic        head_push_ready,
-    input logic        code_head_sizes_valid,
-    input logic        body_push_ready,
-    input logic [2:0]  head_count,
-    input logic [2:0]  body_count,
-    input logic        join_take,
-    input logic        head_out_page_select,
-    input logic [2:0]  head_out_set,
-    input logic        body_out_page_select,
-    input logic [2:0]  body_out_set
+module rga_enc_head_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       cl_load,
+    input logic       cl_idle,
+    input logic       cl_push,
+    input logic       head_push_ready,
+    input logic       code_head_sizes_valid,
+    input logic       body_push_ready,
+    input logic [2:0] head_count,
+    input logic [2:0] body_count,
+    input logic       join_take,
+    input logic       head_out_page_select,
+    input logic [2:0] head_out_set,
+    input logic       body_out_page_select,
+    input logic [2:0] body_out_set
 );
 
   // The code-length steps finish before the next set's counts are in

@@ -9,29 +9,29 @@ module rga_enc_huff
   import rga_lzc_pkg::*;
   import rga_enc_pkg::*;
 (
-    input  logic           clk,
-    input  logic           rst_n,
-    input  logic           lzc_huff_done_valid,
-    input  hist_done_t     lzc_huff_done,
-    output logic           huff_lzc_hist_read,
-    output hist_addr_t     huff_lzc_hist_addr,
-    input  hist_counts_t   lzc_huff_hist_counts,
-    output logic           huff_lzc_hist_release,
-    output logic           huff_top_sizes_valid,
-    input  logic           huff_top_sizes_ready,
-    output deflate_sizes_t huff_top_sizes,
-    output logic [RING_WIDTH-1:0] huff_top_ring,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 lzc_huff_done_valid,
+    input  hist_done_t                           lzc_huff_done,
+    output logic                                 huff_lzc_hist_read,
+    output hist_addr_t                           huff_lzc_hist_addr,
+    input  hist_counts_t                         lzc_huff_hist_counts,
+    output logic                                 huff_lzc_hist_release,
+    output logic                                 huff_top_sizes_valid,
+    input  logic                                 huff_top_sizes_ready,
+    output deflate_sizes_t                       huff_top_sizes,
+    output logic           [     RING_WIDTH-1:0] huff_top_ring,
     // Stored codes, headers and header lengths of the last four pages
-    input  logic           top_huff_code_read,
-    input  code_addr_t     top_huff_code_addr,
-    output code_entries_t  huff_top_code,
-    input  logic           top_huff_head_read,
-    input  head_addr_t     top_huff_head_addr,
-    output logic [HEAD_WORD_BITS-1:0] huff_top_head,
-    input  logic [RING_WIDTH-1:0] top_huff_bits_ring,
-    input  logic [HIST_SET_WIDTH-1:0] top_huff_bits_set,
-    output logic [HEAD_BITS_WIDTH-1:0] huff_top_bits,
-    output logic           huff_top_written
+    input  logic                                 top_huff_code_read,
+    input  code_addr_t                           top_huff_code_addr,
+    output code_entries_t                        huff_top_code,
+    input  logic                                 top_huff_head_read,
+    input  head_addr_t                           top_huff_head_addr,
+    output logic           [ HEAD_WORD_BITS-1:0] huff_top_head,
+    input  logic           [     RING_WIDTH-1:0] top_huff_bits_ring,
+    input  logic           [ HIST_SET_WIDTH-1:0] top_huff_bits_set,
+    output logic           [HEAD_BITS_WIDTH-1:0] huff_top_bits,
+    output logic                                 huff_top_written
 );
 
   localparam int unsigned PAGE_SLOTS = 2;
@@ -214,7 +214,7 @@ module rga_enc_huff
 
   // Set 0 is the 4 KB stream and set 1 + c is chunk c
   always_comb begin
-    queue_push.valid = 1'b1;
+    queue_push.valid   = 1'b1;
     queue_push.size_4k = size_next[0];
     for (int chunk = 0; chunk < CHUNKS_PER_PAGE; chunk++) begin
       queue_push.size_1k[chunk] = size_next[chunk+1];
@@ -242,6 +242,6 @@ module rga_enc_huff
   );
 
   assign huff_top_sizes = queue_out.sizes;
-  assign huff_top_ring = queue_out.ring;
+  assign huff_top_ring  = queue_out.ring;
 
 endmodule

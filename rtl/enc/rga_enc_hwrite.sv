@@ -9,25 +9,25 @@ module rga_enc_hwrite
   import rga_lzc_pkg::*;
   import rga_enc_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        code_write_lengths_valid,
-    input  code_word_t                  code_write_lengths,
-    input  logic                        head_write_cl_valid,
-    input  cl_code_t                    head_write_cl,
-    output logic                        write_store_code_valid,
-    output code_addr_t                  write_store_code_addr,
-    output code_entries_t               write_store_code,
-    output logic                        write_store_head_valid,
-    output head_addr_t                  write_store_head_addr,
-    output logic [  HEAD_WORD_BITS-1:0] write_store_head,
-    output logic                        write_store_open_valid,
-    output logic [      RING_WIDTH-1:0] write_store_open_ring,
-    output logic [  HIST_SET_WIDTH-1:0] write_store_open_set,
-    output logic                        write_store_bits_valid,
-    output logic [      RING_WIDTH-1:0] write_store_bits_ring,
-    output logic [  HIST_SET_WIDTH-1:0] write_store_bits_set,
-    output logic [ HEAD_BITS_WIDTH-1:0] write_store_bits
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                code_write_lengths_valid,
+    input  code_word_t                          code_write_lengths,
+    input  logic                                head_write_cl_valid,
+    input  cl_code_t                            head_write_cl,
+    output logic                                write_store_code_valid,
+    output code_addr_t                          write_store_code_addr,
+    output code_entries_t                       write_store_code,
+    output logic                                write_store_head_valid,
+    output head_addr_t                          write_store_head_addr,
+    output logic          [ HEAD_WORD_BITS-1:0] write_store_head,
+    output logic                                write_store_open_valid,
+    output logic          [     RING_WIDTH-1:0] write_store_open_ring,
+    output logic          [ HIST_SET_WIDTH-1:0] write_store_open_set,
+    output logic                                write_store_bits_valid,
+    output logic          [     RING_WIDTH-1:0] write_store_bits_ring,
+    output logic          [ HIST_SET_WIDTH-1:0] write_store_bits_set,
+    output logic          [HEAD_BITS_WIDTH-1:0] write_store_bits
 );
 
   localparam int unsigned WORDS = HIST_WORDS;
@@ -100,8 +100,25 @@ module rga_enc_hwrite
   } cl_item_t;
 
   localparam logic [CL_SYMBOLS-1:0][4:0] CL_ORDER = {
-    5'd15, 5'd1, 5'd14, 5'd2, 5'd13, 5'd3, 5'd12, 5'd4, 5'd11, 5'd5,
-    5'd10, 5'd6, 5'd9, 5'd7, 5'd8, 5'd0, 5'd18, 5'd17, 5'd16
+    5'd15,
+    5'd1,
+    5'd14,
+    5'd2,
+    5'd13,
+    5'd3,
+    5'd12,
+    5'd4,
+    5'd11,
+    5'd5,
+    5'd10,
+    5'd6,
+    5'd9,
+    5'd7,
+    5'd8,
+    5'd0,
+    5'd18,
+    5'd17,
+    5'd16
   };
 
   function automatic logic symbol_active(input symbol_t symbol, input symbol_t litlen_end,
@@ -129,8 +146,7 @@ module rga_enc_hwrite
   logic [1:0] copy_count;
 
   assign copy_first = (code_write_lengths.word == '0);
-  assign copy_end = code_write_lengths_valid &&
-      (code_write_lengths.word == WORD_WIDTH'(WORDS - 1));
+  assign copy_end = code_write_lengths_valid && (code_write_lengths.word == WORD_WIDTH'(WORDS - 1));
 
   always_comb begin
     copy_bl_next = copy_first ? '0 : copy_bl_q;
@@ -138,7 +154,7 @@ module rga_enc_hwrite
       symbol_t symbol;
       length_t value;
       symbol = {code_write_lengths.word, 2'(lane)};
-      value = code_write_lengths.lengths[lane];
+      value  = code_write_lengths.lengths[lane];
       if (value != '0) begin
         if (symbol >= symbol_t'(HIST_LITLEN_SYMBOLS)) begin
           copy_bl_next[1][value] = copy_bl_next[1][value] + 1'b1;
@@ -175,7 +191,9 @@ module rga_enc_hwrite
   end
 
   assign copy_push = '{
-          ring: {copy_generation_q[code_write_lengths.page_select], code_write_lengths.page_select},
+          ring: {
+            copy_generation_q[code_write_lengths.page_select], code_write_lengths.page_select
+          },
           set: code_write_lengths.set,
           bank: copy_bank_q,
           litlen_end: code_write_lengths.litlen_end,
@@ -185,8 +203,9 @@ module rga_enc_hwrite
 
   // A set's store entries become stale when its copy starts
   assign write_store_open_valid = code_write_lengths_valid && copy_first;
-  assign write_store_open_ring = {copy_generation_q[code_write_lengths.page_select],
-                                  code_write_lengths.page_select};
+  assign write_store_open_ring = {
+    copy_generation_q[code_write_lengths.page_select], code_write_lengths.page_select
+  };
   assign write_store_open_set = code_write_lengths.set;
 
   // Two copies of the length buffer, one for each pass
@@ -701,7 +720,12 @@ module rga_enc_hwrite
           end
         end
       end else if (offset == '0) begin
-        item_f2[lane] = '{emit: 1'b1, symbol: 5'(run_f2[lane].value), extra: '0, extra_bits: '0};
+        item_f2[lane] = '{
+            emit: 1'b1,
+            symbol: 5'(run_f2[lane].value),
+            extra: '0,
+            extra_bits: '0
+        };
       end else if (group < groups) begin
         // One plain length, then 16s of six repeats, then a 16 for a rest
         // of three to five or plain lengths for a shorter rest
@@ -723,7 +747,12 @@ module rga_enc_hwrite
           };
         end
       end else begin
-        item_f2[lane] = '{emit: 1'b1, symbol: 5'(run_f2[lane].value), extra: '0, extra_bits: '0};
+        item_f2[lane] = '{
+            emit: 1'b1,
+            symbol: 5'(run_f2[lane].value),
+            extra: '0,
+            extra_bits: '0
+        };
       end
     end
   end
@@ -758,7 +787,7 @@ module rga_enc_hwrite
           reversed[bit_index] = code[int'(value)-1-bit_index];
         end
       end
-      code_f1[lane].code = (value == '0) ? '0 : reversed;
+      code_f1[lane].code   = (value == '0) ? '0 : reversed;
       code_f1[lane].length = value;
     end
   end
@@ -796,7 +825,11 @@ module rga_enc_hwrite
 
   always_ff @(posedge clk) begin
     if (fore_valid_f1) begin
-      write_store_code_addr <= '{ring: fore_desc_q.ring, set: fore_desc_q.set, word: fore_word_f1};
+      write_store_code_addr <= '{
+          ring: fore_desc_q.ring,
+          set: fore_desc_q.set,
+          word: fore_word_f1
+      };
       write_store_code <= code_f1;
     end
   end
@@ -834,7 +867,7 @@ module rga_enc_hwrite
           (ITEM_BITS'(item_f3[lane].extra) << code_length);
       count = 4'(code_length) + 4'(item_f3[lane].extra_bits);
       if (item_f3[lane].emit) begin
-        word_bits_f3 = word_bits_f3 | (WORD_ITEM_BITS'(bits) << word_count_f3);
+        word_bits_f3  = word_bits_f3 | (WORD_ITEM_BITS'(bits) << word_count_f3);
         word_count_f3 = word_count_f3 + 6'(count);
       end
     end
@@ -881,7 +914,7 @@ module rga_enc_hwrite
   end
 
   assign pack_valid = (fore_state_q == FORE_PREFIX) || fore_valid_f4;
-  assign pack_bits = (fore_state_q == FORE_PREFIX) ? prefix_bits : PACK_IN_BITS'(word_bits_f4);
+  assign pack_bits  = (fore_state_q == FORE_PREFIX) ? prefix_bits : PACK_IN_BITS'(word_bits_f4);
   assign pack_count = (fore_state_q == FORE_PREFIX) ? prefix_count : 7'(word_count_f4);
 
   logic [ACC_BITS-1:0] acc_q;

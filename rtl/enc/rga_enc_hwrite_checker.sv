@@ -4,22 +4,22 @@ module rga_enc_hwrite_checker (
     input logic        rst_n,
     input logic        copy_end,
     input logic        copy_push_ready,
-    input logic [1:0]  copy_count,
+    input logic [ 1:0] copy_count,
     input logic        copy_start,
-    input logic [1:0]  copy_bank,
+    input logic [ 1:0] copy_bank,
     input logic        back_active,
-    input logic [1:0]  back_bank,
+    input logic [ 1:0] back_bank,
     input logic        fore_busy,
-    input logic [1:0]  fore_bank,
+    input logic [ 1:0] fore_bank,
     input logic        fore_count,
     input logic        rem_push,
     input logic        cl_valid,
     input logic        cl_push_ready,
-    input logic [1:0]  cl_count,
+    input logic [ 1:0] cl_count,
     input logic        cl_page_select,
-    input logic [2:0]  cl_set,
+    input logic [ 2:0] cl_set,
     input logic        desc_page_select,
-    input logic [2:0]  desc_set,
+    input logic [ 2:0] desc_set,
     input logic        bits_valid,
     input logic [12:0] bits,
     input logic [12:0] cl_bits
@@ -32,8 +32,7 @@ module rga_enc_hwrite_checker (
   assert property (@(posedge clk) disable iff (!rst_n) cl_valid |-> cl_push_ready);
 
   queue_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (copy_count <= 2'd2) && (cl_count <= 2'd2));
+  assert property (@(posedge clk) disable iff (!rst_n) (copy_count <= 2'd2) && (cl_count <= 2'd2));
 
   // The backward pass hands over only to an idle forward pass queue
   rem_handover_a :
