@@ -245,10 +245,9 @@ Weaknesses
        load follow. The fourth buffer slot keeps the throughput.
    * - ``rga_enc`` synthesizes to 189,792 cells with its Deflate writer,
        against 52,183 before it (``make synth-unit-rga_enc``).
-     - The layout flow takes modules of about 50,000 cells, and the
-       Deflate units have not been synthesized alone to show that each of
-       them fits. The largest parts are the coder's eight lane lookups,
-       the packer's two 512-bit shifts and the writer's four lanes.
+     - It must go through layout unit by unit. Each Deflate submodule
+       is below 40,000 cells on its own (Encoder chapter, Timing), but
+       ``rga_enc`` itself has not been through layout.
    * - A chunk header longer than about 16 words (2 Kibit) can hold the
        Deflate scan for a few cycles.
      - The header's whole words go out before the chunk's body, which

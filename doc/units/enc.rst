@@ -703,10 +703,34 @@ to 189,792 cells (209,537 after OpenROAD's buffering) with 158 ps of
 slack at 2220 ps (RAMs excluded, before placement). The worst path runs
 from the writer's length buffer through the canonical code count of a
 length (``seen_q`` of ``rga_enc_hwrite``). About 23,000 of the cells are
-flops. The Deflate units were not synthesized alone, so their share is
-not split out. Most of it is the coder's eight lane lookups and joins,
-the packer's two 512-bit shifts and item queue, and the writer's four
-lanes of run and code logic.
+flops. The Deflate units synthesized alone, each below the layout flow's
+module size of about 50,000 cells:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Module (``make synth-unit TOP=... LIST=rtl/enc/enc.f``)
+     - Cells
+     - Slack
+     - Worst path
+   * - ``rga_enc_hwrite``
+     - 38,734
+     - 9 ps
+     - Input lengths to the copy queue, which inside ``rga_enc`` starts
+       at a register of ``rga_enc_code``
+   * - ``rga_enc_dpack``
+     - 32,290
+     - 804 ps
+     - Item queue pointer to the credit flag
+   * - ``rga_enc_dcode``
+     - 31,100
+     - 941 ps
+     - Lane input to the distance code
+   * - ``rga_enc_head``
+     - 21,072
+     - 330 ps
+     - Input lengths to the closed runs
 
 The two tight paths are set by fanout rather than logic depth, so they
 depend on how placement buffers them. If they fail after placement, the
