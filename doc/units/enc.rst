@@ -297,10 +297,15 @@ The length rule
 For one alphabet with counts f (end-of-block counts once, on top of the
 histogram) and T the sum of the counts:
 
-#. If fewer than two symbols have a nonzero count, the used symbol (or
-   symbol 0 when none is used) gets length 1, and so does the lowest other
-   symbol. Every other symbol gets 0. The code is complete, which zlib
-   requires of every alphabet but a lone length-1 code.
+#. If fewer than two symbols have a nonzero count, the used symbol gets
+   length 1 and every other symbol 0, and with no used symbol every
+   length is 0. The header then sends the lone code or a single zero
+   distance length, as the Storage format chapter states, and zlib
+   accepts both for distances. The literal/length alphabet always has
+   end-of-block and at least one literal. The code-length code is the
+   exception: there the used symbol (or symbol 0) and the lowest other
+   symbol both get length 1, because zlib refuses an incomplete
+   code-length code.
 #. Otherwise each used symbol gets its Shannon length s, the smallest
    s >= 1 with f x 2^s >= T. With at most 4097 symbols in a set, s is at
    most 13.

@@ -49,14 +49,19 @@ def shannon_length(count, total):
     return length
 
 
-def code_lengths(counts, max_bits):
+def code_lengths(counts, max_bits, lone_pair=True):
     """Code lengths by the encoder's rule: Shannon lengths, then a top-down
     fill that keeps the code complete, assigned in (Shannon length, symbol)
-    order. An alphabet with fewer than two used symbols gets two codes of
-    length 1."""
+    order. With fewer than two used symbols, the code-length code gets two
+    codes of length 1 (lone_pair), and the other alphabets give a lone used
+    symbol length 1 and no code to any other symbol."""
     used = [index for index, count in enumerate(counts) if count]
     lengths = [0] * len(counts)
     if len(used) < 2:
+        if not lone_pair:
+            for index in used:
+                lengths[index] = 1
+            return lengths
         first = used[0] if used else 0
         second = 1 if first == 0 else 0
         lengths[first] = 1
@@ -201,7 +206,7 @@ class BitWriter:
 def header(litlen_lengths, dist_lengths):
     """Dynamic header fields: HLIT, HDIST, code-length symbols and code."""
     hlit = max(257, max(index for index, length in enumerate(litlen_lengths) if length) + 1)
-    hdist = max(1, max(index for index, length in enumerate(dist_lengths) if length) + 1)
+    hdist = max([1] + [index + 1 for index, length in enumerate(dist_lengths) if length])
     symbols = run_length_code(litlen_lengths[:hlit] + dist_lengths[:hdist])
     cl_lengths = code_lengths(cl_counts_flattened(symbols), CL_MAX_BITS)
     hclen = 4
@@ -255,7 +260,8 @@ def block_lengths(litlen_counts, dist_counts):
     """Code lengths of a block from its histogram, end-of-block counted once."""
     litlen = list(litlen_counts)
     litlen[EOB] += 1
-    return code_lengths(litlen, MAX_BITS), code_lengths(list(dist_counts), MAX_BITS)
+    return (code_lengths(litlen, MAX_BITS, lone_pair=False),
+            code_lengths(list(dist_counts), MAX_BITS, lone_pair=False))
 
 
 def stream_bytes(tokens):

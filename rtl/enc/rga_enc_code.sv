@@ -560,7 +560,6 @@ module rga_enc_code
 
   always_comb begin
     symbol_t local_symbol;
-    symbol_t second;
     logic alphabet;
     for (int slot = 0; slot < COUNTS; slot++) begin
       alphabet = slot_k3[slot].alphabet;
@@ -575,13 +574,11 @@ module rga_enc_code
         length_k3[slot] = '0;
       end
 
-      // Fewer than two used symbols: two codes of one bit
-      second = (rank_stats_q[alphabet].used == '0 || rank_stats_q[alphabet].first == '0) ?
-          symbol_t'(1) : '0;
+      // Fewer than two used symbols: a lone used symbol gets one bit and
+      // no other symbol gets a code, which zlib accepts for distances
       if (rank_stats_q[alphabet].used < rank_t'(2)) begin
-        length_k3[slot] = level_t'((local_symbol == second) || (rank_stats_q[alphabet].used != '0
-            && local_symbol == rank_stats_q[alphabet].first) || (rank_stats_q[alphabet].used == '0
-            && local_symbol == '0));
+        length_k3[slot] = level_t'((rank_stats_q[alphabet].used != '0) &&
+                                   (local_symbol == rank_stats_q[alphabet].first));
       end
 
       // Past the end of the distance alphabet
@@ -604,16 +601,13 @@ module rga_enc_code
   // End of each alphabet's nonzero lengths, which sets HLIT and HDIST
   symbol_t [ALPHABETS-1:0] alphabet_end_k3;
 
+  // An alphabet with no used symbol still sends one zero length
   always_comb begin
     for (int alphabet = 0; alphabet < ALPHABETS; alphabet++) begin
-      symbol_t lone;
-      symbol_t second;
-      lone   = (rank_stats_q[alphabet].used == '0) ? '0 : rank_stats_q[alphabet].first;
-      second = (lone == '0) ? symbol_t'(1) : '0;
-      if (rank_stats_q[alphabet].used >= rank_t'(2)) begin
-        alphabet_end_k3[alphabet] = rank_stats_q[alphabet].last + 1'b1;
+      if (rank_stats_q[alphabet].used == '0) begin
+        alphabet_end_k3[alphabet] = symbol_t'(1);
       end else begin
-        alphabet_end_k3[alphabet] = ((lone > second) ? lone : second) + 1'b1;
+        alphabet_end_k3[alphabet] = rank_stats_q[alphabet].last + 1'b1;
       end
       if (alphabet == 1) begin
         alphabet_end_k3[alphabet] = alphabet_end_k3[alphabet] + symbol_t'(DIST_BASE);
