@@ -218,7 +218,7 @@ random, zero, periodic, quarters and mixed pages), two pages that are
 refused a slab, a page with three poisoned lines, a zero page with one
 poisoned line and a sparse page with line 0 poisoned.
 
-The testbench has three phases:
+The testbench has four phases:
 
 #. lines offered during reset and two pages per lane cut short by a reset
    in mid-stream,
@@ -226,13 +226,16 @@ The testbench has three phases:
    and on commit and withdraw, slab answers after 0 to 60 cycles in both
    allocator styles, some last-stripe completions late by 600 to 1500
    cycles, and 4000 cycles without any completion, which fills the holds,
-#. 16 pages per lane back to back with no backpressure, for the rate.
+#. 16 pages per lane back to back with no backpressure, for the rate,
+#. 8 pages per lane with ``DEFLATE_ENABLE`` set and ``PHI`` 0xff, with the
+   gaps and random readies of the second phase, one refused page and one
+   page with a poisoned line.
 
 The checker rebuilds every slab from the stripes written. It checks the
 class against the stripe-count formula, every CRC-32C with ``crc32c``,
 every codeword's check bytes with ``reedsolo``, the zero padding and the
-mask with its CRC, and decodes the chunks with ``lz4.block`` back to the
-page. It also checks one commit or withdraw per page, the withdraw of every
+mask with its CRC, and decodes the chunks back to the page, LZ4 chunks
+with ``lz4.block`` and Deflate chunks as raw streams with ``zlib``. It also checks one commit or withdraw per page, the withdraw of every
 refused page, that the entry names the granted slab, ``last`` on exactly
 the last stripe, that each commit comes after the completion of its last
 stripe, that each lane commits in stream order and that no stripe is
@@ -241,13 +244,12 @@ written outside a committed slab.
 Candidate sizes are taken from the encoder itself. The testbench watches
 the select handshake of every lane's ``rga_enc`` (``top_select_valid`` and
 ``top_select_ready``) through hierarchical references and logs the page,
-the zero flag, the LZ4-4K size, the four LZ4-1K sizes and the register
-values that the rule sees. For every stored page without poisoned lines the
+the zero flag, the LZ4-4K size, the four LZ4-1K sizes, the register
+values that the rule sees and the Deflate sizes with their valid bit. For every stored page without poisoned lines the
 checker applies the mode rule of ``dv/enc/enc_model.py`` to those sizes and
 compares mode, segments, class and chunk lengths with the committed entry.
 The chosen chunk lengths are then checked against the stored chunks by the
-decode. The same references can serve the top-level testbench. There are
-no Deflate candidates yet, so only the LZ4 and raw branches are exercised.
+decode. The same references can serve the top-level testbench.
 
 .. list-table:: Results (seed 7)
    :header-rows: 1
@@ -257,10 +259,13 @@ no Deflate candidates yet, so only the LZ4 and raw branches are exercised.
      - Measured
      - Target
    * - Pages checked, stripes decoded
-     - 46, 1662
+     - 62, 2131
      - all
    * - Stored pages whose mode was checked against the rule
-     - 40
+     - 53 (12 stored as Deflate)
+     - all
+   * - Deflate chunks inflated by zlib to their page bytes
+     - 45
      - all
    * - Cycles per page taken in, per lane
      - 511.5
@@ -269,7 +274,7 @@ no Deflate candidates yet, so only the LZ4 and raw branches are exercised.
      - 513.7, 514.5
      - 512
    * - Same, over the last 8 pages
-     - 511.9, 512.0
+     - 512.0, 512.0
      - 512
 
 The committed figure over all 16 pages includes the first pages' latency
