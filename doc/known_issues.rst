@@ -248,6 +248,12 @@ Weaknesses
      - It must go through layout unit by unit. Each Deflate submodule
        is below 40,000 cells on its own (Encoder chapter, Timing), but
        ``rga_enc`` itself has not been through layout.
+   * - Deflate throughput back to back is measured only in ``make
+       test-enc``, whose histogram model announces a page's 4 KB set about
+       80 cycles earlier than ``rga_lzc`` does in ``make test-compress``.
+     - The compression-path test runs its Deflate pages with random
+       backpressure, not back to back. By our count the fourth buffer slot
+       leaves about 300 cycles of margin for the later set.
    * - A chunk header longer than about 16 words (2 Kibit) can hold the
        Deflate scan for a few cycles.
      - The header's whole words go out before the chunk's body, which
