@@ -40,6 +40,8 @@ between select and serialize while its Deflate codes are finished.
      - Header size of one set and its stream size
    * - ``rga_enc_hwrite.sv``
      - Canonical codes and dynamic header of one set, into the stores
+   * - ``rga_enc_hpack.sv``
+     - Header symbols and bit packer of the writer's forward pass
    * - ``rga_enc_dflow.sv``
      - Deflate chunk order of the serializer, table loads
    * - ``rga_enc_dcode.sv``
@@ -410,7 +412,7 @@ then read the buffer back, four lengths per cycle:
    7, 13 and so on, and plain values at a short tail. The symbols take
    the code-length code built by ``rga_enc_head``, and with the header
    prefix (BFINAL, BTYPE, HLIT, HDIST, HCLEN and the code-length lengths)
-   they are packed into 128-bit words. In the same pass every symbol gets
+   they are packed into 128-bit words by ``rga_enc_hpack``. In the same pass every symbol gets
    its canonical code (the length's first code plus the symbols of that
    length before it), bit-reversed for LSB-first output, and each word of
    four codes is written to the code store.

@@ -3,6 +3,7 @@ rtl/lzc/rga_lzc_pkg.sv
 rtl/enc/rga_enc_pkg.sv
 rtl/enc/rga_enc_code.sv
 rtl/enc/rga_enc_head.sv
+rtl/enc/rga_enc_hpack.sv
 rtl/enc/rga_enc_hwrite.sv
 rtl/enc/rga_enc_huff.sv
 rtl/enc/rga_enc_size.sv

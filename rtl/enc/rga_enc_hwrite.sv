@@ -46,23 +46,6 @@ module rga_enc_hwrite
   localparam int unsigned BASE_WIDTH = CODE_WIDTH + 1;
   localparam int unsigned PAGE_SETS = HIST_SETS;
   localparam int unsigned CL_LEVELS = 8;
-  localparam int unsigned CL_CODE_WIDTH = 7;
-  localparam int unsigned ITEM_BITS = 14;
-  localparam int unsigned WORD_ITEM_BITS = COUNTS * ITEM_BITS;
-  localparam int unsigned PREFIX_BITS = 17 + 3 * CL_SYMBOLS;
-  localparam int unsigned PACK_IN_BITS = PREFIX_BITS;
-  localparam int unsigned ACC_BITS = 2 * HEAD_WORD_BITS;
-  localparam int unsigned ACC_COUNT_WIDTH = 9;
-  localparam int unsigned SIXTH_MULTIPLIER = 683;
-  localparam int unsigned SIXTH_SHIFT = 12;
-  localparam int unsigned ZEROS_LONG_MIN = 11;
-  localparam int unsigned ZEROS_LONG_MAX = 138;
-  localparam int unsigned ZEROS_SHORT_MIN = 3;
-  localparam int unsigned REPEAT_MAX = 6;
-  localparam int unsigned SYMBOL_REPEAT = 16;
-  localparam int unsigned SYMBOL_ZEROS_SHORT = 17;
-  localparam int unsigned SYMBOL_ZEROS_LONG = 18;
-  localparam int unsigned BLOCK_PREFIX = 5;
 
   typedef logic [HIST_SYMBOL_WIDTH-1:0] symbol_t;
   typedef logic [CODE_LEN_WIDTH-1:0] length_t;
@@ -91,46 +74,10 @@ module rga_enc_hwrite
     base_t [ALPHABETS-1:0][LEVELS-1:0] base;
   } rem_desc_t;
 
-  // One code-length symbol at a position
-  typedef struct packed {
-    logic emit;
-    logic [4:0] symbol;
-    logic [6:0] extra;
-    logic [2:0] extra_bits;
-  } cl_item_t;
-
-  localparam logic [CL_SYMBOLS-1:0][4:0] CL_ORDER = {
-    5'd15,
-    5'd1,
-    5'd14,
-    5'd2,
-    5'd13,
-    5'd3,
-    5'd12,
-    5'd4,
-    5'd11,
-    5'd5,
-    5'd10,
-    5'd6,
-    5'd9,
-    5'd7,
-    5'd8,
-    5'd0,
-    5'd18,
-    5'd17,
-    5'd16
-  };
-
   function automatic logic symbol_active(input symbol_t symbol, input symbol_t litlen_end,
                                          input symbol_t dist_end);
     return (symbol < litlen_end) ||
         ((symbol >= symbol_t'(HIST_LITLEN_SYMBOLS)) && (symbol < dist_end));
-  endfunction
-
-  function automatic run_t sixth(input run_t value);
-    logic [RUN_WIDTH+SIXTH_SHIFT-1:0] product;
-    product = (RUN_WIDTH + SIXTH_SHIFT)'(value) * (RUN_WIDTH + SIXTH_SHIFT)'(SIXTH_MULTIPLIER);
-    return run_t'(product >> SIXTH_SHIFT);
   endfunction
 
   // Copy
@@ -469,7 +416,9 @@ module rga_enc_hwrite
   logic [CL_LEVELS-1:0][4:0] cl_per_length_q;
   logic [CL_SYMBOLS-1:0][CL_CODE_WIDTH-1:0] cl_reversed_q;
   logic [2:0] drain_q;
-  logic pack_empty;
+  logic pack_busy;
+  logic fore_valid_f1;
+  logic fore_valid_f2;
 
   assign fore_start = (fore_state_q == FORE_IDLE) && fore_desc_valid && cl_out_valid;
   assign fore_read = (fore_state_q == FORE_WORDS);
@@ -504,7 +453,7 @@ module rga_enc_hwrite
         end
         FORE_DRAIN: begin
           drain_q <= drain_q + 1'b1;
-          if ((drain_q >= 3'd4) && pack_empty) begin
+          if ((drain_q >= 3'd4) && !pack_busy && !fore_valid_f1 && !fore_valid_f2) begin
             fore_state_q <= FORE_TAIL;
           end
         end
@@ -561,7 +510,6 @@ module rga_enc_hwrite
   end
 
   // Words of the forward pass
-  logic fore_valid_f1;
   logic [WORD_WIDTH-1:0] fore_word_f1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -580,21 +528,13 @@ module rga_enc_hwrite
 
   // Runs: the first position of a run knows its length from the backward
   // pass, and every position knows how far into its run it is
-  typedef struct packed {
-    logic active;
-    length_t value;
-    run_t rem;
-    run_t length;
-    run_t offset;
-  } lane_run_t;
-
   logic head_open_q;
   length_t head_value_q;
   run_t head_length_q;
   logic head_open;
   length_t head_value;
   run_t head_length;
-  lane_run_t [COUNTS-1:0] run_f1;
+  header_run_t [COUNTS-1:0] run_f1;
 
   always_comb begin
     head_open   = !(fore_word_f1 == '0) && head_open_q;
@@ -634,8 +574,7 @@ module rga_enc_hwrite
     end
   end
 
-  logic fore_valid_f2;
-  lane_run_t [COUNTS-1:0] run_f2;
+  header_run_t [COUNTS-1:0] run_f2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -648,112 +587,6 @@ module rga_enc_hwrite
   always_ff @(posedge clk) begin
     if (fore_valid_f1) begin
       run_f2 <= run_f1;
-    end
-  end
-
-  // The code-length symbol of each position, if any
-  cl_item_t [COUNTS-1:0] item_f2;
-
-  always_comb begin
-    item_f2 = '0;
-    for (int lane = 0; lane < COUNTS; lane++) begin
-      run_t rem;
-      run_t offset;
-      run_t length;
-      run_t tail;
-      run_t zero_end;
-      run_t step;
-      run_t slot;
-      run_t group;
-      run_t phase;
-      run_t rest;
-      run_t groups;
-      run_t left;
-      rem = run_f2[lane].rem;
-      offset = run_f2[lane].offset;
-      length = run_f2[lane].length;
-      tail = '0;
-      zero_end = '0;
-      step = (rem > run_t'(ZEROS_LONG_MAX)) ? run_t'(ZEROS_LONG_MAX) : rem;
-      slot = offset - 1'b1;
-      group = sixth(slot);
-      phase = slot - group * run_t'(REPEAT_MAX);
-      rest = length - 1'b1;
-      groups = sixth(rest);
-      left = rest - groups * run_t'(REPEAT_MAX);
-      if (length < run_t'(ZEROS_LONG_MIN)) begin
-        tail = length;
-      end else if (length > run_t'(ZEROS_LONG_MAX) &&
-                   length < run_t'(ZEROS_LONG_MAX + ZEROS_LONG_MIN)) begin
-        tail = length - run_t'(ZEROS_LONG_MAX);
-        zero_end = run_t'(ZEROS_LONG_MAX);
-      end else if (length > run_t'(2 * ZEROS_LONG_MAX) &&
-                   length < run_t'(2 * ZEROS_LONG_MAX + ZEROS_LONG_MIN)) begin
-        tail = length - run_t'(2 * ZEROS_LONG_MAX);
-        zero_end = run_t'(2 * ZEROS_LONG_MAX);
-      end
-      if (!run_f2[lane].active) begin
-        item_f2[lane] = '0;
-      end else if (run_f2[lane].value == '0) begin
-        // 18s of at most 138 from offsets 0, 138 and 276, then a 17 or
-        // plain zeros for a rest below 11
-        if (((offset == '0) || (offset == run_t'(ZEROS_LONG_MAX)) ||
-             (offset == run_t'(2 * ZEROS_LONG_MAX))) && (rem >= run_t'(ZEROS_LONG_MIN))) begin
-          item_f2[lane] = '{
-              emit: 1'b1,
-              symbol: 5'(SYMBOL_ZEROS_LONG),
-              extra: 7'(step - run_t'(ZEROS_LONG_MIN)),
-              extra_bits: 3'd7
-          };
-        end else if ((tail != '0) && (offset >= zero_end)) begin
-          if (tail >= run_t'(ZEROS_SHORT_MIN)) begin
-            if (offset == zero_end) begin
-              item_f2[lane] = '{
-                  emit: 1'b1,
-                  symbol: 5'(SYMBOL_ZEROS_SHORT),
-                  extra: 7'(tail - run_t'(ZEROS_SHORT_MIN)),
-                  extra_bits: 3'd3
-              };
-            end
-          end else begin
-            item_f2[lane] = '{emit: 1'b1, symbol: '0, extra: '0, extra_bits: '0};
-          end
-        end
-      end else if (offset == '0) begin
-        item_f2[lane] = '{
-            emit: 1'b1,
-            symbol: 5'(run_f2[lane].value),
-            extra: '0,
-            extra_bits: '0
-        };
-      end else if (group < groups) begin
-        // One plain length, then 16s of six repeats, then a 16 for a rest
-        // of three to five or plain lengths for a shorter rest
-        if (phase == '0) begin
-          item_f2[lane] = '{
-              emit: 1'b1,
-              symbol: 5'(SYMBOL_REPEAT),
-              extra: 7'(REPEAT_MAX - 3),
-              extra_bits: 3'd2
-          };
-        end
-      end else if (left >= run_t'(3)) begin
-        if (phase == '0) begin
-          item_f2[lane] = '{
-              emit: 1'b1,
-              symbol: 5'(SYMBOL_REPEAT),
-              extra: 7'(left - run_t'(3)),
-              extra_bits: 3'd2
-          };
-        end
-      end else begin
-        item_f2[lane] = '{
-            emit: 1'b1,
-            symbol: 5'(run_f2[lane].value),
-            extra: '0,
-            extra_bits: '0
-        };
-      end
     end
   end
 
@@ -834,138 +667,31 @@ module rga_enc_hwrite
     end
   end
 
-  // Header bits of the word's symbols
-  logic fore_valid_f3;
-  cl_item_t [COUNTS-1:0] item_f3;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fore_valid_f3 <= 1'b0;
-    end else begin
-      fore_valid_f3 <= fore_valid_f2;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fore_valid_f2) begin
-      item_f3 <= item_f2;
-    end
-  end
-
-  logic [WORD_ITEM_BITS-1:0] word_bits_f3;
-  logic [5:0] word_count_f3;
-
-  always_comb begin
-    word_bits_f3  = '0;
-    word_count_f3 = '0;
-    for (int lane = 0; lane < COUNTS; lane++) begin
-      logic [ITEM_BITS-1:0] bits;
-      logic [3:0] count;
-      logic [2:0] code_length;
-      code_length = fore_cl_q.lengths[item_f3[lane].symbol];
-      bits = ITEM_BITS'(cl_reversed_q[item_f3[lane].symbol]) |
-          (ITEM_BITS'(item_f3[lane].extra) << code_length);
-      count = 4'(code_length) + 4'(item_f3[lane].extra_bits);
-      if (item_f3[lane].emit) begin
-        word_bits_f3  = word_bits_f3 | (WORD_ITEM_BITS'(bits) << word_count_f3);
-        word_count_f3 = word_count_f3 + 6'(count);
-      end
-    end
-  end
-
-  // Header packer. The prefix is BFINAL and BTYPE, HLIT, HDIST, HCLEN and the
-  // code-length lengths in their transmission order.
-  logic pack_valid;
-  logic [PACK_IN_BITS-1:0] pack_bits;
-  logic [6:0] pack_count;
-  logic [PREFIX_BITS-1:0] prefix_bits;
-  logic [6:0] prefix_count;
-
-  always_comb begin
-    prefix_bits = PREFIX_BITS'(BLOCK_PREFIX);
-    prefix_bits[7:3] = 5'(fore_desc_q.litlen_end - symbol_t'(257));
-    prefix_bits[12:8] = 5'(fore_desc_q.dist_end - symbol_t'(HIST_LITLEN_SYMBOLS + 1));
-    prefix_bits[16:13] = 4'(fore_cl_q.hclen - HCLEN_WIDTH'(4));
-    for (int position = 0; position < CL_SYMBOLS; position++) begin
-      if (position < int'(fore_cl_q.hclen)) begin
-        prefix_bits[17+3*position+:3] = fore_cl_q.lengths[CL_ORDER[position]];
-      end
-    end
-    prefix_count = 7'(17) + 7'(fore_cl_q.hclen) * 7'(3);
-  end
-
-  logic fore_valid_f4;
-  logic [WORD_ITEM_BITS-1:0] word_bits_f4;
-  logic [5:0] word_count_f4;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fore_valid_f4 <= 1'b0;
-    end else begin
-      fore_valid_f4 <= fore_valid_f3;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fore_valid_f3) begin
-      word_bits_f4  <= word_bits_f3;
-      word_count_f4 <= word_count_f3;
-    end
-  end
-
-  assign pack_valid = (fore_state_q == FORE_PREFIX) || fore_valid_f4;
-  assign pack_bits  = (fore_state_q == FORE_PREFIX) ? prefix_bits : PACK_IN_BITS'(word_bits_f4);
-  assign pack_count = (fore_state_q == FORE_PREFIX) ? prefix_count : 7'(word_count_f4);
-
-  logic [ACC_BITS-1:0] acc_q;
-  logic [ACC_COUNT_WIDTH-1:0] acc_count_q;
-  logic [HEAD_WORD_WIDTH-1:0] acc_words_q;
-  logic acc_emit;
-  logic [ACC_COUNT_WIDTH-1:0] acc_base;
-
-  assign acc_emit = (acc_count_q >= ACC_COUNT_WIDTH'(HEAD_WORD_BITS));
-  assign acc_base = acc_emit ? acc_count_q - ACC_COUNT_WIDTH'(HEAD_WORD_BITS) : acc_count_q;
-  assign pack_empty = !acc_emit && !fore_valid_f1 && !fore_valid_f2 && !fore_valid_f3 &&
-      !fore_valid_f4;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acc_count_q <= '0;
-      acc_words_q <= '0;
-    end else if (fore_state_q == FORE_RANK) begin
-      acc_count_q <= '0;
-      acc_words_q <= '0;
-    end else begin
-      acc_count_q <= acc_base + (pack_valid ? ACC_COUNT_WIDTH'(pack_count) : '0);
-      if (acc_emit) begin
-        acc_words_q <= acc_words_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fore_state_q == FORE_RANK) begin
-      acc_q <= '0;
-    end else begin
-      acc_q <= (acc_emit ? (acc_q >> HEAD_WORD_BITS) : acc_q) |
-          (pack_valid ? (ACC_BITS'(pack_bits) << acc_base) : '0);
-    end
-  end
-
-  // Full words go to addresses 1 and up, and the partial last word to 0
-  always_comb begin
-    write_store_head_valid = acc_emit || (fore_state_q == FORE_TAIL);
-    write_store_head_addr = '{
-        ring: fore_desc_q.ring,
-        set: fore_desc_q.set,
-        word: acc_emit ? acc_words_q + 1'b1 : '0
-    };
-    write_store_head = acc_q[HEAD_WORD_BITS-1:0];
-  end
+  // Header bits, packed into the header store
+  rga_enc_hpack hpack (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .write_pack_start     (fore_state_q == FORE_RANK),
+      .write_pack_prefix    (fore_state_q == FORE_PREFIX),
+      .write_pack_tail      (fore_state_q == FORE_TAIL),
+      .write_pack_valid     (fore_valid_f2),
+      .write_pack_runs      (run_f2),
+      .write_pack_ring      (fore_desc_q.ring),
+      .write_pack_set       (fore_desc_q.set),
+      .write_pack_litlen_end(fore_desc_q.litlen_end),
+      .write_pack_dist_end  (fore_desc_q.dist_end),
+      .write_pack_lengths   (fore_cl_q.lengths),
+      .write_pack_hclen     (fore_cl_q.hclen),
+      .write_pack_codes     (cl_reversed_q),
+      .pack_write_busy      (pack_busy),
+      .pack_store_head_valid(write_store_head_valid),
+      .pack_store_head_addr (write_store_head_addr),
+      .pack_store_head      (write_store_head),
+      .pack_store_bits      (write_store_bits)
+  );
 
   assign write_store_bits_valid = (fore_state_q == FORE_TAIL);
-  assign write_store_bits_ring = fore_desc_q.ring;
-  assign write_store_bits_set = fore_desc_q.set;
-  assign write_store_bits = HEAD_BITS_WIDTH'({acc_words_q, 7'b0}) + HEAD_BITS_WIDTH'(acc_count_q);
+  assign write_store_bits_ring  = fore_desc_q.ring;
+  assign write_store_bits_set   = fore_desc_q.set;
 
 endmodule

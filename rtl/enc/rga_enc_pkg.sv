@@ -155,6 +155,18 @@ package rga_enc_pkg;
     logic chunk_last;
   } byte_flags_t;
 
+  // One length position in the header writer's forward pass: its run's
+  // length and how far into the run it is
+  localparam int unsigned CL_CODE_WIDTH = 7;
+
+  typedef struct packed {
+    logic active;
+    logic [CODE_LEN_WIDTH-1:0] value;
+    logic [rga_lzc_pkg::HIST_SYMBOL_WIDTH-1:0] rem;
+    logic [rga_lzc_pkg::HIST_SYMBOL_WIDTH-1:0] length;
+    logic [rga_lzc_pkg::HIST_SYMBOL_WIDTH-1:0] offset;
+  } header_run_t;
+
   // Deflate serializer: table loads, bit items of one beat, chunk headers
   localparam int unsigned DEFLATE_ITEM_BITS = 168;
   localparam int unsigned DEFLATE_ITEM_COUNT_WIDTH = 8;

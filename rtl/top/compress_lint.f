@@ -5,6 +5,7 @@ rtl/chan/rga_chan_pkg.sv
 rtl/enc/rga_enc_pkg.sv
 rtl/enc/rga_enc_code.sv
 rtl/enc/rga_enc_head.sv
+rtl/enc/rga_enc_hpack.sv
 rtl/enc/rga_enc_hwrite.sv
 rtl/enc/rga_enc_huff.sv
 rtl/enc/rga_enc_size.sv
