@@ -248,6 +248,10 @@ Weaknesses
      - It must go through layout unit by unit. Each Deflate submodule
        is below 40,000 cells on its own (Encoder chapter, Timing), but
        ``rga_enc`` itself has not been through layout.
+   * - ``rga_enc.sv`` holds about 740 lines of logic, above the split size
+       of about 600.
+     - The serialize stage (scan control, read stage, the LZ4 and Deflate
+       paths and the output merge) should move to a module of its own.
    * - Deflate throughput back to back is measured only in ``make
        test-enc``, whose histogram model announces a page's 4 KB set about
        80 cycles earlier than ``rga_lzc`` does in ``make test-compress``.
