@@ -92,6 +92,12 @@ Missed targets and failing tests
 
    * - Issue
      - Reason
+   * - ``rga_enc`` has 60.7 ps of slack before placement, against an aim
+       of 150 ps (``make synth-unit-rga_enc``).
+     - The worst path is the 13 x 16 multiply of the mode rule's step 2,
+       which the Deflate sizes now keep live. It can be cut into two
+       13 x 8 products over one more step. An earlier run of the same
+       logic gave 158 ps.
    * - Timing at 450 MHz is not closed. Before placement at the slow
        corner ``rga_lzd`` misses by 3213 ps and the logic above the units
        by 851 ps (``make synth``, Large build, before the decoder

@@ -706,11 +706,14 @@ not synthesized.
        25,281 cells)
 
 ``make synth-unit-rga_enc`` maps the whole unit, Deflate writer included,
-to 189,792 cells (209,537 after OpenROAD's buffering) with 158 ps of
-slack at 2220 ps (RAMs excluded, before placement). The worst path runs
-from the writer's length buffer through the canonical code count of a
-length (``seen_q`` of ``rga_enc_hwrite``). About 23,000 of the cells are
-flops. The Deflate units synthesized alone, each below the layout flow's
+to about 190,000 cells (209,494 after OpenROAD's buffering) at 2220 ps
+(RAMs excluded, before placement). The last run gives 60.7 ps of slack,
+on the 13 x 16 multiply of step 2 of the mode rule
+(``lz_size_q`` to ``lz_huff_high_q`` of ``rga_enc_select``), which the
+Deflate sizes now keep live. An earlier run of the same logic gave
+158 ps, with the worst path in the writer's canonical code count
+(``seen_q`` of ``rga_enc_hwrite``, 207 ps in the last run). About 23,000
+of the cells are flops. The Deflate units synthesized alone, each below the layout flow's
 module size of about 50,000 cells:
 
 .. list-table::
