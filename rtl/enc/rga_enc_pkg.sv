@@ -4,7 +4,7 @@ package rga_enc_pkg;
   import rga_pkg::*;
 
   // Page buffering
-  localparam int unsigned ENC_SLOTS = 3;
+  localparam int unsigned ENC_SLOTS = 4;
   localparam int unsigned SLOT_WIDTH = 2;
   localparam int unsigned BEAT_WIDTH = 9;
   localparam int unsigned BEATS_PER_PAGE = LZC_BEATS_PER_PAGE;
@@ -39,12 +39,15 @@ package rga_enc_pkg;
   localparam int unsigned CODE_LEN_WIDTH = 4;
   localparam int unsigned CODE_BITS_WIDTH = 17;
 
-  // Code lengths of four consecutive symbols of one histogram set
+  // Code lengths of four consecutive symbols of one histogram set, with the
+  // end (one past the last nonzero length) of each alphabet
   typedef struct packed {
     logic page_select;
     logic [rga_lzc_pkg::HIST_SET_WIDTH-1:0] set;
     logic [rga_lzc_pkg::HIST_WORD_WIDTH-1:0] word;
     logic [rga_lzc_pkg::HIST_WORD_COUNTS-1:0][CODE_LEN_WIDTH-1:0] lengths;
+    logic [rga_lzc_pkg::HIST_SYMBOL_WIDTH-1:0] litlen_end;
+    logic [rga_lzc_pkg::HIST_SYMBOL_WIDTH-1:0] dist_end;
   } code_word_t;
 
   // Bits of a set's symbols and extra bits, end-of-block included
@@ -53,6 +56,57 @@ package rga_enc_pkg;
     logic [rga_lzc_pkg::HIST_SET_WIDTH-1:0] set;
     logic [CODE_BITS_WIDTH-1:0] body_bits;
   } code_sizes_t;
+
+  // Deflate header bits of one set: 17 fixed bits, 3 per code-length length
+  // and at most 316 run-length symbols of 14 bits
+  localparam int unsigned HEAD_BITS_WIDTH = 13;
+
+  // Deflate stream size of one histogram set, header and body
+  typedef struct packed {
+    logic page_select;
+    logic [rga_lzc_pkg::HIST_SET_WIDTH-1:0] set;
+    chunk_len_t bytes;
+  } deflate_set_size_t;
+
+  // Code-length code of one set, for the header writer
+  localparam int unsigned CL_SYMBOLS = 19;
+  localparam int unsigned CL_LEN_WIDTH = 3;
+  localparam int unsigned HCLEN_WIDTH = 5;
+
+  typedef struct packed {
+    logic page_select;
+    logic [rga_lzc_pkg::HIST_SET_WIDTH-1:0] set;
+    logic [CL_SYMBOLS-1:0][CL_LEN_WIDTH-1:0] lengths;
+    logic [HCLEN_WIDTH-1:0] hclen;
+    logic [HEAD_BITS_WIDTH-1:0] bits;
+  } cl_code_t;
+
+  // Deflate stores: four pages of five sets, code words and header words
+  localparam int unsigned STORE_PAGES = 4;
+  localparam int unsigned RING_WIDTH = 2;
+  localparam int unsigned HEAD_WORD_BITS = 128;
+  localparam int unsigned HEAD_WORD_WIDTH = 6;
+  localparam int unsigned CODE_WIDTH = CODE_MAX_BITS;
+
+  // Canonical code of one symbol, bit-reversed for LSB-first output
+  typedef struct packed {
+    logic [CODE_WIDTH-1:0] code;
+    logic [CODE_LEN_WIDTH-1:0] length;
+  } code_entry_t;
+
+  typedef code_entry_t [rga_lzc_pkg::HIST_WORD_COUNTS-1:0] code_entries_t;
+
+  typedef struct packed {
+    logic [RING_WIDTH-1:0] ring;
+    logic [rga_lzc_pkg::HIST_SET_WIDTH-1:0] set;
+    logic [rga_lzc_pkg::HIST_WORD_WIDTH-1:0] word;
+  } code_addr_t;
+
+  typedef struct packed {
+    logic [RING_WIDTH-1:0] ring;
+    logic [rga_lzc_pkg::HIST_SET_WIDTH-1:0] set;
+    logic [HEAD_WORD_WIDTH-1:0] word;
+  } head_addr_t;
 
   // Sent by rga_lzc with the transfer of beat 511 (lz_beat_t.last)
   typedef struct packed {logic zero_page;} lz_page_end_t;
@@ -100,5 +154,39 @@ package rga_enc_pkg;
     logic page_last;
     logic chunk_last;
   } byte_flags_t;
+
+  // One length position in the header writer's forward pass: its run's
+  // length and how far into the run it is
+  localparam int unsigned CL_CODE_WIDTH = 7;
+
+  typedef struct packed {
+    logic active;
+    logic [CODE_LEN_WIDTH-1:0] value;
+    logic [rga_lzc_pkg::HIST_SYMBOL_WIDTH-1:0] rem;
+    logic [rga_lzc_pkg::HIST_SYMBOL_WIDTH-1:0] length;
+    logic [rga_lzc_pkg::HIST_SYMBOL_WIDTH-1:0] offset;
+  } header_run_t;
+
+  // Deflate serializer: table loads, bit items of one beat, chunk headers
+  localparam int unsigned DEFLATE_ITEM_BITS = 168;
+  localparam int unsigned DEFLATE_ITEM_COUNT_WIDTH = 8;
+
+  typedef struct packed {
+    logic [RING_WIDTH-1:0] ring;
+    logic [rga_lzc_pkg::HIST_SET_WIDTH-1:0] set;
+    logic bank;
+  } deflate_load_t;
+
+  typedef struct packed {
+    logic [DEFLATE_ITEM_BITS-1:0] bits;
+    logic [DEFLATE_ITEM_COUNT_WIDTH-1:0] count;
+    byte_flags_t flags;
+  } deflate_item_t;
+
+  typedef struct packed {
+    logic [RING_WIDTH-1:0] ring;
+    logic [rga_lzc_pkg::HIST_SET_WIDTH-1:0] set;
+    logic [HEAD_BITS_WIDTH-1:0] bits;
+  } deflate_chunk_t;
 
 endpackage

@@ -31,7 +31,15 @@ rtl/lzc/rga_lzc_hist_slot_checker.sv
 rtl/lzc/rga_lzc_bind.sv
 rtl/enc/rga_enc_checker.sv
 rtl/enc/rga_enc_ring_checker.sv
+rtl/enc/rga_enc_code_checker.sv
+rtl/enc/rga_enc_head_checker.sv
+rtl/enc/rga_enc_huff_checker.sv
+rtl/enc/rga_enc_hwrite_checker.sv
+rtl/enc/rga_enc_deflate_checker.sv
+rtl/enc/rga_enc_dflow_checker.sv
+rtl/enc/rga_enc_dpack_checker.sv
 rtl/enc/rga_enc_bind.sv
+rtl/enc/rga_enc_code_bind.sv
 rtl/integ/rga_integ_wr_checker.sv
 rtl/integ/rga_integ_rsenc_checker.sv
 rtl/integ/rga_integ_rd_checker.sv
