@@ -77,8 +77,9 @@ cycle and write whole words.
        shaping.
    * - ``rga_enc``
      - 4 / 2
-     - Three-stage token buffers, LZ4 serializer, Deflate code
-       construction and encoder, and mode selection.
+     - Three 512-cycle stages over four page-deep token buffer slots,
+       LZ4 serializer, Deflate code construction and encoder, and mode
+       selection.
    * - ``rga_lzd``
      - 8 / 4
      - LZ4 decoder, 32 bytes per cycle, pooled across subchannels.

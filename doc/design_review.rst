@@ -136,10 +136,12 @@ added to this table.
      - high
      - Three 512-cycle encoder stages over a third token buffer, 1K codes
        built as each histogram closes, serializer at 8 or more tokens per
-       cycle.
+       cycle. With the Deflate writer built, a fourth buffer slot was
+       needed, because a Deflate-4K page's codes and header are ready
+       about 600 cycles after its last beat.
      - ``test-enc`` back-to-back throughput check in every mode that
-       exists (passing: 512 cycles per page in zero, raw, LZ4-4K and
-       LZ4-1K; the Deflate serializer is not yet built),
+       exists (passing: 512 cycles per page in zero, raw, LZ4-4K,
+       LZ4-1K, Deflate-4K and Deflate-1K, back to back),
        ``test-enc-code`` (passing: the five code sets of a page in 499
        cycles)
    * - S1

@@ -93,8 +93,11 @@ Eviction
    marks the frame clean, or leaves it dirty if it was re-dirtied.
 
 Each compressor takes one page per 512 cycles. The encoder runs three
-512-cycle stages over three page-deep token buffers: receiving tokens,
-code construction with mode selection, and serialization. Codes for the
+512-cycle stages over four page-deep token buffer slots: receiving
+tokens, code construction with mode selection, and serialization. The
+fourth slot covers the time a Deflate-4K page's codes, header and first
+table need after its last beat (about 600 cycles), so the serializer
+never waits on them. Codes for the
 1 KiB chunks are built as each 1 KiB histogram closes, and the serializer
 moves at least 8 tokens per cycle.
 
