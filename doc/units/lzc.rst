@@ -249,8 +249,8 @@ beats covers the output skid buffer and the reads in flight that are
 counted before the hold can stop them. At full rate with a prompt release
 the hold never engages.
 
-Until the encoder reads the histograms, the compression lane releases each
-page as soon as its 4 KB set is copied.
+The encoder releases each page slot once it has read the slot's
+histogram sets.
 
 Reset
 -----

@@ -10,8 +10,9 @@ reference libraries. All of it is written from the Interface, Storage
 format, Mode selection and LZ4 decoder cycle model chapters, never from
 the RTL.
 
-The top-level testbench runs against ``rga_top`` with the LZ4 path,
-which has no Deflate encoder, fault recovery or scrub yet. The CI set
+The top-level testbench runs against ``rga_top``. The CI set exercises
+the LZ4 path. Poison, scrub and map-stripe correction are not built yet,
+and the Deflate and fault tests run outside CI. The CI set
 has eleven tests. ``make test-top-small`` runs it on the Small build in
 CI, ``make test-top-large`` and ``make test-top`` run it on the Large
 and reduced builds outside CI, and ``make test-top-all`` runs every
