@@ -64,6 +64,11 @@ module rga_chan_dispatch_tb;
   longint lz4_done_at[LZ4_SLOTS];
   longint deflate_done_at[DEFLATE_SLOTS];
   bit lz4_busy[LZ4_SLOTS];
+  // A busy LZ4 decoder running a read can hold one more read, which starts
+  // once the first is done
+  bit lz4_fill[LZ4_SLOTS];
+  bit lz4_queued[LZ4_SLOTS];
+  int unsigned queued_reads;
   bit deflate_busy[DEFLATE_SLOTS];
   int delivered[int];
 
@@ -144,9 +149,19 @@ module rga_chan_dispatch_tb;
     if (job.pool != pool) fail("job assigned in the wrong pool");
     if (int'(assignment.sub) != job.sub) fail("assignment names the wrong subchannel");
     if (pool == 0) begin
-      if (lz4_busy[assignment.decoder]) fail("busy LZ4 decoder assigned");
-      lz4_busy[assignment.decoder] = 1'b1;
-      lz4_done_at[assignment.decoder] = cycle + decode_min + $urandom % (decode_span + 1);
+      if (lz4_busy[assignment.decoder] && job.fill) fail("fill queued on a busy LZ4 decoder");
+      if (lz4_busy[assignment.decoder] && lz4_fill[assignment.decoder]) begin
+        fail("read queued behind a fill");
+      end
+      if (lz4_queued[assignment.decoder]) fail("third job on an LZ4 decoder");
+      if (lz4_busy[assignment.decoder]) begin
+        lz4_queued[assignment.decoder] = 1'b1;
+        queued_reads++;
+      end else begin
+        lz4_busy[assignment.decoder] = 1'b1;
+        lz4_fill[assignment.decoder] = job.fill;
+        lz4_done_at[assignment.decoder] = cycle + decode_min + $urandom % (decode_span + 1);
+      end
     end else begin
       if (deflate_busy[assignment.decoder]) fail("busy Deflate decoder assigned");
       deflate_busy[assignment.decoder] = 1'b1;
@@ -254,7 +269,16 @@ module rga_chan_dispatch_tb;
       // Decoders finish
       for (int d = 0; d < LZ4_SLOTS; d++) begin
         lzd_disp_done[d] <= lz4_busy[d] && lz4_done_at[d] <= cycle;
-        if (lz4_busy[d] && lz4_done_at[d] <= cycle) lz4_busy[d] = 1'b0;
+        if (lz4_busy[d] && lz4_done_at[d] <= cycle) begin
+          if (lz4_queued[d]) begin
+            lz4_queued[d] = 1'b0;
+            lz4_fill[d] = 1'b0;
+            lz4_done_at[d] = cycle + 1 + decode_min + $urandom % (decode_span + 1);
+          end else begin
+            lz4_busy[d] = 1'b0;
+            lz4_fill[d] = 1'b0;
+          end
+        end
       end
       for (int d = 0; d < DEFLATE_SLOTS; d++) begin
         infl_disp_done[d] <= deflate_busy[d] && deflate_done_at[d] <= cycle;
@@ -312,7 +336,11 @@ module rga_chan_dispatch_tb;
     repeat (3) @(negedge clk);
     jobs.delete();
     reads_while_starving.delete();
-    for (int d = 0; d < LZ4_SLOTS; d++) lz4_busy[d] = 1'b0;
+    for (int d = 0; d < LZ4_SLOTS; d++) begin
+      lz4_busy[d]   = 1'b0;
+      lz4_fill[d]   = 1'b0;
+      lz4_queued[d] = 1'b0;
+    end
     for (int d = 0; d < DEFLATE_SLOTS; d++) deflate_busy[d] = 1'b0;
     rst_n = 1'b1;
   endtask
@@ -345,8 +373,9 @@ module rga_chan_dispatch_tb;
     reset_all();
     repeat (15000) @(posedge clk);
     drain();
-    $display("mixed traffic: %0d deadline-order checks, %0d fills assigned", order_checks,
-             fills_assigned);
+    $display("mixed traffic: %0d deadline-order checks, %0d fills assigned, %0d reads queued",
+             order_checks, fills_assigned, queued_reads);
+    if (queued_reads == 0) fail("no read was queued behind a busy decoder");
 
     // Fill share: LZ4 reads that never let the pool empty, then three fills.
     // The reads go first because a read that finds the pool empty is

@@ -35,24 +35,28 @@ module rga_chan_dispatch
     output read_job_t    [         SUBS-1:0] disp_chan_job
 );
 
-  typedef enum logic [1:0] {
-    ROUTE_LZ4 = 2'd0,
-    ROUTE_DEFLATE = 2'd1,
-    ROUTE_DIRECT = 2'd2
-  } disp_route_e;
+  // Input stages, one per pool and kind of job and one for raw reads, so a
+  // full pool or fill queue never holds back jobs for another
+  typedef enum logic [2:0] {
+    STAGE_LZ4_READ = 3'd0,
+    STAGE_LZ4_FILL = 3'd1,
+    STAGE_DEFLATE_READ = 3'd2,
+    STAGE_DEFLATE_FILL = 3'd3,
+    STAGE_DIRECT = 3'd4
+  } disp_stage_e;
 
+  localparam int unsigned STAGES = 5;
   localparam int unsigned SUB_INDEX_WIDTH = (SUBS > 1) ? $clog2(SUBS) : 1;
 
   deadline_t now_q;
-  logic stage_valid_q;
-  disp_entry_t stage_q;
-  disp_route_e stage_route_q;
-  logic stage_fill_q;
+  logic [STAGES-1:0] stage_valid_q;
+  disp_entry_t stage_q[STAGES];
 
   logic stage_load;
-  logic stage_ready;
+  logic [STAGES-1:0] stage_ready;
   deadline_t idle_bound;
-  disp_route_e route;
+  disp_stage_e route;
+  disp_entry_t arrival;
   logic lz4_read_ready;
   logic lz4_fill_ready;
   logic deflate_read_ready;
@@ -67,6 +71,8 @@ module rga_chan_dispatch
   decoder_t deflate_decoder;
   logic direct_valid;
   logic direct_ready;
+  logic [SUBS-1:0] lz4_sub_ready;
+  logic [SUBS-1:0] deflate_sub_ready;
   logic [SUBS-1:0] out_in_ready;
   logic [SUBS-1:0] out_push;
   read_job_t out_job[SUBS];
@@ -82,7 +88,7 @@ module rga_chan_dispatch
 
   assign disp_host_time = now_q;
 
-  // Deadline and pool
+  // Deadline and stage
   always_comb begin
     case (map_disp_req.mode)
       MODE_LZ4_4K: idle_bound = deadline_t'(IDLE_BOUND_LZ4_4K);
@@ -91,61 +97,78 @@ module rga_chan_dispatch
       default: idle_bound = deadline_t'(IDLE_BOUND_LZ4_1K);
     endcase
     case (map_disp_req.mode)
-      MODE_LZ4_4K, MODE_LZ4_1K: route = ROUTE_LZ4;
-      MODE_DEFL_4K, MODE_DEFL_1K: route = ROUTE_DEFLATE;
-      default: route = ROUTE_DIRECT;
+      MODE_LZ4_4K, MODE_LZ4_1K:
+      route = (map_disp_req.job.kind == JOB_FILL) ? STAGE_LZ4_FILL : STAGE_LZ4_READ;
+      MODE_DEFL_4K, MODE_DEFL_1K:
+      route = (map_disp_req.job.kind == JOB_FILL) ? STAGE_DEFLATE_FILL : STAGE_DEFLATE_READ;
+      default: route = STAGE_DIRECT;
     endcase
-  end
-
-  assign stage_load = map_disp_valid && map_disp_ready;
-  assign map_disp_ready = !stage_valid_q || stage_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_valid_q <= 1'b0;
-    end else if (stage_load || stage_ready) begin
-      stage_valid_q <= stage_load;
-    end
   end
 
   // A fill keeps its arrival time as its stamp
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_q <= '0;
-      stage_route_q <= ROUTE_DIRECT;
-      stage_fill_q <= 1'b0;
-    end else if (stage_load) begin
-      stage_q.job <= map_disp_req.job;
-      stage_q.sub <= map_disp_req.sub;
-      stage_q.stamp <= (map_disp_req.job.kind == JOB_FILL) ? now_q :
-          map_disp_req.accept_time + ((deadline_t'(csr_disp_latency) + idle_bound) << 2);
-      stage_route_q <= route;
-      stage_fill_q <= (map_disp_req.job.kind == JOB_FILL);
-    end
-  end
+  assign arrival = '{
+          job: map_disp_req.job,
+          sub: map_disp_req.sub,
+          stamp:
+          (
+          map_disp_req.job.kind == JOB_FILL
+          ) ?
+          now_q
+          :
+          map_disp_req.accept_time
+          + (
+          (deadline_t'(csr_disp_latency) + idle_bound) << 2
+          )
+      };
 
-  always_comb begin
-    case (stage_route_q)
-      ROUTE_LZ4: stage_ready = stage_fill_q ? lz4_fill_ready : lz4_read_ready;
-      ROUTE_DEFLATE: stage_ready = stage_fill_q ? deflate_fill_ready : deflate_read_ready;
-      default: stage_ready = direct_ready;
-    endcase
+  assign map_disp_ready = !stage_valid_q[route] || stage_ready[route];
+  assign stage_load = map_disp_valid && map_disp_ready;
+
+  assign stage_ready[STAGE_LZ4_READ] = lz4_read_ready;
+  assign stage_ready[STAGE_LZ4_FILL] = lz4_fill_ready;
+  assign stage_ready[STAGE_DEFLATE_READ] = deflate_read_ready;
+  assign stage_ready[STAGE_DEFLATE_FILL] = deflate_fill_ready;
+  assign stage_ready[STAGE_DIRECT] = direct_ready;
+
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
+    logic load_here;
+
+    assign load_here = stage_load && (route == disp_stage_e'(stage));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stage_valid_q[stage] <= 1'b0;
+      end else if (load_here || stage_ready[stage]) begin
+        stage_valid_q[stage] <= load_here;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stage_q[stage] <= '0;
+      end else if (load_here) begin
+        stage_q[stage] <= arrival;
+      end
+    end
   end
 
   // Pools
   rga_chan_dispatch_pool #(
-      .DECODERS(LZ4_SLOTS)
+      .DECODERS(LZ4_SLOTS),
+      .QUEUED(1'b1),
+      .SUBS(SUBS)
   ) lz4_pool (
       .clk(clk),
       .rst_n(rst_n),
       .disp_pool_now(now_q),
-      .disp_pool_read_valid(stage_valid_q && (stage_route_q == ROUTE_LZ4) && !stage_fill_q),
+      .disp_pool_read_valid(stage_valid_q[STAGE_LZ4_READ]),
       .disp_pool_read_ready(lz4_read_ready),
-      .disp_pool_read(stage_q),
-      .disp_pool_fill_valid(stage_valid_q && (stage_route_q == ROUTE_LZ4) && stage_fill_q),
+      .disp_pool_read(stage_q[STAGE_LZ4_READ]),
+      .disp_pool_fill_valid(stage_valid_q[STAGE_LZ4_FILL]),
       .disp_pool_fill_ready(lz4_fill_ready),
-      .disp_pool_fill(stage_q),
+      .disp_pool_fill(stage_q[STAGE_LZ4_FILL]),
       .dec_pool_done(lzd_disp_done),
+      .disp_pool_sub_ready(lz4_sub_ready),
       .pool_disp_valid(lz4_valid),
       .pool_disp_ready(lz4_ready),
       .pool_disp_entry(lz4_entry),
@@ -153,19 +176,24 @@ module rga_chan_dispatch
       .pool_busy()
   );
 
+  // Deflate slots take one job at a time, because a slot opens its job
+  // when it is assigned
   rga_chan_dispatch_pool #(
-      .DECODERS(DEFLATE_SLOTS)
+      .DECODERS(DEFLATE_SLOTS),
+      .QUEUED(1'b0),
+      .SUBS(SUBS)
   ) deflate_pool (
       .clk(clk),
       .rst_n(rst_n),
       .disp_pool_now(now_q),
-      .disp_pool_read_valid(stage_valid_q && (stage_route_q == ROUTE_DEFLATE) && !stage_fill_q),
+      .disp_pool_read_valid(stage_valid_q[STAGE_DEFLATE_READ]),
       .disp_pool_read_ready(deflate_read_ready),
-      .disp_pool_read(stage_q),
-      .disp_pool_fill_valid(stage_valid_q && (stage_route_q == ROUTE_DEFLATE) && stage_fill_q),
+      .disp_pool_read(stage_q[STAGE_DEFLATE_READ]),
+      .disp_pool_fill_valid(stage_valid_q[STAGE_DEFLATE_FILL]),
       .disp_pool_fill_ready(deflate_fill_ready),
-      .disp_pool_fill(stage_q),
+      .disp_pool_fill(stage_q[STAGE_DEFLATE_FILL]),
       .dec_pool_done(infl_disp_done),
+      .disp_pool_sub_ready(deflate_sub_ready),
       .pool_disp_valid(deflate_valid),
       .pool_disp_ready(deflate_ready),
       .pool_disp_entry(deflate_entry),
@@ -173,21 +201,29 @@ module rga_chan_dispatch
       .pool_busy()
   );
 
-  assign direct_valid = stage_valid_q && (stage_route_q == ROUTE_DIRECT);
+  assign direct_valid = stage_valid_q[STAGE_DIRECT];
 
   // Subchannel queues; per subchannel the LZ4 pool goes first, then
   // Deflate, then raw reads
+  always_comb begin
+    for (int sub = 0; sub < SUBS; sub++) begin
+      lz4_sub_ready[sub] = out_in_ready[sub];
+      deflate_sub_ready[sub] = out_in_ready[sub] &&
+          !(lz4_valid && (SUB_INDEX_WIDTH'(lz4_entry.sub) == SUB_INDEX_WIDTH'(sub)));
+    end
+  end
+
   assign lz4_ready = out_in_ready[SUB_INDEX_WIDTH'(lz4_entry.sub)];
   assign deflate_ready = out_in_ready[SUB_INDEX_WIDTH'(deflate_entry.sub)] &&
       !(lz4_valid && (lz4_entry.sub == deflate_entry.sub));
-  assign direct_ready = out_in_ready[SUB_INDEX_WIDTH'(stage_q.sub)] &&
-      !(lz4_valid && (lz4_entry.sub == stage_q.sub)) &&
-      !(deflate_valid && (deflate_entry.sub == stage_q.sub));
+  assign direct_ready = out_in_ready[SUB_INDEX_WIDTH'(stage_q[STAGE_DIRECT].sub)] &&
+      !(lz4_valid && (lz4_entry.sub == stage_q[STAGE_DIRECT].sub)) &&
+      !(deflate_valid && (deflate_entry.sub == stage_q[STAGE_DIRECT].sub));
 
   always_comb begin
     for (int sub = 0; sub < SUBS; sub++) begin
       out_push[sub] = 1'b0;
-      out_job[sub]  = stage_q.job;
+      out_job[sub]  = stage_q[STAGE_DIRECT].job;
       if (lz4_valid && (lz4_entry.sub == sub_t'(sub))) begin
         out_push[sub] = out_in_ready[sub];
         out_job[sub] = lz4_entry.job;
@@ -200,9 +236,9 @@ module rga_chan_dispatch
         out_job[sub].decoder = deflate_decoder;
         out_job[sub].decoder_deflate = 1'b1;
         out_job[sub].deadline = deflate_entry.stamp;
-      end else if (direct_valid && (stage_q.sub == sub_t'(sub))) begin
+      end else if (direct_valid && (stage_q[STAGE_DIRECT].sub == sub_t'(sub))) begin
         out_push[sub] = out_in_ready[sub];
-        out_job[sub].deadline = stage_q.stamp;
+        out_job[sub].deadline = stage_q[STAGE_DIRECT].stamp;
       end
     end
   end

@@ -1,7 +1,8 @@
 // Checker bindings for the dispatcher
 bind rga_chan_dispatch_pool rga_chan_dispatch_checker #(
     .DECODERS(DECODERS),
-    .DECODER_WIDTH(rga_pkg::DECODER_INDEX_WIDTH)
+    .DECODER_WIDTH(rga_pkg::DECODER_INDEX_WIDTH),
+    .QUEUED(QUEUED)
 ) pool_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -9,6 +10,8 @@ bind rga_chan_dispatch_pool rga_chan_dispatch_checker #(
     .pool_disp_ready(pool_disp_ready),
     .pool_disp_decoder(pool_disp_decoder),
     .busy_q(busy_q),
+    .queued_q(queued_q),
+    .fill_busy_q(fill_busy_q),
     .dec_pool_done(dec_pool_done),
     .take_fill(take_fill),
     .reads_waiting(reads_waiting),

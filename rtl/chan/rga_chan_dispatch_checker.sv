@@ -1,7 +1,8 @@
 // Decoder pool checks
 module rga_chan_dispatch_checker #(
     parameter int unsigned DECODERS = 2,
-    parameter int unsigned DECODER_WIDTH = 4
+    parameter int unsigned DECODER_WIDTH = 4,
+    parameter bit QUEUED = 1'b0
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -9,6 +10,8 @@ module rga_chan_dispatch_checker #(
     input logic                     pool_disp_ready,
     input logic [DECODER_WIDTH-1:0] pool_disp_decoder,
     input logic [     DECODERS-1:0] busy_q,
+    input logic [     DECODERS-1:0] queued_q,
+    input logic [     DECODERS-1:0] fill_busy_q,
     input logic [     DECODERS-1:0] dec_pool_done,
     input logic                     take_fill,
     input logic                     reads_waiting,
@@ -19,9 +22,22 @@ module rga_chan_dispatch_checker #(
     input logic                     disp_pool_fill_ready
 );
 
+  // A read may queue behind a read, a fill only goes to a free decoder
   assign_to_free_decoder_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pool_disp_valid |-> (busy_q & (DECODERS'(1) << pool_disp_decoder)) == '0);
+      pool_disp_valid && (take_fill || !QUEUED) |->
+      (busy_q & (DECODERS'(1) << pool_disp_decoder)) == '0);
+
+  assign_to_spare_decoder_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pool_disp_valid |->
+      ((queued_q | fill_busy_q) & (DECODERS'(1) << pool_disp_decoder)) == '0);
+
+  queued_behind_busy_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (queued_q & ~busy_q) == '0);
+
+  nothing_behind_fill_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (queued_q & fill_busy_q) == '0);
 
   done_from_busy_decoder_a :
   assert property (@(posedge clk) disable iff (!rst_n) (dec_pool_done & ~busy_q) == '0);
@@ -38,6 +54,9 @@ module rga_chan_dispatch_checker #(
   fill_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       disp_pool_fill_valid && !disp_pool_fill_ready |=> disp_pool_fill_valid);
+
+  offer_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_disp_valid |-> pool_disp_ready);
 
   offer_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -2,12 +2,16 @@
 // slot array and a registered tournament names the earliest deadline; fill
 // chunks queue in arrival order and take a decoder only when no read waits
 // and a reserve stays free, except that a fill that has waited too long
-// gets one assignment in every FILL_SHARE.
+// gets one assignment in every FILL_SHARE. With QUEUED set, a decoder that
+// runs a read can take a second read, which waits at the decoder while the
+// first one decodes, so the stripe fetch of the second overlaps the decode.
 module rga_chan_dispatch_pool
   import rga_pkg::*;
   import rga_chan_pkg::*;
 #(
     parameter  int unsigned DECODERS   = 2,
+    parameter  bit          QUEUED     = 1'b0,
+    parameter  int unsigned SUBS       = 2,
     localparam int unsigned SLOT_WIDTH = $clog2(WAIT_SLOTS),
     localparam int unsigned FREE_WIDTH = $clog2(DECODERS + 1)
 ) (
@@ -21,6 +25,7 @@ module rga_chan_dispatch_pool
     output logic                       disp_pool_fill_ready,
     input  disp_entry_t                disp_pool_fill,
     input  logic        [DECODERS-1:0] dec_pool_done,
+    input  logic        [    SUBS-1:0] disp_pool_sub_ready,
     output logic                       pool_disp_valid,
     input  logic                       pool_disp_ready,
     output disp_entry_t                pool_disp_entry,
@@ -29,6 +34,7 @@ module rga_chan_dispatch_pool
 );
 
   localparam int unsigned RESERVE = DECODERS / 4;
+  localparam int unsigned SUB_INDEX_WIDTH = (SUBS > 1) ? $clog2(SUBS) : 1;
   localparam int unsigned SHARE_WIDTH = $clog2(FILL_SHARE);
   localparam int unsigned LEVELS = SLOT_WIDTH;
   localparam int unsigned FIRST_LEVELS = LEVELS / 2;
@@ -48,6 +54,8 @@ module rga_chan_dispatch_pool
   disp_entry_t winner_entry_q;
   logic reads_waiting;
   logic [DECODERS-1:0] busy_q;
+  logic [DECODERS-1:0] queued_q;
+  logic [DECODERS-1:0] fill_busy_q;
   logic [SHARE_WIDTH-1:0] reads_since_fill_q;
   logic starving_q;
 
@@ -59,7 +67,13 @@ module rga_chan_dispatch_pool
   disp_entry_t fill_head;
   logic free_found;
   decoder_t free_decoder;
+  logic spare_found;
+  decoder_t spare_decoder;
+  logic read_room;
+  decoder_t read_decoder;
   logic [FREE_WIDTH-1:0] free_count;
+  logic share_used;
+  logic fill_wanted;
   logic take_fill;
   logic take_read;
   logic assign_fire;
@@ -72,6 +86,12 @@ module rga_chan_dispatch_pool
     deadline_t difference;
     difference = a - b;
     return difference[DEADLINE_WIDTH-1] || (difference == '0);
+  endfunction
+
+  // Offers go out only when their subchannel queue takes them in the same
+  // cycle, so an offer is never withdrawn
+  function automatic logic sub_ready(input logic [SUB_INDEX_WIDTH-1:0] sub);
+    return disp_pool_sub_ready[sub];
   endfunction
 
   // Free slot for an arriving read
@@ -89,7 +109,9 @@ module rga_chan_dispatch_pool
   // A read that finds the pool empty and a decoder free is assigned straight
   // from the input, which saves the slot and both tournament stages. It
   // stays at the input until the subchannel queue takes it.
-  assign bypass = disp_pool_read_valid && !reads_waiting && !take_fill && free_found;
+  assign bypass = disp_pool_read_valid && !reads_waiting && !fill_wanted && read_room && sub_ready(
+      SUB_INDEX_WIDTH'(disp_pool_read.sub)
+  );
   assign disp_pool_read_ready = insert_found && !(bypass && !pool_disp_ready);
   assign read_insert = disp_pool_read_valid && disp_pool_read_ready && !bypass;
 
@@ -239,11 +261,17 @@ module rga_chan_dispatch_pool
     end
   end
 
-  // Decoders
+  // Decoders. A free decoder runs nothing. A spare one runs a read with
+  // nothing behind it and can take one more read, but never a fill, and no
+  // job waits behind a fill. A host read can pass a fill on the way out of
+  // its subchannel, so a read queued behind a fill could wait for a fill
+  // that waits for it.
   always_comb begin
-    free_found   = 1'b0;
-    free_decoder = '0;
-    free_count   = '0;
+    free_found    = 1'b0;
+    free_decoder  = '0;
+    spare_found   = 1'b0;
+    spare_decoder = '0;
+    free_count    = '0;
     for (int decoder = 0; decoder < DECODERS; decoder++) begin
       if (!busy_q[decoder]) begin
         free_count = free_count + 1'b1;
@@ -251,33 +279,56 @@ module rga_chan_dispatch_pool
           free_found   = 1'b1;
           free_decoder = decoder_t'(decoder);
         end
+      end else if (QUEUED && !queued_q[decoder] && !fill_busy_q[decoder] && !spare_found) begin
+        spare_found   = 1'b1;
+        spare_decoder = decoder_t'(decoder);
       end
     end
+    read_room    = free_found || spare_found;
+    read_decoder = free_found ? free_decoder : spare_decoder;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q <= '0;
+      queued_q <= '0;
+      fill_busy_q <= '0;
     end else begin
       for (int decoder = 0; decoder < DECODERS; decoder++) begin
-        if (assign_fire && (free_decoder == decoder_t'(decoder))) begin
-          busy_q[decoder] <= 1'b1;
+        if (assign_fire && (pool_disp_decoder == decoder_t'(decoder))) begin
+          if (dec_pool_done[decoder]) begin
+            fill_busy_q[decoder] <= 1'b0;
+          end else if (busy_q[decoder]) begin
+            queued_q[decoder] <= 1'b1;
+          end else begin
+            busy_q[decoder] <= 1'b1;
+            fill_busy_q[decoder] <= take_fill;
+          end
         end else if (dec_pool_done[decoder]) begin
-          busy_q[decoder] <= 1'b0;
+          if (queued_q[decoder]) begin
+            queued_q[decoder] <= 1'b0;
+          end else begin
+            busy_q[decoder] <= 1'b0;
+            fill_busy_q[decoder] <= 1'b0;
+          end
         end
       end
     end
   end
 
-  // Choice
+  // Choice. A starving fill that has used up its share of reads stops the
+  // reads until it has its decoder.
   assign reads_waiting = (slot_valid_q != '0);
-  assign take_fill = fill_valid && ((starving_q &&
-      (!reads_waiting || (reads_since_fill_q == SHARE_WIDTH'(FILL_SHARE - 1)))) ||
+  assign share_used = reads_waiting && (reads_since_fill_q == SHARE_WIDTH'(FILL_SHARE - 1));
+  assign fill_wanted = fill_valid && ((starving_q && (!reads_waiting || share_used)) ||
       (!reads_waiting && (free_count > FREE_WIDTH'(RESERVE))));
-  assign take_read = !take_fill && winner_live;
-  assign pool_disp_valid = free_found && (take_fill || take_read || bypass);
+  assign take_fill = fill_wanted && free_found && sub_ready(SUB_INDEX_WIDTH'(fill_head.sub));
+  assign take_read = !fill_wanted && winner_live && read_room && sub_ready(
+      SUB_INDEX_WIDTH'(winner_entry_q.sub)
+  );
+  assign pool_disp_valid = take_fill || take_read || bypass;
   assign pool_disp_entry = take_fill ? fill_head : (take_read ? winner_entry_q : disp_pool_read);
-  assign pool_disp_decoder = free_decoder;
+  assign pool_disp_decoder = take_fill ? free_decoder : read_decoder;
   assign assign_fire = pool_disp_valid && pool_disp_ready;
   assign pool_busy = busy_q;
 

@@ -100,7 +100,9 @@ package rga_chan_pkg;
 
   // Dispatcher
   localparam int unsigned WAIT_SLOTS = 16;
-  localparam int unsigned FILL_QUEUE_DEPTH = 4;
+  // A fill queue holds every fill chunk the front end can have out (four
+  // fill slots of up to four chunks), so a fill never waits in an input stage
+  localparam int unsigned FILL_QUEUE_DEPTH = 16;
   localparam int unsigned FILL_STARVE_CYCLES = 2048;
   localparam int unsigned FILL_SHARE = 8;
   localparam int unsigned DISPATCH_OUT_DEPTH = 2;
