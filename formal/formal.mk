@@ -10,7 +10,8 @@ FORMAL_SIM_SOURCES := -f rtl/common/common.f rtl/integ/rga_integ_table_pkg.sv \
   rtl/chan/rga_chan_ring.sv rtl/chan/rga_chan_wq.sv rtl/chan/rga_chan_ecc_addr.sv \
   rtl/chan/rga_chan_return.sv rtl/chan/rga_chan.sv rtl/alloc/rga_alloc_pkg.sv \
   rtl/alloc/rga_alloc_epoch.sv rtl/alloc/rga_alloc.sv rtl/host/rga_host_pkg.sv \
-  rtl/host/rga_host_hazard_pkg.sv rtl/host/rga_host_hazard_readers.sv rtl/host/rga_host_hazard.sv \
+  rtl/host/rga_host_hazard_pkg.sv rtl/host/rga_host_hazard_readers.sv \
+  rtl/host/rga_host_hazard_park.sv rtl/host/rga_host_hazard.sv \
   rtl/host/rga_host_pick.sv rtl/host/rga_host_order.sv rtl/host/rga_host_rd.sv \
   rtl/host/rga_host_wr.sv rtl/host/rga_host_axi.sv formal/rga_formal_epoch.sv \
   formal/rga_formal_alloc.sv formal/rga_formal_chan.sv formal/rga_formal_host.sv \

@@ -26,6 +26,7 @@ module tb_hazard;
 
   typedef enum int {
     READER_IDLE,
+    READER_ACCEPTED,
     READER_PLACED,
     READER_AT_A,
     READER_PARKED,
@@ -202,9 +203,17 @@ module tb_hazard;
   longint unsigned leaves;
   longint unsigned held_leaves;
 
+  // A read is placed when it reaches stage A, which may be after its
+  // handshake when the table held it aside. Page order gives a read placed
+  // in a cycle the place reserved before that cycle's ops.
+  longint unsigned lane_seq;
+  longint unsigned reader_accepted_at[READERS];
+  haz_read_t reader_accepted[READERS];
+  bit write_check_q;
+  page_t write_check_page_q;
+  longint unsigned write_check_at_q;
+
   // Driver state
-  bit expect_read_a_q;
-  haz_read_t expected_read_a_q;
   bit expect_op_a_q;
   haz_op_t expected_op_a_q;
   int unsigned waits[8];
@@ -225,6 +234,9 @@ module tb_hazard;
   longint unsigned zeros_done;
   longint unsigned poisons_done;
   longint unsigned parked_reads;
+  longint unsigned held_aside;
+  longint unsigned passed_held;
+  longint unsigned max_aside_wait;
   longint unsigned scrubs_done;
   longint unsigned withdraws_done;
   longint unsigned drops_done;
@@ -277,7 +289,7 @@ module tb_hazard;
       zero_pending[page] = 1'b0;
       poison_pending[page] = 1'b0;
     end
-    expect_read_a_q = 1'b0;
+    write_check_q = 1'b0;
     expect_op_a_q = 1'b0;
     poison_engine_busy = 1'b0;
     poison_held = 1'b0;
@@ -348,14 +360,10 @@ module tb_hazard;
   task automatic check_stage_a();
     automatic page_t page;
 
-    if (haz_pipe_read_valid_a != expect_read_a_q) begin
-      fail("read lane at stage A does not follow the placements");
-    end else if (haz_pipe_read_valid_a && (haz_pipe_read_a != expected_read_a_q)) begin
-      fail("read lane payload differs from the placed read");
-    end
     if (haz_pipe_read_valid_a) begin
-      reader_state[haz_pipe_read_a.tag] = READER_AT_A;
+      place_read(haz_pipe_read_a);
     end
+    check_write_order();
 
     if (haz_pipe_op_valid_a) begin
       page = haz_pipe_op_a.page;
@@ -432,6 +440,57 @@ module tb_hazard;
     end
   endtask
 
+  // A read at stage A was placed two edges ago, at the place reserved then
+  task automatic place_read(input haz_read_t read);
+    automatic int tag;
+    automatic page_t page;
+    tag  = int'(read.tag);
+    page = read.page;
+    if (reader_state[tag] != READER_ACCEPTED) begin
+      fail($sformatf("read %0d at stage A was not accepted or was placed twice", tag));
+      return;
+    end
+    if (read != reader_accepted[tag]) begin
+      fail("read lane payload differs from the accepted read");
+    end
+    if (zero_pending[page] && (zero_seq[page] < lane_seq)) begin
+      fail($sformatf("read of page %0d placed behind a pending zero-range step", page));
+    end
+    read_placed++;
+    reader_state[tag] = READER_AT_A;
+    reader_seq[tag]   = lane_seq;
+    if (reader_accepted_at[tag] + 1 < now) begin
+      held_aside++;
+      if (now - reader_accepted_at[tag] > max_aside_wait) begin
+        max_aside_wait = now - reader_accepted_at[tag];
+      end
+    end else begin
+      for (int other = 0; other < TAGS; other++) begin
+        if ((reader_state[other] == READER_ACCEPTED) && (reader_accepted[other].page != page) &&
+            (reader_accepted_at[other] + 1 < now)) begin
+          passed_held++;
+          break;
+        end
+      end
+    end
+  endtask
+
+  // A write must not pass a read of its page accepted in an earlier cycle.
+  // The check runs an edge late, once a read placed in the write's cycle
+  // has shown up at stage A.
+  task automatic check_write_order();
+    if (write_check_q) begin
+      for (int tag = 0; tag < TAGS; tag++) begin
+        if ((reader_state[tag] == READER_ACCEPTED) &&
+            (reader_accepted[tag].page == write_check_page_q) &&
+            (reader_accepted_at[tag] < write_check_at_q)) begin
+          fail($sformatf("write of page %0d passed held read %0d", write_check_page_q, tag));
+        end
+      end
+    end
+    write_check_q = 1'b0;
+  endtask
+
   // A drop reaching stage A must find no op of its page at stage B or C and
   // no read of it at stage B, so at its placement none may be at stage A
   // now or, for ops, in the cycle before.
@@ -460,21 +519,21 @@ module tb_hazard;
     automatic page_t page;
 
     // The read first, as page order puts it
-    expect_read_a_q = 1'b0;
+    lane_seq = seq++;
     if (host_haz_read_valid) begin
       read_offered++;
     end
     if (host_haz_read_valid && haz_host_read_ready) begin
-      read_placed++;
       page = host_haz_read.page;
-      if (zero_pending[page]) begin
-        fail($sformatf("read of page %0d placed behind a pending zero-range step", page));
-      end
-      reader_state[host_haz_read.tag] = READER_PLACED;
+      reader_state[host_haz_read.tag] = READER_ACCEPTED;
       reader_page[host_haz_read.tag] = page;
-      reader_seq[host_haz_read.tag] = seq++;
-      expect_read_a_q = 1'b1;
-      expected_read_a_q = '{page: page, line: host_haz_read.line, tag: host_haz_read.tag};
+      reader_seq[host_haz_read.tag] = '1;
+      reader_accepted_at[host_haz_read.tag] = now;
+      reader_accepted[host_haz_read.tag] = '{
+          page: page,
+          line: host_haz_read.line,
+          tag: host_haz_read.tag
+      };
     end
 
     expect_op_a_q   = 1'b0;
@@ -485,6 +544,9 @@ module tb_hazard;
     if (host_haz_write_valid && haz_host_write_ready) begin
       write_placed++;
       seq++;
+      write_check_q = 1'b1;
+      write_check_page_q = host_haz_write.page;
+      write_check_at_q = now;
       if (zero_pending[host_haz_write.page]) begin
         fail("write placed behind a pending zero-range step");
       end
@@ -677,6 +739,12 @@ module tb_hazard;
   endtask
 
   task automatic check_waits();
+    for (int tag = 0; tag < TAGS; tag++) begin
+      if ((reader_state[tag] == READER_ACCEPTED) && (now - reader_accepted_at[tag] == WAIT_BOUND))
+          begin
+        fail($sformatf("read %0d held aside for %0d cycles", tag, WAIT_BOUND));
+      end
+    end
     waits[0] = (host_haz_read_valid && !haz_host_read_ready) ? waits[0] + 1 : 0;
     waits[1] = (host_haz_write_valid && !haz_host_write_ready) ? waits[1] + 1 : 0;
     waits[2] = (pbuf_haz_withdraw_valid && !haz_pbuf_withdraw_ready) ? waits[2] + 1 : 0;
@@ -1037,6 +1105,12 @@ module tb_hazard;
              commits_done, withdraws_done, drops_done, zeros_done, poisons_done);
     $display("scrub steps %0d", scrubs_done);
     $display("reads parked on a map miss: %0d", parked_reads);
+    $display(
+        "reads held aside behind their page: %0d (longest %0d cycles), reads placed past one: %0d",
+        held_aside, max_aside_wait, passed_held);
+    if (passed_held == 0) begin
+      fail("no read passed a read held behind its page");
+    end
     $display("longest wait of an entry-changing op after placement: %0d cycles (bound %0d)",
              max_engine_wait, WAIT_BOUND);
     $display("longest wait of a request for acceptance: %0d cycles (bound %0d)", max_request_wait,

@@ -4,7 +4,9 @@
 // them toward rga_pbuf and rga_map as stage A. A slot counts the placed reads
 // of its page that have not resolved, in two generations, so an eviction
 // commit, zero-range step or poison request waits only for reads placed
-// before it and a steady read stream cannot starve it.
+// before it and a steady read stream cannot starve it. A read held behind
+// an operation of its own page waits beside the lane, so reads of other
+// pages pass it.
 module rga_host_hazard
   import rga_pkg::*;
   import rga_host_pkg::*;
@@ -97,7 +99,19 @@ module rga_host_hazard
   slot_t free_low_h;
   slot_t free_high_h;
 
-  // Read lane
+  // Read lane, fed by the host or by a parked read
+  logic read_valid_h;
+  host_read_req_t read_h;
+  logic park_select_q;
+  host_read_req_t park_read;
+  logic park_room;
+  logic park_push_h;
+  logic park_pop_h;
+  logic park_retry_h;
+  logic park_write_clash;
+  logic park_top_busy;
+  page_t slot_park_page[SLOTS];
+  logic slot_park_held[SLOTS];
   logic [SLOTS-1:0] read_match_h;
   logic read_hit_h;
   slot_t read_hit_slot_h;
@@ -213,7 +227,7 @@ module rga_host_hazard
   always_comb begin
     read_hit_slot_h = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      read_match_h[slot] = live[slot] && (slot_q[slot].page == host_haz_read.page);
+      read_match_h[slot] = live[slot] && (slot_q[slot].page == read_h.page);
       if (read_match_h[slot]) begin
         read_hit_slot_h = read_hit_slot_h | slot_t'(slot);
       end
@@ -234,17 +248,53 @@ module rga_host_hazard
     end
   end
 
+  // Lane source, chosen a cycle ahead so the CAM starts from a register
+  assign read_valid_h = park_select_q || host_haz_read_valid;
+  assign read_h = park_select_q ? park_read : host_haz_read;
+
   // Read placement
   // A read never waits for the op lane. It waits only behind a zero-range
   // step or a draining commit of its page, for a free slot, or for room
-  // downstream.
-  assign read_place_h = run_q && host_haz_read_valid &&
+  // downstream. A host read held by its page is parked when there is room,
+  // and the host offers the next read.
+  assign read_place_h = run_q && read_valid_h &&
       !(read_hit_h && (read_hold_h || read_drain_h)) &&
       (read_hit_h || any_free_h) && pbuf_haz_read_ready && map_haz_read_ready;
   assign read_new_h = read_place_h && !read_hit_h;
   assign read_slot_h = read_hit_h ? read_hit_slot_h : free_low_h;
   assign read_generation_h = read_hit_h && read_hit_generation_h;
-  assign haz_host_read_ready = read_place_h;
+  assign park_push_h = run_q && !park_select_q && host_haz_read_valid && read_hit_h &&
+      (read_hold_h || read_drain_h) && park_room;
+  assign park_pop_h = park_select_q && read_place_h;
+  assign park_retry_h = park_select_q && read_hit_h && (read_hold_h || read_drain_h);
+  assign haz_host_read_ready = !park_select_q && (read_place_h || park_push_h);
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_park_page[slot] = slot_q[slot].page;
+      slot_park_held[slot] = slot_q[slot].hold || slot_q[slot].drain;
+    end
+  end
+
+  rga_host_hazard_park #(
+      .SLOTS(SLOTS)
+  ) park (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane_park_push_h(park_push_h),
+      .lane_park_read_h(host_haz_read),
+      .lane_park_slot_h(read_hit_slot_h),
+      .lane_park_pop_h(park_pop_h),
+      .lane_park_retry_h(park_retry_h),
+      .park_lane_room(park_room),
+      .park_lane_select_q(park_select_q),
+      .park_lane_read(park_read),
+      .slot_park_page(slot_park_page),
+      .slot_park_held(slot_park_held),
+      .write_park_page(host_haz_write.page),
+      .park_write_clash(park_write_clash),
+      .park_top_busy(park_top_busy)
+  );
 
   // Op-lane candidate
   // The source to check is picked a cycle ahead, round robin over the
@@ -302,8 +352,8 @@ module rga_host_hazard
   // then allocate the same slot for the same page, and the read's
   // allocation stands for both.
   assign op_hit_h = (op_match_h != '0);
-  assign read_wants_slot_h = host_haz_read_valid && !read_hit_h;
-  assign op_joins_read_h = read_wants_slot_h && (host_haz_read.page == candidate_page_h);
+  assign read_wants_slot_h = read_valid_h && !read_hit_h;
+  assign op_joins_read_h = read_wants_slot_h && (read_h.page == candidate_page_h);
   assign op_slot_h = op_hit_h ? op_hit_slot_h : (op_joins_read_h ? free_low_h : free_high_h);
   assign op_state_h = op_hit_h ? slot_q[op_hit_slot_h] : '0;
   assign op_room_h = op_hit_h ||
@@ -339,7 +389,7 @@ module rga_host_hazard
   // behind stage H, including a read placed in this cycle, because those
   // requests may still look at the frame.
   always_comb begin
-    recent_h = read_place_h && (host_haz_read.page == candidate_page_h);
+    recent_h = read_place_h && (read_h.page == candidate_page_h);
     for (int stage = 0; stage < PIPE_STAGES; stage++) begin
       if ((recent_read_q[stage] && (recent_read_page_q[stage] == candidate_page_h)) ||
           (recent_op_q[stage] && (recent_op_page_q[stage] == candidate_page_h))) begin
@@ -365,16 +415,18 @@ module rga_host_hazard
 
   // A write waits a cycle when the read placed beside it uses the same
   // page-buffer bank. Reads keep priority, and the front end only presents
-  // writes older than every waiting read, so writes cannot starve.
+  // writes older than every waiting read, so writes cannot starve. A parked
+  // read no longer counts as waiting there, so a write of its page waits
+  // here until it has been placed.
   assign write_bank_clash_h = read_place_h &&
-      (host_haz_read.line[FRAME_BANK_WIDTH-1:0] == host_haz_write.line[FRAME_BANK_WIDTH-1:0]);
+      (read_h.line[FRAME_BANK_WIDTH-1:0] == host_haz_write.line[FRAME_BANK_WIDTH-1:0]);
 
   // Candidate eligibility
   always_comb begin
     unique case (candidate_h)
       SOURCE_WRITE:
       candidate_ok_h = !op_state_h.hold && op_credit_h && pbuf_haz_frame_ready &&
-          !write_bank_clash_h;
+          !write_bank_clash_h && !park_write_clash;
       SOURCE_VICTIM:
       candidate_ok_h = (drop_h ? !recent_h : op_room_h) && !op_state_h.evict &&
           !op_state_h.no_evict && op_credit_h;
@@ -459,7 +511,7 @@ module rga_host_hazard
       slot_next[slot] = slot_q[slot];
       if (read_new_h && (read_slot_h == slot_t'(slot))) begin
         slot_next[slot] = '0;
-        slot_next[slot].page = host_haz_read.page;
+        slot_next[slot].page = read_h.page;
       end else if (op_alloc_h && (op_slot_h == slot_t'(slot))) begin
         slot_next[slot] = '0;
         slot_next[slot].page = candidate_page_h;
@@ -657,7 +709,7 @@ module rga_host_hazard
   end
 
   always_ff @(posedge clk) begin
-    recent_read_page_q[0] <= host_haz_read.page;
+    recent_read_page_q[0] <= read_h.page;
     recent_op_page_q[0]   <= op_issue_payload_h.page;
     for (int stage = 1; stage < PIPE_STAGES; stage++) begin
       recent_read_page_q[stage] <= recent_read_page_q[stage-1];
@@ -678,9 +730,9 @@ module rga_host_hazard
 
   always_ff @(posedge clk) begin
     if (read_place_h) begin
-      haz_pipe_read_a.page <= host_haz_read.page;
-      haz_pipe_read_a.line <= host_haz_read.line;
-      haz_pipe_read_a.tag  <= host_haz_read.tag;
+      haz_pipe_read_a.page <= read_h.page;
+      haz_pipe_read_a.line <= read_h.line;
+      haz_pipe_read_a.tag  <= read_h.tag;
     end
     if (op_issue_h) begin
       haz_pipe_op_a <= op_issue_payload_h;
@@ -693,7 +745,7 @@ module rga_host_hazard
       .rst_n(rst_n),
       .top_reader_run(run_q),
       .lane_reader_read_place_h(read_place_h),
-      .lane_reader_read_id_h(reader_t'(host_haz_read.tag)),
+      .lane_reader_read_id_h(reader_t'(read_h.tag)),
       .lane_reader_read_slot_h(read_slot_h),
       .lane_reader_read_generation_h(read_generation_h),
       .lane_reader_scrub_place_h(scrub_place_h),
@@ -728,6 +780,6 @@ module rga_host_hazard
   );
 
   assign haz_top_busy = (live != '0) || commit_q.valid || zero_q.valid || poison_q.valid ||
-      reader_top_busy || haz_pipe_read_valid_a || haz_pipe_op_valid_a;
+      reader_top_busy || park_top_busy || haz_pipe_read_valid_a || haz_pipe_op_valid_a;
 
 endmodule

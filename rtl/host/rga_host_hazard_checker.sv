@@ -49,6 +49,10 @@ module rga_host_hazard_checker
     input logic                           reader_alloc_enter,
     input logic                           reader_alloc_leave,
     input logic               [SLOTS-1:0] read_match_h,
+    input logic                           read_place_h,
+    input logic                           park_push_h,
+    input logic                           park_select_q,
+    input logic                           park_write_clash,
     input logic               [SLOTS-1:0] op_match_h,
     input haz_slot_t                      slot_q                       [SLOTS],
     input logic                           op_hit_h,
@@ -222,6 +226,15 @@ module rga_host_hazard_checker
       map_haz_poison_done |-> poison_q.valid && poison_q.issued && !poison_q.done);
 
   // Slot flags
+  // A parked read leaves the lane only when its page is held, and a write
+  // of a parked page is never placed
+  park_only_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_push_h |-> !read_place_h && !park_select_q);
+
+  park_write_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n) park_write_clash |-> !haz_host_write_ready);
+
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot
     hold_blocks_evict_a :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -234,9 +247,7 @@ module rga_host_hazard_checker
 
     reads_under_hold_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (slot_q[slot].hold || slot_q[slot].drain) |-> !(host_haz_read_valid &&
-        haz_host_read_ready &&
-        read_match_h[slot]));
+        (slot_q[slot].hold || slot_q[slot].drain) |-> !(read_place_h && read_match_h[slot]));
   end
 
 endmodule

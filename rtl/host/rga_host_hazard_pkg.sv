@@ -11,6 +11,9 @@ package rga_host_hazard_pkg;
   localparam int unsigned UNRESOLVED_WIDTH = READER_WIDTH;
   localparam int unsigned GENERATIONS = 2;
 
+  // Host reads that can wait for a held page beside the read lane
+  localparam int unsigned PARK_DEPTH = 4;
+
   // Line RAM banking of rga_pbuf (bank = line[2:0]). A read and a write
   // placed in one cycle must not share a bank, because the page buffer
   // gives a bank's read port to one of them only.
