@@ -10,11 +10,12 @@ module rga_top_memory
   import rga_alloc_pkg::*;
   import rga_top_memory_pkg::*;
 #(
-    parameter  rga_cfg_t    CFG           = CFG_DEFAULT,
-    localparam int unsigned SUBS          = CFG.subchannels,
-    localparam int unsigned LZ4_SLOTS     = CFG.lz4_decoders,
-    localparam int unsigned DEFLATE_SLOTS = CFG.deflate_decoders * CFG.deflate_lanes,
-    localparam int unsigned SOURCES       = LZ4_SLOTS + SUBS + 1
+    parameter  rga_cfg_t    CFG             = CFG_DEFAULT,
+    localparam int unsigned SUBS            = CFG.subchannels,
+    localparam int unsigned LZ4_SLOTS       = CFG.lz4_decoders,
+    localparam int unsigned DEFLATE_SLOTS   = CFG.deflate_decoders * CFG.deflate_lanes,
+    localparam int unsigned SOURCES         = LZ4_SLOTS + SUBS + 1,
+    localparam int unsigned LZ4_INDEX_WIDTH = (LZ4_SLOTS > 1) ? $clog2(LZ4_SLOTS) : 1
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -131,6 +132,7 @@ module rga_top_memory
   logic jobs_top_idle;
 
   // Integrity to decoders
+  logic sub_turn_beat_valid[SUBS];
   logic sub_xbar_beat_valid[SUBS];
   logic xbar_sub_beat_ready[SUBS];
   dec_beat_t sub_xbar_beat[SUBS];
@@ -314,7 +316,7 @@ module rga_top_memory
         .stripe_cmd_wdata(stripe_cmd_wdata[sub]),
         .stripe_rsp_valid(stripe_rsp_valid[sub]),
         .stripe_rsp(stripe_rsp[sub]),
-        .sub_xbar_beat_valid(sub_xbar_beat_valid[sub]),
+        .sub_xbar_beat_valid(sub_turn_beat_valid[sub]),
         .xbar_sub_beat_ready(xbar_sub_beat_ready[sub]),
         .sub_xbar_beat(sub_xbar_beat[sub]),
         .sub_xbar_beat_route(sub_xbar_beat_route[sub]),
@@ -338,6 +340,19 @@ module rga_top_memory
         .ecc_status_fetch(ecc_status_fetch[sub]),
         .sub_top_idle(sub_top_idle[sub])
     );
+  end
+
+  // An LZ4 decoder can hold a second job, whose beats may reach the
+  // crossbar first. A beat goes on only once its job is the decoder's open
+  // one, and until then it waits at its subchannel.
+  always_comb begin
+    for (int sub = 0; sub < SUBS; sub++) begin
+      logic [LZ4_INDEX_WIDTH-1:0] decoder;
+      decoder = LZ4_INDEX_WIDTH'(sub_xbar_beat_route[sub].decoder);
+      sub_xbar_beat_valid[sub] = sub_turn_beat_valid[sub] && (sub_xbar_beat_route[sub].deflate ||
+          (jobs_lzd_open[decoder] && (jobs_lzd_ticket[decoder] ==
+          ticket_t'(sub_xbar_beat_route[sub].tag))));
+    end
   end
 
   // Crossbar and LZ4 decoders

@@ -33,7 +33,9 @@ bind rga_top_memory rga_top_memory_checker #(
     .lzd_xbar_beat_ready(lzd_xbar_beat_ready)
 );
 
-bind rga_top_memory_jobs rga_top_memory_jobs_checker jobs_checker (
+bind rga_top_memory_jobs rga_top_memory_jobs_checker #(
+    .LZ4_SLOTS(LZ4_SLOTS)
+) jobs_checker (
     .clk(clk),
     .rst_n(rst_n),
     .front_mem_read_valid(front_mem_read_valid),
@@ -41,7 +43,10 @@ bind rga_top_memory_jobs rga_top_memory_jobs_checker jobs_checker (
     .free_q(free_q),
     .release_mask(release_mask),
     .next_valid_q(next_valid_q),
-    .next_q(next_q)
+    .next_q(next_q),
+    .disp_xbar_lz4_valid(disp_xbar_lz4_valid),
+    .disp_xbar_lz4(disp_xbar_lz4),
+    .lzd_next_valid_q(lzd_next_valid_q)
 );
 
 bind rga_top_memory_raw rga_top_memory_raw_checker raw_checker (

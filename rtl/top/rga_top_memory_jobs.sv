@@ -3,8 +3,10 @@
 // dispatcher, the subchannel and read-side integrity, and indexes a table
 // holding the decoder's half of the job. The table hands that half to the
 // LZ4 decoder or Deflate slot named by the dispatcher's assignment, and to
-// the raw builder of a subchannel when a raw job's first beat appears. The
-// job's slab goes to read-side integrity with the job, for its ECC fetches.
+// the raw builder of a subchannel when a raw job's first beat appears. An
+// LZ4 decoder can be assigned a second read while it runs one, and that job
+// waits here until the first is done. The job's slab goes to read-side
+// integrity with the job, for its ECC fetches.
 module rga_top_memory_jobs
   import rga_pkg::*;
   import rga_chan_pkg::*;
@@ -80,11 +82,14 @@ module rga_top_memory_jobs
   line_t raw_seg_offset;
   line_t raw_base;
 
-  // LZ4 decoder jobs
+  // LZ4 decoder jobs, the current one and one waiting behind it
   logic lzd_pending_q[LZ4_SLOTS];
   logic lzd_busy_q[LZ4_SLOTS];
   ticket_t lzd_ticket_q[LZ4_SLOTS];
   rga_lzd_pkg::lzd_job_t lzd_job_q[LZ4_SLOTS];
+  logic lzd_next_valid_q[LZ4_SLOTS];
+  ticket_t lzd_next_ticket_q[LZ4_SLOTS];
+  rga_lzd_pkg::lzd_job_t lzd_next_job_q[LZ4_SLOTS];
   logic [LZ4_SLOTS-1:0] lzd_done;
   logic [LZ4_SLOTS-1:0] lzd_done_q;
 
@@ -186,13 +191,21 @@ module rga_top_memory_jobs
   end
 
   // LZ4 decoders: the job waits in a register until the decoder is idle,
-  // and the decoder's ready coming back marks the end of the job
+  // and the decoder's ready coming back marks the end of the job. A job
+  // assigned while another one is open waits in the next register. The
+  // dispatcher sees a completion a cycle late, so it never assigns a third.
   for (genvar slot = 0; slot < LZ4_SLOTS; slot++) begin : g_lzd
     logic assign_here;
+    logic open_here;
+    logic assign_next;
+    logic advance;
 
     assign assign_here = disp_xbar_lz4_valid &&
         (LZ4_INDEX_WIDTH'(disp_xbar_lz4.decoder) == LZ4_INDEX_WIDTH'(slot));
     assign lzd_done[slot] = lzd_busy_q[slot] && lzd_jobs_ready[slot];
+    assign open_here = lzd_pending_q[slot] || lzd_busy_q[slot];
+    assign assign_next = assign_here && open_here && !lzd_done[slot];
+    assign advance = lzd_done[slot] && lzd_next_valid_q[slot];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -200,9 +213,9 @@ module rga_top_memory_jobs
         lzd_busy_q[slot] <= 1'b0;
         lzd_ticket_q[slot] <= '0;
       end else begin
-        if (assign_here) begin
+        if ((assign_here && !assign_next) || advance) begin
           lzd_pending_q[slot] <= 1'b1;
-          lzd_ticket_q[slot]  <= ticket_t'(disp_xbar_lz4.tag);
+          lzd_ticket_q[slot]  <= advance ? lzd_next_ticket_q[slot] : ticket_t'(disp_xbar_lz4.tag);
         end else if (lzd_pending_q[slot] && lzd_jobs_ready[slot]) begin
           lzd_pending_q[slot] <= 1'b0;
         end
@@ -214,15 +227,30 @@ module rga_top_memory_jobs
       end
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lzd_next_valid_q[slot]  <= 1'b0;
+        lzd_next_ticket_q[slot] <= '0;
+      end else if (assign_next || advance) begin
+        lzd_next_valid_q[slot]  <= assign_next;
+        lzd_next_ticket_q[slot] <= ticket_t'(disp_xbar_lz4.tag);
+      end
+    end
+
     always_ff @(posedge clk) begin
-      if (assign_here) begin
+      if (advance) begin
+        lzd_job_q[slot] <= lzd_next_job_q[slot];
+      end else if (assign_here && !assign_next) begin
         lzd_job_q[slot] <= table_q[ticket_t'(disp_xbar_lz4.tag)].decode;
+      end
+      if (assign_next) begin
+        lzd_next_job_q[slot] <= table_q[ticket_t'(disp_xbar_lz4.tag)].decode;
       end
     end
 
     assign jobs_lzd_valid[slot] = lzd_pending_q[slot];
     assign jobs_lzd_job[slot] = lzd_job_q[slot];
-    assign jobs_lzd_open[slot] = lzd_pending_q[slot] || lzd_busy_q[slot];
+    assign jobs_lzd_open[slot] = open_here;
     assign jobs_lzd_ticket[slot] = lzd_ticket_q[slot];
   end
 
