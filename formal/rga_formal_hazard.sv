@@ -285,6 +285,8 @@ module rga_formal_hazard
       .chan_haz_scrub_valid(1'b0),
       .haz_chan_scrub_ready(1'b0),
       .chan_haz_scrub_page('0),
+      .haz_pipe_read_valid_a(read_valid_a),
+      .haz_pipe_read_a(read_a),
       .haz_pipe_op_valid_a(op_valid_a),
       .haz_pipe_op_a(op_a),
       .map_haz_resolve_valid_b(resolve_valid_b),

@@ -1,7 +1,9 @@
 // Same-page order at the ports of the hazard table: an eviction commit,
 // zero-range step or poison request reaches stage A only after every read
 // of its page placed before it has resolved, and nothing of a page is
-// placed while its zero-range step waits
+// placed while its zero-range step waits. A read may be accepted before it
+// is placed, so reads are taken from stage A, a cycle after their placement,
+// and the engine placements are looked at a cycle late to match.
 module rga_host_hazard_order_checker
   import rga_pkg::*;
   import rga_host_pkg::*;
@@ -35,6 +37,8 @@ module rga_host_hazard_order_checker
     input logic            chan_haz_scrub_valid,
     input logic            haz_chan_scrub_ready,
     input page_t           chan_haz_scrub_page,
+    input logic            haz_pipe_read_valid_a,
+    input haz_read_t       haz_pipe_read_a,
     input logic            haz_pipe_op_valid_a,
     input haz_op_t         haz_pipe_op_a,
     input logic            map_haz_resolve_valid_b,
@@ -51,18 +55,27 @@ module rga_host_hazard_order_checker
   localparam int unsigned ZERO = 1;
   localparam int unsigned POISON = 2;
 
-  // Placements at H and resolutions from rga_map
+  // Placements at H and resolutions from rga_map. Names ending in _h are
+  // placements of the cycle before.
   logic read_place;
+  page_t read_page;
+  read_tag_t read_tag;
   logic scrub_place;
   logic [ENGINES-1:0] engine_place;
   page_t engine_page[ENGINES];
+  logic scrub_place_h;
+  page_t scrub_page_h;
+  logic [ENGINES-1:0] engine_place_h;
+  page_t engine_page_h[ENGINES];
   logic [ENGINES-1:0] engine_at_a;
   reader_mask_t resolved;
   reader_mask_t unresolved_now;
   reader_mask_t unresolved_q;
   page_t reader_page_q[READER_COUNT];
 
-  assign read_place = host_haz_read_valid && haz_host_read_ready;
+  assign read_place = haz_pipe_read_valid_a;
+  assign read_page = haz_pipe_read_a.page;
+  assign read_tag = haz_pipe_read_a.tag;
   assign scrub_place = chan_haz_scrub_valid && haz_chan_scrub_ready;
   assign engine_place = {
     integ_haz_poison_valid && haz_integ_poison_ready,
@@ -77,6 +90,23 @@ module rga_host_hazard_order_checker
     haz_pipe_op_valid_a && (haz_pipe_op_a.kind == HAZ_OP_ZERO),
     haz_pipe_op_valid_a && (haz_pipe_op_a.kind == HAZ_OP_EVICT_COMMIT)
   };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_place_h  <= 1'b0;
+      engine_place_h <= '0;
+    end else begin
+      scrub_place_h  <= scrub_place;
+      engine_place_h <= engine_place;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    scrub_page_h <= chan_haz_scrub_page;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      engine_page_h[engine] <= engine_page[engine];
+    end
+  end
 
   always_comb begin
     resolved = '0;
@@ -93,10 +123,10 @@ module rga_host_hazard_order_checker
   always_comb begin
     unresolved_now = unresolved_q & ~resolved;
     for (int reader = 0; reader < READER_COUNT; reader++) begin
-      if (read_place && (reader_t'(host_haz_read.tag) == reader_t'(reader))) begin
+      if (read_place && (reader_t'(read_tag) == reader_t'(reader))) begin
         unresolved_now[reader] = 1'b1;
       end
-      if (scrub_place && (reader_t'(reader) == SCRUB_READER)) begin
+      if (scrub_place_h && (reader_t'(reader) == SCRUB_READER)) begin
         unresolved_now[reader] = 1'b1;
       end
     end
@@ -104,10 +134,10 @@ module rga_host_hazard_order_checker
 
   always_ff @(posedge clk) begin
     for (int reader = 0; reader < READER_COUNT; reader++) begin
-      if (read_place && (reader_t'(host_haz_read.tag) == reader_t'(reader))) begin
-        reader_page_q[reader] <= host_haz_read.page;
-      end else if (scrub_place && (reader_t'(reader) == SCRUB_READER)) begin
-        reader_page_q[reader] <= chan_haz_scrub_page;
+      if (read_place && (reader_t'(read_tag) == reader_t'(reader))) begin
+        reader_page_q[reader] <= read_page;
+      end else if (scrub_place_h && (reader_t'(reader) == SCRUB_READER)) begin
+        reader_page_q[reader] <= scrub_page_h;
       end
     end
   end
@@ -125,21 +155,23 @@ module rga_host_hazard_order_checker
   reader_mask_t before_now[ENGINES];
   logic [ENGINES-1:0] waiting_q;
   page_t zero_page_q;
+  logic zero_read_watch_q;
+  page_t zero_read_page_q;
   logic zero_late;
 
   always_comb begin
     for (int engine = 0; engine < ENGINES; engine++) begin
       before_now[engine] = before_q[engine] & ~resolved;
-      if (engine_place[engine]) begin
+      if (engine_place_h[engine]) begin
         before_now[engine] = '0;
         for (int reader = 0; reader < READER_COUNT; reader++) begin
-          if (read_place && (reader_t'(host_haz_read.tag) == reader_t'(reader))) begin
-            before_now[engine][reader] = (host_haz_read.page == engine_page[engine]);
-          end else if (scrub_place && (reader_t'(reader) == SCRUB_READER)) begin
-            before_now[engine][reader] = (chan_haz_scrub_page == engine_page[engine]);
+          if (read_place && (reader_t'(read_tag) == reader_t'(reader))) begin
+            before_now[engine][reader] = (read_page == engine_page_h[engine]);
+          end else if (scrub_place_h && (reader_t'(reader) == SCRUB_READER)) begin
+            before_now[engine][reader] = (scrub_page_h == engine_page_h[engine]);
           end else begin
             before_now[engine][reader] = unresolved_now[reader] &&
-                (reader_page_q[reader] == engine_page[engine]);
+                (reader_page_q[reader] == engine_page_h[engine]);
           end
         end
       end
@@ -171,12 +203,25 @@ module rga_host_hazard_order_checker
   end
 
   // The zero-range step leaves H a cycle before it shows at stage A, so a
-  // request placed in that cycle is already behind it
-  assign zero_late = waiting_q[ZERO] && !engine_at_a[ZERO] && (
-      (read_place && (host_haz_read.page == zero_page_q)) ||
+  // request placed in that cycle is already behind it. Reads are seen at
+  // stage A, so their check uses the state of the cycle before.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_read_watch_q <= 1'b0;
+    end else begin
+      zero_read_watch_q <= waiting_q[ZERO] && !engine_at_a[ZERO];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    zero_read_page_q <= zero_page_q;
+  end
+
+  assign zero_late = (zero_read_watch_q && read_place && (read_page == zero_read_page_q)) ||
+      (waiting_q[ZERO] && !engine_at_a[ZERO] && (
       (host_haz_write_valid && haz_host_write_ready && (host_haz_write.page == zero_page_q)) ||
       (pbuf_haz_victim_valid && haz_pbuf_victim_ready && (pbuf_haz_victim.page == zero_page_q)) ||
-      (scrub_place && (chan_haz_scrub_page == zero_page_q)));
+      (scrub_place && (chan_haz_scrub_page == zero_page_q))));
 
 `ifdef FORMAL
   always_comb begin
@@ -221,8 +266,7 @@ module rga_host_hazard_order_checker
       engine_at_a[POISON] |-> before_q[POISON] == '0);
 
   zero_holds_page_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      waiting_q[ZERO] && !engine_at_a[ZERO] |-> !zero_late);
+  assert property (@(posedge clk) disable iff (!rst_n) !zero_late);
 `endif
 
 endmodule
