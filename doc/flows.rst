@@ -123,6 +123,43 @@ risk. So that fills cannot starve, once the oldest fill chunk waiting
 for a pool has waited 2048 cycles, at least one of every 8 assignments on
 that pool goes to it.
 
+Writes under sustained reads
+----------------------------
+
+A write waits only for a frame, and frames come back through evictions,
+so under any read load a write is bounded by how long one eviction can
+take. The slow part is the fill. Let T be the longest time a decoder keeps
+a job, which the loaded target puts at four times the LZ4-4K idle bound,
+4L + 672 (832 cycles at L = 40). A starving fill chunk waits for at most
+7 read assignments, then stops the reads of its pool and takes the next
+free decoder, which frees within two jobs, so it waits at most 9T once
+starving. The chunks of one fill queue in order and the later ones are
+already starving when the first is served. A four-chunk fill therefore
+ends within 2048 + 36T cycles, and the eviction adds the compressor's three
+512-cycle stages, the stripe writes (each stripe reaches the port within
+296 cycles of entering the write queue) and the commit.
+
+.. list-table:: Write bound under sustained reads
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Part
+     - Cycles at L = 40
+   * - Four-chunk fill, 2048 + 36T
+     - 32,000
+   * - Compressor and encoder, three stages
+     - 1,536
+   * - Stripe writes of a 65-stripe slab and the commit
+     - about 400
+   * - A write that waits for one eviction
+     - within 34,000
+
+A write whose page has a read held behind a zero-range step or a draining
+commit also waits until that read is placed, and the writes behind it
+wait too (see the hazard unit chapter). A read never waits behind a write
+that has no frame: the write takes its place in page order only once its
+frame is reserved, so reads accepted before that are placed first.
+
 Error path
 ----------
 

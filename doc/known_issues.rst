@@ -185,11 +185,13 @@ Weaknesses
    * - Idle read latency has little margin on the memory side: 2 cycles
        for 4 KiB LZ4 and 3 for 1 KiB LZ4 in ``make test-memory``.
      - A pipeline stage added anywhere on the read path uses it up.
-   * - In the hazard table a read held behind a zero-range step, a
-       draining commit or a full slot table still holds every read behind
-       it, of any page.
-     - The loaded test never triggers those holds, so the lane is
-       untested under load rather than cleared.
+   * - In the hazard table a read held for want of a free slot, or
+       behind its page while all four park entries are taken, still holds
+       every read behind it. A write of a page with a parked read holds
+       every later write until that read is placed.
+     - Reads held behind their page's zero-range step or draining commit
+       are parked and passed (``make test-hazard``), but the park has four
+       entries and the write lane stays in AW order.
    * - The memory side has 64 job tickets against 256 host reads, and a
        raw-line builder serves one job at a time per subchannel.
      - Neither limited the traced loaded run. A raw builder waiting for
@@ -225,10 +227,9 @@ Weaknesses
      - Four compressors need one slab per 128 cycles, so the margin is
        wide, but it is a one-request state machine.
    * - A dispatcher pool assigns at most one job every three cycles unless
-       a decoder is free and the pool empty, and both pools share one
-       input stage.
-     - The rate never limited the traced loaded run. The shared input
-       stage did, through fill chunks.
+       a decoder has room and the pool is empty.
+     - See the Budgets chapter for how far apart assignments came in the
+       traced loaded run.
    * - ``rga_lzc`` keeps one far distance per beat.
      - Part of the remaining ratio gap to lz4.
    * - ``rga_enc_code`` builds a page's five code sets in 499 of its 512

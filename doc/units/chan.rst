@@ -224,26 +224,49 @@ L is ``csr_disp_latency``. The Deflate-4K figure is ours (160 cycles of
 tables, 2048 cycles for 4096 symbols at two per cycle, and the front and
 back ends), since no target is set for that mode.
 
+A job first enters one of five input stages, picked by its pool and kind:
+LZ4 reads, LZ4 fills, Deflate reads, Deflate fills and raw reads. Each
+stage has its own ready, so a pool whose slots are all taken never holds
+back a job for another pool, and a fill never holds back a read.
+
 Each pool holds up to 16 waiting reads in flops and finds the earliest
-deadline with a tournament in two registered stages. The next free decoder
-goes to that read. Fill chunks wait in a four-entry queue per pool and get
-a decoder only when no read is waiting in the pool and more than a quarter
+deadline with a tournament in two registered stages. The next decoder with
+room goes to that read. Fill chunks wait in a 16-entry queue per pool, which
+holds every chunk that the front end's four fill slots can have out (four
+chunks each), so a fill chunk never waits in its input stage. A fill gets a
+decoder only when no read is waiting in the pool and more than a quarter
 of its decoders stay free (the reserve is 2 of 8 LZ4 decoders on Large, 1
 of 4 on Small). A fill that has waited 2048 cycles becomes starving. It
 then takes the next free decoder whenever no read is waiting, and in any
 case once 7 reads in a row have been assigned on that pool, so it gets at
-least one assignment in every 8. The Small build's Deflate decoders have two
-lanes each, and every lane counts as a decoder of the pool.
+least one assignment in every 8. Reads wait while a starving fill that is
+owed its turn has no free decoder. The Small build's Deflate decoders have
+two lanes each, and every lane counts as a decoder of the pool.
+
+An LZ4 decoder that runs a read can be given a second read, which waits
+at the decoder while the first one finishes. The stripe fetch of the
+second read then overlaps the decode of the first, instead of the decoder
+sitting idle through L and the integrity check of every job. A read goes to
+a free decoder when there is one and otherwise to a decoder with one read
+and nothing behind it. A fill goes only to a free decoder, and nothing is
+queued behind a fill. The reason is the subchannel output: a host read can
+pass a fill there (the host ring goes first), so a read queued behind a
+fill could wait for a fill that waits for it. With reads behind reads only,
+the per-subchannel order and the per-decoder order agree with the order of
+assignment, which rules out a cycle. Deflate slots take one job at a time,
+because a slot opens its job as soon as it is assigned.
 
 A pool assigns at most once in three cycles, because the tournament result
 is not used when one of its candidates has just left. Decodes last far
-longer than that. A read that arrives while no read waits in its pool and
-a decoder is free skips the slots and the tournament and is assigned
-straight from the input stage, which saves three cycles on an idle read.
-It stays in the input stage until its subchannel queue takes it. A job
-leaves the dispatcher with its decoder, ``decoder_deflate`` and deadline
-filled in, through a two-entry queue per subchannel, and the crossbar sees
-the same assignment on ``disp_xbar_lz4`` or ``disp_xbar_deflate``.
+longer than that (see the Budgets chapter for the measured spacing). A
+read that arrives while no read waits in its pool and a decoder has room
+skips the slots and the tournament and is assigned straight from the input
+stage, which saves three cycles on an idle read. A pool offers a job only
+when its subchannel queue takes it in the same cycle, so an offer is never
+withdrawn. A job leaves the dispatcher with its decoder,
+``decoder_deflate`` and deadline filled in, through a two-entry queue per
+subchannel, and the crossbar sees the same assignment on ``disp_xbar_lz4``
+or ``disp_xbar_deflate``.
 
 Ports
 -----
@@ -327,7 +350,9 @@ computed in the testbench with plain division. ``make test-dispatch`` runs
 the dispatcher on the Small configuration against decoders with random
 durations, checks each read assignment against the earliest deadline of
 every read that has waited five cycles (deadlines recomputed in the
-testbench), checks that fills only pass waiting reads when starving, and
+testbench), checks that fills only pass waiting reads when starving, that
+an LZ4 decoder holds at most one queued read and never a job behind a fill
+(the testbench starts a queued job when the one before it is done), and
 measures the fill share under constant read pressure.
 
 .. list-table:: Measured (seeds 3 and 7)
@@ -353,6 +378,9 @@ measures the fill share under constant read pressure.
    * - Reads after a fill started starving, before it got a decoder
      - 0 to 7
      - at most 7
+   * - Reads queued behind a busy LZ4 decoder, mixed traffic (seed 7)
+     - 652 of 1,635
+     - more than 0
 
 Limitations
 -----------
@@ -360,12 +388,7 @@ Limitations
 * The job descriptor rides beside every beat instead of going to
   integrity on a handshake of its own.
 * ECC fetches of more than 32 stripes need more than one round trip.
-* The dispatcher's input stage is shared by both pools and by fills, so a
-  read whose pool has all 16 slots taken, or a fill whose pool's four-entry
-  fill queue is full, holds back every job behind it. Under the loaded
-  test the fill case is the common one (Budgets chapter). Deepening the
-  fill queue to the front end's 16 fill chunks trips ``offer_held_a`` in
-  ``make test-dispatch``, because a pool may withdraw a fill offer when a
-  read arrives, so the pool's offer must be held first.
+* Raw reads share one input stage, so a raw read whose subchannel queue
+  is full holds back raw reads of other subchannels.
 * Raw reads take no decoder. The crossbar must pass raw chunk bytes from
   integrity to the host without one.

@@ -13,7 +13,7 @@ Operation
 ---------
 
 Each cycle stage H works on two lanes. The read lane takes the next host
-read in AR order. The op lane takes either an entry-changing operation
+read in AR order, or a parked read (see below). The op lane takes either an entry-changing operation
 whose wait is over, or one new request from eight sources (write, victim,
 withdraw, fill done, commit, zero-range step, poison request, scrub
 step). The source to check is picked one cycle ahead, round robin over
@@ -85,6 +85,35 @@ the commit executes. Without the drain, a read of the page in every cycle
 keeps both counts above zero, and the commit and the poison request that
 waits for its eviction both starve. The test found exactly this with a
 hot page read at full rate.
+
+Parked reads
+^^^^^^^^^^^^
+
+A host read whose page is held (a waiting zero-range step or a draining
+commit) leaves the read lane and is parked, so the host can offer the next
+read at once. Up to four reads are parked (``PARK_DEPTH``), and a held read
+waits in the lane as before only when all four entries are taken. For
+example, page 7 has a zero-range step waiting for its eviction when read R1
+of page 7 arrives, followed by R2 of page 9. R1 is parked, and R2 is placed
+in the next cycle instead of waiting for the eviction to commit.
+
+A parked read keeps the slot it found. Each cycle the table looks at the
+parked reads from registers, and one whose slot no longer holds its page
+goes back into the read lane in the next cycle, ahead of the host's read.
+There it is looked up again like any read, so a page held again in the
+meantime simply parks it again with the slot it finds. No parked read goes
+back in the cycle right after one has, which keeps the wake-up off the
+placement path. Reads of one page may be placed out of AR order this way,
+which changes nothing, because reads do not change a page.
+
+Writes need more care. The front end presents only writes older than
+every read it still holds, and a parked read has already left it. A
+write of a page with a parked read is therefore not placed until that
+read has been placed (``park_write_clash``), so no write changes the data
+of an earlier read. Because writes are placed in AW order, such a write
+holds the writes behind it until the read's page is released. A parked
+read has no place in page order yet, so it neither counts in a generation
+nor holds a drop, exactly as if it waited in the lane.
 
 Entry-changing operations
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -273,6 +302,8 @@ Files
      - Op codes, request and stage-A structs, slot and engine state
    * - ``rga_host_hazard.sv``
      - Slots, both lanes, engines, drop window, stage A
+   * - ``rga_host_hazard_park.sv``
+     - Parked reads, their wake-up and the write check
    * - ``rga_host_hazard_readers.sv``
      - Reader table, resolutions, epoch enter and leave, poison hand-over
    * - ``*_checker.sv``, ``rga_host_hazard_bind.sv``
@@ -284,6 +315,8 @@ The checkers assert that held requests keep their payload, that a page has
 at most one slot, that a count never goes below zero, that a withdraw or
 commit finds its eviction, that every engine keeps its slot and flags,
 that no read is placed under a zero-range hold or a draining commit, that
+a read is parked only when it is not placed and a write of a parked page
+is never placed, that
 ``drain`` belongs to the waiting commit, that stage A only follows
 announced room, and that every resolution is of a pending reader.
 
@@ -297,8 +330,12 @@ error-path sources. Every input has random valid timing and every room
 input is random. The scoreboard keeps page order from the handshakes and
 checks:
 
-* that stage A carries exactly the placed reads and ops, one cycle after
-  placement, with the read lane ahead;
+* that stage A carries exactly the accepted reads, each once and with its
+  payload, and the placed ops one cycle after placement, with a read placed
+  in a cycle ahead of that cycle's op;
+* that no write is placed while a read of its page accepted in an earlier
+  cycle is still parked, that no parked read waits more than 4000 cycles,
+  and that reads of other pages are placed past a parked read;
 * that a commit, zero-range step or poison request reaches stage A only
   after every read of its page placed before it resolved at least two
   cycles earlier, and the last two only with no eviction in flight;
@@ -333,15 +370,19 @@ takes about 20 s to build and 1 s to simulate.
    * - Write placements per offered cycle, no backpressure (target 1)
      - 2999 of 3000 (the first write of the stream waits for its pick)
    * - Longest wait of an entry-changing op after placement (bound 4000)
-     - 301 cycles
+     - 308 cycles
    * - Longest wait of a request for acceptance (bound 4000)
-     - 1181 cycles
+     - 1585 cycles
    * - Commits, withdraws, drops, zero-range steps, poison requests
-     - 372, 93, 378, 631, 1647
-   * - Scrub steps, reads parked on a map miss
-     - 1301, 9740
+     - 388, 86, 353, 610, 1604
+   * - Scrub steps, reads waiting on a map miss
+     - 1259, 9845
    * - Epoch registrations and releases after the hot-page phases
-     - 21741 and 21741 (735 of them held by poison requests)
+     - 21118 and 21118 (720 of them held by poison requests)
+   * - Reads parked behind their page, longest park
+     - 1581, 237 cycles
+   * - Reads placed while a read of another page was parked
+     - 1350
 
 Eleven one-line faults were tried against the test by hand (commit not
 waiting for reads, wrong wait generation, all reads in generation 0, no
@@ -411,11 +452,10 @@ Not built
 Known weaknesses
 ----------------
 
-* A read held at H (behind a zero-range step or a draining commit of its
-  page, or for want of a free slot) holds every read behind it, because
-  the read lane is in AR order. A zero-range step that waits for an
-  eviction in flight can therefore stop host reads for the rest of that
-  eviction.
+* A read held at H for want of a free slot, or behind its page while all
+  four park entries are taken, still holds every read behind it.
+* A write of a page with a parked read holds every later write until the
+  read is placed.
 * Writes wait for ``pbuf_haz_frame_ready`` even when their page already
   has a frame, because the page-buffer tags are not looked up at H.
 * There is one engine each for commits, zero-range steps and poison

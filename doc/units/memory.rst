@@ -56,11 +56,24 @@ ready rises again the job is over, the dispatcher gets ``lzd_disp_done``
 and the ticket is free. While no ticket is free, ``mem_front_read_ready``
 is low.
 
-A decoder runs one job at a time and its stripes come from one
-subchannel, so the crossbar needs no arbitration. It steers a beat by the
-decoder named in its route. A verdict is only passed on while the
-decoder's job is open and carries that job's ticket, which drops the
-verdict of an empty last segment that arrives after the decoder finished.
+The dispatcher may give an LZ4 decoder a second read while its first job
+is still open (see the chan unit chapter). The second job waits in a
+register beside the open one and is handed to the decoder in the cycle
+after the first one ends, so its fetch overlaps the first one's decode.
+The dispatcher learns of a job end a cycle late and never assigns a third
+job (``no_third_job_a``).
+
+A decoder runs one job at a time, so the crossbar needs no arbitration as
+long as only the open job's beats reach it. The beats of a queued job may
+be ready first, from another subchannel, so a beat goes on to the
+crossbar only once its ticket is the open ticket of its decoder. Until
+then it waits at its subchannel, and that subchannel's later jobs wait
+behind it. The crossbar steers a beat by the decoder named in its route. A
+verdict is only passed on while the decoder's job is open and carries
+that job's ticket, which drops the verdict of an empty last segment that
+arrives after the decoder finished. The verdict of a queued job cannot
+come early, because read-side integrity releases a segment's verdict
+only after the decoder has taken the segment's bytes.
 
 Raw jobs
 --------
@@ -202,7 +215,8 @@ sends the seven jobs with a failing segment one at a time, runs 203 mixed
 host reads and fills with fill backpressure, DRAM jitter and ready gaps,
 exercises the allocator, eviction, map-table and deferred-free ports, and
 resets in mid-traffic with a job offered in the first cycle after the
-reset. Expected lines come from the corpus page.
+reset. Expected lines come from the corpus page. The mixed phase must
+queue at least one read behind an open LZ4 job.
 
 The generator also works out, from the storage format alone, which
 segments of each job hold a corrupted byte and which ECC stripes hold the
@@ -270,6 +284,9 @@ lower ticket frees up meanwhile.
    * - ECC stripe reads in the whole run
      - 68
      - 68 from the layout
+   * - Reads queued behind an open LZ4 job, mixed phase
+     - 111
+     - more than 0
 
 The 12 cycles taken off are the front-end share of the Budgets chapter.
 
@@ -277,7 +294,8 @@ Limitations
 -----------
 
 * 64 tickets bound the jobs in flight on the memory side, against 256
-  host reads.
+  host reads. The loaded test needs at most 16 reads and 16 fill chunks at
+  once.
 * A raw builder serves one job at a time, and a raw job at the head of a
   subchannel's integrity output holds back the jobs behind it until its
   lines have left.

@@ -198,6 +198,7 @@ module rga_top_memory_tb;
   longint accept_cycle[256];
   int unsigned host_out;
   int unsigned fill_out;
+  int unsigned queued_reads;
   longint cycle;
   longint last_progress;
   int unsigned errors;
@@ -391,6 +392,16 @@ module rga_top_memory_tb;
   longint first_lzd_beat;
   longint first_raw_beat;
   bit trace;
+
+  // Reads the dispatcher gave to an LZ4 decoder that still had a job open
+  localparam int unsigned LZ4_INDEX_WIDTH = $clog2(CFG.lz4_decoders);
+
+  always @(posedge clk) begin
+    if (rst_n && dut.disp_xbar_lz4_valid &&
+        dut.jobs_lzd_open[LZ4_INDEX_WIDTH'(dut.disp_xbar_lz4.decoder)]) begin
+      queued_reads++;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && trace) begin
@@ -957,6 +968,8 @@ module rga_top_memory_tb;
     repeat (50) @(posedge clk);
     $display("loaded phase done at cycle %0d, %0d host and %0d fill lines", cycle, lines_host,
              lines_fill);
+    $display("loaded phase: %0d reads queued behind an open LZ4 job", queued_reads);
+    if (queued_reads == 0) fail("no read was queued behind an open LZ4 job");
     wait_idle();
     void'(ecc_compare("loaded phase"));
     checks++;
