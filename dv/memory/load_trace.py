@@ -35,6 +35,7 @@ def main():
     args = parser.parse_args()
 
     reads = []
+    assigns = []
     by_ticket = {}
     by_tag = {}
     hazard = {}
@@ -62,6 +63,11 @@ def main():
                 hazard[rest["tag"]] = hazard.get(rest["tag"], 0) + 1
             elif event == "write_over_read":
                 write_over_read += 1
+            elif event == "assign":
+                assigns.append(cycle)
+                read = by_ticket.get(rest["ticket"])
+                if read is not None and event not in read:
+                    read[event] = cycle
             elif event == "line":
                 read = by_tag.pop(rest["tag"], None)
                 if read is not None:
@@ -108,6 +114,18 @@ def main():
           f"hazard wait {slowest['hazard']}", f"total {slowest['total']}")
     print(f"host reads held at the hazard table: {sum(1 for r in done if r['hazard'])}, "
           f"longest {max(r['hazard'] for r in done)} cycles")
+    # A read that waited behind another job on its decoder starts decoding
+    # well after its first stripe reached integrity
+    queued = [r for r in done if "decode" in r and "stripe" in r and r["decode"] > r["stripe"]]
+    if queued:
+        waits = sorted(r["decode"] - r["stripe"] for r in queued)
+        print(f"reads that waited for their decoder after their first stripe: {len(queued)}, "
+              f"median {waits[len(waits) // 2]}, longest {waits[-1]} cycles")
+    # Assignments three cycles apart are where the pool's rate may have limited
+    gaps = sorted(b - a for a, b in zip(assigns, assigns[1:]))
+    if gaps:
+        print(f"LZ4 assignments: {len(assigns)}, at most 3 cycles after the one before: "
+              f"{sum(1 for g in gaps if g <= 3)}, median gap {gaps[len(gaps) // 2]} cycles")
     return 0
 
 
