@@ -79,13 +79,14 @@ The decoder pools carry this. The dispatcher gives each host read a
 deadline of its acceptance time plus four times its mode's idle bound and
 assigns work oldest deadline first. Fill chunks are admitted only when no
 queued read's deadline is at risk, except for the guaranteed share of the
-Flows chapter. Deflate decoders build the next job's tables while the
-current one decodes. With four Deflate decoders, 16 Deflate-1K reads are
-expected to finish within about L + 2260 against 4L + 2880. The Small
-build reaches the same capacity with two lanes in each of its two
-decoders. Its two compressors evict at a quarter of the host bandwidth,
-so the loaded test back-pressures its writes, and its reads must still
-meet the bound.
+Flows chapter. An LZ4 decoder that runs a read can take a second read, so
+the stripe fetch of one job overlaps the decode of the one before. Deflate
+decoders build the next job's tables while the current one decodes. With
+four Deflate decoders, 16 Deflate-1K reads are expected to finish within
+about L + 2260 against 4L + 2880. The Small build reaches the same
+capacity with two lanes in each of its two decoders. Its two compressors
+evict at a quarter of the host bandwidth, so the loaded test back-pressures
+its writes, and its reads must still meet the bound.
 
 Where loaded reads wait
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -95,106 +96,110 @@ spend their cycles. ``dv/memory/top_trace.f`` builds the top-level
 testbench with three bound trace modules, and ``+LOAD_TRACE`` makes them
 print one line per event (acceptance by the memory side, decoder
 assignment, hand-over to ``rga_chan``, expander load, first stripe to
-integrity, first decoder beat, line out, and every cycle a read waits at
-the hazard table). ``dv/memory/load_trace.py`` joins the events per read.
+integrity, decoder start, first decoder beat, line out, and every cycle a
+read waits at the hazard table). ``dv/memory/load_trace.py`` joins the
+events per read.
 
 .. code-block:: sh
 
-   make build-top TOP_RTL_LIST=dv/memory/top_trace.f TOP_BUILD_DIR=build/top_trace
-   make top-run-top_loaded_latency TOP_BUILD_DIR=build/top_trace TOP_ARGS=+LOAD_TRACE
-   python3 dv/memory/load_trace.py build/top_trace/top_loaded_latency.log
+   make JOBS=2 TOP_BUILD=SMALL TOP_RTL_LIST=dv/memory/top_trace.f \
+     TOP_BUILD_DIR=build/top_small_trace build-top
+   make TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small_trace \
+     TOP_ARGS="+PAGES=4096 +LOAD_TRACE" top-run-top_loaded_latency
+   python3 dv/memory/load_trace.py build/top_small_trace/top_loaded_latency.log
 
 The stages are measured from the host port's acceptance stamp to the line
 leaving the memory side, so they add up to the read's latency less the
-last few cycles to the R handshake. The table gives the mean cycles per
-stage over the late reads of ``top_loaded_latency`` on the reduced build
-(two subchannels, two LZ4 decoders, one compressor, seed 1, L = 40).
+last few cycles to the R handshake. "Dispatch" runs from acceptance by the
+memory side to the hand-over to the subchannel, which for an LZ4 read is
+the time it waits in its pool for a decoder with room. "Integrity" runs
+from the first stripe reaching integrity to the first beat taken by the
+decoder, so it includes the wait of a queued read for its decoder.
 
-.. list-table:: Late reads, reduced build
+The first traced run, on the reduced build (two subchannels, two LZ4
+decoders, one compressor, L = 40), found two causes behind nearly all late
+reads, both now changed.
+
+* A decoder was assigned when the job left the dispatcher and held through
+  the stripe fetch and the integrity check, so assignments to one decoder
+  came at least 65 cycles apart, about 50 of them idle. LZ4-1K reads then
+  waited 453 cycles on average for a decoder and LZ4-4K reads 812. An LZ4
+  decoder now takes a second read while it runs one.
+* Fill chunks stopped in the dispatcher's input stage, which both pools
+  shared, whenever a four-entry fill queue was full, and held every job
+  behind them (591 times for more than 100 cycles, 1,875 cycles at most).
+  Every pool and kind of job now has its own input stage, and a fill queue
+  holds all 16 fill chunks the front end can have out.
+
+The corrected ``top_loaded_latency``, whose writes run for the whole
+measurement, has not been run on the Small or Large build with these
+changes, so the worst loaded figures per mode at L = 40 and L = 120 are
+still open (see the known-issues list). The memory-side test gives a first
+look at the cluster alone on the reduced build. Its loaded phase keeps up
+to 24 reads and fill chunks in flight on two LZ4 decoders, with fill lines
+taken only 60 % of the time and DRAM jitter, which is a heavier load than
+the requirement's and has no write stream. The table compares the revision
+before these changes with the current one on the same testbench and seed.
+
+.. list-table:: Loaded phase of ``make test-memory`` (reduced build, L = 40, seed 5)
    :header-rows: 1
-   :widths: 14 9 9 9 11 10 10 9 10 9
+   :widths: 40 20 20 20
 
-   * - Mode
-     - Reads
-     - Late
-     - Worst
-     - Front end
-     - Decoder wait
-     - Chan queue
-     - Fetch
-     - Integrity
-     - Decode
-   * - LZ4-1K
-     - 999
-     - 811
-     - 998
-     - 63
-     - 453
-     - 1
-     - 45
-     - 6
-     - 25
-   * - LZ4-4K
-     - 528
-     - 457
-     - 1357
-     - 45
+   * - Figure
+     - Before
+     - Now
+     - Four idle bounds
+   * - LZ4-1K host job, accepted to line, worst
+     - 1,340
+     - 1,264
+     - 448
+   * - LZ4-4K host job, worst
+     - 1,737
+     - 1,656
+     - 832
+   * - Raw host job, worst
+     - 670
      - 812
-     - 1
-     - 46
-     - 5
-     - 76
-   * - Raw
-     - 505
-     - 16
-     - 858
-     - 611
-     - 2
-     - 3
-     - 47
-     - 12
-     - 8
+     - 448
+   * - Deflate-1K host job, worst
+     - 722
+     - 911
+     - 3,040
+   * - Cycle at which the loaded phase ended
+     - 29,026
+     - 27,361
+     -
+   * - Reads queued behind an open LZ4 job
+     - 0
+     - 111
+     -
 
-"Decoder wait" runs from acceptance by the memory side to the hand-over to
-the subchannel, which for an LZ4 read is the time it waits in the
-dispatcher's pool for a decoder. Two causes account for nearly all of the
-lateness.
+The phase ends 1,665 cycles sooner, but its worst reads improve little,
+because with fill lines held back 40 % of the time a fill keeps its
+decoder for much longer than a read, and the reads queued on the other
+decoder then wait for both. Raw and Deflate reads now share their
+subchannel's integrity output with queued LZ4 reads, whose beats wait
+there for their decoder, which is where their worst case grew.
 
-* The LZ4 decoders are busy. A decoder is assigned when the job leaves the
-  dispatcher and is held through the stripe fetch, the integrity check and
-  the rest of the chunk, so consecutive assignments to one decoder are at
-  least 65 cycles apart and 96 to 100 cycles apart at the median. About 50
-  of those cycles are the fetch (L + 6) and the integrity stage, during
-  which the decoder does nothing. With two decoders and 16 reads in
-  flight, a read waits for about seven jobs ahead of it. The Small build
-  has four decoders and the Large build eight, so the same queue is two
-  and four times shorter there, but holding the decoder through the fetch
-  costs the same share of its time in every build. Assigning the decoder
-  when the job's first beat reaches integrity instead would cut the hold
-  roughly in half.
-* Fills block the memory side's input. The write stream keeps partial
-  frames of stored pages in eviction, so 2,348 fill chunks went through the
-  dispatcher during the run. A fill gets a decoder only when no read waits
-  or once it has waited 2,048 cycles, so under this load the four-entry
-  fill queue stays full and the next fill stops in the dispatcher's input
-  stage, which both pools share. Every job behind it waits, whatever its
-  pool. This happened 591 times for more than 100 cycles (692 on average,
-  1,875 at most), and 155 host reads waited over 200 cycles before the
-  memory side took them. The late raw reads, which need no decoder, are
-  all of this kind.
+The other suspects were checked as follows.
 
-The other suspects measured small in this run. Writes were never granted
-the stripe port while a host read was ready to issue (the write drain ran
-only in gaps). The chan queue and the integrity stage add a few cycles. A
-host read waited at the hazard table in 128 cases, for 43 cycles at most,
-and every one of those 2,427 cycles was for want of room in the page
-buffer or the map behind it. No read waited behind a zero-range step, a
-draining commit or a full slot table, because the test reads pages that
-take no page operations, so the in-order read lane cost nothing here and
-still needs its own test. The 16 host reads hold at most 16 of the 64
-job tickets (fills take tickets too and are not counted), and the
-dispatcher's pool rate of one assignment in three cycles never mattered,
-because decoders free up about 50 cycles apart.
+* The hazard table's read lane no longer stops behind a held read. A read
+  held by its page's zero-range step or draining commit is parked, and in
+  ``make test-hazard`` 1,350 reads were placed while another page's read
+  was parked. The loaded test's reads take no page operations, so this
+  cause did not show in its trace.
+* Tickets: the loaded test keeps at most 16 host reads and, with a fill
+  queue of 16 per pool, at most 16 fill chunks on the memory side, which is
+  half of the 64 tickets.
+* The dispatcher pool's rate of one assignment in three cycles: in the
+  reduced-build trace decoders freed up about 50 cycles apart, so it did
+  not limit. A queued read per decoder can at most double the rate of
+  assignments, which is expected to stay far below one in three cycles.
+  ``dv/memory/load_trace.py`` now reports how many assignments came three
+  cycles after the one before, for the next traced run.
+* The raw-line builder and the front end's four fill and four commit
+  slots: not measured under the requirement's load yet.
+
 
 Faults
 ------

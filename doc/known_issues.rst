@@ -131,13 +131,16 @@ Missed targets and failing tests
        of its earlier form, whose writes stopped before its reads did, 811
        of 999 LZ4-1K reads were late (worst 998 against 448) and 457 of
        528 LZ4-4K reads (worst 1,357 against 832), at L = 40. The
-       corrected test, which keeps the writes going, has not been run.
-     - Traced per read (Budgets chapter, loaded section). A decoder is
-       assigned when the job leaves the dispatcher and held through the
-       DRAM fetch, so assignments to one decoder are at least 65 cycles
-       apart. Fill chunks stop in the dispatcher's shared input stage when
-       the fill queue is full and hold every job behind them. Neither is
-       fixed. It runs under ``make test-top-all``, outside CI.
+       corrected test, which keeps the writes going, has not been run on
+       any build, and neither the Small nor the Large build has a loaded
+       figure at L = 40 or L = 120.
+     - The two causes that trace found are changed: an LZ4 decoder now
+       takes a second read while it runs one, and fills no longer hold
+       reads in the dispatcher's input stage. Their effect is measured
+       only on the memory side alone (Budgets chapter, ``make
+       test-memory``), where the worst loaded LZ4 reads improved by about
+       6 % and raw and Deflate reads got worse, under a heavier load than
+       the requirement's. It runs under ``make test-top-all``, outside CI.
    * - The fault tests of ``make test-top-all`` fail
        (``top_fault_device_sweep``, ``top_fault_latency``,
        ``top_fault_misnamed_device``, ``top_fault_under_load``,
@@ -194,10 +197,25 @@ Weaknesses
        entries and the write lane stays in AW order.
    * - The memory side has 64 job tickets against 256 host reads, and a
        raw-line builder serves one job at a time per subchannel.
-     - Neither limited the traced loaded run. A raw builder waiting for
-       fill ready also holds back that subchannel's integrity output.
+     - Neither limited the traced loaded run, which needs at most 32
+       tickets. A raw builder waiting for fill ready also holds back that
+       subchannel's integrity output.
+   * - The beats of a read queued behind an open LZ4 job wait at their
+       subchannel's integrity output until their decoder is free, and hold
+       back that subchannel's later jobs meanwhile.
+     - Worst raw and Deflate reads in the loaded phase of ``make
+       test-memory`` grew from 670 to 812 and from 722 to 911 cycles. A
+       read is queued only on a decoder already running a read, not on the
+       one likely to finish first.
    * - The front end has four fill slots and four commit slots.
-     - Not analysed under load.
+     - Not analysed under load. The dispatcher's fill queues are sized
+       for the four fill slots, so more slots need deeper queues.
+   * - The write bound under sustained reads (Flows chapter) is derived,
+       not measured on a shipped build. ``top_fill_starvation`` and
+       ``top_write_waits_frame`` have not been run on the Small or Large
+       build.
+     - The top-level build slots of the machine were taken for the whole
+       session.
    * - Verilator 5.052 keeps one past value per module for ``$stable``
        and ``|=>``, shared by every iteration of a generate loop, so a
        hold check in a generated instance can compare one instance's

@@ -227,6 +227,8 @@ module rga_top_memory_tb;
   // Latency by mode, idle phase
   longint latency_4k_max;
   longint latency_1k_max;
+  bit measure_loaded;
+  longint loaded_max[rga_mode_e];
   longint latency_raw_max;
   longint first_cmd_max;
   longint latency_4k_line_max[64];
@@ -300,6 +302,13 @@ module rga_top_memory_tb;
             MODE_LZ4_1K: if (latency > latency_1k_max) latency_1k_max = latency;
             default: if (latency > latency_raw_max) latency_raw_max = latency;
           endcase
+        end
+        if (measure_loaded && (job.crc_failures == 0)) begin
+          longint latency;
+          latency = cycle - accept_cycle[mem_front_line.tag];
+          if (!loaded_max.exists(job.mode) || (latency > loaded_max[job.mode])) begin
+            loaded_max[job.mode] = latency;
+          end
         end
         host_owner[mem_front_line.tag] = -1;
         host_out--;
@@ -890,6 +899,7 @@ module rga_top_memory_tb;
     foreach (latency_4k_line_max[line]) latency_4k_line_max[line] = 0;
     fill_ready_percent = 100;
     measure_first_cmd = 1'b0;
+    measure_loaded = 1'b0;
     in_reset = 1'b0;
     clear_scoreboard();
     rst_n = 1'b0;
@@ -958,6 +968,7 @@ module rga_top_memory_tb;
     g_ddr[1].model.set_jitter(8);
     g_ddr[0].model.set_ready_percent(85);
     g_ddr[1].model.set_ready_percent(85);
+    measure_loaded = 1'b1;
     for (int index = 0; index < int'(job_total); index++) begin
       if (jobs[index].phase != PHASE_LOADED) continue;
       while (host_out + fill_out >= 24) @(posedge clk);
@@ -965,6 +976,11 @@ module rga_top_memory_tb;
       repeat ($urandom_range(3)) @(posedge clk);
     end
     wait_drained();
+    measure_loaded = 1'b0;
+    foreach (loaded_max[mode]) begin
+      $display("loaded phase: %s host job accepted to line, worst %0d cycles", mode.name(),
+               loaded_max[mode]);
+    end
     repeat (50) @(posedge clk);
     $display("loaded phase done at cycle %0d, %0d host and %0d fill lines", cycle, lines_host,
              lines_fill);
