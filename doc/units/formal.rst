@@ -98,7 +98,11 @@ One zero-range step is offered at a time. The order checker keeps, for
 each of the three engines (commit, zero-range step, poison request), the
 set of reads of its page placed before it and not yet resolved. A read
 placed in the same cycle as the engine counts as earlier, because the
-read lane comes first.
+read lane comes first. A parked read is accepted before it is placed, so
+the checker takes reads from stage A and looks at engine placements a
+cycle late to match. With that change the hazard proof passed again at
+depth 8 (``make formal-bounded FORMAL_BOUNDED="hazard:bmc hazard:cover"``,
+529 s for the proof).
 
 The integrity harness gives read-side ``rga_integ`` host reads and fills
 of one to 128 bytes in one, two or four segments, with the first offset,
