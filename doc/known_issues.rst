@@ -139,7 +139,7 @@ Missed targets and failing tests
        reads in the dispatcher's input stage. Their effect is measured
        only on the memory side alone (Budgets chapter, ``make
        test-memory``), where the worst loaded LZ4 reads improved by about
-       6 % and raw and Deflate reads got worse, under a heavier load than
+       5 % and raw and Deflate reads got worse, under a heavier load than
        the requirement's. It runs under ``make test-top-all``, outside CI.
    * - The fault tests of ``make test-top-all`` fail
        (``top_fault_device_sweep``, ``top_fault_latency``,
@@ -214,8 +214,8 @@ Weaknesses
        not measured on a shipped build. ``top_fill_starvation`` and
        ``top_write_waits_frame`` have not been run on the Small or Large
        build.
-     - The top-level build slots of the machine were taken for the whole
-       session.
+     - Not run yet. Both tests run under ``make test-top-all`` on the
+       reduced build, outside CI.
    * - Verilator 5.052 keeps one past value per module for ``$stable``
        and ``|=>``, shared by every iteration of a generate loop, so a
        hold check in a generated instance can compare one instance's
