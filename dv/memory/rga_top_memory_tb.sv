@@ -199,6 +199,7 @@ module rga_top_memory_tb;
   longint accept_cycle[256];
   int unsigned host_out;
   int unsigned fill_out;
+  int unsigned queued_reads;
   longint cycle;
   longint last_progress;
   int unsigned errors;
@@ -232,6 +233,8 @@ module rga_top_memory_tb;
   int unsigned corrected_seen;
   int unsigned uncorrectable_seen;
   int unsigned retries_seen;
+  bit measure_loaded;
+  longint loaded_max[rga_mode_e];
   longint latency_raw_max;
   longint first_cmd_max;
   longint latency_4k_line_max[64];
@@ -311,6 +314,13 @@ module rga_top_memory_tb;
             MODE_LZ4_1K: if (latency > latency_1k_max) latency_1k_max = latency;
             default: if (latency > latency_raw_max) latency_raw_max = latency;
           endcase
+        end
+        if (measure_loaded && (job.crc_failures == 0)) begin
+          longint latency;
+          latency = cycle - accept_cycle[mem_front_line.tag];
+          if (!loaded_max.exists(job.mode) || (latency > loaded_max[job.mode])) begin
+            loaded_max[job.mode] = latency;
+          end
         end
         host_owner[mem_front_line.tag] = -1;
         host_out--;
@@ -412,6 +422,16 @@ module rga_top_memory_tb;
   longint first_lzd_beat;
   longint first_raw_beat;
   bit trace;
+
+  // Reads the dispatcher gave to an LZ4 decoder that still had a job open
+  localparam int unsigned LZ4_INDEX_WIDTH = $clog2(CFG.lz4_decoders);
+
+  always @(posedge clk) begin
+    if (rst_n && dut.disp_xbar_lz4_valid &&
+        dut.jobs_lzd_open[LZ4_INDEX_WIDTH'(dut.disp_xbar_lz4.decoder)]) begin
+      queued_reads++;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && trace) begin
@@ -905,6 +925,7 @@ module rga_top_memory_tb;
     foreach (latency_4k_line_max[line]) latency_4k_line_max[line] = 0;
     fill_ready_percent = 100;
     measure_first_cmd = 1'b0;
+    measure_loaded = 1'b0;
     in_reset = 1'b0;
     clear_scoreboard();
     rst_n = 1'b0;
@@ -1020,6 +1041,7 @@ module rga_top_memory_tb;
     g_ddr[1].model.set_jitter(8);
     g_ddr[0].model.set_ready_percent(85);
     g_ddr[1].model.set_ready_percent(85);
+    measure_loaded = 1'b1;
     for (int index = 0; index < int'(job_total); index++) begin
       if (jobs[index].phase != PHASE_LOADED) continue;
       while (host_out + fill_out >= 24) @(posedge clk);
@@ -1027,9 +1049,16 @@ module rga_top_memory_tb;
       repeat ($urandom_range(3)) @(posedge clk);
     end
     wait_drained();
+    measure_loaded = 1'b0;
+    foreach (loaded_max[mode]) begin
+      $display("loaded phase: %s host job accepted to line, worst %0d cycles", mode.name(),
+               loaded_max[mode]);
+    end
     repeat (50) @(posedge clk);
     $display("loaded phase done at cycle %0d, %0d host and %0d fill lines", cycle, lines_host,
              lines_fill);
+    $display("loaded phase: %0d reads queued behind an open LZ4 job", queued_reads);
+    if (queued_reads == 0) fail("no read was queued behind an open LZ4 job");
     wait_idle();
     void'(ecc_compare("loaded phase"));
     checks++;
