@@ -29,7 +29,8 @@ module rga_chan_dispatch_tb;
   read_job_t [SUBS-1:0] disp_chan_job;
 
   rga_chan_dispatch #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .LZ4_QUEUED(1'b1)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),

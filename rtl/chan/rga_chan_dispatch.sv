@@ -9,6 +9,7 @@ module rga_chan_dispatch
   import rga_chan_pkg::*;
 #(
     parameter rga_cfg_t CFG = CFG_DEFAULT,
+    parameter bit LZ4_QUEUED = 1'b0,
     localparam int unsigned SUBS = CFG.subchannels,
     localparam int unsigned LZ4_SLOTS = CFG.lz4_decoders,
     localparam int unsigned DEFLATE_SLOTS = CFG.deflate_decoders * CFG.deflate_lanes
@@ -152,10 +153,12 @@ module rga_chan_dispatch
     end
   end
 
-  // Pools
+  // Pools. The LZ4 decoder queue is off in the memory side: a queued read's
+  // beats wait at their subchannel's integrity output, where the correction
+  // resend of the open job on the same subchannel would wait behind them.
   rga_chan_dispatch_pool #(
       .DECODERS(LZ4_SLOTS),
-      .QUEUED(1'b1),
+      .QUEUED(LZ4_QUEUED),
       .SUBS(SUBS)
   ) lz4_pool (
       .clk(clk),

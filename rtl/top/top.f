@@ -101,6 +101,7 @@ rtl/infl/rga_infl_header.sv
 rtl/infl/rga_infl_decode.sv
 rtl/infl/rga_infl_exec.sv
 rtl/infl/rga_infl_out.sv
+rtl/infl/rga_infl_restart.sv
 rtl/infl/rga_infl_lane.sv
 rtl/infl/rga_infl.sv
 rtl/alloc/rga_alloc_pkg.sv
