@@ -79,8 +79,10 @@ The decoder pools carry this. The dispatcher gives each host read a
 deadline of its acceptance time plus four times its mode's idle bound and
 assigns work oldest deadline first. Fill chunks are admitted only when no
 queued read's deadline is at risk, except for the guaranteed share of the
-Flows chapter. An LZ4 decoder that runs a read can take a second read, so
-the stripe fetch of one job overlaps the decode of the one before. Deflate
+Flows chapter. An LZ4 decoder that runs a read could take a second read,
+so that the stripe fetch of one job overlaps the decode of the one
+before, but that queue is off until correction resends can pass a queued
+read's beats. Deflate
 decoders build the next job's tables while the current one decodes. With
 four Deflate decoders, 16 Deflate-1K reads are expected to finish within
 about L + 2260 against 4L + 2880. The Small build reaches the same
@@ -123,8 +125,9 @@ reads, both now changed.
 * A decoder was assigned when the job left the dispatcher and held through
   the stripe fetch and the integrity check, so assignments to one decoder
   came at least 65 cycles apart, about 50 of them idle. LZ4-1K reads then
-  waited 453 cycles on average for a decoder and LZ4-4K reads 812. An LZ4
-  decoder now takes a second read while it runs one.
+  waited 453 cycles on average for a decoder and LZ4-4K reads 812. A queue
+  that gives an LZ4 decoder a second read while it runs one is built but
+  off.
 * Fill chunks stopped in the dispatcher's input stage, which both pools
   shared, whenever a four-entry fill queue was full, and held every job
   behind them (591 times for more than 100 cycles, 1,875 cycles at most).

@@ -196,9 +196,9 @@ Missed targets and failing tests
        corrected test, which keeps the writes going, has not been run on
        any build, and neither the Small nor the Large build has a loaded
        figure at L = 40 or L = 120.
-     - The two causes that trace found are changed: an LZ4 decoder now
-       takes a second read while it runs one, and fills no longer hold
-       reads in the dispatcher's input stage. Their effect is measured
+     - Of the two causes that trace found, fills no longer hold reads in
+       the dispatcher's input stage. The queue that gives an LZ4 decoder a
+       second read while it runs one is built but off (next section). Their effect is measured
        only on the memory side alone (Budgets chapter, ``make
        test-memory``), where the worst loaded LZ4 reads improved by about
        5 % and raw and Deflate reads got worse, under a heavier load than
@@ -268,13 +268,16 @@ Weaknesses
      - Neither limited the traced loaded run, which needs at most 32
        tickets. A raw builder waiting for fill ready also holds back that
        subchannel's integrity output.
-   * - The beats of a read queued behind an open LZ4 job wait at their
-       subchannel's integrity output until their decoder is free, and hold
-       back that subchannel's later jobs meanwhile.
-     - Worst raw and Deflate reads in the loaded phase of ``make
-       test-memory`` grew from 670 to 812 and from 722 to 911 cycles. A
-       read is queued only on a decoder already running a read, not on the
-       one likely to finish first.
+   * - The LZ4 decoder queue of the dispatcher (``LZ4_QUEUED``) is off in
+       the memory side, so a decoder is still held through the stripe
+       fetch of its job.
+     - With it on, the beats of a queued read wait at their subchannel's
+       integrity output until their decoder is free. A correction resend
+       of the open job on the same subchannel then waits behind them, and
+       ``make test-memory`` hung in its device-fault phase. Before
+       correction was connected the queue also held back later jobs of
+       the subchannel, and the worst raw and Deflate reads of the loaded
+       phase grew from 670 to 812 and from 722 to 911 cycles.
    * - The front end has four fill slots and four commit slots.
      - Not analysed under load. The dispatcher's fill queues are sized
        for the four fill slots, so more slots need deeper queues.

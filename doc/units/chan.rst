@@ -243,8 +243,13 @@ least one assignment in every 8. Reads wait while a starving fill that is
 owed its turn has no free decoder. The Small build's Deflate decoders have
 two lanes each, and every lane counts as a decoder of the pool.
 
-An LZ4 decoder that runs a read can be given a second read, which waits
-at the decoder while the first one finishes. The stripe fetch of the
+With the ``LZ4_QUEUED`` parameter set, an LZ4 decoder that runs a read
+can be given a second read, which waits at the decoder while the first
+one finishes. The memory side leaves the parameter off, because the
+queued read's beats wait at their subchannel's integrity output, where a
+correction resend of the open job on the same subchannel would wait
+behind them and never reach the decoder. Only ``make test-dispatch``
+turns it on. The stripe fetch of the
 second read then overlaps the decode of the first, instead of the decoder
 sitting idle through L and the integrity check of every job. A read goes to
 a free decoder when there is one and otherwise to a decoder with one read

@@ -59,8 +59,9 @@ ready rises again the job is over, the dispatcher gets ``lzd_disp_done``
 and the ticket is free. While no ticket is free, ``mem_front_read_ready``
 is low.
 
-The dispatcher may give an LZ4 decoder a second read while its first job
-is still open (see the chan unit chapter). The second job waits in a
+The dispatcher can give an LZ4 decoder a second read while its first job
+is still open (see the chan unit chapter), although the memory side keeps
+that queue off for now. The second job waits in a
 register beside the open one and is handed to the decoder in the cycle
 after the first one ends, so its fetch overlaps the first one's decode.
 The dispatcher learns of a job end a cycle late and never assigns a third
@@ -232,8 +233,9 @@ device-fault jobs one at a time, runs 203 mixed
 host reads and fills with fill backpressure, DRAM jitter and ready gaps,
 exercises the allocator, eviction, map-table and deferred-free ports, and
 resets in mid-traffic with a job offered in the first cycle after the
-reset. Expected lines come from the corpus page. The mixed phase must
-queue at least one read behind an open LZ4 job.
+reset. Expected lines come from the corpus page. The mixed phase reports
+how many reads were queued behind an open LZ4 job, which is 0 while the
+queue is off.
 
 The device-fault pages are LZ4-1K pages, one per device 0 to 9, with
 n = 1, 2 or 4, where every byte the device holds in every stripe of the
@@ -325,8 +327,8 @@ lower ticket frees up meanwhile.
      - 481, 4 and 4
      - 4 uncorrectable segments (the two-device jobs)
    * - Reads queued behind an open LZ4 job, mixed phase
-     - 111
-     - more than 0
+     - 0 (queue off)
+     - none
 
 The 12 cycles taken off are the front-end share of the Budgets chapter.
 
