@@ -70,11 +70,12 @@ Each figure names the make target that printed it. Top-level figures are from th
 
 | Figure | Measured | Target | Target of |
 |---|---|---|---|
-| Idle read, 1 KiB LZ4 page, map-cache hit, every line | L + 34 to L + 66 cycles (L = 40 and 120) | L + 72 | `make test-top` |
-| Idle read, 4 KiB LZ4 page, map-cache hit, every line | L + 35 to L + 161 cycles (L = 40 and 120) | L + 168 | `make test-top` |
+| Idle read, 1 KiB LZ4 page, map-cache hit, every line | L + 34 to L + 66 cycles (L = 40 and 120), measured before the decoder marker's table stage added one cycle | L + 72 | `make test-top` |
+| Idle read, 4 KiB LZ4 page, map-cache hit, every line | L + 35 to L + 161 cycles (L = 40 and 120), measured before the decoder marker's table stage added one cycle | L + 168 | `make test-top` |
+| Idle read on the memory side, job accepted to line, worst line (L = 40) | 98 (LZ4-1K) and 195 (LZ4-4K) cycles | 100 and 196 | `make test-memory` |
 | ECC stripes read in error-free top-level tests | 0 | 0 | `make test-top` |
-| Single-device fault, corrected LZ4-1K host read, accepted to line (memory side, L = 40) | 353 cycles | L + 72 - 12 + L + 48 = 188 | `make test-memory-fault-latency` |
-| Single-device fault, corrected LZ4-4K host read, accepted to line (memory side, L = 40) | 541 cycles | L + 168 - 12 + L + 48 = 284 | `make test-memory-fault-latency` |
+| Single-device fault, corrected LZ4-1K host read, accepted to line (memory side, L = 40) | 354 cycles (missed) | L + 72 - 12 + L + 48 = 188 | `make test-memory-fault-latency` |
+| Single-device fault, corrected LZ4-4K host read, accepted to line (memory side, L = 40) | 543 cycles (missed) | L + 168 - 12 + L + 48 = 284 | `make test-memory-fault-latency` |
 | Segment correction, 17 or 18 codewords, one failed device, request to last beat | 69 cycles | | `make test-integ` |
 | Read after a partial write of the page, line 63 | L + 65 cycles | L + 72 | `make test-top` |
 | 4 KB LZ4 output over the corpus | 1.115 times lz4's default | at most 1.15 | `make test-lzc-ratio` |
@@ -83,7 +84,7 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Encoder throughput in every mode, Deflate included | 512 cycles per page | 512 | `make test-enc` |
 | Deflate chunks written by the encoder, inflated by zlib to their pages | 175 of 175 | all | `make test-enc` |
 | Deflate chunks stored by the compression path, inflated by zlib | 45 of 45 | all | `make test-compress` |
-| LZ4 decoder on shaped streams, four sequences per cycle, worst line | 1 cycle inside C(p) + 10 | within C(p) + 10 | `make test-lzd` |
+| LZ4 decoder on shaped streams, four sequences per cycle, worst line | 0 cycles inside C(p) + 10 | within C(p) + 10 | `make test-lzd` |
 | Write-side integrity, worst page (raw) | one page every 326 cycles | 512 | `make test-integ` |
 | Read-side integrity intake over a run of jobs | 60.1 bytes per cycle (missed) | 80 | `make test-integ` |
 | Deflate decoder, idle read of a 1 KiB chunk, worst line | 43 cycles inside L + 720 | L + 720 | `make test-infl` |
