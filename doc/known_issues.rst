@@ -215,23 +215,12 @@ Missed targets and failing tests
        tested at unit and compression-cluster level, but the top-level
        Deflate tests have not been run with it. These tests stay outside
        the CI set until they pass.
-   * - ``test-top-small`` failed in ``top_idle_latency`` on the Small build
-       at 4096 pages: every timed read counted a map-table stripe read and
-       no slab stripe read. The testbench took the end of the map table
-       from the whole capacity instead of the configured one, so at
-       +PAGES it counted slab reads as map-table reads and snooped slab
-       writes as map-table writes. That also declared ECC regions at
-       random to the DDR5 models, which explains the 54 ECC-region reads
-       that ``top_write_read`` counted earlier. The stripe traces of that
-       run put every slab access between the configured ``SLAB_BASE``
-       (256) and the whole capacity's (4,194,304). The bench now uses the
-       configured ``SLAB_BASE``.
-     - The fix has not been run on the Small build yet. Before it, on
-       seed 1 at ``-O1``, ``top_evict_pressure`` failed from the same cause,
-       with 16 ECC-region reads and ``ERR_ECC_FETCH`` at 0, and the other
-       nine tests of the set passed (``make test-top-small``).
    * - The Large build's CI set (``make test-top-large``) is outside
        ``make test`` and has not been run with the current testbench.
+       Earlier runs on the Large build passed ``top_reset_alone`` and
+       failed ``top_backpressure`` and ``top_idle_latency`` on the
+       testbench's old slab base, which the Small build's set now passes
+       with.
      - With it the CI run would come near its 120-minute limit on two
        cores (CI time entry below). Running it in CI waits on a decision
        about what else leaves CI.

@@ -503,23 +503,17 @@ Results
 
 On the Small build at 4096 pages (``make test-top-small``, seed 1,
 testbench at ``-O1`` with flush drains and every checker bound, the
-formal set's order and ECC-fetch checkers included) nine tests of the CI
-set pass:
-the three reset tests, ``top_backpressure``, ``top_axi_errors``,
-``top_write_read``, ``top_read_after_partial_write``, ``top_map_thrash``
-and ``top_partial_write``. ``top_idle_latency`` and
-``top_evict_pressure`` failed because the bench took the end of the map
-table from the whole capacity. Every timed read then counted as a
-map-table read, and slab writes were snooped as map-table writes, which
-declared ECC regions at random to the DDR5 models (16 ECC-region reads
-in ``top_evict_pressure`` with ``ERR_ECC_FETCH`` at 0). The bench now
-uses the configured ``SLAB_BASE``, and this has not been run on the
-Small build yet. The latencies that ``top_idle_latency`` measured in
-that run were at most L + 65 (LZ4-1K) and L + 161 (LZ4-4K) at L = 40 and
-120, but its map-cache check did not hold there, so they are not quoted
-as results. The Large build's set has not been run with the current
-testbench. Earlier, at ``-O0``, ``top_reset_alone`` passed on the Large
-build.
+formal set's order, ECC-fetch and read-grant checkers included) all
+eleven tests of the CI set pass, in a clean-checkout run of ``.ci/run``.
+``top_idle_latency`` measures at most L + 66 (LZ4-1K, 106 cycles against
+112 at L = 40) and L + 162 (LZ4-4K, 202 against 208) at L = 40 and 120,
+with no ECC stripe read and ``ERR_ECC_FETCH`` at 0. Before that run the
+bench took the end of the map table from the whole capacity, so every
+timed read counted as a map-table read and slab writes were snooped as
+map-table writes, which declared ECC regions at random to the DDR5
+models. It now uses the configured ``SLAB_BASE``. The Large build's set
+has not been run with the current testbench. Earlier, at ``-O0``,
+``top_reset_alone`` passed on the Large build.
 
 The CI set passed on the reduced build with the earlier testbench at
 ``-O0``, including ``top_backpressure`` and ``top_axi_errors`` with every

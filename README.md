@@ -28,7 +28,7 @@ The design, as specified in `doc/`:
 
 ## Status
 
-The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. Flush and invalidate act as the Interface chapter specifies. The top-level suite runs it against a page model and a Python decode of every stored page. CI runs its CI set on the Small build at a small configured capacity (`make test-top-small`), where the reset, backpressure, AXI-error and write/read tests pass, and the reduced and Large builds run the same set outside CI. The encoder writes Deflate pages (one dynamic block per chunk) when `DEFLATE_ENABLE` is set and the mode rule keeps them, the compression-path test inflates them with zlib, and the Deflate decoder pool decodes them, but the top-level Deflate tests have not been run with it. A failing CRC segment of an LZ4 chunk is corrected on the memory side: its stripes and check bytes are fetched, the segment is decoded blind and with device erasures, read once more if that fails, and the chunk is resent to its decoder, which restarts. Raw and Deflate chunks are not corrected yet (a failing segment gives SLVERR), and no poison request follows an uncorrectable segment.
+The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. Flush and invalidate act as the Interface chapter specifies. The top-level suite runs it against a page model and a Python decode of every stored page. CI runs its eleven-test CI set on the Small build at a small configured capacity (`make test-top-small`), where every test passes, and the reduced and Large builds run the same set outside CI. The encoder writes Deflate pages (one dynamic block per chunk) when `DEFLATE_ENABLE` is set and the mode rule keeps them, the compression-path test inflates them with zlib, and the Deflate decoder pool decodes them, but the top-level Deflate tests have not been run with it. A failing CRC segment of an LZ4 chunk is corrected on the memory side: its stripes and check bytes are fetched, the segment is decoded blind and with device erasures, read once more if that fails, and the chunk is resent to its decoder, which restarts. Raw and Deflate chunks are not corrected yet (a failing segment gives SLVERR), and no poison request follows an uncorrectable segment.
 
 | Part | What is built |
 |---|---|
@@ -72,6 +72,9 @@ Each figure names the make target that printed it. Top-level figures are from th
 |---|---|---|---|
 | Idle read, 1 KiB LZ4 page, map-cache hit, every line | L + 34 to L + 66 cycles (L = 40 and 120), measured before the decoder marker's table stage added one cycle | L + 72 | `make test-top` |
 | Idle read, 4 KiB LZ4 page, map-cache hit, every line | L + 35 to L + 161 cycles (L = 40 and 120), measured before the decoder marker's table stage added one cycle | L + 168 | `make test-top` |
+| Idle read, 1 KiB LZ4 page, Small build at 4096 pages, every line | at most L + 66 cycles (L = 40 and 120) | L + 72 | `make test-top-small` |
+| Idle read, 4 KiB LZ4 page, Small build at 4096 pages, every line | at most L + 162 cycles (L = 40 and 120) | L + 168 | `make test-top-small` |
+| ECC stripes read in the Small build's error-free CI set | 0 | 0 | `make test-top-small` |
 | Idle read on the memory side, job accepted to line, worst line (L = 40) | 98 (LZ4-1K) and 195 (LZ4-4K) cycles | 100 and 196 | `make test-memory` |
 | ECC stripes read in error-free top-level tests | 0 | 0 | `make test-top` |
 | Single-device fault, corrected LZ4-1K host read, accepted to line (memory side, L = 40) | 354 cycles (missed) | L + 72 - 12 + L + 48 = 188 | `make test-memory-fault-latency` |
