@@ -225,13 +225,16 @@ Missed targets and failing tests
        cores (CI time entry below). Running it in CI waits on a decision
        about what else leaves CI.
    * - A full CI run (``.ci/run``) is over its time on a two-core machine.
-       The CPU seconds of its steps add up to about 8,900, at least 74
-       minutes on two fully used cores, against 60 (and an aim of ten).
-     - The sum comes from ``/usr/bin/time`` on a machine loaded by other
-       builds, not from a ``taskset`` run on two cores (Verification
-       chapter, Continuous integration). The Small build's top-level set
-       costs a third of it and the mutants another third. Dropping
-       anything from CI is not decided.
+       A clean checkout pinned to six cores (``taskset -c 2-7``) took 34
+       minutes and 7,780 CPU seconds, which is at least 65 minutes on two
+       fully used cores, against 60 (and an aim of ten). A second clean
+       checkout pinned to two cores, run at the same time, finished lint
+       and elab in 13 minutes and had not finished its tests when the
+       measurement was stopped.
+     - The single-threaded Verilator lint of the Large ``rga_top`` (about
+       9 minutes) and elab of the Small ``rga_top`` (about 7) set the
+       floor of the lint step. Of the rest, the Small build's top-level
+       set and the mutants take about a third each.
 
 Weaknesses
 ----------

@@ -62,7 +62,7 @@ The specification is in `doc/`, starting at `doc/index.rst`. Ports, registers an
 
 The Python checks use lz4, reedsolo and crc32c, which `.ci/run` installs with pip, and zlib from the standard library.
 
-A CI run is estimated at 74 minutes or more on two cores, against a target of 60. That figure adds up the CPU seconds of each step, measured with `/usr/bin/time` at `JOBS=2` on a shared machine, and was not measured as one `.ci/run` on two cores (Verification environment chapter, Continuous integration).
+A clean-checkout `.ci/run` pinned to six cores took 34 minutes and 7,780 CPU seconds, so a two-core machine needs at least 65 minutes, against a target of 60. A run pinned to two cores finished lint and elab in 13 minutes and was stopped before its tests ended (Verification environment chapter, Continuous integration).
 
 ## Measured results
 
