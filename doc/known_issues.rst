@@ -228,9 +228,12 @@ Missed targets and failing tests
        A clean checkout pinned to six cores (``taskset -c 2-7``) took 34
        minutes and 7,780 CPU seconds, which is at least 65 minutes on two
        fully used cores, against 60 (and an aim of ten). A second clean
-       checkout pinned to two cores, run at the same time, finished lint
-       and elab in 13 minutes and had not finished its tests when the
-       measurement was stopped.
+       checkout pinned to two cores (``taskset -c 0,1``), run at the same
+       time, passed lint and elab in 13 minutes and ``make test`` 34
+       minutes later, 47 minutes in all. Its mutant step had not finished
+       when the measurement was stopped. At the 28 CPU minutes the mutants
+       took on six cores it adds about 14 minutes, so the whole run comes
+       to about 61 minutes on two cores.
      - The single-threaded Verilator lint of the Large ``rga_top`` (about
        9 minutes) and elab of the Small ``rga_top`` (about 7) set the
        floor of the lint step. Of the rest, the Small build's top-level
