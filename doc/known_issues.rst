@@ -226,8 +226,8 @@ Missed targets and failing tests
        about what else leaves CI.
    * - A full CI run (``.ci/run``) is over its time on a two-core machine.
        A clean checkout pinned to six cores (``taskset -c 2-7``) took 34
-       minutes and 7,780 CPU seconds, which is at least 65 minutes on two
-       fully used cores, against 60 (and an aim of ten). A second clean
+       minutes and 7,780 CPU seconds. The target is 60 minutes on two
+       cores (and an aim of ten). A second clean
        checkout pinned to two cores (``taskset -c 0,1``), run at the same
        time, passed lint and elab in 13 minutes and ``make test`` 34
        minutes later, 47 minutes in all. Its mutant step had not finished
