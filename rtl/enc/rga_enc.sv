@@ -77,10 +77,6 @@ module rga_enc
   page_choice_t [ENC_SLOTS-1:0] slot_choice_q;
   logic [ENC_SLOTS-1:0][RING_WIDTH-1:0] slot_ring_q;
 
-  function automatic logic [SLOT_WIDTH-1:0] next_slot(input logic [SLOT_WIDTH-1:0] slot);
-    return (slot == SLOT_WIDTH'(ENC_SLOTS - 1)) ? '0 : slot + 1'b1;
-  endfunction
-
   // Receive stage
   logic [SLOT_WIDTH-1:0] fill_slot_q;
   logic [BEAT_WIDTH-1:0] rx_beat_q;

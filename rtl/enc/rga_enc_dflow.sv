@@ -41,10 +41,6 @@ module rga_enc_dflow
 
   typedef logic [COUNT_WIDTH-1:0] count_t;
 
-  function automatic logic [SLOT_WIDTH-1:0] next_slot(input logic [SLOT_WIDTH-1:0] slot);
-    return (slot == SLOT_WIDTH'(ENC_SLOTS - 1)) ? '0 : slot + 1'b1;
-  endfunction
-
   // Chunk counters: loads issued and finished, chunks started and coded
   count_t loads_issued_q;
   count_t loads_done_q;

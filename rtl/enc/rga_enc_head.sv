@@ -69,29 +69,6 @@ module rga_enc_head
     run_t length;
   } run_close_t;
 
-  // RFC 1951 order of the code-length code lengths in the header
-  localparam logic [CL_SYMBOLS-1:0][4:0] CL_ORDER = {
-    5'd15,
-    5'd1,
-    5'd14,
-    5'd2,
-    5'd13,
-    5'd3,
-    5'd12,
-    5'd4,
-    5'd11,
-    5'd5,
-    5'd10,
-    5'd6,
-    5'd9,
-    5'd7,
-    5'd8,
-    5'd0,
-    5'd18,
-    5'd17,
-    5'd16
-  };
-
   // Runs of the word: a lane outside lit[0:HLIT] and dist[0:HDIST] is
   // skipped, so a run may continue across the alphabet boundary
   logic valid_p1;

@@ -59,28 +59,6 @@ module rga_enc_hpack
     logic [2:0] extra_bits;
   } cl_item_t;
 
-  localparam logic [CL_SYMBOLS-1:0][4:0] CL_ORDER = {
-    5'd15,
-    5'd1,
-    5'd14,
-    5'd2,
-    5'd13,
-    5'd3,
-    5'd12,
-    5'd4,
-    5'd11,
-    5'd5,
-    5'd10,
-    5'd6,
-    5'd9,
-    5'd7,
-    5'd8,
-    5'd0,
-    5'd18,
-    5'd17,
-    5'd16
-  };
-
   function automatic run_t sixth(input run_t value);
     logic [RUN_WIDTH+SIXTH_SHIFT-1:0] product;
     product = (RUN_WIDTH + SIXTH_SHIFT)'(value) * (RUN_WIDTH + SIXTH_SHIFT)'(SIXTH_MULTIPLIER);

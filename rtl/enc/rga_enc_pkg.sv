@@ -73,6 +73,29 @@ package rga_enc_pkg;
   localparam int unsigned CL_LEN_WIDTH = 3;
   localparam int unsigned HCLEN_WIDTH = 5;
 
+  // RFC 1951 order of the code-length code lengths in the header
+  localparam logic [CL_SYMBOLS-1:0][4:0] CL_ORDER = {
+    5'd15,
+    5'd1,
+    5'd14,
+    5'd2,
+    5'd13,
+    5'd3,
+    5'd12,
+    5'd4,
+    5'd11,
+    5'd5,
+    5'd10,
+    5'd6,
+    5'd9,
+    5'd7,
+    5'd8,
+    5'd0,
+    5'd18,
+    5'd17,
+    5'd16
+  };
+
   typedef struct packed {
     logic page_select;
     logic [rga_lzc_pkg::HIST_SET_WIDTH-1:0] set;
@@ -188,5 +211,10 @@ package rga_enc_pkg;
     logic [rga_lzc_pkg::HIST_SET_WIDTH-1:0] set;
     logic [HEAD_BITS_WIDTH-1:0] bits;
   } deflate_chunk_t;
+
+  // Buffer slots are used in turn
+  function automatic logic [SLOT_WIDTH-1:0] next_slot(input logic [SLOT_WIDTH-1:0] slot);
+    return (slot == SLOT_WIDTH'(ENC_SLOTS - 1)) ? '0 : slot + 1'b1;
+  endfunction
 
 endpackage
