@@ -21,3 +21,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc.sv" -match "*item
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc.sv" -match "*seg*"
 // The device and count of a correction are not logged yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc.sv" -match "*fix_ecc_beat*"
+// The error path raises no poison request yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory.sv" -match "*front_mem_poison_ready*"

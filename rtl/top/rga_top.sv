@@ -146,6 +146,9 @@ module rga_top
   logic front_mem_reader_leave;
   epoch_t front_mem_reader_leave_epoch;
   logic mem_front_retry;
+  logic mem_front_poison_valid;
+  logic front_mem_poison_ready;
+  rga_top_pkg::top_poison_t mem_front_poison;
   logic comp_mem_slab_valid;
   logic mem_comp_slab_ready;
   slab_req_t comp_mem_slab;
@@ -290,7 +293,10 @@ module rga_top
       .mem_front_reader_epoch(mem_front_reader_epoch),
       .front_mem_reader_leave(front_mem_reader_leave),
       .front_mem_reader_leave_epoch(front_mem_reader_leave_epoch),
-      .mem_front_retry(mem_front_retry)
+      .mem_front_retry(mem_front_retry),
+      .mem_front_poison_valid(mem_front_poison_valid),
+      .front_mem_poison_ready(front_mem_poison_ready),
+      .mem_front_poison(mem_front_poison)
   );
 
   rga_top_compress #(
@@ -366,6 +372,9 @@ module rga_top
       .front_mem_reader_leave(front_mem_reader_leave),
       .front_mem_reader_leave_epoch(front_mem_reader_leave_epoch),
       .mem_front_retry(mem_front_retry),
+      .mem_front_poison_valid(mem_front_poison_valid),
+      .front_mem_poison_ready(front_mem_poison_ready),
+      .mem_front_poison(mem_front_poison),
       .comp_mem_slab_valid(comp_mem_slab_valid),
       .mem_comp_slab_ready(mem_comp_slab_ready),
       .comp_mem_slab(comp_mem_slab),

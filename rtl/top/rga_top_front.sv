@@ -116,15 +116,21 @@ module rga_top_front
     input  chan_write_done_t mem_front_meta_done       [S],
 
     // Slabs and readers
-    output logic       front_mem_free_valid,
-    input  logic       mem_front_free_ready,
-    output slab_free_t front_mem_free,
-    output logic       front_mem_reader_enter,
-    input  epoch_t     mem_front_reader_epoch,
-    output logic       front_mem_reader_leave,
-    output epoch_t     front_mem_reader_leave_epoch,
-    input  logic       mem_front_retry
+    output logic        front_mem_free_valid,
+    input  logic        mem_front_free_ready,
+    output slab_free_t  front_mem_free,
+    output logic        front_mem_reader_enter,
+    input  epoch_t      mem_front_reader_epoch,
+    output logic        front_mem_reader_leave,
+    output epoch_t      front_mem_reader_leave_epoch,
+    input  logic        mem_front_retry,
+    input  logic        mem_front_poison_valid,
+    output logic        front_mem_poison_ready,
+    input  top_poison_t mem_front_poison
 );
+
+  // Poison requests are taken and dropped until the map marks them
+  assign front_mem_poison_ready = 1'b1;
 
   // Cycle count for acceptance stamps. It starts with the dispatcher's own
   // count at reset and steps with it, so both give the same time.

@@ -61,6 +61,9 @@ module rga_top_memory
     input  logic                        front_mem_reader_leave,
     input  epoch_t                      front_mem_reader_leave_epoch,
     output logic                        mem_front_retry,
+    output logic                        mem_front_poison_valid,
+    input  logic                        front_mem_poison_ready,
+    output rga_top_pkg::top_poison_t    mem_front_poison,
     // Slab requests and eviction stripes
     input  logic                        comp_mem_slab_valid,
     output logic                        mem_comp_slab_ready,
@@ -433,6 +436,10 @@ module rga_top_memory
       .deflate_fill_line(source_fill_line[SOURCES-1]),
       .deflate_csr_format_incr(deflate_csr_format_incr)
   );
+
+  // Poison requests are not raised yet
+  assign mem_front_poison_valid = 1'b0;
+  assign mem_front_poison       = '0;
 
   // Line outputs
   rga_top_memory_lines #(

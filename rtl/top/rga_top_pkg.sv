@@ -10,4 +10,15 @@ package rga_top_pkg;
     rga_integ_pkg::rd_slab_t slab;
   } top_read_req_t;
 
+  // Uncorrectable segment after its retry, from the error path to the
+  // front end, which finds the page by the job's tag or fill frame and
+  // asks the hazard table to poison the map entry if it still points here
+  typedef struct packed {
+    rga_pkg::read_tag_t tag;
+    rga_lzd_pkg::lzd_kind_e kind;
+    rga_pkg::frame_t frame;
+    rga_pkg::sub_t sub;
+    rga_pkg::stripe_addr_t start_stripe;
+  } top_poison_t;
+
 endpackage

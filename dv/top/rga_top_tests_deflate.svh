@@ -1,0 +1,88 @@
+// Deflate pages: idle and loaded latency, single-symbol alphabets
+
+// Deflate at every chance: 1K with MU_BLK 0xFFFF, 4K with MU_BLK 0, and
+// phi and mu_huff at their largest so that Deflate wins unless it is no
+// smaller than LZ4
+task automatic deflate_settings(bit one_k);
+  reg_write(REG_MODE_CTRL, 32'h21);
+  reg_write(REG_PHI, 32'hff);
+  reg_write(REG_MU_HUFF, 32'hffff);
+  reg_write(REG_MU_BLK, one_k ? 32'hffff : 32'h0);
+endtask
+
+// Idle latency of every line of a Deflate-1K and a Deflate-4K page at two
+// values of L. Deflate-4K has no stated bound, so it is reported only.
+task automatic top_deflate_idle_latency();
+  int latencies[2] = '{40, 120};
+  content_e kinds[4] = '{KIND_QUARTER_SELF, KIND_WORDS, KIND_REPEATED, KIND_SPARSE};
+  rga_mode_e wanted[] = '{MODE_DEFL_1K, MODE_DEFL_4K};
+  longint chosen[];
+  deflate_settings(1'b1);
+  foreach (kinds[k]) write_page(10 + k, kinds[k], 2000 + k);
+  drain();
+  deflate_settings(1'b0);
+  foreach (kinds[k]) write_page(14 + k, kinds[k], 2000 + k);
+  drain();
+  pick_pages(10, 8, wanted, chosen);
+  foreach (latencies[l]) begin
+    set_latency(latencies[l]);
+    if (chosen[0] >= 0)
+      idle_sweep(chosen[0], MODE_DEFL_1K, latencies[l], idle_bound(MODE_DEFL_1K, latencies[l]));
+    if (chosen[1] >= 0) idle_sweep(chosen[1], MODE_DEFL_4K, latencies[l], -1);
+  end
+  set_latency(LATENCY);
+endtask
+
+// 16 random reads of Deflate-1K pages with writes at half the host bandwidth
+task automatic top_deflate_loaded();
+  content_e kinds[4] = '{KIND_QUARTER_SELF, KIND_WORDS, KIND_REPEATED, KIND_SPARSE};
+  rga_mode_e required[] = '{MODE_DEFL_1K};
+  int latencies[2] = '{40, 120};
+  int unsigned reads;
+  if (!$value$plusargs("LOADED_READS=%d", reads)) reads = 2000;
+  deflate_settings(1'b1);
+  for (int page = 0; page < 32; page++) write_page(page, kinds[page%4], 2100 + page);
+  drain();
+  for (int page = 0; page < 32; page++) void'(u_axi.read(line_addr(page, 0), random_id()));
+  u_axi.wait_all();
+  foreach (latencies[l]) loaded_reads(0, 32, latencies[l], reads, required);
+  set_latency(LATENCY);
+endtask
+
+// Deflate pages with single-symbol alphabets (needs the Deflate release)
+task automatic top_deflate_single_symbol();
+  reg_write(REG_MODE_CTRL, 32'h21);
+  reg_write(REG_PHI, 32'hff);
+  reg_write(REG_MU_HUFF, 32'h0400);
+  for (int line = 0; line < LINES_PER_PAGE; line++) begin
+    void'(u_axi.write(line_addr(0, line), random_id(), {LINE_BYTES{8'h41}}, '1));
+    void'(u_axi.write(line_addr(1, line), random_id(), de_bruijn_line(line), '1));
+  end
+  drain();
+  read_pages(0, 2);
+  for (int page = 0; page < 2; page++) begin
+    if (entry_of(page).mode != MODE_DEFL_4K && entry_of(page).mode != MODE_DEFL_1K) begin
+      fail($sformatf("page %0d stored as %s, not Deflate", page, mode_name(entry_of(page).mode)));
+    end
+  end
+endtask
+
+// Bytes of a sequence over 16 symbols in which no 3-byte string repeats
+// within 4096 bytes, so its Deflate chunks use no distance code
+function automatic line_data_t de_bruijn_line(int unsigned line);
+  /*verilator no_inline_task*/
+  int word[$];
+  int symbols[$];
+  int unsigned length;
+  line_data_t data;
+  word.push_back(-1);
+  while (word.size() != 0) begin
+    word[word.size()-1]++;
+    length = word.size();
+    if (3 % length == 0) foreach (word[i]) symbols.push_back(word[i]);
+    while (word.size() < 3) word.push_back(word[word.size()-length]);
+    while (word.size() != 0 && word[word.size()-1] == 15) void'(word.pop_back());
+  end
+  for (int b = 0; b < LINE_BYTES; b++) data[8*b+:8] = 8'(8'h30 + symbols[LINE_BYTES*line+b]);
+  return data;
+endfunction

@@ -1,0 +1,191 @@
+// Loaded-latency tests: a write load at half the host bandwidth with reads outstanding
+
+// Host write load for the loaded tests: whole pages of a pool, one line
+// every other cycle on average. At most WRITE_BACKLOG writes wait for their
+// AW, so AWVALID stays high while the block back-pressures and little is
+// left to drain once the load stops.
+localparam int unsigned WRITE_BACKLOG = 64;
+localparam longint unsigned LOAD_POOL_FIRST = 64;
+bit write_load_on = 1'b0;
+longint unsigned load_pages_started = 0;
+rga_write_txn load_writes[$];
+
+task automatic write_load(longint unsigned first_page, longint unsigned pages);
+  longint unsigned page;
+  int unsigned line;
+  page = 0;
+  line = 0;
+  while (write_load_on) begin
+    if ($urandom_range(1) == 0 && u_axi.requests.aw_queue.size() < WRITE_BACKLOG) begin
+      load_writes.push_back(u_axi.write(
+                            line_addr(
+                                first_page + page, line
+                            ),
+                            random_id(),
+                            content_line(
+                                content_e'(1 + page % (CONTENT_KINDS - 1)),
+                                700 + int'(load_pages_started),
+                                line
+                            ),
+                            '1
+                            ));
+      if (line == 0) load_pages_started++;
+      line++;
+      if (line == LINES_PER_PAGE) begin
+        line = 0;
+        page = (page + 1) % pages;
+      end
+    end
+    @(posedge clk);
+  end
+endtask
+
+// 16 reads kept outstanding over first..first+count-1 at one value of L.
+// The write load starts first and runs until every measured read is back.
+// Before the first read it has filled every frame and started frames + 8
+// pages, so evictions run for the whole measurement.
+task automatic loaded_reads(longint unsigned first, longint unsigned count, int unsigned latency,
+                            int unsigned reads, rga_mode_e required[]);
+  rga_read_txn measured[$];
+  rga_read_txn txn;
+  longint worst[rga_mode_e];
+  longint total[rga_mode_e];
+  longint counted[rga_mode_e];
+  rga_mode_e mode;
+  longint cycles;
+  longint unsigned start;
+  longint unsigned stop;
+  longint unsigned accepted;
+  longint unsigned warm_pages;
+  longint bound;
+  logic [31:0] free_frames;
+  logic [31:0] low;
+  int unsigned issued;
+
+  set_latency(latency);
+  reg_read(REG_FREE_FRAME_LOW, low);
+  load_writes.delete();
+  warm_pages = load_pages_started + CFG.frames + 8;
+  write_load_on = 1'b1;
+  fork
+    write_load(LOAD_POOL_FIRST, 4 * CFG.frames);
+  join_none
+
+  // Warm-up
+  start = cycle;
+  do begin
+    repeat (64) @(posedge clk);
+    reg_read(REG_FREE_FRAMES, free_frames);
+  end while ((load_pages_started < warm_pages || free_frames > low) &&
+             cycle - start < 400 * (CFG.frames + 8));
+  $display("loaded: L %0d, warm-up %0d cycles, %0d free frames (low-water mark %0d)", latency,
+           cycle - start, free_frames, low);
+
+  // Measurement
+  start  = cycle;
+  issued = 0;
+  while (issued < reads) begin
+    if (u_axi.reads_outstanding + u_axi.requests.ar_queue.size() < 16) begin
+      measured.push_back(u_axi.read(
+                         line_addr(
+                             first + $urandom_range(count - 1), $urandom_range(LINES_PER_PAGE - 1)
+                         ),
+                         random_id()
+                         ));
+      issued++;
+    end
+    @(posedge clk);
+  end
+  foreach (measured[i]) u_axi.wait_read(measured[i]);
+  stop = cycle;
+  write_load_on = 1'b0;
+  wait fork;
+  u_axi.wait_all();
+
+  accepted = 0;
+  foreach (load_writes[i]) begin
+    if (load_writes[i].aw_cycle >= longint'(start) && load_writes[i].aw_cycle <= longint'(stop)) begin
+      accepted++;
+    end
+  end
+  $display("loaded: L %0d, %0d writes accepted in %0d cycles (%0.3f a cycle, offered 0.5)",
+           latency, accepted, stop - start, real'(accepted) / real'(stop - start));
+
+  foreach (measured[i]) begin
+    txn = measured[i];
+    mode = entry_of(txn.addr >> PAGE_OFFSET_WIDTH).mode;
+    cycles = txn.r_cycle - txn.ar_cycle;
+    if (!counted.exists(mode)) begin
+      counted[mode] = 0;
+      total[mode]   = 0;
+      worst[mode]   = 0;
+    end
+    counted[mode]++;
+    total[mode] += cycles;
+    if (cycles > worst[mode]) worst[mode] = cycles;
+  end
+  foreach (required[r]) begin
+    if (!counted.exists(required[r])) begin
+      fail($sformatf("no %s read measured at L %0d", mode_name(required[r]), latency));
+    end
+  end
+  foreach (counted[m]) begin
+    bound = (m == MODE_DEFL_4K) ? -1 : 4 * idle_bound(m, latency);
+    report_figure($sformatf("loaded %s L=%0d", mode_name(m), latency), worst[m],
+                  real'(total[m]) / real'(counted[m]), counted[m], bound);
+    if (bound >= 0 && worst[m] > bound) begin
+      fail(
+          $sformatf(
+          "loaded %s read of %0d cycles at L %0d, bound %0d", mode_name(m), worst[m], latency, bound
+          ));
+    end
+  end
+endtask
+
+// 16 random reads outstanding over stored LZ4 and raw pages while writes
+// arrive at half the host bandwidth, at two values of L
+task automatic top_loaded_latency();
+  content_e kinds[4] = '{KIND_QUARTER_SELF, KIND_REPEATED, KIND_RANDOM, KIND_WORDS};
+  rga_mode_e required[] = '{MODE_LZ4_1K, MODE_LZ4_4K};
+  int latencies[2] = '{40, 120};
+  int unsigned reads;
+  if (!$value$plusargs("LOADED_READS=%d", reads)) reads = 2000;
+  for (int page = 0; page < 32; page++) write_page(page, kinds[page%4], 300 + page);
+  drain();
+  for (int page = 0; page < 32; page++) void'(u_axi.read(line_addr(page, 0), random_id()));
+  u_axi.wait_all();
+  foreach (latencies[l]) loaded_reads(0, 32, latencies[l], reads, required);
+  set_latency(LATENCY);
+endtask
+
+// Reads at full load while partial writes need fills
+task automatic top_fill_starvation();
+  rga_write_txn writes[$];
+  longint worst;
+  store_pages(0, 32, KIND_WORDS);
+  fork
+    link_traffic(8000, 100, 0, 32, 100, 16, 0);
+  join_none
+  for (int page = 0; page < 32; page++) begin
+    writes.push_back(u_axi.write(
+                     line_addr(
+                         page, page % LINES_PER_PAGE
+                     ),
+                     random_id(),
+                     content_line(
+                         KIND_RANDOM, page, 0
+                     ),
+                     64'h0000_00ff_0000_0000
+                     ));
+    repeat (100) @(posedge clk);
+  end
+  wait fork;
+  u_axi.wait_all();
+  drain();
+  worst = 0;
+  foreach (writes[i])
+    if (writes[i].b_cycle - writes[i].aw_cycle > worst)
+      worst = writes[i].b_cycle - writes[i].aw_cycle;
+  $display("fill: slowest partial write took %0d cycles from AW to B under full read load", worst);
+  read_pages(0, 32);
+endtask
