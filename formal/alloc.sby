@@ -9,7 +9,7 @@ bmc: depth 18
 bmc: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D RGA_BUILD_REDUCED --top rga_formal_alloc rga_pkg.sv rga_ram_1r1w.sv rga_fifo.sv rga_chan_pkg.sv rga_alloc_pkg.sv rga_alloc_epoch.sv rga_alloc.sv rga_formal_alloc.sv
+read_slang -D FORMAL -D RGA_BUILD_REDUCED --top rga_formal_alloc rga_pkg.sv rga_ram_1r1w.sv rga_fifo.sv rga_chan_pkg.sv rga_alloc_pkg.sv rga_alloc_epoch.sv rga_alloc.sv rga_alloc_own_checker.sv rga_formal_alloc.sv
 prep -top rga_formal_alloc
 
 [files]
@@ -20,4 +20,5 @@ prep -top rga_formal_alloc
 ../rtl/alloc/rga_alloc_pkg.sv
 ../rtl/alloc/rga_alloc_epoch.sv
 ../rtl/alloc/rga_alloc.sv
+rga_alloc_own_checker.sv
 rga_formal_alloc.sv

@@ -4,7 +4,7 @@ FORMAL_BUILD := $(abspath $(BUILD_DIR))/formal
 # Proofs that must pass: bounded ones at their stated depth, the read-grant
 # bound by induction, and the covers that show each depth reaches its case
 FORMAL_TASKS := alloc_epoch:bmc alloc:bmc chan:bmc chan_grant:prove chan_grant:cover host:bmc \
-  host_wr:bmc host_wr:cover hazard:bmc hazard:cover integ:bmc integ:cover
+  host_wr:bmc host_wr:cover hazard:bmc hazard:cover integ:bmc integ:cover pbuf:bmc pbuf:cover
 FORMAL_UNBOUNDED := alloc_epoch:prove chan:prove hazard:prove integ:prove
 FORMAL_SIM_SOURCES := -f rtl/common/common.f rtl/integ/rga_integ_table_pkg.sv \
   rtl/integ/rga_integ_pkg.sv rtl/integ/rga_integ_crc_check.sv rtl/integ/rga_integ_rd_pack.sv \
@@ -16,10 +16,14 @@ FORMAL_SIM_SOURCES := -f rtl/common/common.f rtl/integ/rga_integ_table_pkg.sv \
   rtl/host/rga_host_hazard_park.sv rtl/host/rga_host_hazard.sv rtl/common/rga_fifo_ram.sv \
   rtl/host/rga_host_pick.sv rtl/host/rga_host_order.sv rtl/host/rga_host_rd.sv \
   rtl/host/rga_host_wr.sv rtl/host/rga_host_axi.sv formal/rga_chan_grant_checker.sv \
-  formal/rga_chan_grant_bind.sv formal/rga_formal_epoch.sv \
+  formal/rga_chan_grant_bind.sv formal/rga_formal_epoch.sv formal/rga_alloc_own_checker.sv \
   formal/rga_formal_alloc.sv formal/rga_formal_chan.sv formal/rga_formal_host.sv \
   formal/rga_formal_host_wr.sv formal/rga_integ_rd_fetch_checker.sv formal/rga_formal_integ.sv \
-  formal/rga_host_hazard_order_checker.sv formal/rga_formal_hazard.sv formal/rga_formal_tb.sv
+  formal/rga_host_hazard_order_checker.sv formal/rga_formal_hazard.sv rtl/pbuf/rga_pbuf_pkg.sv \
+  rtl/pbuf/rga_pbuf_victim.sv rtl/pbuf/rga_pbuf_pick.sv rtl/pbuf/rga_pbuf_wipe.sv \
+  rtl/pbuf/rga_pbuf_free.sv rtl/pbuf/rga_pbuf_cmd.sv rtl/pbuf/rga_pbuf_lines.sv \
+  rtl/pbuf/rga_pbuf_stream.sv rtl/pbuf/rga_pbuf.sv formal/rga_pbuf_order_checker.sv \
+  formal/rga_formal_pbuf.sv formal/rga_formal_tb.sv
 
 .PHONY: formal formal-tasks formal-unbounded formal-sim
 

@@ -202,84 +202,44 @@ module rga_formal_alloc
     end
   end
 
-  // Watched stripe: owned from its grant to its free, then protected until
-  // every reader registered at the free has left
-  function automatic logic covers(input sub_t sub, input stripe_addr_t start,
-                                  input slab_class_t slab_class);
-    return (sub == env_watch_sub) && (start <= env_watch_addr) &&
-        ({1'b0, env_watch_addr} < ({1'b0, start} + (STRIPE_ADDR_WIDTH + 1)'(slab_class)));
-  endfunction
-
-  logic watch_grant;
-  logic watch_free;
-  logic owned_q;
-  reader_mask_t protect_q;
-  logic grant_in_area;
-
-  assign watch_grant = grant_fire && covers(
-      alloc_enc_grant.sub, alloc_enc_grant.start_stripe, alloc_enc_grant.slab_class
+  // Watched stripe, the same checker that is bound at the top level
+  rga_alloc_own_checker #(
+      .CFG(CFG)
+  ) own_checker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .checker_watch_take(1'b1),
+      .checker_watch_sub(env_watch_sub),
+      .checker_watch_addr(env_watch_addr),
+      .csr_alloc_init(1'b0),
+      .csr_alloc_base(area_base),
+      .csr_alloc_limit(area_limit),
+      .alloc_enc_grant_valid(alloc_enc_grant_valid),
+      .alloc_enc_grant_ready(env_grant_ready),
+      .alloc_enc_grant(alloc_enc_grant),
+      .commit_alloc_free_valid(commit_alloc_free_valid),
+      .commit_alloc_free_ready(commit_alloc_free_ready),
+      .commit_alloc_free(commit_alloc_free),
+      .reader_alloc_enter(reader_alloc_enter),
+      .alloc_reader_epoch(alloc_reader_epoch),
+      .reader_alloc_leave(reader_alloc_leave),
+      .reader_alloc_leave_epoch(reader_alloc_leave_epoch)
   );
-  assign watch_free = free_fire && covers(
-      commit_alloc_free.sub, commit_alloc_free.start_stripe, commit_alloc_free.slab_class
-  );
-  assign grant_in_area = (alloc_enc_grant.sub < sub_t'(SUBS)) &&
-      (alloc_enc_grant.start_stripe >= STRIPE_ADDR_WIDTH'(AREA_BASE)) &&
-      (({1'b0, alloc_enc_grant.start_stripe} + (STRIPE_ADDR_WIDTH + 1)'(alloc_enc_grant.slab_class)) <=
-       (STRIPE_ADDR_WIDTH + 1)'(AREA_BASE + AREA_STRIPES));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      owned_q   <= 1'b0;
-      protect_q <= '0;
-    end else begin
-      if (watch_grant) begin
-        owned_q <= 1'b1;
-      end else if (watch_free) begin
-        owned_q <= 1'b0;
-      end
-      if (watch_free) begin
-        protect_q <= (active_q | enter_mask) & ~leave_mask;
-      end else begin
-        protect_q <= protect_q & ~leave_mask;
-      end
-    end
-  end
 
 `ifdef FORMAL
   logic started_q = 1'b0;
-  sub_t watch_sub_previous_q;
-  stripe_addr_t watch_addr_previous_q;
 
   always_ff @(posedge clk) begin
     started_q <= 1'b1;
-    watch_sub_previous_q <= env_watch_sub;
-    watch_addr_previous_q <= env_watch_addr;
   end
 
+  // One reset at the start. The checker takes its watched stripe in the
+  // first cycle after it and keeps it, because nothing inits here.
   always_comb begin
     if (!started_q) begin
       assume (!rst_n);
-    end else begin
-      assume ((env_watch_sub == watch_sub_previous_q) && (env_watch_addr == watch_addr_previous_q));
     end
   end
-
-  always_comb begin
-    if (rst_n) begin
-      grant_not_owned_a : assert (!watch_grant || !owned_q);
-      grant_after_readers_a : assert (!watch_grant || (protect_q == '0));
-      grant_in_area_a : assert (!grant_fire || grant_in_area);
-    end
-  end
-`else
-  grant_not_owned_a :
-  assert property (@(posedge clk) disable iff (!rst_n) watch_grant |-> !owned_q);
-
-  grant_after_readers_a :
-  assert property (@(posedge clk) disable iff (!rst_n) watch_grant |-> protect_q == '0);
-
-  grant_in_area_a :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> grant_in_area);
 `endif
 
 endmodule

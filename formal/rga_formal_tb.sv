@@ -6,6 +6,7 @@ module rga_formal_tb;
   import rga_integ_pkg::*;
   import rga_host_pkg::*;
   import rga_host_hazard_pkg::*;
+  import rga_pbuf_pkg::*;
 
   localparam int unsigned CYCLES = 200000;
   localparam int unsigned RESET_INTERVAL = 5000;
@@ -129,6 +130,37 @@ module rga_formal_tb;
   logic integ_dec_ready;
   logic integ_ecc_ready;
   logic integ_status_ready;
+
+  // Page-buffer harness inputs
+  logic pbuf_read_valid;
+  logic [1:0] pbuf_read_page;
+  line_t pbuf_read_line;
+  read_tag_t pbuf_read_tag;
+  logic pbuf_write_valid;
+  logic [1:0] pbuf_write_page;
+  line_t pbuf_write_line;
+  write_tag_t pbuf_write_tag;
+  line_mask_t pbuf_write_strb;
+  logic [1:0] pbuf_watch_page;
+  line_t pbuf_watch_line;
+
+  rga_formal_pbuf #(
+      .ONE_BYTE(1'b0)
+  ) pbuf_harness (
+      .clk(clk),
+      .rst_n(rst_n),
+      .env_read_valid(pbuf_read_valid),
+      .env_read_page(pbuf_read_page),
+      .env_read_line(pbuf_read_line),
+      .env_read_tag(pbuf_read_tag),
+      .env_write_valid(pbuf_write_valid),
+      .env_write_page(pbuf_write_page),
+      .env_write_line(pbuf_write_line),
+      .env_write_tag(pbuf_write_tag),
+      .env_write_strb(pbuf_write_strb),
+      .env_watch_page(pbuf_watch_page),
+      .env_watch_line(pbuf_watch_line)
+  );
 
   rga_formal_host host_harness (
       .clk(clk),
@@ -425,8 +457,36 @@ module rga_formal_tb;
     integ_status_ready = chance(70);
   endtask
 
-  // Watched stripes are chosen afresh in every reset
+  // Page-buffer stimulus on lines 0, 1, 8 and 9 of four pages, so reads
+  // meet writes of their own line and bank often
+  function automatic line_t near_line();
+    line_t pick;
+    pick = line_t'($urandom_range(1));
+    if (chance(50)) begin
+      pick = pick + line_t'(LINE_BANKS);
+    end
+    return pick;
+  endfunction
+
+  task automatic drive_pbuf();
+    pbuf_read_valid = chance(40);
+    pbuf_read_page = 2'($urandom);
+    pbuf_read_line = near_line();
+    pbuf_read_tag = read_tag_t'($urandom);
+    pbuf_write_valid = chance(40);
+    pbuf_write_page = 2'($urandom);
+    pbuf_write_line = near_line();
+    pbuf_write_tag = write_tag_t'($urandom);
+    pbuf_write_strb = chance(50) ? '1 : line_mask_t'({$urandom, $urandom});
+    if (pbuf_write_strb == '0) begin
+      pbuf_write_strb[0] = 1'b1;
+    end
+  endtask
+
+  // Watched stripes and lines are chosen afresh in every reset
   task automatic pick_watch();
+    pbuf_watch_page  = 2'($urandom);
+    pbuf_watch_line  = near_line();
     alloc_watch_sub  = sub_t'($urandom_range(1));
     alloc_watch_addr = stripe_addr_t'($urandom_range(95, 16));
     chan_watch_addr  = near_addr();
@@ -441,6 +501,7 @@ module rga_formal_tb;
     drive_host_write();
     drive_integ();
     drive_hazard();
+    drive_pbuf();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     while (cycle < CYCLES) begin
@@ -459,14 +520,16 @@ module rga_formal_tb;
       drive_host_write();
       drive_integ();
       drive_hazard();
+      drive_pbuf();
     end
     $display("watched grants %0d, stripe reads %0d, frees released %0d, read responses %0d",
              grant_count, read_count, release_count, response_count);
     $display("ECC fetches %0d, commits %0d, zero-range steps %0d, write responses %0d",
              fetch_count, commit_count, zero_count, write_response_count);
+    $display("page-buffer reads of a written watched line %0d", pbuf_watched_count);
     if ((grant_count == 0) || (read_count == 0) || (release_count == 0) ||
         (response_count == 0) || (fetch_count == 0) || (commit_count == 0) ||
-        (zero_count == 0) || (write_response_count == 0)) begin
+        (zero_count == 0) || (write_response_count == 0) || (pbuf_watched_count == 0)) begin
       $display("FAIL rga_formal_tb: stimulus did not reach the properties");
       $fatal(1);
     end
@@ -483,10 +546,11 @@ module rga_formal_tb;
   int unsigned fetch_count = 0;
   int unsigned commit_count = 0;
   int unsigned zero_count = 0;
+  int unsigned pbuf_watched_count = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      grant_count += int'(alloc_harness.watch_grant);
+      grant_count += int'(alloc_harness.own_checker.watch_grant);
       read_count += int'(chan_harness.port_read);
       release_count += int'(epoch_harness.release_fire);
       response_count += int'(host_harness.r_fire);
@@ -494,6 +558,8 @@ module rga_formal_tb;
       fetch_count += int'(integ_harness.fetch);
       commit_count += int'(hazard_harness.commit_at_a);
       zero_count += int'(hazard_harness.zero_at_a);
+      pbuf_watched_count += int'(pbuf_harness.order_checker.expect_c_q &&
+                                 (pbuf_harness.order_checker.expect_mask_c_q != '0));
     end
   end
 

@@ -10,10 +10,12 @@ run in Verilator under random stimulus, where each property is written as
 concurrent SVA, so every proved property has a simulation counterpart.
 
 The harnesses only drive and observe the unit's ports. No RTL or unit
-checker is changed for a proof. The hazard and integrity properties live
-in checker modules of their own that see only the unit's ports, so the
-same checker is instantiated by the harness and bound into the unit in
-the top-level testbench.
+checker is changed for a proof. The hazard, page-buffer, allocator and
+integrity properties live in checker modules of their own that see only
+the unit's ports, so the same checker is instantiated by the harness and
+bound into the unit in the top-level testbench. There the page-buffer
+checker starts a watch on the line of each accepted write while it has
+none, and the allocator checker on each granted stripe.
 
 .. list-table::
    :header-rows: 1
@@ -25,6 +27,8 @@ the top-level testbench.
      - Deferred free in ``rga_alloc_epoch``
    * - ``formal/rga_formal_alloc.sv``, ``alloc.sby``
      - Slab ownership in ``rga_alloc``
+   * - ``formal/rga_alloc_own_checker.sv``
+     - The ownership properties at the ports of ``rga_alloc``, bindable
    * - ``formal/rga_formal_chan.sv``, ``chan.sby``
      - Stripe tags and read-after-write order in ``rga_chan``
    * - ``formal/rga_formal_host.sv``, ``host.sby``
@@ -43,11 +47,27 @@ the top-level testbench.
      - ECC fetches of read-side ``rga_integ``
    * - ``formal/rga_integ_rd_fetch_checker.sv``
      - The fetch properties at the ports of ``rga_integ_rd``, bindable
+   * - ``formal/rga_formal_pbuf.sv``, ``pbuf.sby``
+     - The page-buffer half of same-page order in ``rga_pbuf``
+   * - ``formal/rga_pbuf_order_checker.sv``
+     - The order properties at the ports of ``rga_pbuf``, bindable
    * - ``formal/rga_formal_tb.sv``
-     - Random-stimulus run of all seven harnesses and the grant checker
+     - Random-stimulus run of all eight harnesses and the grant checker
        in Verilator
    * - ``formal/formal.mk``
      - Make targets
+
+At the top level
+----------------
+
+The top-level testbench binds the hazard order checker, the page-buffer
+order checker, the allocator ownership checker, the fetch checker of every
+read-side ``rga_integ`` and the grant checker of every ``rga_chan``, so
+each proved property also runs as concurrent SVA on the shipped builds.
+Exactly one response per request is checked at the AXI ports by the port
+checker, which counts the open reads and writes of every ID and fails a
+response of an ID with none open. The scoreboard fails a request that is
+never answered.
 
 Running the proofs
 ------------------
@@ -113,6 +133,22 @@ the checker takes reads from stage A and looks at engine placements a
 cycle late to match. With that change the hazard proof passed again at
 depth 8 (``make formal-bounded FORMAL_BOUNDED="hazard:bmc hazard:cover"``,
 529 s for the proof).
+
+The page-buffer harness runs ``rga_pbuf`` on four pages with host reads
+and writes only. Fills, page operations, victim offers and the
+compressor streams are held off, so the lines hold nothing but host
+writes. Every byte of the n-th write-buffer read carries n, which makes
+a returned byte name the write it came from. The order checker watches
+one line, keeps a shadow of the bytes written to it with their data (the
+data arrives one cycle after stage A, from the write buffer), and carries
+the shadow of each read of the line from stage A to its response at stage
+C. A read placed in the same cycle as a write is ahead of it. In the
+proof the checker compares one byte of the line (byte 0) and the mask
+exactly, and the line RAM is mapped to flops so that the other bytes drop
+out of the solver's cone. The byte lanes of the merge are alike, and the
+random run and the top-level bind compare every byte. Kept as arrays, the
+line RAM stalled every solver tried (yices, bitwuzla and boolector) at
+step 20, the first step that checks a read against a write.
 
 The integrity harness gives read-side ``rga_integ`` host reads and fills
 of one to 128 bytes in one, two or four segments, with the first offset,
@@ -266,6 +302,26 @@ Properties
    * - ``backlog_bounded_a``
      - integ
      - At most 9 failures wait for their fetch.
+   * - ``read_answered_a``
+     - pbuf
+     - Every read taken at stage A is answered at stage C, and nothing
+       else is.
+   * - ``read_tag_kept_a``
+     - pbuf
+     - The answer carries the read's tag.
+   * - ``read_present_a``
+     - pbuf
+     - A read of a line with written bytes reports the page present.
+   * - ``read_mask_a``
+     - pbuf
+     - The answer's byte mask is exactly the set of bytes written to the
+       line before the read (at least that set at the top level, where
+       fills add bytes).
+   * - ``read_sees_writes_a``
+     - pbuf
+     - Each written byte carries the data of the last write to it placed
+       before the read, so a read at stage A sees every write placed
+       before it.
 
 Results
 -------
@@ -292,7 +348,7 @@ clock on a shared 8-core machine.
      - ``smtbmc bitwuzla``
      - 18
      - PASS
-     - 360 s
+     - 612 s
    * - ``chan bmc``
      - ``smtbmc yices``
      - 8
@@ -353,6 +409,16 @@ clock on a shared 8-core machine.
      - 20
      - both reached (step 16)
      - 40 s
+   * - ``pbuf bmc``
+     - ``smtbmc yices``
+     - 26
+     - PASS
+     - 369 s, about half of it mapping the line RAM
+   * - ``pbuf cover``
+     - ``smtbmc yices``
+     - 36
+     - all reached (steps 18, 19, 19, 20 and 29)
+     - 590 s
    * - ``formal-sim``
      - Verilator
      - 200,000 cycles
@@ -360,10 +426,11 @@ clock on a shared 8-core machine.
      - 20 s after a build of about 2 minutes
 
 The random run checks every property on every cycle. On seed 7 it sees
-600 grants of a watched stripe, 25,365 stripe reads, 37,138 released
-frees, 39,105 read responses, 31,455 write responses, 35,159 ECC
-fetches, 871 eviction commits and 595 zero-range steps at stage A, with a
-reset every 5,000 cycles, and the grant checker watches every cycle of
+688 grants of a watched stripe, 25,245 stripe reads, 37,411 released
+frees, 39,036 read responses, 31,262 write responses, 28,649 ECC
+fetches, 874 eviction commits, 568 zero-range steps at stage A and
+4,926 page-buffer reads of a written watched line, with a reset every
+5,000 cycles, and the grant checker watches every cycle of
 the subchannel harness.
 Random stripe data nearly always fails its CRC, so in this run almost
 every unit asks for a fetch and the passing branch is left to the proof.
@@ -378,7 +445,14 @@ seed 7 is 9 cycles of B ready). The cover of the read-grant bound shows a
 host read passed over for a whole batch of eight writes at step 13, so
 the bound is reached and is not vacuous.
 
-The depths of the hazard and integrity proofs come from their cover tasks. The
+The depths of the hazard, integrity and page-buffer proofs come from
+their cover tasks. The page buffer wipes its frames after reset, so the
+first write lands at step 17 or later. The cover reaches a read that
+meets a write still in stage B at step 18, one at stage C and one in the
+line RAM at steps 19 and 20, and a read of a line with two writes behind
+it at step 19. Their answers are checked two cycles later, so depth 26
+checks each of those cases. A watched read beside a second page that
+holds a frame comes at step 29 and is beyond it. The
 integrity harness first fills the eight-entry ECC queue, and takes a
 fetch from the full queue, at step 16. Depth 20 covers that and the
 splitter stalling on ECC room behind it. The hazard harness first
@@ -429,8 +503,13 @@ What the proofs leave out
   requests and scrub steps are tied off, and no resolution reports a
   stored entry, so reader registration, leaves and epochs are out of the
   proof. Poison requests and scrub steps are checked only where the
-  checker is bound in simulation. The page-buffer half of same-page order
-  (a read at stage A sees every write placed before it) is not proved.
+  checker is bound in simulation.
+* ``rga_pbuf``: host reads and writes only, so fills, drops,
+  invalidates, victims and the compressor streams are out of the proof,
+  and the wipe after reset leaves nine steps of traffic within the depth.
+  The proof compares byte 0 of the watched line. The top-level bind
+  watches every byte with fills and evictions running, and allows fill
+  bytes beside the written ones.
 * Read-side ``rga_integ``: only host reads and fills are driven, because
   the specification asks for a fetch only when they fail. The CRC result
   is free, so the proof says nothing about which units fail, only what
@@ -440,8 +519,6 @@ What the proofs leave out
 Not proved yet
 --------------
 
-* The page-buffer half of same-page order (a read at stage A sees every
-  write placed before it) has no proof.
 * Every property except the read-grant bound is bounded. ``abc pdr`` on
   the integrity harness was stopped undecided after about 5 minutes, with
   the same frame count growing as in the other harnesses, and
