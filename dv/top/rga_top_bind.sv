@@ -2,10 +2,12 @@
 bind rga_top rga_top_port_checker u_port_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .s_axi_awid(s_axi_awid),
     .s_axi_awvalid(s_axi_awvalid),
     .s_axi_awready(s_axi_awready),
     .s_axi_wvalid(s_axi_wvalid),
     .s_axi_wready(s_axi_wready),
+    .s_axi_arid(s_axi_arid),
     .s_axi_arvalid(s_axi_arvalid),
     .s_axi_arready(s_axi_arready),
     .s_axi_bid(s_axi_bid),
@@ -68,4 +70,56 @@ bind rga_integ_rd rga_integ_rd_fetch_checker u_fetch_checker (
     .integ_chan_ecc(integ_chan_ecc),
     .integ_csr_log_valid(integ_csr_log_valid),
     .integ_csr_log(integ_csr_log)
+);
+
+// Page-buffer half of same-page order, watching the line of each write
+// that starts a watch
+bind rga_pbuf rga_pbuf_order_checker u_order_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .checker_watch_take(haz_pbuf_write_valid && pbuf_haz_write_ready),
+    .checker_watch_page(haz_pbuf_write.page),
+    .checker_watch_line(haz_pbuf_write.line),
+    .checker_watch_byte(6'd0),
+    .top_pbuf_clear(top_pbuf_clear),
+    .cmd_pbuf_invalidate_start(cmd_pbuf_invalidate_start),
+    .haz_pbuf_read_valid(haz_pbuf_read_valid),
+    .pbuf_haz_read_ready(pbuf_haz_read_ready),
+    .haz_pbuf_read(haz_pbuf_read),
+    .pbuf_haz_rsp_valid_c_q(pbuf_haz_rsp_valid_c_q),
+    .pbuf_haz_rsp_c_q(pbuf_haz_rsp_c_q),
+    .haz_pbuf_write_valid(haz_pbuf_write_valid),
+    .pbuf_haz_write_ready(pbuf_haz_write_ready),
+    .haz_pbuf_write(haz_pbuf_write),
+    .host_pbuf_wbuf_data(host_pbuf_wbuf_data),
+    .haz_pbuf_op_valid(haz_pbuf_op_valid),
+    .pbuf_haz_op_ready(pbuf_haz_op_ready),
+    .haz_pbuf_op(haz_pbuf_op),
+    .pbuf_haz_victim_valid(pbuf_haz_victim_valid),
+    .haz_pbuf_victim_ready(haz_pbuf_victim_ready),
+    .pbuf_haz_victim(pbuf_haz_victim)
+);
+
+// Slab ownership, watching the first stripe granted after reset or init
+bind rga_alloc rga_alloc_own_checker #(
+    .CFG(CFG)
+) u_own_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .checker_watch_take(alloc_enc_grant_valid && alloc_enc_grant_ready && alloc_enc_grant.granted),
+    .checker_watch_sub(alloc_enc_grant.sub),
+    .checker_watch_addr(alloc_enc_grant.start_stripe),
+    .csr_alloc_init(csr_alloc_init),
+    .csr_alloc_base(csr_alloc_base),
+    .csr_alloc_limit(csr_alloc_limit),
+    .alloc_enc_grant_valid(alloc_enc_grant_valid),
+    .alloc_enc_grant_ready(alloc_enc_grant_ready),
+    .alloc_enc_grant(alloc_enc_grant),
+    .commit_alloc_free_valid(commit_alloc_free_valid),
+    .commit_alloc_free_ready(commit_alloc_free_ready),
+    .commit_alloc_free(commit_alloc_free),
+    .reader_alloc_enter(reader_alloc_enter),
+    .alloc_reader_epoch(alloc_reader_epoch),
+    .reader_alloc_leave(reader_alloc_leave),
+    .reader_alloc_leave_epoch(reader_alloc_leave_epoch)
 );

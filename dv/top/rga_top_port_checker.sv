@@ -5,10 +5,12 @@ module rga_top_port_checker
     input logic clk,
     input logic rst_n,
 
+    input axi_id_t s_axi_awid,
     input logic s_axi_awvalid,
     input logic s_axi_awready,
     input logic s_axi_wvalid,
     input logic s_axi_wready,
+    input axi_id_t s_axi_arid,
     input logic s_axi_arvalid,
     input logic s_axi_arready,
     input axi_id_t s_axi_bid,
@@ -79,6 +81,56 @@ module rga_top_port_checker
       !$isunknown(
       {apb_prdata, apb_pslverr}
   ));
+
+  // Every response answers an outstanding request of its ID, so no
+  // accepted request is answered twice. The testbench's scoreboard checks
+  // that each one is answered.
+  localparam int unsigned IDS = 1 << AXI_ID_WIDTH;
+  localparam int unsigned OUTSTANDING_WIDTH = 10;
+
+  logic [OUTSTANDING_WIDTH-1:0] reads_open_q[IDS];
+  logic [OUTSTANDING_WIDTH-1:0] writes_open_q[IDS];
+  logic ar_fire;
+  logic aw_fire;
+  logic r_end;
+  logic b_fire;
+
+  assign ar_fire = s_axi_arvalid && s_axi_arready;
+  assign aw_fire = s_axi_awvalid && s_axi_awready;
+  assign r_end   = s_axi_rvalid && s_axi_rready && s_axi_rlast;
+  assign b_fire  = s_axi_bvalid && s_axi_bready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int id = 0; id < IDS; id++) begin
+        reads_open_q[id]  <= '0;
+        writes_open_q[id] <= '0;
+      end
+    end else begin
+      // Only the entries named this cycle change, so a request and the last
+      // response of the same ID in one cycle leave the count as it is
+      if (ar_fire && !(r_end && (s_axi_rid == s_axi_arid))) begin
+        reads_open_q[s_axi_arid] <= reads_open_q[s_axi_arid] + 1'b1;
+      end
+      if (r_end && !(ar_fire && (s_axi_rid == s_axi_arid))) begin
+        reads_open_q[s_axi_rid] <= reads_open_q[s_axi_rid] - 1'b1;
+      end
+      if (aw_fire && !(b_fire && (s_axi_bid == s_axi_awid))) begin
+        writes_open_q[s_axi_awid] <= writes_open_q[s_axi_awid] + 1'b1;
+      end
+      if (b_fire && !(aw_fire && (s_axi_bid == s_axi_awid))) begin
+        writes_open_q[s_axi_bid] <= writes_open_q[s_axi_bid] - 1'b1;
+      end
+    end
+  end
+
+  a_read_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid |-> reads_open_q[s_axi_rid] != '0);
+
+  a_write_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_bvalid |-> writes_open_q[s_axi_bid] != '0);
 
   c_w_before_aw :
   cover property (@(posedge clk) disable iff (!rst_n) s_axi_wvalid && s_axi_wready &&

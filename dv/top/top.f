@@ -8,6 +8,8 @@ dv/top/rga_top_port_checker.sv
 formal/rga_host_hazard_order_checker.sv
 formal/rga_integ_rd_fetch_checker.sv
 formal/rga_chan_grant_checker.sv
+formal/rga_pbuf_order_checker.sv
+formal/rga_alloc_own_checker.sv
 formal/rga_chan_grant_bind.sv
 dv/top/rga_top_bind.sv
 dv/top/rga_top_tb.sv
