@@ -99,21 +99,55 @@ module rga_lzd_restart
     end
   end
 
+  // Reach of every checkpoint, a cycle behind it. A checkpoint is written
+  // once, so the lag only delays the reach by a cycle, and the selected
+  // segment then costs no more than a four-way select.
+  pos_t [SEGMENTS-1:0] boundary_all;
+  logic [SEGMENTS-1:0] reach_valid_rs;
+  pos_t [SEGMENTS-1:0] literal_reach_rs;
+  length_t [SEGMENTS-1:0] target_len_rs;
+
+  always_comb begin
+    for (int seg = 0; seg < SEGMENTS; seg++) begin
+      boundary_all[seg] = (seg == 0) ? '0 : stream_seg_end_pos[(seg+SEGMENTS-1)%SEGMENTS];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reach_valid_rs <= '0;
+    end else begin
+      reach_valid_rs <= (restart_clear || job_restart_clear) ? '0 : check_valid_rs;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int seg = 0; seg < SEGMENTS; seg++) begin
+      pos_t literal_end;
+      pos_t literal_reach;
+      literal_end = check_rs[seg].literal_pos + pos_t'(check_rs[seg].literal_len);
+      literal_reach = (boundary_all[seg] > check_rs[seg].literal_pos) ?
+          ((boundary_all[seg] < literal_end) ? boundary_all[seg] : literal_end) -
+          check_rs[seg].literal_pos : '0;
+      literal_reach_rs[seg] <= literal_reach;
+      target_len_rs[seg] <= check_rs[seg].out_len + length_t'(literal_reach);
+    end
+  end
+
   // Selected checkpoint and its boundary
   lzd_check_t check;
   pos_t boundary;
   logic check_valid;
-  pos_t literal_end;
+  logic reach_valid;
   pos_t literal_reach;
   length_t target_len;
 
   assign check = check_rs[seg_rs];
   assign check_valid = check_valid_rs[seg_rs];
-  assign boundary = (seg_rs == '0) ? '0 : stream_seg_end_pos[seg_rs-1'b1];
-  assign literal_end = check.literal_pos + pos_t'(check.literal_len);
-  assign literal_reach = (boundary > check.literal_pos) ?
-      ((boundary < literal_end) ? boundary : literal_end) - check.literal_pos : '0;
-  assign target_len = check.out_len + length_t'(literal_reach);
+  assign boundary = boundary_all[seg_rs];
+  assign reach_valid = reach_valid_rs[seg_rs];
+  assign literal_reach = literal_reach_rs[seg_rs];
+  assign target_len = target_len_rs[seg_rs];
 
   // Rewind point. The token restart needs the bytes from the token on,
   // which are either still in the stream buffer or among the 32 bytes saved
@@ -150,7 +184,7 @@ module rga_lzd_restart
   logic rewind_needed;
 
   assign rewind_line = rewind.out_len[LENGTH_WIDTH-1:6];
-  assign rewind_needed = check_valid && (!job_restart_host || ({1'b0, job_restart_req_line} >= rewind_line));
+  assign rewind_needed = reach_valid && (!job_restart_host || ({1'b0, job_restart_req_line} >= rewind_line));
 
   // The rewind is worked out while the pipeline drains and loaded from
   // registers, because its adds and compares in series do not fit in the
@@ -171,7 +205,7 @@ module rga_lzd_restart
   // The executor has reached the checkpoint, or can go no further
   logic reached;
 
-  assign reached = check_valid && ((sched_restart_out_pos >= pos_t'(target_len)) ||
+  assign reached = reach_valid && ((sched_restart_out_pos >= pos_t'(target_len)) ||
                                    sched_restart_halted || job_restart_stop);
 
   // Control

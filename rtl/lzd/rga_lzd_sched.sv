@@ -24,7 +24,23 @@ module rga_lzd_sched
     output lzd_plan_t                         sched_lanes_plan_sc
 );
 
-  localparam length_t LANES_LENGTH = length_t'(LANES);
+  // Lengths are compared against the room left in the cycle, which is at
+  // most 32, so they are cut to six bits with everything above 32 as 33
+  localparam int unsigned ROOM_WIDTH = LANE_COUNT_WIDTH;
+  localparam int unsigned SUM_WIDTH = ROOM_WIDTH + SLOT_WIDTH;
+
+  typedef logic [ROOM_WIDTH-1:0] room_t;
+  typedef logic [SUM_WIDTH-1:0] sum_t;
+
+  localparam room_t LANES_ROOM = room_t'(LANES);
+
+  function automatic room_t saturate(input length_t value);
+    return (value > length_t'(LANES)) ? room_t'(LANES + 1) : room_t'(value);
+  endfunction
+
+  function automatic room_t smaller(input room_t first, input room_t second);
+    return (first < second) ? first : second;
+  endfunction
 
   length_t consumed_sc;
   pos_t out_pos_sc;
@@ -34,13 +50,20 @@ module rga_lzd_sched
   logic [SLOTS-1:0] valid;
   logic [SLOTS-1:0] used;
   logic [SLOTS-1:0] done;
-  length_t [SLOTS-1:0] take;
-  length_t [SLOTS-1:0] lit;
+  room_t [SLOTS-1:0] take;
+  room_t [SLOTS-1:0] lit;
+  room_t [SLOTS-1:0] length_sat;
+  room_t [SLOTS-1:0] reach_sat;
+  room_t [SLOTS-1:0] literal_left_sat;
+  sum_t [SLOTS:0] prior;
   length_t literal_done_head;
   length_t remaining_head;
+  length_t literal_left_head;
+  length_t [SLOTS-1:0] available;
   logic fire;
+  logic run;
   length_t consumed_next;
-  length_t total_take;
+  room_t total_take;
   slot_count_t done_count;
   lzd_plan_t plan;
 
@@ -55,45 +78,47 @@ module rga_lzd_sched
   // Head sequence, partly done
   assign literal_done_head = (consumed_sc < seq[0].literal_len) ? consumed_sc : seq[0].literal_len;
   assign remaining_head = (seq[0].open ? seq[0].literal_len : seq[0].total_len) - consumed_sc;
+  assign literal_left_head = seq[0].literal_len - literal_done_head;
 
-  // Greedy fill: each sequence starts only when the one before it ends in
-  // this cycle, and takes what is left of the 32 lanes
+  // Bytes each sequence could give this cycle. An open sequence gives only
+  // the literals that have arrived.
   always_comb begin
-    length_t room;
-    length_t reach;
-    length_t available;
-    length_t literal_left;
-    logic previous_done;
-    logic previous_final;
-    room = LANES_LENGTH;
-    previous_done = 1'b0;
-    previous_final = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (slot == 0) begin
+        length_sat[slot] = saturate(remaining_head);
+        available[slot] = length_t'(stream_write_pos - seq[slot].literal_pos) - consumed_sc;
+        literal_left_sat[slot] = saturate(literal_left_head);
+      end else begin
+        length_sat[slot] = saturate(seq[slot].open ? seq[slot].literal_len : seq[slot].total_len);
+        available[slot] = length_t'(stream_write_pos - seq[slot].literal_pos);
+        literal_left_sat[slot] = saturate(seq[slot].literal_len);
+      end
+      reach_sat[slot] = seq[slot].open ? smaller(length_sat[slot], saturate(available[slot])) :
+          length_sat[slot];
+    end
+  end
+
+  // Greedy fill. Sequence k starts only when every one before it ends in
+  // this cycle, so the room it finds is 32 less the lengths before it, and
+  // those sums are formed side by side instead of slot after slot.
+  always_comb begin
+    for (int slot = 0; slot <= SLOTS; slot++) begin
+      prior[slot] = '0;
+      for (int earlier = 0; earlier < slot; earlier++) begin
+        prior[slot] = prior[slot] + sum_t'(length_sat[earlier]);
+      end
+    end
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (slot == 0) begin
         used[slot] = valid[slot];
-        available = length_t'(stream_write_pos - seq[slot].literal_pos) - consumed_sc;
-        reach = remaining_head;
-        literal_left = (consumed_sc < seq[slot].literal_len) ? seq[slot].literal_len - consumed_sc : '0;
+        done[slot] = used[slot] && !seq[slot].open && !seq[slot].error &&
+            (prior[slot+1] <= sum_t'(LANES));
       end else begin
-        used[slot] = previous_done && valid[slot] && !seq[slot].error && !previous_final;
-        available = length_t'(stream_write_pos - seq[slot].literal_pos);
-        reach = seq[slot].open ? seq[slot].literal_len : seq[slot].total_len;
-        literal_left = seq[slot].literal_len;
+        used[slot] = done[slot-1] && valid[slot] && !seq[slot].error && !seq[slot-1].final_seq;
+        done[slot] = used[slot] && !seq[slot].open && (prior[slot+1] <= sum_t'(LANES));
       end
-      if (seq[slot].open && (available < reach)) begin
-        reach = available;
-      end
-      take[slot] = !used[slot] ? '0 : ((reach < room) ? reach : room);
-      lit[slot]  = (literal_left < take[slot]) ? literal_left : take[slot];
-      if (slot == 0) begin
-        done[slot] = used[slot] && !seq[slot].open && !seq[slot].error && (remaining_head <= room);
-        room = room - (done[slot] ? remaining_head : room);
-      end else begin
-        done[slot] = used[slot] && !seq[slot].open && (seq[slot].total_len <= room);
-        room = room - (done[slot] ? seq[slot].total_len : room);
-      end
-      previous_done  = done[slot];
-      previous_final = seq[slot].final_seq;
+      take[slot] = !used[slot] ? '0 : smaller(reach_sat[slot], LANES_ROOM - room_t'(prior[slot]));
+      lit[slot]  = smaller(literal_left_sat[slot], take[slot]);
     end
   end
 
@@ -110,20 +135,22 @@ module rga_lzd_sched
       end
     end
     if (!done[0]) begin
-      consumed_next = consumed_sc + take[0];
+      consumed_next = consumed_sc + length_t'(take[0]);
     end else begin
       consumed_next = '0;
       for (int slot = 1; slot < SLOTS; slot++) begin
         if (done[slot-1] && used[slot] && !done[slot]) begin
-          consumed_next = take[slot];
+          consumed_next = length_t'(take[slot]);
         end
       end
     end
   end
 
-  assign fire = valid[0] && out_sched_enable && !halted_sc &&
-      ((take[0] != '0) || done[0] || seq[0].error);
-  assign sched_queue_pop = fire ? done_count : '0;
+  // A pop needs the head done, and a done head always fires, so the pop
+  // does not wait for the take of an open head
+  assign run = valid[0] && out_sched_enable && !halted_sc;
+  assign fire = run && ((take[0] != '0) || done[0] || seq[0].error);
+  assign sched_queue_pop = run ? done_count : '0;
   assign sched_restart_out_pos = out_pos_sc;
   assign sched_restart_halted = halted_sc;
 

@@ -1,4 +1,8 @@
 // LZ4 decoder sequence queue: four pushes, four pops and a close of the newest entry per cycle
+//
+// The scheduler reads its four head entries from registers. Next cycle's head
+// is picked among the eight entries from the read index on, with this cycle's
+// pushes and close merged in, so the pop only drives a five-way select.
 module rga_lzd_seq_queue
   import rga_lzd_pkg::*;
 (
@@ -17,11 +21,14 @@ module rga_lzd_seq_queue
     output lzd_seq_t    [          SLOTS-1:0] queue_sched_head
 );
 
+  localparam int unsigned WINDOW_ENTRIES = 2 * SLOTS;
+
   lzd_seq_t entries[SEQ_QUEUE_DEPTH];
   logic [SEQ_INDEX_WIDTH-1:0] read_index;
   logic [SEQ_INDEX_WIDTH-1:0] write_index;
   logic [SEQ_INDEX_WIDTH-1:0] newest_index;
   slot_count_t push_count;
+  lzd_seq_t [SLOTS-1:0] head_q;
 
   // Pushes always fill the lowest slots
   always_comb begin
@@ -33,23 +40,24 @@ module rga_lzd_seq_queue
 
   assign newest_index = write_index - 1'b1;
 
-  always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      queue_sched_head[slot] = entries[read_index+SEQ_INDEX_WIDTH'(slot)];
-    end
-  end
+  function automatic lzd_seq_t close_entry(input lzd_seq_t entry, input lzd_close_t close_data);
+    lzd_seq_t closed;
+    closed = entry;
+    closed.open = 1'b0;
+    closed.error = close_data.error;
+    closed.final_seq = close_data.final_seq;
+    closed.seg = close_data.seg;
+    closed.total_len = close_data.total_len;
+    closed.offset = close_data.offset;
+    return closed;
+  endfunction
 
   // Entries
   always_ff @(posedge clk) begin
     if (restart_queue_load) begin
       entries[0] <= restart_queue_entry;
     end else if (parse_queue_close_f) begin
-      entries[newest_index].open <= 1'b0;
-      entries[newest_index].error <= parse_queue_close_data_f.error;
-      entries[newest_index].final_seq <= parse_queue_close_data_f.final_seq;
-      entries[newest_index].seg <= parse_queue_close_data_f.seg;
-      entries[newest_index].total_len <= parse_queue_close_data_f.total_len;
-      entries[newest_index].offset <= parse_queue_close_data_f.offset;
+      entries[newest_index] <= close_entry(entries[newest_index], parse_queue_close_data_f);
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (parse_queue_push_f[slot] && !restart_queue_load) begin
@@ -57,6 +65,42 @@ module rga_lzd_seq_queue
       end
     end
   end
+
+  // Window of the eight entries from the read index as they will be after
+  // this cycle's close and pushes. The first four are the head registers,
+  // which are kept current for every entry held.
+  lzd_seq_t [WINDOW_ENTRIES-1:0] window;
+
+  always_comb begin
+    for (int place = 0; place < WINDOW_ENTRIES; place++) begin
+      if (place < SLOTS) begin
+        window[place] = head_q[place];
+      end else begin
+        window[place] = entries[read_index+SEQ_INDEX_WIDTH'(place)];
+      end
+      if (parse_queue_close_f && (SEQ_COUNT_WIDTH'(place + 1) == queue_count)) begin
+        window[place] = close_entry(window[place], parse_queue_close_data_f);
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (parse_queue_push_f[slot] && (32'(queue_count) + slot == place)) begin
+          window[place] = parse_queue_entry_f[slot];
+        end
+      end
+    end
+  end
+
+  // Head registers
+  always_ff @(posedge clk) begin
+    if (restart_queue_load) begin
+      head_q[0] <= restart_queue_entry;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        head_q[slot] <= window[32'(sched_queue_pop)+slot];
+      end
+    end
+  end
+
+  assign queue_sched_head = head_q;
 
   // Pointers
   always_ff @(posedge clk or negedge rst_n) begin
