@@ -55,7 +55,7 @@ Files
    * - ``rga_lzd_lanes.sv``
      - Literal lanes, per-lane copy sources, history RAM read
    * - ``rga_lzd_gather.sv``
-     - Two-pass gather, recent lines, history RAM
+     - Gather with link following, recent lines, history RAM
    * - ``rga_lzd_out.sv``
      - Line store, verdicts, release to the host or the page buffer
    * - ``rga_lzd_restart.sv``
@@ -160,8 +160,10 @@ as good data.
 
 Finished lines are written into a 64-line store, so the decode never
 waits for a verdict or for output backpressure. A line that can be
-released in the cycle it completes goes straight from the write-back
-stage to the output register, which is the common case.
+released in the cycle it completes goes straight from the gather stage to
+the output register, which is the common case. For that bypass the
+release counts the verdicts, the final flag and the abort of the same cycle
+as the write-back stage would count them a cycle later.
 
 Pipeline
 --------
@@ -192,14 +194,15 @@ Pipeline
      - Literal lanes from the stream buffer, copy sources per lane,
        history RAM reads
    * - gather
-     - Literals and far copies, then one pass per sequence slot for
-       short-distance copies, write into the recent lines
+     - Literals and far copies, then the short-distance copies through
+       their followed links, write into the recent lines, and the completed
+       line to the output register
    * - write-back
-     - Completed line to the history RAM and the line store, or straight
-       to the output register
+     - Completed line to the history RAM and the line store
 
-With the input at full rate, a line leaves the decoder about C(p) + 8
-cycles after the first beat, where p is its last byte.
+With the input at full rate, a line leaves the decoder within C(p) + 10
+cycles after the first beat, where p is its last byte. The margin left
+is given under Verification.
 
 Finding the tokens
 ------------------
@@ -301,9 +304,11 @@ where o is the cycle's first output position and d the offset.
   table built at elaboration.
 
 The gather fills the literal lanes and every far copy first, because none
-of them depends on the cycle's own lanes. It then runs one pass per
-sequence slot for the copies with d below 32, in slot order, and each pass
-may copy lanes that an earlier pass produced. For example, literals ``ab``
+of them depends on the cycle's own lanes. A copy with d below 32 may point
+at a lane that is itself such a copy from an earlier slot, so a chain
+crosses at most four slots. We follow the chains on the 6-bit lane indices
+in two rounds of pointer doubling, where every lane takes the link of the
+lane it points at, and then select each lane's byte once. For example, literals ``ab``
 followed by a match with d = 2 and length 6 give ``abababab`` in one cycle,
 and a next sequence with d = 1 can copy the last of those lanes in the
 same cycle.

@@ -333,6 +333,9 @@ module rga_lzd
   logic gather_out_abort_wb;
   logic [6:0] gather_out_abort_line_wb;
   logic gather_out_final_wb;
+  logic gather_out_early_valid_ga;
+  lzd_out_line_t gather_out_early_line_ga;
+  logic gather_out_early_final_ga;
 
   rga_lzd_gather gather (
       .clk(clk),
@@ -357,7 +360,10 @@ module rga_lzd
       .gather_out_line_wb(gather_out_line_wb),
       .gather_out_abort_wb(gather_out_abort_wb),
       .gather_out_abort_line_wb(gather_out_abort_line_wb),
-      .gather_out_final_wb(gather_out_final_wb)
+      .gather_out_final_wb(gather_out_final_wb),
+      .gather_out_early_valid_ga(gather_out_early_valid_ga),
+      .gather_out_early_line_ga(gather_out_early_line_ga),
+      .gather_out_early_final_ga(gather_out_early_final_ga)
   );
 
   // Line release
@@ -371,6 +377,9 @@ module rga_lzd
       .gather_out_abort_wb(gather_out_abort_wb),
       .gather_out_abort_line_wb(gather_out_abort_line_wb),
       .gather_out_final_wb(gather_out_final_wb),
+      .gather_out_early_valid_ga(gather_out_early_valid_ga),
+      .gather_out_early_line_ga(gather_out_early_line_ga),
+      .gather_out_early_final_ga(gather_out_early_final_ga),
       .in_out_verdict_valid(integ_lzd_verdict_valid),
       .in_out_verdict(integ_lzd_verdict),
       .job_out_judged(job_judged),

@@ -1,10 +1,10 @@
 // LZ4 decoder gather stage and history
 //
 // Builds the cycle's output bytes: literal lanes and far copies first, then
-// one pass per sequence slot for the short-distance matches, each of which may
-// copy lanes an earlier pass produced. The bytes land in four recent lines held
-// in flops. A completed line is copied to the history RAM one cycle later and
-// handed to the line release.
+// the short-distance matches, whose links to earlier lanes of the same cycle
+// are followed on the indices before one byte select per lane. The bytes land
+// in four recent lines held in flops. A completed line is copied to the
+// history RAM one cycle later and handed to the line release.
 module rga_lzd_gather
   import rga_lzd_pkg::*;
 (
@@ -30,7 +30,10 @@ module rga_lzd_gather
     output lzd_out_line_t gather_out_line_wb,
     output logic gather_out_abort_wb,
     output logic [6:0] gather_out_abort_line_wb,
-    output logic gather_out_final_wb
+    output logic gather_out_final_wb,
+    output logic gather_out_early_valid_ga,
+    output lzd_out_line_t gather_out_early_line_ga,
+    output logic gather_out_early_final_ga
 );
 
   localparam int unsigned LINE_BYTES = rga_pkg::LINE_BYTES;
@@ -77,7 +80,7 @@ module rga_lzd_gather
   pos_t out_pos;
   byte_t [LANES-1:0] near;
   byte_t [SLOTS-1:0][LANES-1:0] far;
-  byte_t [SLOTS:0][LANES-1:0] pass;
+  byte_t [LANES-1:0] direct;
   byte_t [LANES-1:0] write_rotated;
   logic [RECENT_INDEX_WIDTH-1:0] write_start;
   logic line_done;
@@ -104,21 +107,54 @@ module rga_lzd_gather
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (lanes_gather_sel_ln[lane].source == SOURCE_FAR) begin
-        pass[0][lane] = far[lanes_gather_sel_ln[lane].slot][lane];
+        direct[lane] = far[lanes_gather_sel_ln[lane].slot][lane];
       end else begin
-        pass[0][lane] = lanes_gather_literal_ln[lane];
+        direct[lane] = lanes_gather_literal_ln[lane];
       end
     end
   end
 
-  // One pass per slot for the short-distance matches
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_pass
+  // Short-distance matches. A lane of slot s copies a lane in front of the
+  // match, so from the last 32 bytes or from a lane of an earlier slot. We
+  // follow those links on the indices first, two jumps of doubling reach
+  // for the four slots, and then select each lane's byte once.
+  localparam int unsigned INDEX_WIDTH = LANE_WIDTH + 1;
+  localparam int unsigned LINK_ROUNDS = SLOT_WIDTH;
+
+  typedef logic [LANES-1:0][INDEX_WIDTH-1:0] link_t;
+
+  link_t first_link;
+  link_t final_link;
+  byte_t [LANES-1:0] gathered;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      first_link[lane] = (lanes_gather_sel_ln[lane].source == SOURCE_INDEX) ?
+          lanes_gather_sel_ln[lane].index : INDEX_WIDTH'(LANES + lane);
+    end
+  end
+
+  for (genvar round = 0; round < LINK_ROUNDS; round++) begin : g_round
+    link_t link_in;
+    link_t link_out;
+
+    if (round == 0) begin : g_first
+      assign link_in = first_link;
+    end else begin : g_later
+      assign link_in = g_round[round-1].link_out;
+    end
+
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      assign pass[slot+1][lane] = ((lanes_gather_sel_ln[lane].source == SOURCE_INDEX) &&
-                                   (lanes_gather_sel_ln[lane].slot == SLOT_WIDTH'(slot))) ?
-          select_byte(
-          near, pass[slot], lanes_gather_sel_ln[lane].index
-      ) : pass[slot][lane];
+      assign link_out[lane] = link_in[lane][LANE_WIDTH] ? link_in[link_in[lane][LANE_WIDTH-1:0]] :
+          link_in[lane];
+    end
+  end
+
+  assign final_link = g_round[LINK_ROUNDS-1].link_out;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      gathered[lane] = select_byte(near, direct, final_link[lane]);
     end
   end
 
@@ -127,7 +163,7 @@ module rga_lzd_gather
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      write_rotated[lane] = pass[SLOTS][LANE_WIDTH'(lane-int'(out_pos[LANE_WIDTH-1:0]))];
+      write_rotated[lane] = gathered[LANE_WIDTH'(lane-int'(out_pos[LANE_WIDTH-1:0]))];
     end
   end
 
@@ -162,6 +198,30 @@ module rga_lzd_gather
   // Line completion
   assign line_done = lanes_gather_valid_ln && !lanes_gather_error_ln &&
       ((7'(out_pos[5:0]) + 7'(lanes_gather_count_ln)) >= 7'(LINE_BYTES));
+
+  // The completed line as the recent lines will hold it, so that the
+  // release can take it in this cycle instead of after the write-back
+  rga_pkg::line_data_t early_data;
+  logic [1:0] early_slot;
+
+  assign early_slot = out_pos[7:6];
+
+  always_comb begin
+    for (int index = 0; index < LINE_BYTES; index++) begin
+      early_data[index*8+:8] = (6'(index) >= out_pos[5:0]) ? write_rotated[index%LANES] :
+          recent_ga[(int'(early_slot)*LINE_BYTES+index)*8+:8];
+    end
+  end
+
+  assign gather_out_early_valid_ga = line_done;
+  assign gather_out_early_final_ga = lanes_gather_valid_ln && lanes_gather_last_ln;
+
+  always_comb begin
+    gather_out_early_line_ga = '0;
+    gather_out_early_line_ga.line = out_pos[11:6];
+    gather_out_early_line_ga.seg = lanes_gather_line_seg_ln;
+    gather_out_early_line_ga.data = early_data;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

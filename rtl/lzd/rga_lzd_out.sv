@@ -18,6 +18,9 @@ module rga_lzd_out
     input  logic                                 gather_out_abort_wb,
     input  logic                  [         6:0] gather_out_abort_line_wb,
     input  logic                                 gather_out_final_wb,
+    input  logic                                 gather_out_early_valid_ga,
+    input  lzd_out_line_t                        gather_out_early_line_ga,
+    input  logic                                 gather_out_early_final_ga,
     input  logic                                 in_out_verdict_valid,
     input  rga_pkg::seg_verdict_t                in_out_verdict,
     input  logic                                 job_out_judged,
@@ -98,25 +101,44 @@ module rga_lzd_out
   logic bypass_passed;
   logic bypass;
   logic bypass_error;
+  logic final_early;
+  logic [SEGMENTS-1:0] verdict_pass_now;
+  logic [SEGMENTS-1:0] verdict_fail_now;
+
+  always_comb begin
+    verdict_pass_now = verdict_pass;
+    verdict_fail_now = verdict_fail;
+    if (in_out_verdict_valid && !restart_out_clear) begin
+      if (in_out_verdict.pass) begin
+        verdict_pass_now[in_out_verdict.seg] = 1'b1;
+      end else if (!in_out_verdict.correcting) begin
+        verdict_fail_now[in_out_verdict.seg] = 1'b1;
+      end
+    end
+  end
 
   assign final_now = final_seen || gather_out_final_wb;
   assign release_last = (release_line == line_count - 1'b1);
   assign release_complete = (release_line < lines_complete);
   assign needed_store = segments_through(line_seg[release_line[5:0]]);
-  assign needed_bypass = segments_through(gather_out_line_wb.seg);
+  assign needed_bypass = segments_through(gather_out_early_line_ga.seg);
   assign store_failed = |(verdict_fail & needed_store);
   assign store_passed = &(verdict_pass | ~needed_store);
-  assign bypass_failed = |(verdict_fail & needed_bypass);
-  assign bypass_passed = &(verdict_pass | ~needed_bypass);
+  assign bypass_failed = |(verdict_fail_now & needed_bypass);
+  assign bypass_passed = &(verdict_pass_now | ~needed_bypass);
 
   assign store_ready = !released_all &&
       ((release_complete && (store_failed || (store_passed && (!release_last || final_now || aborted)))) ||
        (!release_complete && aborted && job_out_judged && (release_line >= abort_line)));
   assign store_error = !release_complete || store_failed || (release_last && !final_now);
 
-  assign bypass = gather_out_line_valid_wb && !released_all && !aborted &&
-      ({1'b0, gather_out_line_wb.line} == release_line) &&
-      (bypass_failed || (bypass_passed && (!release_last || final_now)));
+  // A line is taken straight from the gather stage in the cycle it
+  // completes, with the verdicts and the final or error flag of that cycle
+  // counted as the write-back stage would count them a cycle later
+  assign final_early = final_now || gather_out_early_final_ga;
+  assign bypass = gather_out_early_valid_ga && !released_all && !aborted && !gather_out_abort_wb &&
+      ({1'b0, gather_out_early_line_ga.line} == release_line) &&
+      (bypass_failed || (bypass_passed && (!release_last || final_early)));
   assign bypass_error = bypass_failed;
 
   assign stage_free = !out_valid || out_pop;
@@ -145,7 +167,7 @@ module rga_lzd_out
 
   always_ff @(posedge clk) begin
     if (stage_free && bypass) begin
-      out_data <= gather_out_line_wb.data;
+      out_data <= gather_out_early_line_ga.data;
     end
   end
 
