@@ -462,6 +462,8 @@ module rga_lzd_parse
 
   logic [SLOTS-1:0][15:0] offset_raw;
   byte_t [SLOTS-1:0] match_ext_byte;
+  length_t [SLOTS-1:0] match_base_len;
+  length_t [SLOTS-1:0] match_ext_len;
   length_t [SLOTS-1:0] match_len;
   logic [SLOTS-1:0] continues;
   seg_t [SLOTS-1:0] seg;
@@ -485,23 +487,68 @@ module rga_lzd_parse
           (header_f[slot].kind != HEADER_OPEN) && (header_f[slot].kind != HEADER_ERROR);
       // An open header keeps its match fields for a restart, but its match
       // length only counts once the close arrives
-      match_len[slot] = (header_f[slot].final_seq || (header_f[slot].kind == HEADER_OPEN)) ? '0 :
-          (header_f[slot].match_len + ((header_f[slot].match_ext && !header_f[slot].match_len_known) ?
-                                       length_t'(match_ext_byte[slot]) : '0));
+      match_base_len[slot] = (header_f[slot].final_seq || (header_f[slot].kind == HEADER_OPEN)) ?
+          '0 : header_f[slot].match_len;
+      match_ext_len[slot] = (header_f[slot].final_seq || (header_f[slot].kind == HEADER_OPEN) ||
+                             !header_f[slot].match_ext || header_f[slot].match_len_known) ?
+          '0 : length_t'(match_ext_byte[slot]);
+      match_len[slot] = match_base_len[slot] + match_ext_len[slot];
       seg[slot] = seg_of(header_f[slot].end_pos - 1'b1, stream_seg_end_valid, stream_seg_end_pos);
     end
   end
 
-  // Output count before and after each header, in order
+  // Output count start_sum and after each header. Every count is written as its
+  // own sum of the parts in front of it, latest part first, so that
+  // synthesis builds one carry-save tree per count and shares no partial
+  // sums. A running count would chain eight adders through the four slots.
+  typedef logic [LENGTH_WIDTH:0] count_t;
+
+  count_t [SLOTS-1:0] literal_part;
+  count_t [SLOTS-1:0] base_part;
+  count_t [SLOTS-1:0] extension_part;
+
   always_comb begin
-    logic [LENGTH_WIDTH:0] running;
-    running = {1'b0, out_len_f};
     for (int slot = 0; slot < SLOTS; slot++) begin
-      start_out[slot] = running;
-      literal_out[slot] = running +
-          ((header_f[slot].kind == HEADER_CLOSE) ? '0 : (LENGTH_WIDTH + 1)'(header_f[slot].literal_len));
-      seq_out[slot] = literal_out[slot] + (continues[slot] ? '0 : (LENGTH_WIDTH + 1)'(match_len[slot]));
-      running = seq_out[slot];
+      logic match_counted;
+      match_counted = !header_f[slot].final_seq && (header_f[slot].kind != HEADER_OPEN) &&
+          !continues[slot];
+      literal_part[slot] = (header_f[slot].kind == HEADER_CLOSE) ? '0 :
+          count_t'(header_f[slot].literal_len);
+      base_part[slot] = match_counted ? count_t'(header_f[slot].match_len) : '0;
+      extension_part[slot] =
+          (match_counted && header_f[slot].match_ext && !header_f[slot].match_len_known) ?
+          count_t'(match_ext_byte[slot]) : '0;
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      count_t start_sum;
+      count_t literal_sum;
+      count_t sequence_sum;
+      start_sum = '0;
+      for (int earlier = slot - 1; earlier >= 0; earlier--) begin
+        start_sum = start_sum + extension_part[earlier] + base_part[earlier] + literal_part[earlier];
+      end
+      start_out[slot] = start_sum + count_t'(out_len_f);
+      literal_sum = literal_part[slot];
+      for (int earlier = slot - 1; earlier >= 0; earlier--) begin
+        literal_sum = literal_sum + extension_part[earlier] + base_part[earlier] +
+            literal_part[earlier];
+      end
+      literal_out[slot] = literal_sum + count_t'(out_len_f);
+      sequence_sum = extension_part[slot] + base_part[slot] + literal_part[slot];
+      for (int earlier = slot - 1; earlier >= 0; earlier--) begin
+        sequence_sum = sequence_sum + extension_part[earlier] + base_part[earlier] +
+            literal_part[earlier];
+      end
+      seq_out[slot] = sequence_sum + count_t'(out_len_f);
+    end
+  end
+
+  // Format checks
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
       case (header_f[slot].kind)
         HEADER_OPEN:  check_error[slot] = literal_out[slot] > chunk_len_wide;
         HEADER_ERROR: check_error[slot] = 1'b1;
@@ -520,7 +567,7 @@ module rga_lzd_parse
     end
   end
 
-  // A slot goes ahead only while every slot before it is clean
+  // A slot goes ahead only while every slot start_sum it is clean
   logic [SLOTS-1:0] slot_done;
 
   always_comb begin
@@ -559,7 +606,8 @@ module rga_lzd_parse
           parse_queue_close_data_f.error = check_error[slot];
           parse_queue_close_data_f.final_seq = header_f[slot].final_seq;
           parse_queue_close_data_f.seg = seg[slot];
-          parse_queue_close_data_f.total_len = open_literal_len_f + match_len[slot];
+          parse_queue_close_data_f.total_len = open_literal_len_f + match_base_len[slot] +
+              match_ext_len[slot];
           parse_queue_close_data_f.offset = length_t'(offset_raw[slot]);
           // A close that needs more extension bytes leaves the entry open
           if (continues[slot] && !check_error[slot]) begin
@@ -575,7 +623,8 @@ module rga_lzd_parse
             parse_queue_entry_f[slot].seg = seg[slot];
             parse_queue_entry_f[slot].literal_pos = header_f[slot].literal_pos;
             parse_queue_entry_f[slot].literal_len = header_f[slot].literal_len;
-            parse_queue_entry_f[slot].total_len = header_f[slot].literal_len + match_len[slot];
+            parse_queue_entry_f[slot].total_len = header_f[slot].literal_len +
+                match_base_len[slot] + match_ext_len[slot];
             parse_queue_entry_f[slot].offset = length_t'(offset_raw[slot]);
           end
         end
