@@ -150,7 +150,7 @@ module rga_lzd_tb;
           cycle - first_beat_cycle, integ_lzd_beat_valid, lzd_integ_beat_ready,
           dut.stream_write_pos, dut.release_pos, dut.mark_pick_limit_mk, dut.pick_parse_cursor,
           dut.parse_pick_take, dut.parse.state_p, dut.queue_count, dut.sched.fire,
-          dut.sched.out_pos_sc, dut.sched.total_take, dut.sched_queue_pop);
+          dut.sched.out_pos_sc, dut.sched.out_pos_next - dut.sched.out_pos_sc, dut.sched_queue_pop);
     end
   end
 

@@ -153,48 +153,89 @@ module rga_lzd_restart
   // which are either still in the stream buffer or among the 32 bytes saved
   // before the boundary. Otherwise the run's literals up to the boundary, or
   // as many as were executed, are kept and the run continues open.
+  //
+  // The rewind is worked out while the pipeline drains and loaded from
+  // registers, in three register steps because its adds and compares do not
+  // fit in one cycle. The executor is held from the first drain cycle, and
+  // the lanes stage settles a cycle later, so with four drain cycles the last
+  // step holds the final values when the decoder is loaded.
+  logic rewind_step;
   logic token_restart;
   pos_t executed;
-  pos_t kept;
 
+  assign rewind_step = (state_rs == RESTART_WAIT) || (state_rs == RESTART_DRAIN);
   assign token_restart = (lanes_restart_release_pos <= check.token_pos) ||
       (boundary <= check.literal_pos);
   assign executed = (sched_restart_out_pos > pos_t'(check.out_len)) ?
       sched_restart_out_pos - pos_t'(check.out_len) : '0;
-  assign kept = (executed < literal_reach) ? executed : literal_reach;
 
+  lzd_check_t check_rw;
+  logic reach_valid_rw;
+  logic rewind_valid_rs;
+  logic [6:0] rewind_line;
+  logic token_restart_rw;
+  pos_t executed_rw;
+  pos_t literal_reach_rw;
+
+  // The valid bits clear outside a restart, so a restart that is loaded
+  // straight from the wait sees none of an earlier one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reach_valid_rw   <= 1'b0;
+      rewind_valid_rs  <= 1'b0;
+      rewind_needed_rs <= 1'b0;
+    end else if (!rewind_step) begin
+      reach_valid_rw   <= 1'b0;
+      rewind_valid_rs  <= 1'b0;
+      rewind_needed_rs <= 1'b0;
+    end else begin
+      reach_valid_rw <= reach_valid;
+      rewind_valid_rs <= reach_valid_rw;
+      rewind_needed_rs <= rewind_valid_rs &&
+          (!job_restart_host || ({1'b0, job_restart_req_line} >= rewind_line));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rewind_step) begin
+      check_rw <= check;
+      token_restart_rw <= token_restart;
+      executed_rw <= executed;
+      literal_reach_rw <= literal_reach;
+    end
+  end
+
+  pos_t kept;
   lzd_rewind_t rewind;
+
+  assign kept = (executed_rw < literal_reach_rw) ? executed_rw : literal_reach_rw;
 
   always_comb begin
     rewind = '0;
-    rewind.check = check;
-    if (token_restart) begin
-      rewind.resume_pos = check.token_pos;
-      rewind.out_len = check.out_len;
+    rewind.check = check_rw;
+    if (token_restart_rw) begin
+      rewind.resume_pos = check_rw.token_pos;
+      rewind.out_len = check_rw.out_len;
     end else begin
       rewind.open = 1'b1;
-      rewind.resume_pos = check.literal_pos + kept;
-      rewind.out_len = check.out_len + length_t'(kept);
-      rewind.open_len = check.literal_len - length_t'(kept);
+      rewind.resume_pos = check_rw.literal_pos + kept;
+      rewind.out_len = check_rw.out_len + length_t'(kept);
+      rewind.open_len = check_rw.literal_len - length_t'(kept);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rewind_step) begin
+      rewind_rs <= rewind;
     end
   end
 
   // A host read whose line lies before the rewind point needs no rewind
-  logic [6:0] rewind_line;
-  logic rewind_needed;
+  assign rewind_line = rewind_rs.out_len[LENGTH_WIDTH-1:6];
 
-  assign rewind_line = rewind.out_len[LENGTH_WIDTH-1:6];
-  assign rewind_needed = reach_valid && (!job_restart_host || ({1'b0, job_restart_req_line} >= rewind_line));
-
-  // The rewind is worked out while the pipeline drains and loaded from
-  // registers, because its adds and compares in series do not fit in the
-  // cycle that also loads every stage. The executor is held, so the inputs
-  // have settled by the last drain cycle.
   always_ff @(posedge clk) begin
-    if ((state_rs == RESTART_WAIT) || (state_rs == RESTART_DRAIN)) begin
-      rewind_rs <= rewind;
+    if (rewind_step) begin
       rewind_line_rs <= rewind_line;
-      rewind_needed_rs <= rewind_needed;
     end
   end
 

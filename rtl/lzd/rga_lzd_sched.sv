@@ -43,6 +43,7 @@ module rga_lzd_sched
   endfunction
 
   length_t consumed_sc;
+  length_t consumed_room_sc;
   pos_t out_pos_sc;
   logic halted_sc;
 
@@ -57,13 +58,15 @@ module rga_lzd_sched
   room_t [SLOTS-1:0] literal_left_sat;
   sum_t [SLOTS:0] prior;
   length_t literal_done_head;
-  length_t remaining_head;
+  length_t length_head;
+  logic fits_head;
+  room_t rest_head;
   length_t literal_left_head;
   length_t [SLOTS-1:0] available;
   logic fire;
   logic run;
   length_t consumed_next;
-  room_t total_take;
+  pos_t out_pos_next;
   slot_count_t done_count;
   lzd_plan_t plan;
 
@@ -75,9 +78,14 @@ module rga_lzd_sched
     end
   end
 
-  // Head sequence, partly done
+  // Head sequence, partly done. Whether its rest fits in the cycle is a
+  // compare against consumed + 32, which is kept in a register, and a rest
+  // that fits is exact in its low six bits, so no 13-bit subtract sits in
+  // front of the sums below.
   assign literal_done_head = (consumed_sc < seq[0].literal_len) ? consumed_sc : seq[0].literal_len;
-  assign remaining_head = (seq[0].open ? seq[0].literal_len : seq[0].total_len) - consumed_sc;
+  assign length_head = seq[0].open ? seq[0].literal_len : seq[0].total_len;
+  assign fits_head = (length_head <= consumed_room_sc);
+  assign rest_head = room_t'(length_head[ROOM_WIDTH-1:0] - consumed_sc[ROOM_WIDTH-1:0]);
   assign literal_left_head = seq[0].literal_len - literal_done_head;
 
   // Bytes each sequence could give this cycle. An open sequence gives only
@@ -85,7 +93,7 @@ module rga_lzd_sched
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (slot == 0) begin
-        length_sat[slot] = saturate(remaining_head);
+        length_sat[slot] = fits_head ? rest_head : room_t'(LANES + 1);
         available[slot] = length_t'(stream_write_pos - seq[slot].literal_pos) - consumed_sc;
         literal_left_sat[slot] = saturate(literal_left_head);
       end else begin
@@ -100,19 +108,21 @@ module rga_lzd_sched
 
   // Greedy fill. Sequence k starts only when every one before it ends in
   // this cycle, so the room it finds is 32 less the lengths before it, and
-  // those sums are formed side by side instead of slot after slot.
+  // those sums are formed side by side instead of slot after slot. A later
+  // slot is only used when the head fits, so its sums take the head's short
+  // rest.
   always_comb begin
-    for (int slot = 0; slot <= SLOTS; slot++) begin
-      prior[slot] = '0;
-      for (int earlier = 0; earlier < slot; earlier++) begin
+    prior[0] = '0;
+    for (int slot = 1; slot <= SLOTS; slot++) begin
+      prior[slot] = sum_t'(rest_head);
+      for (int earlier = 1; earlier < slot; earlier++) begin
         prior[slot] = prior[slot] + sum_t'(length_sat[earlier]);
       end
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (slot == 0) begin
         used[slot] = valid[slot];
-        done[slot] = used[slot] && !seq[slot].open && !seq[slot].error &&
-            (prior[slot+1] <= sum_t'(LANES));
+        done[slot] = used[slot] && !seq[slot].open && !seq[slot].error && fits_head;
       end else begin
         used[slot] = done[slot-1] && valid[slot] && !seq[slot].error && !seq[slot-1].final_seq;
         done[slot] = used[slot] && !seq[slot].open && (prior[slot+1] <= sum_t'(LANES));
@@ -124,10 +134,10 @@ module rga_lzd_sched
 
   // Pops, and what is left of the first sequence not done
   always_comb begin
-    done_count = '0;
-    total_take = '0;
+    done_count   = '0;
+    out_pos_next = out_pos_sc;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      total_take = total_take + take[slot];
+      out_pos_next = out_pos_next + pos_t'(take[slot]);
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (done[slot]) begin
@@ -183,16 +193,19 @@ module rga_lzd_sched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       consumed_sc <= '0;
+      consumed_room_sc <= length_t'(LANES);
       out_pos_sc <= '0;
       halted_sc <= 1'b0;
       sched_lanes_valid_sc <= 1'b0;
     end else if (job_sched_clear) begin
       consumed_sc <= '0;
+      consumed_room_sc <= length_t'(LANES);
       out_pos_sc <= '0;
       halted_sc <= 1'b0;
       sched_lanes_valid_sc <= 1'b0;
     end else if (restart_sched_load) begin
       consumed_sc <= '0;
+      consumed_room_sc <= length_t'(LANES);
       out_pos_sc <= pos_t'(restart_sched_out_len);
       halted_sc <= 1'b0;
       sched_lanes_valid_sc <= 1'b0;
@@ -200,7 +213,8 @@ module rga_lzd_sched
       sched_lanes_valid_sc <= fire;
       if (fire) begin
         consumed_sc <= consumed_next;
-        out_pos_sc  <= out_pos_sc + pos_t'(total_take);
+        consumed_room_sc <= consumed_next + length_t'(LANES);
+        out_pos_sc <= out_pos_next;
         if (seq[0].error || plan.last) begin
           halted_sc <= 1'b1;
         end
