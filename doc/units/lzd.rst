@@ -424,7 +424,11 @@ The restart beat is held while the decoder rewinds:
 #. The executor runs on until it has produced the output up to the
    checkpoint, or until it halts or the job has stopped.
 #. The scheduler is held for four cycles, so that the lanes, gather and
-   write-back stages drain.
+   write-back stages drain. The rewind point is worked out in these
+   cycles in three register steps (checkpoint select and executed count,
+   then the kept literals and the rewind fields, then the rewind line and
+   whether a rewind is needed). The lanes stage settles one cycle into the
+   drain, so the last step holds final values when the decoder is loaded.
 #. The decoder is loaded in one cycle. The stream write position goes back
    to the boundary and the saved bytes are written back. If the bytes from
    the token on are still in the stream buffer, or the boundary lies

@@ -11,7 +11,8 @@ build-lzd:
 	@$(PYTHON) dv/lzd/gen_vectors.py --corpus dv/tests/cases/corpus/pages.bin --out $(LZD_BUILD_DIR)/vectors
 	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(LINT_WAIVERS) --top-module rga_lzd_tb -Mdir $(LZD_BUILD_DIR)/obj \
 	  -o rga_lzd_tb -f rtl/lzd/lzd_lint.f dv/lzd/rga_lzd_parse_stop_checker.sv \
-	  dv/lzd/rga_lzd_parse_stop_bind.sv dv/lzd/rga_lzd_tb.sv \
+	  dv/lzd/rga_lzd_parse_stop_bind.sv dv/lzd/rga_lzd_mark_walk_checker.sv \
+	  dv/lzd/rga_lzd_mark_walk_bind.sv dv/lzd/rga_lzd_tb.sv \
 	  > $(LZD_BUILD_DIR)/build.log 2>&1 || { tail -40 $(LZD_BUILD_DIR)/build.log; exit 1; }
 
 test-lzd: build-lzd

@@ -50,18 +50,22 @@ module rga_lzd_mark
 
   logic [WINDOW_SLOT_WIDTH-1:0] window_slot;
   pos_t window_start;
+  logic table_same_tb;
   logic table_match;
-  logic window_ahead;
+  logic ahead_mk;
   logic window_step;
 
   assign window_slot  = window_mk[WINDOW_SLOT_WIDTH-1:0];
   assign window_start = {window_mk, WINDOW_OFFSET_WIDTH'(0)};
-  assign table_match  = table_valid_tb && (window_tb == window_mk);
+  assign table_match  = table_valid_tb && table_same_tb;
 
   // A window is walked as soon as its first byte is in, and never more than
-  // six windows ahead of the parser, so that its mark slot is free
-  assign window_ahead = (window_t'(window_mk - pick_mark_window) < window_t'(WINDOWS - 1));
-  assign window_step  = table_match && ready_tb && !halted_mk && window_ahead;
+  // six windows ahead of the parser, so that its mark slot is free. Both
+  // tests come from registers, because they sit in front of the table
+  // select. The distance is taken a cycle early against the walk's next
+  // window, and the cursor only moves on, so the registered bound is never
+  // looser than the live one.
+  assign window_step  = table_match && ready_tb && !halted_mk && ahead_mk;
 
   // Table target
   // We assume that a step leaves the window. A step that holds or halts
@@ -216,12 +220,17 @@ module rga_lzd_mark
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_valid_tb <= 1'b0;
+      table_same_tb <= 1'b0;
       window_tb <= '0;
       ready_tb <= 1'b0;
+      ahead_mk <= 1'b0;
     end else begin
       table_valid_tb <= !job_mark_clear && !parse_mark_resume;
+      table_same_tb <= !window_step || (!parse_mark_flush && (exit_walk.kind == WALK_ON));
       window_tb <= target_window;
       ready_tb <= target_ready;
+      ahead_mk <= job_mark_clear || parse_mark_resume ||
+          (window_t'(window_mk + 1'b1 - pick_mark_window) < window_t'(WINDOWS - 1));
     end
   end
 
