@@ -257,7 +257,12 @@ hold final marks. The walk writes nothing at or beyond its hold position,
 a window's bits are cleared a cycle after the cursor leaves it, and all of
 them are cleared when the chain restarts, so the pick needs no compare
 against the walk's progress. The marker stays at most six windows ahead of
-the parser's cursor, so a mark slot is never reused under it.
+the parser's cursor, so a mark slot is never reused under it. That bound
+and the table match are registers, because they choose the window that
+the table stage selects. The bound is taken a cycle early against the
+walk's next window, and the cursor only moves on between resumes, so the
+registered bound can hold the walk back by a cycle but never lets it run
+further.
 
 Each position also carries its class against the bytes written so far:
 complete, final (the literals end exactly at the stream end), open (a
@@ -522,22 +527,22 @@ cycle plan.
      - 24,499, no failure
      - all correct
    * - Restarts, in 124 jobs with a corrected segment
-     - 150 (72 at a token, 49 inside a literal run, 29 without a rewind),
+     - 150 (73 at a token, 48 inside a literal run, 29 without a rewind),
        every line correct
      - all correct
    * - Worst cycles from a restart beat to its acceptance
-     - 71, figure only
+     - 50, figure only
      - none
    * - Worst margin against C(p) + 10, shaped streams (6,192 lines)
-     - 0 cycles
+     - 1 cycle
      - 0 or more
    * - Lines later than C(p) + 10, lz4 library streams at full rate
        (6,144 lines)
-     - 0 (worst margin 0)
+     - 0 (worst margin 1)
      - none, figure only
    * - Lines later than C(p) + 10, directed streams at full rate
        (1,792 lines)
-     - 0 (worst margin 0)
+     - 0 (worst margin 1)
      - none, figure only
 
 The test passes with the random initial state of seed 5, which
@@ -554,22 +559,59 @@ while the job is stopped, and the testbench requires that it saw at least
 one format error. The stop cannot be seen at the decoder's ports, because
 the scheduler halts on the error entry, so this check is white-box.
 
-Timing
-------
+A second checker, bound to ``rga_lzd_mark``, asserts that the registered
+table match equals the window compare whenever the table is valid, and
+that the registered distance bound never lets the walk run more than six
+windows ahead of the pick's cursor.
+
+Timing and area
+---------------
 
 Timing is not closed, and the decoder is well over its area budget of
-200,000 cells. ``make synth-unit-rga_lzd`` (Large build, slow corner,
-before placement, with a fifth of the period on every port) measured
-585,643 cells after buffering (519,040 before) and 72,069 µm², with a
-worst slack of -1,520 ps at 450 MHz and 86 logic levels on the worst
-path.
+200,000 cells. The figures below come from ``make synth-unit-rga_lzd``
+(Large build, slow corner, before placement, with a fifth of the period on
+every port).
+
+.. list-table:: Synthesis of ``rga_lzd`` at 450 MHz (``make synth-unit-rga_lzd``)
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - Measured
+     - Budget
+   * - Cells after buffering
+     - 578,391
+     - 200,000
+   * - Cells before buffering
+     - 512,510
+     - none
+   * - Area after buffering
+     - 71,403 µm²
+     - none
+   * - Worst slack
+     - -859 ps
+     - 0 or more
+   * - Total negative slack
+     - -1,317,896 ps
+     - 0
+   * - Logic levels on the worst path
+     - 76
+     - none
+
+These figures were measured on the design with the scheduler starting from
+the registered queue head and the gather following its links on indices,
+but before four later changes: the fetch stage's output counts as one sum
+per slot, the scheduler's head fit as a compare against a registered
+consumed + 32, the rewind in three register steps, and the marker's table
+match and distance bound from registers. Those four have passed
+``make test-lzd`` but have not been synthesized yet.
 
 The token walk's loop is one 64-to-1 select of the registered window
 table and the walk's own next-state logic, and it is not among the failing
 paths. The marks have a whole cycle from the entry register for three
 table lookups in series and the group-marks select, and the final-mark
-limit is a register. The stream input path meets timing now that the
-stream stage no longer builds a group chain for each of its 512 positions.
+limit is a register. The stream input path, the scheduler and the gather
+meet timing or miss it by less than 40 ps.
 
 .. list-table:: Failing path groups at 450 MHz (``make synth-unit-rga_lzd``)
    :header-rows: 1
@@ -578,43 +620,43 @@ stream stage no longer builds a group chain for each of its 512 positions.
    * - Path group
      - Worst slack
      - What it is
-   * - ``seq_queue.read_index`` to ``sched.out_pos_sc``,
-       ``sched.sched_lanes_plan_sc``, ``sched.consumed_sc`` and the queue
-       indices
-     - -1,520 ps
-     - The scheduler reads the queue head through the read-index select
-       and plans four sequences in series, and its pop steps the index.
-   * - ``parse.header_f`` to ``seq_queue.entries``, the parse state and
-       the slow-path registers
-     - -863 ps
-     - The fetch stage's byte reads, chained output count, format checks
-       and redirect feed the queue write and the parse state.
-   * - ``restart.seg_rs`` to ``restart.rewind_rs``
-     - -806 ps
-     - The rewind arithmetic reads the checkpoint and segment end of the
-       restart segment.
-   * - ``mark.window_mk`` to ``mark.window_walk_tb`` and the other table
-       registers
-     - -782 ps
-     - The table stage: window select, token steps, group chains and three
-       levels of composition in one cycle.
-   * - ``lanes.lanes_gather_far_base_ln`` and the history RAM read data to
-       ``gather.recent_ga``
-     - -577 ps
-     - The far copy select after the RAM read, the four gather passes and
-       the write rotation.
+   * - ``parse.header_f`` to ``seq_queue.head_q``, ``seq_queue.entries``
+       and ``seq_queue.queue_count``
+     - -859 ps
+     - The fetch stage's byte reads, output counts and format checks feed
+       the queue write and, through the merged pushes, the head registers.
+   * - ``parse.header_f`` to the parse state, the slow-path registers,
+       ``parse.open_check_f`` and ``restart.span_rs``
+     - -766 ps
+     - The same checks decide the redirect and the stop of the parse
+       stage.
+   * - ``pick.cursor_pk`` and ``mark.window_mk`` to ``mark.window_walk_tb``
+       and the other table registers
+     - -596 ps
+     - The distance bound and the table match decide which window the
+       table stage selects, ahead of the token steps, group chains and
+       three levels of composition.
    * - ``parse.slow_pos_p`` to ``parse.header_f``
-     - -538 ps
+     - -298 ps
      - The extension scan of a long length.
    * - ``pick.cursor_pk`` to ``pick.cursor_pk`` and the parse stage
-     - -319 ps
+     - -199 ps
      - The pick recurrence: two windows of marks, the counts of marks in
        seven doubling steps, the first stopping token and the cursor
        select.
+   * - ``restart.seg_rs`` to ``restart.rewind_rs``
+     - -67 ps
+     - The rewind arithmetic after the checkpoint select.
+   * - ``seq_queue.head_q`` to ``sched.out_pos_sc``
+     - -35 ps
+     - The greedy fill and the add of the four takes to the output
+       position.
 
-The table stage can be split after the group chains only if the cycle is
-paid back elsewhere, because the shaped streams already meet C(p) + 10
-with no cycle to spare.
+The release of a completed line straight from the gather stage gained one
+cycle of margin against C(p) + 10. That cycle can pay for one more
+pipeline stage on the path from the first beat to a line, for example a
+split of the fetch stage between its byte reads and its checks, or of the
+table stage after the group chains.
 
 Most of the area is in wide selects over flops. The fetch stage reads
 three bytes per sequence and a 16-byte extension scan at random out of
