@@ -54,6 +54,7 @@ module rga_lzd_mark
   logic table_match;
   logic ahead_mk;
   logic window_step;
+  lzd_walk_t exit_walk;
 
   assign window_slot  = window_mk[WINDOW_SLOT_WIDTH-1:0];
   assign window_start = {window_mk, WINDOW_OFFSET_WIDTH'(0)};
@@ -244,8 +245,6 @@ module rga_lzd_mark
   end
 
   // Walk step: the only loop is this select
-  lzd_walk_t exit_walk;
-
   lzd_walk_t entry_walk;
 
   assign entry_walk = '{kind: WALK_ON, reach: entry_mk};
