@@ -4,7 +4,7 @@ bind rga_lzd_mark rga_lzd_mark_walk_checker mark_walk_checker (
     .rst_n(rst_n),
     .table_valid_tb(table_valid_tb),
     .table_same_tb(table_same_tb),
-    .window_tb(window_tb),
+    .target_window(target_window),
     .window_mk(window_mk),
     .ahead_mk(ahead_mk),
     .pick_mark_window(pick_mark_window)

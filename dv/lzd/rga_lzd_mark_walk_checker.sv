@@ -6,11 +6,22 @@ module rga_lzd_mark_walk_checker
     input logic    rst_n,
     input logic    table_valid_tb,
     input logic    table_same_tb,
-    input window_t window_tb,
+    input window_t target_window,
     input window_t window_mk,
     input logic    ahead_mk,
     input window_t pick_mark_window
 );
+
+  // Window the table was built for
+  window_t window_tb;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_tb <= '0;
+    end else begin
+      window_tb <= target_window;
+    end
+  end
 
   // The registered table match stands for the window compare it replaces
   table_same_a :

@@ -39,7 +39,6 @@ module rga_lzd_mark
   // Table of one window, built from the stream buffer a cycle before the walk
   // uses it
   logic table_valid_tb;
-  window_t window_tb;
   logic ready_tb;
   lzd_walk_t [WINDOW_BYTES-1:0] group_walk_tb;
   logic [WINDOW_BYTES-1:0][GROUP_BYTES-1:0] group_marks_tb;
@@ -222,13 +221,11 @@ module rga_lzd_mark
     if (!rst_n) begin
       table_valid_tb <= 1'b0;
       table_same_tb <= 1'b0;
-      window_tb <= '0;
       ready_tb <= 1'b0;
       ahead_mk <= 1'b0;
     end else begin
       table_valid_tb <= !job_mark_clear && !parse_mark_resume;
       table_same_tb <= !window_step || (!parse_mark_flush && (exit_walk.kind == WALK_ON));
-      window_tb <= target_window;
       ready_tb <= target_ready;
       ahead_mk <= job_mark_clear || parse_mark_resume ||
           (window_t'(window_mk + 1'b1 - pick_mark_window) < window_t'(WINDOWS - 1));
