@@ -12,6 +12,7 @@ module rga_infl_bits
     input  logic                                    in_bits_seg_last,
     input  logic                                    in_bits_chunk_last,
     input  logic     [                         6:0] decode_bits_consume,
+    input  logic                                    restart_bits_capture,
     input  logic     [                SEGMENTS-1:0] restart_bits_save,
     input  logic                                    restart_bits_save_prefix,
     input  logic                                    restart_bits_rewind,
@@ -34,6 +35,7 @@ module rga_infl_bits
   byte_t [WINDOW_BYTES-1:0] window_bytes;
   logic [WINDOW_BITS+6:0] window_wide;
   byte_t [SAVED_BYTES-1:0] saved[SEGMENTS-1];
+  byte_t [SAVED_BYTES-1:0] capture_d1;
   byte_t [SAVED_BYTES-1:0] rewind_bytes;
   byte_pos_t rewind_write_pos;
   logic [RING_INDEX_WIDTH-1:0] rewind_base;
@@ -48,6 +50,37 @@ module rga_infl_bits
   assign bits_room = used_bytes <= byte_pos_t'(RING_BYTES - BEAT_BYTES);
   assign bits_avail = write_bit_pos - bits_read_pos;
 
+  // Beat rotated to the write position, so that every slot takes the byte
+  // at its own index modulo the beat
+  byte_t [BEAT_BYTES-1:0] beat_rotated;
+
+  always_comb begin
+    logic [BEAT_BYTES*8-1:0] rotated;
+    rotated = in_bits_data;
+    for (int unsigned stage = 0; stage < $clog2(BEAT_BYTES); stage++) begin
+      if (write_pos[stage]) begin
+        rotated = (BEAT_BYTES * 8)'({rotated, rotated} >> (BEAT_BYTES * 8 - 8 * (1 << stage)));
+      end
+    end
+    beat_rotated = rotated;
+  end
+
+  // Saved bytes rotated the same way to the rewind position
+  localparam int unsigned REWIND_SPAN = 16;
+
+  byte_t [REWIND_SPAN-1:0] rewind_rotated;
+
+  always_comb begin
+    logic [REWIND_SPAN*8-1:0] rotated;
+    rotated = (REWIND_SPAN * 8)'(rewind_bytes);
+    for (int unsigned stage = 0; stage < $clog2(REWIND_SPAN); stage++) begin
+      if (rewind_base[stage]) begin
+        rotated = (REWIND_SPAN * 8)'({rotated, rotated} >> (REWIND_SPAN * 8 - 8 * (1 << stage)));
+      end
+    end
+    rewind_rotated = rotated;
+  end
+
   // Ring write. A rewind writes back the bytes saved at the checkpoint,
   // because their slots may hold later bytes by now.
   always_ff @(posedge clk) begin
@@ -56,7 +89,7 @@ module rga_infl_bits
         logic [RING_INDEX_WIDTH-1:0] offset;
         offset = RING_INDEX_WIDTH'(slot) - RING_INDEX_WIDTH'(write_pos);
         if (7'(offset) < in_bits_count) begin
-          ring[slot] <= in_bits_data[8*offset[5:0]+:8];
+          ring[slot] <= beat_rotated[slot%BEAT_BYTES];
         end
       end
     end
@@ -65,20 +98,27 @@ module rga_infl_bits
         logic [RING_INDEX_WIDTH-1:0] offset;
         offset = RING_INDEX_WIDTH'(slot) - rewind_base;
         if (32'(offset) < SAVED_BYTES) begin
-          ring[slot] <= rewind_bytes[offset[3:0]];
+          ring[slot] <= rewind_rotated[slot%REWIND_SPAN];
         end
       end
     end
   end
 
   // Bytes from the checkpoint of each boundary on: the window's bytes, or
-  // the chunk's first bytes for a checkpoint in the header prefix
+  // the chunk's first bytes for a checkpoint in the header prefix. They are
+  // taken at every step and kept a cycle later for the step that crossed.
+  always_ff @(posedge clk) begin
+    if (restart_bits_capture) begin
+      for (int unsigned index = 0; index < SAVED_BYTES; index++) begin
+        capture_d1[index] <= restart_bits_save_prefix ? ring[index] : window_bytes[index];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int unsigned boundary = 1; boundary < SEGMENTS; boundary++) begin
       if (restart_bits_save[boundary]) begin
-        for (int unsigned index = 0; index < SAVED_BYTES; index++) begin
-          saved[boundary-1][index] <= restart_bits_save_prefix ? ring[index] : window_bytes[index];
-        end
+        saved[boundary-1] <= capture_d1;
       end
     end
   end
@@ -124,11 +164,28 @@ module rga_infl_bits
     end
   end
 
-  // Window: nine bytes from the read byte, then the bit offset
+  // Window: the two 8-byte ring words that hold the nine bytes from the read
+  // byte, then the byte and bit offsets
+  localparam int unsigned WORD_BYTES = 8;
+  localparam int unsigned RING_WORDS = RING_BYTES / WORD_BYTES;
+  localparam int unsigned WORD_INDEX_WIDTH = $clog2(RING_WORDS);
+
+  logic [WORD_INDEX_WIDTH-1:0] read_word;
+  logic [WORD_INDEX_WIDTH-1:0] read_word_next;
+  logic [2:0] read_byte_offset;
+  byte_t [2*WORD_BYTES-1:0] read_pair;
+
+  assign read_word = bits_read_pos[6+:WORD_INDEX_WIDTH];
+  assign read_word_next = read_word + 1'b1;
+  assign read_byte_offset = bits_read_pos[5:3];
+
   always_comb begin
+    for (int unsigned index = 0; index < WORD_BYTES; index++) begin
+      read_pair[index] = ring[{read_word, 3'(index)}];
+      read_pair[WORD_BYTES+index] = ring[{read_word_next, 3'(index)}];
+    end
     for (int unsigned index = 0; index < WINDOW_BYTES; index++) begin
-      window_bytes[index] = ring[RING_INDEX_WIDTH'(bits_read_pos[BIT_POS_WIDTH-1:3]) +
-                                 RING_INDEX_WIDTH'(index)];
+      window_bytes[index] = read_pair[4'(read_byte_offset)+4'(index)];
     end
     window_wide = {window_bytes[WINDOW_BYTES-1][6:0], window_bytes[WINDOW_BYTES-2:0]};
     bits_window = window_wide[WINDOW_BITS-1:0];

@@ -9,6 +9,7 @@ module rga_infl_canon
     input  count_t    [MAX_CODE_BITS:1] header_canon_count,
     output logic                        canon_header_done,
     output first_t    [MAX_CODE_BITS:1] canon_header_first,
+    output first_t    [MAX_CODE_BITS:1] canon_header_limit,
     output logic                        canon_header_over,
     output logic                        canon_header_incomplete,
     output code_len_t                   canon_header_max_len
@@ -44,6 +45,7 @@ module rga_infl_canon
       code <= '0;
       left <= '0;
       canon_header_first <= '0;
+      canon_header_limit <= '0;
       canon_header_over <= 1'b0;
       canon_header_max_len <= '0;
     end else if (job_canon_clear) begin
@@ -52,6 +54,7 @@ module rga_infl_canon
       code <= '0;
       left <= '0;
       canon_header_first <= '0;
+      canon_header_limit <= '0;
       canon_header_over <= 1'b0;
       canon_header_max_len <= '0;
     end else begin
@@ -68,6 +71,7 @@ module rga_infl_canon
         end
         CANON_STEP: begin
           canon_header_first[length] <= code;
+          canon_header_limit[length] <= code + first_t'(count_now);
           code <= code_next;
           left <= left_next;
           if (left_next < 0) begin

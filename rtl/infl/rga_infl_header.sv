@@ -92,11 +92,13 @@ module rga_infl_header
   count_t [MAX_CODE_BITS:1] canon_count;
   logic canon_done;
   first_t [MAX_CODE_BITS:1] canon_first;
+  first_t [MAX_CODE_BITS:1] canon_limit;
   logic canon_over;
   logic canon_incomplete;
   code_len_t canon_max_len;
   logic dist_done;
   first_t [MAX_CODE_BITS:1] dist_first;
+  first_t [MAX_CODE_BITS:1] dist_limit;
   logic dist_over;
   logic dist_incomplete;
   code_len_t dist_max_len;
@@ -111,6 +113,7 @@ module rga_infl_header
       .header_canon_count(canon_count),
       .canon_header_done(canon_done),
       .canon_header_first(canon_first),
+      .canon_header_limit(canon_limit),
       .canon_header_over(canon_over),
       .canon_header_incomplete(canon_incomplete),
       .canon_header_max_len(canon_max_len)
@@ -124,24 +127,104 @@ module rga_infl_header
       .header_canon_count(dist_count),
       .canon_header_done(dist_done),
       .canon_header_first(dist_first),
+      .canon_header_limit(dist_limit),
       .canon_header_over(dist_over),
       .canon_header_incomplete(dist_incomplete),
       .canon_header_max_len(dist_max_len)
   );
 
-  code_sum_t cl_sum;
-
-  assign cl_sum.count = cl_count;
-  assign cl_sum.first = canon_first;
-  assign header_decode_litlen_sum.count = litlen_count;
   assign header_decode_litlen_sum.first = canon_first;
-  assign header_decode_dist_sum.count = dist_count;
-  assign header_decode_dist_sum.first = dist_first;
+  assign header_decode_dist_sum.first   = dist_first;
+  assign header_decode_litlen_sum.limit = canon_limit;
+  assign header_decode_dist_sum.limit   = dist_limit;
 
-  // Up to three code-length symbols per cycle, each at the bits the one
-  // before it left
+  // Code-length codes in stream order, first bit at bit 0, set up as the
+  // code-length code's walk ends
+  localparam int unsigned CL_STEP_BITS = 2 * CL_MAX_BITS;
+  localparam int unsigned CL_STEP_WIDTH = $clog2(CL_STEP_BITS + 1);
+
+  typedef struct packed {
+    logic [CL_MAX_BITS-1:0] pattern;
+    logic [CL_MAX_BITS-1:0] mask;
+  } cl_code_t;
+
+  cl_code_t [CL_SYMBOLS-1:0] cl_code;
+
+  always_ff @(posedge clk) begin
+    if ((state == HEADER_CL_CODE) && canon_done) begin
+      for (int unsigned symbol = 0; symbol < CL_SYMBOLS; symbol++) begin
+        first_t code;
+        code = '0;
+        cl_code[symbol] <= '0;
+        if (cl_slot[symbol].len != '0) begin
+          code = canon_first[cl_slot[symbol].len] + first_t'(cl_slot[symbol].rank);
+          for (int unsigned bit_index = 0; bit_index < CL_MAX_BITS; bit_index++) begin
+            if (code_len_t'(bit_index) < cl_slot[symbol].len) begin
+              cl_code[symbol].pattern[bit_index] <= code[32'(cl_slot[symbol].len)-1-bit_index];
+              cl_code[symbol].mask[bit_index] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // One code-length symbol decoded at a given bit offset
+  typedef struct packed {
+    logic hit;
+    logic [CL_SYMBOL_WIDTH-1:0] symbol;
+    logic [CL_STEP_WIDTH-1:0] bits;
+    index_t count;
+  } cl_step_t;
+
+  function automatic cl_step_t cl_decode(input logic [CL_STEP_BITS-1:0] bits,
+                                         input cl_code_t [CL_SYMBOLS-1:0] codes);
+    cl_step_t step;
+    code_len_t code_len;
+    logic [CL_MAX_BITS-1:0] after_code;
+    logic [2:0] extra_bits;
+    step = '0;
+    code_len = '0;
+    for (int unsigned symbol = 0; symbol < CL_SYMBOLS; symbol++) begin
+      if ((codes[symbol].mask != '0) &&
+          (((bits[CL_MAX_BITS-1:0] ^ codes[symbol].pattern) & codes[symbol].mask) == '0)) begin
+        step.hit = 1'b1;
+        step.symbol = step.symbol | CL_SYMBOL_WIDTH'(symbol);
+        code_len = code_len | code_len_t'($countones(codes[symbol].mask));
+      end
+    end
+    after_code = CL_MAX_BITS'(bits >> code_len);
+    case (step.symbol)
+      5'd16: begin
+        extra_bits = 3'd2;
+        step.count = index_t'(after_code[1:0]) + index_t'(3);
+      end
+      5'd17: begin
+        extra_bits = 3'd3;
+        step.count = index_t'(after_code[2:0]) + index_t'(3);
+      end
+      5'd18: begin
+        extra_bits = 3'd7;
+        step.count = index_t'(after_code[6:0]) + index_t'(11);
+      end
+      default: begin
+        extra_bits = 3'd0;
+        step.count = index_t'(1);
+      end
+    endcase
+    step.bits = CL_STEP_WIDTH'(code_len) + CL_STEP_WIDTH'(extra_bits);
+    return step;
+  endfunction
+
+  // Up to three code-length symbols per cycle. Every offset the second and
+  // third symbol can start at is decoded at once, and the symbols before
+  // only select among them.
   localparam int unsigned CL_PER_CYCLE = 3;
+  localparam int unsigned CL_OFFSETS = (CL_PER_CYCLE - 1) * CL_STEP_BITS + 1;
+  localparam int unsigned CL_OFFSET_WIDTH = $clog2(CL_OFFSETS);
 
+  cl_step_t cl_at[CL_OFFSETS];
+  logic [CL_OFFSET_WIDTH-1:0] cl_offset[CL_PER_CYCLE];
   logic [CL_PER_CYCLE-1:0] cl_take;
   logic [CL_PER_CYCLE-1:0] cl_bad;
   logic [CL_PER_CYCLE-1:0] cl_repeat_bad;
@@ -155,65 +238,41 @@ module rga_infl_header
   logic run_error;
   logic [6:0] lengths_consume;
 
+  for (genvar offset = 0; offset < CL_OFFSETS; offset++) begin : g_cl_offset
+    assign cl_at[offset] = cl_decode(bits_window[offset+:CL_STEP_BITS], cl_code);
+  end
+
+  assign cl_offset[0] = '0;
   assign run_start[0] = length_index;
   assign run_bit[0] = '0;
   assign run_previous[0] = previous_len;
   assign slot_open[0] = 1'b1;
 
   for (genvar slot = 0; slot < CL_PER_CYCLE; slot++) begin : g_cl_slot
-    logic found;
-    code_len_t code_len;
-    rank_t rank;
-    logic hit;
-    logic [CL_SYMBOL_WIDTH-1:0] symbol;
-    window_t shifted;
-    logic [CL_MAX_BITS-1:0] after_code;
-    logic [2:0] extra_bits;
-    index_t count;
+    cl_step_t step;
+
+    assign step = cl_at[cl_offset[slot]];
+
+    if (slot + 1 < CL_PER_CYCLE) begin : g_next_offset
+      assign cl_offset[slot+1] = cl_offset[slot] + CL_OFFSET_WIDTH'(step.bits);
+    end
 
     always_comb begin
-      shifted = bits_window >> run_bit[slot];
-      {found, code_len, rank} = find_code(shifted[MAX_CODE_BITS-1:0], cl_sum);
-      hit = 1'b0;
-      symbol = '0;
-      for (int unsigned entry = 0; entry < CL_SYMBOLS; entry++) begin
-        if (found && (cl_slot[entry].len == code_len) && (cl_slot[entry].rank == rank)) begin
-          hit = 1'b1;
-          symbol = symbol | CL_SYMBOL_WIDTH'(entry);
-        end
-      end
-      after_code = CL_MAX_BITS'(shifted >> code_len);
-      case (symbol)
-        5'd16: begin
-          extra_bits = 3'd2;
-          count = index_t'(after_code[1:0]) + index_t'(3);
-          run_len[slot] = run_previous[slot];
-        end
-        5'd17: begin
-          extra_bits = 3'd3;
-          count = index_t'(after_code[2:0]) + index_t'(3);
-          run_len[slot] = '0;
-        end
-        5'd18: begin
-          extra_bits = 3'd7;
-          count = index_t'(after_code[6:0]) + index_t'(11);
-          run_len[slot] = '0;
-        end
-        default: begin
-          extra_bits = 3'd0;
-          count = index_t'(1);
-          run_len[slot] = code_len_t'(symbol);
-        end
+      case (step.symbol)
+        5'd16:   run_len[slot] = run_previous[slot];
+        5'd17:   run_len[slot] = '0;
+        5'd18:   run_len[slot] = '0;
+        default: run_len[slot] = code_len_t'(step.symbol);
       endcase
       cl_take[slot] = slot_open[slot] && (run_start[slot] < (litlen_total + dist_total));
-      cl_bad[slot] = !hit || ((run_start[slot] + count) > (litlen_total + dist_total)) ||
-          ((symbol == 5'd16) && (run_start[slot] == '0));
-      cl_repeat_bad[slot] = hit && cl_bad[slot];
+      cl_bad[slot] = !step.hit || ((run_start[slot] + step.count) > (litlen_total + dist_total)) ||
+          ((step.symbol == 5'd16) && (run_start[slot] == '0));
+      cl_repeat_bad[slot] = step.hit && cl_bad[slot];
     end
 
     assign slot_open[slot+1] = cl_take[slot] && !cl_bad[slot];
-    assign run_start[slot+1] = cl_take[slot] ? run_start[slot] + count : run_start[slot];
-    assign run_bit[slot+1] = cl_take[slot] ? run_bit[slot] + 7'(code_len) + 7'(extra_bits) : run_bit[slot];
+    assign run_start[slot+1] = cl_take[slot] ? run_start[slot] + step.count : run_start[slot];
+    assign run_bit[slot+1] = cl_take[slot] ? run_bit[slot] + 7'(step.bits) : run_bit[slot];
     assign run_previous[slot+1] = cl_take[slot] ? run_len[slot] : run_previous[slot];
   end
 
@@ -222,19 +281,31 @@ module rga_infl_header
   assign run_error = (cl_take & cl_bad) != '0;
   assign lengths_consume = run_bit[CL_PER_CYCLE];
 
-  // Rank pass: 16 symbols of each table per cycle, counting lengths as it goes
+  // Rank pass: 16 symbols of each table per cycle in two stages. The first
+  // selects a group's lengths, the second ranks them against the counts and
+  // the earlier symbols of the group, so no count passes through 16 adders.
   localparam int unsigned RANK_GROUP = 16;
   localparam int unsigned RANK_GROUPS = (LITLEN_SYMBOLS + RANK_GROUP - 1) / RANK_GROUP;
   localparam int unsigned RANK_GROUP_WIDTH = $clog2(RANK_GROUPS + 1);
+  localparam int unsigned GROUP_COUNT_WIDTH = $clog2(RANK_GROUP + 1);
 
+  typedef logic [GROUP_COUNT_WIDTH-1:0] group_count_t;
+
+  logic rank_select;
   logic rank_step;
   logic [RANK_GROUP_WIDTH-1:0] rank_group;
+  logic [RANK_GROUP_WIDTH-1:0] rank_write_group;
+  code_len_t [RANK_GROUP-1:0] litlen_group_len_d1;
+  code_len_t [RANK_GROUP-1:0] dist_group_len_d1;
   rank_t [RANK_GROUP-1:0] litlen_group_rank;
   rank_t [RANK_GROUP-1:0] dist_group_rank;
   count_t [MAX_CODE_BITS:1] litlen_count_next;
   count_t [MAX_CODE_BITS:1] dist_count_next;
 
-  assign rank_step = (state == HEADER_RANKS);
+  assign rank_select = (state == HEADER_RANKS) && !run_write_d1 &&
+      (rank_group < RANK_GROUP_WIDTH'(RANK_GROUPS));
+  assign rank_step = (state == HEADER_RANKS) && (rank_group != '0);
+  assign rank_write_group = rank_group - 1'b1;
 
   function automatic code_len_t litlen_len_at(input int unsigned group, input int unsigned slot,
                                               input code_slot_t [LITLEN_SYMBOLS-1:0] slots);
@@ -243,48 +314,105 @@ module rga_infl_header
     return (entry < LITLEN_SYMBOLS) ? slots[entry].len : '0;
   endfunction
 
-  always_comb begin
-    code_len_t [RANK_GROUP-1:0] litlen_group_len;
-    code_len_t [RANK_GROUP-1:0] dist_group_len;
-    for (int unsigned slot = 0; slot < RANK_GROUP; slot++) begin
-      litlen_group_len[slot] = '0;
-      dist_group_len[slot]   = '0;
-      for (int unsigned group = 0; group < RANK_GROUPS; group++) begin
-        if (rank_group == RANK_GROUP_WIDTH'(group)) begin
-          litlen_group_len[slot] = litlen_len_at(group, slot, header_decode_litlen);
-          if (group * RANK_GROUP + slot < DIST_SYMBOLS) begin
-            dist_group_len[slot] = header_decode_dist[group*RANK_GROUP+slot].len;
+  // Group select
+  always_ff @(posedge clk) begin
+    if (rank_select) begin
+      for (int unsigned slot = 0; slot < RANK_GROUP; slot++) begin
+        litlen_group_len_d1[slot] <= '0;
+        dist_group_len_d1[slot]   <= '0;
+        for (int unsigned group = 0; group < RANK_GROUPS; group++) begin
+          if (rank_group == RANK_GROUP_WIDTH'(group)) begin
+            litlen_group_len_d1[slot] <= litlen_len_at(group, slot, header_decode_litlen);
+            if (group * RANK_GROUP + slot < DIST_SYMBOLS) begin
+              dist_group_len_d1[slot] <= header_decode_dist[group*RANK_GROUP+slot].len;
+            end
           end
         end
       end
     end
-    litlen_count_next = litlen_count;
-    dist_count_next   = dist_count;
+  end
+
+  // Ranks and counts
+  always_comb begin
     for (int unsigned slot = 0; slot < RANK_GROUP; slot++) begin
+      group_count_t litlen_before;
+      group_count_t dist_before;
+      litlen_before = '0;
+      dist_before   = '0;
+      for (int unsigned earlier = 0; earlier < slot; earlier++) begin
+        litlen_before = litlen_before +
+            group_count_t'(litlen_group_len_d1[earlier] == litlen_group_len_d1[slot]);
+        dist_before = dist_before +
+            group_count_t'(dist_group_len_d1[earlier] == dist_group_len_d1[slot]);
+      end
       litlen_group_rank[slot] = '0;
       dist_group_rank[slot]   = '0;
-      if (litlen_group_len[slot] != '0) begin
-        litlen_group_rank[slot] = rank_t'(litlen_count_next[litlen_group_len[slot]]);
-        litlen_count_next[litlen_group_len[slot]] = litlen_count_next[litlen_group_len[slot]] + 1'b1;
+      if (litlen_group_len_d1[slot] != '0) begin
+        litlen_group_rank[slot] = rank_t'(litlen_count[litlen_group_len_d1[slot]]) +
+            rank_t'(litlen_before);
       end
-      if (dist_group_len[slot] != '0) begin
-        dist_group_rank[slot] = rank_t'(dist_count_next[dist_group_len[slot]]);
-        dist_count_next[dist_group_len[slot]] = dist_count_next[dist_group_len[slot]] + 1'b1;
+      if (dist_group_len_d1[slot] != '0) begin
+        dist_group_rank[slot] = rank_t'(dist_count[dist_group_len_d1[slot]]) + rank_t'(dist_before);
       end
+    end
+    for (int unsigned length = 1; length <= MAX_CODE_BITS; length++) begin
+      group_count_t litlen_added;
+      group_count_t dist_added;
+      litlen_added = '0;
+      dist_added   = '0;
+      for (int unsigned slot = 0; slot < RANK_GROUP; slot++) begin
+        litlen_added = litlen_added +
+            group_count_t'(litlen_group_len_d1[slot] == code_len_t'(length));
+        dist_added = dist_added + group_count_t'(dist_group_len_d1[slot] == code_len_t'(length));
+      end
+      litlen_count_next[length] = litlen_count[length] + count_t'(litlen_added);
+      dist_count_next[length]   = dist_count[length] + count_t'(dist_added);
     end
   end
 
-  // Lengths only; the ranks follow in their own pass
+  // Lengths only, a cycle after their step, and the ranks follow in their
+  // own pass. The write over every slot would otherwise sit behind the
+  // code-length decode.
   logic run_write;
+  logic run_write_d1;
+  index_t run_bound_d1[CL_PER_CYCLE+1];
+  code_len_t [CL_PER_CYCLE-1:0] run_len_d1;
 
   assign run_write = (state == HEADER_LENGTHS) && bits_ready && !run_error;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_write_d1 <= 1'b0;
+    end else if (job_header_clear || restart_header_lengths) begin
+      run_write_d1 <= 1'b0;
+    end else begin
+      run_write_d1 <= run_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (run_write) begin
+      for (int unsigned bound = 0; bound <= CL_PER_CYCLE; bound++) begin
+        run_bound_d1[bound] <= run_start[bound];
+      end
+      run_len_d1 <= run_len;
+    end
+  end
+
+  // The runs are contiguous, so a position takes the last run starting at or
+  // before it
   function automatic code_len_t run_select(input index_t position);
+    logic [CL_PER_CYCLE:0] reached;
     code_len_t len;
+    for (int unsigned bound = 0; bound <= CL_PER_CYCLE; bound++) begin
+      reached[bound] = position >= run_bound_d1[bound];
+    end
     len = '0;
-    for (int unsigned slot = 0; slot < CL_PER_CYCLE; slot++) begin
-      if ((position >= run_start[slot]) && (position < run_start[slot+1])) begin
-        len = run_len[slot];
+    if (reached[0] && !reached[CL_PER_CYCLE]) begin
+      for (int unsigned slot = 0; slot < CL_PER_CYCLE; slot++) begin
+        if (reached[slot]) begin
+          len = run_len_d1[slot];
+        end
       end
     end
     return len;
@@ -298,7 +426,7 @@ module rga_infl_header
       header_decode_litlen <= '0;
       header_decode_dist   <= '0;
     end else begin
-      if (run_write) begin
+      if (run_write_d1) begin
         for (int unsigned entry = 0; entry < LITLEN_SYMBOLS; entry++) begin
           code_len_t len;
           len = run_select(index_t'(entry));
@@ -329,12 +457,12 @@ module rga_infl_header
       end
       if (rank_step) begin
         for (int unsigned entry = 0; entry < LITLEN_SYMBOLS; entry++) begin
-          if (rank_group == RANK_GROUP_WIDTH'(entry / RANK_GROUP)) begin
+          if (rank_write_group == RANK_GROUP_WIDTH'(entry / RANK_GROUP)) begin
             header_decode_litlen[entry].rank <= litlen_group_rank[entry%RANK_GROUP];
           end
         end
         for (int unsigned entry = 0; entry < DIST_SYMBOLS; entry++) begin
-          if (rank_group == RANK_GROUP_WIDTH'(entry / RANK_GROUP)) begin
+          if (rank_write_group == RANK_GROUP_WIDTH'(entry / RANK_GROUP)) begin
             header_decode_dist[entry].rank <= dist_group_rank[entry%RANK_GROUP];
           end
         end
@@ -353,7 +481,7 @@ module rga_infl_header
   assign litlen_bad = canon_over || (canon_incomplete && (canon_max_len > code_len_t'(1)));
   assign dist_bad = dist_over || (dist_incomplete && (dist_max_len > code_len_t'(1)));
   assign canon_start = (state == HEADER_CL) && bits_ready;
-  assign tables_start = (state == HEADER_RANKS) && (rank_group == RANK_GROUP_WIDTH'(RANK_GROUPS - 1));
+  assign tables_start = (state == HEADER_RANKS) && (rank_group == RANK_GROUP_WIDTH'(RANK_GROUPS));
 
   always_comb begin
     header_bits_consume = '0;
@@ -477,11 +605,13 @@ module rga_infl_header
           end
         end
         HEADER_RANKS: begin
-          litlen_count <= litlen_count_next;
-          dist_count   <= dist_count_next;
-          if (rank_group == RANK_GROUP_WIDTH'(RANK_GROUPS - 1)) begin
+          if (rank_step) begin
+            litlen_count <= litlen_count_next;
+            dist_count   <= dist_count_next;
+          end
+          if (rank_group == RANK_GROUP_WIDTH'(RANK_GROUPS)) begin
             state <= HEADER_TABLES;
-          end else begin
+          end else if (!run_write_d1) begin
             rank_group <= rank_group + 1'b1;
           end
         end

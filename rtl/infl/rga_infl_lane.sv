@@ -58,6 +58,7 @@ module rga_infl_lane
   length_index_t restart_rewind_length_index;
   code_len_t restart_rewind_previous_len;
   out_pos_t restart_rewind_out_pos;
+  logic restart_bits_capture;
   logic [SEGMENTS-1:0] restart_bits_save;
   logic restart_bits_save_prefix;
   logic decode_error_d1;
@@ -156,6 +157,7 @@ module rga_infl_lane
       .bits_ended(bits_ended),
       .bits_seg_end_valid(bits_seg_end_valid),
       .bits_seg_end_pos(bits_seg_end_pos),
+      .restart_bits_capture(restart_bits_capture),
       .restart_bits_save(restart_bits_save),
       .restart_bits_save_prefix(restart_bits_save_prefix),
       .restart_bits_rewind(bits_rewind),
@@ -296,7 +298,6 @@ module rga_infl_lane
       .integ_restart_beat_restart(integ_lane_beat.restart),
       .integ_restart_beat_seg(integ_lane_beat.seg),
       .bits_read_pos(bits_read_pos),
-      .bits_consume(bits_consume),
       .bits_seg_end_valid(bits_seg_end_valid),
       .bits_seg_end_pos(bits_seg_end_pos),
       .header_restart_step(header_restart_step),
@@ -309,6 +310,7 @@ module rga_infl_lane
       .decode_restart_out_total(decode_restart_out_total),
       .lane_restart_quiet(lane_quiet),
       .lane_restart_stopped(job_stop),
+      .restart_bits_capture(restart_bits_capture),
       .restart_bits_save(restart_bits_save),
       .restart_bits_save_prefix(restart_bits_save_prefix),
       .restart_take(restart_take),

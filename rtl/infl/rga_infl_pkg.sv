@@ -71,10 +71,11 @@ package rga_infl_pkg;
     rank_t rank;
   } code_slot_t;
 
-  // Per-length summary of a canonical code
+  // Per-length summary of a canonical code. The limit is the first code
+  // past the length's range.
   typedef struct packed {
-    count_t [MAX_CODE_BITS:1] count;
     first_t [MAX_CODE_BITS:1] first;
+    first_t [MAX_CODE_BITS:1] limit;
   } code_sum_t;
 
   // Format errors, kept for the error count and the testbench
@@ -220,28 +221,38 @@ package rga_infl_pkg;
   endfunction
 
   // Canonical decode of the next code: the shortest length whose prefix lies
-  // inside that length's code range, and the rank within the range
+  // below that length's limit, and the rank within the range. A prefix that
+  // passed every shorter limit is at or above its own length's first code,
+  // so one compare per length is enough, and the ranks are formed beside it.
   function automatic logic [CODE_LEN_WIDTH+RANK_WIDTH:0] find_code(
       input logic [MAX_CODE_BITS-1:0] bits, input code_sum_t sum);
-    logic found;
+    first_t code;
+    logic [MAX_CODE_BITS:1] below;
+    logic [MAX_CODE_BITS:1] shortest;
+    logic shorter;
     code_len_t len;
     rank_t rank;
-    first_t code;
-    first_t offset;
-    found = 1'b0;
-    len   = '0;
-    rank  = '0;
-    code  = '0;
+    code = '0;
     for (int unsigned length = 1; length <= MAX_CODE_BITS; length++) begin
-      code   = {code[FIRST_WIDTH-2:0], bits[length-1]};
-      offset = code - sum.first[length];
-      if (!found && (offset < first_t'(sum.count[length]))) begin
-        found = 1'b1;
-        len   = code_len_t'(length);
-        rank  = rank_t'(offset);
+      code = {code[FIRST_WIDTH-2:0], bits[length-1]};
+      below[length] = code < sum.limit[length];
+    end
+    shorter = 1'b0;
+    for (int unsigned length = 1; length <= MAX_CODE_BITS; length++) begin
+      shortest[length] = below[length] && !shorter;
+      shorter = shorter || below[length];
+    end
+    code = '0;
+    len  = '0;
+    rank = '0;
+    for (int unsigned length = 1; length <= MAX_CODE_BITS; length++) begin
+      code = {code[FIRST_WIDTH-2:0], bits[length-1]};
+      if (shortest[length]) begin
+        len  = len | code_len_t'(length);
+        rank = rank | rank_t'(code - sum.first[length]);
       end
     end
-    return {found, len, rank};
+    return {shorter, len, rank};
   endfunction
 
   // Mask of the low n bits

@@ -17,7 +17,6 @@ module rga_infl_restart
     input  logic                         integ_restart_beat_restart,
     input  seg_t                         integ_restart_beat_seg,
     input  bit_pos_t                     bits_read_pos,
-    input  logic          [         6:0] bits_consume,
     input  logic          [SEGMENTS-1:0] bits_seg_end_valid,
     input  bit_pos_t      [SEGMENTS-1:0] bits_seg_end_pos,
     input  logic                         header_restart_step,
@@ -30,6 +29,7 @@ module rga_infl_restart
     input  out_pos_t                     decode_restart_out_total,
     input  logic                         lane_restart_quiet,
     input  logic                         lane_restart_stopped,
+    output logic                         restart_bits_capture,
     output logic          [SEGMENTS-1:0] restart_bits_save,
     output logic                         restart_bits_save_prefix,
     output logic                         restart_take,
@@ -55,12 +55,18 @@ module rga_infl_restart
   restart_point_t point_now;
   logic stepping;
   logic stepping_error;
-  bit_pos_t step_end;
+
+  // Step of the cycle before, registered so that its crossing test starts
+  // from flops
+  logic step_valid_d1;
+  logic step_error_d1;
+  bit_pos_t step_start_d1;
+  logic [SEGMENTS-1:0] step_seg_end_valid_d1;
+  restart_point_t point_d1;
 
   // State at the start of this cycle's step
   assign stepping = header_restart_step || decode_restart_step;
   assign stepping_error = header_restart_error || decode_restart_error;
-  assign step_end = bits_read_pos + bit_pos_t'(bits_consume);
 
   always_comb begin
     point_now = '0;
@@ -78,20 +84,43 @@ module rga_infl_restart
     end
   end
 
-  // Boundary t lies at the end of segment t - 1. A step that fails is taken
-  // to cross every known boundary at or after its start, because its code
-  // may have been read from there.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_valid_d1 <= 1'b0;
+      step_error_d1 <= 1'b0;
+    end else if (job_restart_clear || restart_rewind) begin
+      step_valid_d1 <= 1'b0;
+      step_error_d1 <= 1'b0;
+    end else begin
+      step_valid_d1 <= stepping;
+      step_error_d1 <= stepping_error;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stepping) begin
+      step_start_d1 <= bits_read_pos;
+      step_seg_end_valid_d1 <= bits_seg_end_valid;
+      point_d1 <= point_now;
+    end
+  end
+
+  // Boundary t lies at the end of segment t - 1. The read position has moved
+  // past the step by now, so it is the step's end. A step that fails is taken
+  // to cross every boundary known at its start that lies at or after it,
+  // because its code may have been read from there.
   always_comb begin
     restart_bits_save = '0;
     for (int unsigned boundary = 1; boundary < SEGMENTS; boundary++) begin
-      if (stepping && !point_valid[boundary] && bits_seg_end_valid[boundary-1] &&
-          (bits_read_pos <= bits_seg_end_pos[boundary-1]) &&
-          (stepping_error || (step_end > bits_seg_end_pos[boundary-1]))) begin
+      if (step_valid_d1 && !point_valid[boundary] && step_seg_end_valid_d1[boundary-1] &&
+          (step_start_d1 <= bits_seg_end_pos[boundary-1]) &&
+          (step_error_d1 || (bits_read_pos > bits_seg_end_pos[boundary-1]))) begin
         restart_bits_save[boundary] = 1'b1;
       end
     end
   end
 
+  assign restart_bits_capture = stepping;
   assign restart_bits_save_prefix = header_restart_prefix;
 
   // Rewind of the held resend
@@ -163,7 +192,7 @@ module rga_infl_restart
   always_ff @(posedge clk) begin
     for (int unsigned boundary = 1; boundary < SEGMENTS; boundary++) begin
       if (restart_bits_save[boundary]) begin
-        point[boundary-1] <= point_now;
+        point[boundary-1] <= point_d1;
       end
     end
   end
