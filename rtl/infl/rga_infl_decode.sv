@@ -146,6 +146,8 @@ module rga_infl_decode
   end
 
   // Work of this cycle and its checks
+  logic step_bad_bits;
+
   always_comb begin
     take_pair = first_ok && first_literal && second_ok &&
         (second_symbol <= symbol_t'(END_OF_BLOCK));
@@ -178,6 +180,9 @@ module rga_infl_decode
     end
     out_next = {1'b0, out_total} + {1'b0, out_count};
 
+    step_bad_bits = !first_ok || (first_symbol >= symbol_t'(LITLEN_SYMBOLS)) ||
+        (entry.match && !dist_ok) || (bits_ended && (bit_pos_t'(consume) > bits_avail));
+
     step_error = 1'b0;
     step_error_kind = FMT_NONE;
     if (!first_ok || (first_symbol >= symbol_t'(LITLEN_SYMBOLS))) begin
@@ -203,7 +208,10 @@ module rga_infl_decode
 
   assign decode_finished = stopped;
   assign step = running && bits_ready && room && !job_decode_stop;
-  assign decode_bits_consume = (step && !step_error) ? consume : '0;
+  // A step that decodes but fails the distance or length checks still moves
+  // the read position. The decode stops there anyway, and this keeps those
+  // compares out of the read position's loop.
+  assign decode_bits_consume = (step && !step_bad_bits) ? consume : '0;
   assign decode_restart_step = step;
   assign decode_restart_error = step && step_error;
   assign decode_restart_out_total = out_total;
