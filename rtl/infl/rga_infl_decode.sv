@@ -61,7 +61,27 @@ module rga_infl_decode
     return {found && hit, len, symbol};
   endfunction
 
-  function automatic logic [CODE_LEN_WIDTH+DIST_SYMBOL_WIDTH:0] dist_lookup(
+  // Extra bit count of the length symbol at the same bits, gathered from the
+  // slot hits directly because it steers the distance code's position
+  function automatic logic [2:0] length_extra_lookup(input logic [MAX_CODE_BITS-1:0] bits,
+                                                     input code_sum_t sum,
+                                                     input code_slot_t [LITLEN_SYMBOLS-1:0] slots);
+    logic found;
+    code_len_t len;
+    rank_t rank;
+    logic [2:0] extra_bits;
+    {found, len, rank} = find_code(bits, sum);
+    extra_bits = '0;
+    for (int unsigned entry = FIRST_LENGTH_SYMBOL; entry < LITLEN_SYMBOLS; entry++) begin
+      if (found && (slots[entry].len == len) && (slots[entry].rank == rank)) begin
+        extra_bits = extra_bits | length_extra(symbol_t'(entry));
+      end
+    end
+    return extra_bits;
+  endfunction
+
+  // Distance lookup, with the extra bit count taken from the slot hits
+  function automatic logic [CODE_LEN_WIDTH+DIST_SYMBOL_WIDTH+4:0] dist_lookup(
       input logic [MAX_CODE_BITS-1:0] bits, input code_sum_t sum,
       input code_slot_t [DIST_SYMBOLS-1:0] slots);
     logic found;
@@ -69,16 +89,19 @@ module rga_infl_decode
     rank_t rank;
     logic hit;
     logic [DIST_SYMBOL_WIDTH-1:0] symbol;
+    logic [3:0] extra_bits;
     {found, len, rank} = find_code(bits, sum);
     hit = 1'b0;
     symbol = '0;
+    extra_bits = '0;
     for (int unsigned entry = 0; entry < DIST_SYMBOLS; entry++) begin
       if ((slots[entry].len == len) && (slots[entry].rank == rank)) begin
         hit = 1'b1;
         symbol = symbol | DIST_SYMBOL_WIDTH'(entry);
+        extra_bits = extra_bits | dist_extra(DIST_SYMBOL_WIDTH'(entry));
       end
     end
-    return {found && hit, len, symbol};
+    return {found && hit, len, symbol, extra_bits};
   endfunction
 
   logic running;
@@ -127,6 +150,8 @@ module rga_infl_decode
   always_comb begin
     {first_ok, first_len, first_symbol} = litlen_lookup(
         bits_window[MAX_CODE_BITS-1:0], header_decode_litlen_sum, header_decode_litlen);
+    length_extra_bits = length_extra_lookup(bits_window[MAX_CODE_BITS-1:0],
+                                            header_decode_litlen_sum, header_decode_litlen);
     first_literal = first_symbol < symbol_t'(END_OF_BLOCK);
     first_end = first_symbol == symbol_t'(END_OF_BLOCK);
     after_first = bits_window >> first_len;
@@ -134,13 +159,11 @@ module rga_infl_decode
     {second_ok, second_len, second_symbol} = litlen_lookup(
         after_first[MAX_CODE_BITS-1:0], header_decode_litlen_sum, header_decode_litlen);
 
-    length_extra_bits = length_extra(first_symbol);
     match_len = length_base(first_symbol) +
         match_len_t'(after_first[15:0] & low_mask(4'(length_extra_bits)));
     after_length = after_first >> length_extra_bits;
-    {dist_ok, dist_len, dist_symbol} =
+    {dist_ok, dist_len, dist_symbol, dist_extra_bits} =
         dist_lookup(after_length[MAX_CODE_BITS-1:0], header_decode_dist_sum, header_decode_dist);
-    dist_extra_bits = dist_extra(dist_symbol);
     after_dist = 16'(after_length >> dist_len);
     distance = dist_base(dist_symbol) + (dist_t'(after_dist) & dist_t'(low_mask(dist_extra_bits)));
   end
