@@ -58,6 +58,7 @@ module rga_infl_header
   logic bits_ready;
   logic canon_start;
   logic tables_start;
+  logic run_write_d1;
 
   assign bits_ready = bits_ended || (bits_avail >= bit_pos_t'(WINDOW_BITS));
   assign header_decode_ready = (state == HEADER_DONE);
@@ -374,7 +375,6 @@ module rga_infl_header
   // own pass. The write over every slot would otherwise sit behind the
   // code-length decode.
   logic run_write;
-  logic run_write_d1;
   index_t run_bound_d1[CL_PER_CYCLE+1];
   code_len_t [CL_PER_CYCLE-1:0] run_len_d1;
 
