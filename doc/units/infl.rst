@@ -15,8 +15,8 @@ gives every lane its own slot.
 
    beats ─> input ring ─> header ─> length and rank tables ─> decode ─> entry queue ─> copy ─> line store ─> release
             128 B flops   3 code-length  flops, 286 + 30       pair or    8 entries     8 B/cycle  64 lines    verdicts
-            64-bit window symbols/cycle  slots                 one match                history    RAM         host or fill
-                                                                                       RAM
+            64-bit window symbols/cycle  slots, 2-stage rank   one match                history    RAM         host or fill
+                                                               pass                    RAM
 
 Files
 -----
@@ -39,8 +39,8 @@ Files
    * - ``rga_infl_header.sv``
      - Block header, code-length code, length and rank tables
    * - ``rga_infl_canon.sv``
-     - First code of every length and the code checks, one length per
-       cycle
+     - First code and limit of every length and the code checks, one
+       length per cycle
    * - ``rga_infl_decode.sv``
      - Symbol decode, output and distance checks
    * - ``rga_infl_exec.sv``
@@ -111,27 +111,38 @@ Header and tables
 
 The input ring holds 128 bytes in flops and gives the decode a 64-bit
 window at the read position. A beat is taken while the ring has room for
-64 more bytes.
+64 more bytes. The beat is rotated to the write position once, so every
+slot takes the byte at its own index modulo 64, and the window is read
+from the two 8-byte ring words that hold its nine bytes.
 
 The header takes the 17 bits of block type and counts in one cycle and
 the code-length code lengths in the next. The code-length code is then
-walked by ``rga_infl_canon``, and the header decodes up to three
-code-length symbols per cycle, each at the bits the one before it left. A
-cycle writes the lengths of every run its symbols cover, so a run of 138
-zeros costs no more than a single length.
+walked by ``rga_infl_canon``, and as the walk ends every code-length
+symbol gets its code in stream order with a mask of its length. The
+header decodes up to three code-length symbols per cycle. It matches the
+codes at every bit offset a second or third symbol can start at (0 to
+28, because a symbol with its extra bits takes at most 14 bits), and the
+symbols before only select among these results. A cycle registers the
+runs its symbols cover and writes their lengths into the tables in the
+next cycle, so a run of 138 zeros costs no more than a single length.
 
 The tables store, for every symbol, its code length and its rank among the
-symbols of that length in symbol order. Once the lengths are in, a rank
-pass covers 16 symbols of each table per cycle (18 cycles) and counts the
-lengths as it goes, and the canonical walk then gives the first code of
-every length. A code is decoded by finding the shortest length l whose
-prefix c satisfies first(l) <= c < first(l) + count(l), and the symbol is
-the one whose slot holds l and c - first(l). This needs no sorted symbol
+symbols of that length in symbol order. Once the last lengths are
+written, a rank pass covers 16 symbols of each table per cycle. Its first
+stage selects a group's lengths into flops, and its second ranks each
+symbol from the count of its length plus the symbols of the same length
+before it in the group, so the pass takes 19 cycles. The canonical walk
+then gives the first code and the limit (first code plus count) of every
+length. A code is decoded by finding the shortest length l whose prefix c
+is below limit(l), and the symbol is the one whose slot holds l and
+c - first(l). A prefix that is not below any shorter limit is at least
+first(l), so one compare per length is enough, and the ranks of all
+lengths are formed beside the compares. This needs no sorted symbol
 table, so nothing is built by a loop over a RAM. For example, with the
 lengths 2, 1, 3, 3 for symbols A, B, C, D, the slots are A (2, 0),
-B (1, 0), C (3, 0) and D (3, 1). The first codes are 0, 2 and 6 for
-lengths 1, 2 and 3, and the bits 111 decode as length 3, rank 1, which is
-D.
+B (1, 0), C (3, 0) and D (3, 1). The first codes are 0, 2 and 6 and the
+limits 1, 3 and 8 for lengths 1, 2 and 3. The bits 111 give the prefixes
+1, 3 and 7, so they decode as length 3, rank 1, which is D.
 
 The tables are matched in parallel every cycle, so they are flops and not
 RAM wrappers (286 + 30 slots of 13 bits per lane).
@@ -143,10 +154,15 @@ Each cycle the decode looks up the code at the read position. A literal
 is followed in the same cycle by the next code, which is taken too when it
 is a literal or the end of block. A length code is followed by its extra
 bits, its distance code and the distance's extra bits, and the match is
-the cycle's only entry. A literal followed by a length code goes alone.
-The output count and the distance are checked in the same cycle, and the
-entry goes through a register, where the segment of its last bit is
-added, into an 8-entry queue.
+the cycle's only entry. A literal followed by a length code goes alone,
+so the second lookup only matches literals and the end of block. The
+extra bit counts of the length and distance symbols are gathered from the
+slot hits, without waiting for the symbol number. The output count and
+the distance are checked in the same cycle, and the entry goes through a
+register, where the segment of its last bit is added, into an 8-entry
+queue. A step that fails the distance, overrun or short check still moves
+the read position, which keeps these compares out of the read position's
+loop. The decode stops at that step in any case.
 
 The copy stage takes one entry, or 8 bytes of a match, per cycle. Match
 sources come from the current and previous lines in flops, or from a 4 KiB
@@ -242,7 +258,11 @@ segment, and verdicts of earlier segments are kept. Lines already released
 stay released.
 
 For every segment boundary the lane records a checkpoint at the start of
-the step whose bits cross it. There are three kinds of step:
+the step whose bits cross it. The step's start, its state and its first
+9 bytes are registered at every step, and the crossing test runs a cycle
+later, when the read position already holds the step's end. A rewind
+waits for the lane to drain, which takes longer than this cycle. There
+are three kinds of step:
 
 .. list-table::
    :header-rows: 1
@@ -335,6 +355,9 @@ Storage
    * - Restart checkpoints
      - 3 × (9 bytes and 46 bits)
      - Flops
+   * - Last step, for the crossing test
+     - 9 bytes and 68 bits
+     - Flops
 
 Verification
 ------------
@@ -407,20 +430,20 @@ resend's first beat taken right after its rewind.
      - 11, 60, 12, 7, 94
      - each at least 1
    * - Worst margin, 1 KiB chunks at full rate
-     - 43 cycles
+     - 41 cycles
      - 0 or more (L + 720)
    * - Worst margin, 4 KiB pages at full rate
-     - 40 cycles
+     - 38 cycles
      - 0 or more (L + 2256)
    * - Header and tables, worst, from the first beat
-     - 152 cycles
+     - 153 cycles
      - 160
    * - Tables after the header's last code-length symbol
-     - 35 cycles
+     - 37 cycles
      - 160
    * - Lines later than 160 + S/2 + 23 (S symbols up to the line)
-     - 3,775 of 6,691
-       (worst 513 cycles
+     - 3,829 of 6,691
+       (worst 515 cycles
        late)
      - none
 
@@ -429,7 +452,7 @@ resend's first beat taken right after its rewind.
 two lanes of one decoder take them as they free up. Both are part of
 ``make test``. The Small run checks the same 1,096 jobs and 13,449 lines
 with no failure and the same worst margins, and lane 0 alone sees every
-rewind kind (7, 30, 6, 3 and 45 of them).
+rewind kind (6, 27, 6, 3 and 50 of them).
 
 The last figure is missed. The cycle model counts a match as one symbol,
 but the decode spends a whole cycle on it, so a stream rich in short

@@ -40,10 +40,11 @@ module rga_infl_decode
     output out_pos_t                                    decode_restart_out_total
 );
 
-  // Literal/length lookup: code length, symbol and whether any code matched
+  // Literal/length lookup over the first symbols: code length, symbol and
+  // whether any code matched
   function automatic logic [CODE_LEN_WIDTH+SYMBOL_WIDTH:0] litlen_lookup(
       input logic [MAX_CODE_BITS-1:0] bits, input code_sum_t sum,
-      input code_slot_t [LITLEN_SYMBOLS-1:0] slots);
+      input code_slot_t [LITLEN_SYMBOLS-1:0] slots, input int unsigned symbols);
     logic found;
     code_len_t len;
     rank_t rank;
@@ -52,7 +53,7 @@ module rga_infl_decode
     {found, len, rank} = find_code(bits, sum);
     hit = 1'b0;
     symbol = '0;
-    for (int unsigned entry = 0; entry < LITLEN_SYMBOLS; entry++) begin
+    for (int unsigned entry = 0; entry < symbols; entry++) begin
       if ((slots[entry].len == len) && (slots[entry].rank == rank)) begin
         hit = 1'b1;
         symbol = symbol | symbol_t'(entry);
@@ -148,16 +149,23 @@ module rga_infl_decode
   logic step;
 
   always_comb begin
-    {first_ok, first_len, first_symbol} = litlen_lookup(
-        bits_window[MAX_CODE_BITS-1:0], header_decode_litlen_sum, header_decode_litlen);
+    {first_ok, first_len, first_symbol} =
+        litlen_lookup(bits_window[MAX_CODE_BITS-1:0], header_decode_litlen_sum,
+                      header_decode_litlen, LITLEN_SYMBOLS);
     length_extra_bits = length_extra_lookup(bits_window[MAX_CODE_BITS-1:0],
                                             header_decode_litlen_sum, header_decode_litlen);
     first_literal = first_symbol < symbol_t'(END_OF_BLOCK);
     first_end = first_symbol == symbol_t'(END_OF_BLOCK);
     after_first = bits_window >> first_len;
 
+    // Only a literal or the end of block joins a literal, so the second
+    // lookup leaves out the length symbols
     {second_ok, second_len, second_symbol} = litlen_lookup(
-        after_first[MAX_CODE_BITS-1:0], header_decode_litlen_sum, header_decode_litlen);
+      after_first[MAX_CODE_BITS-1:0],
+      header_decode_litlen_sum,
+      header_decode_litlen,
+      END_OF_BLOCK + 1
+    );
 
     match_len = length_base(first_symbol) +
         match_len_t'(after_first[15:0] & low_mask(4'(length_extra_bits)));
