@@ -490,11 +490,15 @@ module rga_infl_tb;
             "trace_tables"
         ) && dut.g_lane[0].lane_decoder.header.header_decode_ready && !ready_before) begin
       for (int length = 1; length <= 15; length++) begin
-        $display("infl: length %0d count %0d first %0d dist count %0d first %0d", length,
+        $display("infl: length %0d count %0d first %0d dist count %0d", length,
                  dut.g_lane[0].lane_decoder.header.litlen_count[length],
                  dut.g_lane[0].lane_decoder.header.header_decode_litlen_sum.first[length],
-                 dut.g_lane[0].lane_decoder.header.dist_count[length],
-                 dut.g_lane[0].lane_decoder.header.header_decode_dist_sum.first[length]);
+                 dut.g_lane[0].lane_decoder.header.dist_count[length]);
+      end
+      for (int symbol = 0; symbol < 30; symbol++) begin
+        $display("infl: distance %0d code %h mask %h", symbol,
+                 dut.g_lane[0].lane_decoder.header.header_decode_dist_match[symbol].code,
+                 dut.g_lane[0].lane_decoder.header.header_decode_dist_match[symbol].mask);
       end
       for (int symbol = 0; symbol < 286; symbol++) begin
         if (dut.g_lane[0].lane_decoder.header.header_decode_litlen[symbol].len != 0)

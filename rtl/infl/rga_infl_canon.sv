@@ -1,4 +1,4 @@
-// Canonical first codes and code checks, one code length per cycle
+// Canonical code walk and code checks, one code length per cycle
 module rga_infl_canon
   import rga_infl_pkg::*;
 (
@@ -8,8 +8,9 @@ module rga_infl_canon
     input  logic                        header_canon_start,
     input  count_t    [MAX_CODE_BITS:1] header_canon_count,
     output logic                        canon_header_done,
-    output first_t    [MAX_CODE_BITS:1] canon_header_first,
-    output first_t    [MAX_CODE_BITS:1] canon_header_limit,
+    output logic                        canon_header_step,
+    output code_len_t                   canon_header_length,
+    output first_t                      canon_header_code,
     output logic                        canon_header_over,
     output logic                        canon_header_incomplete,
     output code_len_t                   canon_header_max_len
@@ -35,6 +36,9 @@ module rga_infl_canon
   assign left_next = (left <<< 1) - LEFT_WIDTH'(count_now);
   assign code_next = (code + first_t'(count_now)) << 1;
   assign canon_header_done = (state == CANON_DONE);
+  assign canon_header_step = (state == CANON_STEP);
+  assign canon_header_length = length;
+  assign canon_header_code = code;
   assign canon_header_incomplete = (left != '0);
 
   // Walk the lengths from 1 to 15
@@ -44,8 +48,6 @@ module rga_infl_canon
       length <= '0;
       code <= '0;
       left <= '0;
-      canon_header_first <= '0;
-      canon_header_limit <= '0;
       canon_header_over <= 1'b0;
       canon_header_max_len <= '0;
     end else if (job_canon_clear) begin
@@ -53,8 +55,6 @@ module rga_infl_canon
       length <= '0;
       code <= '0;
       left <= '0;
-      canon_header_first <= '0;
-      canon_header_limit <= '0;
       canon_header_over <= 1'b0;
       canon_header_max_len <= '0;
     end else begin
@@ -70,8 +70,6 @@ module rga_infl_canon
           end
         end
         CANON_STEP: begin
-          canon_header_first[length] <= code;
-          canon_header_limit[length] <= code + first_t'(count_now);
           code <= code_next;
           left <= left_next;
           if (left_next < 0) begin

@@ -23,7 +23,7 @@ module rga_infl_decode
     input  code_slot_t          [   LITLEN_SYMBOLS-1:0] header_decode_litlen,
     input  code_slot_t          [     DIST_SYMBOLS-1:0] header_decode_dist,
     input  code_sum_t                                   header_decode_litlen_sum,
-    input  code_sum_t                                   header_decode_dist_sum,
+    input  code_match_t         [     DIST_SYMBOLS-1:0] header_decode_dist_match,
     input  logic                                        header_decode_error,
     input  fmt_error_e                                  header_decode_error_kind,
     input  logic                [ENTRY_COUNT_WIDTH-1:0] queue_decode_count,
@@ -81,28 +81,33 @@ module rga_infl_decode
     return extra_bits;
   endfunction
 
-  // Distance lookup, with the extra bit count taken from the slot hits
+  // Distance lookup by value, with the code length and extra bit count
+  // taken from the hits
   function automatic logic [CODE_LEN_WIDTH+DIST_SYMBOL_WIDTH+4:0] dist_lookup(
-      input logic [MAX_CODE_BITS-1:0] bits, input code_sum_t sum,
+      input logic [MAX_CODE_BITS-1:0] bits, input code_match_t [DIST_SYMBOLS-1:0] codes,
       input code_slot_t [DIST_SYMBOLS-1:0] slots);
-    logic found;
-    code_len_t len;
-    rank_t rank;
+    logic [MAX_CODE_BITS-1:0] value;
     logic hit;
+    code_len_t len;
     logic [DIST_SYMBOL_WIDTH-1:0] symbol;
     logic [3:0] extra_bits;
-    {found, len, rank} = find_code(bits, sum);
+    for (int unsigned index = 0; index < MAX_CODE_BITS; index++) begin
+      value[MAX_CODE_BITS-1-index] = bits[index];
+    end
     hit = 1'b0;
+    len = '0;
     symbol = '0;
     extra_bits = '0;
     for (int unsigned entry = 0; entry < DIST_SYMBOLS; entry++) begin
-      if ((slots[entry].len == len) && (slots[entry].rank == rank)) begin
+      if (codes[entry].mask[MAX_CODE_BITS-1] &&
+          (((value ^ codes[entry].code) & codes[entry].mask) == '0)) begin
         hit = 1'b1;
+        len = len | slots[entry].len;
         symbol = symbol | DIST_SYMBOL_WIDTH'(entry);
         extra_bits = extra_bits | dist_extra(DIST_SYMBOL_WIDTH'(entry));
       end
     end
-    return {found && hit, len, symbol, extra_bits};
+    return {hit, len, symbol, extra_bits};
   endfunction
 
   logic running;
@@ -171,7 +176,7 @@ module rga_infl_decode
         match_len_t'(after_first[15:0] & low_mask(4'(length_extra_bits)));
     after_length = after_first >> length_extra_bits;
     {dist_ok, dist_len, dist_symbol, dist_extra_bits} =
-        dist_lookup(after_length[MAX_CODE_BITS-1:0], header_decode_dist_sum, header_decode_dist);
+        dist_lookup(after_length[MAX_CODE_BITS-1:0], header_decode_dist_match, header_decode_dist);
     after_dist = 16'(after_length >> dist_len);
     distance = dist_base(dist_symbol) + (dist_t'(after_dist) & dist_t'(low_mask(dist_extra_bits)));
   end

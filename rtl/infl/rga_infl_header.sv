@@ -19,7 +19,7 @@ module rga_infl_header
     output code_slot_t    [LITLEN_SYMBOLS-1:0] header_decode_litlen,
     output code_slot_t    [  DIST_SYMBOLS-1:0] header_decode_dist,
     output code_sum_t                          header_decode_litlen_sum,
-    output code_sum_t                          header_decode_dist_sum,
+    output code_match_t   [  DIST_SYMBOLS-1:0] header_decode_dist_match,
     output logic                               header_decode_error,
     output fmt_error_e                         header_decode_error_kind,
     input  logic                               restart_header_lengths,
@@ -92,14 +92,18 @@ module rga_infl_header
   // Canonical walks: code-length code, then literal/length beside distance
   count_t [MAX_CODE_BITS:1] canon_count;
   logic canon_done;
+  logic canon_step;
+  code_len_t canon_length;
+  first_t canon_code;
   first_t [MAX_CODE_BITS:1] canon_first;
   first_t [MAX_CODE_BITS:1] canon_limit;
   logic canon_over;
   logic canon_incomplete;
   code_len_t canon_max_len;
   logic dist_done;
-  first_t [MAX_CODE_BITS:1] dist_first;
-  first_t [MAX_CODE_BITS:1] dist_limit;
+  logic dist_step;
+  code_len_t dist_length;
+  first_t dist_code;
   logic dist_over;
   logic dist_incomplete;
   code_len_t dist_max_len;
@@ -113,8 +117,9 @@ module rga_infl_header
       .header_canon_start(canon_start || tables_start || restart_header_lengths),
       .header_canon_count(canon_count),
       .canon_header_done(canon_done),
-      .canon_header_first(canon_first),
-      .canon_header_limit(canon_limit),
+      .canon_header_step(canon_step),
+      .canon_header_length(canon_length),
+      .canon_header_code(canon_code),
       .canon_header_over(canon_over),
       .canon_header_incomplete(canon_incomplete),
       .canon_header_max_len(canon_max_len)
@@ -127,17 +132,51 @@ module rga_infl_header
       .header_canon_start(tables_start),
       .header_canon_count(dist_count),
       .canon_header_done(dist_done),
-      .canon_header_first(dist_first),
-      .canon_header_limit(dist_limit),
+      .canon_header_step(dist_step),
+      .canon_header_length(dist_length),
+      .canon_header_code(dist_code),
       .canon_header_over(dist_over),
       .canon_header_incomplete(dist_incomplete),
       .canon_header_max_len(dist_max_len)
   );
 
+  // First code and limit of every length, for the code-length code and then
+  // the literal/length code
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      canon_first <= '0;
+      canon_limit <= '0;
+    end else if (job_header_clear) begin
+      canon_first <= '0;
+      canon_limit <= '0;
+    end else if (canon_step) begin
+      canon_first[canon_length] <= canon_code;
+      canon_limit[canon_length] <= canon_code + first_t'(canon_count[canon_length]);
+    end
+  end
+
   assign header_decode_litlen_sum.first = canon_first;
-  assign header_decode_dist_sum.first   = dist_first;
   assign header_decode_litlen_sum.limit = canon_limit;
-  assign header_decode_dist_sum.limit   = dist_limit;
+
+  // Distance codes by value, each set as the walk passes its length. The
+  // decode then needs no rank or slot match for a distance.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_decode_dist_match <= '0;
+    end else if (job_header_clear || tables_start) begin
+      header_decode_dist_match <= '0;
+    end else if (dist_step) begin
+      for (int unsigned symbol = 0; symbol < DIST_SYMBOLS; symbol++) begin
+        if (header_decode_dist[symbol].len == dist_length) begin
+          header_decode_dist_match[symbol].code <= MAX_CODE_BITS'(
+              (dist_code + first_t'(header_decode_dist[symbol].rank)) <<
+              (MAX_CODE_BITS - 32'(dist_length)));
+          header_decode_dist_match[symbol].mask <= MAX_CODE_BITS'(
+              {MAX_CODE_BITS{1'b1}} << (MAX_CODE_BITS - 32'(dist_length)));
+        end
+      end
+    end
+  end
 
   // Code-length codes in stream order, first bit at bit 0, set up as the
   // code-length code's walk ends

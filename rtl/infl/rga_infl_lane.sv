@@ -170,7 +170,7 @@ module rga_infl_lane
   code_slot_t [LITLEN_SYMBOLS-1:0] header_decode_litlen;
   code_slot_t [DIST_SYMBOLS-1:0] header_decode_dist;
   code_sum_t header_decode_litlen_sum;
-  code_sum_t header_decode_dist_sum;
+  code_match_t [DIST_SYMBOLS-1:0] header_decode_dist_match;
   logic header_decode_error;
   fmt_error_e header_decode_error_kind;
   logic header_restart_step;
@@ -191,7 +191,7 @@ module rga_infl_lane
       .header_decode_litlen(header_decode_litlen),
       .header_decode_dist(header_decode_dist),
       .header_decode_litlen_sum(header_decode_litlen_sum),
-      .header_decode_dist_sum(header_decode_dist_sum),
+      .header_decode_dist_match(header_decode_dist_match),
       .header_decode_error(header_decode_error),
       .header_decode_error_kind(header_decode_error_kind),
       .restart_header_lengths(header_rewind),
@@ -226,7 +226,7 @@ module rga_infl_lane
       .header_decode_litlen(header_decode_litlen),
       .header_decode_dist(header_decode_dist),
       .header_decode_litlen_sum(header_decode_litlen_sum),
-      .header_decode_dist_sum(header_decode_dist_sum),
+      .header_decode_dist_match(header_decode_dist_match),
       .header_decode_error(header_decode_error),
       .header_decode_error_kind(header_decode_error_kind),
       .queue_decode_count(queue_count),

@@ -78,6 +78,13 @@ package rga_infl_pkg;
     first_t [MAX_CODE_BITS:1] limit;
   } code_sum_t;
 
+  // A code matched by value: the code left-aligned with its first bit on
+  // top, and a mask of its length
+  typedef struct packed {
+    logic [MAX_CODE_BITS-1:0] code;
+    logic [MAX_CODE_BITS-1:0] mask;
+  } code_match_t;
+
   // Format errors, kept for the error count and the testbench
   typedef enum logic [3:0] {
     FMT_NONE        = 4'd0,
