@@ -133,7 +133,10 @@ stage selects a group's lengths into flops, and its second ranks each
 symbol from the count of its length plus the symbols of the same length
 before it in the group, so the pass takes 19 cycles. The canonical walk
 then gives the first code and the limit (first code plus count) of every
-length. A code is decoded by finding the shortest length l whose prefix c
+length. As the literal/length and distance walks pass each length, the
+end of block, the 29 length symbols and the 30 distance symbols of that
+length get their codes, left-aligned with a mask, so the decode can match
+them by value. A code is decoded by finding the shortest length l whose prefix c
 is below limit(l), and the symbol is the one whose slot holds l and
 c - first(l). A prefix that is not below any shorter limit is at least
 first(l), so one compare per length is enough, and the ranks of all
@@ -154,13 +157,15 @@ Each cycle the decode looks up the code at the read position. A literal
 is followed in the same cycle by the next code, which is taken too when it
 is a literal or the end of block. A length code is followed by its extra
 bits, its distance code and the distance's extra bits, and the match is
-the cycle's only entry. A literal followed by a length code goes alone,
-so the second lookup only matches literals and the end of block. The
-extra bit counts of the length and distance symbols are gathered from the
-slot hits, without waiting for the symbol number. The output count and
-the distance are checked in the same cycle, and the entry goes through a
-register, where the segment of its last bit is added, into an 8-entry
-queue. A step that fails the distance, overrun or short check still moves
+the cycle's only entry. A literal followed by a length code goes alone.
+The code lengths come from the limit compares. The end of block and the
+length codes are matched by value, at the read position and after the
+first code, and so is the distance code. This gives the step's kind, the
+length's base and extra bit count and the distance without a slot match,
+and the slot match over the 256 literals only supplies the literal bytes.
+The output count and the distance are checked in the same cycle, and the
+entry goes through a register, where the segment of its last bit is
+added, into an 8-entry queue. A step that fails the distance, overrun or short check still moves
 the read position, which keeps these compares out of the read position's
 loop. The decode stops at that step in any case.
 
@@ -340,6 +345,9 @@ Storage
    * - Literal/length and distance slots
      - 316 × 13 bits
      - Flops
+   * - Codes matched by value (end of block, lengths, distances)
+     - 60 × 30 bits
+     - Flops
    * - Current and previous line
      - 128 bytes
      - Flops
@@ -465,16 +473,13 @@ Timing and area
 These are the paths we expect to be longest at 450 MHz.
 
 * Decode loop: the window select at the read position, the first code's
-  length search and slot match over 286 slots, the shift by its length,
-  then either the second code's search and match, or the length's extra
-  bits, the distance code's search and match over 30 slots and its extra
-  bits, and the add back into the read position. All of it sits in one
-  cycle, so this loop is not expected to close at 450 MHz as written.
-  Splitting it needs the code length alone (from the per-length compares,
-  without the slot match) to move the read position, with the symbol
-  match a stage later.
-* Header: three code-length symbols in series per cycle, each a length
-  search and a 19-slot match, and the run write over 316 slots.
+  15 limit compares with the 30 by-value compares beside them, the shift
+  by the code's length, then either the second code's compares, or the
+  length's extra bits and the 30 by-value distance compares, the step's
+  bit count, the truncation check and the add back into the read
+  position. The slot match over the literals is off this loop.
+* Header: the code-length decode at 29 offsets and the select chain of
+  its three symbols into the read position.
 * Copy: the 8 source bytes from two lines in flops or two RAM lines.
 
 ``make synth-unit-rga_infl`` synthesizes the Large build's decoder (one

@@ -23,6 +23,7 @@ module rga_infl_decode
     input  code_slot_t          [   LITLEN_SYMBOLS-1:0] header_decode_litlen,
     input  code_slot_t          [     DIST_SYMBOLS-1:0] header_decode_dist,
     input  code_sum_t                                   header_decode_litlen_sum,
+    input  code_match_t         [         SPECIALS-1:0] header_decode_special,
     input  code_match_t         [     DIST_SYMBOLS-1:0] header_decode_dist_match,
     input  logic                                        header_decode_error,
     input  fmt_error_e                                  header_decode_error_kind,
@@ -40,45 +41,55 @@ module rga_infl_decode
     output out_pos_t                                    decode_restart_out_total
 );
 
-  // Literal/length lookup over the first symbols: code length, symbol and
-  // whether any code matched
-  function automatic logic [CODE_LEN_WIDTH+SYMBOL_WIDTH:0] litlen_lookup(
-      input logic [MAX_CODE_BITS-1:0] bits, input code_sum_t sum,
-      input code_slot_t [LITLEN_SYMBOLS-1:0] slots, input int unsigned symbols);
-    logic found;
-    code_len_t len;
-    rank_t rank;
-    logic hit;
-    symbol_t symbol;
-    {found, len, rank} = find_code(bits, sum);
-    hit = 1'b0;
-    symbol = '0;
-    for (int unsigned entry = 0; entry < symbols; entry++) begin
+  // Literal of a code's length and rank
+  function automatic byte_t literal_lookup(input code_len_t len, input rank_t rank,
+                                           input code_slot_t [LITLEN_SYMBOLS-1:0] slots);
+    byte_t literal;
+    literal = '0;
+    for (int unsigned entry = 0; entry < END_OF_BLOCK; entry++) begin
       if ((slots[entry].len == len) && (slots[entry].rank == rank)) begin
-        hit = 1'b1;
-        symbol = symbol | symbol_t'(entry);
+        literal = literal | byte_t'(entry);
       end
     end
-    return {found && hit, len, symbol};
+    return literal;
   endfunction
 
-  // Extra bit count of the length symbol at the same bits, gathered from the
-  // slot hits directly because it steers the distance code's position
-  function automatic logic [2:0] length_extra_lookup(input logic [MAX_CODE_BITS-1:0] bits,
-                                                     input code_sum_t sum,
-                                                     input code_slot_t [LITLEN_SYMBOLS-1:0] slots);
-    logic found;
-    code_len_t len;
-    rank_t rank;
+  // End of block and length codes by value. They steer the step's bit count
+  // without waiting for the slot match.
+  function automatic logic [SPECIALS-1:0] special_hits(input logic [MAX_CODE_BITS-1:0] bits,
+                                                       input code_match_t [SPECIALS-1:0] codes);
+    logic [MAX_CODE_BITS-1:0] value;
+    logic [SPECIALS-1:0] hits;
+    for (int unsigned index = 0; index < MAX_CODE_BITS; index++) begin
+      value[MAX_CODE_BITS-1-index] = bits[index];
+    end
+    for (int unsigned entry = 0; entry < SPECIALS; entry++) begin
+      hits[entry] = codes[entry].mask[MAX_CODE_BITS-1] &&
+          (((value ^ codes[entry].code) & codes[entry].mask) == '0);
+    end
+    return hits;
+  endfunction
+
+  function automatic logic [2:0] special_extra(input logic [SPECIALS-1:0] hits);
     logic [2:0] extra_bits;
-    {found, len, rank} = find_code(bits, sum);
     extra_bits = '0;
-    for (int unsigned entry = FIRST_LENGTH_SYMBOL; entry < LITLEN_SYMBOLS; entry++) begin
-      if (found && (slots[entry].len == len) && (slots[entry].rank == rank)) begin
-        extra_bits = extra_bits | length_extra(symbol_t'(entry));
+    for (int unsigned entry = 1; entry < SPECIALS; entry++) begin
+      if (hits[entry]) begin
+        extra_bits = extra_bits | length_extra(symbol_t'(END_OF_BLOCK + entry));
       end
     end
     return extra_bits;
+  endfunction
+
+  function automatic match_len_t special_base(input logic [SPECIALS-1:0] hits);
+    match_len_t base;
+    base = '0;
+    for (int unsigned entry = 1; entry < SPECIALS; entry++) begin
+      if (hits[entry]) begin
+        base = base | length_base(symbol_t'(END_OF_BLOCK + entry));
+      end
+    end
+    return base;
   endfunction
 
   // Distance lookup by value, with the code length and extra bit count
@@ -122,15 +133,22 @@ module rga_infl_decode
   // First code
   logic first_ok;
   code_len_t first_len;
-  symbol_t first_symbol;
+  rank_t first_rank;
+  byte_t first_literal_value;
+  logic [SPECIALS-1:0] first_special;
   logic first_literal;
   logic first_end;
+  logic first_length;
   window_t after_first;
 
   // Second code when the first is a literal
   logic second_ok;
   code_len_t second_len;
-  symbol_t second_symbol;
+  rank_t second_rank;
+  byte_t second_literal_value;
+  logic [SPECIALS-1:0] second_special;
+  logic second_end;
+  logic second_length;
 
   // Match: length extra bits, distance code and its extra bits
   logic [2:0] length_extra_bits;
@@ -154,25 +172,26 @@ module rga_infl_decode
   logic step;
 
   always_comb begin
-    {first_ok, first_len, first_symbol} =
-        litlen_lookup(bits_window[MAX_CODE_BITS-1:0], header_decode_litlen_sum,
-                      header_decode_litlen, LITLEN_SYMBOLS);
-    length_extra_bits = length_extra_lookup(bits_window[MAX_CODE_BITS-1:0],
-                                            header_decode_litlen_sum, header_decode_litlen);
-    first_literal = first_symbol < symbol_t'(END_OF_BLOCK);
-    first_end = first_symbol == symbol_t'(END_OF_BLOCK);
+    {first_ok, first_len, first_rank} =
+        find_code(bits_window[MAX_CODE_BITS-1:0], header_decode_litlen_sum);
+    first_literal_value = literal_lookup(first_len, first_rank, header_decode_litlen);
+    first_special = special_hits(bits_window[MAX_CODE_BITS-1:0], header_decode_special);
+    first_end = first_special[0];
+    first_length = first_special[SPECIALS-1:1] != '0;
+    length_extra_bits = special_extra(first_special);
+    first_literal = first_ok && !first_end && !first_length;
     after_first = bits_window >> first_len;
 
-    // Only a literal or the end of block joins a literal, so the second
-    // lookup leaves out the length symbols
-    {second_ok, second_len, second_symbol} = litlen_lookup(
-      after_first[MAX_CODE_BITS-1:0],
-      header_decode_litlen_sum,
-      header_decode_litlen,
-      END_OF_BLOCK + 1
-    );
+    // Only a literal or the end of block joins a literal, and the end of
+    // block is matched by value, so the second lookup covers the literals
+    {second_ok, second_len, second_rank} =
+        find_code(after_first[MAX_CODE_BITS-1:0], header_decode_litlen_sum);
+    second_literal_value = literal_lookup(second_len, second_rank, header_decode_litlen);
+    second_special = special_hits(after_first[MAX_CODE_BITS-1:0], header_decode_special);
+    second_end = second_special[0];
+    second_length = second_special[SPECIALS-1:1] != '0;
 
-    match_len = length_base(first_symbol) +
+    match_len = special_base(first_special) +
         match_len_t'(after_first[15:0] & low_mask(4'(length_extra_bits)));
     after_length = after_first >> length_extra_bits;
     {dist_ok, dist_len, dist_symbol, dist_extra_bits} =
@@ -185,13 +204,12 @@ module rga_infl_decode
   logic step_bad_bits;
 
   always_comb begin
-    take_pair = first_ok && first_literal && second_ok &&
-        (second_symbol <= symbol_t'(END_OF_BLOCK));
-    take_end = (first_ok && first_end) || (take_pair && (second_symbol == symbol_t'(END_OF_BLOCK)));
+    take_pair = first_literal && second_ok && !second_length;
+    take_end = first_end || (take_pair && second_end);
 
     entry = '0;
-    entry.literal[0] = byte_t'(first_symbol);
-    entry.literal[1] = byte_t'(second_symbol);
+    entry.literal[0] = first_literal_value;
+    entry.literal[1] = second_literal_value;
     entry.last = take_end;
     consume = 7'(first_len);
     out_count = '0;
@@ -207,7 +225,7 @@ module rga_infl_decode
           consume = 7'(first_len) + 7'(second_len);
         end
       end
-    end else if (!first_end) begin
+    end else if (first_length) begin
       entry.match = 1'b1;
       entry.match_len = match_len;
       entry.distance = distance;
@@ -216,15 +234,15 @@ module rga_infl_decode
     end
     out_next = {1'b0, out_total} + {1'b0, out_count};
 
-    step_bad_bits = !first_ok || (first_symbol >= symbol_t'(LITLEN_SYMBOLS)) ||
-        (entry.match && !dist_ok) || (bits_ended && (bit_pos_t'(consume) > bits_avail));
+    step_bad_bits = !first_ok || (first_length && !dist_ok) ||
+        (bits_ended && (bit_pos_t'(consume) > bits_avail));
 
     step_error = 1'b0;
     step_error_kind = FMT_NONE;
-    if (!first_ok || (first_symbol >= symbol_t'(LITLEN_SYMBOLS))) begin
+    if (!first_ok) begin
       step_error = 1'b1;
       step_error_kind = FMT_BAD_SYMBOL;
-    end else if (entry.match && !dist_ok) begin
+    end else if (first_length && !dist_ok) begin
       step_error = 1'b1;
       step_error_kind = FMT_BAD_SYMBOL;
     end else if (bits_ended && (bit_pos_t'(consume) > bits_avail)) begin

@@ -20,6 +20,7 @@ module rga_infl_header
     output code_slot_t    [  DIST_SYMBOLS-1:0] header_decode_dist,
     output code_sum_t                          header_decode_litlen_sum,
     output code_match_t   [  DIST_SYMBOLS-1:0] header_decode_dist_match,
+    output code_match_t   [      SPECIALS-1:0] header_decode_special,
     output logic                               header_decode_error,
     output fmt_error_e                         header_decode_error_kind,
     input  logic                               restart_header_lengths,
@@ -157,6 +158,26 @@ module rga_infl_header
 
   assign header_decode_litlen_sum.first = canon_first;
   assign header_decode_litlen_sum.limit = canon_limit;
+
+  // End of block and length codes by value, set the same way during the
+  // literal/length walk
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_decode_special <= '0;
+    end else if (job_header_clear || tables_start) begin
+      header_decode_special <= '0;
+    end else if (canon_step && (state == HEADER_TABLES)) begin
+      for (int unsigned entry = 0; entry < SPECIALS; entry++) begin
+        if (header_decode_litlen[END_OF_BLOCK+entry].len == canon_length) begin
+          header_decode_special[entry].code <= MAX_CODE_BITS'(
+              (canon_code + first_t'(header_decode_litlen[END_OF_BLOCK+entry].rank)) <<
+              (MAX_CODE_BITS - 32'(canon_length)));
+          header_decode_special[entry].mask <= MAX_CODE_BITS'(
+              {MAX_CODE_BITS{1'b1}} << (MAX_CODE_BITS - 32'(canon_length)));
+        end
+      end
+    end
+  end
 
   // Distance codes by value, each set as the walk passes its length. The
   // decode then needs no rank or slot match for a distance.

@@ -171,6 +171,7 @@ module rga_infl_lane
   code_slot_t [DIST_SYMBOLS-1:0] header_decode_dist;
   code_sum_t header_decode_litlen_sum;
   code_match_t [DIST_SYMBOLS-1:0] header_decode_dist_match;
+  code_match_t [SPECIALS-1:0] header_decode_special;
   logic header_decode_error;
   fmt_error_e header_decode_error_kind;
   logic header_restart_step;
@@ -192,6 +193,7 @@ module rga_infl_lane
       .header_decode_dist(header_decode_dist),
       .header_decode_litlen_sum(header_decode_litlen_sum),
       .header_decode_dist_match(header_decode_dist_match),
+      .header_decode_special(header_decode_special),
       .header_decode_error(header_decode_error),
       .header_decode_error_kind(header_decode_error_kind),
       .restart_header_lengths(header_rewind),
@@ -227,6 +229,7 @@ module rga_infl_lane
       .header_decode_dist(header_decode_dist),
       .header_decode_litlen_sum(header_decode_litlen_sum),
       .header_decode_dist_match(header_decode_dist_match),
+      .header_decode_special(header_decode_special),
       .header_decode_error(header_decode_error),
       .header_decode_error_kind(header_decode_error_kind),
       .queue_decode_count(queue_count),

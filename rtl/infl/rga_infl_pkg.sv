@@ -27,6 +27,7 @@ package rga_infl_pkg;
   localparam int unsigned END_OF_BLOCK = 256;
   localparam int unsigned FIRST_LENGTH_SYMBOL = 257;
   localparam int unsigned RUN_MAX = 6;
+  localparam int unsigned SPECIALS = LITLEN_SYMBOLS - END_OF_BLOCK;
 
   // Output
   localparam int unsigned OUT_POS_WIDTH = 13;
