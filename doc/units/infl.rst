@@ -163,11 +163,14 @@ length codes are matched by value, at the read position and after the
 first code, and so is the distance code. This gives the step's kind, the
 length's base and extra bit count and the distance without a slot match,
 and the slot match over the 256 literals only supplies the literal bytes.
-The output count and the distance are checked in the same cycle, and the
-entry goes through a register, where the segment of its last bit is
-added, into an 8-entry queue. A step that fails the distance, overrun or short check still moves
-the read position, which keeps these compares out of the read position's
-loop. The decode stops at that step in any case.
+The entry goes through a register, where the segment of its last bit is
+added, into an 8-entry queue. The distance and output count are checked
+at that register, a cycle after the step. A step that fails these checks
+(``FMT_DIST_FAR``, ``FMT_OVERRUN`` or ``FMT_SHORT``) has already moved
+the read position, so the step behind it is held back and the entry is
+marked as the error, and the decode stops at the fault as before. Bits
+that match no code or are missing (``FMT_BAD_SYMBOL``,
+``FMT_TRUNCATED``) stop the step in its own cycle.
 
 The copy stage takes one entry, or 8 bytes of a match, per cycle. Match
 sources come from the current and previous lines in flops, or from a 4 KiB
@@ -288,9 +291,12 @@ are three kinds of step:
 
 The lane also saves the 9 bytes from the checkpoint's byte on (the chunk's
 first 9 bytes for the header prefix), because their ring slots may hold
-later bytes by the time the resend arrives. A step that fails with a
-format error is taken to cross every known boundary at or after its start,
-because the bits it could not decode may lie past the boundary.
+later bytes by the time the resend arrives. A step that fails in its own
+cycle (a header fault, bits that match no code, or missing bits) is taken
+to cross every known boundary at or after its start, because the bits it
+could not decode may lie past the boundary. A step that fails the
+distance or output count check has decoded all its bits and crosses only
+the boundaries inside them.
 
 The resend's first beat is held until the first pass has drained. The
 decode must have ended (at the end of block, a format error or the end of

@@ -201,8 +201,6 @@ module rga_infl_decode
   end
 
   // Work of this cycle and its checks
-  logic step_bad_bits;
-
   always_comb begin
     take_pair = first_literal && second_ok && !second_length;
     take_end = first_end || (take_pair && second_end);
@@ -234,9 +232,6 @@ module rga_infl_decode
     end
     out_next = {1'b0, out_total} + {1'b0, out_count};
 
-    step_bad_bits = !first_ok || (first_length && !dist_ok) ||
-        (bits_ended && (bit_pos_t'(consume) > bits_avail));
-
     step_error = 1'b0;
     step_error_kind = FMT_NONE;
     if (!first_ok) begin
@@ -248,24 +243,40 @@ module rga_infl_decode
     end else if (bits_ended && (bit_pos_t'(consume) > bits_avail)) begin
       step_error = 1'b1;
       step_error_kind = FMT_TRUNCATED;
-    end else if (entry.match && (distance > dist_t'(out_total))) begin
-      step_error = 1'b1;
-      step_error_kind = FMT_DIST_FAR;
-    end else if (out_next > (OUT_POS_WIDTH + 1)'(job_decode_chunk_len)) begin
-      step_error = 1'b1;
-      step_error_kind = FMT_OVERRUN;
-    end else if (take_end && (out_next != (OUT_POS_WIDTH + 1)'(job_decode_chunk_len))) begin
-      step_error = 1'b1;
-      step_error_kind = FMT_SHORT;
+    end
+  end
+
+  // Distance and length checks, a cycle after their step from registered
+  // values. A step that fails them has moved the read position, and the
+  // step behind it is held back, so the decode still stops at the fault.
+  infl_entry_t entry_q;
+  logic check_valid_d1;
+  out_pos_t check_out_total_d1;
+  logic [OUT_POS_WIDTH:0] check_out_next_d1;
+  logic range_error;
+  fmt_error_e range_error_kind;
+
+  always_comb begin
+    range_error = 1'b0;
+    range_error_kind = FMT_NONE;
+    if (check_valid_d1) begin
+      if (entry_q.match && (entry_q.distance > dist_t'(check_out_total_d1))) begin
+        range_error = 1'b1;
+        range_error_kind = FMT_DIST_FAR;
+      end else if (check_out_next_d1 > (OUT_POS_WIDTH + 1)'(job_decode_chunk_len)) begin
+        range_error = 1'b1;
+        range_error_kind = FMT_OVERRUN;
+      end else if (entry_q.last &&
+                   (check_out_next_d1 != (OUT_POS_WIDTH + 1)'(job_decode_chunk_len))) begin
+        range_error = 1'b1;
+        range_error_kind = FMT_SHORT;
+      end
     end
   end
 
   assign decode_finished = stopped;
-  assign step = running && bits_ready && room && !job_decode_stop;
-  // A step that decodes but fails the distance or length checks still moves
-  // the read position. The decode stops there anyway, and this keeps those
-  // compares out of the read position's loop.
-  assign decode_bits_consume = (step && !step_bad_bits) ? consume : '0;
+  assign step = running && bits_ready && room && !job_decode_stop && !range_error;
+  assign decode_bits_consume = (step && !step_error) ? consume : '0;
   assign decode_restart_step = step;
   assign decode_restart_error = step && step_error;
   assign decode_restart_out_total = out_total;
@@ -287,7 +298,7 @@ module rga_infl_decode
       if (header_decode_ready && !running && !stopped && !header_decode_error) begin
         running <= 1'b1;
       end
-      if ((step && (step_error || take_end)) || header_decode_error) begin
+      if ((step && (step_error || take_end)) || header_decode_error || range_error) begin
         running <= 1'b0;
         stopped <= 1'b1;
       end
@@ -311,26 +322,32 @@ module rga_infl_decode
   end
 
   logic header_error_push;
+  logic error_d1;
+  fmt_error_e error_kind_d1;
 
   assign header_error_push = header_decode_error && !job_decode_stop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decode_queue_push_d1 <= 1'b0;
-      decode_error_d1 <= 1'b0;
-      decode_error_kind_d1 <= FMT_NONE;
+      check_valid_d1 <= 1'b0;
+      error_d1 <= 1'b0;
+      error_kind_d1 <= FMT_NONE;
     end else if (job_decode_clear || restart_decode_rewind) begin
       decode_queue_push_d1 <= 1'b0;
-      decode_error_d1 <= 1'b0;
-      decode_error_kind_d1 <= FMT_NONE;
+      check_valid_d1 <= 1'b0;
+      error_d1 <= 1'b0;
+      error_kind_d1 <= FMT_NONE;
     end else begin
       decode_queue_push_d1 <= step || header_error_push;
-      decode_error_d1 <= (step && step_error) || header_error_push;
-      decode_error_kind_d1 <= header_error_push ? header_decode_error_kind : step_error_kind;
+      check_valid_d1 <= step && !step_error;
+      error_d1 <= (step && step_error) || header_error_push;
+      error_kind_d1 <= header_error_push ? header_decode_error_kind : step_error_kind;
     end
   end
 
-  infl_entry_t entry_q;
+  assign decode_error_d1 = error_d1 || range_error;
+  assign decode_error_kind_d1 = range_error ? range_error_kind : error_kind_d1;
 
   always_ff @(posedge clk) begin
     if (step || header_error_push) begin
@@ -338,11 +355,19 @@ module rga_infl_decode
       entry_q.error <= step_error || header_error_push;
       entry_q.last <= take_end || step_error || header_error_push;
     end
+    if (step) begin
+      check_out_total_d1 <= out_total;
+      check_out_next_d1  <= out_next;
+    end
   end
 
   always_comb begin
     decode_queue_entry_d1 = entry_q;
     decode_queue_entry_d1.seg = end_seg;
+    if (range_error) begin
+      decode_queue_entry_d1.error = 1'b1;
+      decode_queue_entry_d1.last  = 1'b1;
+    end
   end
 
 endmodule
