@@ -122,9 +122,11 @@ symbol gets its code in stream order with a mask of its length. The
 header decodes up to three code-length symbols per cycle. It matches the
 codes at every bit offset a second or third symbol can start at (0 to
 28, because a symbol with its extra bits takes at most 14 bits), and the
-symbols before only select among these results. A cycle registers the
-runs its symbols cover and writes their lengths into the tables in the
-next cycle, so a run of 138 zeros costs no more than a single length.
+symbols before only select among these results. The run checks compare
+the counts of the cycle's symbols with the number of lengths still to
+come. A cycle registers the runs its symbols cover and writes their
+lengths into the tables in the next cycle, so a run of 138 zeros costs no
+more than a single length.
 
 The tables store, for every symbol, its code length and its rank among the
 symbols of that length in symbol order. Once the last lengths are
@@ -466,7 +468,7 @@ resend's first beat taken right after its rewind.
 two lanes of one decoder take them as they free up. Both are part of
 ``make test``. The Small run checks the same 1,096 jobs and 13,449 lines
 with no failure and the same worst margins, and lane 0 alone sees every
-rewind kind (6, 27, 6, 3 and 50 of them).
+rewind kind (4, 32, 6, 4 and 44 of them).
 
 The last figure is missed. The cycle model counts a match as one symbol,
 but the decode spends a whole cycle on it, so a stream rich in short

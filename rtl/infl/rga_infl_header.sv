@@ -279,7 +279,8 @@ module rga_infl_header
 
   // Up to three code-length symbols per cycle. Every offset the second and
   // third symbol can start at is decoded at once, and the symbols before
-  // only select among them.
+  // only select among them. The run checks compare the counts so far with
+  // the lengths left, so they do not wait for the length index adds.
   localparam int unsigned CL_PER_CYCLE = 3;
   localparam int unsigned CL_OFFSETS = (CL_PER_CYCLE - 1) * CL_STEP_BITS + 1;
   localparam int unsigned CL_OFFSET_WIDTH = $clog2(CL_OFFSETS);
@@ -290,6 +291,8 @@ module rga_infl_header
   logic [CL_PER_CYCLE-1:0] cl_bad;
   logic [CL_PER_CYCLE-1:0] cl_repeat_bad;
   code_len_t [CL_PER_CYCLE-1:0] run_len;
+  index_t lengths_left;
+  index_t run_done[CL_PER_CYCLE+1];
   index_t run_start[CL_PER_CYCLE+1];
   logic [6:0] run_bit[CL_PER_CYCLE+1];
   code_len_t run_previous[CL_PER_CYCLE+1];
@@ -303,7 +306,9 @@ module rga_infl_header
     assign cl_at[offset] = cl_decode(bits_window[offset+:CL_STEP_BITS], cl_code);
   end
 
+  assign lengths_left = (litlen_total + dist_total) - length_index;
   assign cl_offset[0] = '0;
+  assign run_done[0] = '0;
   assign run_start[0] = length_index;
   assign run_bit[0] = '0;
   assign run_previous[0] = previous_len;
@@ -325,15 +330,16 @@ module rga_infl_header
         5'd18:   run_len[slot] = '0;
         default: run_len[slot] = code_len_t'(step.symbol);
       endcase
-      cl_take[slot] = slot_open[slot] && (run_start[slot] < (litlen_total + dist_total));
-      cl_bad[slot] = !step.hit || ((run_start[slot] + step.count) > (litlen_total + dist_total)) ||
-          ((step.symbol == 5'd16) && (run_start[slot] == '0));
+      cl_take[slot] = slot_open[slot] && (run_done[slot] < lengths_left);
+      cl_bad[slot] = !step.hit || (run_done[slot+1] > lengths_left) ||
+          ((step.symbol == 5'd16) && (run_done[slot] == '0) && (length_index == '0));
       cl_repeat_bad[slot] = step.hit && cl_bad[slot];
     end
 
+    assign run_done[slot+1] = run_done[slot] + step.count;
     assign slot_open[slot+1] = cl_take[slot] && !cl_bad[slot];
-    assign run_start[slot+1] = cl_take[slot] ? run_start[slot] + step.count : run_start[slot];
-    assign run_bit[slot+1] = cl_take[slot] ? run_bit[slot] + 7'(step.bits) : run_bit[slot];
+    assign run_start[slot+1] = cl_take[slot] ? length_index + run_done[slot+1] : run_start[slot];
+    assign run_bit[slot+1] = cl_take[slot] ? 7'(cl_offset[slot]) + 7'(step.bits) : run_bit[slot];
     assign run_previous[slot+1] = cl_take[slot] ? run_len[slot] : run_previous[slot];
   end
 
