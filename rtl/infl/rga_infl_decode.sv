@@ -3,8 +3,9 @@
 // Each cycle we decode the code at the read position against the literal/length
 // table. A literal is followed in the same cycle by the next code, which is
 // taken too when it is a literal or the end of block, and a length code is
-// followed by its distance code. Output length and distance are checked here,
-// and the work goes to the copy stage through a register and a queue.
+// followed by its distance code. Output length and distance are checked a
+// cycle later, and the work goes to the copy stage through a register and a
+// queue.
 module rga_infl_decode
   import rga_infl_pkg::*;
 (

@@ -1,10 +1,10 @@
 // Deflate block header: parses the dynamic header and holds the decode tables
 //
-// We read the block type and counts, then the code-length code, then one
-// code-length symbol per cycle. Each symbol writes its length and its rank among
-// the symbols of that length into the literal/length or distance table, so the
-// tables are finished once the canonical first codes have been walked (15
-// cycles). Decoding then matches a code's length and rank against the tables.
+// We read the block type and counts, then the code-length code, then up to
+// three code-length symbols per cycle, whose runs write the code lengths. A
+// rank pass gives every symbol its rank among the symbols of its length, and
+// the canonical walk (15 cycles) then gives the first code and limit of every
+// length and sets up the end of block, length and distance codes by value.
 module rga_infl_header
   import rga_infl_pkg::*;
 (
