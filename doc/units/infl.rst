@@ -491,45 +491,27 @@ These are the paths we expect to be longest at 450 MHz.
 * Copy: the 8 source bytes from two lines in flops or two RAM lines.
 
 ``make synth-unit-rga_infl`` synthesizes the Large build's decoder (one
-lane) in about 15 minutes. It skips Yosys's FSM extraction for this unit
-only, because on the decode tables that pass ran for over 40 minutes
-without finishing. The run gives 138,389 cells before buffering (156,436
-with the buffers placed for timing), RAMs excluded, against the 60,000
-cells we set as the budget of one lane. Timing at the slow corner misses
-the 2,220 ps period on these paths:
+lane). It skips Yosys's FSM extraction for this unit only, because on the
+decode tables that pass ran for over 40 minutes without finishing. The
+budget of one lane is 60,000 cells, RAMs excluded, and the period is
+2,220 ps at the slow corner.
 
-.. list-table:: Worst slack by path group (``make synth-unit-rga_infl``)
-   :header-rows: 1
-   :widths: 56 18 26
+The decoder as described here has not been through that run yet, so it
+has no measured cell count or slack. The last run, on the design before
+the changes below, gave 138,389 cells before buffering (156,436 with the
+buffers placed for timing) and a worst slack of -4,635 ps, with -3,286 ps
+in the decode loop. Its failing path groups were the read position
+through a step's bit count into the restart checkpoints, the read
+position back into itself, the read position into the table slots and
+header state, and the rank pass. The changes since then are:
 
-   * - Path
-     - Slack
-     - Endpoints
-   * - Read position through the window and a step's bit count into the
-       restart checkpoints and saved bytes
-     - -4,635 ps
-     - 357
-   * - Read position back into itself
-     - -4,284 ps
-     - 16
-   * - Read position into the table slots, counts, header state and the
-       decode's registers
-     - -4,038 to -3,740 ps
-     - 1,552
-   * - Rank pass, group select into the counts and table ranks
-     - -4,167 to -3,522 ps
-     - 2,190
-   * - Decode loop, read position into the output count
-     - -3,286 ps
-     - 13
-   * - Read position into the code-length counts
-     - -393 ps
-     - 50
-
-The table lists every path group with negative slack. The three
-code-length symbols of a header cycle are found one after the other, the
-rank pass counts 16 symbols in series, and the restart adds about 350 ps
-to the read position's own loop, because the checkpoint of a crossing step
-is chosen from the step's bit count. Counting the code-length code lengths
-as they are read, instead of from the stored lengths in the cycle that
-uses them, took the worst slack from -8,360 ps to -4,635 ps.
+* The code-length decode matches every start offset at once instead of
+  three symbols one after the other, and the run write is registered.
+* The rank pass selects its group into flops and ranks the 16 symbols in
+  parallel.
+* The crossing test of the restart runs a cycle after its step.
+* The end of block, length and distance codes are matched by value, so
+  the read position no longer waits for a slot match, and the distance
+  and output count checks run a cycle after their step.
+* The ring write rotates each beat once instead of selecting every byte
+  from 64, and the window is read from two ring words.
