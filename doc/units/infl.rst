@@ -427,8 +427,8 @@ the per-cycle increments must add up to the count. Every rewind kind
 occur on lane 0.
 Assertions cover the handshakes, error lines without data, one host line
 per job, fill lines in order, the entry queue's room, bits consumed only
-after they arrived, a rewind only with every stage drained and the
-resend's first beat taken right after its rewind.
+after they arrived, a rewind only with every stage drained and no step in
+its cycle, and the resend's first beat taken right after its rewind.
 
 .. list-table:: Results (``make test-infl``)
    :header-rows: 1

@@ -21,6 +21,8 @@ bind rga_infl_lane rga_infl_lane_checker lane_checker (
     .header_bits_consume(header_bits_consume),
     .decode_bits_consume(decode_bits_consume),
     .bits_avail(bits_avail),
+    .header_restart_step(header_restart_step),
+    .decode_restart_step(decode_restart_step),
     .restart_rewind(restart_rewind),
     .lane_quiet(lane_quiet)
 );

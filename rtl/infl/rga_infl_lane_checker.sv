@@ -23,6 +23,8 @@ module rga_infl_lane_checker
     input logic                        [6:0] header_bits_consume,
     input logic                        [6:0] decode_bits_consume,
     input bit_pos_t                          bits_avail,
+    input logic                              header_restart_step,
+    input logic                              decode_restart_step,
     input logic                              restart_rewind,
     input logic                              lane_quiet
 );
@@ -114,6 +116,12 @@ module rga_infl_lane_checker
   // in the cycle after it
   rewind_quiet_a :
   assert property (@(posedge clk) disable iff (!rst_n) restart_rewind |-> lane_quiet);
+
+  // The restart tests a step's crossing in the next cycle and drops that
+  // test on a rewind, so no step may run in a rewind cycle
+  rewind_no_step_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restart_rewind |-> !header_restart_step && !decode_restart_step);
 
   restart_beat_after_rewind_a :
   assert property (@(posedge clk) disable iff (!rst_n)
