@@ -138,16 +138,18 @@ then gives the first code and the limit (first code plus count) of every
 length. As the literal/length and distance walks pass each length, the
 end of block, the 29 length symbols and the 30 distance symbols of that
 length get their codes, left-aligned with a mask, so the decode can match
-them by value. A code is decoded by finding the shortest length l whose prefix c
-is below limit(l), and the symbol is the one whose slot holds l and
-c - first(l). A prefix that is not below any shorter limit is at least
-first(l), so one compare per length is enough, and the ranks of all
-lengths are formed beside the compares. This needs no sorted symbol
-table, so nothing is built by a loop over a RAM. For example, with the
-lengths 2, 1, 3, 3 for symbols A, B, C, D, the slots are A (2, 0),
-B (1, 0), C (3, 0) and D (3, 1). The first codes are 0, 2 and 6 and the
-limits 1, 3 and 8 for lengths 1, 2 and 3. The bits 111 give the prefixes
-1, 3 and 7, so they decode as length 3, rank 1, which is D.
+them by value.
+
+A code's length is the shortest length l whose prefix c is below
+limit(l), and a literal is the one whose slot holds l and c - first(l). A
+prefix that is not below any shorter limit is at least first(l), so one
+compare per length is enough, and the ranks of all lengths are formed
+beside the compares. This needs no sorted symbol table, so nothing is
+built by a loop over a RAM. For example, with the lengths 2, 1, 3, 3 for
+symbols A, B, C, D, the slots are A (2, 0), B (1, 0), C (3, 0) and
+D (3, 1). The first codes are 0, 2 and 6 and the limits 1, 3 and 8 for
+lengths 1, 2 and 3. The bits 111 give the prefixes 1, 3 and 7, so they
+decode as length 3, rank 1, which is D.
 
 The tables are matched in parallel every cycle, so they are flops and not
 RAM wrappers (286 + 30 slots of 13 bits per lane).
@@ -170,7 +172,7 @@ added, into an 8-entry queue. The distance and output count are checked
 at that register, a cycle after the step. A step that fails these checks
 (``FMT_DIST_FAR``, ``FMT_OVERRUN`` or ``FMT_SHORT``) has already moved
 the read position, so the step behind it is held back and the entry is
-marked as the error, and the decode stops at the fault as before. Bits
+marked as the error, so the decode still stops at the fault. Bits
 that match no code or are missing (``FMT_BAD_SYMBOL``,
 ``FMT_TRUNCATED``) stop the step in its own cycle.
 
