@@ -15,8 +15,8 @@ gives every lane its own slot.
 
    beats ─> input ring ─> header ─> length and rank tables ─> decode ─> entry queue ─> copy ─> line store ─> release
             128 B flops   3 code-length  flops, 286 + 30       pair or    8 entries     8 B/cycle  64 lines    verdicts
-            64-bit window symbols/cycle  slots                 one match                history    RAM         host or fill
-                                                                                       RAM
+            64-bit window symbols/cycle  slots, 2-stage rank   one match                history    RAM         host or fill
+                                                               pass                    RAM
 
 Files
 -----
@@ -39,8 +39,8 @@ Files
    * - ``rga_infl_header.sv``
      - Block header, code-length code, length and rank tables
    * - ``rga_infl_canon.sv``
-     - First code of every length and the code checks, one length per
-       cycle
+     - First code and limit of every length and the code checks, one
+       length per cycle
    * - ``rga_infl_decode.sv``
      - Symbol decode, output and distance checks
    * - ``rga_infl_exec.sv``
@@ -111,27 +111,45 @@ Header and tables
 
 The input ring holds 128 bytes in flops and gives the decode a 64-bit
 window at the read position. A beat is taken while the ring has room for
-64 more bytes.
+64 more bytes. The beat is rotated to the write position once, so every
+slot takes the byte at its own index modulo 64, and the window is read
+from the two 8-byte ring words that hold its nine bytes.
 
 The header takes the 17 bits of block type and counts in one cycle and
 the code-length code lengths in the next. The code-length code is then
-walked by ``rga_infl_canon``, and the header decodes up to three
-code-length symbols per cycle, each at the bits the one before it left. A
-cycle writes the lengths of every run its symbols cover, so a run of 138
-zeros costs no more than a single length.
+walked by ``rga_infl_canon``, and as the walk ends every code-length
+symbol gets its code in stream order with a mask of its length. The
+header decodes up to three code-length symbols per cycle. It matches the
+codes at every bit offset a second or third symbol can start at (0 to
+28, because a symbol with its extra bits takes at most 14 bits), and the
+symbols before only select among these results. The run checks compare
+the counts of the cycle's symbols with the number of lengths still to
+come. A cycle registers the runs its symbols cover and writes their
+lengths into the tables in the next cycle, so a run of 138 zeros costs no
+more than a single length.
 
 The tables store, for every symbol, its code length and its rank among the
-symbols of that length in symbol order. Once the lengths are in, a rank
-pass covers 16 symbols of each table per cycle (18 cycles) and counts the
-lengths as it goes, and the canonical walk then gives the first code of
-every length. A code is decoded by finding the shortest length l whose
-prefix c satisfies first(l) <= c < first(l) + count(l), and the symbol is
-the one whose slot holds l and c - first(l). This needs no sorted symbol
-table, so nothing is built by a loop over a RAM. For example, with the
-lengths 2, 1, 3, 3 for symbols A, B, C, D, the slots are A (2, 0),
-B (1, 0), C (3, 0) and D (3, 1). The first codes are 0, 2 and 6 for
-lengths 1, 2 and 3, and the bits 111 decode as length 3, rank 1, which is
-D.
+symbols of that length in symbol order. Once the last lengths are
+written, a rank pass covers 16 symbols of each table per cycle. Its first
+stage selects a group's lengths into flops, and its second ranks each
+symbol from the count of its length plus the symbols of the same length
+before it in the group, so the pass takes 19 cycles. The canonical walk
+then gives the first code and the limit (first code plus count) of every
+length. As the literal/length and distance walks pass each length, the
+end of block, the 29 length symbols and the 30 distance symbols of that
+length get their codes, left-aligned with a mask, so the decode can match
+them by value.
+
+A code's length is the shortest length l whose prefix c is below
+limit(l), and a literal is the one whose slot holds l and c - first(l). A
+prefix that is not below any shorter limit is at least first(l), so one
+compare per length is enough, and the ranks of all lengths are formed
+beside the compares. This needs no sorted symbol table, so nothing is
+built by a loop over a RAM. For example, with the lengths 2, 1, 3, 3 for
+symbols A, B, C, D, the slots are A (2, 0), B (1, 0), C (3, 0) and
+D (3, 1). The first codes are 0, 2 and 6 and the limits 1, 3 and 8 for
+lengths 1, 2 and 3. The bits 111 give the prefixes 1, 3 and 7, so they
+decode as length 3, rank 1, which is D.
 
 The tables are matched in parallel every cycle, so they are flops and not
 RAM wrappers (286 + 30 slots of 13 bits per lane).
@@ -144,9 +162,19 @@ is followed in the same cycle by the next code, which is taken too when it
 is a literal or the end of block. A length code is followed by its extra
 bits, its distance code and the distance's extra bits, and the match is
 the cycle's only entry. A literal followed by a length code goes alone.
-The output count and the distance are checked in the same cycle, and the
-entry goes through a register, where the segment of its last bit is
-added, into an 8-entry queue.
+The code lengths come from the limit compares. The end of block and the
+length codes are matched by value, at the read position and after the
+first code, and so is the distance code. This gives the step's kind, the
+length's base and extra bit count and the distance without a slot match,
+and the slot match over the 256 literals only supplies the literal bytes.
+The entry goes through a register, where the segment of its last bit is
+added, into an 8-entry queue. The distance and output count are checked
+at that register, a cycle after the step. A step that fails these checks
+(``FMT_DIST_FAR``, ``FMT_OVERRUN`` or ``FMT_SHORT``) has already moved
+the read position, so the step behind it is held back and the entry is
+marked as the error, so the decode still stops at the fault. Bits
+that match no code or are missing (``FMT_BAD_SYMBOL``,
+``FMT_TRUNCATED``) stop the step in its own cycle.
 
 The copy stage takes one entry, or 8 bytes of a match, per cycle. Match
 sources come from the current and previous lines in flops, or from a 4 KiB
@@ -242,7 +270,11 @@ segment, and verdicts of earlier segments are kept. Lines already released
 stay released.
 
 For every segment boundary the lane records a checkpoint at the start of
-the step whose bits cross it. There are three kinds of step:
+the step whose bits cross it. The step's start, its state and its first
+9 bytes are registered at every step, and the crossing test runs a cycle
+later, when the read position already holds the step's end. A rewind
+waits for the lane to drain, which takes longer than this cycle. There
+are three kinds of step:
 
 .. list-table::
    :header-rows: 1
@@ -263,9 +295,12 @@ the step whose bits cross it. There are three kinds of step:
 
 The lane also saves the 9 bytes from the checkpoint's byte on (the chunk's
 first 9 bytes for the header prefix), because their ring slots may hold
-later bytes by the time the resend arrives. A step that fails with a
-format error is taken to cross every known boundary at or after its start,
-because the bits it could not decode may lie past the boundary.
+later bytes by the time the resend arrives. A step that fails in its own
+cycle (a header fault, bits that match no code, or missing bits) is taken
+to cross every known boundary at or after its start, because the bits it
+could not decode may lie past the boundary. A step that fails the
+distance or output count check has decoded all its bits and crosses only
+the boundaries inside them.
 
 The resend's first beat is held until the first pass has drained. The
 decode must have ended (at the end of block, a format error or the end of
@@ -320,6 +355,9 @@ Storage
    * - Literal/length and distance slots
      - 316 × 13 bits
      - Flops
+   * - Codes matched by value (end of block, lengths, distances)
+     - 60 × 30 bits
+     - Flops
    * - Current and previous line
      - 128 bytes
      - Flops
@@ -334,6 +372,9 @@ Storage
      - ``rga_ram_1r1w``
    * - Restart checkpoints
      - 3 × (9 bytes and 46 bits)
+     - Flops
+   * - Last step, for the crossing test
+     - 9 bytes and 68 bits
      - Flops
 
 Verification
@@ -388,8 +429,8 @@ the per-cycle increments must add up to the count. Every rewind kind
 occur on lane 0.
 Assertions cover the handshakes, error lines without data, one host line
 per job, fill lines in order, the entry queue's room, bits consumed only
-after they arrived, a rewind only with every stage drained and the
-resend's first beat taken right after its rewind.
+after they arrived, a rewind only with every stage drained and no step in
+its cycle, and the resend's first beat taken right after its rewind.
 
 .. list-table:: Results (``make test-infl``)
    :header-rows: 1
@@ -407,20 +448,20 @@ resend's first beat taken right after its rewind.
      - 11, 60, 12, 7, 94
      - each at least 1
    * - Worst margin, 1 KiB chunks at full rate
-     - 43 cycles
+     - 41 cycles
      - 0 or more (L + 720)
    * - Worst margin, 4 KiB pages at full rate
-     - 40 cycles
+     - 38 cycles
      - 0 or more (L + 2256)
    * - Header and tables, worst, from the first beat
-     - 152 cycles
+     - 153 cycles
      - 160
    * - Tables after the header's last code-length symbol
-     - 35 cycles
+     - 37 cycles
      - 160
    * - Lines later than 160 + S/2 + 23 (S symbols up to the line)
-     - 3,775 of 6,691
-       (worst 513 cycles
+     - 3,829 of 6,691
+       (worst 515 cycles
        late)
      - none
 
@@ -429,7 +470,7 @@ resend's first beat taken right after its rewind.
 two lanes of one decoder take them as they free up. Both are part of
 ``make test``. The Small run checks the same 1,096 jobs and 13,449 lines
 with no failure and the same worst margins, and lane 0 alone sees every
-rewind kind (7, 30, 6, 3 and 45 of them).
+rewind kind (4, 32, 6, 4 and 44 of them).
 
 The last figure is missed. The cycle model counts a match as one symbol,
 but the decode spends a whole cycle on it, so a stream rich in short
@@ -442,58 +483,37 @@ Timing and area
 These are the paths we expect to be longest at 450 MHz.
 
 * Decode loop: the window select at the read position, the first code's
-  length search and slot match over 286 slots, the shift by its length,
-  then either the second code's search and match, or the length's extra
-  bits, the distance code's search and match over 30 slots and its extra
-  bits, and the add back into the read position. All of it sits in one
-  cycle, so this loop is not expected to close at 450 MHz as written.
-  Splitting it needs the code length alone (from the per-length compares,
-  without the slot match) to move the read position, with the symbol
-  match a stage later.
-* Header: three code-length symbols in series per cycle, each a length
-  search and a 19-slot match, and the run write over 316 slots.
+  15 limit compares with the 30 by-value compares beside them, the shift
+  by the code's length, then either the second code's compares, or the
+  length's extra bits and the 30 by-value distance compares, the step's
+  bit count, the truncation check and the add back into the read
+  position. The slot match over the literals is off this loop.
+* Header: the code-length decode at 29 offsets and the select chain of
+  its three symbols into the read position.
 * Copy: the 8 source bytes from two lines in flops or two RAM lines.
 
 ``make synth-unit-rga_infl`` synthesizes the Large build's decoder (one
-lane) in about 15 minutes. It skips Yosys's FSM extraction for this unit
-only, because on the decode tables that pass ran for over 40 minutes
-without finishing. The run gives 138,389 cells before buffering (156,436
-with the buffers placed for timing), RAMs excluded, against the 60,000
-cells we set as the budget of one lane. Timing at the slow corner misses
-the 2,220 ps period on these paths:
+lane). It skips Yosys's FSM extraction for this unit only, because on the
+decode tables that pass ran for over 40 minutes without finishing. The
+budget of one lane is 60,000 cells, RAMs excluded, and the period is
+2,220 ps at the slow corner.
 
-.. list-table:: Worst slack by path group (``make synth-unit-rga_infl``)
-   :header-rows: 1
-   :widths: 56 18 26
+The decoder as described here has not been through that run yet, so it
+has no measured cell count or slack. The last run, on the design before
+the changes below, gave 138,389 cells before buffering (156,436 with the
+buffers placed for timing) and a worst slack of -4,635 ps, with -3,286 ps
+in the decode loop. Its failing path groups were the read position
+through a step's bit count into the restart checkpoints, the read
+position back into itself, the read position into the table slots and
+header state, and the rank pass. The changes since then are:
 
-   * - Path
-     - Slack
-     - Endpoints
-   * - Read position through the window and a step's bit count into the
-       restart checkpoints and saved bytes
-     - -4,635 ps
-     - 357
-   * - Read position back into itself
-     - -4,284 ps
-     - 16
-   * - Read position into the table slots, counts, header state and the
-       decode's registers
-     - -4,038 to -3,740 ps
-     - 1,552
-   * - Rank pass, group select into the counts and table ranks
-     - -4,167 to -3,522 ps
-     - 2,190
-   * - Decode loop, read position into the output count
-     - -3,286 ps
-     - 13
-   * - Read position into the code-length counts
-     - -393 ps
-     - 50
-
-The table lists every path group with negative slack. The three
-code-length symbols of a header cycle are found one after the other, the
-rank pass counts 16 symbols in series, and the restart adds about 350 ps
-to the read position's own loop, because the checkpoint of a crossing step
-is chosen from the step's bit count. Counting the code-length code lengths
-as they are read, instead of from the stored lengths in the cycle that
-uses them, took the worst slack from -8,360 ps to -4,635 ps.
+* The code-length decode matches every start offset at once instead of
+  three symbols one after the other, and the run write is registered.
+* The rank pass selects its group into flops and ranks the 16 symbols in
+  parallel.
+* The crossing test of the restart runs a cycle after its step.
+* The end of block, length and distance codes are matched by value, so
+  the read position no longer waits for a slot match, and the distance
+  and output count checks run a cycle after their step.
+* The ring write rotates each beat once instead of selecting every byte
+  from 64, and the window is read from two ring words.

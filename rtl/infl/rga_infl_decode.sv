@@ -3,8 +3,9 @@
 // Each cycle we decode the code at the read position against the literal/length
 // table. A literal is followed in the same cycle by the next code, which is
 // taken too when it is a literal or the end of block, and a length code is
-// followed by its distance code. Output length and distance are checked here,
-// and the work goes to the copy stage through a register and a queue.
+// followed by its distance code. Output length and distance are checked a
+// cycle later, and the work goes to the copy stage through a register and a
+// queue.
 module rga_infl_decode
   import rga_infl_pkg::*;
 (
@@ -23,7 +24,8 @@ module rga_infl_decode
     input  code_slot_t          [   LITLEN_SYMBOLS-1:0] header_decode_litlen,
     input  code_slot_t          [     DIST_SYMBOLS-1:0] header_decode_dist,
     input  code_sum_t                                   header_decode_litlen_sum,
-    input  code_sum_t                                   header_decode_dist_sum,
+    input  code_match_t         [         SPECIALS-1:0] header_decode_special,
+    input  code_match_t         [     DIST_SYMBOLS-1:0] header_decode_dist_match,
     input  logic                                        header_decode_error,
     input  fmt_error_e                                  header_decode_error_kind,
     input  logic                [ENTRY_COUNT_WIDTH-1:0] queue_decode_count,
@@ -40,45 +42,84 @@ module rga_infl_decode
     output out_pos_t                                    decode_restart_out_total
 );
 
-  // Literal/length lookup: code length, symbol and whether any code matched
-  function automatic logic [CODE_LEN_WIDTH+SYMBOL_WIDTH:0] litlen_lookup(
-      input logic [MAX_CODE_BITS-1:0] bits, input code_sum_t sum,
-      input code_slot_t [LITLEN_SYMBOLS-1:0] slots);
-    logic found;
-    code_len_t len;
-    rank_t rank;
-    logic hit;
-    symbol_t symbol;
-    {found, len, rank} = find_code(bits, sum);
-    hit = 1'b0;
-    symbol = '0;
-    for (int unsigned entry = 0; entry < LITLEN_SYMBOLS; entry++) begin
+  // Literal of a code's length and rank
+  function automatic byte_t literal_lookup(input code_len_t len, input rank_t rank,
+                                           input code_slot_t [LITLEN_SYMBOLS-1:0] slots);
+    byte_t literal;
+    literal = '0;
+    for (int unsigned entry = 0; entry < END_OF_BLOCK; entry++) begin
       if ((slots[entry].len == len) && (slots[entry].rank == rank)) begin
-        hit = 1'b1;
-        symbol = symbol | symbol_t'(entry);
+        literal = literal | byte_t'(entry);
       end
     end
-    return {found && hit, len, symbol};
+    return literal;
   endfunction
 
-  function automatic logic [CODE_LEN_WIDTH+DIST_SYMBOL_WIDTH:0] dist_lookup(
-      input logic [MAX_CODE_BITS-1:0] bits, input code_sum_t sum,
-      input code_slot_t [DIST_SYMBOLS-1:0] slots);
-    logic found;
-    code_len_t len;
-    rank_t rank;
-    logic hit;
-    logic [DIST_SYMBOL_WIDTH-1:0] symbol;
-    {found, len, rank} = find_code(bits, sum);
-    hit = 1'b0;
-    symbol = '0;
-    for (int unsigned entry = 0; entry < DIST_SYMBOLS; entry++) begin
-      if ((slots[entry].len == len) && (slots[entry].rank == rank)) begin
-        hit = 1'b1;
-        symbol = symbol | DIST_SYMBOL_WIDTH'(entry);
+  // End of block and length codes by value. They steer the step's bit count
+  // without waiting for the slot match.
+  function automatic logic [SPECIALS-1:0] special_hits(input logic [MAX_CODE_BITS-1:0] bits,
+                                                       input code_match_t [SPECIALS-1:0] codes);
+    logic [MAX_CODE_BITS-1:0] value;
+    logic [SPECIALS-1:0] hits;
+    for (int unsigned index = 0; index < MAX_CODE_BITS; index++) begin
+      value[MAX_CODE_BITS-1-index] = bits[index];
+    end
+    for (int unsigned entry = 0; entry < SPECIALS; entry++) begin
+      hits[entry] = codes[entry].mask[MAX_CODE_BITS-1] &&
+          (((value ^ codes[entry].code) & codes[entry].mask) == '0);
+    end
+    return hits;
+  endfunction
+
+  function automatic logic [2:0] special_extra(input logic [SPECIALS-1:0] hits);
+    logic [2:0] extra_bits;
+    extra_bits = '0;
+    for (int unsigned entry = 1; entry < SPECIALS; entry++) begin
+      if (hits[entry]) begin
+        extra_bits = extra_bits | length_extra(symbol_t'(END_OF_BLOCK + entry));
       end
     end
-    return {found && hit, len, symbol};
+    return extra_bits;
+  endfunction
+
+  function automatic match_len_t special_base(input logic [SPECIALS-1:0] hits);
+    match_len_t base;
+    base = '0;
+    for (int unsigned entry = 1; entry < SPECIALS; entry++) begin
+      if (hits[entry]) begin
+        base = base | length_base(symbol_t'(END_OF_BLOCK + entry));
+      end
+    end
+    return base;
+  endfunction
+
+  // Distance lookup by value, with the code length and extra bit count
+  // taken from the hits
+  function automatic logic [CODE_LEN_WIDTH+DIST_SYMBOL_WIDTH+4:0] dist_lookup(
+      input logic [MAX_CODE_BITS-1:0] bits, input code_match_t [DIST_SYMBOLS-1:0] codes,
+      input code_slot_t [DIST_SYMBOLS-1:0] slots);
+    logic [MAX_CODE_BITS-1:0] value;
+    logic hit;
+    code_len_t len;
+    logic [DIST_SYMBOL_WIDTH-1:0] symbol;
+    logic [3:0] extra_bits;
+    for (int unsigned index = 0; index < MAX_CODE_BITS; index++) begin
+      value[MAX_CODE_BITS-1-index] = bits[index];
+    end
+    hit = 1'b0;
+    len = '0;
+    symbol = '0;
+    extra_bits = '0;
+    for (int unsigned entry = 0; entry < DIST_SYMBOLS; entry++) begin
+      if (codes[entry].mask[MAX_CODE_BITS-1] &&
+          (((value ^ codes[entry].code) & codes[entry].mask) == '0)) begin
+        hit = 1'b1;
+        len = len | slots[entry].len;
+        symbol = symbol | DIST_SYMBOL_WIDTH'(entry);
+        extra_bits = extra_bits | dist_extra(DIST_SYMBOL_WIDTH'(entry));
+      end
+    end
+    return {hit, len, symbol, extra_bits};
   endfunction
 
   logic running;
@@ -93,15 +134,22 @@ module rga_infl_decode
   // First code
   logic first_ok;
   code_len_t first_len;
-  symbol_t first_symbol;
+  rank_t first_rank;
+  byte_t first_literal_value;
+  logic [SPECIALS-1:0] first_special;
   logic first_literal;
   logic first_end;
+  logic first_length;
   window_t after_first;
 
   // Second code when the first is a literal
   logic second_ok;
   code_len_t second_len;
-  symbol_t second_symbol;
+  rank_t second_rank;
+  byte_t second_literal_value;
+  logic [SPECIALS-1:0] second_special;
+  logic second_end;
+  logic second_length;
 
   // Match: length extra bits, distance code and its extra bits
   logic [2:0] length_extra_bits;
@@ -125,35 +173,42 @@ module rga_infl_decode
   logic step;
 
   always_comb begin
-    {first_ok, first_len, first_symbol} = litlen_lookup(
-        bits_window[MAX_CODE_BITS-1:0], header_decode_litlen_sum, header_decode_litlen);
-    first_literal = first_symbol < symbol_t'(END_OF_BLOCK);
-    first_end = first_symbol == symbol_t'(END_OF_BLOCK);
+    {first_ok, first_len, first_rank} =
+        find_code(bits_window[MAX_CODE_BITS-1:0], header_decode_litlen_sum);
+    first_literal_value = literal_lookup(first_len, first_rank, header_decode_litlen);
+    first_special = special_hits(bits_window[MAX_CODE_BITS-1:0], header_decode_special);
+    first_end = first_special[0];
+    first_length = first_special[SPECIALS-1:1] != '0;
+    length_extra_bits = special_extra(first_special);
+    first_literal = first_ok && !first_end && !first_length;
     after_first = bits_window >> first_len;
 
-    {second_ok, second_len, second_symbol} = litlen_lookup(
-        after_first[MAX_CODE_BITS-1:0], header_decode_litlen_sum, header_decode_litlen);
+    // Only a literal or the end of block joins a literal, and the end of
+    // block is matched by value, so the second lookup covers the literals
+    {second_ok, second_len, second_rank} =
+        find_code(after_first[MAX_CODE_BITS-1:0], header_decode_litlen_sum);
+    second_literal_value = literal_lookup(second_len, second_rank, header_decode_litlen);
+    second_special = special_hits(after_first[MAX_CODE_BITS-1:0], header_decode_special);
+    second_end = second_special[0];
+    second_length = second_special[SPECIALS-1:1] != '0;
 
-    length_extra_bits = length_extra(first_symbol);
-    match_len = length_base(first_symbol) +
+    match_len = special_base(first_special) +
         match_len_t'(after_first[15:0] & low_mask(4'(length_extra_bits)));
     after_length = after_first >> length_extra_bits;
-    {dist_ok, dist_len, dist_symbol} =
-        dist_lookup(after_length[MAX_CODE_BITS-1:0], header_decode_dist_sum, header_decode_dist);
-    dist_extra_bits = dist_extra(dist_symbol);
+    {dist_ok, dist_len, dist_symbol, dist_extra_bits} =
+        dist_lookup(after_length[MAX_CODE_BITS-1:0], header_decode_dist_match, header_decode_dist);
     after_dist = 16'(after_length >> dist_len);
     distance = dist_base(dist_symbol) + (dist_t'(after_dist) & dist_t'(low_mask(dist_extra_bits)));
   end
 
   // Work of this cycle and its checks
   always_comb begin
-    take_pair = first_ok && first_literal && second_ok &&
-        (second_symbol <= symbol_t'(END_OF_BLOCK));
-    take_end = (first_ok && first_end) || (take_pair && (second_symbol == symbol_t'(END_OF_BLOCK)));
+    take_pair = first_literal && second_ok && !second_length;
+    take_end = first_end || (take_pair && second_end);
 
     entry = '0;
-    entry.literal[0] = byte_t'(first_symbol);
-    entry.literal[1] = byte_t'(second_symbol);
+    entry.literal[0] = first_literal_value;
+    entry.literal[1] = second_literal_value;
     entry.last = take_end;
     consume = 7'(first_len);
     out_count = '0;
@@ -169,7 +224,7 @@ module rga_infl_decode
           consume = 7'(first_len) + 7'(second_len);
         end
       end
-    end else if (!first_end) begin
+    end else if (first_length) begin
       entry.match = 1'b1;
       entry.match_len = match_len;
       entry.distance = distance;
@@ -180,29 +235,48 @@ module rga_infl_decode
 
     step_error = 1'b0;
     step_error_kind = FMT_NONE;
-    if (!first_ok || (first_symbol >= symbol_t'(LITLEN_SYMBOLS))) begin
+    if (!first_ok) begin
       step_error = 1'b1;
       step_error_kind = FMT_BAD_SYMBOL;
-    end else if (entry.match && !dist_ok) begin
+    end else if (first_length && !dist_ok) begin
       step_error = 1'b1;
       step_error_kind = FMT_BAD_SYMBOL;
     end else if (bits_ended && (bit_pos_t'(consume) > bits_avail)) begin
       step_error = 1'b1;
       step_error_kind = FMT_TRUNCATED;
-    end else if (entry.match && (distance > dist_t'(out_total))) begin
-      step_error = 1'b1;
-      step_error_kind = FMT_DIST_FAR;
-    end else if (out_next > (OUT_POS_WIDTH + 1)'(job_decode_chunk_len)) begin
-      step_error = 1'b1;
-      step_error_kind = FMT_OVERRUN;
-    end else if (take_end && (out_next != (OUT_POS_WIDTH + 1)'(job_decode_chunk_len))) begin
-      step_error = 1'b1;
-      step_error_kind = FMT_SHORT;
+    end
+  end
+
+  // Distance and length checks, a cycle after their step from registered
+  // values. A step that fails them has moved the read position, and the
+  // step behind it is held back, so the decode still stops at the fault.
+  infl_entry_t entry_q;
+  logic check_valid_d1;
+  out_pos_t check_out_total_d1;
+  logic [OUT_POS_WIDTH:0] check_out_next_d1;
+  logic range_error;
+  fmt_error_e range_error_kind;
+
+  always_comb begin
+    range_error = 1'b0;
+    range_error_kind = FMT_NONE;
+    if (check_valid_d1) begin
+      if (entry_q.match && (entry_q.distance > dist_t'(check_out_total_d1))) begin
+        range_error = 1'b1;
+        range_error_kind = FMT_DIST_FAR;
+      end else if (check_out_next_d1 > (OUT_POS_WIDTH + 1)'(job_decode_chunk_len)) begin
+        range_error = 1'b1;
+        range_error_kind = FMT_OVERRUN;
+      end else if (entry_q.last &&
+                   (check_out_next_d1 != (OUT_POS_WIDTH + 1)'(job_decode_chunk_len))) begin
+        range_error = 1'b1;
+        range_error_kind = FMT_SHORT;
+      end
     end
   end
 
   assign decode_finished = stopped;
-  assign step = running && bits_ready && room && !job_decode_stop;
+  assign step = running && bits_ready && room && !job_decode_stop && !range_error;
   assign decode_bits_consume = (step && !step_error) ? consume : '0;
   assign decode_restart_step = step;
   assign decode_restart_error = step && step_error;
@@ -225,7 +299,7 @@ module rga_infl_decode
       if (header_decode_ready && !running && !stopped && !header_decode_error) begin
         running <= 1'b1;
       end
-      if ((step && (step_error || take_end)) || header_decode_error) begin
+      if ((step && (step_error || take_end)) || header_decode_error || range_error) begin
         running <= 1'b0;
         stopped <= 1'b1;
       end
@@ -249,26 +323,32 @@ module rga_infl_decode
   end
 
   logic header_error_push;
+  logic error_d1;
+  fmt_error_e error_kind_d1;
 
   assign header_error_push = header_decode_error && !job_decode_stop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decode_queue_push_d1 <= 1'b0;
-      decode_error_d1 <= 1'b0;
-      decode_error_kind_d1 <= FMT_NONE;
+      check_valid_d1 <= 1'b0;
+      error_d1 <= 1'b0;
+      error_kind_d1 <= FMT_NONE;
     end else if (job_decode_clear || restart_decode_rewind) begin
       decode_queue_push_d1 <= 1'b0;
-      decode_error_d1 <= 1'b0;
-      decode_error_kind_d1 <= FMT_NONE;
+      check_valid_d1 <= 1'b0;
+      error_d1 <= 1'b0;
+      error_kind_d1 <= FMT_NONE;
     end else begin
       decode_queue_push_d1 <= step || header_error_push;
-      decode_error_d1 <= (step && step_error) || header_error_push;
-      decode_error_kind_d1 <= header_error_push ? header_decode_error_kind : step_error_kind;
+      check_valid_d1 <= step && !step_error;
+      error_d1 <= (step && step_error) || header_error_push;
+      error_kind_d1 <= header_error_push ? header_decode_error_kind : step_error_kind;
     end
   end
 
-  infl_entry_t entry_q;
+  assign decode_error_d1 = error_d1 || range_error;
+  assign decode_error_kind_d1 = range_error ? range_error_kind : error_kind_d1;
 
   always_ff @(posedge clk) begin
     if (step || header_error_push) begin
@@ -276,11 +356,19 @@ module rga_infl_decode
       entry_q.error <= step_error || header_error_push;
       entry_q.last <= take_end || step_error || header_error_push;
     end
+    if (step) begin
+      check_out_total_d1 <= out_total;
+      check_out_next_d1  <= out_next;
+    end
   end
 
   always_comb begin
     decode_queue_entry_d1 = entry_q;
     decode_queue_entry_d1.seg = end_seg;
+    if (range_error) begin
+      decode_queue_entry_d1.error = 1'b1;
+      decode_queue_entry_d1.last  = 1'b1;
+    end
   end
 
 endmodule

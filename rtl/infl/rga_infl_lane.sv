@@ -58,6 +58,7 @@ module rga_infl_lane
   length_index_t restart_rewind_length_index;
   code_len_t restart_rewind_previous_len;
   out_pos_t restart_rewind_out_pos;
+  logic restart_bits_capture;
   logic [SEGMENTS-1:0] restart_bits_save;
   logic restart_bits_save_prefix;
   logic decode_error_d1;
@@ -156,6 +157,7 @@ module rga_infl_lane
       .bits_ended(bits_ended),
       .bits_seg_end_valid(bits_seg_end_valid),
       .bits_seg_end_pos(bits_seg_end_pos),
+      .restart_bits_capture(restart_bits_capture),
       .restart_bits_save(restart_bits_save),
       .restart_bits_save_prefix(restart_bits_save_prefix),
       .restart_bits_rewind(bits_rewind),
@@ -168,7 +170,8 @@ module rga_infl_lane
   code_slot_t [LITLEN_SYMBOLS-1:0] header_decode_litlen;
   code_slot_t [DIST_SYMBOLS-1:0] header_decode_dist;
   code_sum_t header_decode_litlen_sum;
-  code_sum_t header_decode_dist_sum;
+  code_match_t [DIST_SYMBOLS-1:0] header_decode_dist_match;
+  code_match_t [SPECIALS-1:0] header_decode_special;
   logic header_decode_error;
   fmt_error_e header_decode_error_kind;
   logic header_restart_step;
@@ -189,7 +192,8 @@ module rga_infl_lane
       .header_decode_litlen(header_decode_litlen),
       .header_decode_dist(header_decode_dist),
       .header_decode_litlen_sum(header_decode_litlen_sum),
-      .header_decode_dist_sum(header_decode_dist_sum),
+      .header_decode_dist_match(header_decode_dist_match),
+      .header_decode_special(header_decode_special),
       .header_decode_error(header_decode_error),
       .header_decode_error_kind(header_decode_error_kind),
       .restart_header_lengths(header_rewind),
@@ -224,7 +228,8 @@ module rga_infl_lane
       .header_decode_litlen(header_decode_litlen),
       .header_decode_dist(header_decode_dist),
       .header_decode_litlen_sum(header_decode_litlen_sum),
-      .header_decode_dist_sum(header_decode_dist_sum),
+      .header_decode_dist_match(header_decode_dist_match),
+      .header_decode_special(header_decode_special),
       .header_decode_error(header_decode_error),
       .header_decode_error_kind(header_decode_error_kind),
       .queue_decode_count(queue_count),
@@ -296,7 +301,6 @@ module rga_infl_lane
       .integ_restart_beat_restart(integ_lane_beat.restart),
       .integ_restart_beat_seg(integ_lane_beat.seg),
       .bits_read_pos(bits_read_pos),
-      .bits_consume(bits_consume),
       .bits_seg_end_valid(bits_seg_end_valid),
       .bits_seg_end_pos(bits_seg_end_pos),
       .header_restart_step(header_restart_step),
@@ -309,6 +313,7 @@ module rga_infl_lane
       .decode_restart_out_total(decode_restart_out_total),
       .lane_restart_quiet(lane_quiet),
       .lane_restart_stopped(job_stop),
+      .restart_bits_capture(restart_bits_capture),
       .restart_bits_save(restart_bits_save),
       .restart_bits_save_prefix(restart_bits_save_prefix),
       .restart_take(restart_take),
