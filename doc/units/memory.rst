@@ -33,9 +33,11 @@ schedulers.
        codeword and stripe reads
    * - ``rga_top_memory_raw.sv``
      - Raw-line builder
-   * - ``rga_top_memory_xbar.sv``
+   * - ``rga_top_memory_xbar.sv``, ``rga_top_memory_xbar_slot.sv``
      - Beats and verdicts from the subchannels to the LZ4 and Deflate
-       decoders
+       decoders, registered per decoder slot
+   * - ``rga_top_skid.sv``
+     - Two-entry register slice on a valid/ready handshake
    * - ``rga_top_memory_deflate.sv``
      - Deflate decoder pool, one slot per ``rga_infl`` lane
    * - ``rga_top_memory_lines.sv``, ``rga_top_memory_arb.sv``
@@ -78,6 +80,23 @@ that job's ticket, which drops the verdict of an empty last segment that
 arrives after the decoder finished. The verdict of a queued job cannot
 come early, because read-side integrity releases a segment's verdict
 only after the decoder has taken the segment's bytes.
+
+Every decoder slot has its own output registers. Beats go through a
+two-entry register slice (``rga_top_skid``), so the decoder sees its input
+straight from a flop and the subchannel sees a ready that does not depend
+on the decoder's ready in the same cycle. Verdicts take one register. A
+slot's job can end and the next one start while a verdict waits there, so
+the ticket and the open job are checked again as it leaves. The register
+adds one cycle between read-side integrity and the decoder on every LZ4
+and Deflate read. A verdict can now reach the decoder ahead of the last
+beats of its segment when the slice holds them. The decoders accept
+verdicts at any time during the job, so this is allowed.
+
+The free-list responses of each subchannel reach the allocator through a
+register slice as well. In ``rga_top`` the map-table responses and write
+completions going to the front end, the slab requests going to the
+allocator and the thresholds going to the encoders are registered the same
+way, and ``STATUS.IDLE`` waits until those registers are empty.
 
 Raw jobs
 --------
@@ -341,8 +360,6 @@ Limitations
 * A raw builder serves one job at a time, and a raw job at the head of a
   subchannel's integrity output holds back the jobs behind it until its
   lines have left.
-* The crossbar is combinational on the integrity unit's ready chain,
-  which is already one of its longer paths.
 * The test target's Verilator build takes longer than 90 seconds on two
   cores.
 * Only LZ4 jobs are corrected. A raw or Deflate job with a failing

@@ -40,6 +40,8 @@ rtl/top/rga_top_memory_ecc_buffer.sv
 rtl/top/rga_top_memory_ecc.sv
 rtl/top/rga_top_memory_deflate.sv
 rtl/top/rga_top_memory_sub.sv
+rtl/top/rga_top_skid.sv
+rtl/top/rga_top_memory_xbar_slot.sv
 rtl/top/rga_top_memory_xbar.sv
 rtl/top/rga_top_memory_lines.sv
 rtl/top/rga_top_memory_status.sv

@@ -163,6 +163,20 @@ module rga_top
   logic mem_comp_write_done_valid[SUBS];
   rga_chan_pkg::chan_write_done_t mem_comp_write_done[SUBS];
 
+  // Register slices between the clusters
+  csr_cfg_t csr_comp_cfg_q;
+  logic comp_slice_slab_valid;
+  logic slice_comp_slab_ready;
+  slab_req_t comp_slice_slab;
+  logic slice_front_meta_rsp_valid[SUBS];
+  logic front_slice_meta_rsp_ready[SUBS];
+  rga_chan_pkg::chan_meta_rsp_t slice_front_meta_rsp[SUBS];
+  logic [SUBS-1:0] meta_rsp_held;
+  logic slice_front_meta_done_valid_q[SUBS];
+  rga_chan_pkg::chan_write_done_t slice_front_meta_done_q[SUBS];
+  logic [SUBS-1:0] meta_done_held;
+  logic slices_idle;
+
   // Memory-side status
   logic mem_top_ready;
   logic mem_top_idle;
@@ -278,14 +292,14 @@ module rga_top
       .front_mem_meta_read_valid(front_mem_meta_read_valid),
       .mem_front_meta_read_ready(mem_front_meta_read_ready),
       .front_mem_meta_read(front_mem_meta_read),
-      .mem_front_meta_rsp_valid(mem_front_meta_rsp_valid),
-      .front_mem_meta_rsp_ready(front_mem_meta_rsp_ready),
-      .mem_front_meta_rsp(mem_front_meta_rsp),
+      .mem_front_meta_rsp_valid(slice_front_meta_rsp_valid),
+      .front_mem_meta_rsp_ready(front_slice_meta_rsp_ready),
+      .mem_front_meta_rsp(slice_front_meta_rsp),
       .front_mem_meta_write_valid(front_mem_meta_write_valid),
       .mem_front_meta_write_ready(mem_front_meta_write_ready),
       .front_mem_meta_write(front_mem_meta_write),
-      .mem_front_meta_done_valid(mem_front_meta_done_valid),
-      .mem_front_meta_done(mem_front_meta_done),
+      .mem_front_meta_done_valid(slice_front_meta_done_valid_q),
+      .mem_front_meta_done(slice_front_meta_done_q),
       .front_mem_free_valid(front_mem_free_valid),
       .mem_front_free_ready(mem_front_free_ready),
       .front_mem_free(front_mem_free),
@@ -304,7 +318,7 @@ module rga_top
   ) u_compress (
       .clk(clk),
       .rst_n(rst_n),
-      .csr_cfg(csr_cfg),
+      .csr_cfg(csr_comp_cfg_q),
       .comp_top_idle(comp_top_idle),
       .comp_csr_withdrawn(comp_csr_withdrawn),
       .front_comp_line_valid(front_comp_line_valid),
@@ -316,9 +330,9 @@ module rga_top
       .comp_front_withdraw_valid(comp_front_withdraw_valid),
       .front_comp_withdraw_ready(front_comp_withdraw_ready),
       .comp_front_withdraw(comp_front_withdraw),
-      .comp_mem_slab_valid(comp_mem_slab_valid),
-      .mem_comp_slab_ready(mem_comp_slab_ready),
-      .comp_mem_slab(comp_mem_slab),
+      .comp_mem_slab_valid(comp_slice_slab_valid),
+      .mem_comp_slab_ready(slice_comp_slab_ready),
+      .comp_mem_slab(comp_slice_slab),
       .mem_comp_grant_valid(mem_comp_grant_valid),
       .comp_mem_grant_ready(comp_mem_grant_ready),
       .mem_comp_grant(mem_comp_grant),
@@ -394,9 +408,70 @@ module rga_top
       .stripe_rsp(stripe_rsp)
   );
 
+  // Register slices. The compression path reads its thresholds from a copy
+  // one cycle behind the registers, which no page can notice.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_comp_cfg_q <= '0;
+      csr_comp_cfg_q.seg_log2 <= SEG_LOG2_RESET;
+      csr_comp_cfg_q.mu_blk <= MU_BLK_RESET;
+      csr_comp_cfg_q.mu_huff <= MU_HUFF_RESET;
+      csr_comp_cfg_q.phi <= PHI_RESET;
+    end else begin
+      csr_comp_cfg_q <= csr_cfg;
+    end
+  end
+
+  rga_top_skid #(
+      .data_t(slab_req_t)
+  ) slab_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(comp_slice_slab_valid),
+      .in_ready(slice_comp_slab_ready),
+      .in_data(comp_slice_slab),
+      .out_valid(comp_mem_slab_valid),
+      .out_ready(mem_comp_slab_ready),
+      .out_data(comp_mem_slab)
+  );
+
+  for (genvar sub = 0; sub < SUBS; sub++) begin : g_meta
+    rga_top_skid #(
+        .data_t(rga_chan_pkg::chan_meta_rsp_t)
+    ) rsp_slice (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(mem_front_meta_rsp_valid[sub]),
+        .in_ready(front_mem_meta_rsp_ready[sub]),
+        .in_data(mem_front_meta_rsp[sub]),
+        .out_valid(slice_front_meta_rsp_valid[sub]),
+        .out_ready(front_slice_meta_rsp_ready[sub]),
+        .out_data(slice_front_meta_rsp[sub])
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slice_front_meta_done_valid_q[sub] <= 1'b0;
+      end else begin
+        slice_front_meta_done_valid_q[sub] <= mem_front_meta_done_valid[sub];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (mem_front_meta_done_valid[sub]) begin
+        slice_front_meta_done_q[sub] <= mem_front_meta_done[sub];
+      end
+    end
+
+    assign meta_rsp_held[sub]  = slice_front_meta_rsp_valid[sub];
+    assign meta_done_held[sub] = slice_front_meta_done_valid_q[sub];
+  end
+
+  assign slices_idle = !comp_mem_slab_valid && (meta_rsp_held == '0) && (meta_done_held == '0);
+
   // Status to the registers
   assign unit_csr_ready = front_top_ready && mem_top_ready;
-  assign unit_csr_idle  = front_top_idle && comp_top_idle && mem_top_idle;
+  assign unit_csr_idle = front_top_idle && comp_top_idle && mem_top_idle && slices_idle;
 
   for (genvar s = 0; s < MAX_SUBCHANNELS; s++) begin : g_free
     if (s < SUBS) begin : g_present

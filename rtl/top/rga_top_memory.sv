@@ -92,6 +92,9 @@ module rga_top_memory
   logic [SUBS-1:0] chan_alloc_rsp_valid;
   logic [SUBS-1:0] chan_alloc_rsp_ready;
   chan_meta_rsp_t [SUBS-1:0] chan_alloc_rsp;
+  logic [SUBS-1:0] chan_slice_rsp_valid;
+  logic [SUBS-1:0] slice_chan_rsp_ready;
+  chan_meta_rsp_t [SUBS-1:0] chan_slice_rsp;
   logic [SUBS-1:0] alloc_chan_write_valid;
   logic [SUBS-1:0] alloc_chan_write_ready;
   stripe_write_t [SUBS-1:0] alloc_chan_write;
@@ -307,9 +310,9 @@ module rga_top_memory
         .alloc_chan_read_valid(alloc_chan_read_valid[sub]),
         .alloc_chan_read_ready(alloc_chan_read_ready[sub]),
         .alloc_chan_read(alloc_chan_read[sub]),
-        .chan_alloc_rsp_valid(chan_alloc_rsp_valid[sub]),
-        .chan_alloc_rsp_ready(chan_alloc_rsp_ready[sub]),
-        .chan_alloc_rsp(chan_alloc_rsp[sub]),
+        .chan_alloc_rsp_valid(chan_slice_rsp_valid[sub]),
+        .chan_alloc_rsp_ready(slice_chan_rsp_ready[sub]),
+        .chan_alloc_rsp(chan_slice_rsp[sub]),
         .alloc_chan_write_valid(alloc_chan_write_valid[sub]),
         .alloc_chan_write_ready(alloc_chan_write_ready[sub]),
         .alloc_chan_write(alloc_chan_write[sub]),
@@ -358,10 +361,28 @@ module rga_top_memory
     end
   end
 
+  // Free-list responses reach the allocator through a register slice
+  for (genvar sub = 0; sub < SUBS; sub++) begin : g_alloc_rsp
+    rga_top_skid #(
+        .data_t(chan_meta_rsp_t)
+    ) rsp_slice (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(chan_slice_rsp_valid[sub]),
+        .in_ready(slice_chan_rsp_ready[sub]),
+        .in_data(chan_slice_rsp[sub]),
+        .out_valid(chan_alloc_rsp_valid[sub]),
+        .out_ready(chan_alloc_rsp_ready[sub]),
+        .out_data(chan_alloc_rsp[sub])
+    );
+  end
+
   // Crossbar and LZ4 decoders
   rga_top_memory_xbar #(
       .CFG(CFG)
   ) xbar (
+      .clk(clk),
+      .rst_n(rst_n),
       .sub_xbar_beat_valid(sub_xbar_beat_valid),
       .xbar_sub_beat_ready(xbar_sub_beat_ready),
       .sub_xbar_beat(sub_xbar_beat),

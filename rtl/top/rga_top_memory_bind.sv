@@ -89,3 +89,26 @@ bind rga_top_memory_sub rga_top_memory_ecc_checker ecc_checker (
     .stripe_cmd(stripe_cmd),
     .sub_top_idle(sub_top_idle)
 );
+
+bind rga_top_memory_xbar_slot rga_top_memory_xbar_slot_checker slot_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .jobs_slot_open(jobs_slot_open),
+    .slot_dec_beat_valid(slot_dec_beat_valid),
+    .dec_slot_beat_ready(dec_slot_beat_ready)
+);
+
+bind rga_top_skid rga_top_skid_checker #(
+    .WIDTH($bits(data_t))
+) skid_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(in_valid),
+    .in_ready(in_ready),
+    .in_data(in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data(out_data),
+    .main_valid_q(main_valid_q),
+    .skid_valid_q(skid_valid_q)
+);

@@ -158,10 +158,14 @@ module rga_top_memory_checker
 
     assign beat_taken = xbar_lzd_beat_valid[slot] && lzd_xbar_beat_ready[slot];
 
-    // A decoder takes beats only of the job it was given
+    // Beats offered to a decoder belong to the job it was given, and it
+    // takes them only while that job is open
     beat_of_job_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        beat_taken |-> ticket_match && jobs_lzd_open[slot]);
+        (selects != '0) |-> ticket_match && jobs_lzd_open[slot]);
+
+    beat_taken_open_a :
+    assert property (@(posedge clk) disable iff (!rst_n) beat_taken |-> jobs_lzd_open[slot]);
 
     // One subchannel at a time per decoder
     one_source_a :

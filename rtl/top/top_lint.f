@@ -71,6 +71,8 @@ rtl/top/rga_top_memory_jobs_checker.sv
 rtl/top/rga_top_memory_raw_checker.sv
 rtl/top/rga_top_memory_status_checker.sv
 rtl/top/rga_top_memory_ecc_checker.sv
+rtl/top/rga_top_skid_checker.sv
+rtl/top/rga_top_memory_xbar_slot_checker.sv
 rtl/top/rga_top_memory_bind.sv
 rtl/integ/rga_integ_fix_bind.sv
 rtl/csr/rga_csr_checker.sv
