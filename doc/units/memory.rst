@@ -84,13 +84,20 @@ only after the decoder has taken the segment's bytes.
 Every decoder slot has its own output registers. Beats go through a
 two-entry register slice (``rga_top_skid``), so the decoder sees its input
 straight from a flop and the subchannel sees a ready that does not depend
-on the decoder's ready in the same cycle. Verdicts take one register. A
-slot's job can end and the next one start while a verdict waits there, so
-the ticket and the open job are checked again as it leaves. The register
-adds one cycle between read-side integrity and the decoder on every LZ4
-and Deflate read. A verdict can now reach the decoder ahead of the last
-beats of its segment when the slice holds them. The decoders accept
-verdicts at any time during the job, so this is allowed.
+on the decoder's ready in the same cycle. This adds one cycle between
+read-side integrity and the decoder on every LZ4 and Deflate read.
+
+Verdicts must still reach the decoder after the beats of their segment.
+Read-side integrity releases a verdict once the segment's last beat has
+left it, but that beat can still sit in the slice. When a resend's first
+beat reaches the decoder, the decoder rewinds and clears the verdicts of
+the restarted segments, so a pass that overtook that beat would be
+cleared and the job would never finish. Each slot therefore queues its verdicts (up to four, one
+chunk's segments) with the number of beats the slice had taken when the
+verdict arrived, and hands a verdict on only once the decoder has taken
+that many beats. A slot's job can end and the next one start while a
+verdict waits, so the ticket and the open job are checked again as it
+leaves, and a verdict of a closed job is dropped.
 
 The free-list responses of each subchannel reach the allocator through a
 register slice as well. In ``rga_top`` the map-table responses and write

@@ -90,12 +90,18 @@ bind rga_top_memory_sub rga_top_memory_ecc_checker ecc_checker (
     .sub_top_idle(sub_top_idle)
 );
 
-bind rga_top_memory_xbar_slot rga_top_memory_xbar_slot_checker slot_checker (
+bind rga_top_memory_xbar_slot rga_top_memory_xbar_slot_checker #(
+    .BEAT_COUNT_WIDTH(BEAT_COUNT_WIDTH)
+) slot_checker (
     .clk(clk),
     .rst_n(rst_n),
     .jobs_slot_open(jobs_slot_open),
     .slot_dec_beat_valid(slot_dec_beat_valid),
-    .dec_slot_beat_ready(dec_slot_beat_ready)
+    .dec_slot_beat_ready(dec_slot_beat_ready),
+    .xbar_slot_verdict_valid(xbar_slot_verdict_valid),
+    .verdict_in_ready(verdict_in_ready),
+    .verdict_head_valid(verdict_head_valid),
+    .beats_ahead(beats_ahead)
 );
 
 bind rga_top_skid rga_top_skid_checker #(

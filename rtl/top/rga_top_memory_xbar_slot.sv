@@ -1,7 +1,9 @@
 // Registered crossbar output of one decoder slot. Beats pass a two-entry
 // skid stage, so the ready back to the subchannels comes from a flop and the
-// decoder's input comes from one. Verdicts take one register and are checked
-// again against the slot's job when they leave it.
+// decoder's input comes from one. The integrity unit releases a verdict once
+// its segment's last beat has left for the decoder, and here that beat can
+// still sit in the skid stage, so each verdict is queued with the count of
+// beats taken before it and reaches the decoder only after those beats have.
 module rga_top_memory_xbar_slot
   import rga_pkg::*;
   import rga_top_memory_pkg::*;
@@ -26,9 +28,32 @@ module rga_top_memory_xbar_slot
     output seg_verdict_t slot_dec_verdict
 );
 
-  logic verdict_valid_q;
-  seg_verdict_t verdict_q;
-  ticket_t verdict_ticket_q;
+  // Every segment of one chunk can end in the same beat, so a chunk's four
+  // verdicts can wait together behind the skid stage.
+  localparam int unsigned VERDICT_DEPTH = 4;
+  localparam int unsigned BEAT_COUNT_WIDTH = 4;
+
+  typedef logic [BEAT_COUNT_WIDTH-1:0] beat_count_t;
+
+  typedef struct packed {
+    seg_verdict_t verdict;
+    ticket_t      ticket;
+    beat_count_t  beats_before;
+  } slot_verdict_t;
+
+  logic beat_in_fire;
+  logic beat_out_fire;
+  beat_count_t beats_in_q;
+  beat_count_t beats_out_q;
+  beat_count_t beats_ahead;
+
+  slot_verdict_t verdict_in;
+  slot_verdict_t verdict_head;
+  logic verdict_in_ready;
+  logic verdict_head_valid;
+  logic verdict_pop;
+  logic verdict_due;
+  logic verdict_current;
 
   // Beat stage
   rga_top_skid #(
@@ -44,25 +69,55 @@ module rga_top_memory_xbar_slot
       .out_data(slot_dec_beat)
   );
 
-  // Verdict stage. The slot's job can end, and the next one start, while a
-  // verdict sits here, so its ticket is compared again on the way out.
+  // Beat counts on both sides
+  assign beat_in_fire  = xbar_slot_beat_valid && slot_xbar_beat_ready;
+  assign beat_out_fire = slot_dec_beat_valid && dec_slot_beat_ready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      verdict_valid_q <= 1'b0;
+      beats_in_q  <= '0;
+      beats_out_q <= '0;
     end else begin
-      verdict_valid_q <= xbar_slot_verdict_valid;
+      if (beat_in_fire) begin
+        beats_in_q <= beats_in_q + 1'b1;
+      end
+      if (beat_out_fire) begin
+        beats_out_q <= beats_out_q + 1'b1;
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (xbar_slot_verdict_valid) begin
-      verdict_q <= xbar_slot_verdict;
-      verdict_ticket_q <= xbar_slot_verdict_ticket;
-    end
-  end
+  // Verdict queue
+  assign verdict_in.verdict = xbar_slot_verdict;
+  assign verdict_in.ticket = xbar_slot_verdict_ticket;
+  assign verdict_in.beats_before = beats_in_q;
 
-  assign slot_dec_verdict_valid = verdict_valid_q && jobs_slot_open &&
-      (verdict_ticket_q == jobs_slot_ticket);
-  assign slot_dec_verdict = verdict_q;
+  rga_fifo #(
+      .DEPTH (VERDICT_DEPTH),
+      .data_t(slot_verdict_t)
+  ) verdict_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(xbar_slot_verdict_valid),
+      .in_ready(verdict_in_ready),
+      .in_data(verdict_in),
+      .out_valid(verdict_head_valid),
+      .out_ready(verdict_pop),
+      .out_data(verdict_head),
+      .fifo_count()
+  );
+
+  // A head whose beats are all out is due. The count can run one or two
+  // beats past the head while an earlier verdict of the same beat leaves,
+  // which shows as a negative distance.
+  assign beats_ahead = verdict_head.beats_before - beats_out_q;
+  assign verdict_due = (beats_ahead == '0) || beats_ahead[BEAT_COUNT_WIDTH-1];
+
+  // A verdict of a job that has since closed is dropped
+  assign verdict_current = jobs_slot_open && (verdict_head.ticket == jobs_slot_ticket);
+  assign verdict_pop = verdict_head_valid && (verdict_due || !verdict_current);
+
+  assign slot_dec_verdict_valid = verdict_head_valid && verdict_due && verdict_current;
+  assign slot_dec_verdict = verdict_head.verdict;
 
 endmodule
