@@ -21,8 +21,10 @@ order, and the page buffer executes it in that order.
      - Lane request and result structs, victim offer, stream beat, banking
        and age constants
    * - ``rga_pbuf.sv``
-     - Frame tags and state, bank arbitration, victim offers, page
-       operations
+     - Frame tags and state, bank arbitration, page operations
+   * - ``rga_pbuf_offer.sv``
+     - Victim offer register and its recheck, the offer's page RAM and
+       the full-line count of every frame
    * - ``rga_pbuf_lines.sv``
      - Line RAM banks, forwarding overlay, merges, wipe writes, read
        results and write completions

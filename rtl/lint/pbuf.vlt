@@ -14,6 +14,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pbuf/rga_pbuf.sv" -match "*stream_in_rea
 // The clamp only tests the top bits of the age distance
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pbuf/rga_pbuf.sv" -match "*clamp_distance*"
 // Frame numbers are eight bits wide in every build and the Small build uses six
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pbuf/rga_pbuf.sv" -match "*victim_*_frame_q*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pbuf/rga_pbuf_offer.sv" -match "*victim_*_frame_q*"
 // Checkers take whole structs and look at some of their fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pbuf/rga_pbuf_checker.sv"

@@ -1,6 +1,7 @@
 -f rtl/common/common.f
 rtl/pbuf/rga_pbuf_pkg.sv
 rtl/pbuf/rga_pbuf_victim.sv
+rtl/pbuf/rga_pbuf_offer.sv
 rtl/pbuf/rga_pbuf_pick.sv
 rtl/pbuf/rga_pbuf_wipe.sv
 rtl/pbuf/rga_pbuf_free.sv

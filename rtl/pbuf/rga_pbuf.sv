@@ -83,7 +83,6 @@ module rga_pbuf
   logic         [FRAMES-1:0] redirty_q;
   logic         [FRAMES-1:0] withdrawn_q;
   evict_phase_e              phase_q          [FRAMES];
-  line_count_t               full_lines_q     [FRAMES];
 
   logic         [FRAMES-1:0] free_q;
   logic         [FRAMES-1:0] wipe_q;
@@ -398,126 +397,54 @@ module rga_pbuf
       (write_c_valid && (write_c_frame == op_frame_a));
 
   // Victim offers
-  logic                      victim_evict_valid_q;
-  frame_t                    victim_evict_frame_q;
-  logic                      victim_drop_valid_q;
-  frame_t                    victim_drop_frame_q;
-  logic         [FRAMES-1:0] evict_ok;
-  logic         [FRAMES-1:0] drop_ok;
   logic                      drop_wanted_q;
   logic                      evict_wanted_q;
-  frame_index_t              victim_evict_index;
-  frame_index_t              victim_drop_index;
-  logic                      offer_drop;
-  logic                      offer_evict;
+  logic         [FRAMES-1:0] drop_ok;
   logic                      offer_scan;
   frame_index_t              drop_frame;
   logic                      sweep_flush;
   logic         [FRAMES-1:0] sweep_evict_mask;
   logic                      scan_offer_valid;
   frame_index_t              scan_offer_frame;
-  logic                      victim_go;
   logic                      victim_drop_go;
   logic                      victim_evict_go;
   frame_index_t              victim_frame;
 
-  always_comb begin
-    for (int f = 0; f < FRAMES; f++) begin
-      evict_ok[f] = tag_valid_q[f] && dirty_q[f] && !withdrawn_q[f] && (phase_q[f] == EVICT_NONE);
-      drop_ok[f]  = tag_valid_q[f] && !dirty_q[f] && (phase_q[f] == EVICT_NONE);
-    end
-  end
-
-  rga_pbuf_victim #(
+  rga_pbuf_offer #(
       .FRAMES(FRAMES)
-  ) victim (
-      .clk(clk),
-      .rst_n(rst_n),
-      .frame_victim_evict_ok(evict_ok & sweep_evict_mask),
-      .frame_victim_drop_ok(drop_ok),
-      .lane_victim_write(write_go_a),
-      .lane_victim_write_frame(write_frame_a),
-      .victim_evict_valid_q(victim_evict_valid_q),
-      .victim_evict_frame_q(victim_evict_frame_q),
-      .victim_drop_valid_q(victim_drop_valid_q),
-      .victim_drop_frame_q(victim_drop_frame_q)
+  ) offer (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .top_pbuf_clear           (top_pbuf_clear),
+      .frame_offer_valid        (tag_valid_q),
+      .frame_offer_dirty        (dirty_q),
+      .frame_offer_withdrawn    (withdrawn_q),
+      .frame_offer_idle         (frame_idle),
+      .cmd_offer_evict_mask     (sweep_evict_mask),
+      .lane_offer_write_a       (write_go_a),
+      .lane_offer_write_frame_a (write_frame_a),
+      .lane_offer_alloc_a       (write_alloc_a),
+      .lane_offer_alloc_frame_a (reserve_frame_q),
+      .lane_offer_alloc_page_a  (haz_pbuf_write.page),
+      .lines_offer_write_full_c (write_c_valid && write_c_now_full),
+      .lines_offer_write_frame_c(write_c_frame),
+      .lines_offer_fill_full_c  (fill_c_valid && fill_c_now_full),
+      .lines_offer_fill_frame_c (fill_c_frame),
+      .free_offer_drop_wanted_q (drop_wanted_q),
+      .free_offer_evict_wanted_q(evict_wanted_q),
+      .cmd_offer_scan_valid     (scan_offer_valid),
+      .cmd_offer_scan_frame     (scan_offer_frame),
+      .pbuf_haz_victim_valid    (pbuf_haz_victim_valid),
+      .haz_pbuf_victim_ready    (haz_pbuf_victim_ready),
+      .pbuf_haz_victim          (pbuf_haz_victim),
+      .offer_frame_drop_ok      (drop_ok),
+      .offer_frame_drop_go      (victim_drop_go),
+      .offer_frame_evict_go     (victim_evict_go),
+      .offer_frame_scan         (offer_scan),
+      .offer_frame_index        (victim_frame)
   );
 
-  assign victim_evict_index = victim_evict_frame_q[FRAME_BITS-1:0];
-  assign victim_drop_index  = victim_drop_frame_q[FRAME_BITS-1:0];
-
-  // The sweep result may be stale, so the frame is checked when it is chosen
-  // and again when it is offered a cycle later, beside its page from the
-  // RAM. A frame allocated in between keeps its new page from the offer.
-  // Drops of the invalidate walk go first.
-  typedef struct packed {
-    logic valid;
-    logic drop;
-    logic scan;
-    frame_index_t frame;
-  } offer_t;
-
-  offer_t              offer_next;
-  offer_t              offer_q;
-  logic                offer_realloc_q;
-  logic   [FRAMES-1:0] frame_full;
-
-  always_comb begin
-    offer_next.scan = scan_offer_valid;
-    offer_next.drop = scan_offer_valid ||
-        (drop_wanted_q && victim_drop_valid_q && drop_ok[victim_drop_index]);
-    offer_next.valid = offer_next.drop ||
-        (evict_wanted_q && victim_evict_valid_q && evict_ok[victim_evict_index]);
-    offer_next.frame = scan_offer_valid ? scan_offer_frame :
-        (offer_next.drop ? victim_drop_index : victim_evict_index);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      offer_q         <= '0;
-      offer_realloc_q <= 1'b0;
-    end else begin
-      offer_q         <= offer_next;
-      offer_realloc_q <= write_alloc_a && (reserve_frame_q == offer_next.frame);
-    end
-  end
-
-  rga_ram_1r1w #(
-      .DEPTH(FRAMES),
-      .WIDTH($bits(page_t))
-  ) offer_page_ram (
-      .clk(clk),
-      .ram_read(1'b1),
-      .ram_read_addr(offer_next.frame),
-      .ram_rdata(pbuf_haz_victim.page),
-      .ram_write(write_alloc_a),
-      .ram_write_addr(reserve_frame_q),
-      .ram_wdata(haz_pbuf_write.page)
-  );
-
-  // A count never passes 64, so its top bit alone means full
-  always_comb begin
-    for (int f = 0; f < FRAMES; f++) begin
-      frame_full[f] = full_lines_q[f][LINE_INDEX_WIDTH];
-    end
-  end
-
-  assign victim_frame = offer_q.frame;
-  assign drop_frame = offer_q.frame;
-  assign offer_scan = offer_q.scan;
-  assign offer_drop = offer_q.valid && offer_q.drop && !offer_realloc_q && drop_ok[victim_frame] &&
-      (offer_q.scan || drop_wanted_q);
-  assign offer_evict = offer_q.valid && !offer_q.drop && !offer_realloc_q &&
-      evict_ok[victim_frame] && evict_wanted_q;
-
-  assign pbuf_haz_victim_valid = offer_drop || offer_evict;
-  assign pbuf_haz_victim.kind = offer_q.drop ? VICTIM_DROP : VICTIM_EVICT;
-  assign pbuf_haz_victim.frame = frame_t'(victim_frame);
-  assign pbuf_haz_victim.full = frame_full[victim_frame];
-
-  assign victim_go = pbuf_haz_victim_valid && haz_pbuf_victim_ready;
-  assign victim_drop_go = victim_go && offer_drop;
-  assign victim_evict_go = victim_go && offer_evict;
+  assign drop_frame = victim_frame;
 
   // Frame counters
   logic        drop_same;
@@ -628,9 +555,8 @@ module rga_pbuf
       redirty_q   <= '0;
       withdrawn_q <= '0;
       for (int f = 0; f < FRAMES; f++) begin
-        tag_page_q[f]   <= '0;
-        phase_q[f]      <= EVICT_NONE;
-        full_lines_q[f] <= '0;
+        tag_page_q[f] <= '0;
+        phase_q[f]    <= EVICT_NONE;
       end
     end else if (top_pbuf_clear) begin
       tag_valid_q <= '0;
@@ -638,8 +564,7 @@ module rga_pbuf
       redirty_q   <= '0;
       withdrawn_q <= '0;
       for (int f = 0; f < FRAMES; f++) begin
-        phase_q[f]      <= EVICT_NONE;
-        full_lines_q[f] <= '0;
+        phase_q[f] <= EVICT_NONE;
       end
     end else begin
       // A flush gives every dirty frame another attempt at a slab
@@ -654,25 +579,17 @@ module rga_pbuf
             redirty_q[f] <= 1'b1;
           end
         end
-        if ((write_c_valid && write_c_now_full && (write_c_frame == frame_index_t'(f))) ||
-            (fill_c_valid && fill_c_now_full && (fill_c_frame == frame_index_t'(f)))) begin
-          full_lines_q[f] <= full_lines_q[f] + line_count_t'(
-              (write_c_valid && write_c_now_full && (write_c_frame == frame_index_t'(f)))) +
-              line_count_t'(
-              (fill_c_valid && fill_c_now_full && (fill_c_frame == frame_index_t'(f))));
-        end
 
         // Host write placed at A
         if (write_go_a && (write_frame_a == frame_index_t'(f))) begin
           dirty_q[f] <= 1'b1;
         end
         if (write_alloc_a && (reserve_frame_q == frame_index_t'(f))) begin
-          tag_valid_q[f]  <= 1'b1;
-          tag_page_q[f]   <= haz_pbuf_write.page;
-          redirty_q[f]    <= 1'b0;
-          withdrawn_q[f]  <= 1'b0;
-          phase_q[f]      <= EVICT_NONE;
-          full_lines_q[f] <= '0;
+          tag_valid_q[f] <= 1'b1;
+          tag_page_q[f]  <= haz_pbuf_write.page;
+          redirty_q[f]   <= 1'b0;
+          withdrawn_q[f] <= 1'b0;
+          phase_q[f]     <= EVICT_NONE;
         end
 
         // Eviction start and stream progress

@@ -12,6 +12,7 @@ rtl/host/rga_host_hazard_park.sv
 rtl/host/rga_host_hazard.sv
 rtl/pbuf/rga_pbuf_pkg.sv
 rtl/pbuf/rga_pbuf_victim.sv
+rtl/pbuf/rga_pbuf_offer.sv
 rtl/pbuf/rga_pbuf_pick.sv
 rtl/pbuf/rga_pbuf_wipe.sv
 rtl/pbuf/rga_pbuf_free.sv
