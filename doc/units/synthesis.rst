@@ -401,6 +401,138 @@ with the glue in that run, before any RAM macro is counted, and the eight
 ``rga_lzd`` row above, the eight decoders are 4.69 million cells and
 577,000 µm².
 
+Cell budgets and layout modules
+-------------------------------
+
+The specification sets a cell budget per instance, counted before
+placement with the RAM macros left out: 200,000 for ``rga_lzd``, 150,000
+for ``rga_pbuf`` and 60,000 for ``rga_host_axi``. The layout flow routes
+about 60,000 ASAP7 cells within the memory of a build machine, so
+``make pnr`` will take modules of at most about 50,000 cells each, at the
+size at which they are laid out. A unit above that size goes through
+layout as its submodules and the logic of its own top, each near or below
+50,000.
+
+Most units take no build parameter. Their RTL never reads the build
+configuration, so ``make synth-unit-<unit>`` elaborates the same netlist
+for Large and Small, and only the instance counts differ. These are
+``rga_chan``, ``rga_enc``, ``rga_enc_code``, ``rga_host_hazard``,
+``rga_integ_fix``, ``rga_integ_rd``, ``rga_integ_rsdec``,
+``rga_integ_wr``, ``rga_lzc`` and ``rga_lzd``. The other units size their
+tables from the build (frames, map entries, subchannels, Deflate lanes),
+and the Small column gives their own run with ``SYNTH_BUILD=SMALL``.
+
+Cells are after buffering, per instance. A Large figure without a target
+comes from the ``make synth`` run of the Results table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 26 18 28
+
+   * - Unit
+     - Budget
+     - Large
+     - Small
+     - Layout modules
+   * - ``rga_lzd``
+     - 200,000
+     - 585,643 (``make synth-unit-rga_lzd``)
+     - Same netlist
+     - Not split yet
+   * - ``rga_pbuf``
+     - 150,000
+     - 158,411 (``make synth-unit-rga_pbuf``, before the offer moved to its own module)
+     - Not measured
+     - Not measured
+   * - ``rga_host_axi``
+     - 60,000
+     - 34,737 (``make synth-unit-rga_host_axi``)
+     - Not measured
+     - Whole unit
+   * - ``rga_lzc``
+     - None
+     - 424,827
+     - Same netlist
+     - Not split yet
+   * - ``rga_integ_rsdec``
+     - None
+     - 239,628 (``make synth-unit-rga_integ_rsdec``)
+     - Same netlist
+     - Not split yet
+   * - ``rga_enc``
+     - None
+     - 209,494 (``make synth-unit-rga_enc``, Encoder chapter)
+     - Same netlist
+     - Its Deflate submodules, each below 40,000 (Encoder chapter)
+   * - ``rga_infl``
+     - None
+     - 156,436 for one lane (``make synth-unit-rga_infl``)
+     - Not measured (two lanes)
+     - Not split yet
+   * - ``rga_map``
+     - None
+     - 100,484
+     - Not measured
+     - Not split yet
+   * - ``rga_chan``
+     - None
+     - 91,359
+     - Same netlist
+     - Not split yet
+   * - ``rga_integ_rd``
+     - None
+     - 66,499
+     - Same netlist
+     - Not split yet
+   * - ``rga_integ_wr``
+     - None
+     - 57,662
+     - Same netlist
+     - Not split yet
+   * - ``rga_host_hazard``
+     - None
+     - 54,970
+     - Same netlist
+     - Not split yet
+   * - ``rga_alloc``
+     - None
+     - 54,687
+     - Not measured
+     - Not split yet
+   * - ``rga_chan_dispatch``
+     - None
+     - 43,525
+     - Not measured
+     - Whole unit
+   * - ``rga_csr``
+     - None
+     - 16,392
+     - Not measured
+     - Whole unit
+
+Budgets are met by ``rga_host_axi`` only. ``rga_lzd`` is nearly three
+times its budget, and ``rga_pbuf`` is 8,411 cells over. In ``rga_pbuf``
+most of what is left is the frame lookup of stage A: 256 page tags of 28
+bits (7,168 flops with their enables) and two 256-way compares against
+them, one for the read lane and one for the op lane, because both look a
+page up in every cycle. A smaller lookup needs fewer places a page can
+go, which changes how frames are chosen, so it has not been tried.
+
+For layout, ``rga_pbuf`` splits into ``rga_pbuf_lines``,
+``rga_pbuf_stream``, ``rga_pbuf_victim``, ``rga_pbuf_offer``,
+``rga_pbuf_free`` and ``rga_pbuf_cmd``, with the tags and frame state of
+``rga_pbuf`` itself as one more module. The run that gives each of them
+its own figure is
+
+.. code-block:: sh
+
+   make synth-unit TOP=rga_pbuf LIST=rtl/pbuf/pbuf.f \
+     SYNTH_BLOCKS="rga_pbuf_lines rga_pbuf_stream rga_pbuf_victim rga_pbuf_offer rga_pbuf_free rga_pbuf_cmd"
+
+which reports each submodule as a block and the rest as the glue. It has
+not been run on the current RTL. The units marked "Not split yet" have no
+measured partition below 50,000 cells.
+
 Paths to fix
 ------------
 
@@ -449,10 +581,11 @@ Glue of ``rga_top``, -851 ps over 12,456 endpoints, from ``integ_rd`` (``integ_d
    Most of this was the decoder's own input path, which needed the beat
    before the crossbar's delay was added. Inside ``rga_lzd`` that path now
    meets its port budget, with 241 ps to spare on the worst stream class
-   register. The crossbar output should also be registered in
-   ``rga_top_memory`` before it enters ``rga_lzd``, as should the ready
-   going back
-   (``lzd_integ_beat_ready`` to ``integ_dec_beat_ready``, -390 ps).
+   register. Every decoder slot of the crossbar now has its own output
+   registers (``rga_top_memory_xbar_slot``), so the beat reaches the
+   decoder from a flop and the ready going back
+   (``lzd_integ_beat_ready`` to ``integ_dec_beat_ready``, -390 ps) stops at
+   the slot. The glue has not been timed again since.
 Glue of ``rga_top``, -775 ps, from ``rga_pbuf`` (``pbuf_haz_victim``) to ``rga_host_hazard``
    The victim offer was muxed from the frame tags after the sweep result in
    the same cycle and went straight into the hazard table's op lane. The
@@ -461,18 +594,21 @@ Glue of ``rga_top``, -775 ps, from ``rga_pbuf`` (``pbuf_haz_victim``) to ``rga_h
    of the port. The glue has not been timed again since.
 Glue of ``rga_top``, -408 to -330 ps, from ``rga_chan`` to ``rga_integ_rd`` (``chan_integ_job``, ``chan_integ_beat``), ``rga_alloc`` (``chan_alloc_rsp``) and ``rga_map`` (``chan_map_rsp``)
    The channel's outputs settle late and the receivers decode them in the
-   arrival cycle. Registering the job and response outputs of ``rga_chan``
-   (or the inputs of the receivers) fixes all of them.
+   arrival cycle. The free-list responses now pass a register slice on
+   their way to ``rga_alloc`` and the map responses one on their way to
+   the front end. The job and beat outputs into ``rga_integ_rd`` are still
+   unregistered.
 Glue of ``rga_top``, -310 to -287 ps, from the compress lane FIFOs (``chunk_fifo``, ``head_fifo``) to ``rga_integ_wr``, and from ``rga_lzc`` (``lzc_enc_beat``) to ``rga_enc``
    The lane's FIFOs read out through their index mux into the integrity
    unit's input logic. The FIFO outputs should be registered in
    ``rga_top_compress_lane``, and ``lzc_enc_beat`` registered at the
    ``rga_enc`` input.
 Glue of ``rga_top``, -176 to -59 ps, the line return (``mem_front_line_valid`` to ``dec_host_line``), the slab request merge to ``rga_alloc``, the CSR configuration to ``rga_enc`` and the write completions to ``rga_map``
-   Each is one cluster-level mux or merge after a late unit output. A
-   register stage in the cluster removes each of them. Only the line
-   return is on the read latency budget, so its stage costs a cycle of
-   every read and its owner should weigh where it goes.
+   Each is one cluster-level mux or merge after a late unit output. The
+   slab requests, the thresholds and the write completions now cross
+   between the clusters through registers. Only the line return is left,
+   and it is on the read latency budget, so its stage would cost a cycle
+   of every read.
 Glue of ``rga_top``, -444 ps, unused AXI and APB inputs (``s_axi_awqos``, ``s_axi_arcache``, ``apb_pprot`` and so on)
    These are not real paths. A unit input that drives nothing reported a
    slack of minus its input delay, and the boundary model turned that into
