@@ -16,6 +16,7 @@ rtl/host/rga_host_hazard_park.sv
 rtl/host/rga_host_hazard.sv
 rtl/pbuf/rga_pbuf_pkg.sv
 rtl/pbuf/rga_pbuf_victim.sv
+rtl/pbuf/rga_pbuf_offer.sv
 rtl/pbuf/rga_pbuf_pick.sv
 rtl/pbuf/rga_pbuf_wipe.sv
 rtl/pbuf/rga_pbuf_free.sv
@@ -130,6 +131,8 @@ rtl/top/rga_top_memory_ecc_buffer.sv
 rtl/top/rga_top_memory_ecc.sv
 rtl/top/rga_top_memory_deflate.sv
 rtl/top/rga_top_memory_sub.sv
+rtl/top/rga_top_skid.sv
+rtl/top/rga_top_memory_xbar_slot.sv
 rtl/top/rga_top_memory_xbar.sv
 rtl/top/rga_top_memory_lines.sv
 rtl/top/rga_top_memory_status.sv
