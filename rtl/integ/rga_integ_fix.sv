@@ -1,11 +1,9 @@
-// Correction of one failing segment with the passes overlapped on one RS
-// decoder. Codewords are decoded blind as they arrive, and a codeword that
-// fails blind goes back into the decoder with a device erased as soon as its
-// blind result is out, ahead of later arrivals. Up to two device hypotheses
-// run side by side, each with its own CRC recheck that follows the codewords
-// in order as they become final, and the segment leaves once a hypothesis
-// passes. A named device that fails falls back to the two check-byte devices
-// of the first failing codeword in one more round.
+// Correction of a run of up to four neighbouring failing segments on one RS
+// decoder. Codewords are decoded blind as they arrive, and one that fails
+// goes back in with a device erased, for each of up to two device
+// hypotheses. Each hypothesis has its own CRC recheck, which walks the
+// segments as their codewords become final, and every segment that one of
+// them restores is sent.
 module rga_integ_fix
   import rga_pkg::*;
   import rga_integ_pkg::*;
@@ -55,13 +53,11 @@ module rga_integ_fix
   // Request
   fix_phase_e phase_q;
   logic [CODEWORD_LANE_WIDTH-1:0] seg_lane_q;
-  logic [RS_GROUP_WIDTH-1:0] first_group_q;
   logic erase_valid_q;
   logic [DEVICE_WIDTH-1:0] erase_device_q;
   fix_index_t last_index_q;
-  logic [LANE_WIDTH-1:0] end_lane_q;
-  logic [CODEWORD_LANE_WIDTH-1:0] end_offset;
-  logic [LANE_WIDTH-1:0] end_lane;
+  fix_unit_t last_unit_q;
+  chunk_len_t [FIX_UNITS-1:0] unit_bytes_q;
   logic req_fire;
 
   // Arrivals
@@ -69,6 +65,7 @@ module rga_integ_fix
   logic [RS_GROUP_WIDTH-1:0] load_group_q;
   logic loading_q;
   logic load_fire;
+  logic [FIX_MAX_CODEWORDS-1:0][RS_GROUP_WIDTH-1:0] group_q;
 
   // Device hypotheses
   logic round_q;
@@ -125,22 +122,37 @@ module rga_integ_fix
   logic blind_out;
   logic first_failure;
 
-  // In-order walk for the recheck and the send
+  // In-order walk for the recheck and the send, one piece of a segment a
+  // cycle
   fix_index_t walk_index_q;
+  logic [LANE_WIDTH-1:0] walk_lo_q;
+  fix_unit_t walk_unit_q;
+  chunk_len_t walk_left_q;
+  logic walk_start_q;
+  logic [LANE_WIDTH-1:0] walk_room;
+  logic walk_ends;
+  logic [LANE_WIDTH-1:0] walk_hi;
   logic walk_ready;
   logic walk_step;
   logic walk_last;
   logic walk_valid_q;
   logic walk_first_q;
+  logic walk_end_q;
   logic walk_last_q;
+  logic walk_word_end_q;
+  logic [LANE_WIDTH-1:0] walk_piece_lo_q;
+  logic [LANE_WIDTH-1:0] walk_piece_hi_q;
+  fix_unit_t walk_piece_unit_q;
   logic walk_blind_fail_q;
   fix_phase_e walk_phase_q;
   logic checked_all_q;
   logic [CODEWORD_BITS-1:0] blind_rdata;
   logic [CODEWORD_BITS-1:0] a_rdata;
   logic [CODEWORD_BITS-1:0] b_rdata;
+  fix_index_t raw_read_index;
+  logic raw_read;
 
-  // CRC rechecks, one per hypothesis
+  // CRC rechecks, one per hypothesis, and what they found per segment
   logic check_in_valid;
   stripe_lane_t check_lo;
   stripe_lane_t check_hi;
@@ -150,11 +162,23 @@ module rga_integ_fix
   logic check_a_pass;
   logic check_b_valid;
   logic check_b_pass;
-  logic [1:0] check_out_meta;
+  fix_unit_t check_a_unit;
+  fix_unit_t check_b_unit;
+  logic [FIX_UNITS-1:0] pass_a_q;
+  logic [FIX_UNITS-1:0] pass_b_q;
+  logic [FIX_UNITS-1:0] unit_blind_fail_q;
+  logic [FIX_UNITS-1:0] unit_fail_a_q;
+  logic [FIX_UNITS-1:0] unit_fail_b_q;
+  logic [FIX_UNITS-1:0] unit_used;
+  logic [FIX_UNITS-1:0] ok_a;
+  logic [FIX_UNITS-1:0] ok_b;
+  logic [FIX_UNITS-1:0] unit_ok;
+  logic [FIX_UNITS-1:0] unit_ok_q;
+  logic [FIX_UNITS-1:0] use_b_q;
+  logic checks_done;
+  logic decide_ready_q;
+  logic decide_round;
   logic any_blind_fail;
-  logic ok_a;
-  logic ok_b;
-  logic use_b_q;
 
   // Result
   logic send_step;
@@ -162,10 +186,9 @@ module rga_integ_fix
   fix_beat_t out_beat;
   logic out_ready;
   logic [OUT_COUNT_WIDTH-1:0] out_count;
-
-  // Lane after the segment's last byte in its last codeword, 1 to 64
-  assign end_offset = path_fix_req.seg_lane + CODEWORD_LANE_WIDTH'(path_fix_req.seg_bytes) - 1'b1;
-  assign end_lane = LANE_WIDTH'(end_offset) + 1'b1;
+  logic [CODEWORD_BITS-1:0] piece_data;
+  logic [CODEWORD_BITS-1:0] word_merged;
+  logic [CODEWORD_BITS-1:0] word_q;
 
   assign req_fire = path_fix_req_valid && path_fix_req_ready;
   assign path_fix_req_ready = (phase_q == FIX_IDLE) && (inflight_q == '0);
@@ -173,6 +196,12 @@ module rga_integ_fix
   // Arrivals yield the decoder to an erasure issued the cycle before
   assign path_fix_codeword_ready = loading_q && !erase_valid_s1_q;
   assign load_fire = path_fix_codeword_valid && path_fix_codeword_ready;
+
+  always_ff @(posedge clk) begin
+    if (load_fire) begin
+      group_q[load_index_q] <= load_group_q;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -196,8 +225,8 @@ module rga_integ_fix
       .WIDTH(RS_SYMBOLS * 8)
   ) raw_ram (
       .clk(clk),
-      .ram_read(erase_issue),
-      .ram_read_addr(erase_index),
+      .ram_read(raw_read),
+      .ram_read_addr(raw_read_index),
       .ram_rdata(raw_rdata),
       .ram_write(load_fire),
       .ram_write_addr(load_index_q),
@@ -225,17 +254,12 @@ module rga_integ_fix
     end
   end
 
-  // Group of a codeword index, without a divider: index below 18
-  always_comb begin
-    logic [FIX_INDEX_WIDTH:0] offset;
-    offset = (FIX_INDEX_WIDTH + 1)'(erase_index) + (FIX_INDEX_WIDTH + 1)'(first_group_q);
-    for (int wrap = 0; wrap < 4; wrap++) begin
-      if (offset >= (FIX_INDEX_WIDTH + 1)'(5)) begin
-        offset = offset - (FIX_INDEX_WIDTH + 1)'(5);
-      end
-    end
-    erase_group = RS_GROUP_WIDTH'(offset);
-  end
+  assign erase_group = group_q[erase_index];
+
+  // The raw copy serves the erasure issue, and the send once every decode
+  // is done
+  assign raw_read = erase_issue || (walk_step && (phase_q == FIX_SEND));
+  assign raw_read_index = erase_issue ? erase_index : walk_index_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -346,10 +370,7 @@ module rga_integ_fix
         blind_spread_q       <= 1'b0;
         blind_fixed_q        <= '0;
         blind_failed_q       <= '0;
-      end else if ((phase_q == FIX_DECIDE) && check_a_valid && any_blind_fail && !ok_a && !ok_b &&
-                   !round_q && !hyp_b_valid_q) begin
-        // The named device did not restore the segment: erase the check-byte
-        // devices of the first failing codeword instead
+      end else if (decide_round) begin
         hyp_a_device_q <= {first_fail_group_q, 1'b0};
         hyp_b_device_q <= {first_fail_group_q, 1'b1};
         hyp_b_valid_q  <= 1'b1;
@@ -456,7 +477,12 @@ module rga_integ_fix
     end
   end
 
-  assign walk_last = (walk_index_q == last_index_q);
+  // Piece of the current segment in the current codeword
+  assign walk_room = LANE_WIDTH'(CODEWORD_DATA_BYTES) - walk_lo_q;
+  assign walk_ends = (walk_left_q <= chunk_len_t'(walk_room));
+  assign walk_hi = walk_ends ? walk_lo_q + LANE_WIDTH'(walk_left_q) :
+      LANE_WIDTH'(CODEWORD_DATA_BYTES);
+  assign walk_last = walk_ends && (walk_unit_q == last_unit_q);
   assign send_step = (32'(out_count) + 32'(walk_valid_q)) < OUT_DEPTH;
   assign walk_step = ((phase_q == FIX_RUN) && !checked_all_q && walk_ready) ||
       ((phase_q == FIX_SEND) && send_step);
@@ -465,56 +491,154 @@ module rga_integ_fix
     if (!rst_n) begin
       walk_valid_q      <= 1'b0;
       walk_first_q      <= 1'b0;
+      walk_end_q        <= 1'b0;
       walk_last_q       <= 1'b0;
+      walk_word_end_q   <= 1'b0;
+      walk_piece_lo_q   <= '0;
+      walk_piece_hi_q   <= '0;
+      walk_piece_unit_q <= '0;
       walk_blind_fail_q <= 1'b0;
       walk_phase_q      <= FIX_IDLE;
     end else begin
       walk_valid_q <= walk_step;
       if (walk_step) begin
-        walk_first_q      <= (walk_index_q == '0);
-        walk_last_q       <= walk_last;
+        walk_first_q <= walk_start_q;
+        walk_end_q <= walk_ends;
+        walk_last_q <= walk_last;
+        walk_word_end_q <= !walk_ends || (walk_hi == LANE_WIDTH'(CODEWORD_DATA_BYTES)) || walk_last;
+        walk_piece_lo_q <= walk_lo_q;
+        walk_piece_hi_q <= walk_hi;
+        walk_piece_unit_q <= walk_unit_q;
         walk_blind_fail_q <= blind_fail_q[walk_index_q];
-        walk_phase_q      <= phase_q;
+        walk_phase_q <= phase_q;
       end
     end
   end
 
   // Segment control
   assign any_blind_fail = |blind_fail_q;
-  assign ok_a = hyp_a_valid_q && check_a_pass && !(|fail_a_q);
-  assign ok_b = hyp_b_valid_q && check_b_pass && !(|fail_b_q);
+  assign checks_done = check_a_valid && (check_a_unit == last_unit_q);
+  // The named device did not restore every segment: erase the check-byte
+  // devices of the first failing codeword instead
+  assign decide_round = decide_ready_q && ((unit_ok | ~unit_used) != '1) && any_blind_fail &&
+      !round_q && !hyp_b_valid_q;
+
+  // Decide a cycle after the last segment's checks, once they are recorded
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_ready_q <= 1'b0;
+    end else begin
+      decide_ready_q <= (phase_q == FIX_DECIDE) && checks_done;
+    end
+  end
+
+  always_comb begin
+    for (int unit = 0; unit < FIX_UNITS; unit++) begin
+      unit_used[unit] = (fix_unit_t'(unit) <= last_unit_q);
+    end
+  end
+
+  // A segment with no failing codeword is judged by the blind data, which
+  // both checks carry for it
+  always_comb begin
+    for (int unit = 0; unit < FIX_UNITS; unit++) begin
+      ok_a[unit] = hyp_a_valid_q && pass_a_q[unit] && !unit_fail_a_q[unit];
+      ok_b[unit] = hyp_b_valid_q && pass_b_q[unit] && !unit_fail_b_q[unit];
+      unit_ok[unit] = unit_used[unit] && (unit_blind_fail_q[unit] ? (ok_a[unit] || ok_b[unit]) :
+                                          pass_a_q[unit]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_q        <= FIX_IDLE;
-      round_q        <= 1'b0;
-      use_b_q        <= 1'b0;
-      checked_all_q  <= 1'b0;
-      walk_index_q   <= '0;
-      seg_lane_q     <= '0;
-      first_group_q  <= '0;
-      erase_valid_q  <= 1'b0;
-      erase_device_q <= '0;
-      last_index_q   <= '0;
-      end_lane_q     <= '0;
+      phase_q           <= FIX_IDLE;
+      round_q           <= 1'b0;
+      use_b_q           <= '0;
+      unit_ok_q         <= '0;
+      checked_all_q     <= 1'b0;
+      walk_index_q      <= '0;
+      walk_lo_q         <= '0;
+      walk_unit_q       <= '0;
+      walk_left_q       <= '0;
+      walk_start_q      <= 1'b0;
+      seg_lane_q        <= '0;
+      erase_valid_q     <= 1'b0;
+      erase_device_q    <= '0;
+      last_index_q      <= '0;
+      last_unit_q       <= '0;
+      unit_bytes_q      <= '0;
+      pass_a_q          <= '0;
+      pass_b_q          <= '0;
+      unit_blind_fail_q <= '0;
+      unit_fail_a_q     <= '0;
+      unit_fail_b_q     <= '0;
     end else begin
       if (walk_step) begin
-        walk_index_q <= walk_last ? '0 : walk_index_q + 1'b1;
+        if (walk_last) begin
+          walk_index_q <= '0;
+          walk_lo_q    <= LANE_WIDTH'(seg_lane_q);
+          walk_unit_q  <= '0;
+          walk_left_q  <= unit_bytes_q[0];
+          walk_start_q <= 1'b1;
+        end else if (walk_ends) begin
+          walk_unit_q  <= walk_unit_q + 1'b1;
+          walk_left_q  <= unit_bytes_q[walk_unit_q+1'b1];
+          walk_start_q <= 1'b1;
+          if (walk_hi == LANE_WIDTH'(CODEWORD_DATA_BYTES)) begin
+            walk_index_q <= walk_index_q + 1'b1;
+            walk_lo_q    <= '0;
+          end else begin
+            walk_lo_q <= walk_hi;
+          end
+        end else begin
+          walk_index_q <= walk_index_q + 1'b1;
+          walk_lo_q    <= '0;
+          walk_left_q  <= walk_left_q - chunk_len_t'(walk_room);
+          walk_start_q <= 1'b0;
+        end
       end
+
+      // What the walk and the checks find per segment
+      if (walk_step && (phase_q == FIX_RUN)) begin
+        if (blind_fail_q[walk_index_q]) begin
+          unit_blind_fail_q[walk_unit_q] <= 1'b1;
+        end
+        if (blind_fail_q[walk_index_q] && fail_a_q[walk_index_q]) begin
+          unit_fail_a_q[walk_unit_q] <= 1'b1;
+        end
+        if (blind_fail_q[walk_index_q] && fail_b_q[walk_index_q]) begin
+          unit_fail_b_q[walk_unit_q] <= 1'b1;
+        end
+      end
+      if (check_a_valid) begin
+        pass_a_q[check_a_unit] <= check_a_pass;
+      end
+      if (check_b_valid) begin
+        pass_b_q[check_b_unit] <= check_b_pass;
+      end
+
       unique case (phase_q)
         FIX_IDLE: begin
           if (req_fire) begin
-            seg_lane_q     <= path_fix_req.seg_lane;
-            first_group_q  <= path_fix_req.group;
-            erase_valid_q  <= path_fix_req.erase_valid;
-            erase_device_q <= path_fix_req.erase_device;
-            last_index_q   <= path_fix_req.codewords - 1'b1;
-            end_lane_q     <= end_lane;
-            walk_index_q   <= '0;
-            round_q        <= 1'b0;
-            use_b_q        <= 1'b0;
-            checked_all_q  <= 1'b0;
-            phase_q        <= FIX_RUN;
+            seg_lane_q        <= path_fix_req.seg_lane;
+            erase_valid_q     <= path_fix_req.erase_valid;
+            erase_device_q    <= path_fix_req.erase_device;
+            last_index_q      <= path_fix_req.codewords - 1'b1;
+            last_unit_q       <= path_fix_req.last_unit;
+            unit_bytes_q      <= path_fix_req.unit_bytes;
+            walk_index_q      <= '0;
+            walk_lo_q         <= LANE_WIDTH'(path_fix_req.seg_lane);
+            walk_unit_q       <= '0;
+            walk_left_q       <= path_fix_req.unit_bytes[0];
+            walk_start_q      <= 1'b1;
+            round_q           <= 1'b0;
+            use_b_q           <= '0;
+            unit_ok_q         <= '0;
+            checked_all_q     <= 1'b0;
+            unit_blind_fail_q <= '0;
+            unit_fail_a_q     <= '0;
+            unit_fail_b_q     <= '0;
+            phase_q           <= FIX_RUN;
           end
         end
         FIX_RUN: begin
@@ -524,18 +648,18 @@ module rga_integ_fix
           end
         end
         FIX_DECIDE: begin
-          if (check_a_valid && check_b_valid) begin
+          if (decide_ready_q) begin
             checked_all_q <= 1'b0;
-            if (!any_blind_fail) begin
-              phase_q <= check_a_pass ? FIX_SEND : FIX_FAIL;
-            end else if (ok_a || ok_b) begin
-              use_b_q <= !ok_a;
-              phase_q <= FIX_SEND;
-            end else if (!round_q && !hyp_b_valid_q) begin
-              round_q <= 1'b1;
-              phase_q <= FIX_RUN;
+            use_b_q       <= ~ok_a;
+            unit_ok_q     <= unit_ok;
+            if (decide_round) begin
+              round_q           <= 1'b1;
+              unit_blind_fail_q <= '0;
+              unit_fail_a_q     <= '0;
+              unit_fail_b_q     <= '0;
+              phase_q           <= FIX_RUN;
             end else begin
-              phase_q <= FIX_FAIL;
+              phase_q <= (unit_ok != '0) ? FIX_SEND : FIX_FAIL;
             end
           end
         end
@@ -554,18 +678,16 @@ module rga_integ_fix
     end
   end
 
-  // CRC rechecks over the segment's bytes, with each codeword in the top 64
-  // lanes of a stripe-wide check
+  // CRC rechecks over each segment's bytes, with each codeword in the top
+  // 64 lanes of a stripe-wide check
   assign check_in_valid = walk_valid_q && (walk_phase_q == FIX_RUN);
-  assign check_lo = STRIPE_LANE_WIDTH'(BLOCK_LANE) +
-      (walk_first_q ? STRIPE_LANE_WIDTH'(seg_lane_q) : '0);
-  assign check_hi = STRIPE_LANE_WIDTH'(BLOCK_LANE) +
-      (walk_last_q ? STRIPE_LANE_WIDTH'(end_lane_q) : STRIPE_LANE_WIDTH'(CODEWORD_DATA_BYTES));
+  assign check_lo = STRIPE_LANE_WIDTH'(BLOCK_LANE) + STRIPE_LANE_WIDTH'(walk_piece_lo_q);
+  assign check_hi = STRIPE_LANE_WIDTH'(BLOCK_LANE) + STRIPE_LANE_WIDTH'(walk_piece_hi_q);
   assign check_a_data = walk_blind_fail_q ? a_rdata : blind_rdata;
   assign check_b_data = walk_blind_fail_q ? b_rdata : blind_rdata;
 
   rga_integ_crc_check #(
-      .meta_t(logic [0:0]),
+      .meta_t(fix_unit_t),
       .BLOCK_BYTES(CODEWORD_DATA_BYTES)
   ) check_a (
       .clk(clk),
@@ -575,15 +697,15 @@ module rga_integ_fix
       .in_lo(check_lo),
       .in_hi(check_hi),
       .in_first(walk_first_q),
-      .in_last(walk_last_q),
-      .in_meta(1'b0),
+      .in_last(walk_end_q),
+      .in_meta(walk_piece_unit_q),
       .out_valid(check_a_valid),
       .out_pass(check_a_pass),
-      .out_meta(check_out_meta[0])
+      .out_meta(check_a_unit)
   );
 
   rga_integ_crc_check #(
-      .meta_t(logic [0:0]),
+      .meta_t(fix_unit_t),
       .BLOCK_BYTES(CODEWORD_DATA_BYTES)
   ) check_b (
       .clk(clk),
@@ -593,21 +715,49 @@ module rga_integ_fix
       .in_lo(check_lo),
       .in_hi(check_hi),
       .in_first(walk_first_q),
-      .in_last(walk_last_q),
-      .in_meta(1'b0),
+      .in_last(walk_end_q),
+      .in_meta(walk_piece_unit_q),
       .out_valid(check_b_valid),
       .out_pass(check_b_pass),
-      .out_meta(check_out_meta[1])
+      .out_meta(check_b_unit)
   );
 
+  // Send: each piece of a restored segment takes the chosen data, and every
+  // other lane keeps the stored bytes. A codeword leaves with its last piece.
+  assign piece_data = !walk_blind_fail_q ? blind_rdata :
+      (use_b_q[walk_piece_unit_q] ? b_rdata : a_rdata);
+
+  always_comb begin
+    for (int lane = 0; lane < CODEWORD_DATA_BYTES; lane++) begin
+      logic in_piece;
+      in_piece = unit_ok_q[walk_piece_unit_q] && (LANE_WIDTH'(lane) >= walk_piece_lo_q) &&
+          (LANE_WIDTH'(lane) < walk_piece_hi_q);
+      if (in_piece) begin
+        word_merged[lane*8+:8] = piece_data[lane*8+:8];
+      end else if (walk_piece_lo_q == '0 || (walk_first_q && walk_piece_unit_q == '0)) begin
+        word_merged[lane*8+:8] = raw_rdata[lane*8+:8];
+      end else begin
+        word_merged[lane*8+:8] = word_q[lane*8+:8];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_valid_q && (walk_phase_q == FIX_SEND)) begin
+      word_q <= word_merged;
+    end
+  end
+
   // Result beats
-  assign out_push = (walk_valid_q && (walk_phase_q == FIX_SEND)) ||
-      ((phase_q == FIX_FAIL) && out_ready);
+  assign out_push = (walk_valid_q && (walk_phase_q == FIX_SEND) && walk_word_end_q &&
+                     (unit_ok_q != '0)) || ((phase_q == FIX_FAIL) && out_ready);
   assign out_beat.corrected = (phase_q != FIX_FAIL);
-  assign out_beat.device = any_blind_fail ? (use_b_q ? hyp_b_device_q : hyp_a_device_q) :
+  assign out_beat.unit_ok = (phase_q == FIX_FAIL) ? '0 : unit_ok_q;
+  assign out_beat.device = any_blind_fail ?
+      ((|(use_b_q & unit_blind_fail_q & unit_ok_q)) ? hyp_b_device_q : hyp_a_device_q) :
       ((blind_device_valid_q && !blind_spread_q) ? blind_device_q : DEVICE_SPREAD);
   assign out_beat.fixed_codewords = blind_fixed_q + blind_failed_q;
-  assign out_beat.data = !walk_blind_fail_q ? blind_rdata : (use_b_q ? b_rdata : a_rdata);
+  assign out_beat.data = word_merged;
   assign out_beat.last = (phase_q == FIX_FAIL) || walk_last_q;
 
   rga_fifo #(

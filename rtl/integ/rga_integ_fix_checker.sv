@@ -18,15 +18,32 @@ module rga_integ_fix_checker
     input logic            out_ready
 );
 
-  // A request names 1 to 18 codewords that hold the whole segment
+  function automatic int unsigned run_bytes(input fix_req_t req);
+    int unsigned total;
+    total = 0;
+    for (int unit = 0; unit < FIX_UNITS; unit++) begin
+      if (unit <= int'(req.last_unit)) total += 32'(req.unit_bytes[unit]);
+    end
+    return total;
+  endfunction
+
+  // A request names 1 to 66 codewords that hold the whole run, and every
+  // segment of it holds at least its CRC
   req_size_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       path_fix_req_valid |-> path_fix_req.codewords != '0 &&
       32'(path_fix_req.codewords) <= FIX_MAX_CODEWORDS &&
-      32'(path_fix_req.seg_lane) + 32'(path_fix_req.seg_bytes) <=
+      32'(path_fix_req.seg_lane) + run_bytes(path_fix_req) <=
       32'(path_fix_req.codewords) * CODEWORD_DATA_BYTES &&
-      32'(path_fix_req.seg_lane) + 32'(path_fix_req.seg_bytes) >
+      32'(path_fix_req.seg_lane) + run_bytes(path_fix_req) >
       (32'(path_fix_req.codewords) - 1) * CODEWORD_DATA_BYTES);
+
+  req_unit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      path_fix_req_valid |-> path_fix_req.unit_bytes[0] >= 4 &&
+      (path_fix_req.last_unit < 1 || path_fix_req.unit_bytes[1] >= 4) &&
+      (path_fix_req.last_unit < 2 || path_fix_req.unit_bytes[2] >= 4) &&
+      (path_fix_req.last_unit < 3 || path_fix_req.unit_bytes[3] >= 4));
 
   req_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -106,7 +106,7 @@ package rga_integ_pkg;
     seg_index_t seg;
     logic [3:0] event_kind;
     logic [3:0] device;
-    logic [4:0] codewords;
+    logic [6:0] codewords;
   } crc_log_t;
 
   // Where a job's decoder output goes, carried beside beats and verdicts
@@ -209,29 +209,38 @@ package rga_integ_pkg;
     logic [RS_SYMBOLS*8-1:0] codeword;
   } rs_carry_t;
 
-  // Segment correction. A segment of up to 1,040 stored bytes starting
-  // anywhere in a codeword spans at most 18 codewords.
-  localparam int unsigned FIX_MAX_CODEWORDS = 18;
-  localparam int unsigned FIX_RAM_DEPTH = 32;
-  localparam int unsigned FIX_INDEX_WIDTH = 5;
+  // Segment correction. A run of failing segments, from the first one's
+  // first stored byte to the end of a 4 KB chunk (4,112 stored bytes
+  // starting anywhere in a codeword), spans at most 66 codewords.
+  localparam int unsigned FIX_MAX_CODEWORDS = 66;
+  localparam int unsigned FIX_RAM_DEPTH = 128;
+  localparam int unsigned FIX_INDEX_WIDTH = 7;
+  localparam int unsigned FIX_UNITS = 4;
   localparam int unsigned CODEWORD_LANE_WIDTH = 6;
   localparam logic [DEVICE_WIDTH-1:0] DEVICE_SPREAD = 4'd15;
 
   typedef logic [FIX_INDEX_WIDTH-1:0] fix_index_t;
+  typedef logic [SEG_INDEX_WIDTH-1:0] fix_unit_t;
 
-  // Codewords of one failing segment, codeword 0 in group `group`
+  // Codewords of a run of consecutive segments, codeword 0 in group `group`.
+  // The first segment's stored bytes start at seg_lane, and segment k of the
+  // run holds unit_bytes[k] stored bytes (data and CRC).
   typedef struct packed {
     fix_index_t codewords;
     logic [CODEWORD_LANE_WIDTH-1:0] seg_lane;
-    chunk_len_t seg_bytes;
+    fix_unit_t last_unit;
+    chunk_len_t [FIX_UNITS-1:0] unit_bytes;
     logic [RS_GROUP_WIDTH-1:0] group;
     logic erase_valid;
     logic [DEVICE_WIDTH-1:0] erase_device;
   } fix_req_t;
 
-  // Corrected codewords in order, or one beat saying the segment failed
+  // Codewords in order, with the bytes of every segment that was corrected
+  // and the stored bytes elsewhere, or one beat saying no segment was
+  // corrected. unit_ok names the corrected segments of the run.
   typedef struct packed {
     logic corrected;
+    logic [FIX_UNITS-1:0] unit_ok;
     logic [DEVICE_WIDTH-1:0] device;
     fix_index_t fixed_codewords;
     logic [CODEWORD_BITS-1:0] data;

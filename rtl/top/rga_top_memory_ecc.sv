@@ -1,10 +1,9 @@
-// Error path of one subchannel. Failing segments of LZ4 jobs are gathered
-// per job: the data stripes from the first failing segment to the end of
-// the job and the ECC stripes of each failing segment are fetched into the
-// error-path buffer, each segment is corrected in turn, read once more and
-// corrected again if that fails, and the job is sent again from its first
-// failing segment. Failing segments of other jobs get their ECC fetch only,
-// and the stripes are dropped.
+// Error path of one subchannel. For an LZ4 job we fetch the data and check
+// stripes of each failing segment in turn, correct every run of neighbouring
+// failing segments on one decoder as its codewords come back, and read a run
+// once more if it stays wrong. The job is then resent from its first failing
+// segment, with each stripe leaving as soon as its words are final. Failing
+// segments of other jobs get their ECC fetch only.
 module rga_top_memory_ecc
   import rga_pkg::*;
   import rga_chan_pkg::*;
@@ -65,7 +64,11 @@ module rga_top_memory_ecc
   localparam int unsigned ORDER_DEPTH = 8;
   localparam int unsigned STREAM_DEPTH = 4;
   localparam int unsigned STREAM_COUNT_WIDTH = $clog2(STREAM_DEPTH + 1);
-  localparam int unsigned REQUEST_COUNT_WIDTH = 3;
+  localparam int unsigned REQUEST_COUNT_WIDTH = 4;
+  localparam int unsigned SLOT_WIDTH = 4;
+  localparam int unsigned SLOT_GAP = SEGMENTS;
+  localparam int unsigned SLOT_REST = 2 * SEGMENTS - 1;
+  localparam int unsigned SLOT_END = 2 * SEGMENTS;
 
   typedef logic [EXPANDED_LEN_WIDTH-1:0] expanded_t;
   typedef logic [WORD_WIDTH-1:0] word_t;
@@ -101,6 +104,7 @@ module rga_top_memory_ecc
     ecc_index_t ecc_first;
     word_t word_first;
     word_t word_last;
+    logic gather;
   } order_t;
 
   typedef enum logic [2:0] {
@@ -110,6 +114,7 @@ module rga_top_memory_ecc
     FIX_GATHER,
     FIX_RESULT,
     FIX_RETRY,
+    FIX_NEXT,
     FIX_RESEND
   } fix_state_e;
 
@@ -175,12 +180,25 @@ module rga_top_memory_ecc
   codeword_t class_codewords_q;
   stripe_index_t last_stripe_q;
   logic has_rest_q;
-  logic [REQUEST_COUNT_WIDTH-1:0] req_index_q;
+  logic [SLOT_WIDTH-1:0] req_index_q;
+  logic slot_valid;
+  logic slot_skip;
+  logic [SEGMENTS-1:0] gap_before;
+  logic [REQUEST_COUNT_WIDTH-1:0] gap_count;
+  logic ready_valid_q;
+  word_t ready_word_q;
+  logic gather_open;
+  logic all_done;
   logic [REQUEST_COUNT_WIDTH-1:0] req_total_q;
   logic [REQUEST_COUNT_WIDTH-1:0] done_q;
-  seg_index_t seg_q;
-  fix_seg_t seg_now;
-  logic [REQUEST_COUNT_WIDTH-1:0] seg_need;
+  seg_index_t run_first_q;
+  seg_index_t run_last_q;
+  seg_index_t run_last;
+  fix_seg_t run_head;
+  fix_seg_t run_tail;
+  seg_index_t retry_seg;
+  fix_seg_t retry_now;
+  logic [SEGMENTS-1:0] retry_mask_q;
   logic [REQUEST_COUNT_WIDTH-1:0] retries_q;
   logic [SEGMENTS-1:0] retried_q;
   logic retry_skip_first;
@@ -191,25 +209,32 @@ module rga_top_memory_ecc
   logic gather_issued_all_q;
   logic gather_read;
   logic gather_valid_q;
-  logic gather_first_q;
-  logic gather_last_q;
   logic [RS_SYMBOLS*8-1:0] gather_codeword;
   logic [STREAM_COUNT_WIDTH-1:0] codeword_count;
-  logic [CODEWORD_BITS-1:0] first_raw_q;
-  logic [CODEWORD_BITS-1:0] last_raw_q;
   word_t result_word_q;
   logic fix_write;
-  logic [CODEWORD_BITS-1:0] fix_merged;
   logic fix_fire;
+  logic [SEGMENTS-1:0] run_failed;
 
   // Error events
   logic log_push;
   crc_log_t log_entry;
   logic log_in_ready;
+  logic log_busy_q;
+  seg_index_t log_index_q;
+  seg_index_t log_last_q;
+  logic [SEGMENTS-1:0] log_ok_q;
+  logic log_final_q;
+  logic log_first_ok_q;
+  logic [DEVICE_WIDTH-1:0] log_device_q;
+  fix_index_t log_codewords_q;
 
   // Resend
   stripe_index_t resend_stripe_q;
   logic resend_issued_all_q;
+  logic resend_early_q;
+  word_t resend_word;
+  logic resend_words_final;
   logic resend_read;
   logic resend_valid_q;
   logic resend_first_q;
@@ -388,43 +413,81 @@ module rga_top_memory_ecc
       .fifo_count()
   );
 
-  // Requests of the record in the engine: data and ECC of the first failing
-  // segment, then the data after it up to the job's end, then the ECC
-  // stripes of every other failing segment
+  // Requests of the record in the engine, in slots: data and ECC of each
+  // failing segment in order, then the data between failing segments that
+  // are not neighbours, then the data after the last one up to the job's
+  // end. A segment that shares its first codeword with the one before
+  // leaves that word as the earlier request wrote it.
+  always_comb begin
+    for (int index = 0; index < SEGMENTS; index++) begin
+      gap_before[index] = (index != 0) && (seg_index_t'(index) <= rec_q.last_seg) &&
+          (rec_q.segs[index].first > rec_q.segs[index-1].last + 1'b1);
+    end
+  end
+
+  always_comb begin
+    gap_count = '0;
+    for (int index = 0; index < SEGMENTS; index++) begin
+      gap_count = gap_count + REQUEST_COUNT_WIDTH'(gap_before[index]);
+    end
+  end
+
+  always_comb begin
+    seg_index_t index;
+    slot_valid = 1'b0;
+    index = seg_index_t'(req_index_q);
+    if (req_index_q < SLOT_WIDTH'(SLOT_GAP)) begin
+      slot_valid = (index <= rec_q.last_seg);
+    end else if (req_index_q < SLOT_WIDTH'(SLOT_REST)) begin
+      slot_valid = gap_before[seg_index_t'(req_index_q-SLOT_WIDTH'(SLOT_GAP-1))];
+    end else if (req_index_q == SLOT_WIDTH'(SLOT_REST)) begin
+      slot_valid = has_rest_q;
+    end
+  end
+
+  assign slot_skip = (state_q == FIX_REQUEST) && !slot_valid;
+
   always_comb begin
     fix_seg_t seg;
-    logic [REQUEST_COUNT_WIDTH-1:0] index;
-    index = req_index_q;
-    seg = rec_q.segs[0];
+    fix_seg_t seg_before;
+    seg_index_t index;
+    logic skip_first;
+    index = seg_index_t'(req_index_q);
+    seg = rec_q.segs[index];
+    seg_before = rec_q.segs[index-1'b1];
     engine_req = '0;
     engine_req.kind = JOB_ECC_FETCH;
     engine_req.tag = rec_q.job.tag;
     engine_req.start_stripe = rec_q.slab.start_stripe;
     engine_req.codewords = class_codewords_q;
     engine_order = '0;
-    if (index == '0) begin
+    if (req_index_q < SLOT_WIDTH'(SLOT_GAP)) begin
       engine_req.codeword_first = codeword_t'(seg.first);
       engine_req.codeword_last = codeword_t'(seg.last);
       engine_req.fetch_data = 1'b1;
       engine_req.fetch_ecc = 1'b1;
-    end else if (has_rest_q && (index == REQUEST_COUNT_WIDTH'(1))) begin
+      engine_order.gather = 1'b1;
+    end else if (req_index_q < SLOT_WIDTH'(SLOT_REST)) begin
+      seg = rec_q.segs[seg_index_t'(req_index_q-SLOT_WIDTH'(SLOT_GAP-1))];
+      seg_before = rec_q.segs[seg_index_t'(req_index_q-SLOT_WIDTH'(SLOT_GAP))];
+      engine_req.codeword_first = codeword_t'(seg_before.last + 1'b1);
+      engine_req.codeword_last = codeword_t'(seg.first - 1'b1);
+      engine_req.fetch_data = 1'b1;
+      engine_req.fetch_ecc = 1'b0;
+    end else begin
+      seg = rec_q.segs[rec_q.last_seg];
       engine_req.codeword_first = codeword_t'(seg.last + 1'b1);
       engine_req.codeword_last = codeword_t'(end_word_q);
       engine_req.fetch_data = 1'b1;
       engine_req.fetch_ecc = 1'b0;
-    end else begin
-      seg = rec_q.segs[seg_index_t'(index-REQUEST_COUNT_WIDTH'(has_rest_q))];
-      engine_req.codeword_first = codeword_t'(seg.first);
-      engine_req.codeword_last = codeword_t'(seg.last);
-      engine_req.fetch_data = 1'b0;
-      engine_req.fetch_ecc = 1'b1;
     end
     if (state_q == FIX_RETRY) begin
       engine_req.kind = JOB_RETRY;
-      engine_req.codeword_first = codeword_t'(seg_now.first);
-      engine_req.codeword_last = codeword_t'(seg_now.last);
+      engine_req.codeword_first = codeword_t'(retry_now.first);
+      engine_req.codeword_last = codeword_t'(retry_now.last);
       engine_req.fetch_data = 1'b1;
       engine_req.fetch_ecc = 1'b1;
+      engine_order.gather = 1'b0;
     end
     engine_order.legacy = 1'b0;
     engine_order.data = engine_req.fetch_data;
@@ -432,8 +495,10 @@ module rga_top_memory_ecc
     engine_order.data_count = stripe_index_t'(fifth_of({1'b0, engine_req.codeword_last, 2'b11})) -
         engine_order.data_first + 1'b1;
     engine_order.ecc_first = ecc_index_t'(fifth_of({3'd0, engine_req.codeword_first}));
-    engine_order.word_first = word_t'(engine_req.codeword_first) +
-        word_t'((state_q == FIX_RETRY) && retry_skip_first);
+    skip_first = (state_q == FIX_RETRY) ? retry_skip_first :
+        ((req_index_q < SLOT_WIDTH'(SLOT_GAP)) && (index != '0) &&
+         (seg_before.last == seg.first));
+    engine_order.word_first = word_t'(engine_req.codeword_first) + word_t'(skip_first);
     engine_order.word_last = word_t'(engine_req.codeword_last);
   end
 
@@ -442,10 +507,19 @@ module rga_top_memory_ecc
     legacy_order.legacy = 1'b1;
   end
 
-  // A retry keeps the first word when it also holds the previous
-  // segment's corrected bytes
-  assign retry_skip_first = (seg_q != '0) && (rec_q.segs[seg_q-1'b1].last == seg_now.first);
-  assign engine_req_valid = (state_q == FIX_REQUEST) || (state_q == FIX_RETRY);
+  // Segments retried in order. A retry keeps the first word when it also
+  // holds the corrected bytes of the run before.
+  always_comb begin
+    retry_seg = run_last_q;
+    for (int index = SEGMENTS - 1; index >= 0; index--) begin
+      if (retry_mask_q[index]) retry_seg = seg_index_t'(index);
+    end
+  end
+
+  assign retry_now = rec_q.segs[retry_seg];
+  assign retry_skip_first = (retry_seg == run_first_q) && (run_first_q != '0) &&
+      (rec_q.segs[run_first_q-1'b1].last == retry_now.first);
+  assign engine_req_valid = ((state_q == FIX_REQUEST) && slot_valid) || (state_q == FIX_RETRY);
   assign issue_engine = engine_req_valid && order_in_ready && log_in_ready &&
       (!ecc_chan_req_valid || chan_ecc_req_ready);
   assign issue_legacy = !issue_engine && legacy_valid && !engine_req_valid && order_in_ready &&
@@ -541,7 +615,7 @@ module rga_top_memory_ecc
       .in_data(sink_head.beat.data),
       .fix_write(fix_write),
       .fix_word(result_word_q),
-      .fix_data(fix_merged),
+      .fix_data(fix_ecc_beat.data),
       .gather_read(gather_read),
       .gather_word(gather_word_q),
       .gather_ecc_index(gather_ecc_q),
@@ -552,13 +626,31 @@ module rga_top_memory_ecc
       .resend_data(resend_data)
   );
 
-  // Correction engine, one job at a time
-  assign seg_now = rec_q.segs[seg_q];
-  // Requests that must be back before a segment is gathered. A retry is
-  // sent after every first request, so once there is one all must be back.
-  assign seg_need = (retries_q != '0) ? req_total_q + retries_q :
-      ((seg_q == '0) ? REQUEST_COUNT_WIDTH'(1) :
-       REQUEST_COUNT_WIDTH'(has_rest_q) + REQUEST_COUNT_WIDTH'(1) + REQUEST_COUNT_WIDTH'(seg_q));
+  // Correction engine, one job at a time and one run of consecutive
+  // failing segments at a time
+  always_comb begin
+    logic open;
+    run_last = run_first_q;
+    open = 1'b1;
+    for (int index = 1; index < SEGMENTS; index++) begin
+      if (open && (seg_index_t'(index) > run_first_q) && (seg_index_t'(index) <= rec_q.last_seg) &&
+          (rec_q.segs[index].seg == rec_q.segs[index-1].seg + 1'b1)) begin
+        run_last = seg_index_t'(index);
+      end else if (seg_index_t'(index) > run_first_q) begin
+        open = 1'b0;
+      end
+    end
+  end
+
+  assign run_head = rec_q.segs[run_first_q];
+  assign run_tail = rec_q.segs[run_last_q];
+
+  // A first pass gathers a codeword once the request that fetched its check
+  // bytes is back, and these come back in codeword order. A retry is sent
+  // after every first request, so once there is one all must be back.
+  assign all_done = (done_q == req_total_q + retries_q);
+  assign gather_open = (retries_q != '0) ? all_done :
+      (ready_valid_q && (gather_word_q <= ready_word_q));
   assign record_pop = (state_q == FIX_IDLE) && record_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -569,7 +661,11 @@ module rga_top_memory_ecc
       retries_q           <= '0;
       retried_q           <= '0;
       done_q              <= '0;
-      seg_q               <= '0;
+      ready_valid_q       <= 1'b0;
+      ready_word_q        <= '0;
+      run_first_q         <= '0;
+      run_last_q          <= '0;
+      retry_mask_q        <= '0;
       has_rest_q          <= 1'b0;
       end_word_q          <= '0;
       class_codewords_q   <= '0;
@@ -582,15 +678,31 @@ module rga_top_memory_ecc
       result_word_q       <= '0;
       resend_stripe_q     <= '0;
       resend_issued_all_q <= 1'b0;
+      resend_early_q      <= 1'b0;
     end else begin
+      if (resend_read) begin
+        resend_stripe_q <= resend_stripe_q + 1'b1;
+        if (resend_stripe_q == last_stripe_q) begin
+          resend_issued_all_q <= 1'b1;
+        end
+      end
+      if (fix_fire && (run_last_q == rec_q.last_seg) &&
+          ((run_failed == '0) || retried_q[run_first_q])) begin
+        resend_early_q <= 1'b1;
+      end
       if (request_done && (state_q != FIX_IDLE)) begin
         done_q <= done_q + 1'b1;
+      end
+      if (request_done && order_head.gather) begin
+        ready_valid_q <= 1'b1;
+        ready_word_q  <= order_head.word_last;
       end
       unique case (state_q)
         FIX_IDLE: begin
           if (record_valid) begin
-            done_q  <= '0;
-            state_q <= FIX_LOAD;
+            done_q        <= '0;
+            ready_valid_q <= 1'b0;
+            state_q       <= FIX_LOAD;
           end
         end
         FIX_LOAD: begin
@@ -600,41 +712,45 @@ module rga_top_memory_ecc
               codeword_t'(rec_q.slab.slab_class - 1'b1);
           end_word_q <= word_t'((rec_q.end_offset - 1'b1) >> CODEWORD_SHIFT);
           last_stripe_q <= stripe_index_t'(fifth_of(10'((rec_q.end_offset - 1'b1) >> 4)));
-          has_rest_q    <= (rec_q.segs[0].last != word_t'((rec_q.end_offset - 1'b1) >>
-                                                          CODEWORD_SHIFT));
-          req_total_q   <= REQUEST_COUNT_WIDTH'(rec_q.last_seg) + 1'b1 +
-              REQUEST_COUNT_WIDTH'(rec_q.segs[0].last !=
+          has_rest_q    <= (rec_q.segs[rec_q.last_seg].last !=
+                            word_t'((rec_q.end_offset - 1'b1) >> CODEWORD_SHIFT));
+          req_total_q   <= REQUEST_COUNT_WIDTH'(rec_q.last_seg) + 1'b1 + gap_count +
+              REQUEST_COUNT_WIDTH'(rec_q.segs[rec_q.last_seg].last !=
                                    word_t'((rec_q.end_offset - 1'b1) >> CODEWORD_SHIFT));
           req_index_q <= '0;
+          resend_stripe_q <= rec_q.segs[0].stripe;
+          resend_issued_all_q <= 1'b0;
+          resend_early_q <= 1'b0;
           retries_q <= '0;
           retried_q <= '0;
-          seg_q <= '0;
+          run_first_q <= '0;
           state_q <= FIX_REQUEST;
         end
         FIX_REQUEST: begin
-          if (issue_engine) begin
+          if (issue_engine || slot_skip) begin
             req_index_q <= req_index_q + 1'b1;
-            if (req_index_q + 1'b1 == req_total_q) begin
+            if (req_index_q == SLOT_WIDTH'(SLOT_END - 1)) begin
               fix_req_sent_q <= 1'b0;
+              run_last_q     <= run_last;
               state_q        <= FIX_GATHER;
             end
           end
         end
         FIX_GATHER: begin
-          if (!fix_req_sent_q && (done_q >= seg_need) && fix_ecc_req_ready) begin
+          if (ecc_fix_req_valid && fix_ecc_req_ready) begin
             fix_req_sent_q      <= 1'b1;
-            gather_word_q       <= seg_now.first;
-            gather_slot_q       <= 3'(seg_now.first - word_t'(5 * fifth_of(10'(seg_now.first))));
-            gather_ecc_q        <= ecc_index_t'(fifth_of(10'(seg_now.first)));
+            gather_word_q       <= run_head.first;
+            gather_slot_q       <= 3'(run_head.first - word_t'(5 * fifth_of(10'(run_head.first))));
+            gather_ecc_q        <= ecc_index_t'(fifth_of(10'(run_head.first)));
             gather_issued_all_q <= 1'b0;
           end
           if (gather_read) begin
             gather_word_q <= gather_word_q + 1'b1;
             gather_slot_q <= (gather_slot_q == 3'd4) ? '0 : gather_slot_q + 1'b1;
             gather_ecc_q  <= gather_ecc_q + ecc_index_t'(gather_slot_q == 3'd4);
-            if (gather_word_q == seg_now.last) begin
+            if (gather_word_q == run_tail.last) begin
               gather_issued_all_q <= 1'b1;
-              result_word_q       <= seg_now.first;
+              result_word_q       <= run_head.first;
               state_q             <= FIX_RESULT;
             end
           end
@@ -644,33 +760,33 @@ module rga_top_memory_ecc
             result_word_q <= result_word_q + 1'b1;
             if (fix_ecc_beat.last) begin
               fix_req_sent_q <= 1'b0;
-              if (!fix_ecc_beat.corrected && !retried_q[seg_q]) begin
-                retried_q[seg_q] <= 1'b1;
+              if ((run_failed != '0) && !retried_q[run_first_q]) begin
+                retried_q[run_first_q] <= 1'b1;
+                retry_mask_q <= run_failed;
                 state_q <= FIX_RETRY;
-              end else if (seg_q == rec_q.last_seg) begin
-                resend_stripe_q     <= rec_q.segs[0].stripe;
-                resend_issued_all_q <= 1'b0;
-                state_q             <= FIX_RESEND;
+              end else if (run_last_q == rec_q.last_seg) begin
+                state_q <= FIX_RESEND;
               end else begin
-                seg_q   <= seg_q + 1'b1;
-                state_q <= FIX_GATHER;
+                run_first_q <= run_last_q + 1'b1;
+                state_q     <= FIX_NEXT;
               end
             end
           end
         end
+        FIX_NEXT: begin
+          run_last_q <= run_last;
+          state_q    <= FIX_GATHER;
+        end
         FIX_RETRY: begin
           if (issue_engine) begin
             retries_q <= retries_q + 1'b1;
-            state_q   <= FIX_GATHER;
+            retry_mask_q[retry_seg] <= 1'b0;
+            if (retry_mask_q == (SEGMENTS'(1) << retry_seg)) begin
+              state_q <= FIX_GATHER;
+            end
           end
         end
         FIX_RESEND: begin
-          if (resend_read) begin
-            resend_stripe_q <= resend_stripe_q + 1'b1;
-            if (resend_stripe_q == last_stripe_q) begin
-              resend_issued_all_q <= 1'b1;
-            end
-          end
           if (resend_done) begin
             state_q <= FIX_IDLE;
           end
@@ -687,41 +803,35 @@ module rga_top_memory_ecc
   end
 
   // Correction request, then the segment's codewords through a small queue
-  assign ecc_fix_req_valid = (state_q == FIX_GATHER) && !fix_req_sent_q && (done_q >= seg_need);
-  assign ecc_fix_req.codewords = fix_index_t'(seg_now.last - seg_now.first + 1'b1);
-  assign ecc_fix_req.seg_lane = seg_now.lane;
-  assign ecc_fix_req.seg_bytes = seg_now.bytes;
-  assign ecc_fix_req.group = RS_GROUP_WIDTH'(seg_now.first - word_t'(5 * fifth_of(
-      10'(seg_now.first)
+  assign ecc_fix_req_valid = (state_q == FIX_GATHER) && !fix_req_sent_q &&
+      ((retries_q == '0) || all_done);
+  assign ecc_fix_req.codewords = fix_index_t'(run_tail.last - run_head.first + 1'b1);
+  assign ecc_fix_req.seg_lane = run_head.lane;
+  assign ecc_fix_req.last_unit = fix_unit_t'(run_last_q - run_first_q);
+  assign ecc_fix_req.group = RS_GROUP_WIDTH'(run_head.first - word_t'(5 * fifth_of(
+      10'(run_head.first)
   )));
-  assign ecc_fix_req.erase_valid = 1'b0;
-  assign ecc_fix_req.erase_device = '0;
 
-  assign gather_read = (state_q == FIX_GATHER) && fix_req_sent_q && !gather_issued_all_q &&
-      ((32'(codeword_count) + 32'(gather_valid_q)) < STREAM_DEPTH);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gather_valid_q <= 1'b0;
-      gather_first_q <= 1'b0;
-      gather_last_q  <= 1'b0;
-    end else begin
-      gather_valid_q <= gather_read;
-      if (gather_read) begin
-        gather_first_q <= (gather_word_q == seg_now.first);
-        gather_last_q  <= (gather_word_q == seg_now.last);
+  always_comb begin
+    ecc_fix_req.unit_bytes = '0;
+    for (int unit = 0; unit < SEGMENTS; unit++) begin
+      if (seg_index_t'(unit) <= seg_index_t'(run_last_q - run_first_q)) begin
+        ecc_fix_req.unit_bytes[unit] = rec_q.segs[run_first_q+seg_index_t'(unit)].bytes;
       end
     end
   end
 
-  // The segment's first and last words as read, so that corrected bytes
-  // outside the segment, which its CRC does not judge, are never kept
-  always_ff @(posedge clk) begin
-    if (gather_valid_q && gather_first_q) begin
-      first_raw_q <= gather_codeword[CODEWORD_BITS-1:0];
-    end
-    if (gather_valid_q && gather_last_q) begin
-      last_raw_q <= gather_codeword[CODEWORD_BITS-1:0];
+  assign ecc_fix_req.erase_valid = 1'b0;
+  assign ecc_fix_req.erase_device = '0;
+
+  assign gather_read = (state_q == FIX_GATHER) && fix_req_sent_q && !gather_issued_all_q &&
+      gather_open && ((32'(codeword_count) + 32'(gather_valid_q)) < STREAM_DEPTH);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gather_valid_q <= 1'b0;
+    end else begin
+      gather_valid_q <= gather_read;
     end
   end
 
@@ -740,41 +850,65 @@ module rga_top_memory_ecc
       .fifo_count(codeword_count)
   );
 
-  // Corrected words go back into the buffer, the segment's bytes only
-  assign ecc_fix_beat_ready = (state_q == FIX_RESULT) && log_in_ready;
+  // Corrected words go back into the buffer. Lanes of segments that were
+  // not corrected, and of other segments, carry the bytes as read.
+  assign ecc_fix_beat_ready = (state_q == FIX_RESULT) && !log_busy_q;
   assign fix_fire = fix_ecc_beat_valid && ecc_fix_beat_ready;
   assign fix_write = fix_fire && fix_ecc_beat.corrected;
 
   always_comb begin
-    logic [CODEWORD_LANE_WIDTH:0] end_lane;
-    end_lane = (CODEWORD_LANE_WIDTH + 1)'(seg_now.lane) +
-        (CODEWORD_LANE_WIDTH + 1)'(seg_now.bytes[CODEWORD_LANE_WIDTH-1:0]);
-    end_lane = (end_lane[CODEWORD_LANE_WIDTH-1:0] == '0) ? (CODEWORD_LANE_WIDTH + 1)'(64) :
-        (CODEWORD_LANE_WIDTH + 1)'(end_lane[CODEWORD_LANE_WIDTH-1:0]);
-    for (int lane = 0; lane < CODEWORD_DATA_BYTES; lane++) begin
-      logic keep_raw;
-      keep_raw = ((result_word_q == seg_now.first) && (lane < int'(seg_now.lane))) ||
-          ((result_word_q == seg_now.last) && (lane >= int'(end_lane)));
-      fix_merged[lane*8+:8] = !keep_raw ? fix_ecc_beat.data[lane*8+:8] :
-          ((result_word_q == seg_now.first) ? first_raw_q[lane*8+:8] : last_raw_q[lane*8+:8]);
+    run_failed = '0;
+    for (int index = 0; index < SEGMENTS; index++) begin
+      if ((seg_index_t'(index) >= run_first_q) && (seg_index_t'(index) <= run_last_q) &&
+          !fix_ecc_beat.unit_ok[seg_index_t'(index)-run_first_q]) begin
+        run_failed[index] = 1'b1;
+      end
     end
   end
 
-  // Error events: a corrected segment with its device and codewords, a
-  // retry, and a segment that failed after its retry
-  assign log_push = (fix_fire && fix_ecc_beat.last &&
-                     (fix_ecc_beat.corrected || retried_q[seg_q])) ||
-      ((state_q == FIX_RETRY) && issue_engine);
+  // Error events of a run, one segment a cycle: a corrected run with its
+  // device and codewords on its first corrected segment, a retry, and a
+  // segment that failed after its retry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_busy_q      <= 1'b0;
+      log_index_q     <= '0;
+      log_last_q      <= '0;
+      log_ok_q        <= '0;
+      log_final_q     <= 1'b0;
+      log_first_ok_q  <= 1'b0;
+      log_device_q    <= '0;
+      log_codewords_q <= '0;
+    end else if (fix_fire && fix_ecc_beat.last) begin
+      log_busy_q      <= 1'b1;
+      log_index_q     <= run_first_q;
+      log_last_q      <= run_last_q;
+      log_ok_q        <= ~run_failed;
+      log_final_q     <= retried_q[run_first_q];
+      log_first_ok_q  <= 1'b1;
+      log_device_q    <= fix_ecc_beat.device;
+      log_codewords_q <= fix_ecc_beat.fixed_codewords;
+    end else if (log_busy_q && log_in_ready) begin
+      log_index_q <= log_index_q + 1'b1;
+      if (log_ok_q[log_index_q]) begin
+        log_first_ok_q <= 1'b0;
+      end
+      if (log_index_q == log_last_q) begin
+        log_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign log_push = log_busy_q && (log_ok_q[log_index_q] ? log_first_ok_q : 1'b1);
   assign log_entry.kind = rec_q.job.kind;
   assign log_entry.sub = '0;
-  assign log_entry.stripe = rec_q.slab.start_stripe + stripe_addr_t'(seg_now.stripe);
-  assign log_entry.seg = seg_now.seg;
-  assign log_entry.event_kind = (state_q == FIX_RETRY) ? ERR_EVENT_RETRY :
-      (fix_ecc_beat.corrected ? ERR_EVENT_CORRECTED : ERR_EVENT_UNCORRECTABLE);
-  assign log_entry.device = ((state_q == FIX_RESULT) && fix_ecc_beat.corrected) ?
-      fix_ecc_beat.device : ERR_DEVICE_NONE;
-  assign log_entry.codewords = ((state_q == FIX_RESULT) && fix_ecc_beat.corrected) ?
-      5'(fix_ecc_beat.fixed_codewords) : '0;
+  assign log_entry.stripe = rec_q.slab.start_stripe +
+      stripe_addr_t'(rec_q.segs[log_index_q].stripe);
+  assign log_entry.seg = rec_q.segs[log_index_q].seg;
+  assign log_entry.event_kind = log_ok_q[log_index_q] ? ERR_EVENT_CORRECTED :
+      (log_final_q ? ERR_EVENT_UNCORRECTABLE : ERR_EVENT_RETRY);
+  assign log_entry.device = log_ok_q[log_index_q] ? log_device_q : ERR_DEVICE_NONE;
+  assign log_entry.codewords = log_ok_q[log_index_q] ? 7'(log_codewords_q) : '0;
 
   rga_fifo #(
       .DEPTH (2),
@@ -791,8 +925,15 @@ module rga_top_memory_ecc
       .fifo_count()
   );
 
-  // Resend from the first failing segment's stripe to the job's last
-  assign resend_read = (state_q == FIX_RESEND) && !resend_issued_all_q &&
+  // Resend from the first failing segment's stripe to the job's last. Once
+  // the last run is known to need no retry, a stripe goes as soon as both
+  // of its words are final, so the resend trails the corrected words.
+  assign resend_word = word_t'(resend_stripe_q) + word_t'(resend_stripe_q[STRIPE_INDEX_WIDTH-1:2]);
+  assign resend_words_final = ((resend_word + 1'b1) < result_word_q) ||
+      (resend_word > run_tail.last);
+  assign resend_read = ((state_q == FIX_RESEND) ||
+                        ((state_q == FIX_RESULT) && resend_early_q && resend_words_final)) &&
+      !resend_issued_all_q && all_done &&
       ((32'(resend_count) + 32'(resend_valid_q)) < STREAM_DEPTH);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -842,7 +983,7 @@ module rga_top_memory_ecc
   end
 
   assign ecc_top_idle = !item_valid_q && !build_open_q && !record_valid && !legacy_valid &&
-      !ecc_sub_log_valid &&
+      !ecc_sub_log_valid && !log_busy_q &&
       !ecc_chan_req_valid && (open_q == '0) && !sink_valid && (state_q == FIX_IDLE);
 
 endmodule
