@@ -124,39 +124,48 @@ buffer and, for now, its own copy of ``rga_integ_fix``.
    job gets a verdict with ``correcting`` set and raises its one ECC
    fetch request, and the job's status follows its last segment.
 #. The error path collects the failing segments of a job until its
-   status arrives, then fetches, in this order, the data and ECC stripes
-   of the first failing segment's codewords, the data stripes from there
-   to the codeword holding the job's last stored byte, and the ECC stripes
-   of each other failing segment. Data stripes are cut into 64-byte
-   codeword words as they arrive and kept in two RAM banks by word
-   parity, and ECC stripes are kept whole.
-#. Each failing segment is corrected in turn, once its stripes are back.
-   The corrected words are written back over the segment's own bytes
-   only, because bytes of its first and last codewords outside it are not
-   judged by its CRC.
-#. If the segment is not corrected, its data and ECC stripes are read once
-   more (``JOB_RETRY``, counted in ``ERR_RETRY``) and corrected again. If
-   that fails too, the segment counts in ``ERR_UNCORRECTABLE`` and is
-   logged.
+   status arrives. It then fetches, in this order, the data and ECC
+   stripes of each failing segment's codewords, the data stripes between failing segments that are not
+   neighbours, and the data stripes from the last failing segment to the
+   codeword holding the job's last stored byte. Data stripes are cut into
+   64-byte codeword words as they arrive and kept in two RAM banks by word
+   parity, and ECC stripes are kept whole. A segment that shares its first
+   codeword with the failing segment before it leaves that word as the
+   earlier fetch wrote it.
+#. Neighbouring failing segments form a run, and each run is corrected in
+   one request to ``rga_integ_fix``. A codeword is handed over as soon as
+   the fetch that read its check bytes is back, so a run is being
+   corrected while its later segments are still being read. The corrected words are written back over the
+   bytes of the restored segments only, because bytes outside a segment
+   are not judged by its CRC.
+#. If a segment of the run is not restored, the data and ECC stripes of
+   every such segment are read once more (``JOB_RETRY``, counted in
+   ``ERR_RETRY``) and the run is corrected again. A segment that still
+   fails counts in ``ERR_UNCORRECTABLE`` and is logged.
 #. The job is then sent into read-side integrity again, between two
    scheduler jobs, starting at the first failing segment's first stored
    byte and running to the job's last stripe. Each stripe is rebuilt from
    two neighbouring words. The first decoder beat carries ``restart``, and
    the verdicts of this pass are final, so a segment that is still wrong
-   fails its CRC here and its lines are released with ``error``.
+   fails its CRC here and its lines are released with ``error``. Once the
+   last run is known to need no retry, a stripe is sent as soon as both of
+   its words are final, so the resend trails the corrected words instead
+   of waiting for all of them.
 
 Every segment fetch reads the ECC stripes of its codewords once, so
 ``ERR_ECC_FETCH`` still equals ``ERR_CRC`` once the block is idle. A
-corrected segment makes one log entry (kind 2) with the device that
-``rga_integ_fix`` reports and adds its changed codewords to
-``ERR_CORRECTED``.
+corrected run makes one log entry (kind 2) on its first restored segment,
+with the device that ``rga_integ_fix`` reports, and adds the run's changed
+codewords to ``ERR_CORRECTED``. A segment of the run that is retried or
+stays uncorrectable makes its own entry.
 
 ``make test-memory`` damages every device in turn on LZ4 pages with one,
 two and four segments per chunk, data and check bytes alike, and every
 line comes back correct. Two devices damaged inside one chunk fail only
-that chunk's lines, after one retry. A corrected host read takes up to 353
-cycles from acceptance to line on LZ4-1K pages and 541 on LZ4-4K pages (L =
-40), well over the single-device budget (known issues list).
+that chunk's lines, after one retry. ``make test-memory-fault-latency``
+(reduced build, L = 40) measures a corrected host read at up to 259 cycles
+from acceptance to line on LZ4-1K pages and 415 on LZ4-4K pages, against
+budgets of 188 and 284 (known issues list).
 
 Raw and Deflate jobs are not corrected, because the raw-line builder and
 ``rga_infl`` cannot take a resend. Their failing segments get the ECC
@@ -171,6 +180,11 @@ These parts are not built yet:
 * the fetch of only those data stripes that the job did not read. The
   error path reads every data stripe from the first failing segment to the
   end of the job, because it keeps none of the first pass
+* a resend of each segment as soon as it is restored. The resend starts
+  with the last run, and since a device fault fails every segment, the
+  decoder restarts at the chunk's first sequence and decodes a 4 KB chunk
+  again in full. Together with the data stripes read twice, this keeps a
+  corrected read over the single-device budget
 * ``ERASED_DEVICE``, which does not reach the memory side, so the device
   is always inferred
 * the poison request to the hazard table after an uncorrectable segment

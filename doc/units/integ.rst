@@ -351,13 +351,18 @@ in any codeword two devices hold 16 symbols, six hold 8 and two hold none.
 Segment correction
 ------------------
 
-``rga_integ_fix`` corrects one failing segment at a time on one RS decoder,
-with the passes overlapped. It takes a request (``fix_req_t``) and then the
-segment's codewords in order, each as 64 data bytes followed by 16 check
-bytes. The request names the codeword count (1 to 18), the lane of the
-segment's first stored byte in codeword 0, the stored byte count (data and
-CRC), the group of codeword 0 and the device from ``ERASED_DEVICE`` if one
-is valid. The codewords are kept in a RAM for the erasure passes.
+``rga_integ_fix`` corrects a run of up to four neighbouring failing
+segments of one chunk on one RS decoder, with the passes overlapped. It
+takes a request (``fix_req_t``) and then the run's codewords in order, each
+as 64 data bytes followed by 16 check bytes. The request names the codeword
+count (1 to 66), the lane of the first segment's first stored byte in
+codeword 0, the number of segments less one (``last_unit``), the stored
+byte count of each segment (``unit_bytes``, data and CRC), the group of
+codeword 0 and the device from ``ERASED_DEVICE`` if one is valid. The
+codewords are kept in a RAM for the erasure passes. A 4 KB chunk with four
+failing segments is one request of up to 66 codewords, so its segments
+share the decoder and the hypotheses rather than queueing behind each
+other.
 
 #. Every codeword is decoded blind as it arrives. The first blind
    correction whose symbols all lie on one device names that device.
@@ -370,15 +375,17 @@ is valid. The codewords are kept in a RAM for the erasure passes.
    hypothesis's device erased as soon as its blind result is out. These
    erasure decodes take the decoder ahead of new arrivals, which wait a
    cycle.
-#. Each hypothesis has its own CRC recheck. The codewords enter both
-   checks in order, each once it is final: its blind result if that was
-   clean or corrected, else its erasure result for that hypothesis.
-#. A hypothesis that passes its CRC with no erasure decode failing is
-   sent, the first hypothesis before the second. When a single named
-   device fails, one more round erases the two check-byte devices of the
-   first failing codeword. When that fails too, or the blind pass left
-   nothing to erase but the CRC still fails, one beat with ``corrected``
-   low is sent.
+#. Each hypothesis has its own CRC recheck, which walks the run segment
+   by segment. The codewords enter both checks in order, each once it is
+   final: its blind result if that was clean or corrected, else its
+   erasure result for that hypothesis.
+#. A segment is restored by the first hypothesis that passes its CRC with
+   no erasure decode of its codewords failing. A segment without a failing
+   codeword is restored when its blind result passes. When a single named
+   device leaves a segment unrestored, one more round erases the two
+   check-byte devices of the first failing codeword. The restored segments
+   are then sent, with ``unit_ok`` naming them. When no segment is
+   restored, one beat with ``corrected`` low is sent.
 
 The results of the blind pass and of each hypothesis go to RAMs of their
 own, and the send reads the blind result or the chosen hypothesis's
@@ -414,18 +421,20 @@ lanes, so no other table is needed.
      - Meaning
    * - ``path_fix_req_valid``, ``_ready``, ``path_fix_req``
      - in
-     - ``fix_req_t``, taken only while no segment is in progress
+     - ``fix_req_t``, taken only while no run is in progress
    * - ``path_fix_codeword_valid``, ``_ready``, ``path_fix_codeword``
      - in
      - The request's codewords in order, data bytes first
    * - ``fix_path_beat_valid``, ``_ready``, ``fix_path_beat``
      - out
      - ``fix_beat_t``. Corrected: one beat per codeword with its 64 data
-       bytes, ``last`` on the last. Uncorrected: one beat with ``last``
+       bytes, ``unit_ok`` and ``last`` on the last. Uncorrected: one beat
+       with ``last``
 
-Only the segment's own stored bytes are judged by the CRC, so bytes of the
-first and last codewords outside the segment can come back wrong and must
-not be used. For the same reason the device can be ambiguous. When none of
+Only a segment's own stored bytes are judged by its CRC. A corrected beat
+therefore carries the corrected bytes of the restored segments only, and
+the bytes as read everywhere else, including the lanes of codeword 0
+before the run and of the last codeword after it. For the same reason the device can be ambiguous. When none of
 the segment's bytes lie on the failed device or on the other check-byte
 device of a one-codeword segment, both candidates restore the segment and
 the first one tried is reported.
@@ -536,7 +545,7 @@ random flop values, has assertions on and stops on a cycle watchdog.
      - 69 cycles (first beat about 17 cycles earlier)
      -
    * - Segment correction, wrongly named device (fixrate run)
-     - 105 cycles
+     - 107 cycles
      -
    * - Read-side credit
      - 6 beats
@@ -551,9 +560,12 @@ Known limitations
   stripes (64.0 B per cycle) and takes 326 cycles. The rest is lost where a
   job's first bytes have not yet reached the packer when the previous job's
   last beat leaves.
-* ``rga_integ_fix`` overlaps its passes but sends a segment only after its
-  CRC recheck, so a 17-codeword segment still spends 17 cycles arriving
-  and 17 leaving around the decoder and check latency. Each subchannel has
+* ``rga_integ_fix`` overlaps its passes but sends a run only after the CRC
+  recheck of its last segment, so a 17-codeword segment still spends 17
+  cycles arriving and 17 leaving around the decoder and check latency, and
+  a 66-codeword run 66 and 66. The testbench's fix cases are single
+  segments. Runs of several segments are covered by ``make test-memory``
+  only. Each subchannel has
   its own copy, not the one shared decoder of the plan.
 * Taking a whole stripe a cycle costs area. The second CRC check, the
   second accumulator and the split queue bring ``rga_integ_rd`` from 66,738
