@@ -506,10 +506,12 @@ random flop values, has assertions on and stops on a cycle watchdog.
        two-device faults and a codeword with 9 to 12 errors. One sweep puts
        every symbol of each device 0 to 9 in error over at least five
        codewords, and one case per device is a one-codeword chunk whose
-       check bytes sit on it. A corrected result must equal the stored data
-       and name the device and the changed codewords, and every case within
-       reach must be corrected. Random gaps and backpressure, and a reset
-       in mid-segment
+       check bytes sit on it. Twelve more requests are runs of two to four
+       neighbouring segments of one chunk (up to 66 codewords) with every
+       symbol of one device in error. A corrected result must equal the
+       stored data and name the device and the changed codewords, and every
+       case within reach must be corrected. Random gaps and backpressure,
+       and a reset in mid-segment
    * - rsdec
      - 900 codewords: clean, 1 to 8 blind errors, 9 to 14 blind errors,
        single-device faults with and without erasure, two-device faults and
@@ -544,6 +546,10 @@ random flop values, has assertions on and stops on a cycle watchdog.
        request to last beat (fixrate run)
      - 69 cycles (first beat about 17 cycles earlier)
      -
+   * - Segment correction, device fault on a run of 19 to 66 codewords,
+       request to last beat (fixrate run)
+     - 139 cycles
+     -
    * - Segment correction, wrongly named device (fixrate run)
      - 107 cycles
      -
@@ -563,9 +569,7 @@ Known limitations
 * ``rga_integ_fix`` overlaps its passes but sends a run only after the CRC
   recheck of its last segment, so a 17-codeword segment still spends 17
   cycles arriving and 17 leaving around the decoder and check latency, and
-  a 66-codeword run 66 and 66. The testbench's fix cases are single
-  segments. Runs of several segments are covered by ``make test-memory``
-  only. Each subchannel has
+  a 66-codeword run 66 and 66. Each subchannel has
   its own copy, not the one shared decoder of the plan.
 * Taking a whole stripe a cycle costs area. The second CRC check, the
   second accumulator and the split queue bring ``rga_integ_rd`` from 66,738

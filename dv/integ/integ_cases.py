@@ -626,14 +626,58 @@ def gen_fix(rng, folder):
         case.update(words=words, hit=hit, device=device, shape="device_sweep")
         cases.append(case)
     rng.shuffle(cases)
+    # Runs of neighbouring segments with one device failed, from their own
+    # generator so that the cases above stay as they were
+    run_rng = random.Random(SEED + 1)
+    cases += [fix_run_case(run_rng) for _ in range(12)]
     with open(f"{folder}/fix_cases.txt", "w", encoding="utf-8") as out:
         out.write(f"{len(cases):x}\n")
         for case in cases:
-            out.write(f"{case['codewords']:x} {case['lane']:x} {case['stored']:x} "
-                      f"{case['group']:x} {case['erase']:x} {case['named']:x}\n")
+            units = case.get("units", [case["stored"]])
+            more = " ".join(f"{units[k] if k < len(units) else 0:x}" for k in range(1, 4))
+            out.write(f"{case['codewords']:x} {case['lane']:x} {units[0]:x} "
+                      f"{case['group']:x} {case['erase']:x} {case['named']:x} "
+                      f"{len(units) - 1:x} {more}\n")
             for word in case["words"]:
                 out.write(hexbytes(word) + "\n")
     return cases
+
+
+def fix_run_case(rng):
+    """Segments seg to seg + count - 1 of one chunk, as one request, with
+    every byte of one device damaged."""
+    length = rng.choice([1024, 4000, rng.randint(600, 4096)])
+    nseg = 4 if length > 1024 else rng.choice([2, 4])
+    chunk = bytes(rng.getrandbits(8) for _ in range(length))
+    prefix = rng.randrange(0, 200)
+    chunks = [bytes(rng.getrandbits(8) for _ in range(prefix)), chunk] if prefix else [chunk]
+    _, stripes, data, _ = ref.slab(chunks, nseg)
+    seg = rng.randrange(nseg - 1)
+    count = rng.randint(2, nseg - seg)
+    bounds = ref.segments(length, nseg)
+    start = chunk_starts(chunks, nseg)[-1]
+    for a, b in bounds[:seg]:
+        start += b - a + 4
+    units = [b - a + 4 for a, b in bounds[seg:seg + count]]
+    stored = sum(units)
+    first, last = start // 64, (start + stored - 1) // 64
+    region = b"".join(stripes[:data])
+    checks = b"".join(stripes[data:])
+    clean = [region[64 * j:64 * j + 64] + checks[16 * j:16 * j + 16]
+             for j in range(first, last + 1)]
+    groups = [(first + k) % 5 for k in range(len(clean))]
+    device = rng.randrange(10)
+    words, hit = [], []
+    for k, word in enumerate(clean):
+        word = bytearray(word)
+        positions = [p for p in range(80) if device_of(groups[k], p) == device]
+        for p in positions:
+            word[p] ^= rng.randint(1, 255)
+        words.append(bytes(word))
+        hit.append(positions)
+    return dict(shape="device_run", codewords=len(clean), lane=start % 64, stored=stored,
+                units=units, group=groups[0], erase=0, named=0, device=device, hit=hit,
+                clean=clean, words=words)
 
 
 def fix_reachable(case):
@@ -732,10 +776,11 @@ def check_fix(folder, cases, name="fix"):
         worst = {}
         for i, c in enumerate(cases):
             if i in latency:
-                key = (c["shape"], c["codewords"] >= 17)
+                size = ("1-16 codewords" if c["codewords"] <= 16 else
+                        "17-18 codewords" if c["codewords"] <= 18 else "19-66 codewords")
+                key = (c["shape"], size)
                 worst[key] = max(worst.get(key, 0), latency[i])
-        for (shape, long), cycles in sorted(worst.items()):
-            size = "17-18 codewords" if long else "1-16 codewords"
+        for (shape, size), cycles in sorted(worst.items()):
             print(f"fixrate: {shape:<13} {size}, worst {cycles} cycles")
     return errors
 

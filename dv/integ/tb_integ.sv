@@ -811,6 +811,10 @@ module tb_integ;
       entry.req.group = RS_GROUP_WIDTH'(read_hex());
       entry.req.erase_valid = read_hex() != 0;
       entry.req.erase_device = DEVICE_WIDTH'(read_hex());
+      entry.req.last_unit = fix_unit_t'(read_hex());
+      for (int unit = 1; unit < FIX_UNITS; unit++) begin
+        entry.req.unit_bytes[unit] = chunk_len_t'(read_hex());
+      end
       entry.first_word = fix_words.size();
       for (int word = 0; word < int'(entry.req.codewords); word++) begin
         logic [RS_SYMBOLS*8-1:0] value;
