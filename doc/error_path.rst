@@ -123,15 +123,18 @@ buffer and, for now, its own copy of ``rga_integ_fix``.
    be corrected (an LZ4 job) or not. A failing segment of a correctable
    job gets a verdict with ``correcting`` set and raises its one ECC
    fetch request, and the job's status follows its last segment.
-#. The error path collects the failing segments of a job until its
-   status arrives. It then fetches, in this order, the data and ECC
-   stripes of each failing segment's codewords, the data stripes between failing segments that are not
-   neighbours, and the data stripes from the last failing segment to the
-   codeword holding the job's last stored byte. Data stripes are cut into
-   64-byte codeword words as they arrive and kept in two RAM banks by word
-   parity, and ECC stripes are kept whole. A segment that shares its first
-   codeword with the failing segment before it leaves that word as the
-   earlier fetch wrote it.
+#. The error path takes a job's failing segments as they come. When its
+   engine is idle it starts on the job at the first failing segment,
+   before the job's status closes the record, and otherwise once the
+   record reaches the head of its queue. It fetches, in this order, the
+   data and ECC stripes of each failing segment's codewords, the data
+   stripes between failing segments that are not neighbours, and the data
+   stripes from the last failing segment to the codeword holding the job's
+   last stored byte. Data stripes are cut into 64-byte codeword words as
+   they arrive and kept in two RAM banks by word parity, and ECC stripes
+   are kept whole. A segment that shares its first codeword with the
+   failing segment before it leaves that word as the earlier fetch wrote
+   it.
 #. Neighbouring failing segments form a run, and each run is corrected in
    one request to ``rga_integ_fix``. A codeword is handed over as soon as
    the fetch that read its check bytes is back, so a run is being
@@ -163,8 +166,8 @@ stays uncorrectable makes its own entry.
 two and four segments per chunk, data and check bytes alike, and every
 line comes back correct. Two devices damaged inside one chunk fail only
 that chunk's lines, after one retry. ``make test-memory-fault-latency``
-(reduced build, L = 40) measures a corrected host read at up to 259 cycles
-from acceptance to line on LZ4-1K pages and 415 on LZ4-4K pages, against
+(reduced build, L = 40) measures a corrected host read at up to 249 cycles
+from acceptance to line on LZ4-1K pages and 380 on LZ4-4K pages, against
 budgets of 188 and 284 (known issues list).
 
 Raw and Deflate jobs are not corrected, because the raw-line builder and

@@ -1,9 +1,9 @@
 // Error path of one subchannel. For an LZ4 job we fetch the data and check
-// stripes of each failing segment in turn, correct every run of neighbouring
-// failing segments on one decoder as its codewords come back, and read a run
-// once more if it stays wrong. The job is then resent from its first failing
-// segment, with each stripe leaving as soon as its words are final. Failing
-// segments of other jobs get their ECC fetch only.
+// stripes of each failing segment as soon as it is known, correct every run
+// of neighbouring failing segments on one decoder as its codewords come
+// back, and read a run once more if it stays wrong. The job is then resent
+// from its first failing segment, with each stripe leaving as soon as its
+// words are final. Failing segments of other jobs get their ECC fetch only.
 module rga_top_memory_ecc
   import rga_pkg::*;
   import rga_chan_pkg::*;
@@ -107,8 +107,9 @@ module rga_top_memory_ecc
     logic gather;
   } order_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     FIX_IDLE,
+    FIX_EARLY,
     FIX_LOAD,
     FIX_REQUEST,
     FIX_GATHER,
@@ -148,6 +149,7 @@ module rga_top_memory_ecc
   logic record_valid;
   fix_record_t record_head;
   logic record_pop;
+  logic record_mirror;
   logic legacy_valid;
   chan_ecc_req_t legacy_head;
   logic legacy_pop;
@@ -248,6 +250,12 @@ module rga_top_memory_ecc
     logic [17:0] product;
     product = 18'(value) * 18'(RECIPROCAL_5);
     return slab_class_t'(product >> RECIPROCAL_SHIFT);
+  endfunction
+
+  // A class of 5k holds 5k codewords and any other class c at most c - 1
+  function automatic codeword_t codewords_of(input slab_class_t slab_class);
+    return (slab_class_t'(5 * fifth_of(10'(slab_class))) == slab_class) ? codeword_t'(slab_class) :
+        codeword_t'(slab_class - 1'b1);
   endfunction
 
   function automatic expanded_t offset_of(input stripe_index_t stripe, input stripe_index_t start,
@@ -519,7 +527,10 @@ module rga_top_memory_ecc
   assign retry_now = rec_q.segs[retry_seg];
   assign retry_skip_first = (retry_seg == run_first_q) && (run_first_q != '0) &&
       (rec_q.segs[run_first_q-1'b1].last == retry_now.first);
-  assign engine_req_valid = ((state_q == FIX_REQUEST) && slot_valid) || (state_q == FIX_RETRY);
+  assign engine_req_valid = ((state_q == FIX_REQUEST) && slot_valid) ||
+      ((state_q == FIX_EARLY) && (req_index_q < SLOT_WIDTH'(SLOT_GAP)) &&
+       (seg_index_t'(req_index_q) <= rec_q.last_seg) && !record_valid) ||
+      (state_q == FIX_RETRY);
   assign issue_engine = engine_req_valid && order_in_ready && log_in_ready &&
       (!ecc_chan_req_valid || chan_ecc_req_ready);
   assign issue_legacy = !issue_engine && legacy_valid && !engine_req_valid && order_in_ready &&
@@ -651,7 +662,12 @@ module rga_top_memory_ecc
   assign all_done = (done_q == req_total_q + retries_q);
   assign gather_open = (retries_q != '0) ? all_done :
       (ready_valid_q && (gather_word_q <= ready_word_q));
-  assign record_pop = (state_q == FIX_IDLE) && record_valid;
+  assign record_pop = ((state_q == FIX_IDLE) || (state_q == FIX_EARLY)) && record_valid;
+  // An idle engine takes a job's failing segments as they come, before the
+  // job's status closes its record, and fetches each segment's stripes
+  // straight away
+  assign record_mirror = build_open_q && !record_valid &&
+      ((state_q == FIX_IDLE) || (state_q == FIX_EARLY));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -699,17 +715,27 @@ module rga_top_memory_ecc
       end
       unique case (state_q)
         FIX_IDLE: begin
+          done_q        <= '0;
+          ready_valid_q <= 1'b0;
+          req_index_q   <= '0;
+          retries_q     <= '0;
           if (record_valid) begin
-            done_q        <= '0;
-            ready_valid_q <= 1'b0;
-            state_q       <= FIX_LOAD;
+            state_q <= FIX_LOAD;
+          end else if (build_open_q) begin
+            class_codewords_q <= codewords_of(build_q.slab.slab_class);
+            state_q           <= FIX_EARLY;
+          end
+        end
+        FIX_EARLY: begin
+          if (issue_engine) begin
+            req_index_q <= req_index_q + 1'b1;
+          end
+          if (record_valid) begin
+            state_q <= FIX_LOAD;
           end
         end
         FIX_LOAD: begin
-          class_codewords_q <= (slab_class_t'(5 * fifth_of(
-              10'(rec_q.slab.slab_class)
-          )) == rec_q.slab.slab_class) ? codeword_t'(rec_q.slab.slab_class) :
-              codeword_t'(rec_q.slab.slab_class - 1'b1);
+          class_codewords_q <= codewords_of(rec_q.slab.slab_class);
           end_word_q <= word_t'((rec_q.end_offset - 1'b1) >> CODEWORD_SHIFT);
           last_stripe_q <= stripe_index_t'(fifth_of(10'((rec_q.end_offset - 1'b1) >> 4)));
           has_rest_q    <= (rec_q.segs[rec_q.last_seg].last !=
@@ -717,11 +743,9 @@ module rga_top_memory_ecc
           req_total_q   <= REQUEST_COUNT_WIDTH'(rec_q.last_seg) + 1'b1 + gap_count +
               REQUEST_COUNT_WIDTH'(rec_q.segs[rec_q.last_seg].last !=
                                    word_t'((rec_q.end_offset - 1'b1) >> CODEWORD_SHIFT));
-          req_index_q <= '0;
           resend_stripe_q <= rec_q.segs[0].stripe;
           resend_issued_all_q <= 1'b0;
           resend_early_q <= 1'b0;
-          retries_q <= '0;
           retried_q <= '0;
           run_first_q <= '0;
           state_q <= FIX_REQUEST;
@@ -799,6 +823,8 @@ module rga_top_memory_ecc
   always_ff @(posedge clk) begin
     if (record_pop) begin
       rec_q <= record_head;
+    end else if (record_mirror) begin
+      rec_q <= build_q;
     end
   end
 
