@@ -202,8 +202,9 @@ Select
 ------
 
 Stage 2 handles one page at a time in ``rga_enc_select``. It applies the
-mode rule of the Mode selection chapter in seven registered steps: the sum
-of the 1K sizes and the products, the granularity, the Deflate branch, the
+mode rule of the Mode selection chapter in eight registered steps: the sum
+of the 1K sizes and the products, the granularity, four 13 x 8 products
+of L with the bytes of phi x mu_huff, their sum, the Deflate branch, the
 expanded length with CRC bytes, the stripe-count formula and the raw
 decision. All products are exact, and the class comes from the package's
 ``data_stripes`` and ``ecc_stripes``.

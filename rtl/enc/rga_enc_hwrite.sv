@@ -52,6 +52,31 @@ module rga_enc_hwrite
   typedef logic [RUN_WIDTH-1:0] run_t;
   typedef logic [BASE_WIDTH-1:0] base_t;
   typedef logic [BL_WIDTH-1:0] bl_t;
+  typedef bl_t [ALPHABETS-1:0][LEVELS-1:0] level_counts_t;
+
+  // Nonzero lengths of one word added to their alphabet's count per length.
+  // Every count compares the four lanes at once, so no count waits on
+  // another.
+  function automatic level_counts_t add_lengths(input level_counts_t counts,
+                                                input logic [WORD_WIDTH-1:0] word,
+                                                input logic [LENGTH_BITS-1:0] lengths);
+    level_counts_t result;
+    for (int alphabet = 0; alphabet < ALPHABETS; alphabet++) begin
+      for (int level = 0; level < LEVELS; level++) begin
+        logic [$clog2(COUNTS+1)-1:0] hits;
+        hits = '0;
+        for (int lane = 0; lane < COUNTS; lane++) begin
+          if ((level != 0) &&
+              (lengths[lane*CODE_LEN_WIDTH+:CODE_LEN_WIDTH] == CODE_LEN_WIDTH'(level)) &&
+              (({word, 2'(lane)} >= symbol_t'(HIST_LITLEN_SYMBOLS)) == (alphabet != 0))) begin
+            hits = hits + 1'b1;
+          end
+        end
+        result[alphabet][level] = counts[alphabet][level] + BL_WIDTH'(hits);
+      end
+    end
+    return result;
+  endfunction
 
   // Set as it goes from the copy to the backward pass
   typedef struct packed {
@@ -95,22 +120,9 @@ module rga_enc_hwrite
   assign copy_first = (code_write_lengths.word == '0);
   assign copy_end = code_write_lengths_valid && (code_write_lengths.word == WORD_WIDTH'(WORDS - 1));
 
-  always_comb begin
-    copy_bl_next = copy_first ? '0 : copy_bl_q;
-    for (int lane = 0; lane < COUNTS; lane++) begin
-      symbol_t symbol;
-      length_t value;
-      symbol = {code_write_lengths.word, 2'(lane)};
-      value  = code_write_lengths.lengths[lane];
-      if (value != '0) begin
-        if (symbol >= symbol_t'(HIST_LITLEN_SYMBOLS)) begin
-          copy_bl_next[1][value] = copy_bl_next[1][value] + 1'b1;
-        end else begin
-          copy_bl_next[0][value] = copy_bl_next[0][value] + 1'b1;
-        end
-      end
-    end
-  end
+  assign copy_bl_next = add_lengths(
+      copy_first ? '0 : copy_bl_q, code_write_lengths.word, code_write_lengths.lengths
+  );
 
   always_ff @(posedge clk) begin
     if (code_write_lengths_valid) begin
@@ -627,18 +639,7 @@ module rga_enc_hwrite
 
   bl_t [ALPHABETS-1:0][LEVELS-1:0] seen_next;
 
-  always_comb begin
-    seen_next = seen_q;
-    for (int lane = 0; lane < COUNTS; lane++) begin
-      logic alphabet;
-      length_t value;
-      alphabet = ({fore_word_f1, 2'(lane)} >= symbol_t'(HIST_LITLEN_SYMBOLS));
-      value = fore_rdata[lane*CODE_LEN_WIDTH+:CODE_LEN_WIDTH];
-      if (value != '0) begin
-        seen_next[alphabet][value] = seen_next[alphabet][value] + 1'b1;
-      end
-    end
-  end
+  assign seen_next = add_lengths(seen_q, fore_word_f1, fore_rdata);
 
   always_ff @(posedge clk) begin
     if (fore_state_q == FORE_PREFIX) begin

@@ -36,11 +36,14 @@ module rga_enc_select
 );
 
   localparam int unsigned STEP_WIDTH = 3;
-  localparam int unsigned STEP_LAST = 6;
+  localparam int unsigned STEP_LAST = 7;
   localparam int unsigned BLK_PRODUCT_WIDTH = CSR_WIDTH + CHUNK_LEN_WIDTH;
   localparam int unsigned HUFF_PRODUCT_WIDTH = 2 * CSR_WIDTH;
   localparam int unsigned DEFLATE_PRODUCT_WIDTH = HUFF_PRODUCT_WIDTH + CHUNK_LEN_WIDTH;
   localparam int unsigned HALF_PRODUCT_WIDTH = CSR_WIDTH + CHUNK_LEN_WIDTH;
+  localparam int unsigned PART_WIDTH = CSR_WIDTH / 2;
+  localparam int unsigned PART_PRODUCT_WIDTH = PART_WIDTH + CHUNK_LEN_WIDTH;
+  localparam int unsigned PARTS = HUFF_PRODUCT_WIDTH / PART_WIDTH;
   localparam int unsigned CRC_BYTES_4K = CRC_BYTES * CHUNKS_PER_PAGE;
   localparam int unsigned CODEWORD_SHIFT = $clog2(CODEWORD_DATA_BYTES);
 
@@ -76,6 +79,7 @@ module rga_enc_select
   logic use_4k_q;
   chunk_len_t lz_size_q;
   chunk_len_t deflate_size_q;
+  logic [PARTS-1:0][PART_PRODUCT_WIDTH-1:0] lz_huff_part_q;
   logic [HALF_PRODUCT_WIDTH-1:0] lz_huff_low_q;
   logic [HALF_PRODUCT_WIDTH-1:0] lz_huff_high_q;
   logic [DEFLATE_PRODUCT_WIDTH-1:0] lz_huff_product;
@@ -180,27 +184,39 @@ module rga_enc_select
     end
   end
 
-  // Step 2, L * phi * mu_huff in two halves
+  // Step 2, L * phi * mu_huff as four byte products
   always_ff @(posedge clk) begin
     if ((state_q == SELECT_CALC) && (step_q == 3'd2)) begin
-      lz_huff_low_q <= HALF_PRODUCT_WIDTH'(lz_size_q) * HALF_PRODUCT_WIDTH'(huff_product_q[15:0]);
-      lz_huff_high_q <= HALF_PRODUCT_WIDTH'(lz_size_q) * HALF_PRODUCT_WIDTH'(huff_product_q[31:16]);
+      for (int part = 0; part < PARTS; part++) begin
+        lz_huff_part_q[part] <= PART_PRODUCT_WIDTH'(lz_size_q) *
+            PART_PRODUCT_WIDTH'(huff_product_q[PART_WIDTH*part+:PART_WIDTH]);
+      end
     end
   end
 
-  // Step 3, Deflate when L * phi * mu_huff >= Z * 65536
+  // Step 3, byte products into two halves
+  always_ff @(posedge clk) begin
+    if ((state_q == SELECT_CALC) && (step_q == 3'd3)) begin
+      lz_huff_low_q <= HALF_PRODUCT_WIDTH'(lz_huff_part_q[0]) +
+          (HALF_PRODUCT_WIDTH'(lz_huff_part_q[1]) << PART_WIDTH);
+      lz_huff_high_q <= HALF_PRODUCT_WIDTH'(lz_huff_part_q[2]) +
+          (HALF_PRODUCT_WIDTH'(lz_huff_part_q[3]) << PART_WIDTH);
+    end
+  end
+
+  // Step 4, Deflate when L * phi * mu_huff >= Z * 65536
   assign lz_huff_product = {lz_huff_high_q, 16'd0} + DEFLATE_PRODUCT_WIDTH'(lz_huff_low_q);
 
   always_ff @(posedge clk) begin
-    if ((state_q == SELECT_CALC) && (step_q == 3'd3)) begin
+    if ((state_q == SELECT_CALC) && (step_q == 3'd4)) begin
       use_deflate_q <= deflate_enable_q && deflate_q.valid &&
           (lz_huff_product >= DEFLATE_PRODUCT_WIDTH'({deflate_size_q, 16'd0}));
     end
   end
 
-  // Step 4, expanded length with CRCs
+  // Step 5, expanded length with CRCs
   always_ff @(posedge clk) begin
-    if ((state_q == SELECT_CALC) && (step_q == 3'd4)) begin
+    if ((state_q == SELECT_CALC) && (step_q == 3'd5)) begin
       if (use_4k_q) begin
         expanded_q <= (use_deflate_q ? deflate_size_q : lz_size_q) + CHUNK_LEN_WIDTH'(CRC_BYTES_4K);
       end else begin
@@ -210,18 +226,18 @@ module rga_enc_select
     end
   end
 
-  // Step 5, stripe-count formula
+  // Step 6, stripe-count formula
   assign codewords = CLASS_CALC_WIDTH'((expanded_q + CHUNK_LEN_WIDTH'(CODEWORD_DATA_BYTES - 1)) >>
       CODEWORD_SHIFT);
 
   always_ff @(posedge clk) begin
-    if ((state_q == SELECT_CALC) && (step_q == 3'd5)) begin
+    if ((state_q == SELECT_CALC) && (step_q == 3'd6)) begin
       data_stripes_q <= data_stripes(codewords);
       ecc_stripes_q  <= ecc_stripes(codewords);
     end
   end
 
-  // Step 6, mode and the raw decision
+  // Step 7, mode and the raw decision
   assign candidate_class = data_stripes_q + ecc_stripes_q;
 
   always_ff @(posedge clk) begin
