@@ -111,3 +111,14 @@ with LZ4 and Deflate sizes that the reference model computes itself. The
 compression-cluster test checks it for every page it stores, from the
 candidate sizes at the inputs of the encoder's select stage, and inflates
 every stored Deflate chunk with zlib.
+
+At the top level, a monitor (``rga_top_mode_monitor``) is bound to every
+``rga_enc``. It takes the candidate sizes and register values as the select
+stage accepts a page, applies the rule and compares the mode, the segment
+count, the class and the chunk lengths of the choice. It then follows the
+page out of the encoder and checks that the header entry matches the
+choice and that every chunk carries exactly the chosen number of bytes.
+Each stored choice is written as a record for the reference checker,
+which applies the rule once more in Python and compares the last record
+of every page with the map table. A page that a zero-range reached after
+its last eviction is read as zero and is not compared.

@@ -210,6 +210,15 @@ def check_overlaps(slabs, report):
                 )
 
 
+def expected_zero(dump, page):
+    """True when the page model expects every line of the page to read as zero."""
+    for line in range(fmt.LINES_PER_PAGE):
+        poisoned, data = dump.expected.get((page, line), (False, bytes(fmt.LINE_BYTES)))
+        if poisoned or any(data):
+            return False
+    return True
+
+
 def check_modes(dump, entries, report):
     last_record = {}
     for record in dump.mode_records:
@@ -226,6 +235,10 @@ def check_modes(dump, entries, report):
     for page, record in last_record.items():
         entry = entries.get(page)
         if entry is None or entry["poison"]:
+            continue
+        if entry["mode"] == fmt.MODE_ZERO and record.mode != fmt.MODE_ZERO and expected_zero(dump, page):
+            # Zero-range reached the page after its last eviction
+            report.stats["pages zeroed after their eviction"] += 1
             continue
         if entry["mode"] != record.mode:
             report.error("page %#x: last eviction chose mode %d, the map says %d" % (page, record.mode, entry["mode"]))

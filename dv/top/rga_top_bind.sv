@@ -69,3 +69,30 @@ bind rga_integ_rd rga_integ_rd_fetch_checker u_fetch_checker (
     .integ_csr_log_valid(integ_csr_log_valid),
     .integ_csr_log(integ_csr_log)
 );
+
+// Mode rule and stored chunk sizes of every eviction, at each encoder
+bind rga_enc rga_top_mode_monitor u_mode_monitor (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .top_select_valid      (top_select_valid),
+    .top_select_ready      (top_select_ready),
+    .top_select_job        (slot_job_q[select_slot_q]),
+    .top_select_zero       (slot_zero_q[select_slot_q]),
+    .top_select_poison     (slot_poison_q[select_slot_q]),
+    .top_select_size_4k    (slot_size_4k_q[select_slot_q]),
+    .top_select_size_1k    (slot_size_1k_q[select_slot_q]),
+    .deflate_select_sizes  (deflate_select_sizes),
+    .csr_enc_mu_blk        (csr_enc_mu_blk),
+    .csr_enc_mu_huff       (csr_enc_mu_huff),
+    .csr_enc_phi           (csr_enc_phi),
+    .csr_enc_seg_log2      (csr_enc_seg_log2),
+    .csr_enc_deflate_enable(csr_enc_deflate_enable),
+    .select_top_valid      (select_top_valid),
+    .select_top_choice     (select_top_choice),
+    .enc_integ_commit_valid(enc_integ_commit_valid),
+    .enc_integ_commit_ready(enc_integ_commit_ready),
+    .enc_integ_commit      (enc_integ_commit),
+    .enc_integ_chunk_valid (enc_integ_chunk_valid),
+    .enc_integ_chunk_ready (enc_integ_chunk_ready),
+    .enc_integ_chunk       (enc_integ_chunk)
+);

@@ -10,13 +10,21 @@ task automatic deflate_settings(bit one_k);
   reg_write(REG_MU_BLK, one_k ? 32'hffff : 32'h0);
 endtask
 
+// Idle bounds of a line read from a Deflate page
+function automatic longint deflate_idle_bound(rga_mode_e mode, int unsigned latency);
+  return (mode == MODE_DEFL_4K) ? latency + 2256 : latency + 720;
+endfunction
+
 // Idle latency of every line of a Deflate-1K and a Deflate-4K page at two
-// values of L. Deflate-4K has no stated bound, so it is reported only.
+// values of L, and STAT_READS of both modes, which must count every one of
+// these reads
 task automatic top_deflate_idle_latency();
   int latencies[2] = '{40, 120};
   content_e kinds[4] = '{KIND_QUARTER_SELF, KIND_WORDS, KIND_REPEATED, KIND_SPARSE};
   rga_mode_e wanted[] = '{MODE_DEFL_1K, MODE_DEFL_4K};
   longint chosen[];
+  logic [31:0] reads_before;
+  logic [31:0] reads_after;
   deflate_settings(1'b1);
   foreach (kinds[k]) write_page(10 + k, kinds[k], 2000 + k);
   drain();
@@ -26,11 +34,26 @@ task automatic top_deflate_idle_latency();
   pick_pages(10, 8, wanted, chosen);
   foreach (latencies[l]) begin
     set_latency(latencies[l]);
-    if (chosen[0] >= 0)
-      idle_sweep(chosen[0], MODE_DEFL_1K, latencies[l], idle_bound(MODE_DEFL_1K, latencies[l]));
-    if (chosen[1] >= 0) idle_sweep(chosen[1], MODE_DEFL_4K, latencies[l], -1);
+    foreach (wanted[w]) begin
+      if (chosen[w] >= 0) begin
+        reg_read(stat_offset(wanted[w], STAT_READS_LO), reads_before);
+        idle_sweep(chosen[w], wanted[w], latencies[l], deflate_idle_bound(wanted[w], latencies[l]));
+        reg_read(stat_offset(wanted[w], STAT_READS_LO), reads_after);
+        if (reads_after != reads_before + LINES_PER_PAGE + 1) begin
+          fail($sformatf(
+               "STAT_READS[%s] counted %0d of %0d reads",
+               mode_name(
+                   wanted[w]
+               ),
+               reads_after - reads_before,
+               LINES_PER_PAGE + 1
+               ));
+        end
+      end
+    end
   end
   set_latency(LATENCY);
+  check_mode_stats("idle latency");
 endtask
 
 // 16 random reads of Deflate-1K pages with writes at half the host bandwidth
@@ -49,7 +72,9 @@ task automatic top_deflate_loaded();
   set_latency(LATENCY);
 endtask
 
-// Deflate pages with single-symbol alphabets (needs the Deflate release)
+// Deflate pages with single-symbol alphabets: one byte repeated, whose
+// distance alphabet has one code, and a sequence with no match at all,
+// whose distance alphabet is empty
 task automatic top_deflate_single_symbol();
   reg_write(REG_MODE_CTRL, 32'h21);
   reg_write(REG_PHI, 32'hff);
@@ -65,6 +90,53 @@ task automatic top_deflate_single_symbol();
       fail($sformatf("page %0d stored as %s, not Deflate", page, mode_name(entry_of(page).mode)));
     end
   end
+  check_mode_stats("single symbol");
+endtask
+
+// STAT_PAGES and STAT_BYTES of every mode against the map table as the
+// snoop saw it written, once the block has drained
+task automatic check_mode_stats(string what);
+  longint unsigned pages[6];
+  longint unsigned bytes[6];
+  map_entry_t entry;
+  logic [31:0] value;
+  logic [31:0] low;
+  logic [31:0] high;
+  foreach (pages[m]) begin
+    pages[m] = 0;
+    bytes[m] = 0;
+  end
+  for (longint unsigned page = 0; page < host_pages; page++) begin
+    entry = entry_of(page);
+    if (entry.mode > MODE_DEFL_1K) begin
+      fail($sformatf("%s: page %0d has mode code %0d", what, page, entry.mode));
+      continue;
+    end
+    pages[entry.mode]++;
+    for (int c = 0; c < CHUNKS_PER_PAGE; c++) bytes[entry.mode] += entry.chunk_len[c];
+  end
+  for (int m = 0; m < 6; m++) begin
+    reg_read(stat_offset(rga_mode_e'(m), 12'h000), value);
+    reg_read(stat_offset(rga_mode_e'(m), 12'h004), low);
+    reg_read(stat_offset(rga_mode_e'(m), 12'h008), high);
+    if (value != pages[m] || {high[15:0], low} != 48'(bytes[m])) begin
+      fail($sformatf(
+           "%s: STAT of %s reads %0d pages and %0d bytes, the map table has %0d and %0d",
+           what,
+           mode_name(
+               rga_mode_e'(m)
+           ),
+           value,
+           {
+             high[15:0], low
+           },
+           pages[m],
+           bytes[m]
+           ));
+    end
+  end
+  $display("deflate: %s: statistics of %0d Deflate-4K and %0d Deflate-1K pages match", what,
+           pages[MODE_DEFL_4K], pages[MODE_DEFL_1K]);
 endtask
 
 // Bytes of a sequence over 16 symbols in which no 3-byte string repeats

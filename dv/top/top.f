@@ -5,6 +5,8 @@ dv/top/rga_top_tb_pkg.sv
 dv/top/rga_top_axi_master.sv
 dv/top/rga_top_apb_master.sv
 dv/top/rga_top_port_checker.sv
+dv/top/rga_top_mode_pkg.sv
+dv/top/rga_top_mode_monitor.sv
 formal/rga_host_hazard_order_checker.sv
 formal/rga_integ_rd_fetch_checker.sv
 formal/rga_chan_grant_checker.sv

@@ -34,7 +34,7 @@ TOP_COMMAND_TESTS := top_flush_invalidate_idle top_flush_under_traffic top_flush
   top_flush_evict_fill top_zero_range_during_flush top_flush_slab_full top_reset_mid_command \
   top_command_first_cycle
 
-# Deflate and its bounds, failing until the Deflate encoder and decoder are in
+# Deflate pages and their bounds
 TOP_DEFLATE_TESTS := top_deflate_single_symbol top_deflate_idle_latency top_deflate_loaded
 
 # The rest, some of which need flush, invalidate, zero-range, fault recovery,
@@ -69,7 +69,7 @@ top-run-%:
 	start=$$(date +%s); \
 	{ timeout $(TOP_TIMEOUT) $(TOP_BUILD_DIR)/rga_top_tb +TEST=$* +DUMP=$(TOP_BUILD_DIR)/$* \
 	    +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) $(TOP_ARGS) && \
-	  $(PYTHON) dv/ref/rga_check.py $$flags $(TOP_BUILD_DIR)/$*.dump \
+	  $(PYTHON) dv/ref/rga_check.py --require-modes $$flags $(TOP_BUILD_DIR)/$*.dump \
 	    $(TOP_BUILD_DIR)/$*.trace*; } > $(TOP_BUILD_DIR)/$*.log 2>&1; \
 	status=$$?; \
 	result=PASS; test $$status -eq 0 || result=FAIL; \
