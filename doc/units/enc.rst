@@ -707,15 +707,15 @@ not synthesized.
        25,281 cells)
 
 ``make synth-unit-rga_enc`` maps the whole unit, Deflate writer included,
-to about 190,000 cells (209,494 after OpenROAD's buffering) at 2220 ps
-(RAMs excluded, before placement). The last run gives 60.7 ps of slack,
-on the 13 x 16 multiply of step 2 of the mode rule
-(``lz_size_q`` to ``lz_huff_high_q`` of ``rga_enc_select``), which the
-Deflate sizes now keep live. An earlier run of the same logic gave
-158 ps, with the worst path in the writer's canonical code count
-(``seen_q`` of ``rga_enc_hwrite``, 207 ps in the last run). About 23,000
-of the cells are flops. The Deflate units synthesized alone, each below the layout flow's
-module size of about 50,000 cells:
+to 184,698 cells (203,765 after OpenROAD's buffering) at 2220 ps (RAMs
+excluded, before placement). The last run gives 259.5 ps of slack, on the
+code builder's path from ``copy_entries_r2`` to ``read_stats_q`` of
+``rga_enc_code``. The 13 x 16 multiply of step 2 of the mode rule, which
+had set the worst path at 60.7 ps, is now four 13 x 8 products summed in
+the next step, and the writer's counts per code length compare the four
+lanes of a word at every length at once instead of adding them in turn.
+About 23,000 of the cells are flops. The Deflate units synthesized alone,
+each below the layout flow's module size of about 50,000 cells:
 
 .. list-table::
    :header-rows: 1
