@@ -69,6 +69,7 @@ module rga_chan_dispatch_tb;
   // once the first is done
   bit lz4_fill[LZ4_SLOTS];
   bit lz4_queued[LZ4_SLOTS];
+  int lz4_sub[LZ4_SLOTS];
   int unsigned queued_reads;
   bit deflate_busy[DEFLATE_SLOTS];
   int delivered[int];
@@ -155,12 +156,16 @@ module rga_chan_dispatch_tb;
         fail("read queued behind a fill");
       end
       if (lz4_queued[assignment.decoder]) fail("third job on an LZ4 decoder");
+      if (lz4_busy[assignment.decoder] && lz4_sub[assignment.decoder] != job.sub) begin
+        fail("read queued behind a job of another subchannel");
+      end
       if (lz4_busy[assignment.decoder]) begin
         lz4_queued[assignment.decoder] = 1'b1;
         queued_reads++;
       end else begin
         lz4_busy[assignment.decoder] = 1'b1;
         lz4_fill[assignment.decoder] = job.fill;
+        lz4_sub[assignment.decoder] = job.sub;
         lz4_done_at[assignment.decoder] = cycle + decode_min + $urandom % (decode_span + 1);
       end
     end else begin

@@ -3,8 +3,9 @@
 // chunks queue in arrival order and take a decoder only when no read waits
 // and a reserve stays free, except that a fill that has waited too long
 // gets one assignment in every FILL_SHARE. With QUEUED set, a decoder that
-// runs a read can take a second read, which waits at the decoder while the
-// first one decodes, so the stripe fetch of the second overlaps the decode.
+// runs a read can take a second read of the same subchannel, which waits
+// while the first one decodes, so the stripe fetch of the second overlaps
+// the decode.
 module rga_chan_dispatch_pool
   import rga_pkg::*;
   import rga_chan_pkg::*;
@@ -56,6 +57,8 @@ module rga_chan_dispatch_pool
   logic [DECODERS-1:0] busy_q;
   logic [DECODERS-1:0] queued_q;
   logic [DECODERS-1:0] fill_busy_q;
+  sub_t open_sub_q[DECODERS];
+  sub_t read_sub;
   logic [SHARE_WIDTH-1:0] reads_since_fill_q;
   logic starving_q;
 
@@ -265,7 +268,12 @@ module rga_chan_dispatch_pool
   // nothing behind it and can take one more read, but never a fill, and no
   // job waits behind a fill. A host read can pass a fill on the way out of
   // its subchannel, so a read queued behind a fill could wait for a fill
-  // that waits for it.
+  // that waits for it. A queued read waits at the head of its subchannel
+  // until its decoder is done, so it is queued only behind a read of the
+  // same subchannel, whose stripes come just before its own, to avoid
+  // holding the subchannel for a decode of another one.
+  assign read_sub = reads_waiting ? winner_entry_q.sub : disp_pool_read.sub;
+
   always_comb begin
     free_found    = 1'b0;
     free_decoder  = '0;
@@ -279,7 +287,8 @@ module rga_chan_dispatch_pool
           free_found   = 1'b1;
           free_decoder = decoder_t'(decoder);
         end
-      end else if (QUEUED && !queued_q[decoder] && !fill_busy_q[decoder] && !spare_found) begin
+      end else if (QUEUED && !queued_q[decoder] && !fill_busy_q[decoder] &&
+                   (open_sub_q[decoder] == read_sub) && !spare_found) begin
         spare_found   = 1'b1;
         spare_decoder = decoder_t'(decoder);
       end
@@ -293,16 +302,21 @@ module rga_chan_dispatch_pool
       busy_q <= '0;
       queued_q <= '0;
       fill_busy_q <= '0;
+      for (int decoder = 0; decoder < DECODERS; decoder++) begin
+        open_sub_q[decoder] <= '0;
+      end
     end else begin
       for (int decoder = 0; decoder < DECODERS; decoder++) begin
         if (assign_fire && (pool_disp_decoder == decoder_t'(decoder))) begin
           if (dec_pool_done[decoder]) begin
             fill_busy_q[decoder] <= 1'b0;
+            open_sub_q[decoder]  <= pool_disp_entry.sub;
           end else if (busy_q[decoder]) begin
             queued_q[decoder] <= 1'b1;
           end else begin
             busy_q[decoder] <= 1'b1;
             fill_busy_q[decoder] <= take_fill;
+            open_sub_q[decoder] <= pool_disp_entry.sub;
           end
         end else if (dec_pool_done[decoder]) begin
           if (queued_q[decoder]) begin
