@@ -244,21 +244,21 @@ owed its turn has no free decoder. The Small build's Deflate decoders have
 two lanes each, and every lane counts as a decoder of the pool.
 
 With the ``LZ4_QUEUED`` parameter set, an LZ4 decoder that runs a read
-can be given a second read, which waits at the decoder while the first
-one finishes. The memory side leaves the parameter off, because the
-queued read's beats wait at their subchannel's integrity output, where a
-correction resend of the open job on the same subchannel would wait
-behind them and never reach the decoder. Only ``make test-dispatch``
-turns it on. The stripe fetch of the
-second read then overlaps the decode of the first, instead of the decoder
-sitting idle through L and the integrity check of every job. A read goes to
-a free decoder when there is one and otherwise to a decoder with one read
-and nothing behind it. A fill goes only to a free decoder, and nothing is
-queued behind a fill. The reason is the subchannel output: a host read can
-pass a fill there (the host ring goes first), so a read queued behind a
-fill could wait for a fill that waits for it. With reads behind reads only,
-the per-subchannel order and the per-decoder order agree with the order of
-assignment, which rules out a cycle. Deflate slots take one job at a time,
+can be given a second read, which waits while the first one finishes. The
+stripe fetch of the second read then overlaps the decode of the first,
+instead of the decoder sitting idle through L and the integrity check of
+every job. A read goes to a free decoder when there is one and otherwise
+to a decoder that runs a read of the same subchannel with nothing behind
+it. The memory side holds a queued read's first stripe at its
+subchannel's integrity input until the decoder opens the job, so the
+same-subchannel rule keeps that wait down to the open job's own decode
+(its stripes come just before the queued ones). A fill goes only to a
+free decoder, and nothing is queued behind a fill. The reason is the
+subchannel output: a host read can pass a fill there (the host ring goes
+first), so a read queued behind a fill could wait for a fill that waits
+for it. With reads behind reads only, the per-subchannel order and the
+per-decoder order agree with the order of assignment, which rules out a
+cycle. Deflate slots take one job at a time,
 because a slot opens its job as soon as it is assigned.
 
 A pool assigns at most once in three cycles, because the tournament result
@@ -356,8 +356,8 @@ the dispatcher on the Small configuration against decoders with random
 durations, checks each read assignment against the earliest deadline of
 every read that has waited five cycles (deadlines recomputed in the
 testbench), checks that fills only pass waiting reads when starving, that
-an LZ4 decoder holds at most one queued read and never a job behind a fill
-(the testbench starts a queued job when the one before it is done), and
+an LZ4 decoder holds at most one queued read, only behind a read of the
+same subchannel and never behind a fill (the testbench starts a queued job when the one before it is done), and
 measures the fill share under constant read pressure.
 
 .. list-table:: Measured (seeds 3 and 7)
@@ -384,7 +384,7 @@ measures the fill share under constant read pressure.
      - 0 to 7
      - at most 7
    * - Reads queued behind a busy LZ4 decoder, mixed traffic (seed 7)
-     - 652 of 1,635
+     - 440 of 1,597
      - more than 0
 
 Limitations

@@ -59,25 +59,33 @@ ready rises again the job is over, the dispatcher gets ``lzd_disp_done``
 and the ticket is free. While no ticket is free, ``mem_front_read_ready``
 is low.
 
-The dispatcher can give an LZ4 decoder a second read while its first job
-is still open (see the chan unit chapter), although the memory side keeps
-that queue off for now. The second job waits in a
-register beside the open one and is handed to the decoder in the cycle
-after the first one ends, so its fetch overlaps the first one's decode.
-The dispatcher learns of a job end a cycle late and never assigns a third
-job (``no_third_job_a``).
+The dispatcher gives an LZ4 decoder a second read while its first job is
+still open, but only a read of the same subchannel (see the chan unit
+chapter). The second job waits in a register beside the open one and is
+handed to the decoder in the cycle after the first one ends, so its fetch
+overlaps the first one's decode. The dispatcher learns of a job end a
+cycle late and never assigns a third job (``no_third_job_a``).
+
+A queued job's stripes wait in the subchannel's host ring. Its first
+stripe is offered to read-side integrity only once its ticket is the open
+ticket of its decoder, so integrity never holds beats that no decoder
+takes. We hold it there rather than at the integrity output because a
+correction resend of the open job enters integrity on the same input and
+would otherwise queue behind the waiting beats, which hangs both jobs. A
+resend still waits for a scheduler job whose first stripe has been offered
+and not yet taken, because an offer is never withdrawn. While a queued job
+waits, the jobs behind it on its subchannel wait too, which is why a read
+is queued only behind a job of its own subchannel.
 
 A decoder runs one job at a time, so the crossbar needs no arbitration as
-long as only the open job's beats reach it. The beats of a queued job may
-be ready first, from another subchannel, so a beat goes on to the
-crossbar only once its ticket is the open ticket of its decoder. Until
-then it waits at its subchannel, and that subchannel's later jobs wait
-behind it. The crossbar steers a beat by the decoder named in its route. A
-verdict is only passed on while the decoder's job is open and carries
-that job's ticket, which drops the verdict of an empty last segment that
-arrives after the decoder finished. The verdict of a queued job cannot
-come early, because read-side integrity releases a segment's verdict
-only after the decoder has taken the segment's bytes.
+long as only the open job's beats reach it, and a beat goes on to the
+crossbar only once its ticket is the open ticket of its decoder. The
+crossbar steers a beat by the decoder named in its route. A verdict is
+only passed on while the decoder's job is open and carries that job's
+ticket, which drops the verdict of an empty last segment that arrives
+after the decoder finished. The verdict of a queued job cannot come
+early, because read-side integrity releases a segment's verdict only
+after the decoder has taken the segment's bytes.
 
 Raw jobs
 --------
@@ -234,8 +242,7 @@ host reads and fills with fill backpressure, DRAM jitter and ready gaps,
 exercises the allocator, eviction, map-table and deferred-free ports, and
 resets in mid-traffic with a job offered in the first cycle after the
 reset. Expected lines come from the corpus page. The mixed phase reports
-how many reads were queued behind an open LZ4 job, which is 0 while the
-queue is off.
+how many reads were queued behind an open LZ4 job.
 
 The device-fault pages are LZ4-1K pages, one per device 0 to 9, with
 n = 1, 2 or 4, where every byte the device holds in every stripe of the
@@ -270,8 +277,10 @@ fetch returns exactly the ECC stripes of its codeword range.
 Every valid/ready handshake of the cluster carries a hold assertion: once
 valid is high without ready, valid stays high and the payload stays the
 same until the transfer. ``rga_top_memory_checker`` holds the fill lines,
-slab grants, map-table responses, the jobs offered to the dispatcher,
-the host and fill lines of every line source and the LZ4 decoder jobs,
+slab grants, poison requests, map-table responses, the jobs offered to
+the dispatcher, the host and fill lines of every line source and the LZ4
+decoder jobs, ``rga_top_memory_sub_checker`` holds the job and beats
+entering each subchannel's read-side integrity and the beats leaving it,
 and ``rga_chan_checker``
 holds each scheduler's job, error-path, integrity, ECC-beat, map and
 free-list ports and its stripe command. Each hold check is an instance of
@@ -293,10 +302,10 @@ lower ticket frees up meanwhile.
      - Measured
      - Target
    * - Idle LZ4-4K read, job accepted to line, worst line
-     - 194 cycles
+     - 195 cycles
      - L + 168 - 12 = 196
    * - Idle LZ4-1K read, worst line
-     - 97 cycles
+     - 98 cycles
      - L + 72 - 12 = 100
    * - Idle raw read, worst line
      - 64 cycles
@@ -317,18 +326,18 @@ lower ticket frees up meanwhile.
      - 286
      - 286 from the layout
    * - Single-device fault, corrected LZ4-1K host read, worst line
-     - 353 cycles
+     - 354 cycles
      - L + 72 - 12 + L + 48 = 188
    * - Single-device fault, corrected LZ4-4K host read, worst line
-     - 541 cycles
+     - 543 cycles
      - L + 168 - 12 + L + 48 = 284
    * - Device-fault phase: codewords corrected, uncorrectable segments,
        retries
      - 481, 4 and 4
      - 4 uncorrectable segments (the two-device jobs)
    * - Reads queued behind an open LZ4 job, mixed phase
-     - 0 (queue off)
-     - none
+     - 73
+     - more than 0
 
 The 12 cycles taken off are the front-end share of the Budgets chapter.
 

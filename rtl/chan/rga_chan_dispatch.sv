@@ -153,9 +153,8 @@ module rga_chan_dispatch
     end
   end
 
-  // Pools. The LZ4 decoder queue is off in the memory side: a queued read's
-  // beats wait at their subchannel's integrity output, where the correction
-  // resend of the open job on the same subchannel would wait behind them.
+  // Pools. The memory side turns the LZ4 decoder queue on and keeps a
+  // queued read's beats in its subchannel until the decoder opens it.
   rga_chan_dispatch_pool #(
       .DECODERS(LZ4_SLOTS),
       .QUEUED(LZ4_QUEUED),

@@ -258,7 +258,8 @@ module rga_top_memory
 
   // Dispatcher
   rga_chan_dispatch #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .LZ4_QUEUED(1'b1)
   ) dispatch (
       .clk(clk),
       .rst_n(rst_n),
@@ -281,13 +282,16 @@ module rga_top_memory
   // Subchannels
   for (genvar sub = 0; sub < SUBS; sub++) begin : g_sub
     rga_top_memory_sub #(
-        .SUB(sub_t'(sub))
+        .SUB(sub_t'(sub)),
+        .LZ4_SLOTS(LZ4_SLOTS)
     ) slice (
         .clk(clk),
         .rst_n(rst_n),
         .disp_chan_job_valid(disp_chan_job_valid[sub]),
         .disp_chan_job_ready(disp_chan_job_ready[sub]),
         .disp_chan_job(disp_chan_job[sub]),
+        .jobs_sub_lzd_open(jobs_lzd_open),
+        .jobs_sub_lzd_ticket(jobs_lzd_ticket),
         .comp_mem_write_valid(comp_mem_write_valid[sub]),
         .mem_comp_write_ready(mem_comp_write_ready[sub]),
         .comp_mem_write(comp_mem_write[sub]),

@@ -10,6 +10,9 @@ bind rga_top_memory rga_top_memory_checker #(
     .mem_comp_grant_valid(mem_comp_grant_valid),
     .comp_mem_grant_ready(comp_mem_grant_ready),
     .mem_comp_grant(mem_comp_grant),
+    .mem_front_poison_valid(mem_front_poison_valid),
+    .front_mem_poison_ready(front_mem_poison_ready),
+    .mem_front_poison(mem_front_poison),
     .mem_front_meta_rsp_valid(mem_front_meta_rsp_valid),
     .front_mem_meta_rsp_ready(front_mem_meta_rsp_ready),
     .mem_front_meta_rsp(mem_front_meta_rsp),
@@ -88,4 +91,19 @@ bind rga_top_memory_sub rga_top_memory_ecc_checker ecc_checker (
     .stripe_cmd_ready(stripe_cmd_ready),
     .stripe_cmd(stripe_cmd),
     .sub_top_idle(sub_top_idle)
+);
+
+bind rga_top_memory_sub rga_top_memory_sub_checker sub_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .link_job_valid(link_job_valid),
+    .link_job_ready(link_job_ready),
+    .src_job(src_job),
+    .link_beat_valid(link_beat_valid),
+    .link_beat_ready(link_beat_ready),
+    .src_beat(src_beat),
+    .integ_beat_valid(integ_beat_valid),
+    .integ_beat_ready(integ_beat_ready),
+    .integ_beat(integ_beat),
+    .integ_beat_route(integ_beat_route)
 );

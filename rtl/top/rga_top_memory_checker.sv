@@ -17,6 +17,9 @@ module rga_top_memory_checker
     input logic                                        mem_comp_grant_valid,
     input logic                                        comp_mem_grant_ready,
     input slab_grant_t                                 mem_comp_grant,
+    input logic                                        mem_front_poison_valid,
+    input logic                                        front_mem_poison_ready,
+    input rga_top_pkg::top_poison_t                    mem_front_poison,
     input logic                                        mem_front_meta_rsp_valid[     SUBS],
     input logic                                        front_mem_meta_rsp_ready[     SUBS],
     input chan_meta_rsp_t                              mem_front_meta_rsp      [     SUBS],
@@ -42,7 +45,7 @@ module rga_top_memory_checker
 
   localparam int unsigned LZ4_INDEX_WIDTH = (LZ4_SLOTS > 1) ? $clog2(LZ4_SLOTS) : 1;
 
-  // Fill lines and grants hold until taken
+  // Fill lines, grants and poison requests hold until taken
   rga_chan_hold_checker #(
       .WIDTH($bits(rga_lzd_pkg::lzd_fill_line_t))
   ) fill_hold (
@@ -61,6 +64,16 @@ module rga_top_memory_checker
       .valid(mem_comp_grant_valid),
       .ready(comp_mem_grant_ready),
       .payload(mem_comp_grant)
+  );
+
+  rga_chan_hold_checker #(
+      .WIDTH($bits(rga_top_pkg::top_poison_t))
+  ) poison_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(mem_front_poison_valid),
+      .ready(front_mem_poison_ready),
+      .payload(mem_front_poison)
   );
 
   // Jobs wait for the dispatcher with their ticket fixed

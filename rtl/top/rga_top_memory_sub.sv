@@ -11,76 +11,81 @@ module rga_top_memory_sub
   import rga_integ_pkg::*;
   import rga_top_memory_pkg::*;
 #(
-    parameter sub_t SUB = '0
+    parameter sub_t SUB = '0,
+    parameter int unsigned LZ4_SLOTS = 2,
+    localparam int unsigned LZ4_INDEX_WIDTH = (LZ4_SLOTS > 1) ? $clog2(LZ4_SLOTS) : 1
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input  logic                                        clk,
+    input  logic                                        rst_n,
     // Read jobs from the dispatcher
-    input  logic                        disp_chan_job_valid,
-    output logic                        disp_chan_job_ready,
-    input  read_job_t                   disp_chan_job,
+    input  logic                                        disp_chan_job_valid,
+    output logic                                        disp_chan_job_ready,
+    input  read_job_t                                   disp_chan_job,
+    // Open job of every LZ4 decoder
+    input  logic                        [LZ4_SLOTS-1:0] jobs_sub_lzd_open,
+    input  ticket_t                                     jobs_sub_lzd_ticket       [LZ4_SLOTS],
     // Eviction stripes
-    input  logic                        comp_mem_write_valid,
-    output logic                        mem_comp_write_ready,
-    input  stripe_write_t               comp_mem_write,
-    output logic                        mem_comp_write_done_valid,
-    output chan_write_done_t            mem_comp_write_done,
+    input  logic                                        comp_mem_write_valid,
+    output logic                                        mem_comp_write_ready,
+    input  stripe_write_t                               comp_mem_write,
+    output logic                                        mem_comp_write_done_valid,
+    output chan_write_done_t                            mem_comp_write_done,
     // Map-table stripes
-    input  logic                        front_mem_meta_read_valid,
-    output logic                        mem_front_meta_read_ready,
-    input  chan_meta_read_t             front_mem_meta_read,
-    output logic                        mem_front_meta_rsp_valid,
-    input  logic                        front_mem_meta_rsp_ready,
-    output chan_meta_rsp_t              mem_front_meta_rsp,
-    input  logic                        front_mem_meta_write_valid,
-    output logic                        mem_front_meta_write_ready,
-    input  stripe_write_t               front_mem_meta_write,
-    output logic                        mem_front_meta_done_valid,
-    output chan_write_done_t            mem_front_meta_done,
+    input  logic                                        front_mem_meta_read_valid,
+    output logic                                        mem_front_meta_read_ready,
+    input  chan_meta_read_t                             front_mem_meta_read,
+    output logic                                        mem_front_meta_rsp_valid,
+    input  logic                                        front_mem_meta_rsp_ready,
+    output chan_meta_rsp_t                              mem_front_meta_rsp,
+    input  logic                                        front_mem_meta_write_valid,
+    output logic                                        mem_front_meta_write_ready,
+    input  stripe_write_t                               front_mem_meta_write,
+    output logic                                        mem_front_meta_done_valid,
+    output chan_write_done_t                            mem_front_meta_done,
     // Free-list stripes
-    input  logic                        alloc_chan_read_valid,
-    output logic                        alloc_chan_read_ready,
-    input  chan_meta_read_t             alloc_chan_read,
-    output logic                        chan_alloc_rsp_valid,
-    input  logic                        chan_alloc_rsp_ready,
-    output chan_meta_rsp_t              chan_alloc_rsp,
-    input  logic                        alloc_chan_write_valid,
-    output logic                        alloc_chan_write_ready,
-    input  stripe_write_t               alloc_chan_write,
+    input  logic                                        alloc_chan_read_valid,
+    output logic                                        alloc_chan_read_ready,
+    input  chan_meta_read_t                             alloc_chan_read,
+    output logic                                        chan_alloc_rsp_valid,
+    input  logic                                        chan_alloc_rsp_ready,
+    output chan_meta_rsp_t                              chan_alloc_rsp,
+    input  logic                                        alloc_chan_write_valid,
+    output logic                                        alloc_chan_write_ready,
+    input  stripe_write_t                               alloc_chan_write,
     // Stripe port
-    output logic                        stripe_cmd_valid,
-    input  logic                        stripe_cmd_ready,
-    output stripe_cmd_t                 stripe_cmd,
-    output stripe_data_t                stripe_cmd_wdata,
-    input  logic                        stripe_rsp_valid,
-    input  stripe_rsp_t                 stripe_rsp,
+    output logic                                        stripe_cmd_valid,
+    input  logic                                        stripe_cmd_ready,
+    output stripe_cmd_t                                 stripe_cmd,
+    output stripe_data_t                                stripe_cmd_wdata,
+    input  logic                                        stripe_rsp_valid,
+    input  stripe_rsp_t                                 stripe_rsp,
     // Decoder beats and verdicts of LZ4 and Deflate jobs
-    output logic                        sub_xbar_beat_valid,
-    input  logic                        xbar_sub_beat_ready,
-    output dec_beat_t                   sub_xbar_beat,
-    output rd_route_t                   sub_xbar_beat_route,
-    output logic                        sub_xbar_verdict_valid,
-    output seg_verdict_t                sub_xbar_verdict,
-    output rd_route_t                   sub_xbar_verdict_route,
+    output logic                                        sub_xbar_beat_valid,
+    input  logic                                        xbar_sub_beat_ready,
+    output dec_beat_t                                   sub_xbar_beat,
+    output rd_route_t                                   sub_xbar_beat_route,
+    output logic                                        sub_xbar_verdict_valid,
+    output seg_verdict_t                                sub_xbar_verdict,
+    output rd_route_t                                   sub_xbar_verdict_route,
     // Raw jobs
-    output ticket_t                     raw_jobs_ticket,
-    input  ticket_entry_t               jobs_raw_entry,
-    output logic                        raw_jobs_release,
-    output ticket_t                     raw_jobs_release_ticket,
+    output ticket_t                                     raw_jobs_ticket,
+    input  ticket_entry_t                               jobs_raw_entry,
+    output logic                                        raw_jobs_release,
+    output ticket_t                                     raw_jobs_release_ticket,
     // Slab of the job entering integrity
-    output ticket_t                     sub_jobs_slab_ticket,
-    input  rd_slab_t                    jobs_sub_slab,
-    output logic                        raw_host_line_valid,
-    input  logic                        host_raw_line_ready,
-    output dec_line_t                   raw_host_line,
-    output logic                        raw_fill_line_valid,
-    input  logic                        fill_raw_line_ready,
-    output rga_lzd_pkg::lzd_fill_line_t raw_fill_line,
+    output ticket_t                                     sub_jobs_slab_ticket,
+    input  rd_slab_t                                    jobs_sub_slab,
+    output logic                                        raw_host_line_valid,
+    input  logic                                        host_raw_line_ready,
+    output dec_line_t                                   raw_host_line,
+    output logic                                        raw_fill_line_valid,
+    input  logic                                        fill_raw_line_ready,
+    output rga_lzd_pkg::lzd_fill_line_t                 raw_fill_line,
     // Errors and activity
-    output logic                        integ_csr_log_valid,
-    output crc_log_t                    integ_csr_log,
-    output logic                        ecc_status_fetch,
-    output logic                        sub_top_idle
+    output logic                                        integ_csr_log_valid,
+    output crc_log_t                                    integ_csr_log,
+    output logic                                        ecc_status_fetch,
+    output logic                                        sub_top_idle
 );
 
   // Scheduler output
@@ -92,12 +97,17 @@ module rga_top_memory_sub
   chan_write_done_t chan_write_done;
 
   // Integrity input: scheduler jobs, or a corrected job sent again
+  logic [LZ4_INDEX_WIDTH-1:0] chan_decoder;
+  logic chan_lz4;
+  logic chan_queued;
+  logic chan_offer;
   logic src_valid;
   logic src_ready;
   stripe_beat_t src_beat;
   read_job_t src_job;
   rd_pass_t src_pass;
   logic resend_sel_q;
+  logic chan_offered_q;
   logic resend_block;
   logic chan_mid_q;
   logic resend_valid;
@@ -211,15 +221,30 @@ module rga_top_memory_sub
       .chan_write_done(chan_write_done)
   );
 
+  // An LZ4 read queued behind its decoder's open job stays in the scheduler
+  // until the decoder opens it. Its beats would otherwise wait inside
+  // integrity, where a correction resend of the open job would queue behind
+  // them and neither job could finish.
+  assign chan_decoder = LZ4_INDEX_WIDTH'(chan_integ_job.decoder);
+  assign chan_lz4 = !chan_integ_job.decoder_deflate && (chan_integ_job.decoder != RAW_DECODER);
+  assign chan_queued = chan_lz4 && chan_integ_beat.first && !job_sent_q && !resend_sel_q &&
+      !(jobs_sub_lzd_open[chan_decoder] &&
+        (jobs_sub_lzd_ticket[chan_decoder] == ticket_t'(chan_integ_job.tag)));
+  assign chan_offer = chan_integ_valid && !chan_queued;
+
   // A resent job takes the integrity input between two scheduler jobs and
-  // keeps it until its last stripe
-  assign resend_block = !resend_sel_q && resend_valid && !chan_mid_q && !job_sent_q;
+  // keeps it until its last stripe. A scheduler job already offered to
+  // integrity keeps its offer until it is taken.
+  assign resend_block = !resend_sel_q && resend_valid && !chan_mid_q && !job_sent_q &&
+      !chan_offered_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      resend_sel_q <= 1'b0;
-      chan_mid_q   <= 1'b0;
+      resend_sel_q   <= 1'b0;
+      chan_mid_q     <= 1'b0;
+      chan_offered_q <= 1'b0;
     end else begin
+      chan_offered_q <= !resend_sel_q && link_job_valid && !link_job_ready;
       if (resend_block) begin
         resend_sel_q <= 1'b1;
       end else if (resend_valid && resend_ready && resend_beat.last) begin
@@ -233,13 +258,13 @@ module rga_top_memory_sub
 
   // Only LZ4 jobs are corrected, since the raw builder and the Deflate
   // decoder cannot take a resend
-  assign src_valid = resend_sel_q ? resend_valid : (chan_integ_valid && !resend_block);
+  assign src_valid = resend_sel_q ? resend_valid : (chan_offer && !resend_block);
   assign src_beat = resend_sel_q ? resend_beat : chan_integ_beat;
   assign src_job = resend_sel_q ? resend_job : chan_integ_job;
   assign src_pass.correct = !resend_sel_q && !chan_integ_job.decoder_deflate &&
       (chan_integ_job.decoder != RAW_DECODER);
   assign src_pass.resend = resend_sel_q;
-  assign chan_integ_ready = !resend_sel_q && !resend_block && src_ready;
+  assign chan_integ_ready = !resend_sel_q && !resend_block && !chan_queued && src_ready;
   assign resend_ready = resend_sel_q && src_ready;
 
   // The job goes to integrity with its first beat, or ahead of it when the

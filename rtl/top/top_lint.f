@@ -67,6 +67,7 @@ rtl/lzd/rga_lzd_bind.sv
 rtl/infl/rga_infl_lane_checker.sv
 rtl/infl/rga_infl_bind.sv
 rtl/top/rga_top_memory_checker.sv
+rtl/top/rga_top_memory_sub_checker.sv
 rtl/top/rga_top_memory_jobs_checker.sv
 rtl/top/rga_top_memory_raw_checker.sv
 rtl/top/rga_top_memory_status_checker.sv
