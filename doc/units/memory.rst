@@ -341,8 +341,88 @@ lower ticket frees up meanwhile.
 
 The 12 cycles taken off are the front-end share of the Budgets chapter.
 
+Loaded reads on the Small build
+-------------------------------
+
+We run ``top_loaded_latency`` on the Small build with the memory-side
+trace. Each value of L gets its own accounting over the log lines from
+its warm-up report to the next one:
+
+.. code-block:: sh
+
+   make JOBS=2 TOP_BUILD=SMALL TOP_RTL_LIST=dv/memory/top_trace.f \
+     TOP_BUILD_DIR=build/top_small_trace TOP_ARGS="+PAGES=4096 +LOAD_TRACE" \
+     TOP_SET=top_loaded_latency top-set
+   python3 dv/memory/load_trace.py --latency 40 <lines of the L = 40 phase>
+
+The write load stayed on for the whole measurement. The block accepted
+0.251 writes a cycle at L = 40 and 0.250 at L = 120 against the 0.5
+offered, which is the eviction rate of the Small build's two compressors.
+The table gives two figures per mode, each over every measured read. The
+first runs from AR to R at the host port, as the test checks it. The
+second runs from the host port's acceptance stamp to the line leaving the
+memory side, from the trace. No read was late by the second measure.
+
+.. list-table:: ``top_loaded_latency``, Small build, seed 1, 2,000 reads per value of L
+   :header-rows: 1
+   :widths: 22 10 22 22 24
+
+   * - Mode
+     - L
+     - AR to R, worst
+     - Memory side, worst
+     - Four idle bounds
+   * - Raw
+     - 40
+     - 685
+     - 118
+     - 448
+   * - LZ4-1K
+     - 40
+     - 678
+     - 402
+     - 448
+   * - LZ4-4K
+     - 40
+     - 744
+     - 738
+     - 832
+   * - Raw
+     - 120
+     - 726
+     - 176
+     - 768
+   * - LZ4-1K
+     - 120
+     - 837
+     - 472
+     - 768
+   * - LZ4-4K
+     - 120
+     - 903
+     - 897
+     - 1152
+
+The test fails on raw reads at L = 40 and on LZ4-1K reads at both values
+of L. Its reads take one of 16 AXI IDs, and with 16 reads outstanding a
+read often shares its ID with an older one. The host port returns reads
+of one ID in order, so a raw read behind an LZ4-4K read of its ID also
+waits for that read. The means show it, because the AR-to-R mean exceeds
+the memory-side mean by about 70 cycles for raw reads, 46 for LZ4-1K
+reads and 6 for LZ4-4K reads, which are the ones the others wait for.
+About half of an LZ4-4K read's time is spent waiting for a decoder (223 cycles
+on average at L = 40 and 335 at L = 120).
+
 Limitations
 -----------
+
+* While a queued LZ4 read waits for its decoder at the head of its
+  subchannel, the jobs behind it on that subchannel wait as well. In the
+  loaded phase of ``make test-memory`` (reduced build, heavier than the
+  requirement's load) the worst LZ4-4K host job took 2,117 cycles with
+  the queue on, against 1,656 with it off in the Budgets chapter's
+  table. The worst LZ4-1K job took 1,215 cycles (1,264), raw 877 (812)
+  and Deflate-1K 711 (911).
 
 * 64 tickets bound the jobs in flight on the memory side, against 256
   host reads. The loaded test needs at most 16 reads and 16 fill chunks at
