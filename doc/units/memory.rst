@@ -61,25 +61,33 @@ ready rises again the job is over, the dispatcher gets ``lzd_disp_done``
 and the ticket is free. While no ticket is free, ``mem_front_read_ready``
 is low.
 
-The dispatcher can give an LZ4 decoder a second read while its first job
-is still open (see the chan unit chapter), although the memory side keeps
-that queue off for now. The second job waits in a
-register beside the open one and is handed to the decoder in the cycle
-after the first one ends, so its fetch overlaps the first one's decode.
-The dispatcher learns of a job end a cycle late and never assigns a third
-job (``no_third_job_a``).
+The dispatcher gives an LZ4 decoder a second read while its first job is
+still open, but only a read of the same subchannel (see the chan unit
+chapter). The second job waits in a register beside the open one and is
+handed to the decoder in the cycle after the first one ends, so its fetch
+overlaps the first one's decode. The dispatcher learns of a job end a
+cycle late and never assigns a third job (``no_third_job_a``).
+
+A queued job's stripes wait in the subchannel's host ring. Its first
+stripe is offered to read-side integrity only once its ticket is the open
+ticket of its decoder, so integrity never holds beats that no decoder
+takes. We hold it there rather than at the integrity output because a
+correction resend of the open job enters integrity on the same input and
+would otherwise queue behind the waiting beats, which hangs both jobs. A
+resend still waits for a scheduler job whose first stripe has been offered
+and not yet taken, because an offer is never withdrawn. While a queued job
+waits, the jobs behind it on its subchannel wait too, which is why a read
+is queued only behind a job of its own subchannel.
 
 A decoder runs one job at a time, so the crossbar needs no arbitration as
-long as only the open job's beats reach it. The beats of a queued job may
-be ready first, from another subchannel, so a beat goes on to the
-crossbar only once its ticket is the open ticket of its decoder. Until
-then it waits at its subchannel, and that subchannel's later jobs wait
-behind it. The crossbar steers a beat by the decoder named in its route. A
-verdict is only passed on while the decoder's job is open and carries
-that job's ticket, which drops the verdict of an empty last segment that
-arrives after the decoder finished. The verdict of a queued job cannot
-come early, because read-side integrity releases a segment's verdict
-only after the decoder has taken the segment's bytes.
+long as only the open job's beats reach it, and a beat goes on to the
+crossbar only once its ticket is the open ticket of its decoder. The
+crossbar steers a beat by the decoder named in its route. A verdict is
+only passed on while the decoder's job is open and carries that job's
+ticket, which drops the verdict of an empty last segment that arrives
+after the decoder finished. The verdict of a queued job cannot come
+early, because read-side integrity releases a segment's verdict only
+after the decoder has taken the segment's bytes.
 
 Every decoder slot has its own output registers. Beats go through a
 two-entry register slice (``rga_top_skid``), so the decoder sees its input
@@ -260,8 +268,7 @@ host reads and fills with fill backpressure, DRAM jitter and ready gaps,
 exercises the allocator, eviction, map-table and deferred-free ports, and
 resets in mid-traffic with a job offered in the first cycle after the
 reset. Expected lines come from the corpus page. The mixed phase reports
-how many reads were queued behind an open LZ4 job, which is 0 while the
-queue is off.
+how many reads were queued behind an open LZ4 job.
 
 The device-fault pages are LZ4-1K pages, one per device 0 to 9, with
 n = 1, 2 or 4, where every byte the device holds in every stripe of the
@@ -296,8 +303,10 @@ fetch returns exactly the ECC stripes of its codeword range.
 Every valid/ready handshake of the cluster carries a hold assertion: once
 valid is high without ready, valid stays high and the payload stays the
 same until the transfer. ``rga_top_memory_checker`` holds the fill lines,
-slab grants, map-table responses, the jobs offered to the dispatcher,
-the host and fill lines of every line source and the LZ4 decoder jobs,
+slab grants, poison requests, map-table responses, the jobs offered to
+the dispatcher, the host and fill lines of every line source and the LZ4
+decoder jobs, ``rga_top_memory_sub_checker`` holds the job and beats
+entering each subchannel's read-side integrity and the beats leaving it,
 and ``rga_chan_checker``
 holds each scheduler's job, error-path, integrity, ECC-beat, map and
 free-list ports and its stripe command. Each hold check is an instance of
@@ -319,10 +328,10 @@ lower ticket frees up meanwhile.
      - Measured
      - Target
    * - Idle LZ4-4K read, job accepted to line, worst line
-     - 194 cycles
+     - 195 cycles
      - L + 168 - 12 = 196
    * - Idle LZ4-1K read, worst line
-     - 97 cycles
+     - 98 cycles
      - L + 72 - 12 = 100
    * - Idle raw read, worst line
      - 64 cycles
@@ -343,23 +352,103 @@ lower ticket frees up meanwhile.
      - 286
      - 286 from the layout
    * - Single-device fault, corrected LZ4-1K host read, worst line
-     - 353 cycles
+     - 354 cycles
      - L + 72 - 12 + L + 48 = 188
    * - Single-device fault, corrected LZ4-4K host read, worst line
-     - 541 cycles
+     - 543 cycles
      - L + 168 - 12 + L + 48 = 284
    * - Device-fault phase: codewords corrected, uncorrectable segments,
        retries
      - 481, 4 and 4
      - 4 uncorrectable segments (the two-device jobs)
    * - Reads queued behind an open LZ4 job, mixed phase
-     - 0 (queue off)
-     - none
+     - 73
+     - more than 0
 
 The 12 cycles taken off are the front-end share of the Budgets chapter.
 
+Loaded reads on the Small build
+-------------------------------
+
+We run ``top_loaded_latency`` on the Small build with the memory-side
+trace. Each value of L gets its own accounting over the log lines from
+its warm-up report to the next one:
+
+.. code-block:: sh
+
+   make JOBS=2 TOP_BUILD=SMALL TOP_RTL_LIST=dv/memory/top_trace.f \
+     TOP_BUILD_DIR=build/top_small_trace TOP_ARGS="+PAGES=4096 +LOAD_TRACE" \
+     TOP_SET=top_loaded_latency top-set
+   python3 dv/memory/load_trace.py --latency 40 <lines of the L = 40 phase>
+
+The write load stayed on for the whole measurement. The block accepted
+0.251 writes a cycle at L = 40 and 0.250 at L = 120 against the 0.5
+offered, which is the eviction rate of the Small build's two compressors.
+The table gives two figures per mode, each over every measured read. The
+first runs from AR to R at the host port, as the test checks it. The
+second runs from the host port's acceptance stamp to the line leaving the
+memory side, from the trace. No read was late by the second measure.
+
+.. list-table:: ``top_loaded_latency``, Small build, seed 1, 2,000 reads per value of L
+   :header-rows: 1
+   :widths: 22 10 22 22 24
+
+   * - Mode
+     - L
+     - AR to R, worst
+     - Memory side, worst
+     - Four idle bounds
+   * - Raw
+     - 40
+     - 685
+     - 118
+     - 448
+   * - LZ4-1K
+     - 40
+     - 678
+     - 402
+     - 448
+   * - LZ4-4K
+     - 40
+     - 744
+     - 738
+     - 832
+   * - Raw
+     - 120
+     - 726
+     - 176
+     - 768
+   * - LZ4-1K
+     - 120
+     - 837
+     - 472
+     - 768
+   * - LZ4-4K
+     - 120
+     - 903
+     - 897
+     - 1152
+
+The test fails on raw reads at L = 40 and on LZ4-1K reads at both values
+of L. Its reads take one of 16 AXI IDs, and with 16 reads outstanding a
+read often shares its ID with an older one. The host port returns reads
+of one ID in order, so a raw read behind an LZ4-4K read of its ID also
+waits for that read. The means show it, because the AR-to-R mean exceeds
+the memory-side mean by about 70 cycles for raw reads, 46 for LZ4-1K
+reads and 6 for LZ4-4K reads, which are the ones the others wait for.
+About half of an LZ4-4K read's time is spent waiting for a decoder (223 cycles
+on average at L = 40 and 335 at L = 120).
+
 Limitations
 -----------
+
+* While a queued LZ4 read waits for its decoder at the head of its
+  subchannel, the jobs behind it on that subchannel wait as well. In the
+  loaded phase of ``make test-memory`` (reduced build, heavier than the
+  requirement's load) the worst LZ4-4K host job took 2,117 cycles with
+  the queue on, against 1,656 with it off in the Budgets chapter's
+  table. The worst LZ4-1K job took 1,215 cycles (1,264), raw 877 (812)
+  and Deflate-1K 711 (911).
 
 * 64 tickets bound the jobs in flight on the memory side, against 256
   host reads. The loaded test needs at most 16 reads and 16 fill chunks at
