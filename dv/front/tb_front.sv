@@ -107,6 +107,9 @@ module tb_front;
   logic front_mem_reader_leave;
   epoch_t front_mem_reader_leave_epoch;
   logic mem_front_retry;
+  logic mem_front_poison_valid;
+  logic front_mem_poison_ready;
+  top_poison_t mem_front_poison;
 
   rga_top_front #(
       .CFG(CFG)
@@ -199,7 +202,10 @@ module tb_front;
       .mem_front_reader_epoch(mem_front_reader_epoch),
       .front_mem_reader_leave(front_mem_reader_leave),
       .front_mem_reader_leave_epoch(front_mem_reader_leave_epoch),
-      .mem_front_retry(mem_front_retry)
+      .mem_front_retry(mem_front_retry),
+      .mem_front_poison_valid(mem_front_poison_valid),
+      .front_mem_poison_ready(front_mem_poison_ready),
+      .mem_front_poison(mem_front_poison)
   );
 
   // Bookkeeping
@@ -641,6 +647,15 @@ module tb_front;
   int readers[16];
   epoch_t epoch_q;
 
+  // A host job of one chosen page can be held back, so a directed test can
+  // raise its poison request before its failed line is released
+  bit hold_next_job;
+  int hold_page;
+  bit held_valid;
+  read_tag_t held_tag;
+  map_entry_t held_entry;
+  host_line_t held_line;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       mem_front_read_ready <= 1'b0;
@@ -648,6 +663,8 @@ module tb_front;
       mem_front_fill_valid <= 1'b0;
       host_lines.delete();
       fill_lines.delete();
+      hold_next_job = 1'b0;
+      held_valid = 1'b0;
     end else begin
       mem_front_read_ready <= ($urandom_range(99) < 60);
       if (front_mem_read_valid && mem_front_read_ready) begin
@@ -693,7 +710,17 @@ module tb_front;
               item.line.data  = '0;
               item.line.error = 1'b1;
             end
-            host_lines.push_back(item);
+            if (hold_next_job && (slabs[index].page == dut_page(hold_page))) begin
+              hold_next_job = 1'b0;
+              held_valid = 1'b1;
+              held_tag = front_mem_read.decode.tag;
+              held_entry = slabs[index].entry;
+              item.line.data = '0;
+              item.line.error = 1'b1;
+              held_line = item;
+            end else begin
+              host_lines.push_back(item);
+            end
           end
         end
       end
@@ -1192,6 +1219,202 @@ module tb_front;
     end
   end
 
+  // Poison requests from the memory side
+  int unsigned poison_done;
+  int unsigned poison_applied;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mem_front_poison_valid <= 1'b0;
+    end else begin
+      if (mem_front_poison_valid && front_mem_poison_ready) begin
+        mem_front_poison_valid <= 1'b0;
+      end
+      if (dut.map_haz_poison_done) begin
+        poison_done++;
+        if (dut.map_result.applied) poison_applied++;
+      end
+    end
+  end
+
+  task automatic send_poison(input read_tag_t tag, input map_entry_t entry);
+    mem_front_poison.tag <= tag;
+    mem_front_poison.kind <= LZD_HOST_READ;
+    mem_front_poison.frame <= '0;
+    mem_front_poison.sub <= entry.sub;
+    mem_front_poison.start_stripe <= entry.start_stripe;
+    mem_front_poison_valid <= 1'b1;
+    @(posedge clk);
+    while (mem_front_poison_valid) @(posedge clk);
+  endtask
+
+  task automatic host_read(input int page, input int line, input bit poisoned);
+    expect_t entry;
+    entry.page = page;
+    entry.line = line;
+    entry.data = poisoned ? '0 : model_line(page, line);
+    entry.resp = poisoned ? 2'b10 : 2'b00;
+    entry.is_write = 1'b0;
+    expect_read[2].push_back(entry);
+    line_reads[page][line]++;
+    s_axi_arid <= axi_id_t'(2);
+    s_axi_araddr <= A'((dut_page(page) << PAGE_OFFSET_WIDTH) | (line << 6));
+    s_axi_arvalid <= 1'b1;
+    ar_pending = 1'b1;
+    @(posedge clk);
+    while (ar_pending) @(posedge clk);
+  endtask
+
+  task automatic host_write_line(input int page, input int line);
+    expect_t entry;
+    line_data_t data;
+    for (int b = 0; b < LINE_BYTES; b += 4) data[8*b+:32] = $urandom;
+    for (int b = 0; b < LINE_BYTES; b++) model_byte[page][line][b] = data[8*b+:8];
+    entry.page = page;
+    entry.line = line;
+    entry.data = '0;
+    entry.resp = 2'b00;
+    entry.is_write = 1'b1;
+    expect_write[2].push_back(entry);
+    line_write[page][line] = 1'b1;
+    s_axi_awid <= axi_id_t'(2);
+    s_axi_awaddr <= A'((dut_page(page) << PAGE_OFFSET_WIDTH) | (line << 6));
+    s_axi_awvalid <= 1'b1;
+    s_axi_wdata <= data;
+    s_axi_wstrb <= '1;
+    s_axi_wvalid <= 1'b1;
+    aw_pending = 1'b1;
+    w_pending  = 1'b1;
+    @(posedge clk);
+    while (aw_pending || w_pending) @(posedge clk);
+  endtask
+
+  // Hold back the next host job of a page, and wait until it is held
+  task automatic hold_read(input int page, input int line);
+    int unsigned waited;
+    hold_page = page;
+    hold_next_job = 1'b1;
+    host_read(page, line, 1'b1);
+    waited = 0;
+    while (!held_valid && (waited < WATCHDOG_CYCLES)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!held_valid) fail($sformatf("no host job for page %0d", page));
+  endtask
+
+  task automatic release_held();
+    held_line.due = cycle;
+    host_lines.push_back(held_line);
+    held_valid = 1'b0;
+  endtask
+
+  // Stored pages with nothing in the page buffer, so every read misses
+  function automatic int stored_page(input int skip);
+    for (int p = 0; p < PAGES; p++) begin
+      if ((p != skip) && (p != ERROR_PAGE) && last_entry.exists(
+              dut_page(p)
+          ) && (last_entry[dut_page(
+              p
+          )].mode != MODE_ZERO) && (last_entry[dut_page(
+              p
+          )].mode != MODE_RAW)) begin
+        return p;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic poison_requests();
+    int page;
+    int raced;
+    int unsigned jobs_before;
+    int unsigned done_before;
+    int unsigned applied_before;
+    map_entry_t old_entry;
+    traffic_on = 1'b0;
+    wait_quiet();
+    allow_withdraw = 1'b0;
+    run_command(CMD_FLUSH, 0, 0);
+    run_command(CMD_INVALIDATE, 0, 0);
+    page  = stored_page(-1);
+    raced = stored_page(page);
+    if ((page < 0) || (raced < 0)) begin
+      fail("no two stored compressed pages to poison");
+      return;
+    end
+
+    // A failed read of the current slab poisons the page
+    done_before = poison_done;
+    applied_before = poison_applied;
+    hold_read(page, 4);
+    send_poison(held_tag, held_entry);
+    release_held();
+    wait_quiet();
+    wait_idle();
+    jobs_before = host_jobs;
+    host_read(page, 4, 1'b1);
+    host_read(page, 40, 1'b1);
+    wait_quiet();
+    if (host_jobs != jobs_before) fail("read of a poisoned page sent a job");
+    if ((poison_done != done_before + 1) || (poison_applied != applied_before + 1)) begin
+      fail($sformatf(
+           "poison request on the current slab: %0d done, %0d applied",
+           poison_done - done_before,
+           poison_applied - applied_before
+           ));
+    end
+    $display("front: poison request on the current slab of page %0d applied", page);
+
+    // The read fails on the old slab after a commit has moved the page, so
+    // its poison request must leave the new entry alone
+    done_before = poison_done;
+    applied_before = poison_applied;
+    hold_read(raced, 2);
+    old_entry = held_entry;
+    host_write_line(raced, 9);
+    wait_quiet_writes();
+    run_command(CMD_FLUSH, 0, 0);
+    if (last_entry[dut_page(raced)].start_stripe == old_entry.start_stripe) begin
+      fail("flush did not move the raced page to a new slab");
+    end
+    send_poison(held_tag, old_entry);
+    release_held();
+    wait_quiet();
+    run_command(CMD_INVALIDATE, 0, 0);
+    jobs_before = host_jobs;
+    host_read(raced, 2, 1'b0);
+    host_read(raced, 9, 1'b0);
+    wait_quiet();
+    if (host_jobs != jobs_before + 2) fail("reads of the raced page did not miss");
+    if ((poison_done != done_before + 1) || (poison_applied != applied_before)) begin
+      fail($sformatf(
+           "poison request on an old slab: %0d done, %0d applied",
+           poison_done - done_before,
+           poison_applied - applied_before
+           ));
+    end
+    $display("front: poison request on the old slab of page %0d left the new entry alone", raced);
+
+    allow_withdraw = 1'b1;
+    zero_pages(page, 1);
+    traffic_on = 1'b0;
+  endtask
+
+  // Writes only: a held read stays outstanding
+  task automatic wait_quiet_writes();
+    int unsigned limit;
+    limit = 0;
+    while (aw_pending || w_pending || (expect_write[2].size() != 0)) begin
+      @(posedge clk);
+      limit++;
+      if (limit > WATCHDOG_CYCLES) begin
+        fail("writes did not drain");
+        break;
+      end
+    end
+  endtask
+
   task automatic report();
     int unsigned misses;
     misses = 0;
@@ -1212,6 +1435,8 @@ module tb_front;
 
   initial begin
     errors = 0;
+    poison_done = 0;
+    poison_applied = 0;
     slverr_seen = 0;
     stat_entries = 0;
     zero_steps = 0;
@@ -1262,6 +1487,7 @@ module tb_front;
     wait_idle();
     measure_job_latency();
     check_bad_map_stripe();
+    poison_requests();
 
     // Init again over dirty frames and dirty map lines, which it discards
     traffic_on = 1'b1;

@@ -3,5 +3,3 @@
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top.sv" -match "*csr_unit_init_done*"
 // The register block compares the free-stripe counts with CAPACITY_LOW itself
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top.sv" -match "*mem_csr_capacity_low*"
-// Poison requests are taken but not yet applied to the map entry
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_front.sv" -match "*mem_front_poison*"

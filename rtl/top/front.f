@@ -41,5 +41,6 @@ rtl/top/rga_top_front_build.sv
 rtl/top/rga_top_front_jobs.sv
 rtl/top/rga_top_front_read.sv
 rtl/top/rga_top_front_evict.sv
+rtl/top/rga_top_front_poison.sv
 rtl/top/rga_top_front_cmd.sv
 rtl/top/rga_top_front.sv

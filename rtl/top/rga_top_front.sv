@@ -129,9 +129,6 @@ module rga_top_front
     input  top_poison_t mem_front_poison
 );
 
-  // Poison requests are taken and dropped until the map marks them
-  assign front_mem_poison_ready = 1'b1;
-
   // Cycle count for acceptance stamps. It starts with the dispatcher's own
   // count at reset and steps with it, so both give the same time.
   deadline_t time_q;
@@ -290,6 +287,10 @@ module rga_top_front
   logic haz_reader_leave;
   epoch_t haz_reader_leave_epoch;
   logic haz_top_busy;
+  logic poison_haz_valid;
+  logic haz_poison_ready;
+  haz_poison_req_t poison_haz;
+  logic map_haz_poison_done;
 
   assign haz_withdraw.page  = comp_front_withdraw.page;
   assign haz_withdraw.frame = comp_front_withdraw.frame;
@@ -319,9 +320,9 @@ module rga_top_front
       .haz_csr_zero_ready      (haz_cmd_zero_ready),
       .csr_haz_zero_page       (cmd_haz_zero_page),
       .haz_csr_zero_done       (),
-      .integ_haz_poison_valid  (1'b0),
-      .haz_integ_poison_ready  (),
-      .integ_haz_poison        ('0),
+      .integ_haz_poison_valid  (poison_haz_valid),
+      .haz_integ_poison_ready  (haz_poison_ready),
+      .integ_haz_poison        (poison_haz),
       .chan_haz_scrub_valid    (1'b0),
       .haz_chan_scrub_ready    (),
       .chan_haz_scrub_page     ('0),
@@ -339,7 +340,7 @@ module rga_top_front
       .map_haz_resolve_valid   (1'b0),
       .haz_map_resolve_ready   (),
       .map_haz_resolve         ('0),
-      .map_haz_poison_done     (1'b0),
+      .map_haz_poison_done     (map_haz_poison_done),
       .read_haz_leave_valid    (read_haz_leave_valid),
       .read_haz_leave          (read_haz_leave),
       .reader_alloc_enter      (haz_reader_enter),
@@ -404,11 +405,18 @@ module rga_top_front
       end
       HAZ_OP_ZERO: begin
         map_op_req_a.op = MAP_OP_ZERO;
-        map_op_req_a.id = map_id_t'({MAP_ID_ZERO, 8'd0});
+        map_op_req_a.id = map_id_t'({MAP_ID_ZERO, MAP_INDEX_ZERO});
       end
       HAZ_OP_EVICT_START: begin
         map_op_req_a.op = MAP_OP_LOOKUP;
         map_op_req_a.id = map_id_t'({MAP_ID_EVICT, 8'(haz_op_a.frame)});
+      end
+      HAZ_OP_POISON: begin
+        map_op_req_a.op = MAP_OP_POISON;
+        map_op_req_a.id = map_id_t'({MAP_ID_ZERO, MAP_INDEX_POISON});
+        map_op_req_a.entry = '0;
+        map_op_req_a.entry.sub = haz_op_a.sub;
+        map_op_req_a.entry.start_stripe = haz_op_a.start_stripe;
       end
       default: begin
         map_op_req_a.op = MAP_OP_LOOKUP;
@@ -554,6 +562,30 @@ module rga_top_front
       (map_result_id.owner == MAP_ID_READ);
   assign map_evict_result_valid = map_result_valid && (map_result.status == MAP_RESULT_FINAL) &&
       (map_result_id.owner != MAP_ID_READ);
+
+  // Poison requests end at their map result, applied or not
+  assign map_haz_poison_done = map_result_valid && (map_result.status == MAP_RESULT_FINAL) &&
+      (map_result_id.owner == MAP_ID_ZERO) && (map_result_id.index == MAP_INDEX_POISON);
+
+  logic poison_top_idle;
+
+  rga_top_front_poison #(
+      .CFG(CFG)
+  ) poison (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .haz_poison_read_valid_a  (haz_read_valid_a),
+      .haz_poison_read_a        (haz_read_a),
+      .evict_poison_victim_valid(evict_haz_victim_valid && haz_evict_victim_ready),
+      .evict_poison_victim      (evict_haz_victim),
+      .mem_poison_valid         (mem_front_poison_valid),
+      .poison_mem_ready         (front_mem_poison_ready),
+      .mem_poison               (mem_front_poison),
+      .poison_haz_valid         (poison_haz_valid),
+      .haz_poison_ready         (haz_poison_ready),
+      .poison_haz               (poison_haz),
+      .poison_top_idle          (poison_top_idle)
+  );
 
   // Read completion
   logic read_build_valid;
@@ -710,7 +742,8 @@ module rga_top_front
 
   // Idle and statistics
   assign top_cmd_idle = !host_top_busy && !haz_top_busy && map_top_idle && mapq_top_empty &&
-      read_top_idle && evict_top_idle && jobs_top_idle && !haz_read_valid_a && !haz_op_valid_a &&
+      read_top_idle && evict_top_idle && jobs_top_idle && poison_top_idle && !haz_read_valid_a &&
+      !haz_op_valid_a &&
       !pbuf_read_rsp_valid_c && !read_host_frame_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin

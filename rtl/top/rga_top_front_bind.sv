@@ -55,3 +55,14 @@ bind rga_top_front_mapq rga_top_front_queue_checker #(
     .head_valid(1'b1),
     .head_ready(1'b1)
 );
+
+bind rga_top_front_poison rga_top_front_poison_checker poison_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .mem_poison_valid(mem_poison_valid),
+    .poison_mem_ready(poison_mem_ready),
+    .lookup_valid_q(lookup_valid_q),
+    .poison_haz_valid(poison_haz_valid),
+    .haz_poison_ready(haz_poison_ready),
+    .poison_haz(poison_haz)
+);

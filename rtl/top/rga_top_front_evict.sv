@@ -454,7 +454,8 @@ module rga_top_front_evict
   // Zero-range steps
   logic zero_result;
 
-  assign zero_result = result_valid_r && (result_id_r.owner == MAP_ID_ZERO);
+  assign zero_result = result_valid_r && (result_id_r.owner == MAP_ID_ZERO) &&
+      (result_id_r.index == MAP_INDEX_ZERO);
   assign evict_cmd_zero_done = zero_result;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -31,6 +31,10 @@ package rga_top_front_pkg;
     logic [7:0] index;
   } front_map_id_t;
 
+  // Zero-range steps and poison requests share an owner and differ by index
+  localparam logic [7:0] MAP_INDEX_ZERO = 8'd0;
+  localparam logic [7:0] MAP_INDEX_POISON = 8'd1;
+
   // A host read or one fill chunk on its way to the job builder
   typedef struct packed {
     logic fill;

@@ -45,6 +45,7 @@ rtl/top/rga_top_front_build.sv
 rtl/top/rga_top_front_jobs.sv
 rtl/top/rga_top_front_read.sv
 rtl/top/rga_top_front_evict.sv
+rtl/top/rga_top_front_poison.sv
 rtl/top/rga_top_front_cmd.sv
 rtl/top/rga_top_front.sv
 rtl/lzc/rga_lzc_pkg.sv
