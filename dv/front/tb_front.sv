@@ -69,6 +69,7 @@ module tb_front;
   logic front_top_idle;
   logic [15:0] front_csr_free_frames;
   csr_stat_event_t front_csr_stat;
+  logic front_csr_map_corrected;
   logic front_csr_map_error_valid;
   map_error_t front_csr_map_error;
   logic front_comp_line_valid[C];
@@ -165,6 +166,7 @@ module tb_front;
       .front_top_idle(front_top_idle),
       .front_csr_free_frames(front_csr_free_frames),
       .front_csr_stat(front_csr_stat),
+      .front_csr_map_corrected(front_csr_map_corrected),
       .front_csr_map_error_valid(front_csr_map_error_valid),
       .front_csr_map_error(front_csr_map_error),
       .front_comp_line_valid(front_comp_line_valid),

@@ -34,6 +34,7 @@ module rga_map_tb;
   stripe_write_t map_chan_write[SUBS];
   logic chan_write_done_valid[SUBS];
   chan_write_done_t chan_write_done[SUBS];
+  logic map_csr_corrected;
   logic map_csr_error_valid;
   map_error_t map_csr_error;
 
@@ -64,6 +65,7 @@ module rga_map_tb;
       .map_chan_write       (map_chan_write),
       .chan_write_done_valid(chan_write_done_valid),
       .chan_write_done      (chan_write_done),
+      .map_csr_corrected    (map_csr_corrected),
       .map_csr_error_valid  (map_csr_error_valid),
       .map_csr_error        (map_csr_error)
   );
@@ -188,6 +190,21 @@ module rga_map_tb;
   int unsigned write_delay_min;
   int unsigned corrupt_line;
   logic corrupt_armed;
+  stripe_data_t corrupt_mask;
+  int unsigned corrupt_reads;
+  int unsigned corrected_events;
+
+  // Every byte of the listed x4 devices flipped, as a failed device does
+  function automatic stripe_data_t device_mask(input logic [9:0] devices);
+    stripe_data_t mask;
+    mask = '0;
+    for (int device = 0; device < 10; device++) begin
+      if (devices[device]) begin
+        for (int b = 0; b < 8; b++) mask[8*(8*device+b)+:8] = 8'($urandom_range(255, 1));
+      end
+    end
+    return mask;
+  endfunction
 
   function automatic int unsigned stripe_line(input int unsigned sub, input stripe_addr_t addr);
     return int'(addr) * SUBS + sub;
@@ -235,7 +252,8 @@ module rga_map_tb;
           item.id   = map_chan_read[sub].id;
           item.data = dram[line];
           if (corrupt_armed && line == corrupt_line) begin
-            item.data[8*$urandom_range(79)+:8] ^= 8'h5a;
+            item.data ^= corrupt_mask;
+            corrupt_reads++;
           end
           read_queue[sub].push_back(item);
           stripe_reads++;
@@ -359,6 +377,9 @@ module rga_map_tb;
       end
       if ($countones(dut.waiter_valid_q) > max_waiters)
         max_waiters = $countones(dut.waiter_valid_q);
+      if (map_csr_corrected) begin
+        corrected_events++;
+      end
       if (map_csr_error_valid) begin
         error_events++;
         if (32'(map_csr_error.addr) * SUBS + 32'(map_csr_error.sub) != corrupt_line) begin
@@ -626,6 +647,8 @@ module rga_map_tb;
     dropped_at_reset = 0;
     corrupt_armed = 1'b0;
     corrupt_line = LINES;
+    corrupt_mask = '0;
+    corrected_events = 0;
     read_ready_percent = 70;
     write_ready_percent = 60;
     latency_min = 4;
@@ -732,8 +755,34 @@ module rga_map_tb;
     apply_reset(3);
     wait (map_top_ready);
 
+    // One failed device on a stripe is corrected blind, and the entries
+    // found are the ones reedsolo encoded into the table
+    $display("map: phase corrected stripes");
+    for (int device = 0; device < 10; device++) begin
+      corrupt_line  = 9 + 4 * device;
+      corrupt_mask  = device_mask(10'(1) << device);
+      corrupt_reads = 0;
+      corrupt_armed = 1'b1;
+      @(negedge clk);
+      lookup_page(page_t'(corrupt_line * 4 + 2));
+      idle();
+      drain(2000);
+      corrupt_armed = 1'b0;
+      if (corrupt_reads != 1) begin
+        fail($sformatf("device %0d: corrected stripe read %0d times", device, corrupt_reads));
+      end
+    end
+    if (corrected_events != 10) begin
+      fail($sformatf("%0d corrected stripe events, 10 expected", corrected_events));
+    end
+    if (error_events != 0) fail("a correctable stripe was reported uncorrectable");
+
+    // Three failed devices are beyond the code, on the first read and on
+    // the second
     $display("map: phase uncorrectable stripe");
     corrupt_line  = 5;
+    corrupt_mask  = device_mask(10'b01_0010_0010);
+    corrupt_reads = 0;
     corrupt_armed = 1'b1;
     for (int entry = 0; entry < MAP_ENTRIES_PER_STRIPE; entry++) begin
       model[corrupt_line*4+entry] = '0;
@@ -744,6 +793,8 @@ module rga_map_tb;
     idle();
     drain(2000);
     corrupt_armed = 1'b0;
+    if (corrupt_reads != 2)
+      fail($sformatf("uncorrectable stripe read %0d times, 2 expected", corrupt_reads));
     pick = PICK_HOT;
     drive(1500, 10, 60);
     drain(20000);
@@ -790,7 +841,8 @@ module rga_map_tb;
              max_waiters, MAP_WAITERS);
     $display("map: hit result latency %0d cycles (%0d expected), longest miss %0d cycles",
              hit_latency_max, MAP_RESULT_LATENCY, pending_latency_max);
-    $display("map: uncorrectable stripe events %0d (1 expected)", error_events);
+    $display("map: corrected stripe events %0d (10 expected), uncorrectable %0d (1 expected)",
+             corrected_events, error_events);
     $display("map: requests cut off by the reset %0d", dropped_at_reset);
     if (requests_accepted != finals_seen + dropped_at_reset) begin
       fail("a request got no final result");

@@ -43,7 +43,8 @@ module rga_map
     input  logic             chan_write_done_valid[SUBS],
     input  chan_write_done_t chan_write_done      [SUBS],
 
-    // Uncorrectable map-table stripes
+    // Corrected and uncorrectable map-table stripes
+    output logic       map_csr_corrected,
     output logic       map_csr_error_valid,
     output map_error_t map_csr_error
 );
@@ -676,6 +677,7 @@ module rga_map
       .walk_map_fill_mshr  (fill_mshr),
       .walk_map_fill_line  (fill_line),
       .walk_map_fill_error (fill_error),
+      .walk_map_corrected  (map_csr_corrected),
       .map_walk_write_valid(wb_write_valid),
       .walk_map_write_ready(wb_write_ready),
       .map_walk_write_line (wb_write_line),

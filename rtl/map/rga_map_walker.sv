@@ -1,8 +1,10 @@
 // Map-table stripe traffic of the map cache. We issue one read per MSHR
-// that still needs its stripe, check the inline RS(80,64) check bytes of
-// every returning stripe by encoding its 64 data bytes again, and hand the
-// line back with an error flag. Dirty lines leave through a two-stage
-// encoder toward the stripe's subchannel.
+// that still needs its stripe and check the inline RS(80,64) check bytes of
+// every returning stripe by encoding its 64 data bytes again. A stripe that
+// fails goes through our own RS decoder, which corrects up to eight symbols
+// blind. An uncorrectable stripe is read once more, and if it fails again the
+// line goes back as four poisoned entries with an error flag. Dirty lines
+// leave through a two-stage encoder toward the stripe's subchannel.
 module rga_map_walker
   import rga_pkg::*;
   import rga_chan_pkg::*;
@@ -26,6 +28,7 @@ module rga_map_walker
     output mshr_t     walk_map_fill_mshr,
     output map_line_t walk_map_fill_line,
     output logic      walk_map_fill_error,
+    output logic      walk_map_corrected,
 
     // Dirty lines to write back
     input  logic         map_walk_write_valid,
@@ -47,6 +50,16 @@ module rga_map_walker
 
   typedef logic [SUB_BITS-1:0] sub_index_t;
 
+  // Decoded stripes waiting to leave, each a fixed line or a failure
+  localparam int unsigned FIX_DEPTH = 4;
+  localparam int unsigned FIX_COUNT_WIDTH = $clog2(FIX_DEPTH + 1);
+
+  typedef struct packed {
+    mshr_t mshr;
+    logic failed;
+    map_line_t line;
+  } fix_entry_t;
+
   function automatic sub_index_t line_sub(input line_number_t line);
     return line[SUB_BITS-1:0];
   endfunction
@@ -55,9 +68,17 @@ module rga_map_walker
     return stripe_addr_t'(line) >> SUB_BITS;
   endfunction
 
-  // Read issue, lowest pending MSHR per subchannel into a held register
+  // Second reads of uncorrectable stripes, from the head of the fix queue
+  logic retry_valid;
+  mshr_t retry_mshr;
+  sub_index_t retry_sub;
+  logic retry_go;
+
+  // Read issue, lowest pending MSHR per subchannel into a held register.
+  // A second read goes ahead of new ones.
   logic [SUBS-1:0][MAP_MSHRS-1:0] pending_by_sub;
   logic [SUBS-1:0] read_found;
+  logic [SUBS-1:0] read_retry;
   mshr_t [SUBS-1:0] read_mshr;
   logic [SUBS-1:0] read_load;
   logic [SUBS-1:0] read_valid_q;
@@ -78,19 +99,25 @@ module rga_map_walker
           read_mshr[sub]  = mshr_t'(mshr);
         end
       end
+      read_retry[sub] = retry_valid && (retry_sub == sub_index_t'(sub));
+      if (read_retry[sub]) begin
+        read_mshr[sub] = retry_mshr;
+      end
       read_ready[sub] = map_chan_read_ready[sub];
-      read_load[sub]  = read_found[sub] && (!read_valid_q[sub] || read_ready[sub]);
+      read_load[sub]  = (read_retry[sub] || read_found[sub]) && (!read_valid_q[sub] || read_ready[sub]);
     end
   end
 
   always_comb begin
     walk_map_issued = '0;
     for (int sub = 0; sub < SUBS; sub++) begin
-      if (read_load[sub]) begin
+      if (read_load[sub] && !read_retry[sub]) begin
         walk_map_issued[read_mshr[sub]] = 1'b1;
       end
     end
   end
+
+  assign retry_go = read_load[retry_sub] && read_retry[retry_sub];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,7 +125,7 @@ module rga_map_walker
     end else begin
       for (int sub = 0; sub < SUBS; sub++) begin
         if (!read_valid_q[sub] || read_ready[sub]) begin
-          read_valid_q[sub] <= read_found[sub];
+          read_valid_q[sub] <= read_found[sub] || read_retry[sub];
         end
       end
     end
@@ -175,15 +202,114 @@ module rga_map_walker
       .check  (check_expect_s1)
   );
 
-  // Check stage 2: verdict registered
+  // Check stage 2: clean stripes registered, failing ones to the decoder
+  logic mismatch_s1;
   logic fill_valid_s2;
+  logic fill_take_s2;
+  mshr_t fill_mshr_s2;
+  map_line_t fill_line_s2;
+  logic fix_room;
+
+  assign mismatch_s1 = (check_expect_s1 != check_data_s1[STRIPE_BITS-1:MAP_LINE_BITS]);
+  assign check_ready_s1 = mismatch_s1 ? fix_room : (!fill_valid_s2 || fill_take_s2);
+  assign check_in_ready = !check_valid_s1 || check_ready_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_valid_s2 <= 1'b0;
+    end else if (!fill_valid_s2 || fill_take_s2) begin
+      fill_valid_s2 <= check_valid_s1 && !mismatch_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((!fill_valid_s2 || fill_take_s2) && check_valid_s1 && !mismatch_s1) begin
+      fill_mshr_s2 <= check_mshr_s1;
+      fill_line_s2 <= check_data_s1[MAP_LINE_BITS-1:0];
+    end
+  end
+
+  // Blind decode of failing stripes
+  // The decoder cannot stall, so a stripe enters only with a free slot in
+  // the fix queue for it and for every stripe still in the decoder.
+  logic decode_in;
+  logic decode_out;
+  mshr_t decode_out_mshr;
+  map_line_t decode_out_data;
+  rga_integ_pkg::rs_status_e decode_out_status;
+  logic [FIX_COUNT_WIDTH-1:0] decode_count_q;
+  logic [FIX_COUNT_WIDTH-1:0] fix_count;
+
+  assign fix_room  = (32'(decode_count_q) + 32'(fix_count)) < FIX_DEPTH;
+  assign decode_in = check_valid_s1 && mismatch_s1 && fix_room;
+
+  rga_integ_rsdec #(
+      .side_t(mshr_t)
+  ) decoder (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid        (decode_in),
+      .in_codeword     (check_data_s1),
+      .in_group        ('0),
+      .in_erase        (1'b0),
+      .in_device       ('0),
+      .in_side         (check_mshr_s1),
+      .out_valid       (decode_out),
+      .out_data        (decode_out_data),
+      .out_status      (decode_out_status),
+      .out_count       (),
+      .out_device_valid(),
+      .out_device      (),
+      .out_side        (decode_out_mshr)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_count_q <= '0;
+    end else if (decode_in != decode_out) begin
+      decode_count_q <= decode_in ? decode_count_q + 1'b1 : decode_count_q - 1'b1;
+    end
+  end
+
+  // Fix queue
+  fix_entry_t fix_in;
+  logic fix_valid;
+  logic fix_pop;
+  fix_entry_t fix_head;
+
+  assign fix_in.mshr   = decode_out_mshr;
+  assign fix_in.failed = (decode_out_status == rga_integ_pkg::RS_UNCORRECTABLE);
+  assign fix_in.line   = decode_out_data;
+
+  rga_fifo #(
+      .DEPTH (FIX_DEPTH),
+      .data_t(fix_entry_t)
+  ) fix_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (decode_out),
+      .in_ready  (),
+      .in_data   (fix_in),
+      .out_valid (fix_valid),
+      .out_ready (fix_pop),
+      .out_data  (fix_head),
+      .fifo_count(fix_count)
+  );
+
+  // A stripe fails for good only on its second read
+  logic [MAP_MSHRS-1:0] retried_q;
+  logic fix_fill;
+
+  assign retry_valid = fix_valid && fix_head.failed && !retried_q[fix_head.mshr];
+  assign retry_mshr = fix_head.mshr;
+  assign retry_sub = line_sub(map_walk_line[fix_head.mshr]);
+  assign fix_fill = fix_valid && !retry_valid;
+
+  // Lines back to the cache, fixed ones first
+  // An uncorrectable stripe installs zero-mode entries with poison set.
   logic [MAP_ENTRIES_PER_STRIPE-1:0][MAP_ENTRY_BYTES*8-1:0] poisoned_line;
   map_entry_t poisoned_entry;
 
-  assign check_ready_s1 = !fill_valid_s2 || map_walk_fill_ready;
-  assign check_in_ready = !check_valid_s1 || check_ready_s1;
-
-  // An uncorrectable stripe installs zero-mode entries with poison set
   always_comb begin
     poisoned_entry = '0;
     poisoned_entry.mode = MODE_ZERO;
@@ -193,24 +319,29 @@ module rga_map_walker
     end
   end
 
+  assign walk_map_fill_valid = fix_fill || fill_valid_s2;
+  assign walk_map_fill_mshr = fix_fill ? fix_head.mshr : fill_mshr_s2;
+  assign walk_map_fill_error = fix_fill && fix_head.failed;
+  assign walk_map_fill_line = !fix_fill ? fill_line_s2 :
+      fix_head.failed ? map_line_t'(poisoned_line) : fix_head.line;
+  assign fill_take_s2 = fill_valid_s2 && !fix_fill && map_walk_fill_ready;
+  assign fix_pop = retry_go || (fix_fill && map_walk_fill_ready);
+  assign walk_map_corrected = fix_fill && !fix_head.failed && map_walk_fill_ready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_valid_s2 <= 1'b0;
-    end else if (check_ready_s1) begin
-      fill_valid_s2 <= check_valid_s1;
+      retried_q <= '0;
+    end else begin
+      for (int mshr = 0; mshr < MAP_MSHRS; mshr++) begin
+        if (retry_go && (retry_mshr == mshr_t'(mshr))) begin
+          retried_q[mshr] <= 1'b1;
+        end else if (walk_map_fill_valid && map_walk_fill_ready &&
+                     (walk_map_fill_mshr == mshr_t'(mshr))) begin
+          retried_q[mshr] <= 1'b0;
+        end
+      end
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (check_ready_s1 && check_valid_s1) begin
-      walk_map_fill_mshr <= check_mshr_s1;
-      walk_map_fill_error <= (check_expect_s1 != check_data_s1[STRIPE_BITS-1:MAP_LINE_BITS]);
-      walk_map_fill_line <= (check_expect_s1 != check_data_s1[STRIPE_BITS-1:MAP_LINE_BITS]) ?
-          map_line_t'(poisoned_line) : check_data_s1[MAP_LINE_BITS-1:0];
-    end
-  end
-
-  assign walk_map_fill_valid = fill_valid_s2;
 
   // Write-back stage 1: line registered
   logic write_valid_s1;

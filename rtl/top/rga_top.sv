@@ -98,6 +98,7 @@ module rga_top
   logic front_top_idle;
   logic [15:0] front_csr_free_frames;
   csr_stat_event_t front_csr_stat;
+  logic front_csr_map_corrected;
   logic front_csr_map_error_valid;
   rga_map_pkg::map_error_t front_csr_map_error;
 
@@ -256,6 +257,7 @@ module rga_top
       .front_top_idle(front_top_idle),
       .front_csr_free_frames(front_csr_free_frames),
       .front_csr_stat(front_csr_stat),
+      .front_csr_map_corrected(front_csr_map_corrected),
       .front_csr_map_error_valid(front_csr_map_error_valid),
       .front_csr_map_error(front_csr_map_error),
       .front_comp_line_valid(front_comp_line_valid),
@@ -446,6 +448,8 @@ module rga_top
   always_comb begin
     unit_csr_strobe = '0;
     unit_csr_strobe.err = mem_csr_err;
+    unit_csr_strobe.err.inline_corrected = mem_csr_err.inline_corrected +
+        csr_incr_t'(front_csr_map_corrected);
     unit_csr_strobe.err.inline_uncorrectable = mem_csr_err.inline_uncorrectable +
         csr_incr_t'(front_csr_map_error_valid) + csr_incr_t'(list_error_rise);
     unit_csr_strobe.stat = front_csr_stat;

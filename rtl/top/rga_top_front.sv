@@ -76,6 +76,7 @@ module rga_top_front
     output logic                   front_top_idle,
     output logic            [15:0] front_csr_free_frames,
     output csr_stat_event_t        front_csr_stat,
+    output logic                   front_csr_map_corrected,
     output logic                   front_csr_map_error_valid,
     output map_error_t             front_csr_map_error,
 
@@ -537,6 +538,7 @@ module rga_top_front
       .map_chan_write       (map_write),
       .chan_write_done_valid(map_done_valid),
       .chan_write_done      (mem_front_meta_done),
+      .map_csr_corrected    (front_csr_map_corrected),
       .map_csr_error_valid  (front_csr_map_error_valid),
       .map_csr_error        (front_csr_map_error)
   );
