@@ -11,7 +11,9 @@ FORMAL_SIM_SOURCES := -f rtl/common/common.f rtl/integ/rga_integ_table_pkg.sv \
   rtl/integ/rga_integ_rd.sv rtl/chan/rga_chan_pkg.sv rtl/chan/rga_chan_expand.sv \
   rtl/chan/rga_chan_ring.sv rtl/chan/rga_chan_wq.sv rtl/chan/rga_chan_ecc_addr.sv \
   rtl/chan/rga_chan_return.sv rtl/chan/rga_chan.sv rtl/alloc/rga_alloc_pkg.sv \
-  rtl/alloc/rga_alloc_epoch.sv rtl/alloc/rga_alloc.sv rtl/host/rga_host_pkg.sv \
+  rtl/integ/rga_integ_rsdec_bm.sv rtl/integ/rga_integ_rsdec_forney.sv \
+  rtl/integ/rga_integ_rsdec.sv rtl/alloc/rga_alloc_node.sv rtl/alloc/rga_alloc_epoch.sv \
+  rtl/alloc/rga_alloc.sv rtl/host/rga_host_pkg.sv \
   rtl/host/rga_host_hazard_pkg.sv rtl/host/rga_host_hazard_readers.sv \
   rtl/host/rga_host_hazard_park.sv rtl/host/rga_host_hazard.sv rtl/common/rga_fifo_ram.sv \
   rtl/host/rga_host_pick.sv rtl/host/rga_host_order.sv rtl/host/rga_host_rd.sv \

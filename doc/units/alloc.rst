@@ -20,6 +20,8 @@ could still see the old location has finished.
    * - ``rga_alloc.sv``
      - Requests, subchannel choice, stacks, bump pointers, spill and refill,
        counters
+   * - ``rga_alloc_node.sv``
+     - Check bytes of node stripes and the refill check
    * - ``rga_alloc_epoch.sv``
      - Reader epochs and the deferred-free queue
    * - ``*_checker.sv``, ``rga_alloc_bind.sv``
@@ -85,7 +87,7 @@ slab and names up to six more free slabs of its class.
      - 0x53414C42
    * - 639:512
      - check bytes
-     - Written as zero (see Limitations)
+     - RS(80,64) check bytes of bits 511:0 (devices 8 and 9)
 
 When a released slab finds its stack full, we pop six slabs from the
 stack, write them with the old list head into the released slab's first
@@ -98,6 +100,40 @@ else. Spill writes and refill reads go through ``rga_chan``'s free-list
 queue, so a refill read never passes the spill write of the same node. A
 node whose magic word is wrong drops the rest of its list and sets
 ``alloc_csr_list_error``.
+
+Node check
+----------
+
+A node stripe is an ordinary inline-ECC codeword, the same RS(80,64) code
+as map-table stripes (field polynomial 0x11d, generator 2, first root 1,
+message first). ``rga_alloc_node`` computes the check bytes from the node
+register with one XOR tree per check bit, and the spill write sends them on
+devices 8 and 9. On refill the same tree runs over the node that came back,
+and the result is compared with the stored check bytes one cycle after the
+response.
+
+A node whose check bytes match goes straight on to relink the list head and
+push its slabs. A node that differs goes through a blind RS decoder (the
+integrity unit's ``rga_integ_rsdec``, twelve cycles), which corrects up to
+eight symbols, so one failed x4 device is always fixed. A corrected node is
+used as corrected and pulses ``alloc_csr_list_corrected``, which counts in
+``ERR_INLINE_CORRECTED``. Nothing is written back, so the stripe stays
+damaged in DRAM until the node is spilled again.
+
+If the decoder gives up, we read the same stripe once more and check it
+again, because a transfer error will not repeat. When the second copy is
+uncorrectable as well, the class's list in that subchannel ends at this
+node: the list flag is cleared, no slab of the node is pushed, and
+``alloc_csr_list_error`` rises. The rise counts once in
+``ERR_INLINE_UNCORRECTABLE`` and raises the uncorrectable interrupt. A
+request that was waiting for the refill is tried again and is served from
+another subchannel, from fresh space, or refused.
+
+For example, when device 3 fails, every node read on that subchannel comes
+back with eight bad bytes. Each one is corrected in about thirteen extra
+cycles and the refill goes on. With devices 1, 5 and 8 failed, a node has
+24 bad bytes, its two reads both fail, and the slabs in the rest of that
+list are no longer handed out.
 
 Deferred free
 -------------
@@ -126,7 +162,8 @@ Init and counters
 
 Reset and ``csr_alloc_init`` both empty the allocator. The stacks and list
 flags are cleared, the bump pointers go back to ``csr_alloc_base``, the
-deferred-free queue is dropped, and all space is fresh again. Requests and
+deferred-free queue is dropped, ``alloc_csr_list_error`` is cleared, and all
+space is fresh again. Requests and
 frees wait while ``alloc_csr_busy`` is high. Reader counts are kept.
 
 ``alloc_csr_free_stripes`` counts, per subchannel, the stripes of the slab
@@ -165,9 +202,15 @@ Ports
      - in
      - Init pulse, slab area, capacity warning level
    * - ``alloc_csr_busy``, ``alloc_csr_free_stripes``,
-       ``alloc_csr_capacity_low``, ``alloc_csr_list_error``
+       ``alloc_csr_capacity_low``
      - out
      - Status and counters
+   * - ``alloc_csr_list_corrected``
+     - out
+     - A node was corrected on refill (one-cycle pulse)
+   * - ``alloc_csr_list_error``
+     - out
+     - A list has ended at a bad node, held until reset or init
 
 Tests
 -----
@@ -179,6 +222,11 @@ The testbench keeps its own owner for every stripe and fails on any stripe
 granted twice, on a grant outside the slab area, and on a slab granted
 while a reader that was active at its free is still active. A refusal is
 checked against the testbench's own fresh room and settled frees.
+
+The testbench logs every node stripe the allocator writes, and
+``dv/alloc/node_stripes.py`` checks the check bytes of each one against
+reedsolo's ``RSCodec(16)``. To damage nodes, the testbench flips all eight
+bytes of randomly chosen devices in the refill responses.
 
 .. list-table:: Results (seed 5)
    :header-rows: 1
@@ -192,6 +240,12 @@ checked against the testbench's own fresh room and settled frees.
      - 10 more slabs, counters match
    * - All freed and allocated again through the DRAM lists
      - 810 slabs, 114 node writes and 114 node reads
+   * - Again with one random failed device on every node read
+     - 810 slabs, 114 nodes corrected
+   * - Again with three failed devices on the first node read
+     - node read twice, list error, 404 slabs
+   * - Check bytes of every node written, against reedsolo
+     - 528 stripes, none wrong
    * - Class 65 on an area fragmented into class-3 slabs
      - refused
    * - Free with readers held, then readers leave
@@ -202,9 +256,14 @@ checked against the testbench's own fresh room and settled frees.
 Limitations
 -----------
 
-* Node stripes are written with zero check bytes and are checked only by
-  their magic word. They should pass through write-side integrity's RS
-  encoder and be checked on refill like map-table stripes.
+* The slabs behind an uncorrectable node stay counted in
+  ``alloc_csr_free_stripes`` until the next init, so the capacity warning
+  comes late by that amount.
+* A damaged node is not logged in the error log with its stripe. Only the
+  counters and the interrupt show it.
+* Node decoding is blind only. ``ERASED_DEVICE`` does not reach the
+  allocator, so a node with a marked device and another bad symbol may be
+  lost where a data codeword would be corrected.
 * A free that moves to a full stack costs about ten cycles plus the node
   write, during which requests wait.
 * Slabs of other classes are never split or merged, so a fragmented area

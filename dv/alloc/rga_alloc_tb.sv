@@ -47,6 +47,7 @@ module rga_alloc_tb;
   logic alloc_csr_busy;
   free_count_t [SUBS-1:0] alloc_csr_free_stripes;
   logic alloc_csr_capacity_low;
+  logic alloc_csr_list_corrected;
   logic alloc_csr_list_error;
 
   rga_alloc #(
@@ -83,6 +84,7 @@ module rga_alloc_tb;
       .alloc_csr_busy(alloc_csr_busy),
       .alloc_csr_free_stripes(alloc_csr_free_stripes),
       .alloc_csr_capacity_low(alloc_csr_capacity_low),
+      .alloc_csr_list_corrected(alloc_csr_list_corrected),
       .alloc_csr_list_error(alloc_csr_list_error)
   );
 
@@ -130,6 +132,29 @@ module rga_alloc_tb;
   bit last_seen;
   bit low_expected;
   bit low_expected_valid;
+
+  // Damaged node reads
+  int unsigned corrupt_devices;
+  bit corrupt_target_valid;
+  int corrupt_target_sub;
+  stripe_addr_t corrupt_target;
+  int unsigned corrupt_reads;
+  int unsigned corrected_events;
+  int write_log;
+
+  function automatic stripe_data_t device_mask(input int unsigned count);
+    stripe_data_t mask;
+    logic [9:0] devices;
+    mask = '0;
+    devices = '0;
+    while ($countones(devices) < count) devices[$urandom_range(9)] = 1'b1;
+    for (int device = 0; device < 10; device++) begin
+      if (devices[device]) begin
+        for (int b = 0; b < 8; b++) mask[8*(8*device+b)+:8] = 8'($urandom_range(255, 1));
+      end
+    end
+    return mask;
+  endfunction
 
   initial begin
     clk = 1'b0;
@@ -251,6 +276,7 @@ module rga_alloc_tb;
       alloc_chan_read_ready <= '0;
       alloc_chan_write_ready <= '0;
       chan_alloc_rsp_valid <= '0;
+      low_expected_valid = 1'b0;
     end else begin
       cycle++;
 
@@ -259,6 +285,7 @@ module rga_alloc_tb;
         check_grant(alloc_enc_grant, pending_class);
       end
       if (commit_alloc_free_valid && commit_alloc_free_ready) note_free(commit_alloc_free);
+      if (alloc_csr_list_corrected) corrected_events++;
       if (reader_alloc_enter) begin
         for (int r = 0; r < READERS; r++) begin
           if (!reader_active[r]) begin
@@ -289,6 +316,10 @@ module rga_alloc_tb;
           if (!alloc_chan_write[sub].last) fail("single-stripe free-list write without last");
           if (owner[sub][alloc_chan_write[sub].addr] != 0)
             fail("free-list node written into a live slab");
+          if (write_log != 0) begin
+            $fdisplay(write_log, "%0d %0d %0160h", sub, alloc_chan_write[sub].addr,
+                      alloc_chan_write[sub].data);
+          end
           spills++;
         end
         if (alloc_chan_read_valid[sub] && alloc_chan_read_ready[sub]) begin
@@ -296,6 +327,20 @@ module rga_alloc_tb;
           rsp.id = alloc_chan_read[sub].id;
           rsp.data = dram[sub].exists(alloc_chan_read[sub].addr) ?
               dram[sub][alloc_chan_read[sub].addr] : '0;
+          if (corrupt_devices == 1) begin
+            rsp.data ^= device_mask(1);
+            corrupt_reads++;
+          end else if (corrupt_devices != 0) begin
+            if (!corrupt_target_valid) begin
+              corrupt_target_valid = 1'b1;
+              corrupt_target_sub = sub;
+              corrupt_target = alloc_chan_read[sub].addr;
+            end
+            if ((corrupt_target_sub == sub) && (corrupt_target == alloc_chan_read[sub].addr)) begin
+              rsp.data ^= device_mask(corrupt_devices);
+              corrupt_reads++;
+            end
+          end
           rsp_queue[sub].push_back(rsp);
           rsp_due[sub].push_back(cycle + 20 + $urandom % 30);
           refills++;
@@ -454,6 +499,15 @@ module rga_alloc_tb;
       area_limit[sub] = LIMIT;
     end
     csr_alloc_low_water = LOW_WATER;
+    corrupt_devices = 0;
+    corrupt_target_valid = 1'b0;
+    corrupt_reads = 0;
+    corrected_events = 0;
+    write_log = 0;
+    begin
+      string path;
+      if ($value$plusargs("writes=%s", path)) write_log = $fopen(path, "w");
+    end
     request_class = 0;
     request_auto = 1'b0;
     free_rate = 0;
@@ -498,6 +552,49 @@ module rga_alloc_tb;
     request(65);
     if (last_granted) fail("class 65 granted from a fragmented area");
     else check_refusal(65);
+
+    // Nodes with one failed device are corrected on refill, and every slab
+    // comes back
+    csr_alloc_init = 1'b1;
+    @(posedge clk);
+    csr_alloc_init = 1'b0;
+    repeat (2) @(posedge clk);
+    while (alloc_csr_busy) @(posedge clk);
+    clear_reference();
+    exhaust(3, first_count);
+    free_all();
+    repeat (RELEASE_SETTLE) @(posedge clk);
+    corrupt_reads = 0;
+    corrected_events = 0;
+    corrupt_devices = 1;
+    exhaust(3, count);
+    corrupt_devices = 0;
+    $display(
+        "class 3 with one failed device on every node read: %0d of %0d slabs, %0d nodes corrected",
+        count, first_count, corrected_events);
+    if (count != first_count) fail("slabs lost behind corrected nodes");
+    if (corrupt_reads == 0 || corrected_events != corrupt_reads) begin
+      fail($sformatf("%0d corrected nodes for %0d damaged reads", corrected_events, corrupt_reads));
+    end
+    if (alloc_csr_list_error) fail("a correctable node ended its list");
+    free_all();
+    repeat (RELEASE_SETTLE) @(posedge clk);
+
+    // A node with three failed devices is read twice and then ends its list,
+    // and no slab it names is handed out
+    corrupt_reads = 0;
+    corrupt_target_valid = 1'b0;
+    corrupt_devices = 3;
+    exhaust(3, count);
+    corrupt_devices = 0;
+    $display("class 3 behind an uncorrectable node: %0d of %0d slabs, node read %0d times", count,
+             first_count, corrupt_reads);
+    if (!alloc_csr_list_error) fail("an uncorrectable node raised no list error");
+    if (corrupt_reads != 2)
+      fail($sformatf("uncorrectable node read %0d times, 2 expected", corrupt_reads));
+    if (count >= first_count) fail("slabs of an uncorrectable node were handed out");
+    free_all();
+    repeat (RELEASE_SETTLE) @(posedge clk);
 
     // Deferred free against readers
     csr_alloc_init = 1'b1;
@@ -547,6 +644,7 @@ module rga_alloc_tb;
 
     $display("grants %0d, refusals %0d, free-list writes %0d, reads %0d", grants, refusals, spills,
              refills);
+    if (write_log != 0) $fclose(write_log);
     if (alloc_csr_list_error) fail("free-list node check failed");
     if (errors == 0) $display("PASS rga_alloc_tb: %0d checks", checks);
     else $display("FAIL rga_alloc_tb: %0d errors, %0d checks", errors, checks);

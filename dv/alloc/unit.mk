@@ -14,5 +14,7 @@ build-alloc:
 	  > $(ALLOC_BUILD_DIR)/build.log 2>&1 || { tail -40 $(ALLOC_BUILD_DIR)/build.log; exit 1; }
 
 test-alloc: build-alloc
-	@$(ALLOC_BUILD_DIR)/rga_alloc_tb +verilator+rand+reset+2 +verilator+seed+5 | tee $(ALLOC_BUILD_DIR)/run.log
+	@$(ALLOC_BUILD_DIR)/rga_alloc_tb +verilator+rand+reset+2 +verilator+seed+5 \
+	  +writes=$(ALLOC_BUILD_DIR)/writes.txt | tee $(ALLOC_BUILD_DIR)/run.log
 	@grep -q "^PASS rga_alloc_tb" $(ALLOC_BUILD_DIR)/run.log
+	@$(PYTHON) dv/alloc/node_stripes.py $(ALLOC_BUILD_DIR)/writes.txt

@@ -2,7 +2,9 @@
 // RAM, backed by a free list in DRAM whose nodes sit in listed slabs, and
 // fresh space comes from a bump pointer per subchannel. Requests are served
 // one at a time, which is far above the eviction rate, and frees reach the
-// stacks only after the epoch unit has seen their readers drain.
+// stacks only after the epoch unit has seen their readers drain. Nodes are
+// written with RS check bytes and checked on refill, and a node that stays
+// uncorrectable after a second read ends its list.
 module rga_alloc
   import rga_pkg::*;
   import rga_chan_pkg::*;
@@ -48,6 +50,7 @@ module rga_alloc
     output logic                       alloc_csr_busy,
     output free_count_t     [SUBS-1:0] alloc_csr_free_stripes,
     output logic                       alloc_csr_capacity_low,
+    output logic                       alloc_csr_list_corrected,
     output logic                       alloc_csr_list_error
 );
 
@@ -93,6 +96,12 @@ module rga_alloc
   logic refill_valid_q;
   sub_index_t refill_sub_q;
   slab_class_t refill_class_q;
+  logic retry_q;
+  logic node_bad;
+  logic node_fixed;
+  logic node_failed;
+  alloc_node_t node_fix;
+  logic [rga_integ_pkg::CHECK_BITS-1:0] node_check;
 
   // Epochs
   logic release_valid;
@@ -240,9 +249,9 @@ module rga_alloc
       ALLOC_REFILL_HEAD: begin
         head_read = 1'b1;
       end
-      ALLOC_REFILL_WAIT: begin
-        head_write = chan_alloc_rsp_valid[sub_q];
-        head_wdata = node_rsp.next;
+      ALLOC_REFILL_LINK: begin
+        head_write = 1'b1;
+        head_wdata = node_q.next;
       end
       ALLOC_REFILL_PUSH: begin
         stack_write = 1'b1;
@@ -276,6 +285,7 @@ module rga_alloc
       refill_class_q <= '0;
       turn_q <= '0;
       list_error_q <= 1'b0;
+      retry_q <= 1'b0;
     end else begin
       case (state_q)
         ALLOC_IDLE: begin
@@ -385,7 +395,9 @@ module rga_alloc
         end
 
         ALLOC_REFILL_READ: begin
-          slab_q <= head_rdata;
+          if (!retry_q) begin
+            slab_q <= head_rdata;
+          end
           if (alloc_chan_read_valid[sub_q] && alloc_chan_read_ready[sub_q]) begin
             state_q <= ALLOC_REFILL_WAIT;
           end
@@ -393,15 +405,39 @@ module rga_alloc
 
         ALLOC_REFILL_WAIT: begin
           if (chan_alloc_rsp_valid[sub_q]) begin
-            node_q <= node_rsp;
-            step_q <= '0;
-            if ((node_rsp.magic != NODE_MAGIC) ||
-                (node_rsp.count > NODE_COUNT_WIDTH'(NODE_SLABS))) begin
-              list_error_q <= 1'b1;
-              node_q.count <= '0;
-            end
-            state_q <= ALLOC_REFILL_PUSH;
+            node_q  <= node_rsp;
+            state_q <= ALLOC_REFILL_VERIFY;
           end
+        end
+
+        ALLOC_REFILL_VERIFY: begin
+          state_q <= node_bad ? ALLOC_REFILL_FIX : ALLOC_REFILL_LINK;
+        end
+
+        // A node the decoder cannot fix is read once more, and if it fails
+        // again its list ends here
+        ALLOC_REFILL_FIX: begin
+          if (node_fixed) begin
+            node_q  <= node_fix;
+            state_q <= ALLOC_REFILL_LINK;
+          end else if (node_failed && !retry_q) begin
+            retry_q <= 1'b1;
+            state_q <= ALLOC_REFILL_READ;
+          end else if (node_failed) begin
+            retry_q <= 1'b0;
+            list_error_q <= 1'b1;
+            state_q <= refill_for_req_q ? ALLOC_CHECK : ALLOC_IDLE;
+          end
+        end
+
+        ALLOC_REFILL_LINK: begin
+          retry_q <= 1'b0;
+          step_q  <= '0;
+          if ((node_q.magic != NODE_MAGIC) || (node_q.count > NODE_COUNT_WIDTH'(NODE_SLABS))) begin
+            list_error_q <= 1'b1;
+            node_q.count <= '0;
+          end
+          state_q <= ALLOC_REFILL_PUSH;
         end
 
         ALLOC_REFILL_PUSH: begin
@@ -413,6 +449,8 @@ module rga_alloc
 
         ALLOC_INIT: begin
           refill_valid_q <= 1'b0;
+          retry_q <= 1'b0;
+          list_error_q <= 1'b0;
           if (epoch_empty && !init_pending_q) begin
             state_q <= ALLOC_IDLE;
           end
@@ -463,10 +501,13 @@ module rga_alloc
             listed_q[sub_q][class_q] <= 1'b1;
           end
         end
-        ALLOC_REFILL_WAIT: begin
-          if (chan_alloc_rsp_valid[sub_q]) begin
-            listed_q[sub_q][class_q] <= node_rsp.next_valid && (node_rsp.magic == NODE_MAGIC);
+        ALLOC_REFILL_FIX: begin
+          if (node_failed && retry_q) begin
+            listed_q[sub_q][class_q] <= 1'b0;
           end
+        end
+        ALLOC_REFILL_LINK: begin
+          listed_q[sub_q][class_q] <= node_q.next_valid && (node_q.magic == NODE_MAGIC);
         end
         ALLOC_REFILL_PUSH: begin
           count_q[sub_q][class_q] <= current_count + 1'b1;
@@ -585,13 +626,13 @@ module rga_alloc
   always_comb begin
     for (int sub = 0; sub < SUBS; sub++) begin
       alloc_chan_read_valid[sub] = (state_q == ALLOC_REFILL_READ) && (sub_q == sub_index_t'(sub));
-      alloc_chan_read[sub] = '{id: '0, addr: head_rdata};
+      alloc_chan_read[sub] = '{id: '0, addr: retry_q ? slab_q : head_rdata};
       chan_alloc_rsp_ready[sub] = (state_q == ALLOC_REFILL_WAIT) && (sub_q == sub_index_t'(sub));
       alloc_chan_write_valid[sub] = (state_q == ALLOC_SPILL_WRITE) && (sub_q == sub_index_t'(sub));
       alloc_chan_write[sub] = '{
           kind: JOB_FREELIST_WRITE,
           addr: slab_q,
-          data: stripe_data_t'(node_q),
+          data: {node_check, node_q[rga_integ_pkg::CODEWORD_BITS-1:0]},
           last: 1'b1
       };
       alloc_csr_free_stripes[sub] = free_q[sub];
@@ -601,5 +642,19 @@ module rga_alloc
   assign alloc_csr_busy = (state_q == ALLOC_INIT) || init_pending_q;
   assign alloc_csr_capacity_low = capacity_low_q;
   assign alloc_csr_list_error = list_error_q;
+
+  // Node check bytes and refill check
+  rga_alloc_node node_checker (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .alloc_node          (node_q),
+      .node_alloc_check    (node_check),
+      .alloc_node_verify   (state_q == ALLOC_REFILL_VERIFY),
+      .node_alloc_bad      (node_bad),
+      .node_alloc_fixed    (node_fixed),
+      .node_alloc_failed   (node_failed),
+      .node_alloc_fix      (node_fix),
+      .node_alloc_corrected(alloc_csr_list_corrected)
+  );
 
 endmodule

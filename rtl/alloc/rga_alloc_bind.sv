@@ -17,7 +17,9 @@ bind rga_alloc rga_alloc_checker #(
     .alloc_chan_write_valid(alloc_chan_write_valid),
     .alloc_chan_write_ready(alloc_chan_write_ready),
     .current_count(current_count),
-    .state_q(state_q)
+    .state_q(state_q),
+    .node_bad(node_bad),
+    .node_fixed(node_fixed)
 );
 
 bind rga_alloc_epoch rga_alloc_epoch_checker epoch_checker (

@@ -20,7 +20,9 @@ module rga_alloc_checker
     input logic         [SUBS-1:0] alloc_chan_write_valid,
     input logic         [SUBS-1:0] alloc_chan_write_ready,
     input stack_count_t            current_count,
-    input alloc_state_e            state_q
+    input alloc_state_e            state_q,
+    input logic                    node_bad,
+    input logic                    node_fixed
 );
 
   req_held_a :
@@ -78,5 +80,11 @@ module rga_alloc_checker
 
   state_legal_a :
   assert property (@(posedge clk) disable iff (!rst_n) state_q <= ALLOC_INIT);
+
+  // A node is linked only after its check bytes matched or it was corrected
+  node_checked_a :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == ALLOC_REFILL_LINK |-> $past(
+      (state_q == ALLOC_REFILL_VERIFY && !node_bad) || (state_q == ALLOC_REFILL_FIX && node_fixed)
+  ));
 
 endmodule

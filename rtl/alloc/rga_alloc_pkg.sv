@@ -18,8 +18,9 @@ package rga_alloc_pkg;
   typedef logic [READER_COUNT_WIDTH-1:0] reader_count_t;
   typedef logic [FREE_COUNT_WIDTH-1:0] free_count_t;
 
-  // Free-list node in the data bytes of the first stripe of a listed slab,
-  // naming the next node and up to NODE_SLABS more free slabs of its class
+  // Free-list node in the first stripe of a listed slab, naming the next
+  // node and up to NODE_SLABS more free slabs of its class. The stripe is an
+  // inline-ECC codeword, with the check bytes on devices 8 and 9.
   typedef struct packed {
     logic [CODEWORD_CHECK_BYTES*8-1:0] check;
     logic [31:0] magic;
@@ -37,7 +38,7 @@ package rga_alloc_pkg;
     epoch_t epoch;
   } alloc_deferred_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     ALLOC_IDLE,
     ALLOC_CHECK,
     ALLOC_PICK,
@@ -49,6 +50,9 @@ package rga_alloc_pkg;
     ALLOC_REFILL_HEAD,
     ALLOC_REFILL_READ,
     ALLOC_REFILL_WAIT,
+    ALLOC_REFILL_VERIFY,
+    ALLOC_REFILL_FIX,
+    ALLOC_REFILL_LINK,
     ALLOC_REFILL_PUSH,
     ALLOC_INIT
   } alloc_state_e;

@@ -16,6 +16,7 @@ rtl/integ/rga_integ_pkg.sv
 rtl/csr/rga_csr_pkg.sv
 rtl/top/rga_top_pkg.sv
 rtl/top/rga_top_memory_pkg.sv
+rtl/alloc/rga_alloc_node.sv
 rtl/alloc/rga_alloc_epoch.sv
 rtl/alloc/rga_alloc.sv
 rtl/chan/rga_chan_dispatch_pool.sv

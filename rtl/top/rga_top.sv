@@ -169,6 +169,7 @@ module rga_top
   logic mem_top_idle;
   stripe_addr_t mem_csr_free_stripes[SUBS];
   logic mem_csr_capacity_low;
+  logic mem_csr_list_corrected;
   logic mem_csr_list_error;
   csr_err_incr_t mem_csr_err;
   csr_log_event_t mem_csr_log;
@@ -344,6 +345,7 @@ module rga_top
       .mem_front_alloc_busy(mem_front_alloc_busy),
       .mem_csr_free_stripes(mem_csr_free_stripes),
       .mem_csr_capacity_low(mem_csr_capacity_low),
+      .mem_csr_list_corrected(mem_csr_list_corrected),
       .mem_csr_list_error(mem_csr_list_error),
       .mem_csr_err(mem_csr_err),
       .mem_csr_log(mem_csr_log),
@@ -449,7 +451,7 @@ module rga_top
     unit_csr_strobe = '0;
     unit_csr_strobe.err = mem_csr_err;
     unit_csr_strobe.err.inline_corrected = mem_csr_err.inline_corrected +
-        csr_incr_t'(front_csr_map_corrected);
+        csr_incr_t'(front_csr_map_corrected) + csr_incr_t'(mem_csr_list_corrected);
     unit_csr_strobe.err.inline_uncorrectable = mem_csr_err.inline_uncorrectable +
         csr_incr_t'(front_csr_map_error_valid) + csr_incr_t'(list_error_rise);
     unit_csr_strobe.stat = front_csr_stat;

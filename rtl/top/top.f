@@ -106,6 +106,7 @@ rtl/infl/rga_infl_restart.sv
 rtl/infl/rga_infl_lane.sv
 rtl/infl/rga_infl.sv
 rtl/alloc/rga_alloc_pkg.sv
+rtl/alloc/rga_alloc_node.sv
 rtl/top/rga_top_memory_pkg.sv
 rtl/alloc/rga_alloc_epoch.sv
 rtl/alloc/rga_alloc.sv
