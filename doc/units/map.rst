@@ -173,11 +173,22 @@ compare the result with the stripe's check bytes (devices 8 and 9). This
 is the remainder of the received codeword divided by the generator, which
 is zero exactly when all 16 syndromes are zero.
 
-A stripe whose check bytes do not match is installed as four entries with
-mode zero and ``poison`` set, and the line is marked dirty, so the
-write-back replaces the bad stripe with good check bytes. The failing
-subchannel and stripe go out on ``map_csr_error`` for the error log and
-the ``ERR_INLINE_UNCORRECTABLE`` counter.
+A stripe whose check bytes do not match goes through a blind RS decoder
+(``rga_integ_rsdec``, twelve cycles), which corrects up to eight symbols,
+so any single failed x4 device is fixed. The decoder cannot stall, so a
+stripe enters it only when the four-entry fix queue behind it has room for
+it and for everything still in flight. Clean stripes and the fix queue share
+the fill port, and the fix queue goes first. A corrected line is installed
+as read, pulses ``map_csr_corrected`` (counted in ``ERR_INLINE_CORRECTED``)
+and is not written back, so the DRAM copy stays damaged until the line is
+next evicted dirty.
+
+If the decoder gives up, the stripe is read once more, ahead of new reads
+on its subchannel. A second failure installs four entries with mode zero
+and ``poison`` set, and the line is marked dirty, so the write-back replaces
+the bad stripe with good check bytes. The failing subchannel and stripe go
+out on ``map_csr_error`` for the error log and the
+``ERR_INLINE_UNCORRECTABLE`` counter.
 
 The check bytes come from a fixed GF(2) matrix (polynomial 0x11d,
 generator 2, first root 1, message first), so each of the 128 check bits
@@ -279,6 +290,9 @@ Ports
    * - ``chan_write_done_valid``, ``chan_write_done``
      - in
      - Per subchannel, write accepted by the stripe port
+   * - ``map_csr_corrected``
+     - out
+     - One pulse per corrected map-table stripe
    * - ``map_csr_error_valid``, ``map_csr_error``
      - out
      - ``map_error_t``, one pulse per uncorrectable map-table stripe
@@ -309,8 +323,9 @@ hot lines with a slow stripe port, a thrash with the write port nearly
 stalled (so lines are taken back before their write is sent), a thrash
 with writes held 300 cycles in the subchannel, a line evicted dirty a
 second time while its first write is still queued, a long latency that
-fills the MSHRs, a reset in mid-traffic, an uncorrectable stripe read
-right after reset, a flush on a quiet cache followed by a flush and an
+fills the MSHRs, a reset in mid-traffic, then ten stripes each with one
+failed device (devices 0 to 9) and one stripe with three failed devices
+(1, 5 and 8), a flush on a quiet cache followed by a flush and an
 invalidate under traffic, and a final lookup of every page. After the
 quiet flush every entry of the DRAM table model must equal the page model.
 The first request is offered in the first cycle after reset. Every stripe
@@ -324,7 +339,7 @@ the cache wrote is then checked against reedsolo.
      - Measured
      - Expected
    * - Requests, final results (5 cut off by the reset)
-     - 28830, 28825
+     - 28840, 28835
      - one final result each
    * - Hit result latency
      - 3 cycles
@@ -337,15 +352,18 @@ the cache wrote is then checked against reedsolo.
      - above 0
    * - Unsent write-backs dropped, cycles a write-back waited for an
        older one of its line
-     - 116, 888
+     - 116, 878
      - above 0
    * - Stripes written, check bytes equal to reedsolo
-     - 4162, 4162
+     - 4161, 4161
      - all
    * - Flush scan on a quiet cache, invalidate scan (16 sets)
-     - 95 cycles, 20 cycles
+     - 66 cycles, 20 cycles
      - entries in DRAM equal the model
-   * - Uncorrectable stripe events
+   * - Corrected stripe events, each stripe read once
+     - 10
+     - 10
+   * - Uncorrectable stripe events, the stripe read twice
      - 1
      - 1
 
@@ -367,9 +385,10 @@ and the unit has not been synthesized since.
 Not built
 ---------
 
-* Correction of map-table stripes (blind and with ``ERASED_DEVICE``
-  erasures) and the second read before a stripe is declared
-  uncorrectable. Any check-byte mismatch is treated as uncorrectable.
+* Correction of map-table stripes with ``ERASED_DEVICE`` erasures. Only
+  the blind decode is built, so a marked device together with another bad
+  symbol may poison a line that erasure decoding would have fixed.
+* A corrected map-table stripe is counted but makes no error-log entry.
 * The scrub check of map-table stripes. Init only clears the tags, and the
   front end writes the zeroed table.
 * An idle or dirty-line indication for ``STATUS``.
