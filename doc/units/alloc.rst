@@ -116,18 +116,25 @@ A node whose check bytes match goes straight on to relink the list head and
 push its slabs. A node that differs goes through a blind RS decoder (the
 integrity unit's ``rga_integ_rsdec``, twelve cycles), which corrects up to
 eight symbols, so one failed x4 device is always fixed. A corrected node is
-used as corrected and pulses ``alloc_csr_list_corrected``, which counts in
-``ERR_INLINE_CORRECTED``. Nothing is written back, so the stripe stays
-damaged in DRAM until the node is spilled again.
+used as corrected. Nothing is written back, so the stripe stays damaged in
+DRAM until the node is spilled again.
 
 If the decoder gives up, we read the same stripe once more and check it
 again, because a transfer error will not repeat. When the second copy is
 uncorrectable as well, the class's list in that subchannel ends at this
 node: the list flag is cleared, no slab of the node is pushed, and
-``alloc_csr_list_error`` rises. The rise counts once in
-``ERR_INLINE_UNCORRECTABLE`` and raises the uncorrectable interrupt. A
-request that was waiting for the refill is tried again and is served from
-another subchannel, from fresh space, or refused.
+``alloc_csr_list_error`` rises. A request that was waiting for the refill
+is tried again and is served from another subchannel, from fresh space, or
+refused.
+
+Every corrected node and every node that ends its list gives one
+``alloc_csr_node`` event (``node_event_t``) with the subchannel, the
+node's stripe and, when the correction lies within one device, that
+device. A node whose check bytes pass but whose marker or count is wrong
+also ends its list and is reported as uncorrectable. The top level counts
+the event in ``ERR_INLINE_CORRECTED`` or ``ERR_INLINE_UNCORRECTABLE``,
+where an uncorrectable one also raises the uncorrectable interrupt, and
+writes an error-log entry of kind 4 or 5 with source ``JOB_FREELIST_READ``.
 
 For example, when device 3 fails, every node read on that subchannel comes
 back with eight bad bytes. Each one is corrected in about thirteen extra
@@ -205,9 +212,9 @@ Ports
        ``alloc_csr_capacity_low``
      - out
      - Status and counters
-   * - ``alloc_csr_list_corrected``
+   * - ``alloc_csr_node_valid``, ``alloc_csr_node``
      - out
-     - A node was corrected on refill (one-cycle pulse)
+     - A node was corrected or ended its list (one-cycle pulse)
    * - ``alloc_csr_list_error``
      - out
      - A list has ended at a bad node, held until reset or init
@@ -226,7 +233,9 @@ checked against the testbench's own fresh room and settled frees.
 The testbench logs every node stripe the allocator writes, and
 ``dv/alloc/node_stripes.py`` checks the check bytes of each one against
 reedsolo's ``RSCodec(16)``. To damage nodes, the testbench flips all eight
-bytes of randomly chosen devices in the refill responses.
+bytes of randomly chosen devices in the refill responses. Every node event
+must name the damaged stripe, and a corrected one must name the failed
+device.
 
 .. list-table:: Results (seed 5)
    :header-rows: 1
@@ -241,9 +250,9 @@ bytes of randomly chosen devices in the refill responses.
    * - All freed and allocated again through the DRAM lists
      - 810 slabs, 114 node writes and 114 node reads
    * - Again with one random failed device on every node read
-     - 810 slabs, 114 nodes corrected
+     - 810 slabs, 114 nodes corrected, each event naming its device
    * - Again with three failed devices on the first node read
-     - node read twice, list error, 404 slabs
+     - node read twice, one uncorrectable event, list error, 404 slabs
    * - Check bytes of every node written, against reedsolo
      - 528 stripes, none wrong
    * - Class 65 on an area fragmented into class-3 slabs
@@ -259,8 +268,9 @@ Limitations
 * The slabs behind an uncorrectable node stay counted in
   ``alloc_csr_free_stripes`` until the next init, so the capacity warning
   comes late by that amount.
-* A damaged node is not logged in the error log with its stripe. Only the
-  counters and the interrupt show it.
+* The top level keeps one node event waiting for a free cycle of the
+  error log. A second event that comes before the first is logged
+  replaces it, although both are counted.
 * Node decoding is blind only. ``ERASED_DEVICE`` does not reach the
   allocator, so a node with a marked device and another bad symbol may be
   lost where a data codeword would be corrected.

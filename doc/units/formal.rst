@@ -292,7 +292,7 @@ clock on a shared 8-core machine.
      - ``smtbmc bitwuzla``
      - 18
      - PASS
-     - 360 s
+     - 297 s
    * - ``chan bmc``
      - ``smtbmc yices``
      - 8
@@ -407,7 +407,10 @@ What the proofs leave out
   reset is covered. The slab area is 80 stripes per subchannel from
   stripe 16. Free-list node contents are left free, but a stack spill
   takes nine frees of one class and is out of reach at 18 steps, so the
-  DRAM free lists are not exercised at all.
+  DRAM free lists are not exercised at all. The outputs of the node check
+  (``rga_alloc_node``) are cut points. With its RS decoder in the model,
+  each step took over ten times as long, and no refill reaches it within
+  the depth.
 * ``rga_chan``: error-path and scrub inputs are tied off. Stripe
   addresses are limited to a 16-stripe window and jobs to one to four
   stripes, so that requests collide. In the proof the read data RAMs and

@@ -47,7 +47,8 @@ module rga_alloc_tb;
   logic alloc_csr_busy;
   free_count_t [SUBS-1:0] alloc_csr_free_stripes;
   logic alloc_csr_capacity_low;
-  logic alloc_csr_list_corrected;
+  logic alloc_csr_node_valid;
+  node_event_t alloc_csr_node;
   logic alloc_csr_list_error;
 
   rga_alloc #(
@@ -84,7 +85,8 @@ module rga_alloc_tb;
       .alloc_csr_busy(alloc_csr_busy),
       .alloc_csr_free_stripes(alloc_csr_free_stripes),
       .alloc_csr_capacity_low(alloc_csr_capacity_low),
-      .alloc_csr_list_corrected(alloc_csr_list_corrected),
+      .alloc_csr_node_valid(alloc_csr_node_valid),
+      .alloc_csr_node(alloc_csr_node),
       .alloc_csr_list_error(alloc_csr_list_error)
   );
 
@@ -140,6 +142,10 @@ module rga_alloc_tb;
   stripe_addr_t corrupt_target;
   int unsigned corrupt_reads;
   int unsigned corrected_events;
+  int unsigned uncorrectable_events;
+  logic [9:0] damaged_devices;
+  int damaged_sub;
+  stripe_addr_t damaged_addr;
   int write_log;
 
   function automatic stripe_data_t device_mask(input int unsigned count);
@@ -148,6 +154,7 @@ module rga_alloc_tb;
     mask = '0;
     devices = '0;
     while ($countones(devices) < count) devices[$urandom_range(9)] = 1'b1;
+    damaged_devices = devices;
     for (int device = 0; device < 10; device++) begin
       if (devices[device]) begin
         for (int b = 0; b < 8; b++) mask[8*(8*device+b)+:8] = 8'($urandom_range(255, 1));
@@ -168,6 +175,38 @@ module rga_alloc_tb;
   function automatic void fail(string message);
     errors++;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  // A node event names the damaged stripe, and a corrected one its device
+  function automatic void check_node_event();
+    checks++;
+    if (alloc_csr_node.uncorrectable) begin
+      uncorrectable_events++;
+      if (!corrupt_target_valid || (int'(alloc_csr_node.sub) != corrupt_target_sub) ||
+          (alloc_csr_node.stripe != corrupt_target)) begin
+        fail($sformatf(
+             "uncorrectable node event for %0d:%0d", alloc_csr_node.sub, alloc_csr_node.stripe));
+      end
+      return;
+    end
+    corrected_events++;
+    if ((int'(alloc_csr_node.sub) != damaged_sub) || (alloc_csr_node.stripe != damaged_addr)) begin
+      fail($sformatf(
+           "corrected node event for %0d:%0d, node %0d:%0d was damaged",
+           alloc_csr_node.sub,
+           alloc_csr_node.stripe,
+           damaged_sub,
+           damaged_addr
+           ));
+    end
+    if (!alloc_csr_node.device_valid || !damaged_devices[alloc_csr_node.device]) begin
+      fail($sformatf(
+           "corrected node event names device %0d (valid %0b), devices %b damaged",
+           alloc_csr_node.device,
+           alloc_csr_node.device_valid,
+           damaged_devices
+           ));
+    end
   endfunction
 
   function automatic bit reader_serial_active(int serial);
@@ -285,7 +324,7 @@ module rga_alloc_tb;
         check_grant(alloc_enc_grant, pending_class);
       end
       if (commit_alloc_free_valid && commit_alloc_free_ready) note_free(commit_alloc_free);
-      if (alloc_csr_list_corrected) corrected_events++;
+      if (alloc_csr_node_valid) check_node_event();
       if (reader_alloc_enter) begin
         for (int r = 0; r < READERS; r++) begin
           if (!reader_active[r]) begin
@@ -329,6 +368,8 @@ module rga_alloc_tb;
               dram[sub][alloc_chan_read[sub].addr] : '0;
           if (corrupt_devices == 1) begin
             rsp.data ^= device_mask(1);
+            damaged_sub  = sub;
+            damaged_addr = alloc_chan_read[sub].addr;
             corrupt_reads++;
           end else if (corrupt_devices != 0) begin
             if (!corrupt_target_valid) begin
@@ -503,6 +544,7 @@ module rga_alloc_tb;
     corrupt_target_valid = 1'b0;
     corrupt_reads = 0;
     corrected_events = 0;
+    uncorrectable_events = 0;
     write_log = 0;
     begin
       string path;
@@ -577,6 +619,7 @@ module rga_alloc_tb;
       fail($sformatf("%0d corrected nodes for %0d damaged reads", corrected_events, corrupt_reads));
     end
     if (alloc_csr_list_error) fail("a correctable node ended its list");
+    if (uncorrectable_events != 0) fail("a correctable node was reported uncorrectable");
     free_all();
     repeat (RELEASE_SETTLE) @(posedge clk);
 
@@ -592,6 +635,9 @@ module rga_alloc_tb;
     if (!alloc_csr_list_error) fail("an uncorrectable node raised no list error");
     if (corrupt_reads != 2)
       fail($sformatf("uncorrectable node read %0d times, 2 expected", corrupt_reads));
+    if (uncorrectable_events != 1) begin
+      fail($sformatf("%0d uncorrectable node events, 1 expected", uncorrectable_events));
+    end
     if (count >= first_count) fail("slabs of an uncorrectable node were handed out");
     free_all();
     repeat (RELEASE_SETTLE) @(posedge clk);

@@ -50,7 +50,8 @@ module rga_alloc
     output logic                       alloc_csr_busy,
     output free_count_t     [SUBS-1:0] alloc_csr_free_stripes,
     output logic                       alloc_csr_capacity_low,
-    output logic                       alloc_csr_list_corrected,
+    output logic                       alloc_csr_node_valid,
+    output node_event_t                alloc_csr_node,
     output logic                       alloc_csr_list_error
 );
 
@@ -101,6 +102,12 @@ module rga_alloc
   logic node_fixed;
   logic node_failed;
   alloc_node_t node_fix;
+  logic node_device_valid;
+  logic [rga_integ_pkg::DEVICE_WIDTH-1:0] node_device;
+  logic node_invalid;
+  logic node_event;
+  logic node_event_valid_q;
+  node_event_t node_event_q;
   logic [rga_integ_pkg::CHECK_BITS-1:0] node_check;
 
   // Epochs
@@ -433,7 +440,7 @@ module rga_alloc
         ALLOC_REFILL_LINK: begin
           retry_q <= 1'b0;
           step_q  <= '0;
-          if ((node_q.magic != NODE_MAGIC) || (node_q.count > NODE_COUNT_WIDTH'(NODE_SLABS))) begin
+          if (node_invalid) begin
             list_error_q <= 1'b1;
             node_q.count <= '0;
           end
@@ -643,18 +650,52 @@ module rga_alloc
   assign alloc_csr_capacity_low = capacity_low_q;
   assign alloc_csr_list_error = list_error_q;
 
+  // Node events for the error log
+  // A node with good check bytes but a bad marker or count is reported as
+  // uncorrectable too, since its list ends the same way.
+  assign node_invalid = (node_q.magic != NODE_MAGIC) ||
+      (node_q.count > NODE_COUNT_WIDTH'(NODE_SLABS));
+  assign node_event = ((state_q == ALLOC_REFILL_FIX) && (node_fixed || (node_failed && retry_q))) ||
+      ((state_q == ALLOC_REFILL_LINK) && node_invalid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_event_valid_q <= 1'b0;
+    end else begin
+      node_event_valid_q <= node_event;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_event_q <= '0;
+    end else if (node_event) begin
+      node_event_q <= '{
+          uncorrectable: !node_fixed,
+          device_valid: node_fixed && node_device_valid,
+          device: node_device,
+          sub: sub_t'(sub_q),
+          stripe: slab_q
+      };
+    end
+  end
+
+  assign alloc_csr_node_valid = node_event_valid_q;
+  assign alloc_csr_node = node_event_q;
+
   // Node check bytes and refill check
   rga_alloc_node node_checker (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .alloc_node          (node_q),
-      .node_alloc_check    (node_check),
-      .alloc_node_verify   (state_q == ALLOC_REFILL_VERIFY),
-      .node_alloc_bad      (node_bad),
-      .node_alloc_fixed    (node_fixed),
-      .node_alloc_failed   (node_failed),
-      .node_alloc_fix      (node_fix),
-      .node_alloc_corrected(alloc_csr_list_corrected)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .alloc_node             (node_q),
+      .node_alloc_check       (node_check),
+      .alloc_node_verify      (state_q == ALLOC_REFILL_VERIFY),
+      .node_alloc_bad         (node_bad),
+      .node_alloc_fixed       (node_fixed),
+      .node_alloc_failed      (node_failed),
+      .node_alloc_fix         (node_fix),
+      .node_alloc_device_valid(node_device_valid),
+      .node_alloc_device      (node_device)
   );
 
 endmodule

@@ -7,16 +7,17 @@ module rga_alloc_node
   import rga_integ_pkg::*;
   import rga_alloc_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  alloc_node_t                  alloc_node,
-    output logic        [CHECK_BITS-1:0] node_alloc_check,
-    input  logic                         alloc_node_verify,
-    output logic                         node_alloc_bad,
-    output logic                         node_alloc_fixed,
-    output logic                         node_alloc_failed,
-    output alloc_node_t                  node_alloc_fix,
-    output logic                         node_alloc_corrected
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  alloc_node_t                    alloc_node,
+    output logic        [  CHECK_BITS-1:0] node_alloc_check,
+    input  logic                           alloc_node_verify,
+    output logic                           node_alloc_bad,
+    output logic                           node_alloc_fixed,
+    output logic                           node_alloc_failed,
+    output alloc_node_t                    node_alloc_fix,
+    output logic                           node_alloc_device_valid,
+    output logic        [DEVICE_WIDTH-1:0] node_alloc_device
 );
 
   logic [CODEWORD_BITS-1:0] message;
@@ -33,9 +34,14 @@ module rga_alloc_node
   assign node_alloc_bad = (node_alloc_check != alloc_node.check);
 
   // Blind decode
+  localparam int unsigned DATA_DEVICES = CODEWORD_DATA_BYTES / DEVICE_BYTES;
+  localparam int unsigned DEVICE_BITS = DEVICE_BYTES * 8;
+
   logic decode_out;
   logic [CODEWORD_BITS-1:0] decode_data;
   rs_status_e decode_status;
+  logic [DEVICE_WIDTH-1:0] decode_device;
+  logic low_device_changed;
 
   rga_integ_rsdec decoder (
       .clk             (clk),
@@ -50,18 +56,29 @@ module rga_alloc_node
       .out_data        (decode_data),
       .out_status      (decode_status),
       .out_count       (),
-      .out_device_valid(),
-      .out_device      (),
+      .out_device_valid(node_alloc_device_valid),
+      .out_device      (decode_device),
       .out_side        ()
   );
 
-  assign node_alloc_fixed = decode_out && (decode_status != RS_UNCORRECTABLE);
+  assign node_alloc_fixed  = decode_out && (decode_status != RS_UNCORRECTABLE);
   assign node_alloc_failed = decode_out && (decode_status == RS_UNCORRECTABLE);
-  assign node_alloc_corrected = node_alloc_fixed;
 
   always_comb begin
     node_alloc_fix = alloc_node;
     node_alloc_fix[CODEWORD_BITS-1:0] = decode_data;
   end
+
+  // Device of a correction
+  // The decoder numbers devices as in the first codeword group of the
+  // disaggregated layout, which puts check bytes on devices 0 and 1. A node
+  // keeps them on devices 8 and 9, so a device 0 or 1 whose data bytes came
+  // out unchanged is moved up by eight.
+  assign low_device_changed = decode_device[0] ?
+      (decode_data[DEVICE_BITS+:DEVICE_BITS] != message[DEVICE_BITS+:DEVICE_BITS]) :
+      (decode_data[0+:DEVICE_BITS] != message[0+:DEVICE_BITS]);
+
+  assign node_alloc_device = ((decode_device < DEVICE_WIDTH'(2)) && !low_device_changed) ?
+      decode_device + DEVICE_WIDTH'(DATA_DEVICES) : decode_device;
 
 endmodule

@@ -33,6 +33,15 @@ package rga_alloc_pkg;
 
   localparam logic [31:0] NODE_MAGIC = 32'h5341_4c42;
 
+  // A node corrected on refill, or found uncorrectable on its second read
+  typedef struct packed {
+    logic uncorrectable;
+    logic device_valid;
+    logic [rga_integ_pkg::DEVICE_WIDTH-1:0] device;
+    sub_t sub;
+    stripe_addr_t stripe;
+  } node_event_t;
+
   typedef struct packed {
     slab_free_t slab;
     epoch_t epoch;

@@ -10,9 +10,9 @@ rtl/infl/rga_infl_restart.sv
 rtl/infl/rga_infl_lane.sv
 rtl/infl/rga_infl.sv
 rtl/chan/rga_chan_pkg.sv
-rtl/alloc/rga_alloc_pkg.sv
 rtl/integ/rga_integ_table_pkg.sv
 rtl/integ/rga_integ_pkg.sv
+rtl/alloc/rga_alloc_pkg.sv
 rtl/csr/rga_csr_pkg.sv
 rtl/top/rga_top_pkg.sv
 rtl/top/rga_top_memory_pkg.sv

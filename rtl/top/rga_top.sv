@@ -169,8 +169,8 @@ module rga_top
   logic mem_top_idle;
   stripe_addr_t mem_csr_free_stripes[SUBS];
   logic mem_csr_capacity_low;
-  logic mem_csr_list_corrected;
-  logic mem_csr_list_error;
+  logic mem_csr_node_valid;
+  rga_alloc_pkg::node_event_t mem_csr_node;
   csr_err_incr_t mem_csr_err;
   csr_log_event_t mem_csr_log;
 
@@ -345,8 +345,9 @@ module rga_top
       .mem_front_alloc_busy(mem_front_alloc_busy),
       .mem_csr_free_stripes(mem_csr_free_stripes),
       .mem_csr_capacity_low(mem_csr_capacity_low),
-      .mem_csr_list_corrected(mem_csr_list_corrected),
-      .mem_csr_list_error(mem_csr_list_error),
+      .mem_csr_node_valid(mem_csr_node_valid),
+      .mem_csr_node(mem_csr_node),
+      .mem_csr_list_error(),
       .mem_csr_err(mem_csr_err),
       .mem_csr_log(mem_csr_log),
       .front_mem_read_valid(front_mem_read_valid),
@@ -411,17 +412,27 @@ module rga_top
   end
 
   // Metadata errors
-  // A map-table stripe that fails its check bytes and a broken free list
-  // both count as inline uncorrectable. The map error waits one entry deep
-  // for a cycle in which the memory side logs nothing.
+  // A map-table stripe or free-list node that fails its check bytes counts
+  // as inline corrected or uncorrectable. Its log entry waits one entry deep
+  // for a cycle in which the memory side logs nothing, and a map error goes
+  // ahead of a node event.
+  localparam logic [3:0] LOG_INLINE_CORRECTED = 4'd4;
+  localparam logic [3:0] LOG_INLINE_UNCORRECTABLE = 4'd5;
+  localparam logic [DEVICE_WIDTH-1:0] LOG_NO_DEVICE = '1;
+
   logic map_log_pending_q;
   rga_map_pkg::map_error_t map_log_q;
-  logic list_error_q;
   logic map_log_take;
-  logic list_error_rise;
+  logic node_log_pending_q;
+  rga_alloc_pkg::node_event_t node_log_q;
+  logic node_log_take;
+  logic node_corrected;
+  logic node_uncorrectable;
 
   assign map_log_take = map_log_pending_q && !mem_csr_log.valid;
-  assign list_error_rise = mem_csr_list_error && !list_error_q;
+  assign node_log_take = node_log_pending_q && !mem_csr_log.valid && !map_log_pending_q;
+  assign node_corrected = mem_csr_node_valid && !mem_csr_node.uncorrectable;
+  assign node_uncorrectable = mem_csr_node_valid && mem_csr_node.uncorrectable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -441,9 +452,17 @@ module rga_top
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      list_error_q <= 1'b0;
-    end else begin
-      list_error_q <= mem_csr_list_error;
+      node_log_pending_q <= 1'b0;
+    end else if (mem_csr_node_valid || node_log_take) begin
+      node_log_pending_q <= mem_csr_node_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_log_q <= '0;
+    end else if (mem_csr_node_valid) begin
+      node_log_q <= mem_csr_node;
     end
   end
 
@@ -451,9 +470,9 @@ module rga_top
     unit_csr_strobe = '0;
     unit_csr_strobe.err = mem_csr_err;
     unit_csr_strobe.err.inline_corrected = mem_csr_err.inline_corrected +
-        csr_incr_t'(front_csr_map_corrected) + csr_incr_t'(mem_csr_list_corrected);
+        csr_incr_t'(front_csr_map_corrected) + csr_incr_t'(node_corrected);
     unit_csr_strobe.err.inline_uncorrectable = mem_csr_err.inline_uncorrectable +
-        csr_incr_t'(front_csr_map_error_valid) + csr_incr_t'(list_error_rise);
+        csr_incr_t'(front_csr_map_error_valid) + csr_incr_t'(node_uncorrectable);
     unit_csr_strobe.stat = front_csr_stat;
     unit_csr_strobe.evict_withdrawn = comp_csr_withdrawn;
     if (mem_csr_log.valid) begin
@@ -462,8 +481,17 @@ module rga_top
       unit_csr_strobe.log.valid = 1'b1;
       unit_csr_strobe.log.source = JOB_MAP_READ;
       unit_csr_strobe.log.sub = map_log_q.sub;
-      unit_csr_strobe.log.kind = 4'(ERR_INLINE_UNCORRECTABLE);
+      unit_csr_strobe.log.device = LOG_NO_DEVICE;
+      unit_csr_strobe.log.kind = LOG_INLINE_UNCORRECTABLE;
       unit_csr_strobe.log.stripe = map_log_q.addr;
+    end else if (node_log_pending_q) begin
+      unit_csr_strobe.log.valid = 1'b1;
+      unit_csr_strobe.log.source = JOB_FREELIST_READ;
+      unit_csr_strobe.log.sub = node_log_q.sub;
+      unit_csr_strobe.log.device = node_log_q.device_valid ? node_log_q.device : LOG_NO_DEVICE;
+      unit_csr_strobe.log.kind = node_log_q.uncorrectable ? LOG_INLINE_UNCORRECTABLE :
+          LOG_INLINE_CORRECTED;
+      unit_csr_strobe.log.stripe = node_log_q.stripe;
     end
   end
 

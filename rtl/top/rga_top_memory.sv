@@ -28,7 +28,8 @@ module rga_top_memory
     output logic                        mem_front_alloc_busy,
     output stripe_addr_t                mem_csr_free_stripes        [SUBS],
     output logic                        mem_csr_capacity_low,
-    output logic                        mem_csr_list_corrected,
+    output logic                        mem_csr_node_valid,
+    output rga_alloc_pkg::node_event_t  mem_csr_node,
     output logic                        mem_csr_list_error,
     output rga_csr_pkg::csr_err_incr_t  mem_csr_err,
     output rga_csr_pkg::csr_log_event_t mem_csr_log,
@@ -215,7 +216,8 @@ module rga_top_memory
       .alloc_csr_busy(alloc_busy),
       .alloc_csr_free_stripes(alloc_free_stripes),
       .alloc_csr_capacity_low(mem_csr_capacity_low),
-      .alloc_csr_list_corrected(mem_csr_list_corrected),
+      .alloc_csr_node_valid(mem_csr_node_valid),
+      .alloc_csr_node(mem_csr_node),
       .alloc_csr_list_error(mem_csr_list_error)
   );
 
