@@ -171,6 +171,7 @@ module rga_top
   logic mem_csr_capacity_low;
   logic mem_csr_node_valid;
   rga_alloc_pkg::node_event_t mem_csr_node;
+  logic mem_csr_list_error;
   csr_err_incr_t mem_csr_err;
   csr_log_event_t mem_csr_log;
 
@@ -347,7 +348,7 @@ module rga_top
       .mem_csr_capacity_low(mem_csr_capacity_low),
       .mem_csr_node_valid(mem_csr_node_valid),
       .mem_csr_node(mem_csr_node),
-      .mem_csr_list_error(),
+      .mem_csr_list_error(mem_csr_list_error),
       .mem_csr_err(mem_csr_err),
       .mem_csr_log(mem_csr_log),
       .front_mem_read_valid(front_mem_read_valid),
