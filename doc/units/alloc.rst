@@ -271,6 +271,9 @@ Limitations
 * The top level keeps one node event waiting for a free cycle of the
   error log. A second event that comes before the first is logged
   replaces it, although both are counted.
+* The decoder numbers devices for the disaggregated layout, so a corrected
+  node whose errors sit on device 0 and device 8 (or 1 and 9) together is
+  reported as device 0 (or 1), although two devices failed.
 * Node decoding is blind only. ``ERASED_DEVICE`` does not reach the
   allocator, so a node with a marked device and another bad symbol may be
   lost where a data codeword would be corrected.
