@@ -292,7 +292,7 @@ clock on a shared 8-core machine.
      - ``smtbmc bitwuzla``
      - 18
      - PASS
-     - 297 s
+     - 190 s
    * - ``chan bmc``
      - ``smtbmc yices``
      - 8
