@@ -47,6 +47,8 @@ module rga_alloc_tb;
   logic alloc_csr_busy;
   free_count_t [SUBS-1:0] alloc_csr_free_stripes;
   logic alloc_csr_capacity_low;
+  logic alloc_csr_node_valid;
+  node_event_t alloc_csr_node;
   logic alloc_csr_list_error;
 
   rga_alloc #(
@@ -83,6 +85,8 @@ module rga_alloc_tb;
       .alloc_csr_busy(alloc_csr_busy),
       .alloc_csr_free_stripes(alloc_csr_free_stripes),
       .alloc_csr_capacity_low(alloc_csr_capacity_low),
+      .alloc_csr_node_valid(alloc_csr_node_valid),
+      .alloc_csr_node(alloc_csr_node),
       .alloc_csr_list_error(alloc_csr_list_error)
   );
 
@@ -131,6 +135,34 @@ module rga_alloc_tb;
   bit low_expected;
   bit low_expected_valid;
 
+  // Damaged node reads
+  int unsigned corrupt_devices;
+  bit corrupt_target_valid;
+  int corrupt_target_sub;
+  stripe_addr_t corrupt_target;
+  int unsigned corrupt_reads;
+  int unsigned corrected_events;
+  int unsigned uncorrectable_events;
+  logic [9:0] damaged_devices;
+  int damaged_sub;
+  stripe_addr_t damaged_addr;
+  int write_log;
+
+  function automatic stripe_data_t device_mask(input int unsigned count);
+    stripe_data_t mask;
+    logic [9:0] devices;
+    mask = '0;
+    devices = '0;
+    while ($countones(devices) < count) devices[$urandom_range(9)] = 1'b1;
+    damaged_devices = devices;
+    for (int device = 0; device < 10; device++) begin
+      if (devices[device]) begin
+        for (int b = 0; b < 8; b++) mask[8*(8*device+b)+:8] = 8'($urandom_range(255, 1));
+      end
+    end
+    return mask;
+  endfunction
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -143,6 +175,38 @@ module rga_alloc_tb;
   function automatic void fail(string message);
     errors++;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  // A node event names the damaged stripe, and a corrected one its device
+  function automatic void check_node_event();
+    checks++;
+    if (alloc_csr_node.uncorrectable) begin
+      uncorrectable_events++;
+      if (!corrupt_target_valid || (int'(alloc_csr_node.sub) != corrupt_target_sub) ||
+          (alloc_csr_node.stripe != corrupt_target)) begin
+        fail($sformatf(
+             "uncorrectable node event for %0d:%0d", alloc_csr_node.sub, alloc_csr_node.stripe));
+      end
+      return;
+    end
+    corrected_events++;
+    if ((int'(alloc_csr_node.sub) != damaged_sub) || (alloc_csr_node.stripe != damaged_addr)) begin
+      fail($sformatf(
+           "corrected node event for %0d:%0d, node %0d:%0d was damaged",
+           alloc_csr_node.sub,
+           alloc_csr_node.stripe,
+           damaged_sub,
+           damaged_addr
+           ));
+    end
+    if (!alloc_csr_node.device_valid || !damaged_devices[alloc_csr_node.device]) begin
+      fail($sformatf(
+           "corrected node event names device %0d (valid %0b), devices %b damaged",
+           alloc_csr_node.device,
+           alloc_csr_node.device_valid,
+           damaged_devices
+           ));
+    end
   endfunction
 
   function automatic bit reader_serial_active(int serial);
@@ -251,6 +315,7 @@ module rga_alloc_tb;
       alloc_chan_read_ready <= '0;
       alloc_chan_write_ready <= '0;
       chan_alloc_rsp_valid <= '0;
+      low_expected_valid = 1'b0;
     end else begin
       cycle++;
 
@@ -259,6 +324,7 @@ module rga_alloc_tb;
         check_grant(alloc_enc_grant, pending_class);
       end
       if (commit_alloc_free_valid && commit_alloc_free_ready) note_free(commit_alloc_free);
+      if (alloc_csr_node_valid) check_node_event();
       if (reader_alloc_enter) begin
         for (int r = 0; r < READERS; r++) begin
           if (!reader_active[r]) begin
@@ -289,6 +355,10 @@ module rga_alloc_tb;
           if (!alloc_chan_write[sub].last) fail("single-stripe free-list write without last");
           if (owner[sub][alloc_chan_write[sub].addr] != 0)
             fail("free-list node written into a live slab");
+          if (write_log != 0) begin
+            $fdisplay(write_log, "%0d %0d %0160h", sub, alloc_chan_write[sub].addr,
+                      alloc_chan_write[sub].data);
+          end
           spills++;
         end
         if (alloc_chan_read_valid[sub] && alloc_chan_read_ready[sub]) begin
@@ -296,6 +366,22 @@ module rga_alloc_tb;
           rsp.id = alloc_chan_read[sub].id;
           rsp.data = dram[sub].exists(alloc_chan_read[sub].addr) ?
               dram[sub][alloc_chan_read[sub].addr] : '0;
+          if (corrupt_devices == 1) begin
+            rsp.data ^= device_mask(1);
+            damaged_sub  = sub;
+            damaged_addr = alloc_chan_read[sub].addr;
+            corrupt_reads++;
+          end else if (corrupt_devices != 0) begin
+            if (!corrupt_target_valid) begin
+              corrupt_target_valid = 1'b1;
+              corrupt_target_sub = sub;
+              corrupt_target = alloc_chan_read[sub].addr;
+            end
+            if ((corrupt_target_sub == sub) && (corrupt_target == alloc_chan_read[sub].addr)) begin
+              rsp.data ^= device_mask(corrupt_devices);
+              corrupt_reads++;
+            end
+          end
           rsp_queue[sub].push_back(rsp);
           rsp_due[sub].push_back(cycle + 20 + $urandom % 30);
           refills++;
@@ -454,6 +540,16 @@ module rga_alloc_tb;
       area_limit[sub] = LIMIT;
     end
     csr_alloc_low_water = LOW_WATER;
+    corrupt_devices = 0;
+    corrupt_target_valid = 1'b0;
+    corrupt_reads = 0;
+    corrected_events = 0;
+    uncorrectable_events = 0;
+    write_log = 0;
+    begin
+      string path;
+      if ($value$plusargs("writes=%s", path)) write_log = $fopen(path, "w");
+    end
     request_class = 0;
     request_auto = 1'b0;
     free_rate = 0;
@@ -498,6 +594,53 @@ module rga_alloc_tb;
     request(65);
     if (last_granted) fail("class 65 granted from a fragmented area");
     else check_refusal(65);
+
+    // Nodes with one failed device are corrected on refill, and every slab
+    // comes back
+    csr_alloc_init = 1'b1;
+    @(posedge clk);
+    csr_alloc_init = 1'b0;
+    repeat (2) @(posedge clk);
+    while (alloc_csr_busy) @(posedge clk);
+    clear_reference();
+    exhaust(3, first_count);
+    free_all();
+    repeat (RELEASE_SETTLE) @(posedge clk);
+    corrupt_reads = 0;
+    corrected_events = 0;
+    corrupt_devices = 1;
+    exhaust(3, count);
+    corrupt_devices = 0;
+    $display(
+        "class 3 with one failed device on every node read: %0d of %0d slabs, %0d nodes corrected",
+        count, first_count, corrected_events);
+    if (count != first_count) fail("slabs lost behind corrected nodes");
+    if (corrupt_reads == 0 || corrected_events != corrupt_reads) begin
+      fail($sformatf("%0d corrected nodes for %0d damaged reads", corrected_events, corrupt_reads));
+    end
+    if (alloc_csr_list_error) fail("a correctable node ended its list");
+    if (uncorrectable_events != 0) fail("a correctable node was reported uncorrectable");
+    free_all();
+    repeat (RELEASE_SETTLE) @(posedge clk);
+
+    // A node with three failed devices is read twice and then ends its list,
+    // and no slab it names is handed out
+    corrupt_reads = 0;
+    corrupt_target_valid = 1'b0;
+    corrupt_devices = 3;
+    exhaust(3, count);
+    corrupt_devices = 0;
+    $display("class 3 behind an uncorrectable node: %0d of %0d slabs, node read %0d times", count,
+             first_count, corrupt_reads);
+    if (!alloc_csr_list_error) fail("an uncorrectable node raised no list error");
+    if (corrupt_reads != 2)
+      fail($sformatf("uncorrectable node read %0d times, 2 expected", corrupt_reads));
+    if (uncorrectable_events != 1) begin
+      fail($sformatf("%0d uncorrectable node events, 1 expected", uncorrectable_events));
+    end
+    if (count >= first_count) fail("slabs of an uncorrectable node were handed out");
+    free_all();
+    repeat (RELEASE_SETTLE) @(posedge clk);
 
     // Deferred free against readers
     csr_alloc_init = 1'b1;
@@ -547,6 +690,7 @@ module rga_alloc_tb;
 
     $display("grants %0d, refusals %0d, free-list writes %0d, reads %0d", grants, refusals, spills,
              refills);
+    if (write_log != 0) $fclose(write_log);
     if (alloc_csr_list_error) fail("free-list node check failed");
     if (errors == 0) $display("PASS rga_alloc_tb: %0d checks", checks);
     else $display("FAIL rga_alloc_tb: %0d errors, %0d checks", errors, checks);

@@ -18,8 +18,9 @@ package rga_alloc_pkg;
   typedef logic [READER_COUNT_WIDTH-1:0] reader_count_t;
   typedef logic [FREE_COUNT_WIDTH-1:0] free_count_t;
 
-  // Free-list node in the data bytes of the first stripe of a listed slab,
-  // naming the next node and up to NODE_SLABS more free slabs of its class
+  // Free-list node in the first stripe of a listed slab, naming the next
+  // node and up to NODE_SLABS more free slabs of its class. The stripe is an
+  // inline-ECC codeword, with the check bytes on devices 8 and 9.
   typedef struct packed {
     logic [CODEWORD_CHECK_BYTES*8-1:0] check;
     logic [31:0] magic;
@@ -32,12 +33,21 @@ package rga_alloc_pkg;
 
   localparam logic [31:0] NODE_MAGIC = 32'h5341_4c42;
 
+  // A node corrected on refill, or found uncorrectable on its second read
+  typedef struct packed {
+    logic uncorrectable;
+    logic device_valid;
+    logic [rga_integ_pkg::DEVICE_WIDTH-1:0] device;
+    sub_t sub;
+    stripe_addr_t stripe;
+  } node_event_t;
+
   typedef struct packed {
     slab_free_t slab;
     epoch_t epoch;
   } alloc_deferred_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     ALLOC_IDLE,
     ALLOC_CHECK,
     ALLOC_PICK,
@@ -49,6 +59,9 @@ package rga_alloc_pkg;
     ALLOC_REFILL_HEAD,
     ALLOC_REFILL_READ,
     ALLOC_REFILL_WAIT,
+    ALLOC_REFILL_VERIFY,
+    ALLOC_REFILL_FIX,
+    ALLOC_REFILL_LINK,
     ALLOC_REFILL_PUSH,
     ALLOC_INIT
   } alloc_state_e;

@@ -3,5 +3,5 @@
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top.sv" -match "*csr_unit_init_done*"
 // The register block compares the free-stripe counts with CAPACITY_LOW itself
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top.sv" -match "*mem_csr_capacity_low*"
-// Poison requests are taken but not yet applied to the map entry
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_front.sv" -match "*mem_front_poison*"
+// Free-list errors reach the counters and the log as node events, and the level is for the memory-side testbench
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top.sv" -match "*mem_csr_list_error*"

@@ -24,6 +24,9 @@ rtl/chan/rga_chan_pkg.sv
 rtl/map/rga_map_pkg.sv
 rtl/integ/rga_integ_table_pkg.sv
 rtl/integ/rga_integ_pkg.sv
+rtl/integ/rga_integ_rsdec_bm.sv
+rtl/integ/rga_integ_rsdec_forney.sv
+rtl/integ/rga_integ_rsdec.sv
 rtl/map/rga_map_rsenc.sv
 rtl/map/rga_map_walker.sv
 rtl/map/rga_map_wb.sv
@@ -42,5 +45,6 @@ rtl/top/rga_top_front_build.sv
 rtl/top/rga_top_front_jobs.sv
 rtl/top/rga_top_front_read.sv
 rtl/top/rga_top_front_evict.sv
+rtl/top/rga_top_front_poison.sv
 rtl/top/rga_top_front_cmd.sv
 rtl/top/rga_top_front.sv

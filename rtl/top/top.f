@@ -46,6 +46,7 @@ rtl/top/rga_top_front_build.sv
 rtl/top/rga_top_front_jobs.sv
 rtl/top/rga_top_front_read.sv
 rtl/top/rga_top_front_evict.sv
+rtl/top/rga_top_front_poison.sv
 rtl/top/rga_top_front_cmd.sv
 rtl/top/rga_top_front.sv
 rtl/lzc/rga_lzc_pkg.sv
@@ -106,6 +107,7 @@ rtl/infl/rga_infl_restart.sv
 rtl/infl/rga_infl_lane.sv
 rtl/infl/rga_infl.sv
 rtl/alloc/rga_alloc_pkg.sv
+rtl/alloc/rga_alloc_node.sv
 rtl/top/rga_top_memory_pkg.sv
 rtl/alloc/rga_alloc_epoch.sv
 rtl/alloc/rga_alloc.sv
