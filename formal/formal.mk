@@ -22,7 +22,7 @@ FORMAL_SIM_SOURCES := -f rtl/common/common.f rtl/integ/rga_integ_table_pkg.sv \
   formal/rga_formal_alloc.sv formal/rga_formal_chan.sv formal/rga_formal_host.sv \
   formal/rga_formal_host_wr.sv formal/rga_integ_rd_fetch_checker.sv formal/rga_formal_integ.sv \
   formal/rga_host_hazard_order_checker.sv formal/rga_formal_hazard.sv rtl/pbuf/rga_pbuf_pkg.sv \
-  rtl/pbuf/rga_pbuf_victim.sv rtl/pbuf/rga_pbuf_pick.sv rtl/pbuf/rga_pbuf_wipe.sv \
+  rtl/pbuf/rga_pbuf_victim.sv rtl/pbuf/rga_pbuf_offer.sv rtl/pbuf/rga_pbuf_pick.sv rtl/pbuf/rga_pbuf_wipe.sv \
   rtl/pbuf/rga_pbuf_free.sv rtl/pbuf/rga_pbuf_cmd.sv rtl/pbuf/rga_pbuf_lines.sv \
   rtl/pbuf/rga_pbuf_stream.sv rtl/pbuf/rga_pbuf.sv formal/rga_pbuf_order_checker.sv \
   formal/rga_formal_pbuf.sv formal/rga_formal_tb.sv

@@ -12,7 +12,7 @@ cover: depth 36
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D RGA_BUILD_REDUCED --top rga_formal_pbuf rga_pkg.sv rga_ram_1r1w.sv rga_fifo.sv rga_pbuf_pkg.sv rga_pbuf_victim.sv rga_pbuf_pick.sv rga_pbuf_wipe.sv rga_pbuf_free.sv rga_pbuf_cmd.sv rga_pbuf_lines.sv rga_pbuf_stream.sv rga_pbuf.sv rga_pbuf_order_checker.sv rga_formal_pbuf.sv
+read_slang -D FORMAL -D RGA_BUILD_REDUCED --top rga_formal_pbuf rga_pkg.sv rga_ram_1r1w.sv rga_fifo.sv rga_pbuf_pkg.sv rga_pbuf_victim.sv rga_pbuf_offer.sv rga_pbuf_pick.sv rga_pbuf_wipe.sv rga_pbuf_free.sv rga_pbuf_cmd.sv rga_pbuf_lines.sv rga_pbuf_stream.sv rga_pbuf.sv rga_pbuf_order_checker.sv rga_formal_pbuf.sv
 prep -top rga_formal_pbuf
 memory -nomap
 flatten
@@ -33,6 +33,7 @@ opt_clean
 ../rtl/common/rga_fifo.sv
 ../rtl/pbuf/rga_pbuf_pkg.sv
 ../rtl/pbuf/rga_pbuf_victim.sv
+../rtl/pbuf/rga_pbuf_offer.sv
 ../rtl/pbuf/rga_pbuf_pick.sv
 ../rtl/pbuf/rga_pbuf_wipe.sv
 ../rtl/pbuf/rga_pbuf_free.sv
