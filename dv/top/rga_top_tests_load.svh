@@ -43,11 +43,17 @@ endtask
 // 16 reads kept outstanding over first..first+count-1 at one value of L.
 // The write load starts first and runs until every measured read is back.
 // Before the first read it has filled every frame and started frames + 8
-// pages, so evictions run for the whole measurement.
+// pages, so evictions run for the whole measurement. Each read takes an ID
+// that no open read holds, so the port's per-ID order never holds a read
+// behind an older one and the figure is the block's own latency.
 task automatic loaded_reads(longint unsigned first, longint unsigned count, int unsigned latency,
                             int unsigned reads, rga_mode_e required[]);
   rga_read_txn measured[$];
+  rga_read_txn open_reads[$];
   rga_read_txn txn;
+  logic [15:0] busy_ids;
+  int unsigned id_start;
+  axi_id_t id;
   longint worst[rga_mode_e];
   longint total[rga_mode_e];
   longint counted[rga_mode_e];
@@ -85,13 +91,21 @@ task automatic loaded_reads(longint unsigned first, longint unsigned count, int 
   start  = cycle;
   issued = 0;
   while (issued < reads) begin
+    for (int i = open_reads.size() - 1; i >= 0; i--) begin
+      if (open_reads[i].done) open_reads.delete(i);
+    end
     if (u_axi.reads_outstanding + u_axi.requests.ar_queue.size() < 16) begin
-      measured.push_back(u_axi.read(
-                         line_addr(
-                             first + $urandom_range(count - 1), $urandom_range(LINES_PER_PAGE - 1)
-                         ),
-                         random_id()
-                         ));
+      busy_ids = '0;
+      foreach (open_reads[i]) busy_ids[4'(open_reads[i].id)] = 1'b1;
+      id_start = $urandom_range(15);
+      id = axi_id_t'(id_start);
+      for (int k = 15; k >= 0; k--) begin
+        if (!busy_ids[4'((id_start+k)%16)]) id = axi_id_t'((id_start + k) % 16);
+      end
+      txn = u_axi.read(
+          line_addr(first + $urandom_range(count - 1), $urandom_range(LINES_PER_PAGE - 1)), id);
+      measured.push_back(txn);
+      open_reads.push_back(txn);
       issued++;
     end
     @(posedge clk);
