@@ -420,7 +420,9 @@ for Large and Small, and only the instance counts differ. These are
 ``rga_integ_fix``, ``rga_integ_rd``, ``rga_integ_rsdec``,
 ``rga_integ_wr``, ``rga_lzc`` and ``rga_lzd``. The other units size their
 tables from the build (frames, map entries, subchannels, Deflate lanes),
-and the Small column gives their own run with ``SYNTH_BUILD=SMALL``.
+so they need their own run with ``SYNTH_BUILD=SMALL`` (for example
+``make synth-unit-rga_pbuf SYNTH_BUILD=SMALL BUILD_DIR=build_small``).
+None of these runs has been made yet.
 
 Cells are after buffering, per instance. A Large figure without a target
 comes from the ``make synth`` run of the Results table.
