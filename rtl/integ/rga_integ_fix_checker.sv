@@ -33,10 +33,11 @@ module rga_integ_fix_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       path_fix_req_valid |-> path_fix_req.codewords != '0 &&
       32'(path_fix_req.codewords) <= FIX_MAX_CODEWORDS &&
-      32'(path_fix_req.seg_lane) + run_bytes(path_fix_req) <=
-      32'(path_fix_req.codewords) * CODEWORD_DATA_BYTES &&
-      32'(path_fix_req.seg_lane) + run_bytes(path_fix_req) >
-      (32'(path_fix_req.codewords) - 1) * CODEWORD_DATA_BYTES);
+      32'(path_fix_req.seg_lane) + run_bytes(
+      path_fix_req
+  ) <= 32'(path_fix_req.codewords) * CODEWORD_DATA_BYTES && 32'(path_fix_req.seg_lane) + run_bytes(
+      path_fix_req
+  ) > (32'(path_fix_req.codewords) - 1) * CODEWORD_DATA_BYTES);
 
   req_unit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
