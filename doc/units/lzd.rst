@@ -580,38 +580,30 @@ every port).
      - Measured
      - Budget
    * - Cells after buffering
-     - 578,391
+     - 573,267
      - 200,000
    * - Cells before buffering
-     - 512,510
+     - 508,683
      - none
    * - Area after buffering
-     - 71,403 µm²
+     - 71,030 µm²
      - none
    * - Worst slack
-     - -859 ps
+     - -558 ps
      - 0 or more
    * - Total negative slack
-     - -1,317,896 ps
+     - -693,451 ps
      - 0
    * - Logic levels on the worst path
-     - 76
+     - 66
      - none
-
-These figures were measured on the design with the scheduler starting from
-the registered queue head and the gather following its links on indices,
-but before four later changes: the fetch stage's output counts as one sum
-per slot, the scheduler's head fit as a compare against a registered
-consumed + 32, the rewind in three register steps, and the marker's table
-match and distance bound from registers. Those four have passed
-``make test-lzd`` but have not been synthesized yet.
 
 The token walk's loop is one 64-to-1 select of the registered window
 table and the walk's own next-state logic, and it is not among the failing
 paths. The marks have a whole cycle from the entry register for three
 table lookups in series and the group-marks select, and the final-mark
-limit is a register. The stream input path, the scheduler and the gather
-meet timing or miss it by less than 40 ps.
+limit is a register. The stream input path, the scheduler, the gather and
+the rewind meet timing.
 
 .. list-table:: Failing path groups at 450 MHz (``make synth-unit-rga_lzd``)
    :header-rows: 1
@@ -620,37 +612,30 @@ meet timing or miss it by less than 40 ps.
    * - Path group
      - Worst slack
      - What it is
-   * - ``parse.header_f`` to ``seq_queue.head_q``, ``seq_queue.entries``
-       and ``seq_queue.queue_count``
-     - -859 ps
+   * - ``parse.header_f`` to ``seq_queue.head_q``, ``seq_queue.entries``,
+       ``seq_queue.queue_count`` and ``seq_queue.write_index``
+     - -558 ps
      - The fetch stage's byte reads, output counts and format checks feed
        the queue write and, through the merged pushes, the head registers.
    * - ``parse.header_f`` to the parse state, the slow-path registers,
-       ``parse.open_check_f`` and ``restart.span_rs``
-     - -766 ps
+       ``parse.open_check_f``, ``parse.out_len_f`` and ``restart.span_rs``
+     - -450 ps
      - The same checks decide the redirect and the stop of the parse
        stage.
-   * - ``pick.cursor_pk`` and ``mark.window_mk`` to ``mark.window_walk_tb``
-       and the other table registers
-     - -596 ps
-     - The distance bound and the table match decide which window the
-       table stage selects, ahead of the token steps, group chains and
-       three levels of composition.
-   * - ``parse.slow_pos_p`` to ``parse.header_f``
-     - -298 ps
-     - The extension scan of a long length.
    * - ``pick.cursor_pk`` to ``pick.cursor_pk`` and the parse stage
-     - -199 ps
+     - -342 ps
      - The pick recurrence: two windows of marks, the counts of marks in
        seven doubling steps, the first stopping token and the cursor
        select.
-   * - ``restart.seg_rs`` to ``restart.rewind_rs``
-     - -67 ps
-     - The rewind arithmetic after the checkpoint select.
-   * - ``seq_queue.head_q`` to ``sched.out_pos_sc``
-     - -35 ps
-     - The greedy fill and the add of the four takes to the output
-       position.
+   * - ``mark.window_mk`` to ``mark.window_walk_tb`` and
+       ``mark.low_quad_walk_tb``
+     - -299 ps
+     - The table stage: window select, token steps, group chains and three
+       levels of composition in one cycle.
+   * - ``parse.slow_pos_p`` to ``parse.header_f`` and the slow-path
+       registers
+     - -277 ps
+     - The extension scan of a long length.
 
 The release of a completed line straight from the gather stage gained one
 cycle of margin against C(p) + 10. That cycle can pay for one more
