@@ -9,6 +9,7 @@ import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import rga_campaign  # noqa: E402
 import rga_check  # noqa: E402
 import rga_dump  # noqa: E402
 import rga_format as fmt  # noqa: E402
@@ -408,11 +409,76 @@ def test_corpus():
           "for the compressor, not checked here)" % (shaped / library))
 
 
+def campaign_findings(mode, chunks, seg_log2, masks, responses, erased=-1, counters=(1, 1, 0)):
+    """Findings of the campaign judge for one trial written as a log."""
+    stripes = fmt.build_slab(chunks, seg_log2)
+    lengths = [len(chunk) for chunk in chunks] + [0] * (4 - len(chunks))
+    text = "T 0 single 5 %d %d 0 100 %d %s %d\n" % (mode, seg_log2, len(stripes), " ".join(map(str, lengths)), erased)
+    for index, stripe in enumerate(stripes):
+        mask = masks(index)
+        text += "S %d %s %s\n" % (index, rga_dump.stripe_to_hex(stripe), rga_dump.stripe_to_hex(mask))
+    for line in range(fmt.LINES_PER_PAGE):
+        text += "R %d %s %d\n" % (line, responses(line), responses(line) == "OKAY")
+    text += "E %d %d %d\n" % counters
+    with tempfile.NamedTemporaryFile("w", suffix=".campaign", delete=False) as handle:
+        handle.write(text)
+    findings = []
+    for trial in rga_campaign.parse(handle.name):
+        rga_campaign.judge(trial, {}, findings.append)
+    os.unlink(handle.name)
+    return findings
+
+
+def device_mask(*devices):
+    mask = bytearray(fmt.STRIPE_BYTES)
+    for device in devices:
+        for offset in range(fmt.DEVICE_BYTES):
+            mask[fmt.DEVICE_BYTES * device + offset] = 0x5A + offset
+    return bytes(mask)
+
+
+def test_campaign():
+    rng = random.Random(SEED + 1)
+    raw = [random_page(rng, fmt.CHUNK_1K_BYTES) for _ in range(4)]
+    okay = lambda line: "OKAY"  # noqa: E731
+    one_device = lambda index: device_mask(3)  # noqa: E731
+    two_devices = lambda index: device_mask(2, 7)  # noqa: E731
+    expect(not campaign_findings(fmt.MODE_RAW, raw, 0, one_device, okay), "campaign: one failed device is corrected")
+    expect(
+        campaign_findings(fmt.MODE_RAW, raw, 0, one_device, lambda line: "SLVERR" if line == 9 else "OKAY"),
+        "campaign: SLVERR on a correctable raw line is reported",
+    )
+    expect(
+        not campaign_findings(fmt.MODE_RAW, raw, 0, two_devices, lambda line: "SLVERR", counters=(4, 0, 4)),
+        "campaign: two failed devices poison every raw line",
+    )
+    expect(
+        campaign_findings(fmt.MODE_RAW, raw, 0, two_devices, okay, counters=(4, 0, 4)),
+        "campaign: OKAY past two failed devices is reported",
+    )
+    expect(
+        campaign_findings(fmt.MODE_RAW, raw, 0, two_devices, lambda line: "SLVERR"),
+        "campaign: ERR_UNCORRECTABLE that does not count is reported",
+    )
+
+    # A 40-byte chunk is one codeword whose check bytes share device 0
+    tiny = [random_page(rng, 40)]
+    expect(
+        not campaign_findings(fmt.MODE_LZ4_4K, tiny, 2, lambda index: device_mask(0), okay),
+        "campaign: a one-codeword chunk with its check bytes on the failed device is corrected",
+    )
+    expect(
+        campaign_findings(fmt.MODE_LZ4_4K, tiny, 2, two_devices, okay, counters=(1, 0, 1)),
+        "campaign: the last line of a lost compressed chunk must be SLVERR",
+    )
+
+
 def main():
     start = time.time()
     test_format()
     test_mode_rule()
     test_cycle_model()
+    test_campaign()
     dump, modes = build_store(random.Random(SEED))
     test_checker(dump, modes)
     test_corpus()
