@@ -138,8 +138,10 @@ Verification environment chapter and the known-issues list.
        per mode are printed beside four times the idle bound.
      - Loaded bound, R4, S5
    * - ``top_flush_invalidate_idle``
-     - Two flushes and an invalidate on an idle block. ``FREE_FRAMES``
-       must equal ``FRAMES``, ``STAT_PAGES`` must count every page written,
+     - A flush, which alone must leave every page written with its entry
+       in DRAM, a second flush and an invalidate on an idle block.
+       ``FREE_FRAMES`` must equal ``FRAMES``, ``STAT_PAGES`` must count
+       every page written,
        and a read of each page must fetch a slab stripe, a map-table stripe
        for the first page of each map line, and count in ``STAT_READS``.
      - Commands
@@ -161,9 +163,18 @@ Verification environment chapter and the known-issues list.
        one runs.
      - Commands
    * - ``top_flush_slab_full``
-     - Flush with the slab areas full. It must stay busy until the limits
-       are raised and then complete.
+     - Flush with the slab areas full. Every marked frame gets one
+       attempt, the withdrawn frames stay dirty, ``CAPACITY_LOW`` is
+       raised and the flush completes without them. Once the limits are
+       raised a second flush stores them.
      - Commands, S3
+   * - ``top_flush_poison``
+     - An uncorrectable read of a stored page while a flush of every
+       frame runs, so its poison request meets the flush's evictions. The
+       flush must complete, the read must end in SLVERR, every page
+       dirty before the flush must have its entry in DRAM after it, and
+       the page's entry must reach DRAM poisoned after the next flush.
+     - Commands, poison
    * - ``top_reset_mid_command``
      - Reset during flush, zero-range and invalidate with traffic in
        flight. ``CMD_STATUS`` reads zero in the first cycle after it, and
@@ -263,6 +274,35 @@ Verification environment chapter and the known-issues list.
 Each counterexample of the page-lifecycle models becomes a directed test
 of this list or a new one, as named in the Page lifecycle model chapter.
 
+Fault-injection campaign
+------------------------
+
+``make test-top-campaign`` runs ``top_fault_campaign`` on a shipped build
+(Small unless ``CAMPAIGN_BUILD=LARGE``) at 4096 pages, once per seed of
+``CAMPAIGN_SEEDS``. Each round stores fresh pages under one mode setting
+(LZ4 by the rule, LZ4-1K, LZ4-4K, Deflate-1K, Deflate-4K, with random
+pages stored raw, and n = 1, 2 or 4 in turn), drains, and then injects
+one fault per stored page as sticky read faults on every stripe of its
+slab:
+
+* a single failed device, unnamed
+* a single failed device named in ``ERASED_DEVICE``
+* 1 to 16 soft byte errors spread over the slab's stripes and devices
+* two failed devices
+
+Every line of the page is then read. The page model fails any OKAY line
+whose data is wrong. A Python judge rebuilds each codeword from the
+logged clean stripes and masks and decodes it with reedsolo by the steps
+of the Error path chapter (blind, then the named device or the two
+check-byte devices as erasures). A segment none of whose codewords fails
+these steps must be corrected, so every line that needs only such
+segments must be OKAY. A raw line in an uncorrectable segment, and the
+last line of a compressed chunk with one, must be SLVERR. Other lines of
+a compressed page may be SLVERR, because its poison covers every line.
+``ERR_UNCORRECTABLE`` must count where reedsolo gives up and nowhere
+else, and ``ERR_CORRECTED`` must count where a corrected segment was hit.
+The campaign stays out of ``make test``.
+
 Cover points
 ------------
 
@@ -354,6 +394,9 @@ Targets and how they are measured
    * - Single-device fault
      - at most L + 48 extra, correct data
      - ``make test`` (``top_fault_latency``)
+   * - Injected faults over every stored mode
+     - correct data or SLVERR as reedsolo decides
+     - ``make test-top-campaign``
    * - ECC stripes on error-free reads
      - 0
      - ``make test-top`` (every top-level test without faults)

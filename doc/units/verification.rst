@@ -44,11 +44,13 @@ also run in ``make test``.
      - Reading and writing the dump format
    * - ``dv/ref/rga_check.py``
      - The post-run checker
+   * - ``dv/ref/rga_campaign.py``
+     - The fault-injection campaign's judge
    * - ``dv/ref/rga_writer.py``
      - Stores pages from the specification, for the self-test
    * - ``dv/ref/test_ref.py``
      - Self-test (``test-ref``)
-   * - ``dv/top/rga_top_tb.sv``, ``rga_top_tests.svh``
+   * - ``dv/top/rga_top_tb.sv``, ``rga_top_tests*.svh``
      - Top-level testbench and its tests
    * - ``dv/top/rga_top_tb_pkg.sv``
      - Register offsets, transactions and the page model
@@ -408,8 +410,13 @@ write.
      - Zero-range written right after flush, and flush right after
        zero-range, over 2 FRAMES dirty pages
    * - ``top_flush_slab_full``
-     - Slab areas of 300 stripes, 2 FRAMES random pages, flush busy for
-       20,000 cycles, then the limits raised
+     - Slab areas of 300 stripes, 2 FRAMES random pages, a flush that
+       must complete with ``CAPACITY_LOW`` raised, then the limits raised
+       and a second flush
+   * - ``top_flush_poison``
+     - Two devices flipped in every data stripe of a stored page, read
+       while a flush of FRAMES dirty pages runs, then a second flush that
+       must write the page's entry poisoned
    * - ``top_reset_mid_command``
      - Reset 0 to 40 cycles after flush, zero-range and invalidate start,
        with link traffic in flight
@@ -443,6 +450,10 @@ write.
    * - ``top_scrub``
      - Stored data and check bytes corrupted in the array, repaired by one
        patrol under traffic
+   * - ``top_fault_campaign``
+     - Rounds of six fresh pages under one mode setting, one sticky fault
+       per stored page (single device, named device, soft errors or two
+       devices) and every line read (``+CAMPAIGN_ROUNDS``, default 10)
    * - ``top_deflate_single_symbol``
      - Deflate pages of one repeated byte and of a de Bruijn sequence with
        no repeated 3-byte string (fails until the Deflate encoder exists)
@@ -470,6 +481,39 @@ verifies their storage but not their content. Mode records cannot be
 written yet, because no port or register shows an eviction's candidate
 sizes, so the top-level run checks storage and data but not the mode
 rule.
+
+``make test-top-campaign`` builds the bench on ``CAMPAIGN_BUILD`` (Small
+by default, in ``build/top_small``) and runs ``top_fault_campaign`` once
+per seed of ``CAMPAIGN_SEEDS`` (1 to 4), each within the cycle watchdog.
+Every run gets the usual checker on its dump, and then
+``dv/ref/rga_campaign.py`` judges the trials of all runs together and
+prints one row of figures per mode and fault kind. The bench writes the
+campaign log (``<run>.campaign``) from the snooped map entry and from the
+DDR5 models' arrays, before the faults are applied.
+
+.. list-table:: Campaign log records
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Record
+     - Meaning
+   * - ``T <trial> <kind> <page> <mode> <seg_log2> <sub> <start> <class>
+       <len0> <len1> <len2> <len3> <erased>``
+     - One trial, with the page's map entry and the device written to
+       ``ERASED_DEVICE`` (-1 for none). Kinds are ``single``, ``named``,
+       ``soft`` and ``double``.
+   * - ``S <index> <clean> <mask>``
+     - Slab stripe ``index`` as stored and the mask XORed into every read
+       of it, 160 hex digits each
+   * - ``R <line> <OKAY|SLVERR> <correct>``
+     - Each line's response, and 1 when OKAY data matched the page model
+   * - ``E <crc> <corrected> <uncorrectable>``
+     - How far ``ERR_CRC``, ``ERR_CORRECTED`` and ``ERR_UNCORRECTABLE``
+       moved during the trial
+
+All numbers are decimal. Any record the judge cannot parse, a trial
+without 64 reads or counters, and a slab whose class differs from the
+stripe-count formula fail the campaign.
 
 Every latency test prints one ``figure:`` line per case with the worst
 and mean read, the number of reads, the target and whether it was met,

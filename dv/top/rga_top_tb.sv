@@ -213,7 +213,8 @@ module rga_top_tb
     DDR_CLEAR_COUNTERS,
     DDR_TRACE_OPEN,
     DDR_TRACE_CLOSE,
-    DDR_DUMP
+    DDR_DUMP,
+    DDR_LOG_STRIPE
   } ddr_op_e;
 
   typedef struct {
@@ -228,6 +229,7 @@ module rga_top_tb
   longint unsigned ddr_writes[N_SUB];
   longint unsigned ddr_ecc_reads[N_SUB];
   integer dump_fd;
+  integer campaign_fd = 0;
   string run_name;
 
   for (genvar s = 0; s < N_SUB; s++) begin : g_sub
@@ -276,6 +278,10 @@ module rga_top_tb
           DDR_TRACE_OPEN: u_model.open_trace($sformatf("%s.trace%0d", run_name, s));
           DDR_TRACE_CLOSE: u_model.close_trace();
           DDR_DUMP: u_model.dump_memory(dump_fd);
+          DDR_LOG_STRIPE: begin
+            $fwrite(campaign_fd, "S %0d %0160h %0160h\n", request.extra, u_model.backdoor_read(
+                    stripe_addr_t'(request.value)), request.mask);
+          end
           default: ;
         endcase
       end

@@ -1092,6 +1092,8 @@ initial begin
     "top_flush_slab_full": top_flush_slab_full();
     "top_reset_mid_command": top_reset_mid_command();
     "top_command_first_cycle": top_command_first_cycle();
+    "top_flush_poison": top_flush_poison();
+    "top_fault_campaign": top_fault_campaign();
     "top_deflate_idle_latency": top_deflate_idle_latency();
     "top_deflate_loaded": top_deflate_loaded();
     "top_reset_alone": reset_test(1'b0, 1'b0);
@@ -1107,3 +1109,4 @@ end
 `include "rga_top_tests_fault.svh"
 `include "rga_top_tests_command.svh"
 `include "rga_top_tests_deflate.svh"
+`include "rga_top_tests_campaign.svh"

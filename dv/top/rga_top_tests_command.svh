@@ -92,9 +92,9 @@ task automatic top_flush_invalidate_idle();
   wait_idle();
   run_command(CMD_FLUSH, "first flush");
   wait_idle();
+  check_committed(0, pages, "after one flush");
   run_command(CMD_FLUSH, "second flush");
   wait_idle();
-  check_committed(0, pages, "after two flushes");
   run_command(CMD_INVALIDATE, "invalidate");
   wait_idle();
 
@@ -261,28 +261,91 @@ task automatic top_zero_range_during_flush();
   read_pages(0, 2 * CFG.frames);
 endtask
 
-// Flush with the slab areas full: the frames that cannot be stored keep
-// it busy until the limits are raised
+// Flush with the slab areas full. Each marked frame gets one attempt, the
+// withdrawn ones stay dirty, and the flush completes without them.
 task automatic top_flush_slab_full();
   logic refused;
-  logic [31:0] status;
   logic [31:0] raw_events;
+  logic [31:0] free_frames;
   for (int page = 0; page < 2 * CFG.frames; page++) write_page(page, KIND_RANDOM, 1700 + page);
   repeat (20000) @(posedge clk);
   start_command(CMD_FLUSH, refused);
   if (refused) fail("flush refused");
-  repeat (20000) @(posedge clk);
-  reg_read(REG_CMD_STATUS, status);
-  if (!status[0]) fail("flush completed with dirty frames that have no slab");
+  else finish_command(CMD_FLUSH, COMMAND_CYCLES, "flush with the slab areas full");
   reg_read(REG_INT_RAW, raw_events);
   if (!raw_events[INT_CAPACITY_LOW]) fail("no capacity event with the slab areas full");
+  reg_read(REG_FREE_FRAMES, free_frames);
+  if (free_frames == CFG.frames) fail("every frame free although the slab areas are full");
   for (int s = 0; s < N_SUB; s++) begin
     reg_write(REG_SLAB_LIMIT + 12'(4 * s), 32'(slab_base + SLAB_STRIPES));
   end
-  finish_command(CMD_FLUSH, COMMAND_CYCLES, "flush after the limits were raised");
+  run_command(CMD_FLUSH, "flush after the limits were raised");
   u_axi.wait_all();
   flush_and_invalidate();
   read_pages(0, 2 * CFG.frames);
+endtask
+
+// A read that cannot be corrected, placed while a flush of every frame
+// runs, so its poison request meets the flush's evictions at the hazard
+// table. The entry reaches DRAM poisoned with the next flush at the latest.
+task automatic top_flush_poison();
+  map_entry_t entry;
+  rga_read_txn reads[$];
+  logic refused;
+  int unsigned slverr;
+  longint unsigned victim;
+  victim = 1;
+  for (longint unsigned page = 0; page < 4; page++) write_page(page, KIND_WORDS, 2200 + page);
+  drain();
+  void'(u_axi.read(line_addr(victim, 63), random_id()));
+  u_axi.wait_all();
+  entry = entry_of(victim);
+  if (entry.mode == MODE_ZERO) fail("page of the poison request not stored");
+  for (longint unsigned page = 4; page < 4 + CFG.frames; page++) begin
+    write_page(page, KIND_WORDS, 2300 + page);
+  end
+  u_axi.wait_all();
+
+  faults_injected = 1'b1;
+  model.poison_allowed[victim] = 1'b1;
+  model.touched[victim] = 1'b1;
+  for (longint unsigned k = 0; k < data_stripe_count(entry); k++) begin
+    ddr_post(entry.sub, DDR_FLIP, entry.start_stripe + k, 1, campaign_device_mask(2
+             ) | campaign_device_mask(7));
+  end
+  start_command(CMD_FLUSH, refused);
+  if (refused) fail("flush refused");
+  for (int line = 0; line < LINES_PER_PAGE; line++) begin
+    reads.push_back(u_axi.read(line_addr(victim, line), random_id()));
+  end
+  u_axi.wait_all();
+  if (!refused) finish_command(CMD_FLUSH, COMMAND_CYCLES, "flush with a poison request");
+  wait_idle();
+  ddr_post_all(DDR_CLEAR_FAULTS);
+  @(posedge clk);
+  slverr = 0;
+  foreach (reads[i]) if (reads[i].resp == RESP_SLVERR) slverr++;
+  $display("commands: %0d of 64 reads of the faulted page returned SLVERR", slverr);
+  if (slverr == 0) fail("two failed devices during a flush and no SLVERR");
+  check_committed(4, CFG.frames, "after the flush with a poison request");
+
+  run_command(CMD_FLUSH, "flush after the poison request");
+  wait_idle();
+  entry = entry_of(victim);
+  if (!entry.poison) fail("the poisoned page's entry reached DRAM without poison");
+  reads.delete();
+  for (int line = 0; line < LINES_PER_PAGE; line++) begin
+    reads.push_back(u_axi.read(line_addr(victim, line), random_id()));
+  end
+  u_axi.wait_all();
+  slverr = 0;
+  foreach (reads[i]) if (reads[i].resp == RESP_SLVERR) slverr++;
+  if (entry.mode != MODE_RAW && slverr != LINES_PER_PAGE) begin
+    fail($sformatf(
+         "%0d of 64 lines of the poisoned %s page returned SLVERR", slverr, mode_name(entry.mode)));
+  end
+  read_pages(0, 4);
+  read_pages(4, CFG.frames);
 endtask
 
 // Block reset with the testbench state that goes with it, ending at the

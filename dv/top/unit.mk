@@ -32,7 +32,7 @@ TOP_SHIPPED_ARGS ?= +PAGES=4096
 # Flush, invalidate and the other commands
 TOP_COMMAND_TESTS := top_flush_invalidate_idle top_flush_under_traffic top_flush_write_mid \
   top_flush_evict_fill top_zero_range_during_flush top_flush_slab_full top_reset_mid_command \
-  top_command_first_cycle
+  top_command_first_cycle top_flush_poison
 
 # Deflate and its bounds, failing until the Deflate encoder and decoder are in
 TOP_DEFLATE_TESTS := top_deflate_single_symbol top_deflate_idle_latency top_deflate_loaded
@@ -48,9 +48,11 @@ TOP_OTHER_TESTS := top_same_line_order top_write_waits_frame top_evict_write_rac
 TOP_FAULT_TESTS := top_fault_device_sweep top_fault_latency top_fault_misnamed_device \
   top_fault_under_load top_two_device_fault top_poisoned_page_write top_poison_raw_page \
   top_map_stripe_fault top_scrub
+# Tests whose dump may hold poisoned pages
+TOP_FAULTED_TESTS := $(TOP_FAULT_TESTS) top_flush_poison
 
 .PHONY: build-top top-set test-top test-top-small test-top-large test-top-all \
-  top-report
+  top-report test-top-campaign top-campaign
 
 build-top:
 	@test -f $(TOP_RTL_LIST) || { echo "build-top: $(TOP_RTL_LIST) not found"; exit 1; }
@@ -64,7 +66,7 @@ build-top:
 # one-line result stay in the build folder.
 top-run-%:
 	@flags=--error-free; \
-	case " $(TOP_FAULT_TESTS) " in *" $* "*) flags=;; esac; \
+	case " $(TOP_FAULTED_TESTS) " in *" $* "*) flags=;; esac; \
 	rm -f $(TOP_BUILD_DIR)/$*.dump $(TOP_BUILD_DIR)/$*.trace* $(TOP_BUILD_DIR)/$*.result; \
 	start=$$(date +%s); \
 	{ timeout $(TOP_TIMEOUT) $(TOP_BUILD_DIR)/rga_top_tb +TEST=$* +DUMP=$(TOP_BUILD_DIR)/$* \
@@ -106,3 +108,27 @@ test-top-all: build-top
 	  $(addprefix top-run-,$(TOP_CI_TESTS) $(TOP_OTHER_TESTS)); \
 	$(MAKE) --no-print-directory top-report \
 	  TOP_SELECTED="$(TOP_CI_TESTS) $(TOP_OTHER_TESTS)"
+
+# Fault-injection campaign on a shipped build, outside make test. Each
+# seed is one run within the watchdog, and the judge takes all their logs.
+CAMPAIGN_BUILD ?= SMALL
+CAMPAIGN_SEEDS ?= 1 2 3 4
+CAMPAIGN_ARGS ?=
+
+test-top-campaign:
+	@build=$$(echo $(CAMPAIGN_BUILD) | tr A-Z a-z); \
+	$(MAKE) --no-print-directory top-campaign TOP_BUILD=$(CAMPAIGN_BUILD) \
+	  TOP_BUILD_DIR=$(BUILD_DIR)/top_$$build TOP_ARGS="$(TOP_SHIPPED_ARGS) $(CAMPAIGN_ARGS)"
+
+top-campaign: build-top
+	@status=0; rm -f $(TOP_BUILD_DIR)/campaign_*; \
+	for seed in $(CAMPAIGN_SEEDS); do \
+	  run=$(TOP_BUILD_DIR)/campaign_$$seed; start=$$(date +%s); \
+	  { timeout $(TOP_TIMEOUT) $(TOP_BUILD_DIR)/rga_top_tb +TEST=top_fault_campaign +DUMP=$$run \
+	      +verilator+rand+reset+2 +verilator+seed+$$seed $(TOP_ARGS) && \
+	    $(PYTHON) dv/ref/rga_check.py $$run.dump $$run.trace*; } > $$run.log 2>&1 || status=1; \
+	  echo "campaign seed $$seed: $$(grep -c '^T ' $$run.campaign 2> /dev/null) trials," \
+	    "$$(( $$(date +%s) - start )) s, $$(grep -h 'top_fault_campaign: \|ref-check: [PF]A' $$run.log | tr '\n' ' ')"; \
+	done; \
+	$(PYTHON) dv/ref/rga_campaign.py $(addprefix $(TOP_BUILD_DIR)/campaign_,$(addsuffix .campaign,$(CAMPAIGN_SEEDS))) || status=1; \
+	exit $$status
