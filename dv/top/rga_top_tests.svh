@@ -1096,6 +1096,8 @@ initial begin
     "top_fault_campaign": top_fault_campaign();
     "top_deflate_idle_latency": top_deflate_idle_latency();
     "top_deflate_loaded": top_deflate_loaded();
+    "top_deflate_traffic": top_deflate_traffic();
+    "top_deflate_reset_mid_traffic": top_deflate_reset_mid_traffic();
     "top_reset_alone": reset_test(1'b0, 1'b0);
     "top_reset_first_cycle": reset_test(1'b0, 1'b1);
     "top_reset_mid_traffic": reset_test(1'b1, 1'b1);

@@ -93,6 +93,118 @@ task automatic top_deflate_single_symbol();
   check_mode_stats("single symbol");
 endtask
 
+// Deflate pages through evictions under pressure, fills, link traffic with
+// backpressure on every channel and stripe port, and zero-range while their
+// evictions are in flight. The statistics must match the map table after
+// each drain.
+task automatic top_deflate_traffic();
+  content_e kinds[4] = '{KIND_QUARTER_SELF, KIND_WORDS, KIND_REPEATED, KIND_SPARSE};
+  longint unsigned pages;
+  line_mask_t strobe;
+  pages = 2 * CFG.frames;
+
+  // Evictions, the first half at 1K and the second at 4K
+  deflate_settings(1'b1);
+  for (longint unsigned page = 0; page < pages; page++) begin
+    if (page == pages / 2) deflate_settings(1'b0);
+    write_page(page, kinds[page%4], 3000 + int'(page));
+    while (u_axi.requests.writes_pending > 96) @(posedge clk);
+  end
+  drain();
+  require_deflate_pages(0, pages, "evictions");
+  check_mode_stats("evictions");
+
+  // Fills: a partial write to every page, a read of that line and of
+  // another, then the evictions read-modify-write the Deflate pages
+  for (longint unsigned page = 0; page < pages; page++) begin
+    strobe = {$urandom(), $urandom()};
+    void'(u_axi.write(
+        line_addr(
+            page, page % LINES_PER_PAGE
+        ),
+        random_id(),
+        content_line(
+            KIND_RANDOM, int'(page), 5
+        ),
+        strobe
+    ));
+    void'(u_axi.read(line_addr(page, page % LINES_PER_PAGE), random_id()));
+    void'(u_axi.read(line_addr(page, (page * 7 + 3) % LINES_PER_PAGE), random_id()));
+  end
+  drain();
+  sample_pages(0, pages);
+  require_deflate_pages(0, pages, "fills");
+  check_mode_stats("fills");
+
+  // Backpressure
+  u_axi.set_backpressure(40, 40);
+  u_axi.requests.w_first_percent = 50;
+  ddr_post_all(DDR_READY, 40);
+  ddr_post_all(DDR_JITTER, 16);
+  link_traffic(800, 70, 0, pages, 60, 64, 10);
+  u_axi.wait_all();
+  u_axi.set_backpressure(100, 100);
+  u_axi.requests.w_first_percent = 0;
+  ddr_post_all(DDR_READY, 100);
+  ddr_post_all(DDR_JITTER, 0);
+  drain();
+  sample_pages(0, pages);
+  check_mode_stats("backpressure");
+
+  // Zero-range during evictions
+  deflate_settings(1'b1);
+  for (longint unsigned page = 0; page < pages; page++) begin
+    write_page(page, kinds[(page+1)%4], 4000 + int'(page));
+  end
+  u_axi.wait_all();
+  reg_write(REG_ZERO_START, 32'd0);
+  reg_write(REG_ZERO_COUNT, 32'(CFG.frames));
+  command(CMD_ZERO_RANGE);
+  model.zero_pages(0, CFG.frames);
+  void'(u_axi.write(line_addr(3, 9), random_id(), content_line(KIND_WORDS, 3, 9), '1));
+  sample_pages(0, pages);
+  drain();
+  require_deflate_pages(CFG.frames, pages - CFG.frames, "zero-range");
+  check_mode_stats("zero-range");
+endtask
+
+// Reset while link traffic reads and partially writes stored Deflate pages,
+// then Deflate pages stored and read back after the reset
+task automatic top_deflate_reset_mid_traffic();
+  content_e kinds[4] = '{KIND_QUARTER_SELF, KIND_WORDS, KIND_REPEATED, KIND_SPARSE};
+  deflate_settings(1'b1);
+  for (longint unsigned page = 0; page < 2 * CFG.frames; page++) begin
+    write_page(page, kinds[page%4], 5000 + int'(page));
+    while (u_axi.requests.writes_pending > 96) @(posedge clk);
+  end
+  drain();
+  require_deflate_pages(0, 2 * CFG.frames, "before the reset");
+  reset_test(1'b1, 1'b1);
+
+  // The registers are back at their reset values
+  deflate_settings(1'b0);
+  for (longint unsigned page = 0; page < 8; page++)
+    write_page(page, kinds[page%4], 6000 + int'(page));
+  drain();
+  read_pages(0, 8);
+  require_deflate_pages(0, 8, "after the reset");
+  check_mode_stats("after the reset");
+endtask
+
+// At least one page of first..first+count-1 stored in each Deflate mode
+// the test asked for, so a test cannot pass on LZ4 alone
+task automatic require_deflate_pages(longint unsigned first, longint unsigned count, string what);
+  int unsigned deflate_pages;
+  rga_mode_e   mode;
+  deflate_pages = 0;
+  for (longint unsigned page = first; page < first + count; page++) begin
+    mode = entry_of(page).mode;
+    if (mode == MODE_DEFL_1K || mode == MODE_DEFL_4K) deflate_pages++;
+  end
+  $display("deflate: %s: %0d of %0d pages stored as Deflate", what, deflate_pages, count);
+  if (deflate_pages == 0) fail($sformatf("%s: no page stored as Deflate", what));
+endtask
+
 // STAT_PAGES and STAT_BYTES of every mode against the map table as the
 // snoop saw it written, once the block has drained
 task automatic check_mode_stats(string what);

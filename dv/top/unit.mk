@@ -35,7 +35,8 @@ TOP_COMMAND_TESTS := top_flush_invalidate_idle top_flush_under_traffic top_flush
   top_command_first_cycle top_flush_poison
 
 # Deflate pages and their bounds
-TOP_DEFLATE_TESTS := top_deflate_single_symbol top_deflate_idle_latency top_deflate_loaded
+TOP_DEFLATE_TESTS := top_deflate_single_symbol top_deflate_idle_latency top_deflate_loaded \
+  top_deflate_traffic top_deflate_reset_mid_traffic
 
 # The rest, some of which need flush, invalidate, zero-range, fault recovery,
 # scrub or Deflate
