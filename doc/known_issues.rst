@@ -66,101 +66,95 @@ Not built or not connected
        the same request and add to the correction latency.
    * - A raw page's line-poison mask is never read by reads or fills.
      - It belongs with the connected fault recovery.
-   * - ``rga_map`` does not correct map-table stripes or re-read one before
-       declaring it uncorrectable.
-     - A map-table stripe with bad check bytes is logged and answered with
-       SLVERR.
-   * - Free-list node stripes carry zero check bytes and are recognised by
-       a marker word only.
-     - They need a path through the write-side RS encoder.
+   * - ``rga_map`` corrects a failing map-table stripe blind only, and
+       ``ERASED_DEVICE`` is not used for it. Its corrections are counted
+       but not logged.
+     - A stripe that fails blind is read once more and then installed
+       poisoned (``make test-map``).
+   * - A slab range behind an uncorrectable free-list node stays counted
+       as free until the next init, and free-list nodes are decoded blind
+       only.
+     - The node ends its class's list with a logged error and an
+       interrupt instead of handing out the range (``make test-alloc``).
+       A second node event that comes before the first is logged replaces
+       it in the log, though both are counted.
    * - Patrol scrub is not built.
      - Its queue and credits in ``rga_chan`` and the hazard table's scrub
        port are in place.
-   * - The top-level mode-rule check has no source for the candidate
-       sizes.
-     - No port or register shows an eviction's candidate sizes. The
-       compression-cluster testbench reads them at the inputs of each
-       encoder's select stage (``top_select_size_4k``,
-       ``top_select_size_1k`` and ``deflate_select_sizes``), and the
-       top-level testbench could do the same, but does not yet.
-       ``make test-compress`` checks the rule on every stored page from
-       the sizes it reads inside the compression path.
+   * - The top-level mode monitor reads an eviction's candidate sizes at
+       the inputs of each encoder's select stage, not from a port or
+       register.
+     - No port or register shows them. The monitor checks every choice
+       against the mode rule and the stored chunk against the chosen
+       size, and every stored page must have its record.
    * - ``make coverage`` and ``make pnr`` are not in place.
      - They come once every unit runs at the top level.
-   * - The formal set is incomplete. Same-page order (hazard table, depth
-       8) and one ECC fetch per CRC failure (read-side integrity, depth
-       20) now have bounded proofs, but exactly one response per write,
-       the read-grant bound of ``rga_chan`` and the page-buffer half of
-       same-page order have none, no property is proved unbounded
-       (``formal-unbounded`` ends undecided, which fails), and poison and
-       scrub steps are tied off in the hazard proof.
-     - See the Formal verification chapter for each depth and why it was
-       chosen. ``make formal`` is outside CI.
-   * - The Small build's loaded Deflate-1K bound is not measured.
-     - The encoder now writes Deflate pages, but the top-level Deflate
-       tests have not been run with it.
-
-Missed targets and failing tests
---------------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
+   * - Most of the formal set is bounded, and some proofs are shallow.
+       Every property of the set has a proof: same-page order on the
+       hazard table (depth 8) and the page buffer (depth 26), responses of
+       ``rga_host_axi`` (depth 10), slab ownership (depth 18) and deferred
+       free (depth 10), the read-grant bound (unbounded, by 2-induction)
+       and one ECC fetch per CRC failure (depth 20). Only the read-grant
+       bound is unbounded, ``formal-unbounded`` ends undecided (which
+       fails), poison and scrub steps are tied off in the hazard proof,
+       and the page-buffer proof compares one byte of the line with fills
+       and evictions off.
+     - The solvers slow down sharply past these depths (Formal verification
+       chapter, Results). Each property also runs as concurrent SVA at the
+       top level. ``make formal`` is outside CI.
+   * - The Small build misses the loaded Deflate-1K bound. With 16 reads
+       outstanding and writes offered at half the host bandwidth,
+       ``top_deflate_loaded`` measured a worst read of 3,438 cycles at
+       L = 40 (bound 3,040) and 3,431 at L = 120 (bound 3,360), and then
+       reached the 1,800 s run limit. This was measured before the
+       loaded test gave each read an AXI ID that no open read holds, so
+       part of it is per-ID response order.
+     - The Small build accepted 0.25 writes a cycle, the rate its two
+       compressors can evict, against the 0.5 offered. Not traced
+       further.
    * - Issue
      - Reason
    * - A single-device fault misses the L + 48 budget.
        ``make test-memory-fault-latency`` (reduced build, L = 40) measures
-       the worst corrected host read, accepted to line, at 353 cycles on
+       the worst corrected host read, accepted to line, at 249 cycles on
        LZ4-1K pages against 188 (the idle bound less the front-end share,
-       plus L + 48) and 541 cycles on LZ4-4K against 284, so the target
-       fails. ``make test-memory`` reports the same figures and passes.
-     - The error path waits for the job's status, corrects the failing
-       segments one after another on one decoder (a device fault fails
-       every segment), reads every data stripe from the first failing
-       segment on again, and resends the job only after the last
-       segment.
-   * - ``rga_enc`` has 60.7 ps of slack before placement, against an aim
-       of 150 ps (``make synth-unit-rga_enc``).
-     - The worst path is the 13 x 16 multiply of the mode rule's step 2,
-       which the Deflate sizes now keep live. It can be cut into two
-       13 x 8 products over one more step. An earlier run of the same
-       logic gave 158 ps.
+       plus L + 48) and 380 cycles on LZ4-4K against 284, down from 354
+       and 543. This was the second attempt at the target.
+     - In a traced LZ4-1K read, 58 cycles pass before the first failing
+       segment is reported, then one DRAM round trip (49), the stripes
+       and the data read again (about 40), the decode, erasure pass and
+       recheck (37), the corrected-word send (15) and the decoder's second
+       decode of the chunk (44). A device fault fails segment 0, so the
+       restart gains nothing. Keeping the first read's stripes, so that
+       only check bytes are fetched, and resending each segment as soon
+       as it is corrected are the remaining steps.
    * - Timing at 450 MHz is not closed. Before placement at the slow
-       corner ``rga_lzd`` misses by 1520 ps (``make synth-unit-rga_lzd``)
-       and the logic above the units by 851 ps (``make synth``, Large
-       build, before the decoder restart and the marker rework).
-       ``rga_infl`` misses by 4,635 ps, and by 3,286 ps in its decode loop
-       (``make synth-unit-rga_infl``). ``rga_pbuf`` meets with +169 ps
-       (``make synth-unit-rga_pbuf``). ``rga_integ_fix`` has no timing
-       figure.
-     - In the decoder, the scheduler plans from the queue head through
-       the read-index select, the fetch stage feeds the queue write in
-       the cycle it decodes, and the marker's table stage, the rewind
-       arithmetic, the far-copy gather, the extension scan and the pick
-       recurrence each miss by 319 to 806 ps. The decoder crossbar and
-       several unit outputs are not registered. ``rga_infl`` decodes
-       three code-length symbols in series per cycle, counts 16 symbols
-       in series in its rank pass and decodes a whole symbol step in one
-       cycle (Deflate decoder chapter, Timing and area). The synthesis run of
-       ``rga_integ_fix`` did not finish on a loaded machine.
-   * - Units over their cell budget (``make synth-unit-<unit>``, before
-       buffering): ``rga_lzd`` 519,040 against 200,000 and ``rga_infl``
-       138,389 for one lane against the 60,000 of its chapter.
-       ``rga_host_axi`` now meets its budget (34,737 cells after
-       buffering against 60,000, +364 ps).
+       corner ``rga_lzd`` misses by 558 ps (``make synth-unit-rga_lzd``,
+       was 1,520) and ``rga_infl`` by 1,172 ps (``make
+       synth-unit-rga_infl``, was 4,635). The logic above the units missed
+       by 851 ps in an earlier ``make synth`` and has not been timed again
+       since its crossings were registered. ``rga_pbuf`` met with +169 ps
+       before its split. ``rga_integ_fix`` and ``rga_alloc`` with its node
+       decoder have no timing figure. Both decoder figures are from the
+       second attempt at them.
+     - In the decoder the worst paths are the parse header to the
+       sequence queue (-558 ps) and to the parse state (-450), the pick
+       recurrence (-342), the marker window to its table (-299) and the
+       extension scan (-277). In ``rga_infl`` the worst path is the read
+       position of the bit reader, because a symbol step still selects
+       the window, compares limits and values, checks the distance and
+       adds the bit count in one cycle (Deflate decoder chapter).
+   * - Units over their cell budget: ``rga_lzd`` 573,267 cells after
+       buffering (508,683 before) against 200,000 (``make
+       synth-unit-rga_lzd``), and ``rga_infl`` 175,678 cells for one
+       lane against the 60,000 of its chapter (``make
+       synth-unit-rga_infl``). Both are from the second attempt.
      - ``rga_lzd`` keeps its 512-byte stream buffer, with a header
        summary and a class per byte, in flops and reads it at random in
-       the pick, fetch and lanes stages, and its gather is not reworked.
-       ``rga_infl`` keeps its tables in flops and matches all 316 slots
-       every cycle. Its cells have not been broken down by stage.
-   * - The decoder's marker has a table stage, so a line leaves
-       ``rga_lzd`` one cycle later than before. The idle reads of
-       ``make test-memory`` still meet their targets with one cycle less
-       margin (LZ4-4K worst line 195 cycles against 196, LZ4-1K 98
-       against 100), and ``make test-lzd`` measures a worst margin of 0
-       cycles against C(p) + 10.
-     - The cycle has not been paid back elsewhere on the read path.
+       the pick, fetch and lanes stages. A banked RAM with the summaries
+       worked out for one window only is the way down. ``rga_infl``
+       keeps its tables in flops, matches 256 literal slots twice and
+       decodes the code lengths at 29 offsets at once.
    * - ``rga_pbuf`` is over its cell budget: 158,411 cells after
        buffering against 150,000 (``make synth-unit-rga_pbuf``, Large
        build, +169 ps of slack).
@@ -185,10 +179,11 @@ Missed targets and failing tests
        decoder bus. The whole-stripe splitter raised ``rga_integ_rd`` from
        66,738 to 115,306 cells per subchannel.
    * - ``rga_infl`` does not decode two symbols per cycle on match-rich
-       streams: 3,775 of 6,691 lines came later than 160 + symbols / 2 +
-       23 cycles, the worst by 513 cycles (``make test-infl``).
+       streams: 3,829 of 6,691 lines came later than 160 + symbols / 2 +
+       23 cycles, the worst by 515 cycles (``make test-infl``).
      - A match takes a decode cycle of its own. The L + 720 bound of a
-       1 KiB Deflate chunk still holds, with 43 cycles to spare.
+       1 KiB Deflate chunk still holds, with 41 cycles to spare, and the
+       L + 2256 bound of a 4 KiB page with 38.
    * - ``top_loaded_latency`` fails on the reduced build. In a traced run
        of its earlier form, whose writes stopped before its reads did, 811
        of 999 LZ4-1K reads were late (worst 998 against 448) and 457 of
@@ -203,18 +198,34 @@ Missed targets and failing tests
        test-memory``), where the worst loaded LZ4 reads improved by about
        5 % and raw and Deflate reads got worse, under a heavier load than
        the requirement's. It runs under ``make test-top-all``, outside CI.
-   * - The fault tests of ``make test-top-all`` fail
-       (``top_fault_device_sweep``, ``top_fault_latency``,
-       ``top_fault_misnamed_device``, ``top_fault_under_load``,
-       ``top_two_device_fault``, ``top_poisoned_page_write``,
-       ``top_poison_raw_page``, ``top_map_stripe_fault``), and so do
-       ``top_scrub`` and the Deflate tests (``top_deflate_single_symbol``,
-       ``top_deflate_idle_latency``, ``top_deflate_loaded``).
-     - Poison, scrub and map-stripe correction are not built, and fault
-       recovery misses its latency. The Deflate encoder is built and
-       tested at unit and compression-cluster level, but the top-level
-       Deflate tests have not been run with it. These tests stay outside
-       the CI set until they pass.
+   * - Fault, poison, scrub and some command and Deflate tests of
+       ``make test-top-all`` fail. On the reduced build
+       ``top_fault_latency`` (98 cycles added against 88),
+       ``top_fault_device_sweep`` and ``top_fault_under_load`` (SLVERR
+       reads) fail, and ``top_two_device_fault`` and
+       ``top_fault_misnamed_device`` pass. ``top_poisoned_page_write``,
+       ``top_poison_raw_page``, ``top_map_stripe_fault`` and ``top_scrub``
+       were not run this time. ``top_flush_poison`` fails because no
+       poison request is raised, and ``top_flush_write_mid`` reached the
+       1,800 s run limit with its cause not found. On the Small build
+       ``top_deflate_single_symbol``, ``top_deflate_idle_latency`` and
+       ``top_deflate_reset_mid_traffic`` pass, ``top_deflate_loaded``
+       misses its bound (entry above) and ``top_deflate_traffic`` reached
+       the run limit without a verdict.
+     - Raw and Deflate chunks are not corrected, the memory side raises
+       no poison request, scrub is not built and fault recovery misses its
+       latency. The passing Deflate tests take about 9 minutes together,
+       too long for the CI set.
+   * - The fault-injection campaign (``make test-top-campaign``, outside
+       CI) stopped at its 13th trial on the reduced build, on
+       ``failures_bounded_a`` of the error path's checker, with one
+       unnamed failed device on every stripe of a raw page. The 12 trials
+       before it gave correct data for every single-device LZ4-1K fault
+       and SLVERR without corrupt data for every two-device fault, and
+       SLVERR where reedsolo corrects the raw pages.
+     - Raw chunks are not corrected. The assertion has not been traced.
+       The campaign has not run on the Small build or reached LZ4-4K
+       single-device and Deflate trials.
    * - The Large build's CI set (``make test-top-large``) is outside
        ``make test`` and has not been run with the current testbench.
        Earlier runs on the Large build passed ``top_reset_alone`` and
@@ -263,16 +274,13 @@ Weaknesses
      - Neither limited the traced loaded run, which needs at most 32
        tickets. A raw builder waiting for fill ready also holds back that
        subchannel's integrity output.
-   * - The LZ4 decoder queue of the dispatcher (``LZ4_QUEUED``) is off in
-       the memory side, so a decoder is still held through the stripe
-       fetch of its job.
-     - With it on, the beats of a queued read wait at their subchannel's
-       integrity output until their decoder is free. A correction resend
-       of the open job on the same subchannel then waits behind them, and
-       ``make test-memory`` hung in its device-fault phase. Before
-       correction was connected the queue also held back later jobs of
-       the subchannel, and the worst raw and Deflate reads of the loaded
-       phase grew from 670 to 812 and from 722 to 911 cycles.
+   * - With the LZ4 decoder queue on, a queued read's first stripe waits
+       at its subchannel's integrity input until its decoder opens the
+       job, and holds every job of that subchannel behind it.
+     - This keeps a correction resend of the open job from being stuck
+       behind the queued beats. In the loaded phase of ``make
+       test-memory`` the worst LZ4-4K job took 2,117 cycles against 1,656
+       with the queue off, and raw 877 against 812.
    * - The front end has four fill slots and four commit slots.
      - Not analysed under load. The dispatcher's fill queues are sized
        for the four fill slots, so more slots need deeper queues.
@@ -290,8 +298,7 @@ Weaknesses
        ``rga_chan_hold_checker``, which keeps the past cycle in its own
        flops. ``rga_chan_ring_checker``, ``rga_chan_return_checker``,
        ``rga_chan_dispatch_checker`` and other units' checkers still use
-       ``$stable``. The hold check on the beats leaving read-side
-       integrity was removed and not yet rewritten.
+       ``$stable``.
    * - Map lookups run at half rate while a flush or invalidate scan runs.
      - Scan operations alternate with requests in the ``rga_map``
        pipeline.
@@ -300,9 +307,12 @@ Weaknesses
        frames).
      - Dropped frames are zeroed in the line RAM instead of keeping
        per-line valid flops.
-   * - A flush withdrawn by the compressor path and an invalidate that
-       skips a frame with traffic in flight are not tested directly.
-     - The quiet-flush check runs with withdrawals off.
+   * - An invalidate that skips a frame with traffic in flight is not
+       tested at the top level, and ``top_flush_slab_full`` may count a
+       ``CAPACITY_LOW`` event raised before its flush.
+     - A flush withdrawn for want of a slab is covered by
+       ``top_flush_slab_full`` on the reduced build. The command tests
+       have not run on a shipped build.
    * - Init writes one map-table stripe per four pages, so at the Large
        build's full capacity it takes about 2^23 cycles per subchannel.
      - Tests program a small ``HOST_PAGES``.
@@ -325,8 +335,9 @@ Weaknesses
      - The 4 KB set is announced last and is built after chunk 3, and the
        header writer's backward and forward passes and the first table
        load follow. The fourth buffer slot keeps the throughput.
-   * - ``rga_enc`` synthesizes to 189,792 cells with its Deflate writer,
-       against 52,183 before it (``make synth-unit-rga_enc``).
+   * - ``rga_enc`` synthesizes to 184,698 cells with its Deflate writer
+       (203,765 after buffering), against 52,183 before it (``make
+       synth-unit-rga_enc``).
      - It must go through layout unit by unit. Each Deflate submodule
        is below 40,000 cells on its own (Encoder chapter, Timing), but
        ``rga_enc`` itself has not been through layout.

@@ -28,7 +28,7 @@ The design, as specified in `doc/`:
 
 ## Status
 
-The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. Flush and invalidate act as the Interface chapter specifies. The top-level suite runs it against a page model and a Python decode of every stored page. CI runs its eleven-test CI set on the Small build at a small configured capacity (`make test-top-small`), where every test passes, and the reduced and Large builds run the same set outside CI. The encoder writes Deflate pages (one dynamic block per chunk) when `DEFLATE_ENABLE` is set and the mode rule keeps them, the compression-path test inflates them with zlib, and the Deflate decoder pool decodes them, but the top-level Deflate tests have not been run with it. A failing CRC segment of an LZ4 chunk is corrected on the memory side: its stripes and check bytes are fetched, the segment is decoded blind and with device erasures, read once more if that fails, and the chunk is resent to its decoder, which restarts. Raw and Deflate chunks are not corrected yet (a failing segment gives SLVERR), and no poison request follows an uncorrectable segment.
+The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. Flush and invalidate act as the Interface chapter specifies. The top-level suite runs it against a page model and a Python decode of every stored page. CI runs its eleven-test CI set on the Small build at a small configured capacity (`make test-top-small`), where every test passes, and the reduced and Large builds run the same set outside CI. The encoder writes Deflate pages (one dynamic block per chunk) when `DEFLATE_ENABLE` is set and the mode rule keeps them, and the Deflate decoder pool reads them back. On the Small build the top-level Deflate tests check every stored chunk with zlib, every eviction's mode against the mode rule, and idle reads of Deflate pages against their bounds, outside CI. A failing CRC segment of an LZ4 chunk is corrected on the memory side: a run of neighbouring failing segments is fetched with its check bytes, decoded blind and with device erasures, read once more if that fails, and the chunk is resent to its decoder, which restarts. Raw and Deflate chunks are not corrected yet (a failing segment gives SLVERR). The front end applies a poison request to the map entry, but the memory side does not raise one yet. Map-table stripes and free-list nodes are checked and corrected from their own check bytes.
 
 | Part | What is built |
 |---|---|
@@ -77,8 +77,8 @@ Each figure names the make target that printed it. Top-level figures are from th
 | ECC stripes read in the Small build's error-free CI set | 0 | 0 | `make test-top-small` |
 | Idle read on the memory side, job accepted to line, worst line (L = 40) | 98 (LZ4-1K) and 195 (LZ4-4K) cycles | 100 and 196 | `make test-memory` |
 | ECC stripes read in error-free top-level tests | 0 | 0 | `make test-top` |
-| Single-device fault, corrected LZ4-1K host read, accepted to line (memory side, L = 40) | 354 cycles (missed) | L + 72 - 12 + L + 48 = 188 | `make test-memory-fault-latency` |
-| Single-device fault, corrected LZ4-4K host read, accepted to line (memory side, L = 40) | 543 cycles (missed) | L + 168 - 12 + L + 48 = 284 | `make test-memory-fault-latency` |
+| Single-device fault, corrected LZ4-1K host read, accepted to line (memory side, L = 40) | 249 cycles (missed) | L + 72 - 12 + L + 48 = 188 | `make test-memory-fault-latency` |
+| Single-device fault, corrected LZ4-4K host read, accepted to line (memory side, L = 40) | 380 cycles (missed) | L + 168 - 12 + L + 48 = 284 | `make test-memory-fault-latency` |
 | Segment correction, 17 or 18 codewords, one failed device, request to last beat | 69 cycles | | `make test-integ` |
 | Read after a partial write of the page, line 63 | L + 65 cycles | L + 72 | `make test-top` |
 | 4 KB LZ4 output over the corpus | 1.115 times lz4's default | at most 1.15 | `make test-lzc-ratio` |
@@ -87,13 +87,17 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Encoder throughput in every mode, Deflate included | 512 cycles per page | 512 | `make test-enc` |
 | Deflate chunks written by the encoder, inflated by zlib to their pages | 175 of 175 | all | `make test-enc` |
 | Deflate chunks stored by the compression path, inflated by zlib | 45 of 45 | all | `make test-compress` |
-| LZ4 decoder on shaped streams, four sequences per cycle, worst line | 0 cycles inside C(p) + 10 | within C(p) + 10 | `make test-lzd` |
+| LZ4 decoder on shaped streams, four sequences per cycle, worst line | 1 cycle inside C(p) + 10 | within C(p) + 10 | `make test-lzd` |
 | Write-side integrity, worst page (raw) | one page every 326 cycles | 512 | `make test-integ` |
 | Read-side integrity intake over a run of jobs | 60.1 bytes per cycle (missed) | 80 | `make test-integ` |
-| Deflate decoder, idle read of a 1 KiB chunk, worst line | 43 cycles inside L + 720 | L + 720 | `make test-infl` |
-| Deflate decoder, idle read of a 4 KiB page, worst line | 40 cycles inside L + 2256 | L + 2256 | `make test-infl` |
-| Deflate decoder, header and tables from the header's last bit | 35 cycles | 160 | `make test-infl` |
-| Deflate decoder, one lane, before buffering | 138,389 cells, worst slack -4,635 ps (missed) | 60,000 cells, slack 0 | `make synth-unit-rga_infl` |
+| Deflate decoder, idle read of a 1 KiB chunk, worst line | 41 cycles inside L + 720 | L + 720 | `make test-infl` |
+| Deflate decoder, idle read of a 4 KiB page, worst line | 38 cycles inside L + 2256 | L + 2256 | `make test-infl` |
+| Deflate decoder, header and tables from the header's last bit | 37 cycles | 160 | `make test-infl` |
+| Deflate decoder, one lane | 175,678 cells, worst slack -1,172 ps (missed) | 60,000 cells, slack 0 | `make synth-unit-rga_infl` |
+| LZ4 decoder, after buffering | 573,267 cells, worst slack -558 ps (missed) | 200,000 cells, slack 0 | `make synth-unit-rga_lzd` |
+| Encoder, Large build | worst slack +259.5 ps | 150 ps | `make synth-unit-rga_enc` |
+| Idle read, 1 KiB Deflate page, Small build at 4096 pages, every line | at most L + 317 cycles (L = 40 and 120) | L + 720 | `make top-run-top_deflate_idle_latency TOP_BUILD=SMALL` |
+| Idle read, 4 KiB Deflate page, Small build at 4096 pages, every line | at most L + 805 cycles (L = 40 and 120) | L + 2256 | `make top-run-top_deflate_idle_latency TOP_BUILD=SMALL` |
 | Deflate code construction, five sets of a page | 499 cycles | 512 | `make test-enc-code` |
 | RS decoder latency | 12 cycles, one codeword per cycle | 12 | `make test-integ` |
 | Subchannel read rate at the port | 0.875 stripes per cycle | 0.889 | `make test-chan` |
