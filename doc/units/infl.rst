@@ -498,11 +498,13 @@ decode tables that pass ran for over 40 minutes without finishing. The
 budget of one lane is 60,000 cells, RAMs excluded, and the period is
 2,220 ps at the slow corner.
 
-The decoder as described here has not been through that run yet, so it
-has no measured cell count or slack. The last run, on the design before
-the changes below, gave 138,389 cells before buffering (156,436 with the
-buffers placed for timing) and a worst slack of -4,635 ps, with -3,286 ps
-in the decode loop. Its failing path groups were the read position
+The decoder as described here synthesizes to 175,678 cells (21,972 µm²)
+with a worst slack of -1,172 ps, on the path from the bit reader's read
+position back into itself through a symbol step, 80 logic levels long
+(``make synth-unit-rga_infl``). Both the cell budget and the clock are
+missed. The run before the changes below gave 138,389 cells before
+buffering (156,436 with the buffers placed for timing) and a worst slack
+of -4,635 ps, with -3,286 ps in the decode loop. Its failing path groups were the read position
 through a step's bit count into the restart checkpoints, the read
 position back into itself, the read position into the table slots and
 header state, and the rank pass. The changes since then are:

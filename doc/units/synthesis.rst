@@ -371,12 +371,12 @@ rework, so the glue paths into ``rga_lzd`` must be measured again.
      - ``unit_crc_left_q[0]`` to ``beat_index_q[31]``
    * - ``rga_lzd``, ``make synth-unit-rga_lzd``
      - 8
-     - 585,643
-     - 72,069
-     - -1,520
-     - -2,621,126
-     - 86
-     - ``seq_queue.read_index[0]`` to ``sched.out_pos_sc[12]``
+     - 573,267
+     - 71,030
+     - -558
+     - -693,451
+     - 66
+     - ``parse.header_f`` to ``seq_queue.head_q`` and ``seq_queue.entries``
    * - Glue of ``rga_top``
      - 1
      - 312,239
@@ -438,7 +438,7 @@ comes from the ``make synth`` run of the Results table.
      - Layout modules
    * - ``rga_lzd``
      - 200,000
-     - 585,643 (``make synth-unit-rga_lzd``)
+     - 573,267 (``make synth-unit-rga_lzd``)
      - Same netlist
      - Not split yet
    * - ``rga_pbuf``
@@ -463,12 +463,12 @@ comes from the ``make synth`` run of the Results table.
      - Not split yet
    * - ``rga_enc``
      - None
-     - 209,494 (``make synth-unit-rga_enc``, Encoder chapter)
+     - 203,765 (``make synth-unit-rga_enc``, Encoder chapter)
      - Same netlist
      - Its Deflate submodules, each below 40,000 (Encoder chapter)
    * - ``rga_infl``
      - None
-     - 156,436 for one lane (``make synth-unit-rga_infl``)
+     - 175,678 for one lane (``make synth-unit-rga_infl``)
      - Not measured (two lanes)
      - Not split yet
    * - ``rga_map``
@@ -513,7 +513,8 @@ comes from the ``make synth`` run of the Results table.
      - Whole unit
 
 Budgets are met by ``rga_host_axi`` only. ``rga_lzd`` is nearly three
-times its budget, and ``rga_pbuf`` is 8,411 cells over. In ``rga_pbuf``
+times its budget and ``rga_infl`` about three times the 60,000 of its
+chapter, and ``rga_pbuf`` is 8,411 cells over. In ``rga_pbuf``
 most of what is left is the frame lookup of stage A: 256 page tags of 28
 bits (7,168 flops with their enables) and two 256-way compares against
 them, one for the read lane and one for the op lane, because both look a
