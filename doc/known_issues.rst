@@ -155,9 +155,10 @@ Not built or not connected
        worked out for one window only is the way down. ``rga_infl``
        keeps its tables in flops, matches 256 literal slots twice and
        decodes the code lengths at 29 offsets at once.
-   * - ``rga_pbuf`` is over its cell budget: 158,411 cells after
+   * - ``rga_pbuf`` is over its cell budget: 158,382 cells after
        buffering against 150,000 (``make synth-unit-rga_pbuf``, Large
-       build, +169 ps of slack).
+       build, +228 ps of slack), after its second attempt, which moved
+       the victim offer into a module of its own.
      - The two-line eviction-stream FIFOs cost about 13,000 cells, and the
        one-line FIFOs that measured 145,087 cells were given up because of
        the front-end failure in the next row. The page tags (7,168 flops

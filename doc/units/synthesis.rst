@@ -297,12 +297,12 @@ rework, so the glue paths into ``rga_lzd`` must be measured again.
      - ``host_haz_write[77]`` to ``haz_commit_ready``
    * - ``rga_pbuf``, ``make synth-unit-rga_pbuf``
      - 1
-     - 158,411
-     - 22,187
-     - 169
+     - 158,382
+     - 22,148
+     - 228
      - 0
-     - 39
-     - ``haz_pbuf_write_valid`` to ``lines.g_bank[0].line_ram`` read address
+     - 36
+     - ``haz_pbuf_write_valid`` to ``lines.g_bank[1].line_ram`` read address
    * - ``rga_map``
      - 1
      - 100,484
@@ -443,7 +443,7 @@ comes from the ``make synth`` run of the Results table.
      - Not split yet
    * - ``rga_pbuf``
      - 150,000
-     - 158,411 (``make synth-unit-rga_pbuf``, before the offer moved to its own module)
+     - 158,382 (``make synth-unit-rga_pbuf``)
      - Not measured
      - Not measured
    * - ``rga_host_axi``
@@ -514,7 +514,7 @@ comes from the ``make synth`` run of the Results table.
 
 Budgets are met by ``rga_host_axi`` only. ``rga_lzd`` is nearly three
 times its budget and ``rga_infl`` about three times the 60,000 of its
-chapter, and ``rga_pbuf`` is 8,411 cells over. In ``rga_pbuf``
+chapter, and ``rga_pbuf`` is 8,382 cells over. In ``rga_pbuf``
 most of what is left is the frame lookup of stage A: 256 page tags of 28
 bits (7,168 flops with their enables) and two 256-way compares against
 them, one for the read lane and one for the op lane, because both look a
