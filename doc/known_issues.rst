@@ -185,28 +185,29 @@ Not built or not connected
      - A match takes a decode cycle of its own. The L + 720 bound of a
        1 KiB Deflate chunk still holds, with 41 cycles to spare, and the
        L + 2256 bound of a 4 KiB page with 38.
-   * - ``top_loaded_latency`` fails on the reduced build. In a traced run
-       of its earlier form, whose writes stopped before its reads did, 811
-       of 999 LZ4-1K reads were late (worst 998 against 448) and 457 of
-       528 LZ4-4K reads (worst 1,357 against 832), at L = 40. The
-       corrected test, which keeps the writes going, has not been run on
-       any build, and neither the Small nor the Large build has a loaded
-       figure at L = 40 or L = 120.
-     - Of the two causes that trace found, fills no longer hold reads in
-       the dispatcher's input stage. The queue that gives an LZ4 decoder a
-       second read while it runs one is built but off (next section). Their effect is measured
-       only on the memory side alone (Budgets chapter, ``make
-       test-memory``), where the worst loaded LZ4 reads improved by about
-       5 % and raw and Deflate reads got worse, under a heavier load than
-       the requirement's. It runs under ``make test-top-all``, outside CI.
+   * - ``top_loaded_latency`` misses one bound on the Small build. With
+       16 reads outstanding, each on an AXI ID no open read holds, and
+       writes offered at half the host bandwidth, the worst LZ4-4K read
+       took 846 cycles at L = 40 against 832. The other bounds hold: raw
+       103, LZ4-1K 343 at L = 40 (bound 448), and raw 176, LZ4-1K 564 and
+       LZ4-4K 971 at L = 120 (bounds 768, 768 and 1,152). This is the
+       second attempt at the target. The Large build has not run it.
+     - About half of an LZ4-4K read's time is spent waiting for a decoder
+       (223 cycles on average at L = 40 in a traced run), and 609 of 1,489
+       LZ4 assignments came at the dispatcher pool's minimum gap of three
+       cycles. The Small build took 0.25 writes a cycle, the rate its two
+       compressors evict, against the 0.5 offered. It runs under ``make
+       test-top-all``, outside CI.
    * - Fault, poison, scrub and some command and Deflate tests of
        ``make test-top-all`` fail. On the reduced build
        ``top_fault_latency`` (98 cycles added against 88),
        ``top_fault_device_sweep`` and ``top_fault_under_load`` (SLVERR
        reads) fail, and ``top_two_device_fault`` and
-       ``top_fault_misnamed_device`` pass. ``top_poisoned_page_write``,
-       ``top_poison_raw_page``, ``top_map_stripe_fault`` and ``top_scrub``
-       were not run this time. ``top_flush_poison`` fails because no
+       ``top_fault_misnamed_device`` pass. On the Small build
+       ``top_map_stripe_fault`` and ``top_poison_raw_page`` pass, and
+       ``top_poisoned_page_write`` stops on the error path checker's
+       ``failures_bounded_a`` (next entry). ``top_scrub`` was not run.
+       ``top_flush_poison`` fails because no
        poison request is raised, and ``top_flush_write_mid`` reached the
        1,800 s run limit with its cause not found. On the Small build
        ``top_deflate_single_symbol``, ``top_deflate_idle_latency`` and
@@ -220,7 +221,9 @@ Not built or not connected
    * - The fault-injection campaign (``make test-top-campaign``, outside
        CI) stopped at its 13th trial on the reduced build, on
        ``failures_bounded_a`` of the error path's checker, with one
-       unnamed failed device on every stripe of a raw page. The 12 trials
+       unnamed failed device on every stripe of a raw page.
+       ``top_poisoned_page_write`` stops on the same assertion on the
+       Small build. The 12 trials
        before it gave correct data for every single-device LZ4-1K fault
        and SLVERR without corrupt data for every two-device fault, and
        SLVERR where reedsolo corrects the raw pages.

@@ -103,6 +103,6 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Subchannel read rate at the port | 0.875 stripes per cycle | 0.889 | `make test-chan` |
 | Write wait under saturated reads | 259 cycles | 296 (design bound) | `make test-chan` |
 | Map-cache hit result | 3 cycles | 3 | `make test-map` |
-| Loaded read, 16 outstanding with writes at half the host bandwidth | 998 (LZ4-1K) and 1,357 (LZ4-4K) cycles worst, L = 40 (missed, earlier form of the test with the trace of the Budgets chapter) | 448 and 832 | `make top-run-top_loaded_latency` |
+| Loaded read, 16 outstanding with writes at half the host bandwidth, Small build at 4096 pages, worst read | raw 103, LZ4-1K 343, LZ4-4K 846 (missed) cycles at L = 40; raw 176, LZ4-1K 564, LZ4-4K 971 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-set TOP_BUILD=SMALL TOP_ARGS=+PAGES=4096 TOP_SET=top_loaded_latency` |
 
 Synthesis at the slow corner before placement is reported by `make synth` and `make synth-units` in the Synthesis chapter. Timing at 450 MHz is not yet closed.
