@@ -79,11 +79,11 @@ The decoder pools carry this. The dispatcher gives each host read a
 deadline of its acceptance time plus four times its mode's idle bound and
 assigns work oldest deadline first. Fill chunks are admitted only when no
 queued read's deadline is at risk, except for the guaranteed share of the
-Flows chapter. An LZ4 decoder that runs a read could take a second read,
-so that the stripe fetch of one job overlaps the decode of the one
-before, but that queue is off until correction resends can pass a queued
-read's beats. Deflate
-decoders build the next job's tables while the current one decodes. With
+Flows chapter. An LZ4 decoder that runs a read takes a second read, so
+that the stripe fetch of one job overlaps the decode of the one before.
+The queued read's first stripe waits at its subchannel's integrity input
+until its decoder opens the job, so a correction resend of the open job
+is never stuck behind it. Deflate decoders build the next job's tables while the current one decodes. With
 four Deflate decoders, 16 Deflate-1K reads are expected to finish within
 about L + 2260 against 4L + 2880. The Small build reaches the same
 capacity with two lanes in each of its two decoders. Its two compressors
