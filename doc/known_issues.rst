@@ -288,12 +288,13 @@ Weaknesses
    * - The front end has four fill slots and four commit slots.
      - Not analysed under load. The dispatcher's fill queues are sized
        for the four fill slots, so more slots need deeper queues.
-   * - The write bound under sustained reads (Flows chapter) is derived,
-       not measured on a shipped build. ``top_fill_starvation`` and
-       ``top_write_waits_frame`` have not been run on the Small or Large
-       build.
-     - Not run yet. Both tests run under ``make test-top-all`` on the
-       reduced build, outside CI.
+   * - The write bound under sustained reads (Flows chapter) is shown on
+       the Small build only. ``top_fill_starvation`` and
+       ``top_write_waits_frame`` pass there (``make top-run-<test>
+       TOP_BUILD=SMALL``), and the Large build has not run them.
+     - The slowest partial write under full read load took 10 cycles from
+       AW to B, because B follows the merge into the page buffer and not
+       the fill. The fill itself is checked by the data read back.
    * - Verilator 5.052 keeps one past value per module for ``$stable``
        and ``|=>``, shared by every iteration of a generate loop, so a
        hold check in a generated instance can compare one instance's
