@@ -328,7 +328,11 @@ Results
 
 A depth of n means steps 0 to n-1, with reset held in step 0, so a proof
 of depth 10 covers the first nine cycles after reset. Times are wall
-clock on a shared 8-core machine.
+clock on a shared 8-core machine. The last run of the alloc, alloc epoch,
+integrity and page-buffer tasks and of ``formal-sim`` was made at low
+priority beside a CI run, and all passed (alloc 1,091 s, alloc epoch
+55 s, integrity 2,479 s, page buffer 1,216 s and its cover 1,088 s), so
+the times in the table are from the runs before it.
 
 .. list-table::
    :header-rows: 1
