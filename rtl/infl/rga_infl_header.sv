@@ -159,6 +159,15 @@ module rga_infl_header
   assign header_decode_litlen_sum.first = canon_first;
   assign header_decode_litlen_sum.limit = canon_limit;
 
+  // A symbol's code left-aligned in MAX_CODE_BITS, with the mask of its length
+  function automatic code_match_t code_match(input first_t first_code, input rank_t rank,
+                                             input code_len_t length);
+    code_match_t match;
+    match.code = MAX_CODE_BITS'((first_code + first_t'(rank)) << (MAX_CODE_BITS - 32'(length)));
+    match.mask = MAX_CODE_BITS'({MAX_CODE_BITS{1'b1}} << (MAX_CODE_BITS - 32'(length)));
+    return match;
+  endfunction
+
   // End of block and length codes by value, set the same way during the
   // literal/length walk
   always_ff @(posedge clk or negedge rst_n) begin
@@ -169,11 +178,8 @@ module rga_infl_header
     end else if (canon_step && (state == HEADER_TABLES)) begin
       for (int unsigned entry = 0; entry < SPECIALS; entry++) begin
         if (header_decode_litlen[END_OF_BLOCK+entry].len == canon_length) begin
-          header_decode_special[entry].code <= MAX_CODE_BITS'(
-              (canon_code + first_t'(header_decode_litlen[END_OF_BLOCK+entry].rank)) <<
-              (MAX_CODE_BITS - 32'(canon_length)));
-          header_decode_special[entry].mask <= MAX_CODE_BITS'(
-              {MAX_CODE_BITS{1'b1}} << (MAX_CODE_BITS - 32'(canon_length)));
+          header_decode_special[entry] <=
+              code_match(canon_code, header_decode_litlen[END_OF_BLOCK+entry].rank, canon_length);
         end
       end
     end
@@ -189,11 +195,8 @@ module rga_infl_header
     end else if (dist_step) begin
       for (int unsigned symbol = 0; symbol < DIST_SYMBOLS; symbol++) begin
         if (header_decode_dist[symbol].len == dist_length) begin
-          header_decode_dist_match[symbol].code <= MAX_CODE_BITS'(
-              (dist_code + first_t'(header_decode_dist[symbol].rank)) <<
-              (MAX_CODE_BITS - 32'(dist_length)));
-          header_decode_dist_match[symbol].mask <= MAX_CODE_BITS'(
-              {MAX_CODE_BITS{1'b1}} << (MAX_CODE_BITS - 32'(dist_length)));
+          header_decode_dist_match[symbol] <=
+              code_match(dist_code, header_decode_dist[symbol].rank, dist_length);
         end
       end
     end
