@@ -13,4 +13,5 @@ rtl/map/rga_map_scan.sv
 rtl/map/rga_map_mshr.sv
 rtl/map/rga_map_ways.sv
 rtl/map/rga_map_merge.sv
+rtl/map/rga_map_select.sv
 rtl/map/rga_map.sv

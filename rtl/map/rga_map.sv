@@ -70,42 +70,22 @@ module rga_map
     way_tag_t [MAP_WAYS-1:0] way;
   } tag_word_t;
 
-  typedef enum logic [1:0] {
-    SOURCE_REQUEST = 2'd0,
-    SOURCE_REPLAY  = 2'd1,
-    SOURCE_INSTALL = 2'd2,
-    SOURCE_SCAN    = 2'd3
-  } source_e;
-
-  // Stage A to B
-  typedef struct packed {
-    source_e        source;
-    map_req_t       req;
-    logic           writes;
-    mshr_t          install_mshr;
-    logic           mshr_match;
-    mshr_t          match_mshr;
-    logic           wb_match;
-    wb_index_t      wb_match_index;
-    map_scan_mode_e scan_mode;
-  } op_b_t;
-
   // Stage B to C
   typedef struct packed {
-    source_e   source;
-    map_req_t  req;
-    logic      writes;
-    way_t      way;
-    logic      pending;
-    mshr_t     pending_mshr;
-    logic      wb_copy;
-    wb_index_t wb_index;
-    mshr_t     install_mshr;
-    logic      victim_dirty;
-    wb_index_t victim_wb;
-    logic      scan_clean;
-    logic      scan_drop;
-    tag_word_t tag_word;
+    map_source_e source;
+    map_req_t    req;
+    logic        writes;
+    way_t        way;
+    logic        pending;
+    mshr_t       pending_mshr;
+    logic        wb_copy;
+    wb_index_t   wb_index;
+    mshr_t       install_mshr;
+    logic        victim_dirty;
+    wb_index_t   victim_wb;
+    logic        scan_clean;
+    logic        scan_drop;
+    tag_word_t   tag_word;
   } op_c_t;
 
   function automatic line_number_t page_line(input page_t page);
@@ -143,7 +123,7 @@ module rga_map
 
   // Declarations shared across stages
   logic valid_b;
-  op_b_t op_b;
+  map_op_b_t op_b;
   logic valid_c;
   op_c_t op_c;
   logic valid_d;
@@ -194,11 +174,11 @@ module rga_map
   logic install_in_flight;
   logic install_go;
   line_number_t install_line;
-  assign install_in_flight = (valid_b && (op_b.source == SOURCE_INSTALL)) ||
-      (valid_c && (op_c.source == SOURCE_INSTALL)) || (valid_d && install_d);
+  assign install_in_flight = (valid_b && (op_b.source == MAP_SOURCE_INSTALL)) ||
+      (valid_c && (op_c.source == MAP_SOURCE_INSTALL)) || (valid_d && install_d);
   // A flush op in stage B may take the last free write-back entry
   assign install_go = !init_active_q && !replay_active_q && install_queue_valid &&
-      !install_in_flight && !(&wb_map_valid) && !(valid_b && (op_b.source == SOURCE_SCAN)) &&
+      !install_in_flight && !(&wb_map_valid) && !(valid_b && (op_b.source == MAP_SOURCE_SCAN)) &&
       !set_busy(
       line_set(install_line)
   );
@@ -208,7 +188,7 @@ module rga_map
   logic request_credit;
   logic replay_go;
 
-  assign request_in_b = valid_b && (op_b.source == SOURCE_REQUEST);
+  assign request_in_b = valid_b && (op_b.source == MAP_SOURCE_REQUEST);
   assign replay_go = replay_payload_q && !set_busy(line_set(page_line(waiter_rdata.page)));
 
   // Scan ops alternate with requests, and take stage A when no request waits
@@ -240,66 +220,37 @@ module rga_map
 
   // Stage A: pick the op and read its tag word
   logic accept_a;
-  op_b_t op_a;
+  map_op_b_t op_a;
   line_number_t line_a;
-  logic [MAP_MSHRS-1:0] mshr_hits_a;
-  logic [MAP_WB_DEPTH-1:0] wb_hits_a;
   logic alloc_b;
   mshr_t alloc_mshr_b;
 
   assign accept_a = replay_go || install_go || scan_go || (haz_map_req_valid && map_haz_req_ready);
 
-  always_comb begin
-    op_a = '0;
-    if (replay_go) begin
-      op_a.source = SOURCE_REPLAY;
-      op_a.req = waiter_rdata;
-      op_a.writes = (waiter_rdata.op != MAP_OP_LOOKUP);
-    end else if (install_go) begin
-      op_a.source = SOURCE_INSTALL;
-      op_a.req.page = {install_line, ENTRY_INDEX_WIDTH'(0)};
-      op_a.writes = 1'b1;
-      op_a.install_mshr = install_queue_mshr;
-    end else if (scan_go) begin
-      op_a.source = SOURCE_SCAN;
-      op_a.req.op = MAP_OP_LOOKUP;
-      op_a.req.page = page_t'({scan_set, ENTRY_INDEX_WIDTH'(0)});
-      op_a.writes = 1'b1;
-      op_a.scan_mode = scan_mode;
-    end else begin
-      op_a.source = SOURCE_REQUEST;
-      op_a.req = haz_map_req;
-      op_a.writes = (haz_map_req.op != MAP_OP_LOOKUP);
-    end
-    line_a = page_line(op_a.req.page);
-
-    // A line with an MSHR keeps its requests in order behind it
-    for (int mshr = 0; mshr < MAP_MSHRS; mshr++) begin
-      mshr_hits_a[mshr] = mshr_valid_q[mshr] && (mshr_line_q[mshr] == line_a);
-    end
-    for (int entry = 0; entry < MAP_WB_DEPTH; entry++) begin
-      wb_hits_a[entry] = wb_map_valid[entry] && wb_map_full[entry] && !wb_map_ghost[entry] &&
-          (wb_map_line[entry] == line_a);
-    end
-    for (int mshr = MAP_MSHRS - 1; mshr >= 0; mshr--) begin
-      if (mshr_hits_a[mshr]) begin
-        op_a.match_mshr = mshr_t'(mshr);
-      end
-    end
-    for (int entry = MAP_WB_DEPTH - 1; entry >= 0; entry--) begin
-      if (wb_hits_a[entry]) begin
-        op_a.wb_match_index = wb_index_t'(entry);
-      end
-    end
-    op_a.mshr_match = (op_a.source == SOURCE_REQUEST) && (|mshr_hits_a);
-    op_a.wb_match   = |wb_hits_a;
-
-    // The MSHR allocated by the request now in B is not registered yet
-    if ((op_a.source == SOURCE_REQUEST) && alloc_b && (page_line(op_b.req.page) == line_a)) begin
-      op_a.mshr_match = 1'b1;
-      op_a.match_mshr = alloc_mshr_b;
-    end
-  end
+  rga_map_select #(
+      .SET_BITS(SET_BITS)
+  ) select (
+      .map_select_replay_go   (replay_go),
+      .map_select_replay_req  (waiter_rdata),
+      .map_select_install_go  (install_go),
+      .map_select_install_line(install_line),
+      .map_select_install_mshr(install_queue_mshr),
+      .map_select_scan_go     (scan_go),
+      .map_select_scan_set    (scan_set),
+      .map_select_scan_mode   (scan_mode),
+      .map_select_request     (haz_map_req),
+      .map_select_mshr_valid_q(mshr_valid_q),
+      .map_select_mshr_line_q (mshr_line_q),
+      .map_select_wb_valid    (wb_map_valid),
+      .map_select_wb_full     (wb_map_full),
+      .map_select_wb_ghost    (wb_map_ghost),
+      .map_select_wb_line     (wb_map_line),
+      .map_select_alloc_b     (alloc_b),
+      .map_select_alloc_mshr_b(alloc_mshr_b),
+      .map_select_alloc_line_b(page_line(op_b.req.page)),
+      .select_map_op_a        (op_a),
+      .select_map_line_a      (line_a)
+  );
 
   logic tag_read;
   set_t tag_read_set;
@@ -366,7 +317,7 @@ module rga_map
   logic scan_clean_b;
   logic scan_again_b;
 
-  assign scan_b = valid_b && (op_b.source == SOURCE_SCAN);
+  assign scan_b = valid_b && (op_b.source == MAP_SOURCE_SCAN);
   assign scan_flush_b = scan_b && (op_b.scan_mode == MAP_SCAN_FLUSH);
   assign scan_found_b = (scan_dirty_b != '0);
   assign scan_clean_b = scan_flush_b && scan_found_b && !(&wb_map_valid);
@@ -410,11 +361,11 @@ module rga_map
     op_next_c.pending = waiter_alloc_b;
     op_next_c.pending_mshr = attach_b ? op_b.match_mshr : alloc_mshr_b;
     read_data_b = 1'b1;
-    if (op_b.source == SOURCE_INSTALL) begin
+    if (op_b.source == MAP_SOURCE_INSTALL) begin
       op_next_c.way = victim_way_b;
       op_next_c.victim_dirty = victim_dirty_b;
       op_next_c.victim_wb = wb_free_b;
-    end else if (op_b.source == SOURCE_SCAN) begin
+    end else if (op_b.source == MAP_SOURCE_SCAN) begin
       read_data_b = scan_clean_b;
       op_next_c.way = scan_way_b;
       op_next_c.victim_dirty = scan_clean_b;
@@ -465,7 +416,7 @@ module rga_map
   logic final_c;
   logic wb_fill_c;
 
-  assign final_c = (op_c.source != SOURCE_INSTALL) && (op_c.source != SOURCE_SCAN) && !op_c.pending;
+  assign final_c = (op_c.source != MAP_SOURCE_INSTALL) && (op_c.source != MAP_SOURCE_SCAN) && !op_c.pending;
 
   rga_map_merge merge (
       .map_merge_line_c   (data_rdata),
@@ -479,7 +430,7 @@ module rga_map
       .merge_map_line_c   (new_words_c)
   );
 
-  assign wb_fill_c = valid_c && ((op_c.source == SOURCE_INSTALL) || (op_c.source == SOURCE_SCAN)) &&
+  assign wb_fill_c = valid_c && ((op_c.source == MAP_SOURCE_INSTALL) || (op_c.source == MAP_SOURCE_SCAN)) &&
       op_c.victim_dirty;
 
   // Stage C to D
@@ -505,8 +456,8 @@ module rga_map
 
   always_ff @(posedge clk) begin
     if (valid_c) begin
-      result_valid_d <= (op_c.source != SOURCE_INSTALL) && (op_c.source != SOURCE_SCAN);
-      scan_d <= (op_c.source == SOURCE_SCAN);
+      result_valid_d <= (op_c.source != MAP_SOURCE_INSTALL) && (op_c.source != MAP_SOURCE_SCAN);
+      scan_d <= (op_c.source == MAP_SOURCE_SCAN);
       scan_clean_d <= op_c.scan_clean;
       scan_drop_d <= op_c.scan_drop;
       result_d.op <= op_c.req.op;
@@ -518,7 +469,7 @@ module rga_map
       result_d.entry <= final_c ? entry_c : '0;
       writes_d <= op_c.writes;
       set_d <= line_set(page_line(op_c.req.page));
-      install_d <= (op_c.source == SOURCE_INSTALL);
+      install_d <= (op_c.source == MAP_SOURCE_INSTALL);
       install_mshr_d <= op_c.install_mshr;
       install_dirty_d <= mshr_dirty_q[op_c.install_mshr];
       entry_write_d <= entry_write_c;
@@ -621,9 +572,9 @@ module rga_map
   logic scan_wb_mark;
   logic scan_start;
 
-  assign wb_reserve_b = (valid_b && (op_b.source == SOURCE_INSTALL) && victim_dirty_b) ||
+  assign wb_reserve_b = (valid_b && (op_b.source == MAP_SOURCE_INSTALL) && victim_dirty_b) ||
       scan_clean_b;
-  assign wb_reserve_way_b = (op_b.source == SOURCE_SCAN) ? scan_way_b : victim_way_b;
+  assign wb_reserve_way_b = (op_b.source == MAP_SOURCE_SCAN) ? scan_way_b : victim_way_b;
   assign wb_reserve_line_b = line_number_t'({
     tag_rdata.way[wb_reserve_way_b].tag, line_set(line_b)
   });
@@ -709,7 +660,7 @@ module rga_map
       .scan_map_mode        (scan_mode),
       .map_scan_again       (valid_b && scan_again_b),
       .map_scan_again_set   (line_set(line_b)),
-      .map_scan_in_flight   ((valid_c && (op_c.source == SOURCE_SCAN)) || (valid_d && scan_d)),
+      .map_scan_in_flight   ((valid_c && (op_c.source == MAP_SOURCE_SCAN)) || (valid_d && scan_d)),
       .wb_scan_flush_pending(wb_flush_pending),
       .scan_wb_mark         (scan_wb_mark)
   );

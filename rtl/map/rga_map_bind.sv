@@ -19,7 +19,7 @@ bind rga_map rga_map_checker #(
     .data_write(data_write),
     .data_read_addr(data_read_addr),
     .data_write_addr(data_write_addr),
-    .replay_in_b(valid_b && (op_b.source == SOURCE_REPLAY)),
+    .replay_in_b(valid_b && (op_b.source == MAP_SOURCE_REPLAY)),
     .hit_b(hit_b),
     .mshr_valid_q(mshr_valid_q),
     .mshr_walk_q(mshr_walk_q),

@@ -71,6 +71,27 @@ package rga_map_pkg;
     MAP_SCAN_INVALIDATE = 1'b1
   } map_scan_mode_e;
 
+  // Sources of stage A, in priority order after a replay
+  typedef enum logic [1:0] {
+    MAP_SOURCE_REQUEST = 2'd0,
+    MAP_SOURCE_REPLAY  = 2'd1,
+    MAP_SOURCE_INSTALL = 2'd2,
+    MAP_SOURCE_SCAN    = 2'd3
+  } map_source_e;
+
+  // Stage A to B
+  typedef struct packed {
+    map_source_e    source;
+    map_req_t       req;
+    logic           writes;
+    mshr_t          install_mshr;
+    logic           mshr_match;
+    mshr_t          match_mshr;
+    logic           wb_match;
+    wb_index_t      wb_match_index;
+    map_scan_mode_e scan_mode;
+  } map_op_b_t;
+
   // Uncorrectable map-table stripe, for the error log
   typedef struct packed {
     sub_t         sub;

@@ -34,6 +34,7 @@ rtl/map/rga_map_scan.sv
 rtl/map/rga_map_mshr.sv
 rtl/map/rga_map_ways.sv
 rtl/map/rga_map_merge.sv
+rtl/map/rga_map_select.sv
 rtl/map/rga_map.sv
 rtl/lzd/rga_lzd_pkg.sv
 rtl/csr/rga_csr_pkg.sv
