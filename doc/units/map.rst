@@ -20,6 +20,9 @@ port has accepted the write.
      - Request and result structs, MSHR, waiter and write-back sizes
    * - ``rga_map.sv``
      - Pipeline, tag and entry RAMs, request credit and stage-A arbitration
+   * - ``rga_map_select.sv``
+     - The stage-A op of the chosen source, with its MSHR and write-back
+       buffer matches
    * - ``rga_map_mshr.sv``
      - MSHRs, waiter lists and their RAM, fetched-line RAM, install queue,
        replay
