@@ -416,6 +416,14 @@ not change the data. A read may return after the B of a write placed
 behind it and still return the older value, which AXI allows because the
 host had no B for that write when it issued the read.
 
+Reads of different pages are not ordered against each other. A read that
+waits behind a zero-range step or an eviction commit of its own page is
+set aside at the hazard table, so it never delays the placement of a read
+of another page, however many reads of held pages are waiting. A waiting
+read holds back the reads behind it only while it needs a page slot and
+all 64 slots of the hazard table are in use, or while the page buffer or
+map cache has no room for a read.
+
 Poison
 ^^^^^^
 

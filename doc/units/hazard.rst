@@ -24,8 +24,8 @@ slots (64 slots, 28-bit page tags), so there is no search over trackers or
 RAM. Both lanes are registered as stage A, so ``rga_pbuf`` and ``rga_map``
 see a read and an op in the same cycle, with the read ordered first.
 
-A slot exists while its page has something in flight: unresolved reads,
-an eviction, or a zero-range step or poison request waiting. It holds the
+A slot exists while its page has something in flight: unresolved or
+parked reads, an eviction, or a zero-range step or poison request waiting. It holds the
 state below. A slot whose state is all clear is free, and its tag is
 simply overwritten by the next page that needs one.
 
@@ -48,6 +48,9 @@ simply overwritten by the next page that needs one.
    * - ``barrier``
      - A commit, zero-range step or poison request has opened a new
        generation and waits for the old one to drain
+   * - ``parked``
+     - Reads of the page parked beside the read lane and not yet placed
+       again (up to 256)
    * - ``hold``
      - A zero-range step waits. Later reads, writes, scrub steps and
        victims of the page are held at H.
@@ -91,29 +94,49 @@ Parked reads
 
 A host read whose page is held (a waiting zero-range step or a draining
 commit) leaves the read lane and is parked, so the host can offer the next
-read at once. Up to four reads are parked (``PARK_DEPTH``), and a held read
-waits in the lane as before only when all four entries are taken. For
-example, page 7 has a zero-range step waiting for its eviction when read R1
-of page 7 arrives, followed by R2 of page 9. R1 is parked, and R2 is placed
-in the next cycle instead of waiting for the eviction to commit.
+read at once. For example, page 7 has a zero-range step waiting for its
+eviction when read R1 of page 7 arrives, followed by R2 of page 9. R1 is
+parked, and R2 is placed in the next cycle instead of waiting for the
+eviction to commit.
 
-A parked read keeps the slot it found. Each cycle the table looks at the
-parked reads from registers, and one whose slot no longer holds its page
-goes back into the read lane in the next cycle, ahead of the host's read.
-There it is looked up again like any read, so a page held again in the
-meantime simply parks it again with the slot it finds. No parked read goes
-back in the cycle right after one has, which keeps the wake-up off the
-placement path. Reads of one page may be placed out of AR order this way,
-which changes nothing, because reads do not change a page.
+Parked reads are kept in one list per slot, linked through two RAMs
+indexed by read tag (``rga_ram_1r1w``, 256 entries each): the line of each
+parked read, and the tag of the next read in its list. A slot holds its
+list's head and tail tags and a ``parked`` count. Because a read tag is
+parked at most once, the lists have room for all 256 reads at once, and
+a held read never waits in the lane for room in the park. The page of a
+parked read is its slot's page, which stays put because a slot with
+``parked`` above zero is live.
+
+Each cycle the park picks, from registers, the lowest slot that has a list
+and is no longer held. Its head read goes back into the read lane in the
+next cycle, ahead of the host's read, with the line read from the RAM.
+The head moves to the next tag in that cycle, when the link RAM returns
+it. A slot is picked only while no parked read is in the lane, so the
+cycle after a parked read leaves belongs to the host, and a page released
+with many parked reads takes every other cycle of the lane until its list
+is empty. A read that goes back is looked up again like any read, so a
+page held again in the meantime simply parks it again at the tail of its
+list. Pushes go to held slots and picks to released ones, so a push and a
+pick never meet on one list in one cycle, but a push can meet the head
+update of the previous pick, which the list update handles. Reads of one
+page may be placed out of AR order this way, which changes nothing,
+because reads do not change a page.
 
 Writes need more care. The front end presents only writes older than
 every read it still holds, and a parked read has already left it. A
-write of a page with a parked read is therefore not placed until that
-read has been placed (``park_write_clash``), so no write changes the data
-of an earlier read. Because writes are placed in AW order, such a write
-holds the writes behind it until the read's page is released. A parked
-read has no place in page order yet, so it neither counts in a generation
-nor holds a drop, exactly as if it waited in the lane.
+write of a page whose slot has ``parked`` above zero is therefore not
+placed (``park_write_clash``) until every parked read of the page has
+been placed, so no write changes the data of an earlier read. The count
+drops when a read is placed, not when it is picked, so a read on its way
+back still holds the write. Because writes are placed in AW order, such a
+write holds the writes behind it until the read's page is released. A
+parked read has no place in page order yet, so it neither counts in a
+generation nor holds a drop, exactly as if it waited in the lane.
+
+A read still waits in the lane when it needs a new slot and all slots are
+live, and then the reads behind it wait with it. That is the table's own
+capacity (64 pages with something in flight).
 
 Entry-changing operations
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -301,9 +324,14 @@ Files
    * - ``rga_host_hazard_pkg.sv``
      - Op codes, request and stage-A structs, slot and engine state
    * - ``rga_host_hazard.sv``
-     - Slots, both lanes, engines, drop window, stage A
+     - Slots, both lanes, stage A
+   * - ``rga_host_hazard_engines.sv``
+     - Commit, zero-range and poison engines, their execution and stage-A
+       payload
+   * - ``rga_host_hazard_window.sv``
+     - Pages still at stages A to C, for drops and zero-range steps
    * - ``rga_host_hazard_park.sv``
-     - Parked reads, their wake-up and the write check
+     - Parked-read lists and their wake-up
    * - ``rga_host_hazard_readers.sv``
      - Reader table, resolutions, epoch enter and leave, poison hand-over
    * - ``*_checker.sv``, ``rga_host_hazard_bind.sv``
@@ -316,7 +344,9 @@ at most one slot, that a count never goes below zero, that a withdraw or
 commit finds its eviction, that every engine keeps its slot and flags,
 that no read is placed under a zero-range hold or a draining commit, that
 a read is parked only when it is not placed and a write of a parked page
-is never placed, that
+is never placed, that a parked read goes back to a slot that counts it,
+that a push and a pick never meet on one slot and a pick is followed by
+the read in the lane, that
 ``drain`` belongs to the waiting commit, that stage A only follows
 announced room, and that every resolution is of a pending reader.
 
@@ -349,6 +379,9 @@ checks:
   each drain;
 * that no request waits more than 4000 cycles and no engine more than
   4000 cycles after its placement;
+* in the held-page phase, that no read waits more than 64 cycles at the
+  port, that more reads are parked at once than the four entries of the
+  earlier park, and that reads of free pages are placed past parked ones;
 * that nothing is accepted during reset.
 
 Phases run mixed traffic on four pages, a reset in mid-traffic with
@@ -356,8 +389,18 @@ requests from the first cycle after it, a hot page read in nearly every
 cycle while its commits, zero-range steps and poison requests must pass
 (once with random room downstream and once with full room, so the page is
 read in every cycle), 32 pages on 8 slots with long map misses and a
-second reset, and read and write streams for the placement rate. The run
-takes about 20 s to build and 1 s to simulate.
+second reset, held pages, and read and write streams for the placement
+rate. In the held-page phase pages 0 to 7 are held in turn, each by a
+zero-range step waiting for its eviction and by the eviction's commit
+draining behind it. Four reads in ten go to the held page and the rest to
+pages 8 to 10, with random room downstream. Only two pages can be held at
+once, because there is one zero-range engine and one commit engine, so
+the phase parks many reads of one page rather than one read each of
+many pages, and the lists of pages released earlier drain while the next
+page is held. The testbench has 48 read tags, and all 48 were parked at
+once. The same testbench on the earlier four-entry park fails this
+phase, with reads of held pages waiting at the port until the zero-range
+step ran. The run takes about 20 s to build and 1 s to simulate.
 
 .. list-table:: Results (seed 11)
    :header-rows: 1
@@ -370,19 +413,25 @@ takes about 20 s to build and 1 s to simulate.
    * - Write placements per offered cycle, no backpressure (target 1)
      - 2999 of 3000 (the first write of the stream waits for its pick)
    * - Longest wait of an entry-changing op after placement (bound 4000)
-     - 308 cycles
+     - 298 cycles
    * - Longest wait of a request for acceptance (bound 4000)
-     - 1585 cycles
+     - 1346 cycles
    * - Commits, withdraws, drops, zero-range steps, poison requests
-     - 388, 86, 353, 610, 1604
+     - 658, 174, 354, 1058, 1550
    * - Scrub steps, reads waiting on a map miss
-     - 1259, 9845
+     - 1642, 11120
    * - Epoch registrations and releases after the hot-page phases
-     - 21118 and 21118 (720 of them held by poison requests)
+     - 21886 and 21886 (697 of them held by poison requests)
    * - Reads parked behind their page, longest park
-     - 1581, 237 cycles
+     - 11597, 287 cycles
    * - Reads placed while a read of another page was parked
-     - 1350
+     - 7064
+   * - Held-page phase: pages held in turn, most reads parked at once
+     - 471, 48 (every tag of the testbench)
+   * - Held-page phase: reads of free pages placed past parked reads
+     - 3975
+   * - Held-page phase: longest wait of a read at the port (bound 64)
+     - 9 cycles
 
 Eleven one-line faults were tried against the test by hand (commit not
 waiting for reads, wrong wait generation, all reads in generation 0, no
@@ -436,6 +485,12 @@ mux, eligibility and the slot update). If placement costs more than the
 margin, the next step is to look the op lane's page up a cycle ahead with
 the current cycle's slot changes forwarded, or to halve the slots.
 
+These runs predate the parked-read lists and the split into engines and
+window. The lists add the two 256-entry tag RAMs, 64 head and tail tags
+and a 64-way pick, all off the placement path: the pick and the RAM read
+start from registers, and a push uses the read lane's slot, as the
+slot counts do.
+
 Not built
 ---------
 
@@ -452,8 +507,11 @@ Not built
 Known weaknesses
 ----------------
 
-* A read held at H for want of a free slot, or behind its page while all
-  four park entries are taken, still holds every read behind it.
+* A read held at H for want of a free slot still holds every read behind
+  it. This happens only with all 64 slots live.
+* A page released with many parked reads gives them every other cycle of
+  the read lane until its list is empty, so host reads run at half rate
+  meanwhile (up to 512 cycles for 256 parked reads).
 * A write of a page with a parked read holds every later write until the
   read is placed.
 * Writes wait for ``pbuf_haz_frame_ready`` even when their page already

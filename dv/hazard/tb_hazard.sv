@@ -12,6 +12,10 @@ module tb_hazard;
   localparam int unsigned WAIT_BOUND = 4000;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned RELEASE_BOUND = 400;
+  // Held-page phase: pages 0 to 7 are held in turn, pages 8 to 10 are free
+  localparam int unsigned HELD_PAGES = 8;
+  localparam int unsigned FREE_PAGES = 3;
+  localparam int unsigned PORT_READ_BOUND = 64;
   localparam string ENGINE_NAMES[3] = '{"commit", "zero-range step", "poison request"};
   localparam string REQUEST_NAMES[8] = '{
       "read",
@@ -169,6 +173,8 @@ module tb_hazard;
   int unsigned credit_percent;
   int unsigned frame_percent;
   bit traffic;
+  bit held_phase;
+  page_t held_target;
 
   // Scoreboard state
   longint unsigned now;
@@ -240,6 +246,12 @@ module tb_hazard;
   longint unsigned scrubs_done;
   longint unsigned withdraws_done;
   longint unsigned drops_done;
+  int unsigned held_now;
+  int unsigned max_held_now;
+  int unsigned port_read_wait;
+  int unsigned max_port_read_wait;
+  longint unsigned free_reads_past;
+  longint unsigned held_pages_done;
 
   // Reads and ops at stage A, for drops
   bit recent_valid[3];
@@ -249,7 +261,14 @@ module tb_hazard;
     return (($urandom % 100) < percent) ? 1 : 0;
   endfunction
 
+  function automatic page_t free_page();
+    return page_t'(HELD_PAGES + ($urandom % FREE_PAGES));
+  endfunction
+
   function automatic page_t pick_page();
+    if (held_phase) begin
+      return held_target;
+    end
     if (chance(hot_page_percent) != 0) begin
       return '0;
     end
@@ -398,6 +417,11 @@ module tb_hazard;
           engine_done(1);
           zeros_done++;
           zero_next = now + 5 + ($urandom % 200);
+          if (held_phase && (page == held_target)) begin
+            held_target = page_t'((held_target + 1) % HELD_PAGES);
+            held_pages_done++;
+            zero_next = now + 5;
+          end
         end
         HAZ_OP_POISON: begin
           if (expect_op_a_q) begin
@@ -469,6 +493,9 @@ module tb_hazard;
         if ((reader_state[other] == READER_ACCEPTED) && (reader_accepted[other].page != page) &&
             (reader_accepted_at[other] + 1 < now)) begin
           passed_held++;
+          if (held_phase && (page >= HELD_PAGES)) begin
+            free_reads_past++;
+          end
           break;
         end
       end
@@ -739,11 +766,35 @@ module tb_hazard;
   endtask
 
   task automatic check_waits();
+    held_now = 0;
     for (int tag = 0; tag < TAGS; tag++) begin
       if ((reader_state[tag] == READER_ACCEPTED) && (now - reader_accepted_at[tag] == WAIT_BOUND))
           begin
         fail($sformatf("read %0d held aside for %0d cycles", tag, WAIT_BOUND));
       end
+      if ((reader_state[tag] == READER_ACCEPTED) && (reader_accepted_at[tag] + 1 < now)) begin
+        held_now++;
+      end
+    end
+    if (held_now > max_held_now) begin
+      max_held_now = held_now;
+    end
+
+    // In the held-page phase no read waits at the port behind a held read.
+    // A read waits there only for room downstream and for the turns of
+    // parked reads going back, whatever its page.
+    if (held_phase && host_haz_read_valid && !haz_host_read_ready) begin
+      port_read_wait++;
+      if (port_read_wait > max_port_read_wait) begin
+        max_port_read_wait = port_read_wait;
+      end
+      if (port_read_wait == PORT_READ_BOUND) begin
+        fail($sformatf(
+             "read of page %0d waited %0d cycles at the port", host_haz_read.page, PORT_READ_BOUND
+             ));
+      end
+    end else begin
+      port_read_wait = 0;
     end
     waits[0] = (host_haz_read_valid && !haz_host_read_ready) ? waits[0] + 1 : 0;
     waits[1] = (host_haz_write_valid && !haz_host_write_ready) ? waits[1] + 1 : 0;
@@ -787,7 +838,7 @@ module tb_hazard;
       tag = free_tag();
       if (traffic && (tag >= 0) && (chance(read_percent) != 0)) begin
         host_haz_read_valid <= 1'b1;
-        host_haz_read.page  <= pick_page();
+        host_haz_read.page  <= (held_phase && (chance(40) != 0)) ? free_page() : pick_page();
         host_haz_read.line  <= line_t'($urandom);
         host_haz_read.tag   <= read_tag_t'(tag);
         // Keep the tag from being picked again while it is offered
@@ -800,7 +851,7 @@ module tb_hazard;
     // Host writes
     if (!host_haz_write_valid || haz_host_write_ready) begin
       host_haz_write_valid <= traffic && (chance(write_percent) != 0);
-      host_haz_write.page  <= pick_page();
+      host_haz_write.page  <= held_phase ? free_page() : pick_page();
       host_haz_write.line  <= line_t'($urandom);
       host_haz_write.tag   <= write_tag_t'($urandom);
       host_haz_write.strb  <= {$urandom, $urandom};
@@ -809,7 +860,7 @@ module tb_hazard;
     // Eviction starts may be taken back before they are accepted
     if (haz_pbuf_victim_ready || (evict_hold == 0)) begin
       pbuf_haz_victim_valid <= traffic && (chance(evict_percent) != 0);
-      pbuf_haz_victim.kind  <= (chance(35) != 0) ? VICTIM_DROP : VICTIM_EVICT;
+      pbuf_haz_victim.kind  <= ((chance(35) != 0) && !held_phase) ? VICTIM_DROP : VICTIM_EVICT;
       pbuf_haz_victim.page  <= pick_page();
       pbuf_haz_victim.frame <= frame_t'($urandom);
       evict_hold = $urandom % 24;
@@ -902,7 +953,7 @@ module tb_hazard;
     // Scrub steps
     if (!chan_haz_scrub_valid || haz_chan_scrub_ready) begin
       chan_haz_scrub_valid <= traffic && (chance(scrub_percent) != 0);
-      chan_haz_scrub_page  <= pick_page();
+      chan_haz_scrub_page  <= held_phase ? free_page() : pick_page();
     end
 
     // Map stand-in: resolve at B or park in an MSHR
@@ -1016,6 +1067,12 @@ module tb_hazard;
     seq = 0;
     traffic = 1'b0;
     pages = 4;
+    held_phase = 1'b0;
+    held_target = '0;
+    held_pages_done = 0;
+    free_reads_past = 0;
+    max_port_read_wait = 0;
+    port_read_wait = 0;
     read_percent = 60;
     hot_page_percent = 0;
     write_percent = 50;
@@ -1074,6 +1131,39 @@ module tb_hazard;
     pulse_reset(2);
     run_phase("slot pressure after reset", 10000);
     drain("slot pressure");
+
+    // Pages held in turn behind their zero-range steps and draining
+    // commits, with more reads of each held than the park once had
+    // entries, while reads of other pages must go past them
+    pages = HELD_PAGES + FREE_PAGES;
+    held_phase = 1'b1;
+    held_target = '0;
+    read_percent = 90;
+    park_percent = 10;
+    park_max = 40;
+    evict_percent = 60;
+    zero_percent = 100;
+    poison_percent = 0;
+    scrub_percent = 3;
+    write_percent = 40;
+    max_held_now = 0;
+    run_phase("held pages", 20000);
+    drain("held pages");
+    held_phase = 1'b0;
+    $display("held pages: %0d pages held in turn, most reads held aside at once %0d",
+             held_pages_done, max_held_now);
+    $display("held pages: %0d reads of free pages placed past held reads", free_reads_past);
+    $display("held pages: longest wait of a read at the port %0d cycles (bound %0d)",
+             max_port_read_wait, PORT_READ_BOUND);
+    if (held_pages_done < 2 * HELD_PAGES) begin
+      fail("fewer held pages than the phase needs");
+    end
+    if (max_held_now <= 4) begin
+      fail("no more reads held aside at once than the old four park entries");
+    end
+    if (free_reads_past == 0) begin
+      fail("no read of a free page passed a held read");
+    end
 
     // Streams for the placement rate
     pages = 4;

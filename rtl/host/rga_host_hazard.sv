@@ -84,10 +84,6 @@ module rga_host_hazard
   source_t candidate_q;
   source_t candidate_next;
   logic run_q;
-  logic [PIPE_STAGES-1:0] recent_read_q;
-  logic [PIPE_STAGES-1:0] recent_op_q;
-  page_t recent_read_page_q[PIPE_STAGES];
-  page_t recent_op_page_q[PIPE_STAGES];
   logic drop_h;
   logic recent_h;
   logic zero_recent_h;
@@ -104,7 +100,6 @@ module rga_host_hazard
   host_read_req_t read_h;
   logic park_select_q;
   host_read_req_t park_read;
-  logic park_room;
   logic park_push_h;
   logic park_pop_h;
   logic park_retry_h;
@@ -144,16 +139,11 @@ module rga_host_hazard
   haz_op_t op_issue_payload_h;
 
   // Engine execution
-  unresolved_t [GENERATIONS-1:0] commit_unresolved_h;
-  unresolved_t [GENERATIONS-1:0] zero_unresolved_h;
-  unresolved_t [GENERATIONS-1:0] poison_unresolved_h;
-  logic zero_evict_h;
-  logic poison_evict_h;
-  logic commit_drained_h;
   logic commit_exec_h;
   logic poison_exec_h;
   logic zero_exec_h;
   logic engine_exec_h;
+  haz_op_t engine_op_h;
 
   // Slot updates from the op lane
   slot_t update_slot_h;
@@ -187,7 +177,8 @@ module rga_host_hazard
   // Live slots
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      live[slot] = (slot_q[slot].unresolved != '0) || slot_q[slot].evict ||
+      live[slot] = (slot_q[slot].unresolved != '0) || (slot_q[slot].parked != '0) ||
+          slot_q[slot].evict ||
           slot_q[slot].barrier || slot_q[slot].hold || slot_q[slot].drain ||
           slot_q[slot].no_evict;
     end
@@ -253,10 +244,10 @@ module rga_host_hazard
   assign read_h = park_select_q ? park_read : host_haz_read;
 
   // Read placement
-  // A read never waits for the op lane. It waits only behind a zero-range
-  // step or a draining commit of its page, for a free slot, or for room
-  // downstream. A host read held by its page is parked when there is room,
-  // and the host offers the next read.
+  // A read never waits for the op lane. A host read held behind a
+  // zero-range step or a draining commit of its page is parked, and the
+  // host offers the next read. Otherwise a read waits in the lane only for
+  // a free slot or for room downstream.
   assign read_place_h = run_q && read_valid_h &&
       !(read_hit_h && (read_hold_h || read_drain_h)) &&
       (read_hit_h || any_free_h) && pbuf_haz_read_ready && map_haz_read_ready;
@@ -264,7 +255,7 @@ module rga_host_hazard
   assign read_slot_h = read_hit_h ? read_hit_slot_h : free_low_h;
   assign read_generation_h = read_hit_h && read_hit_generation_h;
   assign park_push_h = run_q && !park_select_q && host_haz_read_valid && read_hit_h &&
-      (read_hold_h || read_drain_h) && park_room;
+      (read_hold_h || read_drain_h);
   assign park_pop_h = park_select_q && read_place_h;
   assign park_retry_h = park_select_q && read_hit_h && (read_hold_h || read_drain_h);
   assign haz_host_read_ready = !park_select_q && (read_place_h || park_push_h);
@@ -281,18 +272,15 @@ module rga_host_hazard
   ) park (
       .clk(clk),
       .rst_n(rst_n),
-      .lane_park_push_h(park_push_h),
-      .lane_park_read_h(host_haz_read),
+      .lane_park_push_h(park_push_h || park_retry_h),
+      .lane_park_line_h(read_h.line),
+      .lane_park_tag_h(read_h.tag),
       .lane_park_slot_h(read_hit_slot_h),
-      .lane_park_pop_h(park_pop_h),
-      .lane_park_retry_h(park_retry_h),
-      .park_lane_room(park_room),
+      .lane_park_leave_h(park_pop_h || park_retry_h),
       .park_lane_select_q(park_select_q),
       .park_lane_read(park_read),
       .slot_park_page(slot_park_page),
       .slot_park_held(slot_park_held),
-      .write_park_page(host_haz_write.page),
-      .park_write_clash(park_write_clash),
       .park_top_busy(park_top_busy)
   );
 
@@ -359,57 +347,59 @@ module rga_host_hazard
   assign op_room_h = op_hit_h ||
       (any_free_h && (op_joins_read_h || !read_wants_slot_h || two_free_h));
   assign op_credit_h = pbuf_haz_op_ready && map_haz_op_ready;
+  assign park_write_clash = op_hit_h && (op_state_h.parked != '0);
 
-  // Engine state by slot index, no lookup needed
-  assign commit_unresolved_h = slot_q[commit_q.slot].unresolved;
-  assign zero_unresolved_h = slot_q[zero_q.slot].unresolved;
-  assign zero_evict_h = slot_q[zero_q.slot].evict;
-  assign poison_unresolved_h = slot_q[poison_q.slot].unresolved;
-  assign poison_evict_h = slot_q[poison_q.slot].evict;
+  // Entry-changing operations
+  rga_host_hazard_engines #(
+      .SLOTS(SLOTS)
+  ) engines (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane_engine_commit_place_h(haz_commit_ready),
+      .lane_engine_commit_h(commit_haz),
+      .lane_engine_zero_place_h(haz_csr_zero_ready),
+      .lane_engine_zero_page_h(csr_haz_zero_page),
+      .lane_engine_poison_place_h(poison_place_h),
+      .lane_engine_poison_page_h(integ_haz_poison.page),
+      .lane_engine_poison_sub_h(integ_haz_poison.sub),
+      .lane_engine_poison_stripe_h(integ_haz_poison.start_stripe),
+      .lane_engine_slot_h(op_slot_h),
+      .lane_engine_generation_h(op_state_h.generation),
+      .lane_engine_barrier_h(op_state_h.barrier),
+      .reader_poison_held_h(reader_poison_held_h),
+      .reader_poison_epoch_h(reader_poison_epoch_h),
+      .slot_engine_state(slot_q),
+      .lane_engine_credit_h(op_credit_h),
+      .pbuf_haz_frame_ready(pbuf_haz_frame_ready),
+      .window_engine_zero_recent_h(zero_recent_h),
+      .engine_lane_commit_exec_h(commit_exec_h),
+      .engine_lane_poison_exec_h(poison_exec_h),
+      .engine_lane_zero_exec_h(zero_exec_h),
+      .engine_lane_op_h(engine_op_h),
+      .haz_csr_zero_done(haz_csr_zero_done),
+      .map_haz_poison_done(map_haz_poison_done),
+      .poison_reader_release_valid(poison_reader_release_valid),
+      .poison_reader_release_ready(poison_reader_release_ready),
+      .engine_commit_q(commit_q),
+      .engine_zero_q(zero_q),
+      .engine_poison_q(poison_q)
+  );
 
-  // Engine execution, ahead of new placements
-  // A commit placed behind a pending zero-range step or poison request
-  // cannot open a generation of its own, so it waits for both and drains
-  // its page of new reads meanwhile. Without the drain, a read of the page
-  // in every cycle keeps both counts above zero, and the commit and the
-  // poison request waiting for it never run.
-  assign commit_drained_h = commit_q.wait_all ? (commit_unresolved_h == '0) :
-      (commit_unresolved_h[commit_q.wait_generation] == '0);
-  assign commit_exec_h = commit_q.valid && commit_drained_h && op_credit_h;
-  assign poison_exec_h = !commit_exec_h && poison_q.valid && !poison_q.issued &&
-      (poison_unresolved_h[poison_q.wait_generation] == '0) && !poison_evict_h &&
-      op_credit_h && pbuf_haz_frame_ready;
-  assign zero_exec_h = !commit_exec_h && !poison_exec_h && zero_q.valid &&
-      (zero_unresolved_h[zero_q.wait_generation] == '0) && !zero_evict_h &&
-      !zero_recent_h && op_credit_h;
   assign engine_exec_h = commit_exec_h || poison_exec_h || zero_exec_h;
 
   // Pages still in stages A to C
-  // A clean frame is dropped only when nothing of its page is in flight
-  // behind stage H, including a read placed in this cycle, because those
-  // requests may still look at the frame.
-  always_comb begin
-    recent_h = read_place_h && (read_h.page == candidate_page_h);
-    for (int stage = 0; stage < PIPE_STAGES; stage++) begin
-      if ((recent_read_q[stage] && (recent_read_page_q[stage] == candidate_page_h)) ||
-          (recent_op_q[stage] && (recent_op_page_q[stage] == candidate_page_h))) begin
-        recent_h = 1'b1;
-      end
-    end
-  end
-
-  // A zero-range step drops the frame at stage A, which the page buffer can
-  // only take once no write of the page is left in its B and C stages. We
-  // wait for the recent ops of the page here, from registers only, so the
-  // page buffer never has to refuse the drop.
-  always_comb begin
-    zero_recent_h = 1'b0;
-    for (int stage = 0; stage < PIPE_STAGES; stage++) begin
-      if (recent_op_q[stage] && (recent_op_page_q[stage] == zero_q.page)) begin
-        zero_recent_h = 1'b1;
-      end
-    end
-  end
+  rga_host_hazard_window window (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane_window_read_place_h(read_place_h),
+      .lane_window_read_page_h(read_h.page),
+      .lane_window_op_issue_h(op_issue_h),
+      .lane_window_op_page_h(op_issue_payload_h.page),
+      .lane_window_candidate_page_h(candidate_page_h),
+      .engine_window_zero_page(zero_q.page),
+      .window_lane_recent_h(recent_h),
+      .window_engine_zero_recent_h(zero_recent_h)
+  );
 
   assign drop_h = (pbuf_haz_victim.kind == VICTIM_DROP);
 
@@ -528,6 +518,9 @@ module rga_host_hazard
             unresolved_t'(reader_slot_done_valid_m && (reader_slot_done_m == slot_t'(slot)) &&
                           (reader_slot_done_generation_m == generation[0]));
       end
+      slot_next[slot].parked = slot_next[slot].parked +
+          parked_t'(park_push_h && (read_hit_slot_h == slot_t'(slot))) -
+          parked_t'(park_pop_h && (read_slot_h == slot_t'(slot)));
 
       if (update_valid_h && (update_slot_h == slot_t'(slot))) begin
         if (set_evict_h) begin
@@ -583,94 +576,14 @@ module rga_host_hazard
     end
   end
 
-  // Commit engine
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      commit_q <= '0;
-    end else if (haz_commit_ready) begin
-      commit_q.valid <= 1'b1;
-      commit_q.slot <= op_slot_h;
-      commit_q.wait_generation <= op_state_h.generation;
-      commit_q.wait_all <= op_state_h.barrier;
-      commit_q.commit <= commit_haz;
-    end else if (commit_exec_h) begin
-      commit_q.valid <= 1'b0;
-    end
-  end
-
-  // Zero-range engine
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      zero_q <= '0;
-    end else if (haz_csr_zero_ready) begin
-      zero_q.valid <= 1'b1;
-      zero_q.slot <= op_slot_h;
-      zero_q.wait_generation <= op_state_h.generation;
-      zero_q.page <= csr_haz_zero_page;
-    end else if (zero_exec_h) begin
-      zero_q.valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      haz_csr_zero_done <= 1'b0;
-    end else begin
-      haz_csr_zero_done <= zero_exec_h;
-    end
-  end
-
-  // Poison engine
-  // It stays busy after issue until rga_map has applied or logged the
-  // request, and then hands back the failed reader's epoch.
-  assign poison_reader_release_valid = poison_q.valid && poison_q.done && poison_q.epoch_held;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      poison_q <= '0;
-    end else if (poison_place_h) begin
-      poison_q.valid <= 1'b1;
-      poison_q.issued <= 1'b0;
-      poison_q.done <= 1'b0;
-      poison_q.slot <= op_slot_h;
-      poison_q.wait_generation <= op_state_h.generation;
-      poison_q.epoch_held <= reader_poison_held_h;
-      poison_q.epoch <= reader_poison_epoch_h;
-      poison_q.page <= integ_haz_poison.page;
-      poison_q.sub <= integ_haz_poison.sub;
-      poison_q.start_stripe <= integ_haz_poison.start_stripe;
-    end else begin
-      if (poison_exec_h) begin
-        poison_q.issued <= 1'b1;
-      end
-      if (map_haz_poison_done) begin
-        poison_q.done <= 1'b1;
-      end
-      if (poison_q.done && (!poison_q.epoch_held || poison_reader_release_ready)) begin
-        poison_q.valid <= 1'b0;
-      end
-    end
-  end
-
   // Stage A payload of the op lane
   assign op_issue_h = engine_exec_h || (candidate_place_h && (candidate_h != SOURCE_COMMIT) &&
       (candidate_h != SOURCE_ZERO) && (candidate_h != SOURCE_POISON));
 
   always_comb begin
     op_issue_payload_h = '0;
-    if (commit_exec_h) begin
-      op_issue_payload_h.kind  = HAZ_OP_EVICT_COMMIT;
-      op_issue_payload_h.page  = commit_q.commit.page;
-      op_issue_payload_h.frame = commit_q.commit.frame;
-      op_issue_payload_h.entry = commit_q.commit.entry;
-    end else if (poison_exec_h) begin
-      op_issue_payload_h.kind = HAZ_OP_POISON;
-      op_issue_payload_h.page = poison_q.page;
-      op_issue_payload_h.sub = poison_q.sub;
-      op_issue_payload_h.start_stripe = poison_q.start_stripe;
-    end else if (zero_exec_h) begin
-      op_issue_payload_h.kind = HAZ_OP_ZERO;
-      op_issue_payload_h.page = zero_q.page;
+    if (engine_exec_h) begin
+      op_issue_payload_h = engine_op_h;
     end else begin
       op_issue_payload_h.page = candidate_page_h;
       unique case (candidate_h)
@@ -694,26 +607,6 @@ module rga_host_hazard
         end
         default: op_issue_payload_h.kind = HAZ_OP_SCRUB;
       endcase
-    end
-  end
-
-  // Pages placed in the last cycles, for the drop check
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      recent_read_q <= '0;
-      recent_op_q   <= '0;
-    end else begin
-      recent_read_q <= {recent_read_q[PIPE_STAGES-2:0], read_place_h};
-      recent_op_q   <= {recent_op_q[PIPE_STAGES-2:0], op_issue_h};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    recent_read_page_q[0] <= read_h.page;
-    recent_op_page_q[0]   <= op_issue_payload_h.page;
-    for (int stage = 1; stage < PIPE_STAGES; stage++) begin
-      recent_read_page_q[stage] <= recent_read_page_q[stage-1];
-      recent_op_page_q[stage]   <= recent_op_page_q[stage-1];
     end
   end
 

@@ -47,6 +47,8 @@ bind rga_host_hazard rga_host_hazard_checker #(
     .read_match_h(read_match_h),
     .read_place_h(read_place_h),
     .park_push_h(park_push_h),
+    .park_pop_h(park_pop_h),
+    .read_slot_h(read_slot_h),
     .park_select_q(park_select_q),
     .park_write_clash(park_write_clash),
     .op_match_h(op_match_h),
@@ -81,4 +83,19 @@ bind rga_host_hazard_readers rga_host_hazard_readers_checker readers_checker (
     .poison_reader_take_id_h(poison_reader_take_id_h),
     .pending_q(pending_q),
     .registered_q(registered_q)
+);
+
+bind rga_host_hazard_park rga_host_hazard_park_checker #(
+    .SLOTS(SLOTS)
+) park_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .lane_park_push_h(lane_park_push_h),
+    .lane_park_slot_h(lane_park_slot_h),
+    .lane_park_leave_h(lane_park_leave_h),
+    .park_lane_select_q(park_lane_select_q),
+    .wake(wake),
+    .wake_slot(wake_slot),
+    .advance_q(advance_q),
+    .listed_q(listed_q)
 );

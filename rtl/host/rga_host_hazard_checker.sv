@@ -51,6 +51,8 @@ module rga_host_hazard_checker
     input logic               [SLOTS-1:0] read_match_h,
     input logic                           read_place_h,
     input logic                           park_push_h,
+    input logic                           park_pop_h,
+    input slot_t                          read_slot_h,
     input logic                           park_select_q,
     input logic                           park_write_clash,
     input logic               [SLOTS-1:0] op_match_h,
@@ -235,6 +237,11 @@ module rga_host_hazard_checker
   park_write_order_a :
   assert property (@(posedge clk) disable iff (!rst_n) park_write_clash |-> !haz_host_write_ready);
 
+  // A parked read goes back to the slot that counts it
+  park_pop_counted_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_pop_h |-> (slot_q[read_slot_h].parked != '0));
+
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot
     hold_blocks_evict_a :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -244,6 +251,10 @@ module rga_host_hazard_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         slot_q[slot].drain |-> commit_q.valid && commit_q.wait_all &&
         (commit_q.slot == slot_t'(slot)));
+
+    parked_bound_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_q[slot].parked <= parked_t'(READ_TRACKERS));
 
     reads_under_hold_a :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,8 +1,9 @@
-// Parked reads of the hazard table. A host read held behind a zero-range
-// step or a draining commit of its page leaves the read lane and waits
-// here, so the reads behind it keep going. A parked read goes back into the
-// lane once its page is no longer held, ahead of the next host read, and a
-// write of its page waits until it has been placed.
+// Parked reads of the hazard table. A read held behind a zero-range step or
+// a draining commit of its page leaves the read lane and joins a list kept
+// for its page slot, so the reads behind it keep going. Lists are linked
+// through two RAMs indexed by read tag, which gives room for every read tag
+// at once. Once a slot's page is no longer held, its reads go back into the
+// lane one at a time, ahead of the next host read.
 module rga_host_hazard_park
   import rga_pkg::*;
   import rga_host_pkg::*;
@@ -14,127 +15,163 @@ module rga_host_hazard_park
     input  logic           rst_n,
     // Read lane
     input  logic           lane_park_push_h,
-    input  host_read_req_t lane_park_read_h,
+    input  line_t          lane_park_line_h,
+    input  read_tag_t      lane_park_tag_h,
     input  slot_t          lane_park_slot_h,
-    input  logic           lane_park_pop_h,
-    input  logic           lane_park_retry_h,
-    output logic           park_lane_room,
+    input  logic           lane_park_leave_h,
     output logic           park_lane_select_q,
     output host_read_req_t park_lane_read,
     // Slot state for the wake-up
     input  page_t          slot_park_page    [SLOTS],
     input  logic           slot_park_held    [SLOTS],
-    // Writes of parked pages
-    input  page_t          write_park_page,
-    output logic           park_write_clash,
     output logic           park_top_busy
 );
 
-  localparam int unsigned ENTRY_WIDTH = $clog2(PARK_DEPTH);
+  localparam int unsigned PICK_WIDTH = 1 << $clog2(SLOTS);
 
-  typedef logic [ENTRY_WIDTH-1:0] entry_t;
+  // List heads and tails by slot
+  logic [SLOTS-1:0] listed_q;
+  read_tag_t head_q[SLOTS];
+  read_tag_t tail_q[SLOTS];
 
-  logic [PARK_DEPTH-1:0] valid_q;
-  host_read_req_t read_q[PARK_DEPTH];
-  slot_t slot_q[PARK_DEPTH];
-  entry_t pick_q;
-  logic [PARK_DEPTH-1:0] awake;
-  logic [PARK_DEPTH-1:0] valid_next;
-  logic free_found;
-  entry_t free_entry;
-  logic awake_found;
-  entry_t awake_entry;
+  // Wake-up
+  logic [SLOTS-1:0] ready;
+  logic wake_found;
+  slot_t wake_slot;
+  logic wake;
+  logic advance_q;
+  slot_t advance_slot_q;
+  read_tag_t advance_tag_q;
+  page_t lane_page_q;
+  logic advance_single;
+  logic push_same_slot;
 
-  // Free entry for a read that is held
+  // Tag-indexed line and link RAMs
+  logic line_write;
+  read_tag_t line_write_addr;
+  line_t line_rdata;
+  logic next_write;
+  read_tag_t next_write_addr;
+  read_tag_t next_rdata;
+
+  // Lowest slot whose page is released and has parked reads
+  function automatic slot_t pick_lowest(input logic [SLOTS-1:0] candidates);
+    logic [PICK_WIDTH-1:0] valid;
+    slot_t index[PICK_WIDTH];
+    for (int slot = 0; slot < PICK_WIDTH; slot++) begin
+      valid[slot] = (slot < SLOTS) && candidates[slot%SLOTS];
+      index[slot] = slot_t'(slot);
+    end
+    for (int width = PICK_WIDTH; width > 1; width = width / 2) begin
+      for (int pair = 0; pair < width / 2; pair++) begin
+        index[pair] = valid[2*pair] ? index[2*pair] : index[2*pair+1];
+        valid[pair] = valid[2*pair] || valid[2*pair+1];
+      end
+    end
+    return index[0];
+  endfunction
+
   always_comb begin
-    free_found = 1'b0;
-    free_entry = '0;
-    for (int entry = PARK_DEPTH - 1; entry >= 0; entry--) begin
-      if (!valid_q[entry]) begin
-        free_found = 1'b1;
-        free_entry = entry_t'(entry);
-      end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      ready[slot] = listed_q[slot] && !slot_park_held[slot];
     end
   end
 
-  assign park_lane_room = free_found;
+  assign wake_found = (ready != '0);
+  assign wake_slot = pick_lowest(ready);
 
-  always_comb begin
-    valid_next = valid_q;
-    if (lane_park_pop_h) begin
-      valid_next[pick_q] = 1'b0;
-    end
-    if (lane_park_push_h) begin
-      valid_next[free_entry] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= valid_next;
-    end
-  end
-
-  // A parked read that went back into the lane and found its page held
-  // again keeps the slot it found, which may be a new one for the page
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int entry = 0; entry < PARK_DEPTH; entry++) begin
-        read_q[entry] <= '0;
-        slot_q[entry] <= '0;
-      end
-    end else begin
-      if (lane_park_push_h) begin
-        read_q[free_entry] <= lane_park_read_h;
-        slot_q[free_entry] <= lane_park_slot_h;
-      end
-      if (lane_park_retry_h) begin
-        slot_q[pick_q] <= lane_park_slot_h;
-      end
-    end
-  end
-
-  // Wake-up from registers. The lane checks the page again when the read
-  // goes back in, so a stale wake-up costs a cycle and nothing else. No
-  // read goes back in the cycle after one has, because the pick would
-  // still name the entry that just left.
-  always_comb begin
-    awake_found = 1'b0;
-    awake_entry = '0;
-    for (int entry = PARK_DEPTH - 1; entry >= 0; entry--) begin
-      awake[entry] = valid_q[entry] && !(slot_park_held[slot_q[entry]] &&
-          (slot_park_page[slot_q[entry]] == read_q[entry].page));
-      if (awake[entry]) begin
-        awake_found = 1'b1;
-        awake_entry = entry_t'(entry);
-      end
-    end
-  end
+  // A slot is picked only while the lane holds no parked read, so the list
+  // of the last pick has taken its new head before the next pick. The cycle
+  // after a parked read leaves the lane belongs to the host.
+  assign wake = wake_found && !park_lane_select_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       park_lane_select_q <= 1'b0;
-      pick_q <= '0;
+      advance_q <= 1'b0;
+      advance_slot_q <= '0;
+      advance_tag_q <= '0;
+      lane_page_q <= '0;
     end else begin
-      park_lane_select_q <= awake_found && !lane_park_pop_h && !lane_park_retry_h;
-      pick_q <= awake_entry;
-    end
-  end
-
-  assign park_lane_read = read_q[pick_q];
-
-  // Writes of a parked page
-  always_comb begin
-    park_write_clash = 1'b0;
-    for (int entry = 0; entry < PARK_DEPTH; entry++) begin
-      if (valid_q[entry] && (read_q[entry].page == write_park_page)) begin
-        park_write_clash = 1'b1;
+      park_lane_select_q <= wake || (park_lane_select_q && !lane_park_leave_h);
+      advance_q <= wake;
+      if (wake) begin
+        advance_slot_q <= wake_slot;
+        advance_tag_q <= head_q[wake_slot];
+        lane_page_q <= slot_park_page[wake_slot];
       end
     end
   end
 
-  assign park_top_busy = (valid_q != '0);
+  assign park_lane_read.page = lane_page_q;
+  assign park_lane_read.line = line_rdata;
+  assign park_lane_read.tag = advance_tag_q;
+
+  // List updates
+  // The head moves on in the cycle after the pick, when the link RAM has
+  // returned it. A held read may join the same slot in that cycle, because
+  // the slot can be held again by then (or the read itself goes back).
+  assign advance_single = (tail_q[advance_slot_q] == advance_tag_q);
+  assign push_same_slot = lane_park_push_h && (lane_park_slot_h == advance_slot_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      listed_q <= '0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        head_q[slot] <= '0;
+        tail_q[slot] <= '0;
+      end
+    end else begin
+      if (lane_park_push_h) begin
+        tail_q[lane_park_slot_h] <= lane_park_tag_h;
+        if (!listed_q[lane_park_slot_h]) begin
+          head_q[lane_park_slot_h]   <= lane_park_tag_h;
+          listed_q[lane_park_slot_h] <= 1'b1;
+        end
+      end
+      if (advance_q) begin
+        if (!advance_single) begin
+          head_q[advance_slot_q] <= next_rdata;
+        end else if (push_same_slot) begin
+          head_q[advance_slot_q] <= lane_park_tag_h;
+        end else begin
+          listed_q[advance_slot_q] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign line_write = lane_park_push_h;
+  assign line_write_addr = lane_park_tag_h;
+  assign next_write = lane_park_push_h && listed_q[lane_park_slot_h];
+  assign next_write_addr = tail_q[lane_park_slot_h];
+
+  rga_ram_1r1w #(
+      .DEPTH(READ_TRACKERS),
+      .WIDTH($bits(line_t))
+  ) line_ram (
+      .clk           (clk),
+      .ram_read      (wake),
+      .ram_read_addr (head_q[wake_slot]),
+      .ram_rdata     (line_rdata),
+      .ram_write     (line_write),
+      .ram_write_addr(line_write_addr),
+      .ram_wdata     (lane_park_line_h)
+  );
+
+  rga_ram_1r1w #(
+      .DEPTH(READ_TRACKERS),
+      .WIDTH($bits(read_tag_t))
+  ) next_ram (
+      .clk           (clk),
+      .ram_read      (wake),
+      .ram_read_addr (head_q[wake_slot]),
+      .ram_rdata     (next_rdata),
+      .ram_write     (next_write),
+      .ram_write_addr(next_write_addr),
+      .ram_wdata     (lane_park_tag_h)
+  );
+
+  assign park_top_busy = (listed_q != '0) || park_lane_select_q;
 
 endmodule

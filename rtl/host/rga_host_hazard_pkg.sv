@@ -11,9 +11,6 @@ package rga_host_hazard_pkg;
   localparam int unsigned UNRESOLVED_WIDTH = READER_WIDTH;
   localparam int unsigned GENERATIONS = 2;
 
-  // Host reads that can wait for a held page beside the read lane
-  localparam int unsigned PARK_DEPTH = 4;
-
   // Line RAM banking of rga_pbuf (bank = line[2:0]). A read and a write
   // placed in one cycle must not share a bank, because the page buffer
   // gives a bank's read port to one of them only.
@@ -22,6 +19,9 @@ package rga_host_hazard_pkg;
   typedef logic [SLOT_INDEX_WIDTH-1:0] slot_t;
   typedef logic [READER_WIDTH-1:0] reader_t;
   typedef logic [UNRESOLVED_WIDTH-1:0] unresolved_t;
+
+  // Reads of a slot parked beside the read lane, up to every read tag
+  typedef logic [READ_TAG_WIDTH:0] parked_t;
 
   // Host reads use their read tag as reader, and the one scrub step in
   // flight uses the reader after them
@@ -116,6 +116,7 @@ package rga_host_hazard_pkg;
   typedef struct packed {
     page_t page;
     unresolved_t [GENERATIONS-1:0] unresolved;
+    parked_t parked;
     logic generation;
     logic evict;
     logic barrier;

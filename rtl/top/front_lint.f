@@ -8,6 +8,7 @@ rtl/common/rga_fifo_ram_bind.sv
 rtl/host/rga_host_bind.sv
 rtl/host/rga_host_hazard_checker.sv
 rtl/host/rga_host_hazard_readers_checker.sv
+rtl/host/rga_host_hazard_park_checker.sv
 rtl/host/rga_host_hazard_bind.sv
 rtl/pbuf/rga_pbuf_checker.sv
 rtl/pbuf/rga_pbuf_stream_checker.sv
