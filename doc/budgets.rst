@@ -188,7 +188,7 @@ The other suspects were checked as follows.
 
 * The hazard table's read lane no longer stops behind a held read. A read
   held by its page's zero-range step or draining commit is parked, and in
-  ``make test-hazard`` 1,350 reads were placed while another page's read
+  ``make test-hazard`` 7,064 reads were placed while another page's read
   was parked. The loaded test's reads take no page operations, so this
   cause did not show in its trace.
 * Tickets: the loaded test keeps at most 16 host reads and, with a fill
