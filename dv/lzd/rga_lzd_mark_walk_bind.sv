@@ -5,6 +5,7 @@ bind rga_lzd_mark rga_lzd_mark_walk_checker mark_walk_checker (
     .table_valid_tb(table_valid_tb),
     .table_same_tb(table_same_tb),
     .target_window(target_window),
+    .mark_stream_slot(mark_stream_slot),
     .window_mk(window_mk),
     .ahead_mk(ahead_mk),
     .pick_mark_window(pick_mark_window)

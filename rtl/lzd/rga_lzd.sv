@@ -115,8 +115,11 @@ module rga_lzd
 
   // Stream buffer
   byte_t [STREAM_BYTES-1:0] stream_data;
-  lzd_head_t [STREAM_BYTES-1:0] stream_head;
-  lzd_class_t [STREAM_BYTES-1:0] stream_class;
+  lzd_head_t [WINDOW_BYTES-1:0] stream_mark_head;
+  lzd_head_t [BLOCK_BYTES-1:0] stream_pick_head;
+  lzd_class_t [BLOCK_BYTES-1:0] stream_pick_class;
+  logic [WINDOW_SLOT_WIDTH-1:0] mark_stream_slot;
+  logic [WINDOW_SLOT_WIDTH-1:0] pick_stream_slot;
   logic stream_total_known;
   pos_t stream_total_pos;
 
@@ -132,9 +135,12 @@ module rga_lzd
       .in_stream_chunk_last(integ_lzd_beat.chunk_last),
       .restart_stream_load(restart_load),
       .restart_stream_seg(restart_seg),
+      .mark_stream_slot(mark_stream_slot),
+      .pick_stream_slot(pick_stream_slot),
       .stream_data(stream_data),
-      .stream_head(stream_head),
-      .stream_class(stream_class),
+      .stream_mark_head(stream_mark_head),
+      .stream_pick_head(stream_pick_head),
+      .stream_pick_class(stream_pick_class),
       .stream_write_pos(stream_write_pos),
       .stream_total_known(stream_total_known),
       .stream_total_pos(stream_total_pos),
@@ -164,7 +170,7 @@ module rga_lzd
       .clk(clk),
       .rst_n(rst_n),
       .job_mark_clear(job_clear),
-      .stream_head(stream_head),
+      .stream_mark_head(stream_mark_head),
       .stream_write_pos(stream_write_pos),
       .stream_total_known(stream_total_known),
       .stream_total_pos(stream_total_pos),
@@ -172,6 +178,7 @@ module rga_lzd
       .parse_mark_flush(mark_flush),
       .parse_mark_resume(parse_mark_resume),
       .parse_mark_resume_pos(parse_mark_resume_pos),
+      .mark_stream_slot(mark_stream_slot),
       .mark_pick_marks_mk(mark_pick_marks_mk),
       .mark_pick_limit_mk(mark_pick_limit_mk)
   );
@@ -180,8 +187,8 @@ module rga_lzd
       .clk(clk),
       .rst_n(rst_n),
       .job_pick_clear(job_clear),
-      .stream_head(stream_head),
-      .stream_class(stream_class),
+      .stream_pick_head(stream_pick_head),
+      .stream_pick_class(stream_pick_class),
       .mark_pick_marks_mk(mark_pick_marks_mk),
       .mark_pick_limit_mk(mark_pick_limit_mk),
       .parse_mark_flush(mark_flush),
@@ -189,6 +196,7 @@ module rga_lzd
       .parse_mark_resume_pos(parse_mark_resume_pos),
       .parse_pick_enable(parse_pick_enable),
       .pick_mark_window(pick_mark_window),
+      .pick_stream_slot(pick_stream_slot),
       .pick_parse_take(pick_parse_take),
       .pick_parse_token(pick_parse_token),
       .pick_parse_waiting(pick_parse_waiting),

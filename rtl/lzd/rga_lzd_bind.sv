@@ -23,6 +23,8 @@ bind rga_lzd rga_lzd_checker lzd_checker (
     .sched_queue_pop(sched_queue_pop),
     .sched_lanes_valid_sc(sched_lanes_valid_sc),
     .sched_lanes_plan_sc(sched_lanes_plan_sc),
+    .pick_mark_window(pick_mark_window),
+    .pick_stream_slot(pick_stream_slot),
     .pick_parse_token(pick_parse_token),
     .parse_pick_take(parse_pick_take),
     .pick_parse_take(pick_parse_take),

@@ -2,37 +2,39 @@
 module rga_lzd_checker
   import rga_lzd_pkg::*;
 (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     disp_lzd_job_valid,
-    input logic                                     lzd_disp_job_ready,
-    input lzd_job_t                                 disp_lzd_job,
-    input logic                                     integ_lzd_beat_valid,
-    input logic                                     lzd_integ_beat_ready,
-    input rga_pkg::dec_beat_t                       integ_lzd_beat,
-    input logic                                     lzd_host_line_valid,
-    input logic                                     host_lzd_line_ready,
-    input rga_pkg::dec_line_t                       lzd_host_line,
-    input logic                                     lzd_pbuf_fill_valid,
-    input logic                                     pbuf_lzd_fill_ready,
-    input lzd_fill_line_t                           lzd_pbuf_fill,
-    input logic                                     job_active,
-    input lzd_job_t                                 job,
-    input pos_t                                     stream_write_pos,
-    input pos_t                                     release_pos,
-    input logic               [SEQ_COUNT_WIDTH-1:0] queue_count,
-    input logic               [          SLOTS-1:0] parse_queue_push_f,
-    input slot_count_t                              sched_queue_pop,
-    input logic                                     sched_lanes_valid_sc,
-    input lzd_plan_t                                sched_lanes_plan_sc,
-    input lzd_pick_t          [          SLOTS-1:0] pick_parse_token,
-    input slot_count_t                              parse_pick_take,
-    input slot_count_t                              pick_parse_take,
-    input logic                                     lanes_gather_valid_ln,
-    input logic                                     gather_out_line_valid_wb,
-    input logic                                     restart_hold,
-    input logic                                     restart_taken,
-    input logic                                     restart_load
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       disp_lzd_job_valid,
+    input logic                                       lzd_disp_job_ready,
+    input lzd_job_t                                   disp_lzd_job,
+    input logic                                       integ_lzd_beat_valid,
+    input logic                                       lzd_integ_beat_ready,
+    input rga_pkg::dec_beat_t                         integ_lzd_beat,
+    input logic                                       lzd_host_line_valid,
+    input logic                                       host_lzd_line_ready,
+    input rga_pkg::dec_line_t                         lzd_host_line,
+    input logic                                       lzd_pbuf_fill_valid,
+    input logic                                       pbuf_lzd_fill_ready,
+    input lzd_fill_line_t                             lzd_pbuf_fill,
+    input logic                                       job_active,
+    input lzd_job_t                                   job,
+    input pos_t                                       stream_write_pos,
+    input pos_t                                       release_pos,
+    input logic               [  SEQ_COUNT_WIDTH-1:0] queue_count,
+    input logic               [            SLOTS-1:0] parse_queue_push_f,
+    input slot_count_t                                sched_queue_pop,
+    input logic                                       sched_lanes_valid_sc,
+    input lzd_plan_t                                  sched_lanes_plan_sc,
+    input window_t                                    pick_mark_window,
+    input logic               [WINDOW_SLOT_WIDTH-1:0] pick_stream_slot,
+    input lzd_pick_t          [            SLOTS-1:0] pick_parse_token,
+    input slot_count_t                                parse_pick_take,
+    input slot_count_t                                pick_parse_take,
+    input logic                                       lanes_gather_valid_ln,
+    input logic                                       gather_out_line_valid_wb,
+    input logic                                       restart_hold,
+    input logic                                       restart_taken,
+    input logic                                       restart_load
 );
 
   int unsigned plan_lanes;
@@ -154,6 +156,22 @@ module rga_lzd_checker
   // The pick's copy of the take, which moves the cursor, is the parser's
   take_agrees_a :
   assert property (@(posedge clk) disable iff (!rst_n) pick_parse_take == parse_pick_take);
+
+  // The pick's region lies inside the block of summaries built for it
+  logic [WINDOW_SLOT_WIDTH-1:0] pick_block_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_block_slot <= '0;
+    end else begin
+      pick_block_slot <= pick_stream_slot;
+    end
+  end
+
+  pick_in_block_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      WINDOW_SLOT_WIDTH'(pick_mark_window[WINDOW_SLOT_WIDTH-1:0] - pick_block_slot) <=
+      WINDOW_SLOT_WIDTH'(BLOCK_WINDOWS - 2));
 
   // A restart beat is taken only after the rewind, and the rewind loads the
   // decoder only once the executor pipeline is empty

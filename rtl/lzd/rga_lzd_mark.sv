@@ -6,23 +6,26 @@
 // the window and composes the group chains, in three levels, into where the
 // walk leaves the window from every entry offset, so the walk itself only
 // registers table[entry]. The marks of the walked window follow from the entry
-// and the table's partial compositions in the same cycle.
+// and the table's partial compositions in the same cycle. The stream buffer
+// summarizes only the window that the table stage will read, which we name a
+// cycle ahead from the walk's next state.
 module rga_lzd_mark
   import rga_lzd_pkg::*;
 (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  logic                                           job_mark_clear,
-    input  lzd_head_t [STREAM_BYTES-1:0]                   stream_head,
-    input  pos_t                                           stream_write_pos,
-    input  logic                                           stream_total_known,
-    input  pos_t                                           stream_total_pos,
-    input  window_t                                        pick_mark_window,
-    input  logic                                           parse_mark_flush,
-    input  logic                                           parse_mark_resume,
-    input  pos_t                                           parse_mark_resume_pos,
-    output logic      [     WINDOWS-1:0][WINDOW_BYTES-1:0] mark_pick_marks_mk,
-    output pos_t                                           mark_pick_limit_mk
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                job_mark_clear,
+    input  lzd_head_t [     WINDOW_BYTES-1:0]                   stream_mark_head,
+    input  pos_t                                                stream_write_pos,
+    input  logic                                                stream_total_known,
+    input  pos_t                                                stream_total_pos,
+    input  window_t                                             pick_mark_window,
+    input  logic                                                parse_mark_flush,
+    input  logic                                                parse_mark_resume,
+    input  pos_t                                                parse_mark_resume_pos,
+    output logic      [WINDOW_SLOT_WIDTH-1:0]                   mark_stream_slot,
+    output logic      [          WINDOWS-1:0][WINDOW_BYTES-1:0] mark_pick_marks_mk,
+    output pos_t                                                mark_pick_limit_mk
 );
 
   localparam int unsigned PAIR_BYTES = 2 * GROUP_BYTES;
@@ -71,17 +74,15 @@ module rga_lzd_mark
   // We assume that a step leaves the window. A step that holds or halts
   // leaves the next window's table behind, which costs one cycle.
   window_t target_window;
-  logic [WINDOW_SLOT_WIDTH-1:0] target_slot;
   pos_t target_start;
   pos_t target_written;
   logic target_ready;
   lzd_head_t [WINDOW_BYTES-1:0] target_head;
 
   assign target_window = window_step ? window_mk + 1'b1 : window_mk;
-  assign target_slot = target_window[WINDOW_SLOT_WIDTH-1:0];
   assign target_start = {target_window, WINDOW_OFFSET_WIDTH'(0)};
   assign target_written = stream_write_pos - target_start;
-  assign target_head = stream_head[target_slot*WINDOW_BYTES+:WINDOW_BYTES];
+  assign target_head = stream_mark_head;
   assign target_ready = stream_total_known ? (target_start < stream_total_pos) :
       (stream_write_pos > target_start);
 
@@ -216,6 +217,44 @@ module rga_lzd_mark
     end
   end
 
+  // Next state of the walk step's terms, which also names the window whose
+  // summaries the table stage reads in the next cycle
+  logic table_valid_next;
+  logic table_same_next;
+  logic ahead_next;
+  window_t window_next;
+  logic halted_next;
+  logic step_next;
+
+  assign table_valid_next = !job_mark_clear && !parse_mark_resume;
+  assign table_same_next = !window_step || (!parse_mark_flush && (exit_walk.kind == WALK_ON));
+  assign ahead_next = job_mark_clear || parse_mark_resume ||
+      (window_t'(window_mk + 1'b1 - pick_mark_window) < window_t'(WINDOWS - 1));
+
+  always_comb begin
+    window_next = window_mk;
+    halted_next = halted_mk;
+    if (job_mark_clear) begin
+      window_next = '0;
+      halted_next = 1'b0;
+    end else if (parse_mark_resume) begin
+      window_next = parse_mark_resume_pos[POS_WIDTH-1:WINDOW_OFFSET_WIDTH];
+      halted_next = 1'b0;
+    end else if (parse_mark_flush) begin
+      halted_next = 1'b1;
+    end else if (window_step) begin
+      if (exit_walk.kind == WALK_HALT) begin
+        halted_next = 1'b1;
+      end else if (exit_walk.kind != WALK_HOLD) begin
+        window_next = window_mk + 1'b1;
+      end
+    end
+  end
+
+  assign step_next = table_valid_next && table_same_next && target_ready && !halted_next &&
+      ahead_next;
+  assign mark_stream_slot = WINDOW_SLOT_WIDTH'(step_next ? window_next + 1'b1 : window_next);
+
   // The walk state is reset, so the table's data needs none
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,11 +263,10 @@ module rga_lzd_mark
       ready_tb <= 1'b0;
       ahead_mk <= 1'b0;
     end else begin
-      table_valid_tb <= !job_mark_clear && !parse_mark_resume;
-      table_same_tb <= !window_step || (!parse_mark_flush && (exit_walk.kind == WALK_ON));
+      table_valid_tb <= table_valid_next;
+      table_same_tb <= table_same_next;
       ready_tb <= target_ready;
-      ahead_mk <= job_mark_clear || parse_mark_resume ||
-          (window_t'(window_mk + 1'b1 - pick_mark_window) < window_t'(WINDOWS - 1));
+      ahead_mk <= ahead_next;
     end
   end
 
@@ -361,41 +399,36 @@ module rga_lzd_mark
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_mk <= '0;
+      halted_mk <= 1'b0;
+    end else begin
+      window_mk <= window_next;
+      halted_mk <= halted_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       entry_mk <= '0;
       visited_mk <= 1'b0;
-      halted_mk <= 1'b0;
       mark_pick_limit_mk <= '0;
     end else if (job_mark_clear) begin
-      window_mk <= '0;
       entry_mk <= '0;
       visited_mk <= 1'b0;
-      halted_mk <= 1'b0;
       mark_pick_limit_mk <= '0;
     end else if (parse_mark_resume) begin
-      window_mk <= parse_mark_resume_pos[POS_WIDTH-1:WINDOW_OFFSET_WIDTH];
       entry_mk <= reach_t'(parse_mark_resume_pos[WINDOW_OFFSET_WIDTH-1:0]);
       visited_mk <= 1'b0;
-      halted_mk <= 1'b0;
       mark_pick_limit_mk <= {
         parse_mark_resume_pos[POS_WIDTH-1:WINDOW_OFFSET_WIDTH], WINDOW_OFFSET_WIDTH'(0)
       };
-    end else if (parse_mark_flush) begin
-      halted_mk <= 1'b1;
-    end else if (window_step) begin
+    end else if (!parse_mark_flush && window_step) begin
       case (exit_walk.kind)
-        WALK_HOLD: begin
+        WALK_HOLD, WALK_HALT: begin
           entry_mk <= exit_walk.reach;
           visited_mk <= 1'b1;
-          mark_pick_limit_mk <= window_start + pos_t'(exit_walk.reach);
-        end
-        WALK_HALT: begin
-          entry_mk <= exit_walk.reach;
-          visited_mk <= 1'b1;
-          halted_mk <= 1'b1;
           mark_pick_limit_mk <= window_start + pos_t'(exit_walk.reach);
         end
         default: begin
-          window_mk <= window_mk + 1'b1;
           entry_mk <= exit_walk.reach - reach_t'(WINDOW_BYTES);
           visited_mk <= 1'b0;
           mark_pick_limit_mk <= window_start + pos_t'(WINDOW_BYTES);

@@ -4,37 +4,43 @@
 // cursor, each with its header summary and class, and moves the cursor past
 // the ones the parser takes. How many it takes is worked out here from the
 // precomputed classes, beside the picks rather than behind them, so the
-// cursor loop is a find-first-four over 128 positions and a select. After a flush the cursor waits for the parser to name the
-// position where the token chain resumes.
+// cursor loop is a find-first-four over 128 positions and a select. After a
+// flush the cursor waits for the parser to name the position where the token
+// chain resumes. The summaries come from a block of four windows that the
+// stream buffer built for the cursor's window of the cycle before, and the
+// cursor never moves on by more than two windows.
 module rga_lzd_pick
   import rga_lzd_pkg::*;
 (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
-    input  logic                                             job_pick_clear,
-    input  lzd_head_t   [STREAM_BYTES-1:0]                   stream_head,
-    input  lzd_class_t  [STREAM_BYTES-1:0]                   stream_class,
-    input  logic        [     WINDOWS-1:0][WINDOW_BYTES-1:0] mark_pick_marks_mk,
-    input  pos_t                                             mark_pick_limit_mk,
-    input  logic                                             parse_mark_flush,
-    input  logic                                             parse_mark_resume,
-    input  pos_t                                             parse_mark_resume_pos,
-    input  logic                                             parse_pick_enable,
-    output window_t                                          pick_mark_window,
-    output slot_count_t                                      pick_parse_take,
-    output lzd_pick_t   [       SLOTS-1:0]                   pick_parse_token,
-    output logic                                             pick_parse_waiting,
-    output pos_t                                             pick_parse_cursor
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    input  logic                                                  job_pick_clear,
+    input  lzd_head_t   [      BLOCK_BYTES-1:0]                   stream_pick_head,
+    input  lzd_class_t  [      BLOCK_BYTES-1:0]                   stream_pick_class,
+    input  logic        [          WINDOWS-1:0][WINDOW_BYTES-1:0] mark_pick_marks_mk,
+    input  pos_t                                                  mark_pick_limit_mk,
+    input  logic                                                  parse_mark_flush,
+    input  logic                                                  parse_mark_resume,
+    input  pos_t                                                  parse_mark_resume_pos,
+    input  logic                                                  parse_pick_enable,
+    output window_t                                               pick_mark_window,
+    output logic        [WINDOW_SLOT_WIDTH-1:0]                   pick_stream_slot,
+    output slot_count_t                                           pick_parse_take,
+    output lzd_pick_t   [            SLOTS-1:0]                   pick_parse_token,
+    output logic                                                  pick_parse_waiting,
+    output pos_t                                                  pick_parse_cursor
 );
 
   pos_t cursor_pk;
   logic waiting_pk;
+  logic [WINDOW_SLOT_WIDTH-1:0] block_slot_pk;
 
   // Region of the cursor's window and the next one
   window_t region_window;
   pos_t region_start;
   logic [WINDOW_SLOT_WIDTH-1:0] low_slot;
   logic [WINDOW_SLOT_WIDTH-1:0] high_slot;
+  logic [1:0] block_offset;
   logic [REGION_BYTES-1:0] region_marks;
   lzd_head_t [REGION_BYTES-1:0] region_head;
   lzd_class_t [REGION_BYTES-1:0] region_class;
@@ -46,14 +52,24 @@ module rga_lzd_pick
   assign low_slot = region_window[WINDOW_SLOT_WIDTH-1:0];
   assign high_slot = low_slot + 1'b1;
   assign region_marks = {mark_pick_marks_mk[high_slot], mark_pick_marks_mk[low_slot]};
-  assign region_head = {
-    stream_head[high_slot*WINDOW_BYTES+:WINDOW_BYTES],
-    stream_head[low_slot*WINDOW_BYTES+:WINDOW_BYTES]
-  };
-  assign region_class = {
-    stream_class[high_slot*WINDOW_BYTES+:WINDOW_BYTES],
-    stream_class[low_slot*WINDOW_BYTES+:WINDOW_BYTES]
-  };
+  assign block_offset = 2'(low_slot - block_slot_pk);
+
+  always_comb begin
+    case (block_offset)
+      2'd0: begin
+        region_head  = stream_pick_head[0+:REGION_BYTES];
+        region_class = stream_pick_class[0+:REGION_BYTES];
+      end
+      2'd1: begin
+        region_head  = stream_pick_head[WINDOW_BYTES+:REGION_BYTES];
+        region_class = stream_pick_class[WINDOW_BYTES+:REGION_BYTES];
+      end
+      default: begin
+        region_head  = stream_pick_head[2*WINDOW_BYTES+:REGION_BYTES];
+        region_class = stream_pick_class[2*WINDOW_BYTES+:REGION_BYTES];
+      end
+    endcase
+  end
   assign limit_offset = mark_pick_limit_mk - region_start;
 
   always_comb begin
@@ -209,6 +225,26 @@ module rga_lzd_pick
       if (!pick_parse_token[take[SLOT_WIDTH-1:0]].valid && (marked_end > cursor_pk)) begin
         cursor_next = marked_end;
       end
+    end
+  end
+
+  // Block of summaries for the next cycle, from the cursor's window or from
+  // where the cursor is loaded
+  always_comb begin
+    if (job_pick_clear) begin
+      pick_stream_slot = '0;
+    end else if (parse_mark_resume) begin
+      pick_stream_slot = parse_mark_resume_pos[WINDOW_OFFSET_WIDTH+:WINDOW_SLOT_WIDTH];
+    end else begin
+      pick_stream_slot = low_slot;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_slot_pk <= '0;
+    end else begin
+      block_slot_pk <= pick_stream_slot;
     end
   end
 

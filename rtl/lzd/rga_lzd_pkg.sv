@@ -34,6 +34,11 @@ package rga_lzd_pkg;
   localparam int unsigned REGION_BYTES = 2 * WINDOW_BYTES;
   localparam int unsigned REGION_INDEX_WIDTH = $clog2(REGION_BYTES);
 
+  // Summaries kept for the pick: its region can start up to two windows past
+  // the block built for it in the cycle before
+  localparam int unsigned BLOCK_WINDOWS = 4;
+  localparam int unsigned BLOCK_BYTES = BLOCK_WINDOWS * WINDOW_BYTES;
+
   // Window-relative token positions reach past the window by one sequence
   localparam int unsigned REACH_WIDTH = 10;
   localparam int unsigned HOP_WIDTH = 9;

@@ -1,32 +1,36 @@
 // LZ4 decoder stream buffer
 //
 // Compressed bytes are written into a 512-byte circular buffer at their stream
-// position. Every position is also summarized as if a token started there: its
-// header fields and its class against the bytes written so far. The summaries
-// are built from the buffer's next state, so they describe the same bytes as
-// the buffer in every cycle.
+// position. The marker's table and the pick read header summaries of a few
+// windows only, so we summarize just those: one window for the marker and a
+// block of four for the pick, each as if a token started at every position.
+// Both name their windows a cycle ahead, and the summaries are built from the
+// buffer's next state, so they describe the same bytes as the buffer.
 module rga_lzd_stream
   import rga_lzd_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          job_stream_clear,
-    input  logic                          in_stream_write,
-    input  logic       [BEAT_BYTES*8-1:0] in_stream_data,
-    input  logic       [             6:0] in_stream_count,
-    input  seg_t                          in_stream_seg,
-    input  logic                          in_stream_seg_last,
-    input  logic                          in_stream_chunk_last,
-    input  logic                          restart_stream_load,
-    input  seg_t                          restart_stream_seg,
-    output byte_t      [STREAM_BYTES-1:0] stream_data,
-    output lzd_head_t  [STREAM_BYTES-1:0] stream_head,
-    output lzd_class_t [STREAM_BYTES-1:0] stream_class,
-    output pos_t                          stream_write_pos,
-    output logic                          stream_total_known,
-    output pos_t                          stream_total_pos,
-    output logic       [    SEGMENTS-1:0] stream_seg_end_valid,
-    output pos_t       [    SEGMENTS-1:0] stream_seg_end_pos
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               job_stream_clear,
+    input  logic                               in_stream_write,
+    input  logic       [     BEAT_BYTES*8-1:0] in_stream_data,
+    input  logic       [                  6:0] in_stream_count,
+    input  seg_t                               in_stream_seg,
+    input  logic                               in_stream_seg_last,
+    input  logic                               in_stream_chunk_last,
+    input  logic                               restart_stream_load,
+    input  seg_t                               restart_stream_seg,
+    input  logic       [WINDOW_SLOT_WIDTH-1:0] mark_stream_slot,
+    input  logic       [WINDOW_SLOT_WIDTH-1:0] pick_stream_slot,
+    output byte_t      [     STREAM_BYTES-1:0] stream_data,
+    output lzd_head_t  [     WINDOW_BYTES-1:0] stream_mark_head,
+    output lzd_head_t  [      BLOCK_BYTES-1:0] stream_pick_head,
+    output lzd_class_t [      BLOCK_BYTES-1:0] stream_pick_class,
+    output pos_t                               stream_write_pos,
+    output logic                               stream_total_known,
+    output pos_t                               stream_total_pos,
+    output logic       [         SEGMENTS-1:0] stream_seg_end_valid,
+    output pos_t       [         SEGMENTS-1:0] stream_seg_end_pos
 );
 
   byte_t [BEAT_BYTES-1:0] beat_bytes;
@@ -167,16 +171,37 @@ module rga_lzd_stream
     end
   end
 
-  // Header summaries and classes of the next buffer state
-  lzd_head_t  [STREAM_BYTES-1:0] head_next;
-  lzd_class_t [STREAM_BYTES-1:0] class_next;
+  // Window summaries of the next buffer state
+  byte_t [WINDOWS-1:0][WINDOW_BYTES-1:0] window_next;
+  byte_t [WINDOW_BYTES:0] mark_bytes;
+  byte_t [BLOCK_BYTES:0] pick_bytes;
+  lzd_head_t [WINDOW_BYTES-1:0] mark_head_next;
+  lzd_head_t [BLOCK_BYTES-1:0] pick_head_next;
+  lzd_class_t [BLOCK_BYTES-1:0] pick_class_next;
+
+  assign window_next = data_next;
+  assign mark_bytes = {
+    window_next[WINDOW_SLOT_WIDTH'(mark_stream_slot+1'b1)][0], window_next[mark_stream_slot]
+  };
 
   always_comb begin
-    for (int slot = 0; slot < STREAM_BYTES; slot++) begin
-      head_next[slot] = summarize(data_next[slot], data_next[(slot+1)%STREAM_BYTES]);
-      class_next[slot] = classify(
-        head_next[slot],
-        STREAM_INDEX_WIDTH'(slot),
+    for (int window = 0; window < BLOCK_WINDOWS; window++) begin
+      pick_bytes[window*WINDOW_BYTES+:WINDOW_BYTES] =
+          window_next[WINDOW_SLOT_WIDTH'(pick_stream_slot+WINDOW_SLOT_WIDTH'(window))];
+    end
+    pick_bytes[BLOCK_BYTES] =
+        window_next[WINDOW_SLOT_WIDTH'(pick_stream_slot+WINDOW_SLOT_WIDTH'(BLOCK_WINDOWS))][0];
+  end
+
+  always_comb begin
+    for (int offset = 0; offset < WINDOW_BYTES; offset++) begin
+      mark_head_next[offset] = summarize(mark_bytes[offset], mark_bytes[offset+1]);
+    end
+    for (int offset = 0; offset < BLOCK_BYTES; offset++) begin
+      pick_head_next[offset] = summarize(pick_bytes[offset], pick_bytes[offset+1]);
+      pick_class_next[offset] = classify(
+        pick_head_next[offset],
+        STREAM_INDEX_WIDTH'({pick_stream_slot, WINDOW_OFFSET_WIDTH'(0)} + offset),
         write_pos_next[STREAM_INDEX_WIDTH-1:0],
         total_known_next,
         total_pos_next[STREAM_INDEX_WIDTH-1:0]
@@ -185,8 +210,9 @@ module rga_lzd_stream
   end
 
   always_ff @(posedge clk) begin
-    stream_head  <= head_next;
-    stream_class <= class_next;
+    stream_mark_head  <= mark_head_next;
+    stream_pick_head  <= pick_head_next;
+    stream_pick_class <= pick_class_next;
   end
 
   function automatic lzd_head_t summarize(input byte_t token, input byte_t extension);
