@@ -1,5 +1,6 @@
 -f rtl/common/common.f
 rtl/lzd/rga_lzd_pkg.sv
+rtl/lzd/rga_lzd_stream_ram.sv
 rtl/lzd/rga_lzd_stream.sv
 rtl/lzd/rga_lzd_mark.sv
 rtl/lzd/rga_lzd_pick.sv

@@ -120,6 +120,9 @@ module rga_lzd
   lzd_class_t [BLOCK_BYTES-1:0] stream_pick_class;
   logic [WINDOW_SLOT_WIDTH-1:0] mark_stream_slot;
   logic [WINDOW_SLOT_WIDTH-1:0] pick_stream_slot;
+  logic sched_stream_read;
+  logic [SLOTS-1:0][STREAM_INDEX_WIDTH-1:0] sched_stream_read_start;
+  byte_t [SLOTS-1:0][WINDOW_BYTES-1:0] stream_lanes_window;
   logic stream_total_known;
   pos_t stream_total_pos;
 
@@ -137,6 +140,9 @@ module rga_lzd
       .restart_stream_seg(restart_seg),
       .mark_stream_slot(mark_stream_slot),
       .pick_stream_slot(pick_stream_slot),
+      .sched_stream_read(sched_stream_read),
+      .sched_stream_read_start(sched_stream_read_start),
+      .stream_lanes_window(stream_lanes_window),
       .stream_data(stream_data),
       .stream_mark_head(stream_mark_head),
       .stream_pick_head(stream_pick_head),
@@ -291,6 +297,8 @@ module rga_lzd
       .sched_queue_pop(sched_queue_pop),
       .sched_restart_out_pos(sched_restart_out_pos),
       .sched_restart_halted(sched_restart_halted),
+      .sched_stream_read(sched_stream_read),
+      .sched_stream_read_start(sched_stream_read_start),
       .sched_lanes_valid_sc(sched_lanes_valid_sc),
       .sched_lanes_plan_sc(sched_lanes_plan_sc)
   );
@@ -314,7 +322,7 @@ module rga_lzd
       .job_lanes_clear(job_clear),
       .sched_lanes_valid_sc(sched_lanes_valid_sc),
       .sched_lanes_plan_sc(sched_lanes_plan_sc),
-      .stream_data(stream_data),
+      .stream_lanes_window(stream_lanes_window),
       .restart_lanes_load(restart_load),
       .restart_lanes_release_pos(restart_release_pos),
       .restart_lanes_restore(restart_restore_read),

@@ -1,7 +1,8 @@
 // LZ4 decoder lane preparation
 //
 // Turns one cycle plan into per-lane byte sources for the gather stage. Literal
-// lanes are read from the stream buffer here, one window per sequence. A match
+// lanes come from the stream RAM copies, one 64-byte window per sequence that
+// the scheduler read with the plan, rotated onto the sequence's lanes. A match
 // lane whose distance is below 32 points at an earlier lane of the same cycle
 // or at the last 32 output bytes, through the (j mod d) table. Longer
 // distances read a contiguous range from the recent lines or from the history
@@ -14,7 +15,7 @@ module rga_lzd_lanes
     input logic job_lanes_clear,
     input logic sched_lanes_valid_sc,
     input lzd_plan_t sched_lanes_plan_sc,
-    input logic [STREAM_BYTES*8-1:0] stream_data,
+    input byte_t [SLOTS-1:0][WINDOW_BYTES-1:0] stream_lanes_window,
     input logic restart_lanes_load,
     input pos_t restart_lanes_release_pos,
     input logic restart_lanes_restore,
@@ -71,8 +72,10 @@ module rga_lzd_lanes
 
   // Literal lanes, each window placed so that lane i reads its own byte
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_literal
-    assign literal_window[slot] = stream_window(
-        stream_data, STREAM_INDEX_WIDTH'(plan.slot[slot].literal_pos - pos_t'(start_lit[slot]))
+    assign literal_window[slot] = window_rotate(
+        stream_lanes_window[slot],
+        WINDOW_OFFSET_WIDTH'(plan.slot[slot].literal_pos[WINDOW_OFFSET_WIDTH-1:0] -
+                             WINDOW_OFFSET_WIDTH'(start_lit[slot]))
     );
   end
 

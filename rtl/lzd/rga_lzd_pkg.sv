@@ -297,6 +297,15 @@ package rga_lzd_pkg;
     return shifted[LANES*8-1:0];
   endfunction
 
+  // Thirty-two bytes of a 64-byte window read, lane i taking column
+  // (shift + i) modulo 64
+  function automatic logic [LANES*8-1:0] window_rotate(input logic [WINDOW_BYTES*8-1:0] window,
+                                                       input logic [WINDOW_OFFSET_WIDTH-1:0] shift);
+    logic [2*WINDOW_BYTES*8-1:0] shifted;
+    shifted = {window, window} >> {shift, 3'b000};
+    return shifted[LANES*8-1:0];
+  endfunction
+
   function automatic logic [LANES*8-1:0] recent_window(input logic [RECENT_BYTES*8-1:0] buffer,
                                                        input logic [RECENT_INDEX_WIDTH-1:0] start);
     logic [RECENT_INDEX_WIDTH-LANE_WIDTH-1:0] block;

@@ -8,20 +8,22 @@
 module rga_lzd_sched
   import rga_lzd_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              job_sched_clear,
-    input  logic                              out_sched_enable,
-    input  logic                              restart_sched_load,
-    input  length_t                           restart_sched_out_len,
-    input  pos_t                              stream_write_pos,
-    input  logic        [SEQ_COUNT_WIDTH-1:0] queue_count,
-    input  lzd_seq_t    [          SLOTS-1:0] queue_sched_head,
-    output slot_count_t                       sched_queue_pop,
-    output pos_t                              sched_restart_out_pos,
-    output logic                              sched_restart_halted,
-    output logic                              sched_lanes_valid_sc,
-    output lzd_plan_t                         sched_lanes_plan_sc
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic                                                      job_sched_clear,
+    input  logic                                                      out_sched_enable,
+    input  logic                                                      restart_sched_load,
+    input  length_t                                                   restart_sched_out_len,
+    input  pos_t                                                      stream_write_pos,
+    input  logic        [SEQ_COUNT_WIDTH-1:0]                         queue_count,
+    input  lzd_seq_t    [          SLOTS-1:0]                         queue_sched_head,
+    output slot_count_t                                               sched_queue_pop,
+    output pos_t                                                      sched_restart_out_pos,
+    output logic                                                      sched_restart_halted,
+    output logic                                                      sched_stream_read,
+    output logic        [          SLOTS-1:0][STREAM_INDEX_WIDTH-1:0] sched_stream_read_start,
+    output logic                                                      sched_lanes_valid_sc,
+    output lzd_plan_t                                                 sched_lanes_plan_sc
 );
 
   // Lengths are compared against the room left in the cycle, which is at
@@ -186,6 +188,16 @@ module rga_lzd_sched
         plan.slot[slot].lit   = '0;
         plan.slot[slot].match = '0;
       end
+    end
+  end
+
+  // Literal windows of the plan, read from the stream RAM copies together
+  // with the plan register's load
+  assign sched_stream_read = valid[0];
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      sched_stream_read_start[slot] = plan.slot[slot].literal_pos[STREAM_INDEX_WIDTH-1:0];
     end
   end
 

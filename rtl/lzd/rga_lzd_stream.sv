@@ -9,28 +9,31 @@
 module rga_lzd_stream
   import rga_lzd_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               job_stream_clear,
-    input  logic                               in_stream_write,
-    input  logic       [     BEAT_BYTES*8-1:0] in_stream_data,
-    input  logic       [                  6:0] in_stream_count,
-    input  seg_t                               in_stream_seg,
-    input  logic                               in_stream_seg_last,
-    input  logic                               in_stream_chunk_last,
-    input  logic                               restart_stream_load,
-    input  seg_t                               restart_stream_seg,
-    input  logic       [WINDOW_SLOT_WIDTH-1:0] mark_stream_slot,
-    input  logic       [WINDOW_SLOT_WIDTH-1:0] pick_stream_slot,
-    output byte_t      [     STREAM_BYTES-1:0] stream_data,
-    output lzd_head_t  [     WINDOW_BYTES-1:0] stream_mark_head,
-    output lzd_head_t  [      BLOCK_BYTES-1:0] stream_pick_head,
-    output lzd_class_t [      BLOCK_BYTES-1:0] stream_pick_class,
-    output pos_t                               stream_write_pos,
-    output logic                               stream_total_known,
-    output pos_t                               stream_total_pos,
-    output logic       [         SEGMENTS-1:0] stream_seg_end_valid,
-    output pos_t       [         SEGMENTS-1:0] stream_seg_end_pos
+    input  logic                                                       clk,
+    input  logic                                                       rst_n,
+    input  logic                                                       job_stream_clear,
+    input  logic                                                       in_stream_write,
+    input  logic       [     BEAT_BYTES*8-1:0]                         in_stream_data,
+    input  logic       [                  6:0]                         in_stream_count,
+    input  seg_t                                                       in_stream_seg,
+    input  logic                                                       in_stream_seg_last,
+    input  logic                                                       in_stream_chunk_last,
+    input  logic                                                       restart_stream_load,
+    input  seg_t                                                       restart_stream_seg,
+    input  logic       [WINDOW_SLOT_WIDTH-1:0]                         mark_stream_slot,
+    input  logic       [WINDOW_SLOT_WIDTH-1:0]                         pick_stream_slot,
+    input  logic                                                       sched_stream_read,
+    input  logic       [            SLOTS-1:0][STREAM_INDEX_WIDTH-1:0] sched_stream_read_start,
+    output byte_t      [            SLOTS-1:0][      WINDOW_BYTES-1:0] stream_lanes_window,
+    output byte_t      [     STREAM_BYTES-1:0]                         stream_data,
+    output lzd_head_t  [     WINDOW_BYTES-1:0]                         stream_mark_head,
+    output lzd_head_t  [      BLOCK_BYTES-1:0]                         stream_pick_head,
+    output lzd_class_t [      BLOCK_BYTES-1:0]                         stream_pick_class,
+    output pos_t                                                       stream_write_pos,
+    output logic                                                       stream_total_known,
+    output pos_t                                                       stream_total_pos,
+    output logic       [         SEGMENTS-1:0]                         stream_seg_end_valid,
+    output pos_t       [         SEGMENTS-1:0]                         stream_seg_end_pos
 );
 
   byte_t [BEAT_BYTES-1:0] beat_bytes;
@@ -116,6 +119,57 @@ module rga_lzd_stream
         stream_data[slot] <= data_next[slot];
       end
     end
+  end
+
+  // Column writes of the RAM copies, the same bytes as the buffer's. A write
+  // of at most 64 consecutive bytes touches every column at most once.
+  logic [WINDOW_BYTES-1:0] column_write;
+  logic [WINDOW_BYTES-1:0][WINDOW_SLOT_WIDTH-1:0] column_row;
+  byte_t [WINDOW_BYTES-1:0] column_data;
+  logic [WINDOW_SLOT_WIDTH-1:0] write_row;
+  logic [WINDOW_OFFSET_WIDTH-1:0] write_column;
+  logic [WINDOW_SLOT_WIDTH-1:0] restore_row;
+  logic [WINDOW_OFFSET_WIDTH-1:0] restore_column;
+
+  assign write_row = stream_write_pos[STREAM_INDEX_WIDTH-1:WINDOW_OFFSET_WIDTH];
+  assign write_column = stream_write_pos[WINDOW_OFFSET_WIDTH-1:0];
+  assign restore_row = restore_start[STREAM_INDEX_WIDTH-1:WINDOW_OFFSET_WIDTH];
+  assign restore_column = restore_start[WINDOW_OFFSET_WIDTH-1:0];
+
+  always_comb begin
+    for (int column = 0; column < WINDOW_BYTES; column++) begin
+      logic [WINDOW_OFFSET_WIDTH-1:0] beat_offset;
+      logic [WINDOW_OFFSET_WIDTH-1:0] restore_offset;
+      logic beat_hit;
+      logic restore_hit;
+      beat_offset = WINDOW_OFFSET_WIDTH'(column - int'(write_column));
+      restore_offset = WINDOW_OFFSET_WIDTH'(column - int'(restore_column));
+      beat_hit = in_stream_write && (in_stream_count != '0) && ({1'b0, beat_offset} < in_stream_count);
+      restore_hit = restore && (restore_offset < WINDOW_OFFSET_WIDTH'(LANES));
+      column_write[column] = beat_hit || restore_hit;
+      if (beat_hit) begin
+        column_row[column] = (WINDOW_OFFSET_WIDTH'(column) < write_column) ? write_row + 1'b1 :
+            write_row;
+        column_data[column] = beat_rotated[column];
+      end else begin
+        column_row[column] = (WINDOW_OFFSET_WIDTH'(column) < restore_column) ?
+            restore_row + 1'b1 : restore_row;
+        column_data[column] = restore_rotated[column%LANES];
+      end
+    end
+  end
+
+  // One copy per sequence slot for the literal lanes
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_lanes_copy
+    rga_lzd_stream_ram lanes_copy (
+        .clk(clk),
+        .stream_ram_write(column_write),
+        .stream_ram_write_row(column_row),
+        .stream_ram_wdata(column_data),
+        .ram_read(sched_stream_read),
+        .ram_read_start(sched_stream_read_start[slot]),
+        .ram_rdata(stream_lanes_window[slot])
+    );
   end
 
   // Write pointer, stream end and segment ends
