@@ -123,6 +123,9 @@ module rga_lzd
   logic sched_stream_read;
   logic [SLOTS-1:0][STREAM_INDEX_WIDTH-1:0] sched_stream_read_start;
   byte_t [SLOTS-1:0][WINDOW_BYTES-1:0] stream_lanes_window;
+  logic parse_stream_read;
+  logic [SLOTS-1:0][STREAM_INDEX_WIDTH-1:0] parse_stream_read_start;
+  byte_t [SLOTS-1:0][WINDOW_BYTES-1:0] stream_fetch_window;
   logic stream_total_known;
   pos_t stream_total_pos;
 
@@ -143,6 +146,9 @@ module rga_lzd
       .sched_stream_read(sched_stream_read),
       .sched_stream_read_start(sched_stream_read_start),
       .stream_lanes_window(stream_lanes_window),
+      .parse_stream_read(parse_stream_read),
+      .parse_stream_read_start(parse_stream_read_start),
+      .stream_fetch_window(stream_fetch_window),
       .stream_data(stream_data),
       .stream_mark_head(stream_mark_head),
       .stream_pick_head(stream_pick_head),
@@ -225,6 +231,7 @@ module rga_lzd
       .job_parse_stop(job_stop),
       .job_parse_chunk_len(job.chunk_len),
       .stream_data(stream_data),
+      .stream_fetch_window(stream_fetch_window),
       .stream_write_pos(stream_write_pos),
       .stream_total_known(stream_total_known),
       .stream_total_pos(stream_total_pos),
@@ -233,6 +240,8 @@ module rga_lzd
       .pick_parse_token(pick_parse_token),
       .pick_parse_waiting(pick_parse_waiting),
       .pick_parse_cursor(pick_parse_cursor),
+      .parse_stream_read(parse_stream_read),
+      .parse_stream_read_start(parse_stream_read_start),
       .parse_pick_take(parse_pick_take),
       .parse_pick_enable(parse_pick_enable),
       .parse_mark_flush(parse_mark_flush),

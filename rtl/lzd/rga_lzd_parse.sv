@@ -7,37 +7,42 @@
 // so its literals are executed while the parser waits for the offset, and
 // multi-byte length extensions are summed sixteen bytes per cycle. The fetch
 // stage reads offsets and match extensions, checks each sequence against the
-// bytes produced so far and the chunk length, and pushes it to the queue.
+// bytes produced so far and the chunk length, and pushes it to the queue. Its
+// bytes come from the stream RAM copies, one per slot, which the parse stage
+// reads at the offset positions of the headers it registers.
 module rga_lzd_parse
   import rga_lzd_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                job_parse_clear,
-    input  logic                                job_parse_stop,
-    input  length_t                             job_parse_chunk_len,
-    input  byte_t         [   STREAM_BYTES-1:0] stream_data,
-    input  pos_t                                stream_write_pos,
-    input  logic                                stream_total_known,
-    input  pos_t                                stream_total_pos,
-    input  logic          [       SEGMENTS-1:0] stream_seg_end_valid,
-    input  pos_t          [       SEGMENTS-1:0] stream_seg_end_pos,
-    input  lzd_pick_t     [          SLOTS-1:0] pick_parse_token,
-    input  logic                                pick_parse_waiting,
-    input  pos_t                                pick_parse_cursor,
-    output slot_count_t                         parse_pick_take,
-    output logic                                parse_pick_enable,
-    output logic                                parse_mark_flush,
-    output logic                                parse_mark_resume,
-    output pos_t                                parse_mark_resume_pos,
-    input  logic          [SEQ_COUNT_WIDTH-1:0] queue_parse_count,
-    output logic          [          SLOTS-1:0] parse_queue_push_f,
-    output lzd_seq_t      [          SLOTS-1:0] parse_queue_entry_f,
-    output logic                                parse_queue_close_f,
-    output lzd_close_t                          parse_queue_close_data_f,
-    input  logic                                restart_parse_load,
-    input  lzd_rewind_t                         restart_parse_rewind,
-    output lzd_seq_span_t [          SLOTS-1:0] parse_restart_span_f
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+    input  logic                                                        job_parse_clear,
+    input  logic                                                        job_parse_stop,
+    input  length_t                                                     job_parse_chunk_len,
+    input  byte_t         [   STREAM_BYTES-1:0]                         stream_data,
+    input  byte_t         [          SLOTS-1:0][      WINDOW_BYTES-1:0] stream_fetch_window,
+    input  pos_t                                                        stream_write_pos,
+    input  logic                                                        stream_total_known,
+    input  pos_t                                                        stream_total_pos,
+    input  logic          [       SEGMENTS-1:0]                         stream_seg_end_valid,
+    input  pos_t          [       SEGMENTS-1:0]                         stream_seg_end_pos,
+    input  lzd_pick_t     [          SLOTS-1:0]                         pick_parse_token,
+    input  logic                                                        pick_parse_waiting,
+    input  pos_t                                                        pick_parse_cursor,
+    output slot_count_t                                                 parse_pick_take,
+    output logic                                                        parse_pick_enable,
+    output logic                                                        parse_stream_read,
+    output logic          [          SLOTS-1:0][STREAM_INDEX_WIDTH-1:0] parse_stream_read_start,
+    output logic                                                        parse_mark_flush,
+    output logic                                                        parse_mark_resume,
+    output pos_t                                                        parse_mark_resume_pos,
+    input  logic          [SEQ_COUNT_WIDTH-1:0]                         queue_parse_count,
+    output logic          [          SLOTS-1:0]                         parse_queue_push_f,
+    output lzd_seq_t      [          SLOTS-1:0]                         parse_queue_entry_f,
+    output logic                                                        parse_queue_close_f,
+    output lzd_close_t                                                  parse_queue_close_data_f,
+    input  logic                                                        restart_parse_load,
+    input  lzd_rewind_t                                                 restart_parse_rewind,
+    output lzd_seq_span_t [          SLOTS-1:0]                         parse_restart_span_f
 );
 
   typedef enum logic [2:0] {
@@ -448,6 +453,15 @@ module rga_lzd_parse
 
   // The data registers load on this stage's own decision, not on the late
   // fetch override, which only clears the valid bits
+  // Offset bytes of the headers, read with the header register's load
+  assign parse_stream_read = header_load;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      parse_stream_read_start[slot] = header_next[slot].offset_pos[STREAM_INDEX_WIDTH-1:0];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (header_load) begin
       header_f <= header_next;
@@ -478,10 +492,11 @@ module rga_lzd_parse
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       offset_raw[slot] = {
-        stream_data[STREAM_INDEX_WIDTH'(header_f[slot].offset_pos+1'b1)],
-        stream_data[header_f[slot].offset_pos[STREAM_INDEX_WIDTH-1:0]]
+        stream_fetch_window[slot][WINDOW_OFFSET_WIDTH'(header_f[slot].offset_pos+1'b1)],
+        stream_fetch_window[slot][header_f[slot].offset_pos[WINDOW_OFFSET_WIDTH-1:0]]
       };
-      match_ext_byte[slot] = stream_data[STREAM_INDEX_WIDTH'(header_f[slot].offset_pos+pos_t'(2))];
+      match_ext_byte[slot] =
+          stream_fetch_window[slot][WINDOW_OFFSET_WIDTH'(header_f[slot].offset_pos+pos_t'(2))];
       continues[slot] = !header_f[slot].final_seq && !header_f[slot].match_len_known &&
           header_f[slot].match_ext && (match_ext_byte[slot] == 8'hff) &&
           (header_f[slot].kind != HEADER_OPEN) && (header_f[slot].kind != HEADER_ERROR);

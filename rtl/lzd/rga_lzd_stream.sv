@@ -25,6 +25,9 @@ module rga_lzd_stream
     input  logic                                                       sched_stream_read,
     input  logic       [            SLOTS-1:0][STREAM_INDEX_WIDTH-1:0] sched_stream_read_start,
     output byte_t      [            SLOTS-1:0][      WINDOW_BYTES-1:0] stream_lanes_window,
+    input  logic                                                       parse_stream_read,
+    input  logic       [            SLOTS-1:0][STREAM_INDEX_WIDTH-1:0] parse_stream_read_start,
+    output byte_t      [            SLOTS-1:0][      WINDOW_BYTES-1:0] stream_fetch_window,
     output byte_t      [     STREAM_BYTES-1:0]                         stream_data,
     output lzd_head_t  [     WINDOW_BYTES-1:0]                         stream_mark_head,
     output lzd_head_t  [      BLOCK_BYTES-1:0]                         stream_pick_head,
@@ -159,7 +162,8 @@ module rga_lzd_stream
     end
   end
 
-  // One copy per sequence slot for the literal lanes
+  // One copy per sequence slot for the literal lanes and one for the fetch
+  // stage's offset bytes
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_lanes_copy
     rga_lzd_stream_ram lanes_copy (
         .clk(clk),
@@ -169,6 +173,16 @@ module rga_lzd_stream
         .ram_read(sched_stream_read),
         .ram_read_start(sched_stream_read_start[slot]),
         .ram_rdata(stream_lanes_window[slot])
+    );
+
+    rga_lzd_stream_ram fetch_copy (
+        .clk(clk),
+        .stream_ram_write(column_write),
+        .stream_ram_write_row(column_row),
+        .stream_ram_wdata(column_data),
+        .ram_read(parse_stream_read),
+        .ram_read_start(parse_stream_read_start[slot]),
+        .ram_rdata(stream_fetch_window[slot])
     );
   end
 
