@@ -115,8 +115,17 @@ module rga_lzd
 
   // Stream buffer
   byte_t [STREAM_BYTES-1:0] stream_data;
-  lzd_head_t [STREAM_BYTES-1:0] stream_head;
-  lzd_class_t [STREAM_BYTES-1:0] stream_class;
+  lzd_head_t [WINDOW_BYTES-1:0] stream_mark_head;
+  lzd_head_t [BLOCK_BYTES-1:0] stream_pick_head;
+  lzd_class_t [BLOCK_BYTES-1:0] stream_pick_class;
+  logic [WINDOW_SLOT_WIDTH-1:0] mark_stream_slot;
+  logic [WINDOW_SLOT_WIDTH-1:0] pick_stream_slot;
+  logic sched_stream_read;
+  logic [SLOTS-1:0][STREAM_INDEX_WIDTH-1:0] sched_stream_read_start;
+  byte_t [SLOTS-1:0][WINDOW_BYTES-1:0] stream_lanes_window;
+  logic parse_stream_read;
+  logic [SLOTS-1:0][STREAM_INDEX_WIDTH-1:0] parse_stream_read_start;
+  byte_t [SLOTS-1:0][WINDOW_BYTES-1:0] stream_fetch_window;
   logic stream_total_known;
   pos_t stream_total_pos;
 
@@ -132,9 +141,18 @@ module rga_lzd
       .in_stream_chunk_last(integ_lzd_beat.chunk_last),
       .restart_stream_load(restart_load),
       .restart_stream_seg(restart_seg),
+      .mark_stream_slot(mark_stream_slot),
+      .pick_stream_slot(pick_stream_slot),
+      .sched_stream_read(sched_stream_read),
+      .sched_stream_read_start(sched_stream_read_start),
+      .stream_lanes_window(stream_lanes_window),
+      .parse_stream_read(parse_stream_read),
+      .parse_stream_read_start(parse_stream_read_start),
+      .stream_fetch_window(stream_fetch_window),
       .stream_data(stream_data),
-      .stream_head(stream_head),
-      .stream_class(stream_class),
+      .stream_mark_head(stream_mark_head),
+      .stream_pick_head(stream_pick_head),
+      .stream_pick_class(stream_pick_class),
       .stream_write_pos(stream_write_pos),
       .stream_total_known(stream_total_known),
       .stream_total_pos(stream_total_pos),
@@ -164,7 +182,7 @@ module rga_lzd
       .clk(clk),
       .rst_n(rst_n),
       .job_mark_clear(job_clear),
-      .stream_head(stream_head),
+      .stream_mark_head(stream_mark_head),
       .stream_write_pos(stream_write_pos),
       .stream_total_known(stream_total_known),
       .stream_total_pos(stream_total_pos),
@@ -172,6 +190,7 @@ module rga_lzd
       .parse_mark_flush(mark_flush),
       .parse_mark_resume(parse_mark_resume),
       .parse_mark_resume_pos(parse_mark_resume_pos),
+      .mark_stream_slot(mark_stream_slot),
       .mark_pick_marks_mk(mark_pick_marks_mk),
       .mark_pick_limit_mk(mark_pick_limit_mk)
   );
@@ -180,8 +199,8 @@ module rga_lzd
       .clk(clk),
       .rst_n(rst_n),
       .job_pick_clear(job_clear),
-      .stream_head(stream_head),
-      .stream_class(stream_class),
+      .stream_pick_head(stream_pick_head),
+      .stream_pick_class(stream_pick_class),
       .mark_pick_marks_mk(mark_pick_marks_mk),
       .mark_pick_limit_mk(mark_pick_limit_mk),
       .parse_mark_flush(mark_flush),
@@ -189,6 +208,7 @@ module rga_lzd
       .parse_mark_resume_pos(parse_mark_resume_pos),
       .parse_pick_enable(parse_pick_enable),
       .pick_mark_window(pick_mark_window),
+      .pick_stream_slot(pick_stream_slot),
       .pick_parse_take(pick_parse_take),
       .pick_parse_token(pick_parse_token),
       .pick_parse_waiting(pick_parse_waiting),
@@ -211,6 +231,7 @@ module rga_lzd
       .job_parse_stop(job_stop),
       .job_parse_chunk_len(job.chunk_len),
       .stream_data(stream_data),
+      .stream_fetch_window(stream_fetch_window),
       .stream_write_pos(stream_write_pos),
       .stream_total_known(stream_total_known),
       .stream_total_pos(stream_total_pos),
@@ -219,6 +240,8 @@ module rga_lzd
       .pick_parse_token(pick_parse_token),
       .pick_parse_waiting(pick_parse_waiting),
       .pick_parse_cursor(pick_parse_cursor),
+      .parse_stream_read(parse_stream_read),
+      .parse_stream_read_start(parse_stream_read_start),
       .parse_pick_take(parse_pick_take),
       .parse_pick_enable(parse_pick_enable),
       .parse_mark_flush(parse_mark_flush),
@@ -283,6 +306,8 @@ module rga_lzd
       .sched_queue_pop(sched_queue_pop),
       .sched_restart_out_pos(sched_restart_out_pos),
       .sched_restart_halted(sched_restart_halted),
+      .sched_stream_read(sched_stream_read),
+      .sched_stream_read_start(sched_stream_read_start),
       .sched_lanes_valid_sc(sched_lanes_valid_sc),
       .sched_lanes_plan_sc(sched_lanes_plan_sc)
   );
@@ -306,7 +331,7 @@ module rga_lzd
       .job_lanes_clear(job_clear),
       .sched_lanes_valid_sc(sched_lanes_valid_sc),
       .sched_lanes_plan_sc(sched_lanes_plan_sc),
-      .stream_data(stream_data),
+      .stream_lanes_window(stream_lanes_window),
       .restart_lanes_load(restart_load),
       .restart_lanes_release_pos(restart_release_pos),
       .restart_lanes_restore(restart_restore_read),

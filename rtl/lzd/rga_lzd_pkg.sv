@@ -34,6 +34,11 @@ package rga_lzd_pkg;
   localparam int unsigned REGION_BYTES = 2 * WINDOW_BYTES;
   localparam int unsigned REGION_INDEX_WIDTH = $clog2(REGION_BYTES);
 
+  // Summaries kept for the pick: its region can start up to two windows past
+  // the block built for it in the cycle before
+  localparam int unsigned BLOCK_WINDOWS = 4;
+  localparam int unsigned BLOCK_BYTES = BLOCK_WINDOWS * WINDOW_BYTES;
+
   // Window-relative token positions reach past the window by one sequence
   localparam int unsigned REACH_WIDTH = 10;
   localparam int unsigned HOP_WIDTH = 9;
@@ -289,6 +294,15 @@ package rga_lzd_pkg;
       buffer[block*LANES*8+:LANES*8]
     };
     shifted = pair >> {start[LANE_WIDTH-1:0], 3'b000};
+    return shifted[LANES*8-1:0];
+  endfunction
+
+  // Thirty-two bytes of a 64-byte window read, lane i taking column
+  // (shift + i) modulo 64
+  function automatic logic [LANES*8-1:0] window_rotate(input logic [WINDOW_BYTES*8-1:0] window,
+                                                       input logic [WINDOW_OFFSET_WIDTH-1:0] shift);
+    logic [2*WINDOW_BYTES*8-1:0] shifted;
+    shifted = {window, window} >> {shift, 3'b000};
     return shifted[LANES*8-1:0];
   endfunction
 
