@@ -501,12 +501,12 @@ module rga_infl_tb;
                  dut.g_lane[0].lane_decoder.header.header_decode_dist_match[symbol].mask);
       end
       for (int symbol = 0; symbol < 286; symbol++) begin
-        if (dut.g_lane[0].lane_decoder.header.header_decode_litlen[symbol].len != 0)
+        if (dut.g_lane[0].lane_decoder.header.litlen_slot[symbol].len != 0)
           $display(
               "infl: symbol %0d len %0d rank %0d",
               symbol,
-              dut.g_lane[0].lane_decoder.header.header_decode_litlen[symbol].len,
-              dut.g_lane[0].lane_decoder.header.header_decode_litlen[symbol].rank
+              dut.g_lane[0].lane_decoder.header.litlen_slot[symbol].len,
+              dut.g_lane[0].lane_decoder.header.litlen_slot[symbol].rank
           );
       end
     end

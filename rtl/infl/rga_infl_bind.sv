@@ -16,7 +16,7 @@ bind rga_infl_lane rga_infl_lane_checker lane_checker (
     .lane_pbuf_fill(lane_pbuf_fill),
     .job_active(job_active),
     .job_kind(job.kind),
-    .decode_queue_push_d1(decode_queue_push_d1),
+    .decode_queue_push_d1(literal_queue_push),
     .queue_push_ready(queue_push_ready),
     .header_bits_consume(header_bits_consume),
     .decode_bits_consume(decode_bits_consume),

@@ -4,8 +4,8 @@
 // table. A literal is followed in the same cycle by the next code, which is
 // taken too when it is a literal or the end of block, and a length code is
 // followed by its distance code. Output length and distance are checked a
-// cycle later, and the work goes to the copy stage through a register and a
-// queue.
+// cycle later. The work goes through a register to the literal lookup, which
+// fills in the literal bytes from the codes' lengths and ranks.
 module rga_infl_decode
   import rga_infl_pkg::*;
 (
@@ -21,7 +21,6 @@ module rga_infl_decode
     input  logic                [         SEGMENTS-1:0] bits_seg_end_valid,
     input  bit_pos_t            [         SEGMENTS-1:0] bits_seg_end_pos,
     input  logic                                        header_decode_ready,
-    input  code_slot_t          [   LITLEN_SYMBOLS-1:0] header_decode_litlen,
     input  code_slot_t          [     DIST_SYMBOLS-1:0] header_decode_dist,
     input  code_sum_t                                   header_decode_litlen_sum,
     input  code_match_t         [         SPECIALS-1:0] header_decode_special,
@@ -33,6 +32,7 @@ module rga_infl_decode
     output logic                                        decode_finished,
     output logic                                        decode_queue_push_d1,
     output infl_entry_t                                 decode_queue_entry_d1,
+    output code_slot_t          [                  1:0] decode_literal_code_d1,
     output logic                                        decode_error_d1,
     output fmt_error_e                                  decode_error_kind_d1,
     input  logic                                        restart_decode_rewind,
@@ -42,27 +42,14 @@ module rga_infl_decode
     output out_pos_t                                    decode_restart_out_total
 );
 
-  // Literal of a code's length and rank
-  function automatic byte_t literal_lookup(input code_len_t len, input rank_t rank,
-                                           input code_slot_t [LITLEN_SYMBOLS-1:0] slots);
-    byte_t literal;
-    literal = '0;
-    for (int unsigned entry = 0; entry < END_OF_BLOCK; entry++) begin
-      if ((slots[entry].len == len) && (slots[entry].rank == rank)) begin
-        literal = literal | byte_t'(entry);
-      end
-    end
-    return literal;
-  endfunction
-
   // End of block and length codes by value. They steer the step's bit count
   // without waiting for the slot match.
-  function automatic logic [SPECIALS-1:0] special_hits(input logic [MAX_CODE_BITS-1:0] bits,
+  function automatic logic [SPECIALS-1:0] special_hits(input logic [MAX_CODE_BITS-1:0] code_bits,
                                                        input code_match_t [SPECIALS-1:0] codes);
     logic [MAX_CODE_BITS-1:0] value;
     logic [SPECIALS-1:0] hits;
     for (int unsigned index = 0; index < MAX_CODE_BITS; index++) begin
-      value[MAX_CODE_BITS-1-index] = bits[index];
+      value[MAX_CODE_BITS-1-index] = code_bits[index];
     end
     for (int unsigned entry = 0; entry < SPECIALS; entry++) begin
       hits[entry] = codes[entry].mask[MAX_CODE_BITS-1] &&
@@ -96,7 +83,7 @@ module rga_infl_decode
   // Distance lookup by value, with the code length and extra bit count
   // taken from the hits
   function automatic logic [CODE_LEN_WIDTH+DIST_SYMBOL_WIDTH+4:0] dist_lookup(
-      input logic [MAX_CODE_BITS-1:0] bits, input code_match_t [DIST_SYMBOLS-1:0] codes,
+      input logic [MAX_CODE_BITS-1:0] code_bits, input code_match_t [DIST_SYMBOLS-1:0] codes,
       input code_slot_t [DIST_SYMBOLS-1:0] slots);
     logic [MAX_CODE_BITS-1:0] value;
     logic hit;
@@ -104,7 +91,7 @@ module rga_infl_decode
     logic [DIST_SYMBOL_WIDTH-1:0] symbol;
     logic [3:0] extra_bits;
     for (int unsigned index = 0; index < MAX_CODE_BITS; index++) begin
-      value[MAX_CODE_BITS-1-index] = bits[index];
+      value[MAX_CODE_BITS-1-index] = code_bits[index];
     end
     hit = 1'b0;
     len = '0;
@@ -128,14 +115,14 @@ module rga_infl_decode
   logic room;
   logic bits_ready;
 
-  assign room = queue_decode_count <= ENTRY_COUNT_WIDTH'(ENTRY_QUEUE_DEPTH - 2);
+  // Room for this step, the entry register and the literal lookup stages
+  assign room = queue_decode_count <= ENTRY_COUNT_WIDTH'(ENTRY_QUEUE_DEPTH - 2 - LITERAL_STAGES);
   assign bits_ready = bits_ended || (bits_avail >= bit_pos_t'(WINDOW_BITS));
 
   // First code
   logic first_ok;
   code_len_t first_len;
   rank_t first_rank;
-  byte_t first_literal_value;
   logic [SPECIALS-1:0] first_special;
   logic first_literal;
   logic first_end;
@@ -146,7 +133,6 @@ module rga_infl_decode
   logic second_ok;
   code_len_t second_len;
   rank_t second_rank;
-  byte_t second_literal_value;
   logic [SPECIALS-1:0] second_special;
   logic second_end;
   logic second_length;
@@ -175,7 +161,6 @@ module rga_infl_decode
   always_comb begin
     {first_ok, first_len, first_rank} =
         find_code(bits_window[MAX_CODE_BITS-1:0], header_decode_litlen_sum);
-    first_literal_value = literal_lookup(first_len, first_rank, header_decode_litlen);
     first_special = special_hits(bits_window[MAX_CODE_BITS-1:0], header_decode_special);
     first_end = first_special[0];
     first_length = first_special[SPECIALS-1:1] != '0;
@@ -187,7 +172,6 @@ module rga_infl_decode
     // block is matched by value, so the second lookup covers the literals
     {second_ok, second_len, second_rank} =
         find_code(after_first[MAX_CODE_BITS-1:0], header_decode_litlen_sum);
-    second_literal_value = literal_lookup(second_len, second_rank, header_decode_litlen);
     second_special = special_hits(after_first[MAX_CODE_BITS-1:0], header_decode_special);
     second_end = second_special[0];
     second_length = second_special[SPECIALS-1:1] != '0;
@@ -207,8 +191,6 @@ module rga_infl_decode
     take_end = first_end || (take_pair && second_end);
 
     entry = '0;
-    entry.literal[0] = first_literal_value;
-    entry.literal[1] = second_literal_value;
     entry.last = take_end;
     consume = 7'(first_len);
     out_count = '0;
@@ -353,6 +335,8 @@ module rga_infl_decode
   always_ff @(posedge clk) begin
     if (step || header_error_push) begin
       entry_q <= entry;
+      decode_literal_code_d1[0] <= '{len: first_len, rank: first_rank};
+      decode_literal_code_d1[1] <= '{len: second_len, rank: second_rank};
       entry_q.error <= step_error || header_error_push;
       entry_q.last <= take_end || step_error || header_error_push;
     end

@@ -157,43 +157,95 @@ module rga_infl_exec
 
   assign current_index = piece.out_pos[OUT_POS_WIDTH-1:6];
 
+  // Source bytes come from a pair of 8-byte words, one pair from the line
+  // flops and one from the history lines, starting at the word of the first
+  // source byte. A lane reads its byte from the flops when its line is the
+  // current or the previous one.
+  localparam int unsigned WORD_BYTES = 8;
+  localparam int unsigned PAIR_WORDS = 2 * rga_pkg::LINE_BYTES / WORD_BYTES;
+  localparam int unsigned PAIR_WORD_WIDTH = $clog2(PAIR_WORDS);
+  localparam int unsigned WINDOW_WIDTH = PAIR_WORD_WIDTH;
+
+  typedef logic [WORD_BYTES*8-1:0] word_t;
+  typedef logic [PAIR_WORD_WIDTH-1:0] pair_word_t;
+  typedef logic [WINDOW_WIDTH-1:0] window_index_t;
+
+  out_pos_t source_first;
+  line_pos_t first_line;
+  word_t [PAIR_WORDS-1:0] flop_words;
+  word_t [PAIR_WORDS-1:0] history_words;
+  pair_word_t flop_word;
+  pair_word_t history_word;
+  byte_t [2*WORD_BYTES-1:0] flop_window;
+  byte_t [2*WORD_BYTES-1:0] history_window;
+  logic first_in_flops;
+  logic second_in_flops;
+
   always_comb begin
+    source_first = piece.out_pos - out_pos_t'(piece.distance);
+    first_line = source_first[OUT_POS_WIDTH-1:6];
+    flop_words = {current_line, previous_line};
+    history_words = {history_data[1], history_data[0]};
+    flop_word = {first_line[0] == current_index[0], source_first[5:3]};
+    history_word = source_first[6:3];
+    flop_window = {flop_words[flop_word+1'b1], flop_words[flop_word]};
+    history_window = {history_words[history_word+1'b1], history_words[history_word]};
+    first_in_flops = (first_line == current_index) || (first_line == current_index - 1'b1);
+    second_in_flops = (first_line == current_index - 1'b1) ||
+        (first_line == current_index - line_pos_t'(2));
+
     for (int unsigned lane = 0; lane < COPY_BYTES; lane++) begin
-      out_pos_t source;
-      line_pos_t line;
       step_t step;
+      window_index_t offset;
+      logic in_flops;
       step = step_t'(lane);
       for (int unsigned distance = 1; distance < COPY_BYTES; distance++) begin
         if (piece.distance == dist_t'(distance)) begin
           step = repeat_step(lane, distance);
         end
       end
-      source = piece.out_pos - out_pos_t'(piece.distance) + out_pos_t'(step);
-      line   = source[OUT_POS_WIDTH-1:6];
+      offset   = window_index_t'(source_first[2:0]) + window_index_t'(step);
+      in_flops = ((source_first[5:3] == 3'd7) && offset[3]) ? second_in_flops : first_in_flops;
       if (!piece.match) begin
         piece_bytes[lane] = piece.literal[lane&1];
-      end else if (line == current_index) begin
-        piece_bytes[lane] = current_line[source[5:0]];
-      end else if (line == current_index - 1'b1) begin
-        piece_bytes[lane] = previous_line[source[5:0]];
+      end else if (in_flops) begin
+        piece_bytes[lane] = flop_window[offset];
       end else begin
-        piece_bytes[lane] = history_data[source[6]][8*source[5:0]+:8];
+        piece_bytes[lane] = history_window[offset];
       end
     end
+  end
+
+  // The piece's bytes are rotated into a word pair at the output position,
+  // whose second word is word 0 of the next line when the first is the last
+  byte_t [2*WORD_BYTES-1:0] placed;
+  logic [2*WORD_BYTES-1:0] placed_valid;
+  logic [2:0] out_word;
+
+  always_comb begin
+    placed = (2 * WORD_BYTES * 8)'({{WORD_BYTES{8'h00}}, piece_bytes}) << (8 * piece.out_pos[2:0]);
+    placed_valid = (2 * WORD_BYTES)'((2 * WORD_BYTES)'((1 << piece.count) - 1) << piece.out_pos[2:0]);
+    out_word = piece.out_pos[5:3];
 
     fill_end = {1'b0, piece.out_pos[5:0]} + 7'(piece.count);
     completes = piece_valid && (fill_end >= 7'd64);
     filled_line = current_line;
     next_line = '0;
-    for (int unsigned lane = 0; lane < COPY_BYTES; lane++) begin
-      logic [6:0] target;
-      target = {1'b0, piece.out_pos[5:0]} + 7'(lane);
-      if (lane < 32'(piece.count)) begin
-        if (target < 7'd64) begin
-          filled_line[target[5:0]] = piece_bytes[lane];
-        end else begin
-          next_line[target[5:0]] = piece_bytes[lane];
-        end
+    for (int unsigned index = 0; index < rga_pkg::LINE_BYTES; index++) begin
+      int unsigned word;
+      int unsigned place;
+      word  = index / WORD_BYTES;
+      place = index % WORD_BYTES;
+      if ((out_word == 3'(word)) && placed_valid[place]) begin
+        filled_line[index] = placed[place];
+      end
+      if ((out_word == 3'(word - 1)) && (word != 0) && placed_valid[WORD_BYTES+place]) begin
+        filled_line[index] = placed[WORD_BYTES+place];
+      end
+    end
+    for (int unsigned place = 0; place < WORD_BYTES; place++) begin
+      if ((out_word == 3'd7) && placed_valid[WORD_BYTES+place]) begin
+        next_line[place] = placed[WORD_BYTES+place];
       end
     end
   end

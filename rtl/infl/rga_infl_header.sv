@@ -8,29 +8,32 @@
 module rga_infl_header
   import rga_infl_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               job_header_clear,
-    input  window_t                            bits_window,
-    input  bit_pos_t                           bits_avail,
-    input  logic                               bits_ended,
-    output logic          [               6:0] header_bits_consume,
-    output logic                               header_decode_ready,
-    output code_slot_t    [LITLEN_SYMBOLS-1:0] header_decode_litlen,
-    output code_slot_t    [  DIST_SYMBOLS-1:0] header_decode_dist,
-    output code_sum_t                          header_decode_litlen_sum,
-    output code_match_t   [  DIST_SYMBOLS-1:0] header_decode_dist_match,
-    output code_match_t   [      SPECIALS-1:0] header_decode_special,
-    output logic                               header_decode_error,
-    output fmt_error_e                         header_decode_error_kind,
-    input  logic                               restart_header_lengths,
-    input  length_index_t                      restart_header_length_index,
-    input  code_len_t                          restart_header_previous_len,
-    output logic                               header_restart_step,
-    output logic                               header_restart_prefix,
-    output logic                               header_restart_error,
-    output length_index_t                      header_restart_length_index,
-    output code_len_t                          header_restart_previous_len
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    job_header_clear,
+    input  window_t                                 bits_window,
+    input  bit_pos_t                                bits_avail,
+    input  logic                                    bits_ended,
+    output logic          [                    6:0] header_bits_consume,
+    output logic                                    header_decode_ready,
+    output code_slot_t    [       DIST_SYMBOLS-1:0] header_decode_dist,
+    output code_sum_t                               header_decode_litlen_sum,
+    output code_match_t   [       DIST_SYMBOLS-1:0] header_decode_dist_match,
+    output code_match_t   [           SPECIALS-1:0] header_decode_special,
+    output logic                                    header_literal_write,
+    output logic          [LITERAL_GROUP_WIDTH-1:0] header_literal_group,
+    output code_len_t     [    RANK_GROUP_SIZE-1:0] header_literal_lengths,
+    output count_t        [        MAX_CODE_BITS:1] header_literal_counts,
+    output logic                                    header_decode_error,
+    output fmt_error_e                              header_decode_error_kind,
+    input  logic                                    restart_header_lengths,
+    input  length_index_t                           restart_header_length_index,
+    input  code_len_t                               restart_header_previous_len,
+    output logic                                    header_restart_step,
+    output logic                                    header_restart_prefix,
+    output logic                                    header_restart_error,
+    output length_index_t                           header_restart_length_index,
+    output code_len_t                               header_restart_previous_len
 );
 
   typedef enum logic [2:0] {
@@ -46,6 +49,7 @@ module rga_infl_header
   typedef length_index_t index_t;
 
   header_state_e state;
+  code_slot_t [LITLEN_SYMBOLS-1:0] litlen_slot;
   logic [2:0] cl_len[CL_SYMBOLS];
   code_slot_t [CL_SYMBOLS-1:0] cl_slot;
   index_t litlen_total;
@@ -177,9 +181,9 @@ module rga_infl_header
       header_decode_special <= '0;
     end else if (canon_step && (state == HEADER_TABLES)) begin
       for (int unsigned entry = 0; entry < SPECIALS; entry++) begin
-        if (header_decode_litlen[END_OF_BLOCK+entry].len == canon_length) begin
+        if (litlen_slot[END_OF_BLOCK+entry].len == canon_length) begin
           header_decode_special[entry] <=
-              code_match(canon_code, header_decode_litlen[END_OF_BLOCK+entry].rank, canon_length);
+              code_match(canon_code, litlen_slot[END_OF_BLOCK+entry].rank, canon_length);
         end
       end
     end
@@ -241,7 +245,7 @@ module rga_infl_header
     index_t count;
   } cl_step_t;
 
-  function automatic cl_step_t cl_decode(input logic [CL_STEP_BITS-1:0] bits,
+  function automatic cl_step_t cl_decode(input logic [CL_STEP_BITS-1:0] code_bits,
                                          input cl_code_t [CL_SYMBOLS-1:0] codes);
     cl_step_t step;
     code_len_t code_len;
@@ -251,13 +255,13 @@ module rga_infl_header
     code_len = '0;
     for (int unsigned symbol = 0; symbol < CL_SYMBOLS; symbol++) begin
       if ((codes[symbol].mask != '0) &&
-          (((bits[CL_MAX_BITS-1:0] ^ codes[symbol].pattern) & codes[symbol].mask) == '0)) begin
+          (((code_bits[CL_MAX_BITS-1:0] ^ codes[symbol].pattern) & codes[symbol].mask) == '0)) begin
         step.hit = 1'b1;
         step.symbol = step.symbol | CL_SYMBOL_WIDTH'(symbol);
         code_len = code_len | code_len_t'($countones(codes[symbol].mask));
       end
     end
-    after_code = CL_MAX_BITS'(bits >> code_len);
+    after_code = CL_MAX_BITS'(code_bits >> code_len);
     case (step.symbol)
       5'd16: begin
         extra_bits = 3'd2;
@@ -354,7 +358,7 @@ module rga_infl_header
   // Rank pass: 16 symbols of each table per cycle in two stages. The first
   // selects a group's lengths, the second ranks them against the counts and
   // the earlier symbols of the group, so no count passes through 16 adders.
-  localparam int unsigned RANK_GROUP = 16;
+  localparam int unsigned RANK_GROUP = RANK_GROUP_SIZE;
   localparam int unsigned RANK_GROUPS = (LITLEN_SYMBOLS + RANK_GROUP - 1) / RANK_GROUP;
   localparam int unsigned RANK_GROUP_WIDTH = $clog2(RANK_GROUPS + 1);
   localparam int unsigned GROUP_COUNT_WIDTH = $clog2(RANK_GROUP + 1);
@@ -392,7 +396,7 @@ module rga_infl_header
         dist_group_len_d1[slot]   <= '0;
         for (int unsigned group = 0; group < RANK_GROUPS; group++) begin
           if (rank_group == RANK_GROUP_WIDTH'(group)) begin
-            litlen_group_len_d1[slot] <= litlen_len_at(group, slot, header_decode_litlen);
+            litlen_group_len_d1[slot] <= litlen_len_at(group, slot, litlen_slot);
             if (group * RANK_GROUP + slot < DIST_SYMBOLS) begin
               dist_group_len_d1[slot] <= header_decode_dist[group*RANK_GROUP+slot].len;
             end
@@ -440,6 +444,13 @@ module rga_infl_header
     end
   end
 
+  // Literal lookup tables: the counts before each literal group and the
+  // group's lengths
+  assign header_literal_write = rank_step && (rank_write_group < RANK_GROUP_WIDTH'(LITERAL_GROUPS));
+  assign header_literal_group = LITERAL_GROUP_WIDTH'(rank_write_group);
+  assign header_literal_lengths = litlen_group_len_d1;
+  assign header_literal_counts = litlen_count;
+
   // Lengths only, a cycle after their step, and the ranks follow in their
   // own pass. The write over every slot would otherwise sit behind the
   // code-length decode.
@@ -468,45 +479,103 @@ module rga_infl_header
     end
   end
 
+  // Table entries at or past a position, split into groups of 16 so that
+  // the group compares are shared and each entry costs two gates instead of
+  // a full index compare
+  localparam int unsigned BOUND_GROUP_BITS = 4;
+
+  function automatic logic [LITLEN_SYMBOLS-1:0] at_or_past(input index_t bound);
+    logic [LITLEN_SYMBOLS-1:0] past;
+    index_t bound_group;
+    index_t bound_offset;
+    bound_group  = bound >> BOUND_GROUP_BITS;
+    bound_offset = bound & index_t'((1 << BOUND_GROUP_BITS) - 1);
+    for (int unsigned entry = 0; entry < LITLEN_SYMBOLS; entry++) begin
+      index_t entry_group;
+      index_t entry_offset;
+      entry_group = index_t'(entry >> BOUND_GROUP_BITS);
+      entry_offset = index_t'(entry % (1 << BOUND_GROUP_BITS));
+      past[entry] = (entry_group > bound_group) ||
+          ((entry_group == bound_group) && (entry_offset >= bound_offset));
+    end
+    return past;
+  endfunction
+
+  // A distance entry's position is litlen_total on from the bound
+  function automatic index_t dist_bound(input index_t bound, input index_t base);
+    return (bound > base) ? bound - base : '0;
+  endfunction
+
   // The runs are contiguous, so a position takes the last run starting at or
   // before it
-  function automatic code_len_t run_select(input index_t position);
-    logic [CL_PER_CYCLE:0] reached;
-    code_len_t len;
+  logic [LITLEN_SYMBOLS-1:0] litlen_reached[CL_PER_CYCLE+1];
+  logic [LITLEN_SYMBOLS-1:0] dist_reached[CL_PER_CYCLE+1];
+  logic [LITLEN_SYMBOLS-1:0] litlen_in_table;
+  logic [LITLEN_SYMBOLS-1:0] dist_in_table;
+  logic [LITLEN_SYMBOLS-1:0] litlen_cleared;
+  logic [LITLEN_SYMBOLS-1:0] dist_cleared;
+  logic [CL_PER_CYCLE-1:0] run_nonzero;
+
+  always_comb begin
     for (int unsigned bound = 0; bound <= CL_PER_CYCLE; bound++) begin
-      reached[bound] = position >= run_bound_d1[bound];
+      litlen_reached[bound] = at_or_past(run_bound_d1[bound]);
+      dist_reached[bound]   = at_or_past(dist_bound(run_bound_d1[bound], litlen_total));
     end
-    len = '0;
-    if (reached[0] && !reached[CL_PER_CYCLE]) begin
-      for (int unsigned slot = 0; slot < CL_PER_CYCLE; slot++) begin
-        if (reached[slot]) begin
-          len = run_len_d1[slot];
-        end
+    litlen_in_table = ~at_or_past(litlen_total);
+    dist_in_table = ~at_or_past(dist_total);
+    litlen_cleared = at_or_past(restart_header_length_index);
+    dist_cleared = at_or_past(dist_bound(restart_header_length_index, litlen_total));
+    for (int unsigned slot = 0; slot < CL_PER_CYCLE; slot++) begin
+      run_nonzero[slot] = run_len_d1[slot] != '0;
+    end
+  end
+
+  function automatic logic [CODE_LEN_WIDTH:0] run_select(input logic [CL_PER_CYCLE:0] reached,
+                                                         input code_len_t [CL_PER_CYCLE-1:0] lens,
+                                                         input logic [CL_PER_CYCLE-1:0] nonzero);
+    logic write;
+    code_len_t len;
+    write = 1'b0;
+    len   = lens[0];
+    for (int unsigned slot = 0; slot < CL_PER_CYCLE; slot++) begin
+      if (reached[slot]) begin
+        write = nonzero[slot];
+        len   = lens[slot];
       end
     end
-    return len;
+    return {write && !reached[CL_PER_CYCLE], len};
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      header_decode_litlen <= '0;
-      header_decode_dist   <= '0;
+      litlen_slot <= '0;
+      header_decode_dist <= '0;
     end else if (job_header_clear) begin
-      header_decode_litlen <= '0;
-      header_decode_dist   <= '0;
+      litlen_slot <= '0;
+      header_decode_dist <= '0;
     end else begin
       if (run_write_d1) begin
         for (int unsigned entry = 0; entry < LITLEN_SYMBOLS; entry++) begin
+          logic write;
           code_len_t len;
-          len = run_select(index_t'(entry));
-          if ((len != '0) && (index_t'(entry) < litlen_total)) begin
-            header_decode_litlen[entry].len <= len;
+          logic [CL_PER_CYCLE:0] reached;
+          for (int unsigned bound = 0; bound <= CL_PER_CYCLE; bound++) begin
+            reached[bound] = litlen_reached[bound][entry];
+          end
+          {write, len} = run_select(reached, run_len_d1, run_nonzero);
+          if (write && litlen_in_table[entry]) begin
+            litlen_slot[entry].len <= len;
           end
         end
         for (int unsigned entry = 0; entry < DIST_SYMBOLS; entry++) begin
+          logic write;
           code_len_t len;
-          len = run_select(litlen_total + index_t'(entry));
-          if ((len != '0) && (index_t'(entry) < dist_total)) begin
+          logic [CL_PER_CYCLE:0] reached;
+          for (int unsigned bound = 0; bound <= CL_PER_CYCLE; bound++) begin
+            reached[bound] = dist_reached[bound][entry];
+          end
+          {write, len} = run_select(reached, run_len_d1, run_nonzero);
+          if (write && dist_in_table[entry]) begin
             header_decode_dist[entry].len <= len;
           end
         end
@@ -514,20 +583,21 @@ module rga_infl_header
       // Lengths from the checkpoint on are written again
       if (restart_header_lengths) begin
         for (int unsigned entry = 0; entry < LITLEN_SYMBOLS; entry++) begin
-          if (index_t'(entry) >= restart_header_length_index) begin
-            header_decode_litlen[entry].len <= '0;
+          if (litlen_cleared[entry]) begin
+            litlen_slot[entry].len <= '0;
           end
         end
         for (int unsigned entry = 0; entry < DIST_SYMBOLS; entry++) begin
-          if ((litlen_total + index_t'(entry)) >= restart_header_length_index) begin
+          if (dist_cleared[entry]) begin
             header_decode_dist[entry].len <= '0;
           end
         end
       end
+      // Literals keep no rank, because their lookup searches the counts
       if (rank_step) begin
-        for (int unsigned entry = 0; entry < LITLEN_SYMBOLS; entry++) begin
+        for (int unsigned entry = END_OF_BLOCK; entry < LITLEN_SYMBOLS; entry++) begin
           if (rank_write_group == RANK_GROUP_WIDTH'(entry / RANK_GROUP)) begin
-            header_decode_litlen[entry].rank <= litlen_group_rank[entry%RANK_GROUP];
+            litlen_slot[entry].rank <= litlen_group_rank[entry%RANK_GROUP];
           end
         end
         for (int unsigned entry = 0; entry < DIST_SYMBOLS; entry++) begin
@@ -588,7 +658,7 @@ module rga_infl_header
       step_error_kind = FMT_CL_CODE;
     end
     if ((state == HEADER_TABLES) && canon_done && dist_done) begin
-      if (header_decode_litlen[END_OF_BLOCK].len == '0) begin
+      if (litlen_slot[END_OF_BLOCK].len == '0) begin
         step_error = 1'b1;
         step_error_kind = FMT_NO_EOB_CODE;
       end else if (litlen_bad) begin

@@ -43,6 +43,9 @@ module rga_infl_lane
   logic job_stop;
   logic [ENTRY_COUNT_WIDTH-1:0] queue_count;
   logic decode_queue_push_d1;
+  logic literal_queue_push;
+  logic literal_busy;
+  logic literal_pending;
   logic stage_clear;
   logic header_clear;
   logic decode_clear;
@@ -84,9 +87,10 @@ module rga_infl_lane
   assign job_start = disp_lane_job_valid && lane_disp_job_ready;
   assign lane_disp_job_ready = !job_active;
   assign verdicts_needed = SEGMENTS'((1 << (int'(last_seg) + 1)) - 1);
+  assign literal_pending = decode_queue_push_d1 || literal_busy;
   assign job_done = job_active && out_done && chunk_last_seen &&
       ((verdict_seen & verdicts_needed) == verdicts_needed) && (queue_count == '0) &&
-      !decode_queue_push_d1;
+      !literal_pending;
   assign req_line = chunk_line_t'(job.req_line - job.first_line);
   assign last_line = chunk_line_t'((job.chunk_len >> 6) - 1'b1);
   assign job_stop = out_done;
@@ -167,13 +171,16 @@ module rga_infl_lane
 
   // Header and tables
   logic header_decode_ready;
-  code_slot_t [LITLEN_SYMBOLS-1:0] header_decode_litlen;
   code_slot_t [DIST_SYMBOLS-1:0] header_decode_dist;
   code_sum_t header_decode_litlen_sum;
   code_match_t [DIST_SYMBOLS-1:0] header_decode_dist_match;
   code_match_t [SPECIALS-1:0] header_decode_special;
   logic header_decode_error;
   fmt_error_e header_decode_error_kind;
+  logic header_literal_write;
+  logic [LITERAL_GROUP_WIDTH-1:0] header_literal_group;
+  code_len_t [RANK_GROUP_SIZE-1:0] header_literal_lengths;
+  count_t [MAX_CODE_BITS:1] header_literal_counts;
   logic header_restart_step;
   logic header_restart_prefix;
   logic header_restart_error;
@@ -189,11 +196,14 @@ module rga_infl_lane
       .bits_ended(bits_ended),
       .header_bits_consume(header_bits_consume),
       .header_decode_ready(header_decode_ready),
-      .header_decode_litlen(header_decode_litlen),
       .header_decode_dist(header_decode_dist),
       .header_decode_litlen_sum(header_decode_litlen_sum),
       .header_decode_dist_match(header_decode_dist_match),
       .header_decode_special(header_decode_special),
+      .header_literal_write(header_literal_write),
+      .header_literal_group(header_literal_group),
+      .header_literal_lengths(header_literal_lengths),
+      .header_literal_counts(header_literal_counts),
       .header_decode_error(header_decode_error),
       .header_decode_error_kind(header_decode_error_kind),
       .restart_header_lengths(header_rewind),
@@ -208,6 +218,7 @@ module rga_infl_lane
 
   // Symbols
   infl_entry_t decode_queue_entry_d1;
+  code_slot_t [1:0] decode_literal_code_d1;
   logic decode_restart_step;
   logic decode_restart_error;
   out_pos_t decode_restart_out_total;
@@ -225,7 +236,6 @@ module rga_infl_lane
       .bits_seg_end_valid(bits_seg_end_valid),
       .bits_seg_end_pos(bits_seg_end_pos),
       .header_decode_ready(header_decode_ready),
-      .header_decode_litlen(header_decode_litlen),
       .header_decode_dist(header_decode_dist),
       .header_decode_litlen_sum(header_decode_litlen_sum),
       .header_decode_dist_match(header_decode_dist_match),
@@ -236,6 +246,7 @@ module rga_infl_lane
       .decode_bits_consume(decode_bits_consume),
       .decode_queue_push_d1(decode_queue_push_d1),
       .decode_queue_entry_d1(decode_queue_entry_d1),
+      .decode_literal_code_d1(decode_literal_code_d1),
       .decode_finished(decode_finished),
       .decode_error_d1(decode_error_d1),
       .decode_error_kind_d1(decode_error_kind_d1),
@@ -244,6 +255,25 @@ module rga_infl_lane
       .decode_restart_step(decode_restart_step),
       .decode_restart_error(decode_restart_error),
       .decode_restart_out_total(decode_restart_out_total)
+  );
+
+  // Literal bytes
+  infl_entry_t literal_queue_entry;
+
+  rga_infl_literal literal (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_literal_clear(decode_clear || decode_rewind),
+      .header_literal_write(header_literal_write),
+      .header_literal_group(header_literal_group),
+      .header_literal_lengths(header_literal_lengths),
+      .header_literal_counts(header_literal_counts),
+      .decode_literal_valid_d1(decode_queue_push_d1),
+      .decode_literal_entry_d1(decode_queue_entry_d1),
+      .decode_literal_code_d1(decode_literal_code_d1),
+      .literal_queue_push(literal_queue_push),
+      .literal_queue_entry(literal_queue_entry),
+      .literal_busy(literal_busy)
   );
 
   // Entry queue
@@ -258,9 +288,9 @@ module rga_infl_lane
   ) entry_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(decode_queue_push_d1),
+      .in_valid(literal_queue_push),
       .in_ready(queue_push_ready),
-      .in_data(decode_queue_entry_d1),
+      .in_data(literal_queue_entry),
       .out_valid(queue_exec_valid),
       .out_ready(exec_queue_pop),
       .out_data(queue_exec_entry),
@@ -291,7 +321,7 @@ module rga_infl_lane
 
   // Restart
   assign lane_quiet = (decode_finished || job_stop) && (queue_count == '0) &&
-      !decode_queue_push_d1 && exec_restart_idle;
+      !literal_pending && exec_restart_idle;
 
   rga_infl_restart restart (
       .clk(clk),
@@ -329,16 +359,28 @@ module rga_infl_lane
   // Format errors count once per job, at its end, because an error in a
   // segment under correction is cleared by its resend. A job with a segment
   // that failed for good counts none, since its bytes are not the stream.
+  // A dropped resend clears the error too when bytes of its segment were in
+  // the ring as the error was found, because a stopped job may have decoded
+  // past its line into the corrupted bytes.
+  logic [SEGMENTS-1:0] format_error_seg_ends;
+  logic format_error_resent;
+
+  assign format_error_resent = restart_rewind && (restart_rewind_seg != '0) &&
+      format_error_seg_ends[restart_rewind_seg-1'b1];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       format_error_seen <= 1'b0;
       format_error_kind <= FMT_NONE;
-    end else if (job_start || out_rewind) begin
+      format_error_seg_ends <= '0;
+    end else if (job_start || out_rewind || format_error_resent) begin
       format_error_seen <= 1'b0;
       format_error_kind <= FMT_NONE;
+      format_error_seg_ends <= '0;
     end else if (decode_error_d1) begin
       format_error_seen <= 1'b1;
       format_error_kind <= decode_error_kind_d1;
+      format_error_seg_ends <= bits_seg_end_valid;
     end
   end
 

@@ -29,6 +29,12 @@ package rga_infl_pkg;
   localparam int unsigned RUN_MAX = 6;
   localparam int unsigned SPECIALS = LITLEN_SYMBOLS - END_OF_BLOCK;
 
+  // Rank pass groups, and the literal lookup's search over them
+  localparam int unsigned RANK_GROUP_SIZE = 16;
+  localparam int unsigned LITERAL_GROUPS = END_OF_BLOCK / RANK_GROUP_SIZE;
+  localparam int unsigned LITERAL_GROUP_WIDTH = $clog2(LITERAL_GROUPS);
+  localparam int unsigned LITERAL_STAGES = LITERAL_GROUP_WIDTH + 1;
+
   // Output
   localparam int unsigned OUT_POS_WIDTH = 13;
   localparam int unsigned MATCH_LEN_WIDTH = 9;
@@ -39,7 +45,7 @@ package rga_infl_pkg;
   localparam int unsigned CHUNK_LINE_WIDTH = $clog2(CHUNK_LINES);
   localparam int unsigned HISTORY_BANKS = 2;
   localparam int unsigned HISTORY_BANK_LINES = CHUNK_LINES / HISTORY_BANKS;
-  localparam int unsigned ENTRY_QUEUE_DEPTH = 8;
+  localparam int unsigned ENTRY_QUEUE_DEPTH = 16;
   localparam int unsigned ENTRY_COUNT_WIDTH = $clog2(ENTRY_QUEUE_DEPTH + 1);
   localparam int unsigned SEG_WIDTH = 2;
   localparam int unsigned SEGMENTS = 4;
