@@ -33,7 +33,6 @@ module rga_infl_bits
   byte_pos_t used_bytes;
   bit_pos_t write_bit_pos;
   byte_t [WINDOW_BYTES-1:0] window_bytes;
-  logic [WINDOW_BITS+6:0] window_wide;
   byte_t [SAVED_BYTES-1:0] saved[SEGMENTS-1];
   byte_t [SAVED_BYTES-1:0] capture_d1;
   byte_t [SAVED_BYTES-1:0] rewind_bytes;
@@ -83,25 +82,26 @@ module rga_infl_bits
 
   // Ring write. A rewind writes back the bytes saved at the checkpoint,
   // because their slots may hold later bytes by now.
+  byte_t [RING_BYTES-1:0] ring_next;
+
+  always_comb begin
+    ring_next = ring;
+    for (int unsigned slot = 0; slot < RING_BYTES; slot++) begin
+      logic [RING_INDEX_WIDTH-1:0] write_offset;
+      logic [RING_INDEX_WIDTH-1:0] rewind_offset;
+      write_offset  = RING_INDEX_WIDTH'(slot) - RING_INDEX_WIDTH'(write_pos);
+      rewind_offset = RING_INDEX_WIDTH'(slot) - rewind_base;
+      if (in_bits_write && (7'(write_offset) < in_bits_count)) begin
+        ring_next[slot] = beat_rotated[slot%BEAT_BYTES];
+      end
+      if (restart_bits_rewind && (32'(rewind_offset) < SAVED_BYTES)) begin
+        ring_next[slot] = rewind_rotated[slot%REWIND_SPAN];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (in_bits_write) begin
-      for (int unsigned slot = 0; slot < RING_BYTES; slot++) begin
-        logic [RING_INDEX_WIDTH-1:0] offset;
-        offset = RING_INDEX_WIDTH'(slot) - RING_INDEX_WIDTH'(write_pos);
-        if (7'(offset) < in_bits_count) begin
-          ring[slot] <= beat_rotated[slot%BEAT_BYTES];
-        end
-      end
-    end
-    if (restart_bits_rewind) begin
-      for (int unsigned slot = 0; slot < RING_BYTES; slot++) begin
-        logic [RING_INDEX_WIDTH-1:0] offset;
-        offset = RING_INDEX_WIDTH'(slot) - rewind_base;
-        if (32'(offset) < SAVED_BYTES) begin
-          ring[slot] <= rewind_rotated[slot%REWIND_SPAN];
-        end
-      end
-    end
+    ring <= ring_next;
   end
 
   // Bytes from the checkpoint of each boundary on: the window's bytes, or
@@ -123,17 +123,17 @@ module rga_infl_bits
     end
   end
 
-  // Positions and segment ends
+  // Positions and segment ends. The read position is the fetched byte plus
+  // the bit offset, and only the offset takes the consumed bits, so the
+  // decode loop ends in a 7-bit add.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_pos <= '0;
-      bits_read_pos <= '0;
       bits_ended <= 1'b0;
       bits_seg_end_valid <= '0;
       bits_seg_end_pos <= '0;
     end else if (job_bits_clear) begin
       write_pos <= '0;
-      bits_read_pos <= '0;
       bits_ended <= 1'b0;
       bits_seg_end_valid <= '0;
       bits_seg_end_pos <= '0;
@@ -148,12 +148,8 @@ module rga_infl_bits
           bits_seg_end_pos[in_bits_seg]   <= {write_next, 3'b000};
         end
       end
-      if (decode_bits_consume != '0) begin
-        bits_read_pos <= bits_read_pos + bit_pos_t'(decode_bits_consume);
-      end
       if (restart_bits_rewind) begin
-        write_pos <= rewind_write_pos;
-        bits_read_pos <= restart_bits_read_pos;
+        write_pos  <= rewind_write_pos;
         bits_ended <= 1'b0;
         for (int unsigned seg = 0; seg < SEGMENTS; seg++) begin
           if (seg >= 32'(restart_bits_seg)) begin
@@ -164,35 +160,70 @@ module rga_infl_bits
     end
   end
 
-  // Window: the two 8-byte ring words that hold the nine bytes from the read
-  // byte, then the byte and bit offsets
+  // Fetch: the 17 bytes from the read byte on, taken from the ring as it is
+  // after this cycle's writes. The next cycle's window is then the fetched
+  // bytes shifted by a registered bit offset of at most 7 plus one step, and
+  // no ring select sits in the decode loop.
   localparam int unsigned WORD_BYTES = 8;
   localparam int unsigned RING_WORDS = RING_BYTES / WORD_BYTES;
   localparam int unsigned WORD_INDEX_WIDTH = $clog2(RING_WORDS);
+  localparam int unsigned FETCH_BYTES = 2 * WORD_BYTES + 1;
+  localparam int unsigned FETCH_WORDS = 3;
+  localparam int unsigned OFFSET_WIDTH = 7;
 
-  logic [WORD_INDEX_WIDTH-1:0] read_word;
-  logic [WORD_INDEX_WIDTH-1:0] read_word_next;
-  logic [2:0] read_byte_offset;
-  byte_t [2*WORD_BYTES-1:0] read_pair;
+  typedef logic [OFFSET_WIDTH-1:0] offset_t;
 
-  assign read_word = bits_read_pos[6+:WORD_INDEX_WIDTH];
-  assign read_word_next = read_word + 1'b1;
-  assign read_byte_offset = bits_read_pos[5:3];
+  byte_pos_t fetch_base;
+  offset_t fetch_offset;
+  byte_t [FETCH_BYTES-1:0] fetch_bytes;
+  bit_pos_t fetch_pos;
+  byte_t [FETCH_WORDS*WORD_BYTES-1:0] fetch_words;
+  logic [WORD_INDEX_WIDTH-1:0] fetch_word;
+
+  assign bits_read_pos = {fetch_base, 3'b000} + bit_pos_t'(fetch_offset);
 
   always_comb begin
-    for (int unsigned index = 0; index < WORD_BYTES; index++) begin
-      read_pair[index] = ring[{read_word, 3'(index)}];
-      read_pair[WORD_BYTES+index] = ring[{read_word_next, 3'(index)}];
+    fetch_pos = bits_read_pos;
+    if (restart_bits_rewind) begin
+      fetch_pos = restart_bits_read_pos;
+    end else if (job_bits_clear) begin
+      fetch_pos = '0;
     end
-    for (int unsigned index = 0; index < WINDOW_BYTES; index++) begin
-      window_bytes[index] = read_pair[4'(read_byte_offset)+4'(index)];
-    end
-    window_wide = {window_bytes[WINDOW_BYTES-1][6:0], window_bytes[WINDOW_BYTES-2:0]};
-    bits_window = window_wide[WINDOW_BITS-1:0];
-    for (int unsigned offset = 1; offset < 8; offset++) begin
-      if (bits_read_pos[2:0] == 3'(offset)) begin
-        bits_window = window_wide[offset+:WINDOW_BITS];
+    fetch_word = fetch_pos[6+:WORD_INDEX_WIDTH];
+    for (int unsigned word = 0; word < FETCH_WORDS; word++) begin
+      logic [WORD_INDEX_WIDTH-1:0] index;
+      index = fetch_word + WORD_INDEX_WIDTH'(word);
+      for (int unsigned position = 0; position < WORD_BYTES; position++) begin
+        fetch_words[word*WORD_BYTES+position] = ring_next[{index, 3'(position)}];
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_base   <= '0;
+      fetch_offset <= '0;
+    end else begin
+      fetch_base <= fetch_pos[BIT_POS_WIDTH-1:3];
+      if (restart_bits_rewind || job_bits_clear) begin
+        fetch_offset <= offset_t'(fetch_pos[2:0]);
+      end else begin
+        fetch_offset <= offset_t'(fetch_pos[2:0]) + offset_t'(decode_bits_consume);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < FETCH_BYTES; index++) begin
+      fetch_bytes[index] <= fetch_words[32'(fetch_pos[5:3])+index];
+    end
+  end
+
+  // Window and the bytes from the read byte on
+  always_comb begin
+    bits_window = window_t'((FETCH_BYTES * 8)'(fetch_bytes >> fetch_offset));
+    for (int unsigned index = 0; index < WINDOW_BYTES; index++) begin
+      window_bytes[index] = fetch_bytes[32'(fetch_offset[OFFSET_WIDTH-1:3])+index];
     end
   end
 
