@@ -24,6 +24,7 @@ module rga_infl_decode
     input  code_slot_t          [     DIST_SYMBOLS-1:0] header_decode_dist,
     input  code_sum_t                                   header_decode_litlen_sum,
     input  code_match_t         [         SPECIALS-1:0] header_decode_special,
+    input  code_len_t           [         SPECIALS-1:0] header_decode_special_len,
     input  code_match_t         [     DIST_SYMBOLS-1:0] header_decode_dist_match,
     input  logic                                        header_decode_error,
     input  fmt_error_e                                  header_decode_error_kind,
@@ -41,6 +42,19 @@ module rga_infl_decode
     output logic                                        decode_restart_error,
     output out_pos_t                                    decode_restart_out_total
 );
+
+  // Rank of a code from its bits and length, formed a cycle after the step
+  function automatic rank_t code_rank(input logic [MAX_CODE_BITS-1:0] code_bits,
+                                      input code_len_t len, input first_t [MAX_CODE_BITS:1] first);
+    first_t code;
+    code = '0;
+    for (int unsigned length = 1; length <= MAX_CODE_BITS; length++) begin
+      if (code_len_t'(length) <= len) begin
+        code = {code[FIRST_WIDTH-2:0], code_bits[length-1]};
+      end
+    end
+    return rank_t'(code - first[len]);
+  endfunction
 
   // End of block and length codes by value. They steer the step's bit count
   // without waiting for the slot match.
@@ -80,33 +94,59 @@ module rga_infl_decode
     return base;
   endfunction
 
-  // Distance lookup by value, with the code length and extra bit count
-  // taken from the hits
+  // Bits of a length or distance code with its extra bits, one sum per
+  // symbol from the table registers, so a step's bit count takes no add
+  // after its value matches
+  localparam int unsigned STEP_BITS_WIDTH = 5;
+
+  typedef logic [STEP_BITS_WIDTH-1:0] step_bits_t;
+
+  function automatic step_bits_t hit_bits(input logic [SPECIALS-1:0] hits,
+                                          input step_bits_t [SPECIALS-1:0] bits_of);
+    step_bits_t total;
+    total = '0;
+    for (int unsigned entry = 0; entry < SPECIALS; entry++) begin
+      if (hits[entry]) begin
+        total = total | bits_of[entry];
+      end
+    end
+    return total;
+  endfunction
+
+  step_bits_t [SPECIALS-1:0] special_step_bits;
+  step_bits_t [DIST_SYMBOLS-1:0] dist_step_bits;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < SPECIALS; entry++) begin
+      special_step_bits[entry] = step_bits_t'(header_decode_special_len[entry]);
+      if (entry != 0) begin
+        special_step_bits[entry] = step_bits_t'(header_decode_special_len[entry]) +
+            step_bits_t'(length_extra(symbol_t'(END_OF_BLOCK + entry)));
+      end
+    end
+    for (int unsigned entry = 0; entry < DIST_SYMBOLS; entry++) begin
+      dist_step_bits[entry] = step_bits_t'(header_decode_dist[entry].len) +
+          step_bits_t'(dist_extra(DIST_SYMBOL_WIDTH'(entry)));
+    end
+  end
+
+  // Distance symbol, code length and extra bit count from the value hits
   function automatic logic [CODE_LEN_WIDTH+DIST_SYMBOL_WIDTH+4:0] dist_lookup(
-      input logic [MAX_CODE_BITS-1:0] code_bits, input code_match_t [DIST_SYMBOLS-1:0] codes,
-      input code_slot_t [DIST_SYMBOLS-1:0] slots);
-    logic [MAX_CODE_BITS-1:0] value;
-    logic hit;
+      input logic [DIST_SYMBOLS-1:0] hits, input code_slot_t [DIST_SYMBOLS-1:0] slots);
     code_len_t len;
     logic [DIST_SYMBOL_WIDTH-1:0] symbol;
     logic [3:0] extra_bits;
-    for (int unsigned index = 0; index < MAX_CODE_BITS; index++) begin
-      value[MAX_CODE_BITS-1-index] = code_bits[index];
-    end
-    hit = 1'b0;
     len = '0;
     symbol = '0;
     extra_bits = '0;
     for (int unsigned entry = 0; entry < DIST_SYMBOLS; entry++) begin
-      if (codes[entry].mask[MAX_CODE_BITS-1] &&
-          (((value ^ codes[entry].code) & codes[entry].mask) == '0)) begin
-        hit = 1'b1;
+      if (hits[entry]) begin
         len = len | slots[entry].len;
         symbol = symbol | DIST_SYMBOL_WIDTH'(entry);
         extra_bits = extra_bits | dist_extra(DIST_SYMBOL_WIDTH'(entry));
       end
     end
-    return {hit, len, symbol, extra_bits};
+    return {hits != '0, len, symbol, extra_bits};
   endfunction
 
   logic running;
@@ -122,17 +162,15 @@ module rga_infl_decode
   // First code
   logic first_ok;
   code_len_t first_len;
-  rank_t first_rank;
   logic [SPECIALS-1:0] first_special;
   logic first_literal;
   logic first_end;
   logic first_length;
-  window_t after_first;
+  logic [MAX_CODE_BITS:0] after_first;
 
   // Second code when the first is a literal
   logic second_ok;
   code_len_t second_len;
-  rank_t second_rank;
   logic [SPECIALS-1:0] second_special;
   logic second_end;
   logic second_length;
@@ -146,7 +184,10 @@ module rga_infl_decode
   logic [DIST_SYMBOL_WIDTH-1:0] dist_symbol;
   logic [3:0] dist_extra_bits;
   logic [15:0] after_dist;
-  dist_t distance;
+  step_bits_t length_step;
+  logic [DIST_SYMBOLS-1:0] dist_hits;
+  step_bits_t dist_step;
+  logic avail_short;
 
   logic take_pair;
   logic take_end;
@@ -159,31 +200,36 @@ module rga_infl_decode
   logic step;
 
   always_comb begin
-    {first_ok, first_len, first_rank} =
-        find_code(bits_window[MAX_CODE_BITS-1:0], header_decode_litlen_sum);
+    {first_ok, first_len} =
+        find_code(bits_window[MAX_CODE_BITS-1:0], header_decode_litlen_sum.limit);
     first_special = special_hits(bits_window[MAX_CODE_BITS-1:0], header_decode_special);
     first_end = first_special[0];
     first_length = first_special[SPECIALS-1:1] != '0;
     length_extra_bits = special_extra(first_special);
     first_literal = first_ok && !first_end && !first_length;
-    after_first = bits_window >> first_len;
+    after_first = (MAX_CODE_BITS + 1)'(bits_window >> first_len);
 
     // Only a literal or the end of block joins a literal, and the end of
     // block is matched by value, so the second lookup covers the literals
-    {second_ok, second_len, second_rank} =
-        find_code(after_first[MAX_CODE_BITS-1:0], header_decode_litlen_sum);
+    {second_ok, second_len} =
+        find_code(after_first[MAX_CODE_BITS-1:0], header_decode_litlen_sum.limit);
     second_special = special_hits(after_first[MAX_CODE_BITS-1:0], header_decode_special);
     second_end = second_special[0];
     second_length = second_special[SPECIALS-1:1] != '0;
 
     match_len = special_base(first_special) +
         match_len_t'(after_first[15:0] & low_mask(4'(length_extra_bits)));
-    after_length = after_first >> length_extra_bits;
-    {dist_ok, dist_len, dist_symbol, dist_extra_bits} =
-        dist_lookup(after_length[MAX_CODE_BITS-1:0], header_decode_dist_match, header_decode_dist);
+    length_step = hit_bits(first_special, special_step_bits);
+    after_length = bits_window >> length_step;
+    dist_hits = special_hits(after_length[MAX_CODE_BITS-1:0], header_decode_dist_match);
+    dist_step = hit_bits(dist_hits, dist_step_bits);
+    {dist_ok, dist_len, dist_symbol, dist_extra_bits} = dist_lookup(dist_hits, header_decode_dist);
     after_dist = 16'(after_length >> dist_len);
-    distance = dist_base(dist_symbol) + (dist_t'(after_dist) & dist_t'(low_mask(dist_extra_bits)));
   end
+
+  // A step never takes more than 127 bits, so the truncation check looks at
+  // the low bits of the count only
+  assign avail_short = (bits_avail >> 7) == '0;
 
   // Work of this cycle and its checks
   always_comb begin
@@ -209,8 +255,7 @@ module rga_infl_decode
     end else if (first_length) begin
       entry.match = 1'b1;
       entry.match_len = match_len;
-      entry.distance = distance;
-      consume = 7'(first_len) + 7'(length_extra_bits) + 7'(dist_len) + 7'(dist_extra_bits);
+      consume = 7'(length_step) + 7'(dist_step);
       out_count = out_pos_t'(match_len);
     end
     out_next = {1'b0, out_total} + {1'b0, out_count};
@@ -223,7 +268,7 @@ module rga_infl_decode
     end else if (first_length && !dist_ok) begin
       step_error = 1'b1;
       step_error_kind = FMT_BAD_SYMBOL;
-    end else if (bits_ended && (bit_pos_t'(consume) > bits_avail)) begin
+    end else if (bits_ended && avail_short && (consume > 7'(bits_avail))) begin
       step_error = 1'b1;
       step_error_kind = FMT_TRUNCATED;
     end
@@ -233,23 +278,39 @@ module rga_infl_decode
   // values. A step that fails them has moved the read position, and the
   // step behind it is held back, so the decode still stops at the fault.
   infl_entry_t entry_q;
+  infl_entry_t entry_d1;
+  code_len_t [1:0] literal_len_d1;
+  logic [1:0][MAX_CODE_BITS-1:0] literal_bits_d1;
+  logic [DIST_SYMBOL_WIDTH-1:0] dist_symbol_d1;
+  dist_t dist_extra_d1;
   logic check_valid_d1;
   out_pos_t check_out_total_d1;
   logic [OUT_POS_WIDTH:0] check_out_next_d1;
   logic range_error;
   fmt_error_e range_error_kind;
 
+  // The distance is added up a cycle after its step, off the decode loop
+  always_comb begin
+    entry_d1 = entry_q;
+    entry_d1.distance = entry_q.match ? dist_base(dist_symbol_d1) + dist_extra_d1 : '0;
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      decode_literal_code_d1[slot].len = literal_len_d1[slot];
+      decode_literal_code_d1[slot].rank =
+          code_rank(literal_bits_d1[slot], literal_len_d1[slot], header_decode_litlen_sum.first);
+    end
+  end
+
   always_comb begin
     range_error = 1'b0;
     range_error_kind = FMT_NONE;
     if (check_valid_d1) begin
-      if (entry_q.match && (entry_q.distance > dist_t'(check_out_total_d1))) begin
+      if (entry_d1.match && (entry_d1.distance > dist_t'(check_out_total_d1))) begin
         range_error = 1'b1;
         range_error_kind = FMT_DIST_FAR;
       end else if (check_out_next_d1 > (OUT_POS_WIDTH + 1)'(job_decode_chunk_len)) begin
         range_error = 1'b1;
         range_error_kind = FMT_OVERRUN;
-      end else if (entry_q.last &&
+      end else if (entry_d1.last &&
                    (check_out_next_d1 != (OUT_POS_WIDTH + 1)'(job_decode_chunk_len))) begin
         range_error = 1'b1;
         range_error_kind = FMT_SHORT;
@@ -335,8 +396,12 @@ module rga_infl_decode
   always_ff @(posedge clk) begin
     if (step || header_error_push) begin
       entry_q <= entry;
-      decode_literal_code_d1[0] <= '{len: first_len, rank: first_rank};
-      decode_literal_code_d1[1] <= '{len: second_len, rank: second_rank};
+      literal_len_d1[0] <= first_len;
+      literal_len_d1[1] <= second_len;
+      literal_bits_d1[0] <= bits_window[MAX_CODE_BITS-1:0];
+      literal_bits_d1[1] <= after_first[MAX_CODE_BITS-1:0];
+      dist_symbol_d1 <= dist_symbol;
+      dist_extra_d1 <= dist_t'(after_dist) & dist_t'(low_mask(dist_extra_bits));
       entry_q.error <= step_error || header_error_push;
       entry_q.last <= take_end || step_error || header_error_push;
     end
@@ -347,7 +412,7 @@ module rga_infl_decode
   end
 
   always_comb begin
-    decode_queue_entry_d1 = entry_q;
+    decode_queue_entry_d1 = entry_d1;
     decode_queue_entry_d1.seg = end_seg;
     if (range_error) begin
       decode_queue_entry_d1.error = 1'b1;

@@ -20,6 +20,7 @@ module rga_infl_header
     output code_sum_t                               header_decode_litlen_sum,
     output code_match_t   [       DIST_SYMBOLS-1:0] header_decode_dist_match,
     output code_match_t   [           SPECIALS-1:0] header_decode_special,
+    output code_len_t     [           SPECIALS-1:0] header_decode_special_len,
     output logic                                    header_literal_write,
     output logic          [LITERAL_GROUP_WIDTH-1:0] header_literal_group,
     output code_len_t     [    RANK_GROUP_SIZE-1:0] header_literal_lengths,
@@ -161,6 +162,12 @@ module rga_infl_header
   end
 
   assign header_decode_litlen_sum.first = canon_first;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < SPECIALS; entry++) begin
+      header_decode_special_len[entry] = litlen_slot[END_OF_BLOCK+entry].len;
+    end
+  end
   assign header_decode_litlen_sum.limit = canon_limit;
 
   // A symbol's code left-aligned in MAX_CODE_BITS, with the mask of its length
@@ -684,43 +691,23 @@ module rga_infl_header
   assign header_restart_length_index = length_index;
   assign header_restart_previous_len = previous_len;
 
+  // Header state. Only the state waits for the step's checks. The fields,
+  // the length index and the counts are loaded in their own states whether
+  // or not the step fails, because a failed header is never used, and this
+  // keeps the code-length checks off their enables.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= HEADER_BLOCK;
-      litlen_total <= '0;
-      dist_total <= '0;
-      cl_count_field <= '0;
-      length_index <= '0;
-      previous_len <= '0;
-      rank_group <= '0;
-      litlen_count <= '0;
-      dist_count <= '0;
     end else if (job_header_clear) begin
       state <= HEADER_BLOCK;
-      litlen_total <= '0;
-      dist_total <= '0;
-      cl_count_field <= '0;
-      length_index <= '0;
-      previous_len <= '0;
-      rank_group <= '0;
-      litlen_count <= '0;
-      dist_count <= '0;
     end else if (restart_header_lengths) begin
       state <= HEADER_CL_CODE;
-      length_index <= restart_header_length_index;
-      previous_len <= restart_header_previous_len;
-      rank_group <= '0;
-      litlen_count <= '0;
-      dist_count <= '0;
     end else if (step_error) begin
       state <= HEADER_DONE;
     end else begin
       case (state)
         HEADER_BLOCK: begin
           if (bits_ready) begin
-            litlen_total <= index_t'(bits_window[7:3]) + index_t'(257);
-            dist_total <= index_t'(bits_window[12:8]) + index_t'(1);
-            cl_count_field <= bits_window[16:13];
             state <= HEADER_CL;
           end
         end
@@ -735,23 +722,13 @@ module rga_infl_header
           end
         end
         HEADER_LENGTHS: begin
-          if (bits_ready) begin
-            length_index <= run_end;
-            previous_len <= previous_next;
-            if (run_end == (litlen_total + dist_total)) begin
-              state <= HEADER_RANKS;
-            end
+          if (bits_ready && (run_end == (litlen_total + dist_total))) begin
+            state <= HEADER_RANKS;
           end
         end
         HEADER_RANKS: begin
-          if (rank_step) begin
-            litlen_count <= litlen_count_next;
-            dist_count   <= dist_count_next;
-          end
           if (rank_group == RANK_GROUP_WIDTH'(RANK_GROUPS)) begin
             state <= HEADER_TABLES;
-          end else if (!run_write_d1) begin
-            rank_group <= rank_group + 1'b1;
           end
         end
         HEADER_TABLES: begin
@@ -761,6 +738,61 @@ module rga_infl_header
         end
         default: state <= HEADER_DONE;
       endcase
+    end
+  end
+
+  // Block fields
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      litlen_total <= '0;
+      dist_total <= '0;
+      cl_count_field <= '0;
+    end else if (job_header_clear) begin
+      litlen_total <= '0;
+      dist_total <= '0;
+      cl_count_field <= '0;
+    end else if ((state == HEADER_BLOCK) && bits_ready) begin
+      litlen_total <= index_t'(bits_window[7:3]) + index_t'(257);
+      dist_total <= index_t'(bits_window[12:8]) + index_t'(1);
+      cl_count_field <= bits_window[16:13];
+    end
+  end
+
+  // Length index
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      length_index <= '0;
+      previous_len <= '0;
+    end else if (job_header_clear) begin
+      length_index <= '0;
+      previous_len <= '0;
+    end else if (restart_header_lengths) begin
+      length_index <= restart_header_length_index;
+      previous_len <= restart_header_previous_len;
+    end else if ((state == HEADER_LENGTHS) && bits_ready) begin
+      length_index <= run_end;
+      previous_len <= previous_next;
+    end
+  end
+
+  // Rank pass group and counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rank_group   <= '0;
+      litlen_count <= '0;
+      dist_count   <= '0;
+    end else if (job_header_clear || restart_header_lengths) begin
+      rank_group   <= '0;
+      litlen_count <= '0;
+      dist_count   <= '0;
+    end else if (state == HEADER_RANKS) begin
+      if (rank_step) begin
+        litlen_count <= litlen_count_next;
+        dist_count   <= dist_count_next;
+      end
+      if ((rank_group != RANK_GROUP_WIDTH'(RANK_GROUPS)) && !run_write_d1) begin
+        rank_group <= rank_group + 1'b1;
+      end
     end
   end
 

@@ -175,6 +175,7 @@ module rga_infl_lane
   code_sum_t header_decode_litlen_sum;
   code_match_t [DIST_SYMBOLS-1:0] header_decode_dist_match;
   code_match_t [SPECIALS-1:0] header_decode_special;
+  code_len_t [SPECIALS-1:0] header_decode_special_len;
   logic header_decode_error;
   fmt_error_e header_decode_error_kind;
   logic header_literal_write;
@@ -200,6 +201,7 @@ module rga_infl_lane
       .header_decode_litlen_sum(header_decode_litlen_sum),
       .header_decode_dist_match(header_decode_dist_match),
       .header_decode_special(header_decode_special),
+      .header_decode_special_len(header_decode_special_len),
       .header_literal_write(header_literal_write),
       .header_literal_group(header_literal_group),
       .header_literal_lengths(header_literal_lengths),
@@ -240,6 +242,7 @@ module rga_infl_lane
       .header_decode_litlen_sum(header_decode_litlen_sum),
       .header_decode_dist_match(header_decode_dist_match),
       .header_decode_special(header_decode_special),
+      .header_decode_special_len(header_decode_special_len),
       .header_decode_error(header_decode_error),
       .header_decode_error_kind(header_decode_error_kind),
       .queue_decode_count(queue_count),

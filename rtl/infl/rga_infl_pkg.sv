@@ -235,38 +235,29 @@ package rga_infl_pkg;
   endfunction
 
   // Canonical decode of the next code: the shortest length whose prefix lies
-  // below that length's limit, and the rank within the range. A prefix that
-  // passed every shorter limit is at or above its own length's first code,
-  // so one compare per length is enough, and the ranks are formed beside it.
-  function automatic logic [CODE_LEN_WIDTH+RANK_WIDTH:0] find_code(
-      input logic [MAX_CODE_BITS-1:0] bits, input code_sum_t sum);
+  // below that length's limit. A prefix that passed every shorter limit is
+  // at or above its own length's first code, so one compare per length is
+  // enough. The rank within the length is formed later from the bits.
+  function automatic logic [CODE_LEN_WIDTH:0] find_code(input logic [MAX_CODE_BITS-1:0] bits,
+                                                        input first_t [MAX_CODE_BITS:1] limit);
     first_t code;
     logic [MAX_CODE_BITS:1] below;
-    logic [MAX_CODE_BITS:1] shortest;
     logic shorter;
     code_len_t len;
-    rank_t rank;
     code = '0;
     for (int unsigned length = 1; length <= MAX_CODE_BITS; length++) begin
       code = {code[FIRST_WIDTH-2:0], bits[length-1]};
-      below[length] = code < sum.limit[length];
+      below[length] = code < limit[length];
     end
     shorter = 1'b0;
+    len = '0;
     for (int unsigned length = 1; length <= MAX_CODE_BITS; length++) begin
-      shortest[length] = below[length] && !shorter;
+      if (below[length] && !shorter) begin
+        len = len | code_len_t'(length);
+      end
       shorter = shorter || below[length];
     end
-    code = '0;
-    len  = '0;
-    rank = '0;
-    for (int unsigned length = 1; length <= MAX_CODE_BITS; length++) begin
-      code = {code[FIRST_WIDTH-2:0], bits[length-1]};
-      if (shortest[length]) begin
-        len  = len | code_len_t'(length);
-        rank = rank | rank_t'(code - sum.first[length]);
-      end
-    end
-    return {shorter, len, rank};
+    return {shorter, len};
   endfunction
 
   // Mask of the low n bits
