@@ -29,6 +29,12 @@ package rga_infl_pkg;
   localparam int unsigned RUN_MAX = 6;
   localparam int unsigned SPECIALS = LITLEN_SYMBOLS - END_OF_BLOCK;
 
+  // Rank pass groups, and the literal lookup's search over them
+  localparam int unsigned RANK_GROUP_SIZE = 16;
+  localparam int unsigned LITERAL_GROUPS = END_OF_BLOCK / RANK_GROUP_SIZE;
+  localparam int unsigned LITERAL_GROUP_WIDTH = $clog2(LITERAL_GROUPS);
+  localparam int unsigned LITERAL_STAGES = LITERAL_GROUP_WIDTH + 1;
+
   // Output
   localparam int unsigned OUT_POS_WIDTH = 13;
   localparam int unsigned MATCH_LEN_WIDTH = 9;
@@ -39,7 +45,7 @@ package rga_infl_pkg;
   localparam int unsigned CHUNK_LINE_WIDTH = $clog2(CHUNK_LINES);
   localparam int unsigned HISTORY_BANKS = 2;
   localparam int unsigned HISTORY_BANK_LINES = CHUNK_LINES / HISTORY_BANKS;
-  localparam int unsigned ENTRY_QUEUE_DEPTH = 8;
+  localparam int unsigned ENTRY_QUEUE_DEPTH = 16;
   localparam int unsigned ENTRY_COUNT_WIDTH = $clog2(ENTRY_QUEUE_DEPTH + 1);
   localparam int unsigned SEG_WIDTH = 2;
   localparam int unsigned SEGMENTS = 4;
@@ -229,38 +235,29 @@ package rga_infl_pkg;
   endfunction
 
   // Canonical decode of the next code: the shortest length whose prefix lies
-  // below that length's limit, and the rank within the range. A prefix that
-  // passed every shorter limit is at or above its own length's first code,
-  // so one compare per length is enough, and the ranks are formed beside it.
-  function automatic logic [CODE_LEN_WIDTH+RANK_WIDTH:0] find_code(
-      input logic [MAX_CODE_BITS-1:0] bits, input code_sum_t sum);
+  // below that length's limit. A prefix that passed every shorter limit is
+  // at or above its own length's first code, so one compare per length is
+  // enough. The rank within the length is formed later from the bits.
+  function automatic logic [CODE_LEN_WIDTH:0] find_code(input logic [MAX_CODE_BITS-1:0] bits,
+                                                        input first_t [MAX_CODE_BITS:1] limit);
     first_t code;
     logic [MAX_CODE_BITS:1] below;
-    logic [MAX_CODE_BITS:1] shortest;
     logic shorter;
     code_len_t len;
-    rank_t rank;
     code = '0;
     for (int unsigned length = 1; length <= MAX_CODE_BITS; length++) begin
       code = {code[FIRST_WIDTH-2:0], bits[length-1]};
-      below[length] = code < sum.limit[length];
+      below[length] = code < limit[length];
     end
     shorter = 1'b0;
+    len = '0;
     for (int unsigned length = 1; length <= MAX_CODE_BITS; length++) begin
-      shortest[length] = below[length] && !shorter;
+      if (below[length] && !shorter) begin
+        len = len | code_len_t'(length);
+      end
       shorter = shorter || below[length];
     end
-    code = '0;
-    len  = '0;
-    rank = '0;
-    for (int unsigned length = 1; length <= MAX_CODE_BITS; length++) begin
-      code = {code[FIRST_WIDTH-2:0], bits[length-1]};
-      if (shortest[length]) begin
-        len  = len | code_len_t'(length);
-        rank = rank | rank_t'(code - sum.first[length]);
-      end
-    end
-    return {shorter, len, rank};
+    return {shorter, len};
   endfunction
 
   // Mask of the low n bits
