@@ -229,9 +229,15 @@ LZ4 reads, LZ4 fills, Deflate reads, Deflate fills and raw reads. Each
 stage has its own ready, so a pool whose slots are all taken never holds
 back a job for another pool, and a fill never holds back a read.
 
-Each pool holds up to 16 waiting reads in flops and finds the earliest
-deadline with a tournament in two registered stages. The next decoder with
-room goes to that read. Fill chunks wait in a 16-entry queue per pool, which
+Each pool holds up to 16 waiting reads in flops. Deadlines are compared
+once, when a read arrives: its deadline is subtracted from every slot's in
+parallel, and the signs go into an order matrix (one bit per pair of
+slots, 120 bits, ties to the read that came first). The earliest waiting
+read is then the slot that no other valid slot precedes, an AND over its
+matrix column with no compare tree, and the second earliest is found the
+same way among the rest. Both are registered. The next decoder with room
+goes to the first of the two that is still waiting, so the read just
+assigned is replaced by the second one in the next cycle. Fill chunks wait in a 16-entry queue per pool, which
 holds every chunk that the front end's four fill slots can have out (four
 chunks each), so a fill chunk never waits in its input stage. A fill gets a
 decoder only when no read is waiting in the pool and more than a quarter
@@ -261,12 +267,18 @@ per-decoder order agree with the order of assignment, which rules out a
 cycle. Deflate slots take one job at a time,
 because a slot opens its job as soon as it is assigned.
 
-A pool assigns at most once in three cycles, because the tournament result
-is not used when one of its candidates has just left. Decodes last far
-longer than that (see the Budgets chapter for the measured spacing). A
-read that arrives while no read waits in its pool and a decoder has room
-skips the slots and the tournament and is assigned straight from the input
-stage, which saves three cycles on an idle read. A pool offers a job only
+A pool can assign a waiting read in every cycle in which a decoder has
+room. The choice is at most one cycle stale: a read that entered its slot
+in the cycle before is not yet in the registered pair, and is considered
+from the next cycle on. The only add on the path is the arrival's 16-bit
+deadline subtraction, and the matrix AND, the pair registers and the
+assignment each take a cycle of plain logic, which keeps the pool within
+the 2.22 ns period. A read that arrives while no read waits in its pool
+and a decoder has room skips the slots and is assigned straight from the
+input stage, which saves two cycles on an idle read. The unit test
+(``make test-dispatch``) checks deadline order among reads that have been
+in the pool for three cycles and that each pool assigns reads from its
+slots in consecutive cycles. A pool offers a job only
 when its subchannel queue takes it in the same cycle, so an offer is never
 withdrawn. A job leaves the dispatcher with its decoder,
 ``decoder_deflate`` and deadline filled in, through a two-entry queue per

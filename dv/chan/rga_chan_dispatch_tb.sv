@@ -8,7 +8,8 @@ module rga_chan_dispatch_tb;
   localparam int unsigned LZ4_SLOTS = CFG.lz4_decoders;
   localparam int unsigned DEFLATE_SLOTS = CFG.deflate_decoders * CFG.deflate_lanes;
   localparam int unsigned LATENCY = 40;
-  localparam int unsigned SETTLE = 5;
+  // A read is in its pool's order two cycles after its handshake here
+  localparam int unsigned SETTLE = 3;
   localparam longint WATCHDOG_CYCLES = 200000;
   localparam int unsigned STALL_LIMIT = 5000;
 
@@ -91,6 +92,8 @@ module rga_chan_dispatch_tb;
   int unsigned fill_share_max;
   longint fill_wait_max;
   int reads_while_starving[int];
+  longint last_assign[2];
+  int unsigned back_to_back[2];
 
   initial begin
     clk = 1'b0;
@@ -149,6 +152,11 @@ module rga_chan_dispatch_tb;
     end
     job = jobs[key];
     if (job.pool != pool) fail("job assigned in the wrong pool");
+    // Reads taken from the slots, not straight from the input stage
+    if (!job.fill && cycle - job.accepted >= SETTLE) begin
+      if (cycle - last_assign[pool] == 1) back_to_back[pool]++;
+      last_assign[pool] = cycle;
+    end
     if (int'(assignment.sub) != job.sub) fail("assignment names the wrong subchannel");
     if (pool == 0) begin
       if (lz4_busy[assignment.decoder] && job.fill) fail("fill queued on a busy LZ4 decoder");
@@ -381,7 +389,12 @@ module rga_chan_dispatch_tb;
     drain();
     $display("mixed traffic: %0d deadline-order checks, %0d fills assigned, %0d reads queued",
              order_checks, fills_assigned, queued_reads);
+    $display("reads from the slots in consecutive cycles: %0d LZ4, %0d Deflate", back_to_back[0],
+             back_to_back[1]);
     if (queued_reads == 0) fail("no read was queued behind a busy decoder");
+    if (back_to_back[0] == 0 || back_to_back[1] == 0) begin
+      fail("no pool assigned in two consecutive cycles");
+    end
 
     // Fill share: LZ4 reads that never let the pool empty, then three fills.
     // The reads go first because a read that finds the pool empty is

@@ -1,5 +1,5 @@
 // One decoder pool of the dispatcher. Waiting host reads sit in a small
-// slot array and a registered tournament names the earliest deadline; fill
+// slot array whose order matrix names the earliest deadline; fill
 // chunks queue in arrival order and take a decoder only when no read waits
 // and a reserve stays free, except that a fill that has waited too long
 // gets one assignment in every FILL_SHARE. With QUEUED set, a decoder that
@@ -37,22 +37,28 @@ module rga_chan_dispatch_pool
   localparam int unsigned RESERVE = DECODERS / 4;
   localparam int unsigned SUB_INDEX_WIDTH = (SUBS > 1) ? $clog2(SUBS) : 1;
   localparam int unsigned SHARE_WIDTH = $clog2(FILL_SHARE);
-  localparam int unsigned LEVELS = SLOT_WIDTH;
-  localparam int unsigned FIRST_LEVELS = LEVELS / 2;
-  localparam int unsigned CANDIDATES = WAIT_SLOTS >> FIRST_LEVELS;
 
   logic [WAIT_SLOTS-1:0] slot_valid_q;
   disp_entry_t slot_entry_q[WAIT_SLOTS];
-  logic winner_valid_q;
-  logic [SLOT_WIDTH-1:0] winner_q;
-  logic stage_valid_q[CANDIDATES];
-  logic [SLOT_WIDTH-1:0] stage_index_q[CANDIDATES];
-  deadline_t stage_deadline_q[CANDIDATES];
-  logic stage_valid_d[CANDIDATES];
-  logic [SLOT_WIDTH-1:0] stage_index_d[CANDIDATES];
-  deadline_t stage_deadline_d[CANDIDATES];
+  logic [WAIT_SLOTS-1:0] order_q[WAIT_SLOTS];
+  logic [WAIT_SLOTS-1:0] arrival_first;
+  logic [WAIT_SLOTS-1:0] first_hot;
+  logic [WAIT_SLOTS-1:0] second_hot;
+  logic [SLOT_WIDTH-1:0] first_index;
+  logic [SLOT_WIDTH-1:0] second_index;
+  disp_entry_t first_entry;
+  disp_entry_t second_entry;
+  logic first_valid_q;
+  logic [SLOT_WIDTH-1:0] first_q;
+  disp_entry_t first_entry_q;
+  logic second_valid_q;
+  logic [SLOT_WIDTH-1:0] second_q;
+  disp_entry_t second_entry_q;
+  logic first_live;
+  logic second_live;
   logic winner_live;
-  disp_entry_t winner_entry_q;
+  logic [SLOT_WIDTH-1:0] winner_slot;
+  disp_entry_t winner_entry;
   logic reads_waiting;
   logic [DECODERS-1:0] busy_q;
   logic [DECODERS-1:0] queued_q;
@@ -80,9 +86,6 @@ module rga_chan_dispatch_pool
   logic take_fill;
   logic take_read;
   logic assign_fire;
-  logic tournament_valid;
-  logic tournament_stale;
-  logic [SLOT_WIDTH-1:0] tournament_winner;
 
   // Wrap-safe order: a is due no later than b
   function automatic logic due_first(input deadline_t a, input deadline_t b);
@@ -125,7 +128,7 @@ module rga_chan_dispatch_pool
       for (int slot = 0; slot < WAIT_SLOTS; slot++) begin
         if (read_insert && (insert_slot == SLOT_WIDTH'(slot))) begin
           slot_valid_q[slot] <= 1'b1;
-        end else if (assign_fire && take_read && (winner_q == SLOT_WIDTH'(slot))) begin
+        end else if (assign_fire && take_read && (winner_slot == SLOT_WIDTH'(slot))) begin
           slot_valid_q[slot] <= 1'b0;
         end
       end
@@ -142,102 +145,110 @@ module rga_chan_dispatch_pool
     end
   end
 
-  // Earliest deadline by a two-stage tournament. The second stage checks its
-  // candidates against the live slot flags and a result built from a
-  // candidate that has left is not used. A pool therefore assigns at most
-  // once in three cycles, but always in exact deadline order among the
-  // entries that have waited four cycles. Nothing in the tournament depends
-  // on this cycle's handshake, which keeps the ready path short.
+  // Deadline order. An arriving read is compared with every slot once, and
+  // the outcome stays in an order matrix, so the earliest deadline is a
+  // plain AND over the matrix with no compare tree. Only the pairs above
+  // the diagonal are kept, since the order is antisymmetric. A tie goes to
+  // the read that came first.
+  function automatic logic slot_before(input int unsigned first, input int unsigned second);
+    if (first < second) begin
+      return order_q[first][second];
+    end
+    return !order_q[second][first];
+  endfunction
+
   always_comb begin
-    logic [WAIT_SLOTS-1:0] level_valid;
-    logic [SLOT_WIDTH-1:0] level_index[WAIT_SLOTS];
-    deadline_t level_deadline[WAIT_SLOTS];
     for (int slot = 0; slot < WAIT_SLOTS; slot++) begin
-      level_valid[slot] = slot_valid_q[slot];
-      level_index[slot] = SLOT_WIDTH'(slot);
-      level_deadline[slot] = slot_entry_q[slot].stamp;
-    end
-    for (int level = 0; level < FIRST_LEVELS; level++) begin
-      for (int pair = 0; pair < (WAIT_SLOTS >> (level + 1)); pair++) begin
-        if (level_valid[2*pair] && (!level_valid[2*pair+1] || due_first(
-                level_deadline[2*pair], level_deadline[2*pair+1]
-            ))) begin
-          level_valid[pair] = 1'b1;
-          level_index[pair] = level_index[2*pair];
-          level_deadline[pair] = level_deadline[2*pair];
-        end else begin
-          level_valid[pair] = level_valid[2*pair+1];
-          level_index[pair] = level_index[2*pair+1];
-          level_deadline[pair] = level_deadline[2*pair+1];
-        end
-      end
-    end
-    for (int cand = 0; cand < CANDIDATES; cand++) begin
-      stage_valid_d[cand] = level_valid[cand];
-      stage_index_d[cand] = level_index[cand];
-      stage_deadline_d[cand] = level_deadline[cand];
+      logic [DEADLINE_WIDTH-1:0] difference;
+      difference = disp_pool_read.stamp - slot_entry_q[slot].stamp;
+      arrival_first[slot] = difference[DEADLINE_WIDTH-1];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int cand = 0; cand < CANDIDATES; cand++) begin
-        stage_valid_q[cand] <= 1'b0;
-        stage_index_q[cand] <= '0;
-        stage_deadline_q[cand] <= '0;
+      for (int row = 0; row < WAIT_SLOTS; row++) begin
+        order_q[row] <= '0;
       end
-    end else begin
-      for (int cand = 0; cand < CANDIDATES; cand++) begin
-        stage_valid_q[cand] <= stage_valid_d[cand];
-        stage_index_q[cand] <= stage_index_d[cand];
-        stage_deadline_q[cand] <= stage_deadline_d[cand];
+    end else if (read_insert) begin
+      for (int row = 0; row < WAIT_SLOTS; row++) begin
+        for (int column = row + 1; column < WAIT_SLOTS; column++) begin
+          if (insert_slot == SLOT_WIDTH'(row)) begin
+            order_q[row][column] <= arrival_first[column];
+          end else if (insert_slot == SLOT_WIDTH'(column)) begin
+            order_q[row][column] <= !arrival_first[row];
+          end
+        end
+      end
+    end
+  end
+
+  // Earliest and second earliest waiting read, registered. After an
+  // assignment the first one has gone in the next cycle, and the second
+  // one takes its place, so a pool can assign in every cycle. The choice
+  // is then at most one cycle stale: a read that arrived in the cycle
+  // before is not yet seen.
+  always_comb begin
+    for (int slot = 0; slot < WAIT_SLOTS; slot++) begin
+      first_hot[slot] = slot_valid_q[slot];
+      for (int other = 0; other < WAIT_SLOTS; other++) begin
+        if ((other != slot) && slot_valid_q[other] && !slot_before(slot, other)) begin
+          first_hot[slot] = 1'b0;
+        end
+      end
+    end
+    for (int slot = 0; slot < WAIT_SLOTS; slot++) begin
+      second_hot[slot] = slot_valid_q[slot] && !first_hot[slot];
+      for (int other = 0; other < WAIT_SLOTS; other++) begin
+        if ((other != slot) && slot_valid_q[other] && !first_hot[other] && !slot_before(
+                slot, other
+            )) begin
+          second_hot[slot] = 1'b0;
+        end
       end
     end
   end
 
   always_comb begin
-    logic [CANDIDATES-1:0] level_valid;
-    logic [SLOT_WIDTH-1:0] level_index[CANDIDATES];
-    deadline_t level_deadline[CANDIDATES];
-    tournament_stale = 1'b0;
-    for (int cand = 0; cand < CANDIDATES; cand++) begin
-      level_valid[cand] = stage_valid_q[cand] && slot_valid_q[stage_index_q[cand]];
-      tournament_stale = tournament_stale || (stage_valid_q[cand] && !level_valid[cand]);
-      level_index[cand] = stage_index_q[cand];
-      level_deadline[cand] = stage_deadline_q[cand];
-    end
-    for (int level = 0; level < LEVELS - FIRST_LEVELS; level++) begin
-      for (int pair = 0; pair < (CANDIDATES >> (level + 1)); pair++) begin
-        if (level_valid[2*pair] && (!level_valid[2*pair+1] || due_first(
-                level_deadline[2*pair], level_deadline[2*pair+1]
-            ))) begin
-          level_valid[pair] = 1'b1;
-          level_index[pair] = level_index[2*pair];
-          level_deadline[pair] = level_deadline[2*pair];
-        end else begin
-          level_valid[pair] = level_valid[2*pair+1];
-          level_index[pair] = level_index[2*pair+1];
-          level_deadline[pair] = level_deadline[2*pair+1];
-        end
+    first_index  = '0;
+    second_index = '0;
+    first_entry  = '0;
+    second_entry = '0;
+    for (int slot = 0; slot < WAIT_SLOTS; slot++) begin
+      if (first_hot[slot]) begin
+        first_index = first_index | SLOT_WIDTH'(slot);
+        first_entry = first_entry | slot_entry_q[slot];
+      end
+      if (second_hot[slot]) begin
+        second_index = second_index | SLOT_WIDTH'(slot);
+        second_entry = second_entry | slot_entry_q[slot];
       end
     end
-    tournament_valid  = level_valid[0];
-    tournament_winner = level_index[0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      winner_valid_q <= 1'b0;
-      winner_q <= '0;
-      winner_entry_q <= '0;
+      first_valid_q <= 1'b0;
+      first_q <= '0;
+      first_entry_q <= '0;
+      second_valid_q <= 1'b0;
+      second_q <= '0;
+      second_entry_q <= '0;
     end else begin
-      winner_valid_q <= tournament_valid && !tournament_stale;
-      winner_q <= tournament_winner;
-      winner_entry_q <= slot_entry_q[tournament_winner];
+      first_valid_q <= (first_hot != '0);
+      first_q <= first_index;
+      first_entry_q <= first_entry;
+      second_valid_q <= (second_hot != '0);
+      second_q <= second_index;
+      second_entry_q <= second_entry;
     end
   end
 
-  assign winner_live = winner_valid_q && slot_valid_q[winner_q];
+  assign first_live   = first_valid_q && slot_valid_q[first_q];
+  assign second_live  = second_valid_q && slot_valid_q[second_q];
+  assign winner_live  = first_live || second_live;
+  assign winner_slot  = first_live ? first_q : second_q;
+  assign winner_entry = first_live ? first_entry_q : second_entry_q;
 
   // Fill chunks in arrival order
   rga_fifo #(
@@ -272,7 +283,7 @@ module rga_chan_dispatch_pool
   // until its decoder is done, so it is queued only behind a read of the
   // same subchannel, whose stripes come just before its own, to avoid
   // holding the subchannel for a decode of another one.
-  assign read_sub = reads_waiting ? winner_entry_q.sub : disp_pool_read.sub;
+  assign read_sub = reads_waiting ? winner_entry.sub : disp_pool_read.sub;
 
   always_comb begin
     free_found    = 1'b0;
@@ -338,10 +349,10 @@ module rga_chan_dispatch_pool
       (!reads_waiting && (free_count > FREE_WIDTH'(RESERVE))));
   assign take_fill = fill_wanted && free_found && sub_ready(SUB_INDEX_WIDTH'(fill_head.sub));
   assign take_read = !fill_wanted && winner_live && read_room && sub_ready(
-      SUB_INDEX_WIDTH'(winner_entry_q.sub)
+      SUB_INDEX_WIDTH'(winner_entry.sub)
   );
   assign pool_disp_valid = take_fill || take_read || bypass;
-  assign pool_disp_entry = take_fill ? fill_head : (take_read ? winner_entry_q : disp_pool_read);
+  assign pool_disp_entry = take_fill ? fill_head : (take_read ? winner_entry : disp_pool_read);
   assign pool_disp_decoder = take_fill ? free_decoder : read_decoder;
   assign assign_fire = pool_disp_valid && pool_disp_ready;
   assign pool_busy = busy_q;
