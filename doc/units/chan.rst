@@ -254,11 +254,12 @@ can be given a second read, which waits while the first one finishes. The
 stripe fetch of the second read then overlaps the decode of the first,
 instead of the decoder sitting idle through L and the integrity check of
 every job. A read goes to a free decoder when there is one and otherwise
-to a decoder that runs a read of the same subchannel with nothing behind
-it. The memory side holds a queued read's first stripe at its
-subchannel's integrity input until the decoder opens the job, so the
-same-subchannel rule keeps that wait down to the open job's own decode
-(its stripes come just before the queued ones). A fill goes only to a
+to a decoder that runs a read with nothing behind it. The memory side
+parks a queued read's stripes in a buffer of its subchannel until the
+decoder opens the job, so the jobs behind it on that subchannel go on.
+The buffer takes one queued read at a time, and a read is therefore
+queued only while its subchannel's ``chan_disp_park_idle`` bit is set and
+no other queued read of that subchannel is waiting. A fill goes only to a
 free decoder, and nothing is queued behind a fill. The reason is the
 subchannel output: a host read can pass a fill there (the host ring goes
 first), so a read queued behind a fill could wait for a fill that waits
@@ -349,6 +350,10 @@ Ports
    * - ``disp_chan_job_*``
      - out
      - ``read_job_t`` per subchannel
+   * - ``chan_disp_park_idle``
+     - in
+     - One bit per subchannel, set while its park buffer holds no queued
+       LZ4 job
    * - ``disp_host_time``
      - out
      - Cycle count for acceptance stamps
@@ -366,11 +371,14 @@ read covers, so every read has one correct answer. Error-path addresses are
 computed in the testbench with plain division. ``make test-dispatch`` runs
 the dispatcher on the Small configuration against decoders with random
 durations, checks each read assignment against the earliest deadline of
-every read that has waited five cycles (deadlines recomputed in the
+every read that has waited three cycles (deadlines recomputed in the
 testbench), checks that fills only pass waiting reads when starving, that
-an LZ4 decoder holds at most one queued read, only behind a read of the
-same subchannel and never behind a fill (the testbench starts a queued job when the one before it is done), and
-measures the fill share under constant read pressure.
+an LZ4 decoder holds at most one queued read and never behind a fill,
+that a read is queued only while its subchannel's park bit (driven at
+random) is set and no other read of that subchannel is queued (the
+testbench starts a queued job when the one before it is done), that each
+pool assigns reads from its slots in consecutive cycles, and measures the
+fill share under constant read pressure.
 
 .. list-table:: Measured (seeds 3 and 7)
    :header-rows: 1

@@ -17,14 +17,16 @@ schedulers.
    * - File
      - Contents
    * - ``rga_top_memory_pkg.sv``
-     - Ticket sizing, the ticket table entry, the raw-job marker
+     - Ticket sizing, the ticket table entry, the raw-job marker, the park
+       buffer size
    * - ``rga_top_memory.sv``
      - Unit instances and wiring
    * - ``rga_top_memory_jobs.sv``
      - Ticket pool and table, decoder job hand-over, job ends
    * - ``rga_top_memory_sub.sv``
-     - One subchannel: scheduler, read-side integrity, error path, segment
-       correction, raw builder, write completions by kind
+     - One subchannel: scheduler, park buffer for queued LZ4 jobs,
+       read-side integrity, error path, segment correction, raw builder,
+       write completions by kind
    * - ``rga_top_memory_ecc.sv``
      - Error path: records of failing jobs, requests, returned stripes,
        correction engine, retry, resend and error events
@@ -62,22 +64,35 @@ and the ticket is free. While no ticket is free, ``mem_front_read_ready``
 is low.
 
 The dispatcher gives an LZ4 decoder a second read while its first job is
-still open, but only a read of the same subchannel (see the chan unit
-chapter). The second job waits in a register beside the open one and is
-handed to the decoder in the cycle after the first one ends, so its fetch
-overlaps the first one's decode. The dispatcher learns of a job end a
-cycle late and never assigns a third job (``no_third_job_a``).
+still open (see the chan unit chapter). The second job waits in a register
+beside the open one and is handed to the decoder in the cycle after the
+first one ends, so its fetch overlaps the first one's decode. The
+dispatcher learns of a job end a cycle late and never assigns a third job
+(``no_third_job_a``).
 
-A queued job's stripes wait in the subchannel's host ring. Its first
-stripe is offered to read-side integrity only once its ticket is the open
-ticket of its decoder, so integrity never holds beats that no decoder
-takes. We hold it there rather than at the integrity output because a
-correction resend of the open job enters integrity on the same input and
-would otherwise queue behind the waiting beats, which hangs both jobs. A
-resend still waits for a scheduler job whose first stripe has been offered
-and not yet taken, because an offer is never withdrawn. While a queued job
-waits, the jobs behind it on its subchannel wait too, which is why a read
-is queued only behind a job of its own subchannel.
+A queued job's stripes must not enter read-side integrity before its
+decoder opens it, so each subchannel has a park buffer beside the
+integrity input: a 64-stripe queue in a RAM (``rga_fifo_ram``, enough for
+the 52 data stripes of an LZ4-4K chunk) and a two-entry queue of jobs.
+When the first stripe of an LZ4 job leaves the scheduler and its ticket is
+not the open ticket of its decoder, that stripe and every later stripe of
+the job go into the park buffer, and the scheduler output moves on to the
+next job. Once the decoder opens the job, it leaves the park buffer for
+integrity. The dispatcher queues a read only while its subchannel has no
+parked job (``sub_disp_park_idle``) and no other queued read. The job
+before it can still be parked when its decoder opens it, which is why the
+buffer holds two jobs.
+
+The integrity input serves one source for a whole job, from its first
+stripe to its last. Between two jobs it takes a correction resend first,
+then a parked job whose decoder has opened it, then the scheduler. A
+source whose job or first stripe has been offered keeps the input until
+that job's last stripe, because an offer is never withdrawn. This rule
+keeps a correction resend of an open job from being stuck behind queued
+beats: the only beats ahead of it in integrity belong to jobs whose
+decoders have opened them, and those jobs drain without waiting for any
+decoder. A resend waits at most for the rest of the job that holds the
+input.
 
 A decoder runs one job at a time, so the crossbar needs no arbitration as
 long as only the open job's beats reach it, and a beat goes on to the
@@ -120,10 +135,20 @@ A raw job needs no decoder. The dispatcher sends it straight to its
 subchannel, and we mark it by setting its decoder field to all ones
 (``RAW_DECODER``) before the dispatcher. Its beats and verdicts stay in
 the subchannel's raw builder, which cuts the bytes into lines, keeps them
-in a 16-line RAM and releases a line once the verdict of its own segment
+in a 32-line ring and releases a line once the verdict of its own segment
 has arrived. A line of a failed segment is released with ``error`` set
 and zero data. A host read releases only the requested line, and a fill
 releases every line of its job in order.
+
+The ring holds two jobs of up to 16 lines each, with one job slot per
+job. The first beat of a job takes the next slot and reads the job's
+table entry by its own ticket in the same cycle, so the beat is stored
+without a wait. Verdicts find their slot by ticket. Lines leave from the
+oldest slot, and a slot and its lines go free once all of its beats and
+verdicts are in and its lines have left. The builder therefore takes the
+next job's beats while the lines of the job before wait for their
+verdicts or for fill ready. Integrity output is held only while two
+earlier raw jobs of the subchannel both still hold lines.
 
 The builder places the job's bytes by the page line of its first data
 byte. For a fill it is ``decode.first_line``. For a host read it is taken

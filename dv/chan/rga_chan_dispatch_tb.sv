@@ -28,6 +28,7 @@ module rga_chan_dispatch_tb;
   logic [SUBS-1:0] disp_chan_job_valid;
   logic [SUBS-1:0] disp_chan_job_ready;
   read_job_t [SUBS-1:0] disp_chan_job;
+  logic [SUBS-1:0] chan_disp_park_idle;
 
   rga_chan_dispatch #(
       .CFG(CFG),
@@ -48,7 +49,8 @@ module rga_chan_dispatch_tb;
       .disp_xbar_deflate(disp_xbar_deflate),
       .disp_chan_job_valid(disp_chan_job_valid),
       .disp_chan_job_ready(disp_chan_job_ready),
-      .disp_chan_job(disp_chan_job)
+      .disp_chan_job(disp_chan_job),
+      .chan_disp_park_idle(chan_disp_park_idle)
   );
 
   typedef struct {
@@ -70,7 +72,7 @@ module rga_chan_dispatch_tb;
   // once the first is done
   bit lz4_fill[LZ4_SLOTS];
   bit lz4_queued[LZ4_SLOTS];
-  int lz4_sub[LZ4_SLOTS];
+  int lz4_queued_sub[LZ4_SLOTS];
   int unsigned queued_reads;
   bit deflate_busy[DEFLATE_SLOTS];
   int delivered[int];
@@ -164,16 +166,22 @@ module rga_chan_dispatch_tb;
         fail("read queued behind a fill");
       end
       if (lz4_queued[assignment.decoder]) fail("third job on an LZ4 decoder");
-      if (lz4_busy[assignment.decoder] && lz4_sub[assignment.decoder] != job.sub) begin
-        fail("read queued behind a job of another subchannel");
+      // A subchannel parks one queued read at a time
+      if (lz4_busy[assignment.decoder]) begin
+        if (!chan_disp_park_idle[job.sub]) fail("read queued while its park buffer is busy");
+        for (int d = 0; d < LZ4_SLOTS; d++) begin
+          if (lz4_queued[d] && lz4_queued_sub[d] == job.sub) begin
+            fail("second queued read of one subchannel");
+          end
+        end
       end
       if (lz4_busy[assignment.decoder]) begin
         lz4_queued[assignment.decoder] = 1'b1;
+        lz4_queued_sub[assignment.decoder] = job.sub;
         queued_reads++;
       end else begin
         lz4_busy[assignment.decoder] = 1'b1;
         lz4_fill[assignment.decoder] = job.fill;
-        lz4_sub[assignment.decoder] = job.sub;
         lz4_done_at[assignment.decoder] = cycle + decode_min + $urandom % (decode_span + 1);
       end
     end else begin
@@ -225,6 +233,7 @@ module rga_chan_dispatch_tb;
     if (!rst_n) begin
       map_disp_valid <= 1'b0;
       disp_chan_job_ready <= '0;
+      chan_disp_park_idle <= '0;
       lzd_disp_done <= '0;
       infl_disp_done <= '0;
     end else begin
@@ -278,6 +287,7 @@ module rga_chan_dispatch_tb;
           end
         end
         disp_chan_job_ready[sub] <= chance(ready_rate);
+        chan_disp_park_idle[sub] <= chance(80);
       end
 
       // Decoders finish

@@ -33,7 +33,9 @@ module rga_chan_dispatch
     // Jobs to the subchannels
     output logic         [         SUBS-1:0] disp_chan_job_valid,
     input  logic         [         SUBS-1:0] disp_chan_job_ready,
-    output read_job_t    [         SUBS-1:0] disp_chan_job
+    output read_job_t    [         SUBS-1:0] disp_chan_job,
+    // Subchannels with room for a queued read's stripes
+    input  logic         [         SUBS-1:0] chan_disp_park_idle
 );
 
   // Input stages, one per pool and kind of job and one for raw reads, so a
@@ -153,8 +155,8 @@ module rga_chan_dispatch
     end
   end
 
-  // Pools. The memory side turns the LZ4 decoder queue on and keeps a
-  // queued read's beats in its subchannel until the decoder opens it.
+  // Pools. The memory side turns the LZ4 decoder queue on and parks a
+  // queued read's stripes in its subchannel until the decoder opens it.
   rga_chan_dispatch_pool #(
       .DECODERS(LZ4_SLOTS),
       .QUEUED(LZ4_QUEUED),
@@ -171,6 +173,7 @@ module rga_chan_dispatch
       .disp_pool_fill(stage_q[STAGE_LZ4_FILL]),
       .dec_pool_done(lzd_disp_done),
       .disp_pool_sub_ready(lz4_sub_ready),
+      .disp_pool_park_idle(chan_disp_park_idle),
       .pool_disp_valid(lz4_valid),
       .pool_disp_ready(lz4_ready),
       .pool_disp_entry(lz4_entry),
@@ -196,6 +199,7 @@ module rga_chan_dispatch
       .disp_pool_fill(stage_q[STAGE_DEFLATE_FILL]),
       .dec_pool_done(infl_disp_done),
       .disp_pool_sub_ready(deflate_sub_ready),
+      .disp_pool_park_idle('1),
       .pool_disp_valid(deflate_valid),
       .pool_disp_ready(deflate_ready),
       .pool_disp_entry(deflate_entry),

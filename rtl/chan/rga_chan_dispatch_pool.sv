@@ -3,9 +3,8 @@
 // chunks queue in arrival order and take a decoder only when no read waits
 // and a reserve stays free, except that a fill that has waited too long
 // gets one assignment in every FILL_SHARE. With QUEUED set, a decoder that
-// runs a read can take a second read of the same subchannel, which waits
-// while the first one decodes, so the stripe fetch of the second overlaps
-// the decode.
+// runs a read can take a second read, which waits while the first one
+// decodes, so the stripe fetch of the second overlaps the decode.
 module rga_chan_dispatch_pool
   import rga_pkg::*;
   import rga_chan_pkg::*;
@@ -27,6 +26,7 @@ module rga_chan_dispatch_pool
     input  disp_entry_t                disp_pool_fill,
     input  logic        [DECODERS-1:0] dec_pool_done,
     input  logic        [    SUBS-1:0] disp_pool_sub_ready,
+    input  logic        [    SUBS-1:0] disp_pool_park_idle,
     output logic                       pool_disp_valid,
     input  logic                       pool_disp_ready,
     output disp_entry_t                pool_disp_entry,
@@ -63,8 +63,10 @@ module rga_chan_dispatch_pool
   logic [DECODERS-1:0] busy_q;
   logic [DECODERS-1:0] queued_q;
   logic [DECODERS-1:0] fill_busy_q;
-  sub_t open_sub_q[DECODERS];
-  sub_t read_sub;
+  sub_t queued_sub_q[DECODERS];
+  logic [SUBS-1:0] sub_queued;
+  logic queue_open;
+  logic [SUB_INDEX_WIDTH-1:0] read_sub;
   logic [SHARE_WIDTH-1:0] reads_since_fill_q;
   logic starving_q;
 
@@ -279,11 +281,22 @@ module rga_chan_dispatch_pool
   // nothing behind it and can take one more read, but never a fill, and no
   // job waits behind a fill. A host read can pass a fill on the way out of
   // its subchannel, so a read queued behind a fill could wait for a fill
-  // that waits for it. A queued read waits at the head of its subchannel
-  // until its decoder is done, so it is queued only behind a read of the
-  // same subchannel, whose stripes come just before its own, to avoid
-  // holding the subchannel for a decode of another one.
-  assign read_sub = reads_waiting ? winner_entry.sub : disp_pool_read.sub;
+  // that waits for it. A queued read's stripes are parked in its own
+  // subchannel until its decoder opens it, and a subchannel parks one such
+  // read at a time, so a read is queued only while its subchannel has no
+  // other queued read and an idle park buffer.
+  assign read_sub = SUB_INDEX_WIDTH'(reads_waiting ? winner_entry.sub : disp_pool_read.sub);
+
+  always_comb begin
+    sub_queued = '0;
+    for (int decoder = 0; decoder < DECODERS; decoder++) begin
+      if (queued_q[decoder]) begin
+        sub_queued[SUB_INDEX_WIDTH'(queued_sub_q[decoder])] = 1'b1;
+      end
+    end
+  end
+
+  assign queue_open = disp_pool_park_idle[read_sub] && !sub_queued[read_sub];
 
   always_comb begin
     free_found    = 1'b0;
@@ -298,13 +311,12 @@ module rga_chan_dispatch_pool
           free_found   = 1'b1;
           free_decoder = decoder_t'(decoder);
         end
-      end else if (QUEUED && !queued_q[decoder] && !fill_busy_q[decoder] &&
-                   (open_sub_q[decoder] == read_sub) && !spare_found) begin
+      end else if (QUEUED && !queued_q[decoder] && !fill_busy_q[decoder] && !spare_found) begin
         spare_found   = 1'b1;
         spare_decoder = decoder_t'(decoder);
       end
     end
-    read_room    = free_found || spare_found;
+    read_room    = free_found || (spare_found && queue_open);
     read_decoder = free_found ? free_decoder : spare_decoder;
   end
 
@@ -314,20 +326,19 @@ module rga_chan_dispatch_pool
       queued_q <= '0;
       fill_busy_q <= '0;
       for (int decoder = 0; decoder < DECODERS; decoder++) begin
-        open_sub_q[decoder] <= '0;
+        queued_sub_q[decoder] <= '0;
       end
     end else begin
       for (int decoder = 0; decoder < DECODERS; decoder++) begin
         if (assign_fire && (pool_disp_decoder == decoder_t'(decoder))) begin
           if (dec_pool_done[decoder]) begin
             fill_busy_q[decoder] <= 1'b0;
-            open_sub_q[decoder]  <= pool_disp_entry.sub;
           end else if (busy_q[decoder]) begin
             queued_q[decoder] <= 1'b1;
+            queued_sub_q[decoder] <= pool_disp_entry.sub;
           end else begin
             busy_q[decoder] <= 1'b1;
             fill_busy_q[decoder] <= take_fill;
-            open_sub_q[decoder] <= pool_disp_entry.sub;
           end
         end else if (dec_pool_done[decoder]) begin
           if (queued_q[decoder]) begin

@@ -1,4 +1,5 @@
 -f rtl/lzd/lzd.f
+rtl/common/rga_fifo_ram.sv
 rtl/infl/rga_infl_pkg.sv
 rtl/infl/rga_infl_bits.sv
 rtl/infl/rga_infl_canon.sv

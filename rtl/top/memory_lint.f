@@ -1,5 +1,7 @@
 -f rtl/top/memory.f
 -f rtl/common/common_sva.f
+rtl/common/rga_fifo_ram_checker.sv
+rtl/common/rga_fifo_ram_bind.sv
 rtl/integ/rga_integ_crc.sv
 rtl/integ/rga_integ_rsenc.sv
 rtl/integ/rga_integ_wr_stripe.sv

@@ -118,6 +118,7 @@ module rga_top_memory
   logic [SUBS-1:0] disp_chan_job_valid;
   logic [SUBS-1:0] disp_chan_job_ready;
   read_job_t [SUBS-1:0] disp_chan_job;
+  logic [SUBS-1:0] sub_disp_park_idle;
 
   // Jobs and decoders
   logic jobs_lzd_valid[LZ4_SLOTS];
@@ -283,7 +284,8 @@ module rga_top_memory
       .disp_xbar_deflate(disp_xbar_deflate),
       .disp_chan_job_valid(disp_chan_job_valid),
       .disp_chan_job_ready(disp_chan_job_ready),
-      .disp_chan_job(disp_chan_job)
+      .disp_chan_job(disp_chan_job),
+      .chan_disp_park_idle(sub_disp_park_idle)
   );
 
   // Subchannels
@@ -299,6 +301,7 @@ module rga_top_memory
         .disp_chan_job(disp_chan_job[sub]),
         .jobs_sub_lzd_open(jobs_lzd_open),
         .jobs_sub_lzd_ticket(jobs_lzd_ticket),
+        .sub_disp_park_idle(sub_disp_park_idle[sub]),
         .comp_mem_write_valid(comp_mem_write_valid[sub]),
         .mem_comp_write_ready(mem_comp_write_ready[sub]),
         .comp_mem_write(comp_mem_write[sub]),
@@ -358,7 +361,7 @@ module rga_top_memory
 
   // An LZ4 decoder can hold a second job, whose beats may reach the
   // crossbar first. A beat goes on only once its job is the decoder's open
-  // one, and until then it waits at its subchannel.
+  // one, and until then it waits in its subchannel's park buffer.
   always_comb begin
     for (int sub = 0; sub < SUBS; sub++) begin
       logic [LZ4_INDEX_WIDTH-1:0] decoder;

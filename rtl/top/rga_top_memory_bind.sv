@@ -59,10 +59,12 @@ bind rga_top_memory_raw rga_top_memory_raw_checker raw_checker (
     .integ_raw_beat(integ_raw_beat),
     .out_in_valid(out_in_valid),
     .out_in_ready(out_in_ready),
-    .host_q(host_q),
-    .chunk_last_seen_q(chunk_last_seen_q),
-    .written_q(written_q),
-    .release_end_q(release_end_q)
+    .release_valid(job_valid_q[release_sel_q]),
+    .release_host(release_job.host),
+    .release_closed(release_job.closed),
+    .release_written(release_job.written),
+    .release_end(release_job.release_end),
+    .used(used_q)
 );
 
 bind rga_top_memory_status rga_top_memory_status_checker #(

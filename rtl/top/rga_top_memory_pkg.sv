@@ -15,6 +15,11 @@ package rga_top_memory_pkg;
   localparam int unsigned RAW_LINES = CHUNK_1K_BYTES / LINE_BYTES;
   localparam int unsigned RAW_LINE_WIDTH = $clog2(RAW_LINES);
 
+  // Park buffer of a subchannel: the stripes of an LZ4-4K chunk (at most
+  // 52) and the jobs of two queued reads
+  localparam int unsigned PARK_STRIPES = 64;
+  localparam int unsigned PARK_JOBS = 2;
+
   // Pending CRC logs per subchannel
   localparam int unsigned LOG_DEPTH = 4;
 

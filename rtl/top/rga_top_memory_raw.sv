@@ -2,7 +2,9 @@
 // so the aligned bytes from read-side integrity are cut into lines and kept
 // until the CRC verdict of their own segment arrives. A host read releases
 // its requested line, a fill every line of the job in order, and a failed
-// segment releases its lines with error set and zero data.
+// segment releases its lines with error set and zero data. The line store
+// is a ring of two jobs, so the next job's beats are taken while the lines
+// of the one before wait for their verdicts or for the fill port.
 module rga_top_memory_raw
   import rga_pkg::*;
   import rga_integ_pkg::*;
@@ -17,6 +19,7 @@ module rga_top_memory_raw
     input  rd_route_t                   integ_raw_beat_route,
     input  logic                        integ_raw_verdict_valid,
     input  seg_verdict_t                integ_raw_verdict,
+    input  rd_route_t                   integ_raw_verdict_route,
     // Job table
     output ticket_t                     raw_jobs_ticket,
     input  ticket_entry_t               jobs_raw_entry,
@@ -34,15 +37,27 @@ module rga_top_memory_raw
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned OUT_COUNT_WIDTH = $clog2(OUT_DEPTH + 1);
   localparam int unsigned SEGMENTS = 4;
-
-  typedef enum logic [1:0] {
-    RAW_IDLE  = 2'd0,
-    RAW_LOAD  = 2'd1,
-    RAW_RUN   = 2'd2,
-    RAW_CLOSE = 2'd3
-  } raw_state_e;
+  localparam int unsigned JOBS = 2;
+  localparam int unsigned RING_LINES = JOBS * RAW_LINES;
+  localparam int unsigned RING_WIDTH = $clog2(RING_LINES);
 
   typedef logic [RAW_LINE_WIDTH:0] raw_count_t;
+  typedef logic [RING_WIDTH-1:0] ring_index_t;
+
+  // Job in the ring
+  typedef struct packed {
+    ticket_t ticket;
+    ticket_entry_t entry;
+    logic host;
+    ring_index_t base;
+    raw_count_t written;
+    raw_count_t released;
+    raw_count_t release_end;
+    logic closed;
+    seg_index_t last_seg;
+    logic [SEGMENTS-1:0] verdict_seen;
+    logic [SEGMENTS-1:0] verdict_pass;
+  } raw_job_t;
 
   // Line as it leaves, with where it goes
   typedef struct packed {
@@ -53,23 +68,22 @@ module rga_top_memory_raw
     logic error;
   } raw_out_t;
 
-  raw_state_e state_q;
-  ticket_t ticket_q;
-  ticket_entry_t job_q;
-  logic host_q;
-  raw_count_t written_q;
-  raw_count_t released_q;
-  raw_count_t release_end_q;
-  logic chunk_last_seen_q;
-  seg_index_t last_seg_q;
-  logic [SEGMENTS-1:0] verdict_seen_q;
-  logic [SEGMENTS-1:0] verdict_pass_q;
-  seg_index_t line_seg_q[RAW_LINES];
+  logic [JOBS-1:0] job_valid_q;
+  raw_job_t job_q[JOBS];
+  logic write_open_q;
+  logic write_sel_q;
+  logic release_sel_q;
+  ring_index_t write_ptr_q;
+  logic [RING_WIDTH:0] used_q;
+  seg_index_t line_seg_q[RING_LINES];
   logic read_pending_q;
   raw_out_t read_side_q;
 
   logic beat_take;
-  logic [RAW_LINE_WIDTH-1:0] release_index;
+  raw_count_t request_offset;
+  logic verdict_hit[JOBS];
+  raw_job_t release_job;
+  ring_index_t release_index;
   seg_index_t release_seg;
   logic release_ready;
   logic release_fire;
@@ -86,103 +100,139 @@ module rga_top_memory_raw
   line_data_t out_data;
   line_data_t line_data;
 
-  // Job start: the first raw beat names the ticket, and the table entry is
-  // taken one cycle later
-  assign raw_jobs_ticket = ticket_q;
-
+  // Write side. The first beat of a job takes the next job slot, and its
+  // table entry is read by the beat's own ticket in the same cycle.
+  assign raw_jobs_ticket = ticket_t'(integ_raw_beat_route.tag);
+  assign raw_integ_beat_ready = (used_q != (RING_WIDTH + 1)'(RING_LINES)) &&
+      (write_open_q || !job_valid_q[write_sel_q]);
   assign beat_take = integ_raw_beat_valid && raw_integ_beat_ready;
-  assign raw_integ_beat_ready = (state_q == RAW_RUN) && !chunk_last_seen_q &&
-      (written_q != raw_count_t'(RAW_LINES));
-
-  assign verdicts_needed = SEGMENTS'((1 << (int'(last_seg_q) + 1)) - 1);
-  assign verdicts_done = (verdict_seen_q & verdicts_needed) == verdicts_needed;
-  assign job_end = (state_q == RAW_RUN) && chunk_last_seen_q && verdicts_done &&
-      (released_q == release_end_q) && !read_pending_q;
+  assign request_offset = raw_count_t'(jobs_raw_entry.decode.req_line -
+                                       jobs_raw_entry.raw_first_line);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= RAW_IDLE;
-      ticket_q <= '0;
-      host_q <= 1'b0;
-      written_q <= '0;
-      released_q <= '0;
-      release_end_q <= '0;
-      chunk_last_seen_q <= 1'b0;
-      last_seg_q <= '0;
-      verdict_seen_q <= '0;
-      verdict_pass_q <= '0;
-    end else begin
-      case (state_q)
-        RAW_IDLE: begin
-          if (integ_raw_beat_valid) begin
-            ticket_q <= ticket_t'(integ_raw_beat_route.tag);
-            state_q  <= RAW_LOAD;
-          end
-        end
+      write_open_q <= 1'b0;
+      write_sel_q  <= 1'b0;
+      write_ptr_q  <= '0;
+    end else if (beat_take) begin
+      write_open_q <= !integ_raw_beat.chunk_last;
+      write_ptr_q  <= write_ptr_q + 1'b1;
+      if (integ_raw_beat.chunk_last) begin
+        write_sel_q <= !write_sel_q;
+      end
+    end
+  end
 
-        RAW_LOAD: begin
-          host_q <= (jobs_raw_entry.decode.kind == rga_lzd_pkg::LZD_HOST_READ);
-          written_q <= '0;
-          chunk_last_seen_q <= 1'b0;
-          last_seg_q <= '0;
-          verdict_seen_q <= '0;
-          verdict_pass_q <= '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int line = 0; line < RING_LINES; line++) begin
+        line_seg_q[line] <= '0;
+      end
+    end else if (beat_take) begin
+      line_seg_q[write_ptr_q] <= integ_raw_beat.seg;
+    end
+  end
+
+  // Verdicts find their job by ticket. One that trails a job already
+  // gone matches no slot and is dropped.
+  always_comb begin
+    for (int job = 0; job < JOBS; job++) begin
+      verdict_hit[job] = integ_raw_verdict_valid && job_valid_q[job] &&
+          (job_q[job].ticket == ticket_t'(integ_raw_verdict_route.tag));
+    end
+  end
+
+  // Job slots
+  for (genvar job = 0; job < JOBS; job++) begin : g_job
+    logic write_here;
+    logic release_here;
+
+    assign write_here   = beat_take && (write_sel_q == 1'(job));
+    assign release_here = (release_sel_q == 1'(job));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        job_valid_q[job] <= 1'b0;
+      end else if (write_here && !write_open_q) begin
+        job_valid_q[job] <= 1'b1;
+      end else if (release_here && job_end) begin
+        job_valid_q[job] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        job_q[job] <= '0;
+      end else begin
+        if (write_here && !write_open_q) begin
+          job_q[job].ticket <= ticket_t'(integ_raw_beat_route.tag);
+          job_q[job].entry <= jobs_raw_entry;
+          job_q[job].host <= (jobs_raw_entry.decode.kind == rga_lzd_pkg::LZD_HOST_READ);
+          job_q[job].base <= write_ptr_q;
+          job_q[job].written <= raw_count_t'(1);
+          job_q[job].closed <= integ_raw_beat.chunk_last;
+          job_q[job].last_seg <= integ_raw_beat.seg;
+          job_q[job].verdict_seen <= '0;
+          job_q[job].verdict_pass <= '0;
           if (jobs_raw_entry.decode.kind == rga_lzd_pkg::LZD_HOST_READ) begin
-            released_q <= raw_count_t'(jobs_raw_entry.decode.req_line -
-                                       jobs_raw_entry.raw_first_line);
-            release_end_q <= raw_count_t'(jobs_raw_entry.decode.req_line -
-                                          jobs_raw_entry.raw_first_line) + 1'b1;
+            job_q[job].released <= request_offset;
+            job_q[job].release_end <= request_offset + 1'b1;
           end else begin
-            released_q <= '0;
-            release_end_q <= '0;
+            job_q[job].released <= '0;
+            job_q[job].release_end <= raw_count_t'(1);
           end
-          state_q <= RAW_RUN;
-        end
-
-        RAW_RUN: begin
-          if (beat_take) begin
-            written_q <= written_q + 1'b1;
-            if (integ_raw_beat.chunk_last) begin
-              chunk_last_seen_q <= 1'b1;
-              last_seg_q <= integ_raw_beat.seg;
-              if (!host_q) begin
-                release_end_q <= written_q + 1'b1;
-              end
+        end else if (write_here) begin
+          job_q[job].written <= job_q[job].written + 1'b1;
+          if (integ_raw_beat.chunk_last) begin
+            job_q[job].closed   <= 1'b1;
+            job_q[job].last_seg <= integ_raw_beat.seg;
+            if (!job_q[job].host) begin
+              job_q[job].release_end <= job_q[job].written + 1'b1;
             end
           end
-          if (integ_raw_verdict_valid) begin
-            verdict_seen_q[integ_raw_verdict.seg] <= 1'b1;
-            verdict_pass_q[integ_raw_verdict.seg] <= integ_raw_verdict.pass;
-          end
-          if (release_fire) begin
-            released_q <= released_q + 1'b1;
-          end
-          if (job_end) begin
-            state_q <= RAW_CLOSE;
-          end
         end
+        if (verdict_hit[job]) begin
+          job_q[job].verdict_seen[integ_raw_verdict.seg] <= 1'b1;
+          job_q[job].verdict_pass[integ_raw_verdict.seg] <= integ_raw_verdict.pass;
+        end
+        if (release_here && release_fire) begin
+          job_q[job].released <= job_q[job].released + 1'b1;
+        end
+      end
+    end
+  end
 
-        default: begin
-          state_q <= RAW_IDLE;
-        end
-      endcase
+  // Release side, oldest job first. A job ends once all of its beats and
+  // verdicts are in and its lines have left, and its ring lines go free.
+  assign release_job = job_q[release_sel_q];
+  assign verdicts_needed = SEGMENTS'((1 << (int'(release_job.last_seg) + 1)) - 1);
+  assign verdicts_done = (release_job.verdict_seen & verdicts_needed) == verdicts_needed;
+  assign job_end = job_valid_q[release_sel_q] && release_job.closed && verdicts_done &&
+      (release_job.released == release_job.release_end) && !read_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_sel_q <= 1'b0;
+    end else if (job_end) begin
+      release_sel_q <= !release_sel_q;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_q <= '0;
-    end else if (state_q == RAW_LOAD) begin
-      job_q <= jobs_raw_entry;
+      used_q <= '0;
+    end else if (beat_take || job_end) begin
+      used_q <= used_q + (RING_WIDTH + 1)'(beat_take) -
+          (job_end ? (RING_WIDTH + 1)'(release_job.written) : '0);
     end
   end
 
-  assign raw_jobs_release = (state_q == RAW_CLOSE);
-  assign raw_jobs_release_ticket = ticket_q;
+  assign raw_jobs_release = job_end;
+  assign raw_jobs_release_ticket = release_job.ticket;
 
-  // Line store and the segment of every line
+  // Line store
   rga_ram_1r1w #(
-      .DEPTH(RAW_LINES),
+      .DEPTH(RING_LINES),
       .WIDTH(LINE_BITS)
   ) line_ram (
       .clk(clk),
@@ -190,27 +240,19 @@ module rga_top_memory_raw
       .ram_read_addr(release_index),
       .ram_rdata(ram_rdata),
       .ram_write(beat_take),
-      .ram_write_addr(RAW_LINE_WIDTH'(written_q)),
+      .ram_write_addr(write_ptr_q),
       .ram_wdata(integ_raw_beat.data)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int line = 0; line < RAW_LINES; line++) begin
-        line_seg_q[line] <= '0;
-      end
-    end else if (beat_take) begin
-      line_seg_q[RAW_LINE_WIDTH'(written_q)] <= integ_raw_beat.seg;
-    end
-  end
 
   // Release in order once the line is in and its segment has a verdict. A
   // line read from the store must find room in the output queue, counting
   // the read still in flight.
-  assign release_index = RAW_LINE_WIDTH'(released_q);
+  assign release_index = release_job.base + ring_index_t'(release_job.released);
   assign release_seg = line_seg_q[release_index];
-  assign release_ready = (state_q == RAW_RUN) && (released_q < written_q) &&
-      (!host_q || (released_q < release_end_q)) && verdict_seen_q[release_seg];
+  assign release_ready = job_valid_q[release_sel_q] &&
+      (release_job.released < release_job.written) &&
+      (!release_job.host || (release_job.released < release_job.release_end)) &&
+      release_job.verdict_seen[release_seg];
   assign release_fire = release_ready &&
       ((32'(out_count) + (read_pending_q ? 32'd1 : 32'd0)) < OUT_DEPTH);
 
@@ -222,11 +264,11 @@ module rga_top_memory_raw
       read_pending_q <= release_fire;
       if (release_fire) begin
         read_side_q <= '{
-            fill: !host_q,
-            tag: job_q.decode.tag,
-            frame: job_q.decode.frame,
-            line: job_q.raw_first_line + line_t'(release_index),
-            error: !verdict_pass_q[release_seg]
+            fill: !release_job.host,
+            tag: release_job.entry.decode.tag,
+            frame: release_job.entry.decode.frame,
+            line: release_job.entry.raw_first_line + line_t'(release_job.released),
+            error: !release_job.verdict_pass[release_seg]
         };
       end
     end

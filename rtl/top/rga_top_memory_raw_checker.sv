@@ -1,18 +1,20 @@
-// Raw builder checks: whole-line beats, requested line inside the job, output room
+// Raw builder checks: whole-line beats, requested line inside the job, output and ring room
 module rga_top_memory_raw_checker
   import rga_pkg::*;
   import rga_top_memory_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         beat_take,
-    input dec_beat_t                    integ_raw_beat,
-    input logic                         out_in_valid,
-    input logic                         out_in_ready,
-    input logic                         host_q,
-    input logic                         chunk_last_seen_q,
-    input logic      [RAW_LINE_WIDTH:0] written_q,
-    input logic      [RAW_LINE_WIDTH:0] release_end_q
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           beat_take,
+    input dec_beat_t                      integ_raw_beat,
+    input logic                           out_in_valid,
+    input logic                           out_in_ready,
+    input logic                           release_valid,
+    input logic                           release_host,
+    input logic                           release_closed,
+    input logic      [  RAW_LINE_WIDTH:0] release_written,
+    input logic      [  RAW_LINE_WIDTH:0] release_end,
+    input logic      [RAW_LINE_WIDTH+1:0] used
 );
 
   // Raw segments are whole lines, so integrity sends whole-line beats
@@ -25,6 +27,10 @@ module rga_top_memory_raw_checker
 
   host_line_inside_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      host_q && chunk_last_seen_q |-> (release_end_q <= written_q));
+      release_valid && release_host && release_closed |-> (release_end <= release_written));
+
+  // The ring holds two jobs of at most one chunk each
+  ring_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) used <= (RAW_LINE_WIDTH + 2)'(2 * RAW_LINES));
 
 endmodule

@@ -1,10 +1,12 @@
 // One subchannel of the memory side: its scheduler, read-side integrity,
 // error path and raw-line builder. Stripes of a read job leave the scheduler
 // with the job beside every beat, so the job goes to integrity together with
-// its first beat, along with its slab from the ticket table. A corrected job
-// is sent into integrity again between two scheduler jobs. Integrity output
-// for raw jobs stays here, and everything else goes to the decoder crossbar.
-// Write completions are sorted by kind.
+// its first beat, along with its slab from the ticket table. An LZ4 read
+// queued behind its decoder's open job is parked in a buffer of its own
+// until the decoder opens it, so the jobs behind it pass. A corrected job,
+// a parked job and a scheduler job take the integrity input one whole job
+// at a time. Integrity output for raw jobs stays here, and everything else
+// goes to the decoder crossbar. Write completions are sorted by kind.
 module rga_top_memory_sub
   import rga_pkg::*;
   import rga_chan_pkg::*;
@@ -24,6 +26,8 @@ module rga_top_memory_sub
     // Open job of every LZ4 decoder
     input  logic                        [LZ4_SLOTS-1:0] jobs_sub_lzd_open,
     input  ticket_t                                     jobs_sub_lzd_ticket       [LZ4_SLOTS],
+    // No parked job, so the dispatcher may queue another read here
+    output logic                                        sub_disp_park_idle,
     // Eviction stripes
     input  logic                                        comp_mem_write_valid,
     output logic                                        mem_comp_write_ready,
@@ -96,24 +100,47 @@ module rga_top_memory_sub
   logic chan_write_done_valid;
   chan_write_done_t chan_write_done;
 
-  // Integrity input: scheduler jobs, or a corrected job sent again
+  // Integrity input: scheduler jobs, parked jobs, or a corrected job sent
+  // again
+  typedef enum logic [1:0] {
+    OWNER_NONE   = 2'd0,
+    OWNER_CHAN   = 2'd1,
+    OWNER_PARK   = 2'd2,
+    OWNER_RESEND = 2'd3
+  } owner_e;
+
   logic [LZ4_INDEX_WIDTH-1:0] chan_decoder;
   logic chan_lz4;
-  logic chan_queued;
+  logic chan_open;
+  logic chan_new;
+  logic chan_park_new;
+  logic chan_wait;
+  logic chan_to_park;
   logic chan_offer;
+  owner_e owner_q;
+  owner_e owner;
   logic src_valid;
   logic src_ready;
   stripe_beat_t src_beat;
   read_job_t src_job;
   rd_pass_t src_pass;
-  logic resend_sel_q;
-  logic chan_offered_q;
-  logic resend_block;
-  logic chan_mid_q;
   logic resend_valid;
   logic resend_ready;
   stripe_beat_t resend_beat;
   read_job_t resend_job;
+
+  // Park buffer
+  logic parking_q;
+  logic park_in_ready;
+  logic park_beat_valid;
+  logic park_beat_ready;
+  stripe_beat_t park_beat;
+  logic park_job_in_ready;
+  logic park_job_valid;
+  read_job_t park_job;
+  logic [LZ4_INDEX_WIDTH-1:0] park_decoder;
+  logic park_open;
+  logic park_start;
 
   // Integrity ports
   logic link_job_valid;
@@ -221,51 +248,128 @@ module rga_top_memory_sub
       .chan_write_done(chan_write_done)
   );
 
-  // An LZ4 read queued behind its decoder's open job stays in the scheduler
-  // until the decoder opens it. Its beats would otherwise wait inside
-  // integrity, where a correction resend of the open job would queue behind
-  // them and neither job could finish.
+  // Queued LZ4 reads. The first stripe of an LZ4 job that its decoder has
+  // not opened yet goes into the park buffer with all of its job's stripes,
+  // and the scheduler output moves on. Its beats must not wait inside
+  // integrity or at its input, where a correction resend of the open job
+  // would queue behind them and neither job could finish.
   assign chan_decoder = LZ4_INDEX_WIDTH'(chan_integ_job.decoder);
   assign chan_lz4 = !chan_integ_job.decoder_deflate && (chan_integ_job.decoder != RAW_DECODER);
-  assign chan_queued = chan_lz4 && chan_integ_beat.first && !job_sent_q && !resend_sel_q &&
-      !(jobs_sub_lzd_open[chan_decoder] &&
-        (jobs_sub_lzd_ticket[chan_decoder] == ticket_t'(chan_integ_job.tag)));
-  assign chan_offer = chan_integ_valid && !chan_queued;
-
-  // A resent job takes the integrity input between two scheduler jobs and
-  // keeps it until its last stripe. A scheduler job already offered to
-  // integrity keeps its offer until it is taken.
-  assign resend_block = !resend_sel_q && resend_valid && !chan_mid_q && !job_sent_q &&
-      !chan_offered_q;
+  assign chan_open = jobs_sub_lzd_open[chan_decoder] &&
+      (jobs_sub_lzd_ticket[chan_decoder] == ticket_t'(chan_integ_job.tag));
+  assign chan_new = chan_integ_valid && chan_integ_beat.first && !parking_q &&
+      (owner_q != OWNER_CHAN);
+  assign chan_park_new = chan_new && chan_lz4 && !chan_open && park_job_in_ready;
+  assign chan_wait = chan_new && chan_lz4 && !chan_open && !park_job_in_ready;
+  assign chan_to_park = chan_integ_valid && (parking_q || chan_park_new);
+  assign chan_offer = chan_integ_valid && !chan_to_park && !chan_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      resend_sel_q   <= 1'b0;
-      chan_mid_q     <= 1'b0;
-      chan_offered_q <= 1'b0;
-    end else begin
-      chan_offered_q <= !resend_sel_q && link_job_valid && !link_job_ready;
-      if (resend_block) begin
-        resend_sel_q <= 1'b1;
-      end else if (resend_valid && resend_ready && resend_beat.last) begin
-        resend_sel_q <= 1'b0;
+      parking_q <= 1'b0;
+    end else if (chan_to_park && park_in_ready) begin
+      parking_q <= !chan_integ_beat.last;
+    end
+  end
+
+  // Two parked jobs at most: the dispatcher queues a read only while its
+  // subchannel has no parked job and no other queued read, and the job
+  // before it can still be parked when its decoder opens it.
+  rga_fifo_ram #(
+      .DEPTH (PARK_STRIPES),
+      .data_t(stripe_beat_t)
+  ) park_beats (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(chan_to_park),
+      .in_ready(park_in_ready),
+      .in_data(chan_integ_beat),
+      .out_valid(park_beat_valid),
+      .out_ready(park_beat_ready),
+      .out_data(park_beat),
+      .fifo_count()
+  );
+
+  rga_fifo #(
+      .DEPTH (PARK_JOBS),
+      .data_t(read_job_t)
+  ) park_jobs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(chan_park_new && park_in_ready),
+      .in_ready(park_job_in_ready),
+      .in_data(chan_integ_job),
+      .out_valid(park_job_valid),
+      .out_ready(park_beat_valid && park_beat_ready && park_beat.last),
+      .out_data(park_job),
+      .fifo_count()
+  );
+
+  assign park_decoder = LZ4_INDEX_WIDTH'(park_job.decoder);
+  assign park_open = park_job_valid && jobs_sub_lzd_open[park_decoder] &&
+      (jobs_sub_lzd_ticket[park_decoder] == ticket_t'(park_job.tag));
+  assign park_start = park_beat_valid && park_open;
+  assign sub_disp_park_idle = !park_job_valid;
+
+  // The integrity input goes to one source for a whole job: a correction
+  // resend first, then an opened parked job, then the scheduler. A source
+  // whose job or first beat was offered keeps the input until the job's
+  // last beat, because an offer is never withdrawn.
+  always_comb begin
+    owner = owner_q;
+    if (owner_q == OWNER_NONE) begin
+      if (resend_valid) begin
+        owner = OWNER_RESEND;
+      end else if (park_start) begin
+        owner = OWNER_PARK;
+      end else if (chan_offer) begin
+        owner = OWNER_CHAN;
       end
-      if (chan_integ_valid && chan_integ_ready) begin
-        chan_mid_q <= !chan_integ_beat.last;
-      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_q <= OWNER_NONE;
+    end else if (src_valid && src_ready && src_beat.last) begin
+      owner_q <= OWNER_NONE;
+    end else if (src_valid) begin
+      owner_q <= owner;
     end
   end
 
   // Only LZ4 jobs are corrected, since the raw builder and the Deflate
   // decoder cannot take a resend
-  assign src_valid = resend_sel_q ? resend_valid : (chan_offer && !resend_block);
-  assign src_beat = resend_sel_q ? resend_beat : chan_integ_beat;
-  assign src_job = resend_sel_q ? resend_job : chan_integ_job;
-  assign src_pass.correct = !resend_sel_q && !chan_integ_job.decoder_deflate &&
-      (chan_integ_job.decoder != RAW_DECODER);
-  assign src_pass.resend = resend_sel_q;
-  assign chan_integ_ready = !resend_sel_q && !resend_block && !chan_queued && src_ready;
-  assign resend_ready = resend_sel_q && src_ready;
+  always_comb begin
+    src_valid = 1'b0;
+    src_beat  = chan_integ_beat;
+    src_job   = chan_integ_job;
+    src_pass  = '0;
+    case (owner)
+      OWNER_RESEND: begin
+        src_valid = resend_valid;
+        src_beat = resend_beat;
+        src_job = resend_job;
+        src_pass.resend = 1'b1;
+      end
+      OWNER_PARK: begin
+        src_valid = park_beat_valid;
+        src_beat = park_beat;
+        src_job = park_job;
+        src_pass.correct = 1'b1;
+      end
+      OWNER_CHAN: begin
+        src_valid = chan_offer;
+        src_pass.correct = chan_lz4;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign chan_integ_ready = chan_to_park ? park_in_ready : ((owner == OWNER_CHAN) && src_ready);
+  assign park_beat_ready = (owner == OWNER_PARK) && src_ready;
+  assign resend_ready = (owner == OWNER_RESEND) && src_ready;
 
   // The job goes to integrity with its first beat, or ahead of it when the
   // beat queue is full
@@ -399,6 +503,7 @@ module rga_top_memory_sub
       .integ_raw_beat_route(integ_beat_route),
       .integ_raw_verdict_valid(integ_verdict_valid && verdict_raw),
       .integ_raw_verdict(integ_verdict),
+      .integ_raw_verdict_route(integ_verdict_route),
       .raw_jobs_ticket(raw_jobs_ticket),
       .jobs_raw_entry(jobs_raw_entry),
       .raw_jobs_release(raw_jobs_release),
@@ -437,7 +542,7 @@ module rga_top_memory_sub
     end
   end
 
-  assign sub_top_idle = (pending_q == '0) && !chan_integ_valid && !integ_beat_valid &&
-      !integ_ecc_fetch_valid && !integ_status_valid && ecc_top_idle;
+  assign sub_top_idle = (pending_q == '0) && !chan_integ_valid && !park_job_valid &&
+      !integ_beat_valid && !integ_ecc_fetch_valid && !integ_status_valid && ecc_top_idle;
 
 endmodule
