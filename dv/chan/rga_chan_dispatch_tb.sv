@@ -8,7 +8,8 @@ module rga_chan_dispatch_tb;
   localparam int unsigned LZ4_SLOTS = CFG.lz4_decoders;
   localparam int unsigned DEFLATE_SLOTS = CFG.deflate_decoders * CFG.deflate_lanes;
   localparam int unsigned LATENCY = 40;
-  localparam int unsigned SETTLE = 5;
+  // A read is in its pool's order two cycles after its handshake here
+  localparam int unsigned SETTLE = 3;
   localparam longint WATCHDOG_CYCLES = 200000;
   localparam int unsigned STALL_LIMIT = 5000;
 
@@ -27,6 +28,7 @@ module rga_chan_dispatch_tb;
   logic [SUBS-1:0] disp_chan_job_valid;
   logic [SUBS-1:0] disp_chan_job_ready;
   read_job_t [SUBS-1:0] disp_chan_job;
+  logic [SUBS-1:0] chan_disp_park_idle;
 
   rga_chan_dispatch #(
       .CFG(CFG),
@@ -47,7 +49,8 @@ module rga_chan_dispatch_tb;
       .disp_xbar_deflate(disp_xbar_deflate),
       .disp_chan_job_valid(disp_chan_job_valid),
       .disp_chan_job_ready(disp_chan_job_ready),
-      .disp_chan_job(disp_chan_job)
+      .disp_chan_job(disp_chan_job),
+      .chan_disp_park_idle(chan_disp_park_idle)
   );
 
   typedef struct {
@@ -69,7 +72,7 @@ module rga_chan_dispatch_tb;
   // once the first is done
   bit lz4_fill[LZ4_SLOTS];
   bit lz4_queued[LZ4_SLOTS];
-  int lz4_sub[LZ4_SLOTS];
+  int lz4_queued_sub[LZ4_SLOTS];
   int unsigned queued_reads;
   bit deflate_busy[DEFLATE_SLOTS];
   int delivered[int];
@@ -91,6 +94,8 @@ module rga_chan_dispatch_tb;
   int unsigned fill_share_max;
   longint fill_wait_max;
   int reads_while_starving[int];
+  longint last_assign[2];
+  int unsigned back_to_back[2];
 
   initial begin
     clk = 1'b0;
@@ -149,6 +154,11 @@ module rga_chan_dispatch_tb;
     end
     job = jobs[key];
     if (job.pool != pool) fail("job assigned in the wrong pool");
+    // Reads taken from the slots, not straight from the input stage
+    if (!job.fill && cycle - job.accepted >= SETTLE) begin
+      if (cycle - last_assign[pool] == 1) back_to_back[pool]++;
+      last_assign[pool] = cycle;
+    end
     if (int'(assignment.sub) != job.sub) fail("assignment names the wrong subchannel");
     if (pool == 0) begin
       if (lz4_busy[assignment.decoder] && job.fill) fail("fill queued on a busy LZ4 decoder");
@@ -156,16 +166,22 @@ module rga_chan_dispatch_tb;
         fail("read queued behind a fill");
       end
       if (lz4_queued[assignment.decoder]) fail("third job on an LZ4 decoder");
-      if (lz4_busy[assignment.decoder] && lz4_sub[assignment.decoder] != job.sub) begin
-        fail("read queued behind a job of another subchannel");
+      // A subchannel parks one queued read at a time
+      if (lz4_busy[assignment.decoder]) begin
+        if (!chan_disp_park_idle[job.sub]) fail("read queued while its park buffer is busy");
+        for (int d = 0; d < LZ4_SLOTS; d++) begin
+          if (lz4_queued[d] && lz4_queued_sub[d] == job.sub) begin
+            fail("second queued read of one subchannel");
+          end
+        end
       end
       if (lz4_busy[assignment.decoder]) begin
         lz4_queued[assignment.decoder] = 1'b1;
+        lz4_queued_sub[assignment.decoder] = job.sub;
         queued_reads++;
       end else begin
         lz4_busy[assignment.decoder] = 1'b1;
         lz4_fill[assignment.decoder] = job.fill;
-        lz4_sub[assignment.decoder] = job.sub;
         lz4_done_at[assignment.decoder] = cycle + decode_min + $urandom % (decode_span + 1);
       end
     end else begin
@@ -217,6 +233,7 @@ module rga_chan_dispatch_tb;
     if (!rst_n) begin
       map_disp_valid <= 1'b0;
       disp_chan_job_ready <= '0;
+      chan_disp_park_idle <= '0;
       lzd_disp_done <= '0;
       infl_disp_done <= '0;
     end else begin
@@ -270,6 +287,7 @@ module rga_chan_dispatch_tb;
           end
         end
         disp_chan_job_ready[sub] <= chance(ready_rate);
+        chan_disp_park_idle[sub] <= chance(80);
       end
 
       // Decoders finish
@@ -381,7 +399,12 @@ module rga_chan_dispatch_tb;
     drain();
     $display("mixed traffic: %0d deadline-order checks, %0d fills assigned, %0d reads queued",
              order_checks, fills_assigned, queued_reads);
+    $display("reads from the slots in consecutive cycles: %0d LZ4, %0d Deflate", back_to_back[0],
+             back_to_back[1]);
     if (queued_reads == 0) fail("no read was queued behind a busy decoder");
+    if (back_to_back[0] == 0 || back_to_back[1] == 0) begin
+      fail("no pool assigned in two consecutive cycles");
+    end
 
     // Fill share: LZ4 reads that never let the pool empty, then three fills.
     // The reads go first because a read that finds the pool empty is
