@@ -78,6 +78,47 @@ segment is uncorrectable.
 A decoder format error after every CRC passed is handled the same way
 (SLVERR, poison request, ``ERR_FORMAT``, log, event).
 
+Poison request
+^^^^^^^^^^^^^^
+
+A job raises at most one poison request, however many of its segments
+stay uncorrectable. The request names the failing subchannel and the
+slab's start stripe, and the front end adds the page, which it finds from
+the host read's tag or the fill's frame. The memory side raises it as soon
+as the first segment of the job is known to fail after its retry, and the
+job is not resent into read-side integrity before the front end has taken
+the request. For a host read the front end takes it only in the cycle the
+hazard table places it, so the read's SLVERR always comes after the
+request has its place in page order. The read's reader registration moves
+to the request at that point and is released once the request has been
+applied or logged, so the slab cannot be reused before the location check
+(Ordering chapter, rule on poison requests). A fill's request is taken from
+the error path once its page has been looked up, because a fill must be
+able to finish while a poison request of the same page waits for the
+fill's eviction.
+
+What later reads of the page see follows from page order:
+
+* A read that resolves the entry after the request has been applied sees
+  ``poison`` and gets SLVERR with zero data (see the Interface chapter,
+  Poison). Once the block is idle, every read of the page does.
+* A read that resolves the entry before that, which can be a read placed
+  after the request because the request does not hold up host requests,
+  reads the failing slab again. It gets SLVERR after its own retry and
+  raises its own request, which changes nothing if the first one has
+  already poisoned the entry. It never gets wrong data with OKAY.
+* An eviction that committed a new slab before the request is applied
+  leaves the entry naming another slab, so the request is only logged and
+  the page keeps the new data.
+* A whole-line write clears the poison of that line as usual.
+
+For example, a host read of line 40 of an LZ4-1K page with two failed
+devices in chunk 2 fails its segment, is retried and fails again. The
+error path raises one request (subchannel and start stripe of the slab),
+the hazard table places it, and only then is the job resent, so the line
+leaves with SLVERR. Once the request has set ``poison``, every line of the
+page reads as SLVERR until it is written whole.
+
 Line-poison mask
 ^^^^^^^^^^^^^^^^
 
@@ -144,7 +185,11 @@ buffer and, for now, its own copy of ``rga_integ_fix``.
 #. If a segment of the run is not restored, the data and ECC stripes of
    every such segment are read once more (``JOB_RETRY``, counted in
    ``ERR_RETRY``) and the run is corrected again. A segment that still
-   fails counts in ``ERR_UNCORRECTABLE`` and is logged.
+   fails counts in ``ERR_UNCORRECTABLE`` and is logged. The first such
+   segment of the job raises its poison request (``ecc_poison_t``: ticket
+   and start stripe). ``rga_top_memory_poison`` looks up the job's host
+   tag, kind and fill frame by ticket, keeps the request in a slot of its
+   subchannel and offers the slots to the front end one at a time.
 #. The job is then sent into read-side integrity again, between two
    scheduler jobs, starting at the first failing segment's first stored
    byte and running to the job's last stripe. Each stripe is rebuilt from
@@ -173,7 +218,13 @@ budgets of 188 and 284 (known issues list).
 Raw and Deflate jobs are not corrected, because the raw-line builder and
 ``rga_infl`` cannot take a resend. Their failing segments get the ECC
 fetch alone, the stripes are dropped, and the lines are released with
-``error`` as before.
+``error`` as before, with no retry and no poison request.
+
+``make test-memory`` checks that each of the LZ4 jobs with two failed
+devices in one chunk raises exactly one poison request, with the
+subchannel, start stripe, kind and tag or frame of the job, while the
+front end takes a request in only about one cycle in four, and that no
+other job raises one.
 
 These parts are not built yet:
 
@@ -190,6 +241,6 @@ These parts are not built yet:
   corrected read over the single-device budget
 * ``ERASED_DEVICE``, which does not reach the memory side, so the device
   is always inferred
-* the poison request to the hazard table after an uncorrectable segment
-* correction of raw and Deflate jobs, the line-poison mask check and the
-  inline-ECC decode of map-table and free-list stripes
+* correction of raw and Deflate jobs, and so their retry and poison
+  request, the line-poison mask check and the inline-ECC decode of
+  map-table and free-list stripes

@@ -431,9 +431,11 @@ strobes set clears the line's poison, and later reads of that line return
 the written data with OKAY. A write with fewer strobes merges its bytes,
 but the line stays poisoned.
 
-The failing read always gets SLVERR. Other reads of the page that are in
-flight while the poison is being applied may get either correct data with
-OKAY or SLVERR, never wrong data with OKAY. Once the block is idle
+The failing read always gets SLVERR, and it is sent only after the block
+has placed the page's poison request in page order, one request per
+failing read or fill. Other reads of the page that are in flight while the
+poison is being applied, including reads issued after that SLVERR, may get
+either correct data with OKAY or SLVERR, never wrong data with OKAY. Once the block is idle
 (``STATUS.IDLE`` set) and no eviction of the page was in flight, reads of
 poisoned lines give SLVERR.
 

@@ -42,6 +42,9 @@ schedulers.
      - Deflate decoder pool, one slot per ``rga_infl`` lane
    * - ``rga_top_memory_lines.sv``, ``rga_top_memory_arb.sv``
      - Host-line and fill-line merge, round-robin arbiter
+   * - ``rga_top_memory_poison.sv``
+     - Poison requests: job owners by ticket, a slot per subchannel, the
+       front-end port
    * - ``rga_top_memory_status.sv``
      - CRC and ECC-fetch counts, log, retry hint, ready and idle
    * - ``*_checker.sv``, ``rga_top_memory_bind.sv``
@@ -221,6 +224,24 @@ and makes one entry (kind 3, device 15). The subchannel sends its CRC
 failures and these events to the status one a cycle, a CRC failure first.
 A segment can change up to 18 codewords, more than one increment carries,
 so the status sends the rest in the following cycles.
+
+A job whose segment still fails after its retry raises one poison request
+(Error path chapter, Poison request). The error path holds it, with the
+job's ticket and start stripe, and does not resend the job until
+``rga_top_memory_poison`` has taken it. That module keeps the host tag,
+kind and fill frame of every accepted job in a 64-entry RAM indexed by
+ticket, looks a request up while its job still holds the ticket, and keeps
+the result in one slot per subchannel. A full slot is offered on
+``mem_front_poison_*`` (``rga_top_pkg::top_poison_t``), one at a time in
+round-robin order. A fill's request leaves its error path at the lookup,
+and a host read's only when the front end takes it, which is when the
+hazard table places it. A subchannel with a full slot can raise its next
+request but keeps it, and holds that job's resend, until its slot is free.
+No request is dropped: ``rga_top_memory_poison_checker`` asserts that each
+request stays offered and unchanged until taken, that a host read's is
+taken only with the front end's handshake, and that a waiting request's
+ticket is not handed to a new job.
+
 Every Deflate job that ends with a format error, with all of its CRCs
 passed, adds one to ``mem_csr_err.format`` two cycles after its lane
 goes idle, and makes no log entry.
@@ -299,6 +320,13 @@ fetch is sent only while a CRC failure of that subchannel is waiting for
 one, that none is waiting once the subchannel is idle, that error-class
 stripe reads and ECC beats occur only while a fetch is open, and that each
 fetch returns exactly the ECC stripes of its codeword range.
+
+The testbench takes each poison request with a ready that is high about
+one cycle in four. After each fault-phase job it checks that exactly one
+request came for each LZ4 job with lines that must fail, with that job's
+subchannel, start stripe, kind and host tag or fill frame, and none for
+any other job, and after the loaded phase that the total matches the jobs
+sent.
 
 Every valid/ready handshake of the cluster carries a hold assertion: once
 valid is high without ready, valid stays high and the payload stays the

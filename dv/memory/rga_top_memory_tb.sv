@@ -62,6 +62,9 @@ module rga_top_memory_tb;
   logic front_mem_reader_leave;
   epoch_t front_mem_reader_leave_epoch;
   logic mem_front_retry;
+  logic mem_front_poison_valid;
+  logic front_mem_poison_ready;
+  rga_top_pkg::top_poison_t mem_front_poison;
   logic comp_mem_slab_valid;
   logic mem_comp_slab_ready;
   slab_req_t comp_mem_slab;
@@ -123,6 +126,9 @@ module rga_top_memory_tb;
       .front_mem_reader_leave(front_mem_reader_leave),
       .front_mem_reader_leave_epoch(front_mem_reader_leave_epoch),
       .mem_front_retry(mem_front_retry),
+      .mem_front_poison_valid(mem_front_poison_valid),
+      .front_mem_poison_ready(front_mem_poison_ready),
+      .mem_front_poison(mem_front_poison),
       .comp_mem_slab_valid(comp_mem_slab_valid),
       .mem_comp_slab_ready(mem_comp_slab_ready),
       .comp_mem_slab(comp_mem_slab),
@@ -189,6 +195,7 @@ module rga_top_memory_tb;
 
   job_case_t jobs[MAX_JOBS];
   int unsigned job_total;
+  int unsigned job_slot[MAX_JOBS];
   line_data_t page_lines[int unsigned];
 
   // Scoreboard
@@ -517,6 +524,71 @@ module rga_top_memory_tb;
   endfunction
 
   // The cluster is idle once the error path has drained too
+  // Poison requests. The front end takes one only in about one cycle in
+  // four, so a request waits at the port as it would behind the hazard
+  // table. Every LZ4 job that keeps a failing segment after its retry must
+  // raise exactly one, and no other job any.
+  rga_top_pkg::top_poison_t poison_log[$];
+  int unsigned poison_expected;
+
+  always @(negedge clk) begin
+    front_mem_poison_ready <= ($urandom_range(3) == 0);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && mem_front_poison_valid && front_mem_poison_ready) begin
+      poison_log.push_back(mem_front_poison);
+    end
+  end
+
+  function automatic bit poison_due(job_case_t job);
+    return (job.bad_lines != '0) && ((job.mode == MODE_LZ4_1K) || (job.mode == MODE_LZ4_4K));
+  endfunction
+
+  // The requests since first, against the one job sent alone
+  function automatic int unsigned poison_compare(int index, int unsigned first);
+    job_case_t job;
+    rga_top_pkg::top_poison_t request;
+    int unsigned wrong;
+    job   = jobs[index];
+    wrong = 0;
+    if (poison_log.size() - first != (poison_due(job) ? 1 : 0)) begin
+      fail($sformatf(
+           "job %0d: %0d poison requests, expected %0d",
+           index,
+           poison_log.size() - first,
+           poison_due(
+               job
+           ) ? 1 : 0
+           ));
+      return 1;
+    end
+    if (!poison_due(job)) return 0;
+    request = poison_log[first];
+    if (int'(request.sub) != int'(job.sub)) wrong++;
+    if (request.start_stripe != job.slab_start) wrong++;
+    if ((request.kind == rga_lzd_pkg::LZD_FILL) != job.fill) wrong++;
+    if (job.fill ? (int'(request.frame) != int'(job_slot[index])) :
+        (int'(request.tag) != int'(job_slot[index]))) begin
+      wrong++;
+    end
+    if (wrong != 0) begin
+      fail($sformatf(
+           "job %0d: poison request sub %0d start %0d kind %0d tag %0d frame %0d, expected sub %0d start %0d slot %0d",
+           index,
+           request.sub,
+           request.start_stripe,
+           request.kind,
+           request.tag,
+           request.frame,
+           job.sub,
+           job.slab_start,
+           job_slot[index]
+           ));
+    end
+    return wrong;
+  endfunction
+
   task automatic wait_idle();
     int unsigned quiet;
     quiet = 0;
@@ -644,6 +716,7 @@ module rga_top_memory_tb;
     request.decode.frame = frame_t'(slot);
     request.slab.start_stripe = job.slab_start;
     request.slab.slab_class = slab_class_t'(job.slab_class);
+    job_slot[index] = slot;
     if (!now) @(negedge clk);
     front_mem_read_valid = 1'b1;
     front_mem_read = request;
@@ -663,6 +736,7 @@ module rga_top_memory_tb;
       host_out++;
     end
     if (!in_reset) crc_expected += job.crc_failures;
+    if (!in_reset) poison_expected += poison_due(job) ? 1 : 0;
     fetches_expected += job.crc_failures;
     for (int stripe = 0; stripe < 16; stripe++) begin
       int unsigned reads;
@@ -994,17 +1068,23 @@ module rga_top_memory_tb;
     begin
       int unsigned faults;
       int unsigned wrong;
+      int unsigned poisoned;
       faults = 0;
-      wrong  = 0;
+      wrong = 0;
+      poisoned = 0;
       for (int index = 0; index < int'(job_total); index++) begin
         int unsigned fetches_before;
+        int unsigned poison_before;
         if (jobs[index].phase != PHASE_FAULT) continue;
         fetches_before = fetches_seen;
+        poison_before  = poison_log.size();
         send_job(index);
         wait_drained();
         wait_idle();
         faults++;
         if (ecc_compare($sformatf("fault job %0d", index)) != 0) wrong++;
+        if (poison_compare(index, poison_before) != 0) wrong++;
+        poisoned += poison_log.size() - poison_before;
         if (fetches_seen - fetches_before != jobs[index].crc_failures) begin
           wrong++;
           fail($sformatf(
@@ -1016,7 +1096,9 @@ module rga_top_memory_tb;
         end
       end
       checks += faults;
-      $display("fault phase: %0d jobs alone, %0d with wrong ECC reads or fetches", faults, wrong);
+      $display("fault phase: %0d jobs alone, %0d with wrong ECC reads, fetches or poison requests",
+               faults, wrong);
+      $display("fault phase: %0d poison requests", poisoned);
       $display("fault phase: %0d codewords corrected, %0d segments uncorrectable, %0d retries",
                corrected_seen, uncorrectable_seen, retries_seen);
       $display("  single-device LZ4-1K worst line %0d cycles, target L+72-12+L+48 = %0d",
@@ -1060,6 +1142,9 @@ module rga_top_memory_tb;
     $display("loaded phase: %0d reads queued behind an open LZ4 job", queued_reads);
     wait_idle();
     void'(ecc_compare("loaded phase"));
+    $display("loaded phase: %0d poison requests since the start, expected %0d", poison_log.size(),
+             poison_expected);
+    if (poison_log.size() != poison_expected) fail("poison requests differ from the jobs sent");
     checks++;
     if ((fetches_seen != fetches_expected) || (fetches_seen != crc_expected)) begin
       fail($sformatf("ECC fetches counted %0d, expected %0d", fetches_seen, fetches_expected));

@@ -109,6 +109,15 @@ package rga_integ_pkg;
     logic [6:0] codewords;
   } crc_log_t;
 
+  // Poison request of a job that stayed uncorrectable after its retry,
+  // named by its memory-side ticket and its slab. read is set for a host
+  // read, whose request is held until the hazard table has taken it.
+  typedef struct packed {
+    logic read;
+    read_tag_t tag;
+    stripe_addr_t start_stripe;
+  } ecc_poison_t;
+
   // Where a job's decoder output goes, carried beside beats and verdicts
   typedef struct packed {
     decoder_t decoder;

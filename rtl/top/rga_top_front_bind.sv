@@ -61,6 +61,7 @@ bind rga_top_front_poison rga_top_front_poison_checker poison_checker (
     .rst_n(rst_n),
     .mem_poison_valid(mem_poison_valid),
     .poison_mem_ready(poison_mem_ready),
+    .mem_poison(mem_poison),
     .lookup_valid_q(lookup_valid_q),
     .poison_haz_valid(poison_haz_valid),
     .haz_poison_ready(haz_poison_ready),

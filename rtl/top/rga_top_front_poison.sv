@@ -3,6 +3,9 @@
 // or its fill frame, so we keep the page of every placed read and of every
 // frame passed on for eviction in two small RAMs. A request reads both in one
 // cycle and then waits in a holding register until the hazard table takes it.
+// The memory side's request is taken in that same cycle, because a failed
+// read's line must not end its reader registration before the hazard table
+// has handed it to the request.
 module rga_top_front_poison
   import rga_pkg::*;
   import rga_host_hazard_pkg::*;
@@ -41,11 +44,11 @@ module rga_top_front_poison
   top_poison_t lookup_q;
   page_t read_page_r;
   page_t fill_page_r;
-  logic hold_free;
 
-  assign hold_free = !poison_haz_valid || haz_poison_ready;
-  assign poison_mem_ready = !lookup_valid_q && hold_free;
-  assign lookup_go = mem_poison_valid && poison_mem_ready;
+  // The memory side keeps its request offered until it is placed, so a new
+  // lookup starts only once the previous request has left
+  assign lookup_go = mem_poison_valid && !lookup_valid_q && !poison_haz_valid;
+  assign poison_mem_ready = poison_haz_valid && haz_poison_ready;
 
   rga_ram_1r1w #(
       .DEPTH(READ_TRACKERS),

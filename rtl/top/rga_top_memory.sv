@@ -176,6 +176,12 @@ module rga_top_memory
   logic ecc_status_fetch[SUBS];
   logic sub_top_idle[SUBS];
 
+  // Poison requests
+  logic ecc_top_poison_valid[SUBS];
+  logic top_ecc_poison_ready[SUBS];
+  ecc_poison_t ecc_top_poison[SUBS];
+  logic poison_top_idle;
+
   // Allocator
   always_comb begin
     for (int sub = 0; sub < SUBS; sub++) begin
@@ -352,6 +358,9 @@ module rga_top_memory
         .integ_csr_log_valid(integ_csr_log_valid[sub]),
         .integ_csr_log(integ_csr_log[sub]),
         .ecc_status_fetch(ecc_status_fetch[sub]),
+        .ecc_top_poison_valid(ecc_top_poison_valid[sub]),
+        .top_ecc_poison_ready(top_ecc_poison_ready[sub]),
+        .ecc_top_poison(ecc_top_poison[sub]),
         .sub_top_idle(sub_top_idle[sub])
     );
   end
@@ -466,9 +475,25 @@ module rga_top_memory
       .deflate_csr_format_incr(deflate_csr_format_incr)
   );
 
-  // Poison requests are not raised yet
-  assign mem_front_poison_valid = 1'b0;
-  assign mem_front_poison       = '0;
+  // Poison requests of the error paths
+  rga_top_memory_poison #(
+      .CFG(CFG)
+  ) poison (
+      .clk(clk),
+      .rst_n(rst_n),
+      .jobs_poison_accept(front_mem_read_valid && mem_front_read_ready),
+      .jobs_poison_ticket(ticket_t'(jobs_disp_req.job.tag)),
+      .jobs_poison_tag(front_mem_read.decode.tag),
+      .jobs_poison_kind(front_mem_read.decode.kind),
+      .jobs_poison_frame(front_mem_read.decode.frame),
+      .ecc_top_poison_valid(ecc_top_poison_valid),
+      .top_ecc_poison_ready(top_ecc_poison_ready),
+      .ecc_top_poison(ecc_top_poison),
+      .mem_front_poison_valid(mem_front_poison_valid),
+      .front_mem_poison_ready(front_mem_poison_ready),
+      .mem_front_poison(mem_front_poison),
+      .poison_top_idle(poison_top_idle)
+  );
 
   // Line outputs
   rga_top_memory_lines #(
@@ -501,7 +526,7 @@ module rga_top_memory
       .ecc_status_fetch(ecc_status_fetch),
       .alloc_csr_busy(alloc_busy),
       .alloc_csr_free_stripes(alloc_free_stripes),
-      .jobs_top_idle(jobs_top_idle),
+      .jobs_top_idle(jobs_top_idle && poison_top_idle),
       .lines_top_idle(lines_top_idle),
       .sub_top_idle(sub_top_idle),
       .infl_csr_format_incr(deflate_csr_format_incr),

@@ -136,3 +136,20 @@ bind rga_top_memory_sub rga_top_memory_sub_checker sub_checker (
     .integ_beat(integ_beat),
     .integ_beat_route(integ_beat_route)
 );
+
+bind rga_top_memory_poison rga_top_memory_poison_checker #(
+    .CFG(CFG)
+) poison_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .jobs_poison_accept(jobs_poison_accept),
+    .jobs_poison_ticket(jobs_poison_ticket),
+    .ecc_top_poison_valid(ecc_top_poison_valid),
+    .top_ecc_poison_ready(top_ecc_poison_ready),
+    .ecc_top_poison(ecc_top_poison),
+    .mem_front_poison_valid(mem_front_poison_valid),
+    .front_mem_poison_ready(front_mem_poison_ready),
+    .mem_front_poison(mem_front_poison),
+    .slot_full_q(slot_full_q),
+    .offer_sub_q(offer_sub_q)
+);

@@ -47,20 +47,24 @@ module rga_top_memory_ecc
     output logic                             ecc_sub_log_valid,
     input  logic                             sub_ecc_log_ready,
     output crc_log_t                         ecc_sub_log,
+    // Poison request of a job still failing after its retry
+    output logic                             ecc_sub_poison_valid,
+    input  logic                             sub_ecc_poison_ready,
+    output ecc_poison_t                      ecc_sub_poison,
     // Counts and activity
     output logic                             ecc_status_fetch,
     output logic                             ecc_top_idle
 );
 
-  localparam int unsigned SEGMENTS = 4;
+  localparam int unsigned SEGMENTS = ECC_SEGMENTS;
   localparam int unsigned WORD_WIDTH = 7;
   localparam int unsigned ECC_INDEX_WIDTH = 4;
   localparam int unsigned STRIPE_INDEX_WIDTH = 7;
   localparam int unsigned CODEWORD_SHIFT = 6;
   localparam int unsigned RECIPROCAL_5 = 205;
   localparam int unsigned RECIPROCAL_SHIFT = 10;
-  localparam int unsigned RECORD_DEPTH = 8;
-  localparam int unsigned LEGACY_DEPTH = 4;
+  localparam int unsigned RECORD_DEPTH = ECC_RECORD_DEPTH;
+  localparam int unsigned LEGACY_DEPTH = ECC_LEGACY_DEPTH;
   localparam int unsigned ORDER_DEPTH = 8;
   localparam int unsigned STREAM_DEPTH = 4;
   localparam int unsigned STREAM_COUNT_WIDTH = $clog2(STREAM_DEPTH + 1);
@@ -230,6 +234,12 @@ module rga_top_memory_ecc
   logic log_first_ok_q;
   logic [DEVICE_WIDTH-1:0] log_device_q;
   fix_index_t log_codewords_q;
+
+  // Poison request
+  logic poison_sent_q;
+  logic poison_raise;
+  logic poison_wait;
+  logic poison_hold;
 
   // Resend
   stripe_index_t resend_stripe_q;
@@ -878,7 +888,7 @@ module rga_top_memory_ecc
 
   // Corrected words go back into the buffer. Lanes of segments that were
   // not corrected, and of other segments, carry the bytes as read.
-  assign ecc_fix_beat_ready = (state_q == FIX_RESULT) && !log_busy_q;
+  assign ecc_fix_beat_ready = (state_q == FIX_RESULT) && !log_busy_q && !poison_wait;
   assign fix_fire = fix_ecc_beat_valid && ecc_fix_beat_ready;
   assign fix_write = fix_fire && fix_ecc_beat.corrected;
 
@@ -951,6 +961,43 @@ module rga_top_memory_ecc
       .fifo_count()
   );
 
+  // One poison request per job, raised on the first beat of a retried run
+  // that still fails. A request of an earlier job that has not been taken
+  // holds the retried run's beats back.
+  assign poison_wait  = ecc_sub_poison_valid && !poison_sent_q && retried_q[run_first_q];
+  assign poison_raise = fix_fire && (run_failed != '0) && retried_q[run_first_q] && !poison_sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_sub_poison_valid <= 1'b0;
+      poison_sent_q <= 1'b0;
+    end else begin
+      if (poison_raise) begin
+        ecc_sub_poison_valid <= 1'b1;
+      end else if (sub_ecc_poison_ready) begin
+        ecc_sub_poison_valid <= 1'b0;
+      end
+      if (record_pop) begin
+        poison_sent_q <= 1'b0;
+      end else if (poison_raise) begin
+        poison_sent_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (poison_raise) begin
+      ecc_sub_poison.read <= (rec_q.job.kind == JOB_HOST_READ);
+      ecc_sub_poison.tag <= rec_q.job.tag;
+      ecc_sub_poison.start_stripe <= rec_q.slab.start_stripe;
+    end
+  end
+
+  // The resend waits until the request is taken. The job's ticket names it
+  // until then, and a host read's error line ends its reader registration,
+  // which the hazard table must first have handed to the request.
+  assign poison_hold = ecc_sub_poison_valid && poison_sent_q;
+
   // Resend from the first failing segment's stripe to the job's last. Once
   // the last run is known to need no retry, a stripe goes as soon as both
   // of its words are final, so the resend trails the corrected words.
@@ -959,7 +1006,7 @@ module rga_top_memory_ecc
       (resend_word > run_tail.last);
   assign resend_read = ((state_q == FIX_RESEND) ||
                         ((state_q == FIX_RESULT) && resend_early_q && resend_words_final)) &&
-      !resend_issued_all_q && all_done &&
+      !resend_issued_all_q && all_done && !poison_hold &&
       ((32'(resend_count) + 32'(resend_valid_q)) < STREAM_DEPTH);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1009,7 +1056,7 @@ module rga_top_memory_ecc
   end
 
   assign ecc_top_idle = !item_valid_q && !build_open_q && !record_valid && !legacy_valid &&
-      !ecc_sub_log_valid && !log_busy_q &&
+      !ecc_sub_log_valid && !log_busy_q && !ecc_sub_poison_valid &&
       !ecc_chan_req_valid && (open_q == '0) && !sink_valid && (state_q == FIX_IDLE);
 
 endmodule

@@ -27,6 +27,12 @@ package rga_top_memory_pkg;
   // ECC stripes held per subchannel for the correction step
   localparam int unsigned ECC_SINK_DEPTH = 4;
 
+  // Error-path queues: records of corrected jobs with up to four failing
+  // segments each, and the ECC-only requests of other jobs
+  localparam int unsigned ECC_SEGMENTS = 4;
+  localparam int unsigned ECC_RECORD_DEPTH = 8;
+  localparam int unsigned ECC_LEGACY_DEPTH = 4;
+
   typedef struct packed {
     ticket_t ticket;
     stripe_beat_t beat;

@@ -85,6 +85,9 @@ module rga_top_memory_sub
     output logic                                        integ_csr_log_valid,
     output crc_log_t                                    integ_csr_log,
     output logic                                        ecc_status_fetch,
+    output logic                                        ecc_top_poison_valid,
+    input  logic                                        top_ecc_poison_ready,
+    output ecc_poison_t                                 ecc_top_poison,
     output logic                                        sub_top_idle
 );
 
@@ -350,6 +353,9 @@ module rga_top_memory_sub
       .ecc_sub_log_valid(ecc_log_valid),
       .sub_ecc_log_ready(ecc_log_ready),
       .ecc_sub_log(ecc_log),
+      .ecc_sub_poison_valid(ecc_top_poison_valid),
+      .sub_ecc_poison_ready(top_ecc_poison_ready),
+      .ecc_sub_poison(ecc_top_poison),
       .ecc_status_fetch(ecc_status_fetch),
       .ecc_top_idle(ecc_top_idle)
   );

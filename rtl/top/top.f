@@ -137,6 +137,7 @@ rtl/top/rga_top_skid.sv
 rtl/top/rga_top_memory_xbar_slot.sv
 rtl/top/rga_top_memory_xbar.sv
 rtl/top/rga_top_memory_lines.sv
+rtl/top/rga_top_memory_poison.sv
 rtl/top/rga_top_memory_status.sv
 rtl/top/rga_top_memory.sv
 rtl/csr/rga_csr_counters.sv
