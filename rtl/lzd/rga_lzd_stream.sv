@@ -75,11 +75,7 @@ module rga_lzd_stream
 
   assign saved_start = STREAM_INDEX_WIDTH'(stream_write_pos - pos_t'(LANES));
 
-  always_ff @(posedge clk) begin
-    if (saved_capture) begin
-      saved_bytes[saved_seg] <= stream_window(stream_data, saved_start);
-    end
-  end
+
 
   assign restore_start = STREAM_INDEX_WIDTH'(stream_seg_end_pos[restart_stream_seg-1'b1] - pos_t'(LANES));
 
@@ -159,6 +155,40 @@ module rga_lzd_stream
             restore_row + 1'b1 : restore_row;
         column_data[column] = restore_rotated[column%LANES];
       end
+    end
+  end
+
+  // The boundary bytes are read from a copy of their own in the cycle after
+  // the segment's last beat and stored a cycle later
+  logic saved_store;
+  seg_t saved_store_seg;
+  logic [WINDOW_OFFSET_WIDTH-1:0] saved_store_column;
+  byte_t [WINDOW_BYTES-1:0] saved_window;
+
+  rga_lzd_stream_ram saved_copy (
+      .clk(clk),
+      .stream_ram_write(column_write),
+      .stream_ram_write_row(column_row),
+      .stream_ram_wdata(column_data),
+      .ram_read(saved_capture),
+      .ram_read_start(saved_start),
+      .ram_rdata(saved_window)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      saved_store <= 1'b0;
+      saved_store_seg <= '0;
+    end else begin
+      saved_store <= saved_capture;
+      saved_store_seg <= saved_seg;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    saved_store_column <= saved_start[WINDOW_OFFSET_WIDTH-1:0];
+    if (saved_store) begin
+      saved_bytes[saved_store_seg] <= window_rotate(saved_window, saved_store_column);
     end
   end
 
