@@ -15,13 +15,16 @@ stops decoding. A fill releases every line of the chunk in order.
 
 .. code-block:: text
 
-   beats ─> stream buffer ─> table ──> mark ────> pick + parse ─> fetch ─> sequence queue
-            512 B, flops     exits of  one 64 B   4 tokens/cycle  offsets,  16 entries
-            summaries and    one       window     from the marks  checks        │
-            classes          window    per cycle                                v
-                 │                                 schedule ─> lanes ─> gather ─> write-back ─> release
-                 │ literals                        32 B,       copy     recent    history RAM   verdicts,
-                 └───────────────────────────────> 4 seqs      sources  lines     line store    host or fill
+   beats ─> stream buffer ──┬─> summaries ─> table ──> mark ────> pick + parse ─> fetch ─> sequence queue
+            512 B in flops  │   one window   exits of  one 64 B   4 tokens/cycle  offsets,  16 entries
+            and nine RAM    │   for the      one       window     from the marks  checks        │
+            copies          │   marker, four window    per cycle       ^            ^           v
+                            │   for the pick ──────────────────────────┘            │
+                            ├─> fetch copies, one per slot ─────────────────────────┘
+                            │
+                            └─> lane copies,            schedule ─> lanes ─> gather ─> write-back ─> release
+                                one per slot ─────────> 32 B,       copy     recent    history RAM   verdicts,
+                                                        4 seqs      sources  lines     line store    host or fill
 
 Files
 -----
@@ -38,8 +41,13 @@ Files
    * - ``rga_lzd.sv``
      - Job control, input drain, stage wiring
    * - ``rga_lzd_stream.sv``
-     - Stream buffer, per-position header summaries and token classes,
+     - Stream buffer, its RAM copies and their column writes, saved
+       boundary bytes, header
+       summaries of the marker's window and classes of the pick's block,
        stream end and segment ends
+   * - ``rga_lzd_stream_ram.sv``
+     - One RAM copy of the stream buffer, 64 byte columns read as a
+       64-byte window from any position
    * - ``rga_lzd_mark.sv``
      - Exit table of the next window, token walk and marks, one 64-byte
        window per cycle
@@ -175,9 +183,11 @@ Pipeline
    * - Stage
      - Work
    * - stream
-     - Beat rotated into the 512-byte stream buffer at its stream position.
-       In the same cycle every position is summarized as if a token
-       started there: header fields and class.
+     - Beat rotated into the 512-byte stream buffer and its RAM copies at
+       its stream position. In the same cycle the window that the marker
+       will read and the four windows that the pick will read are
+       summarized as if a token started at every position: header fields,
+       and for the pick also the class.
    * - table
      - Group chains of the next window and their compositions into the
        window's exit for every entry offset
@@ -203,6 +213,69 @@ Pipeline
 With the input at full rate, a line leaves the decoder within C(p) + 10
 cycles after the first beat, where p is its last byte. The margin left
 is given under Verification.
+
+Stream buffer
+-------------
+
+The stream buffer holds the last 512 bytes of compressed input, each at
+its stream position modulo 512. It is kept once in flops and nine times
+in RAM. A RAM copy (``rga_lzd_stream_ram``) is eight banks of eight byte
+columns, and every column is an ``rga_ram_1r1w`` of 8 × 8 bits, so byte p
+sits in column p mod 64 at row (p / 64) mod 8. A beat or a restore writes
+at most 64 consecutive bytes, which touch every column at most once, so
+every copy takes the same column writes in the cycle the flops are
+written. The columns are one byte wide because the RAM wrapper has no
+write mask, and a beat starts and ends at any byte.
+
+A read names a start position. Columns at or after the start's column
+read the start's row and the columns before it read the next row, so the
+64 bytes that follow the start come out a cycle later, each in its own
+column. The reader rotates them into place.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 30 30
+
+   * - Copies
+     - Read by
+     - Start
+     - Use
+   * - Four lane copies, one per slot
+     - Scheduler, with the load of its plan register
+     - Literal position of the slot (for the head, after the bytes it has
+       already given)
+     - 32 literal bytes, rotated by the literal position less the slot's
+       first lane
+   * - Four fetch copies, one per slot
+     - Parse stage, with the load of its header register
+     - Offset position of the header
+     - Offset and match-extension bytes, three 64-to-1 selects
+   * - One boundary copy
+     - Stream buffer, in the cycle after a segment's last beat
+     - 32 bytes before the segment end
+     - The bytes saved for a restart at the next segment, stored a cycle
+       later
+
+A read never needs a byte written in its own cycle. The scheduler takes
+only bytes below the registered write position, and a header reaches the
+parse stage only once its class says that its bytes are in. A byte is not
+overwritten before the lanes have released it, as with the flops.
+
+The marker's table stage reads the header summaries of one window and the
+pick reads summaries and classes of its 128-byte region. The stream buffer
+builds them only for the windows that these two will read in the next
+cycle, from the buffer's next state, and registers them. The marker names
+its window from the walk's next state. The pick's region is the cursor's
+window and the next one, and the cursor moves on by at most 128 bytes per
+cycle, so a block of four windows from the cursor's window always covers
+the next cycle's region. After a resume the block starts at the resume
+position. The pick takes its region out of the block with a 3-to-1
+select. Assertions check that the table reads the summaries of its own
+window and that the pick's region lies inside its block.
+
+The flops remain for the summaries and the length-extension scan. Summaries built from a RAM read would
+put the summary and class logic behind the RAM's clock-to-output time,
+inside the token walk and the cursor loop.
 
 Finding the tokens
 ------------------
@@ -264,11 +337,10 @@ walk's next window, and the cursor only moves on between resumes, so the
 registered bound can hold the walk back by a cycle but never lets it run
 further.
 
-Each position also carries its class against the bytes written so far:
-complete, final (the literals end exactly at the stream end), open (a
-long literal run whose tail has not arrived), a literal length with more
-than one extension byte, or an error. The classes are worked out from the
-buffer's next state. The pick works out how many of its four tokens the
+The pick also needs the class of each position against the bytes written
+so far: complete, final (the literals end exactly at the stream end), open
+(a long literal run whose tail has not arrived), a literal length with more
+than one extension byte, or an error. The pick works out how many of its four tokens the
 parser will take from the same classes, beside the find-first-four rather
 than behind it, and moves the cursor with that count. An assertion checks
 that the parser's own count agrees.
@@ -335,8 +407,18 @@ Storage
    * - Storage
      - Size
      - Kind
-   * - Stream buffer, header summaries and classes
-     - 512 bytes, 512 of each
+   * - Stream buffer
+     - 512 bytes
+     - Flops
+   * - Stream buffer copies, four for the lanes, four for the fetch and
+       one for the boundary bytes
+     - 9 × 64 columns of 8 × 8 bits
+     - ``rga_ram_1r1w``
+   * - Header summaries of the marker's window
+     - 64
+     - Flops
+   * - Header summaries and classes of the pick's block
+     - 256 of each
      - Flops
    * - Exit table of one window
      - 64 group chains with their marks, 128 composed exits
@@ -560,17 +642,21 @@ one format error. The stop cannot be seen at the decoder's ports, because
 the scheduler halts on the error entry, so this check is white-box.
 
 A second checker, bound to ``rga_lzd_mark``, asserts that the registered
-table match equals the window compare whenever the table is valid, and
-that the registered distance bound never lets the walk run more than six
-windows ahead of the pick's cursor.
+table match equals the window compare whenever the table is valid, that
+the registered distance bound never lets the walk run more than six
+windows ahead of the pick's cursor, and that the table reads the
+summaries of its own window. The decoder's checker asserts that the
+pick's region lies inside the block summarized for it.
 
 Timing and area
 ---------------
 
-Timing is not closed, and the decoder is well over its area budget of
-200,000 cells. The figures below come from ``make synth-unit-rga_lzd``
-(Large build, slow corner, before placement, with a fifth of the period on
-every port).
+Timing is not closed, and the decoder is over its area budget of 200,000
+cells. The figures below come from ``make synth-unit-rga_lzd`` (Large
+build, slow corner, before placement, with a fifth of the period on every
+port). The RAM copies of the stream buffer are black boxes with the timing
+of the platform's RAM model (218 ps from clock to output, 50 ps setup) and
+count no cells.
 
 .. list-table:: Synthesis of ``rga_lzd`` at 450 MHz (``make synth-unit-rga_lzd``)
    :header-rows: 1
@@ -580,30 +666,29 @@ every port).
      - Measured
      - Budget
    * - Cells after buffering
-     - 573,267
+     - 463,787
      - 200,000
    * - Cells before buffering
-     - 508,683
+     - 411,886
      - none
    * - Area after buffering
-     - 71,030 µm²
+     - 55,494 µm²
      - none
    * - Worst slack
-     - -558 ps
+     - -518 ps
      - 0 or more
    * - Total negative slack
-     - -693,451 ps
+     - -694,786 ps
      - 0
    * - Logic levels on the worst path
-     - 66
+     - 63
      - none
 
 The token walk's loop is one 64-to-1 select of the registered window
-table and the walk's own next-state logic, and it is not among the failing
-paths. The marks have a whole cycle from the entry register for three
-table lookups in series and the group-marks select, and the final-mark
-limit is a register. The stream input path, the scheduler, the gather and
-the rewind meet timing.
+table and the walk's own next-state logic. The table stage now starts
+from registered summaries of its window and misses by 8 ps at most. The
+stream input path, the scheduler, the lanes stage with its window
+rotates, the gather and the rewind meet timing.
 
 .. list-table:: Failing path groups at 450 MHz (``make synth-unit-rga_lzd``)
    :header-rows: 1
@@ -612,44 +697,45 @@ the rewind meet timing.
    * - Path group
      - Worst slack
      - What it is
-   * - ``parse.header_f`` to ``seq_queue.head_q``, ``seq_queue.entries``,
-       ``seq_queue.queue_count`` and ``seq_queue.write_index``
-     - -558 ps
-     - The fetch stage's byte reads, output counts and format checks feed
-       the queue write and, through the merged pushes, the head registers.
-   * - ``parse.header_f`` to the parse state, the slow-path registers,
-       ``parse.open_check_f``, ``parse.out_len_f`` and ``restart.span_rs``
-     - -450 ps
-     - The same checks decide the redirect and the stop of the parse
-       stage.
-   * - ``pick.cursor_pk`` to ``pick.cursor_pk`` and the parse stage
-     - -342 ps
-     - The pick recurrence: two windows of marks, the counts of marks in
-       seven doubling steps, the first stopping token and the cursor
-       select.
-   * - ``mark.window_mk`` to ``mark.window_walk_tb`` and
-       ``mark.low_quad_walk_tb``
-     - -299 ps
-     - The table stage: window select, token steps, group chains and three
-       levels of composition in one cycle.
-   * - ``parse.slow_pos_p`` to ``parse.header_f`` and the slow-path
-       registers
-     - -277 ps
-     - The extension scan of a long length.
+   * - ``pick.cursor_pk`` to ``pick.cursor_pk``
+     - -518 ps
+     - The pick recurrence: two windows of marks, the region select out of
+       the block, the counts of marks in seven doubling steps, the first
+       stopping token and the cursor select.
+   * - Fetch copies' read data to ``seq_queue.head_q``,
+       ``seq_queue.entries`` and the parse state
+     - -440 ps
+     - The offset byte selects, output counts and format checks feed the
+       queue write and, through the merged pushes, the head registers.
+   * - ``parse.slow_pos_p`` and ``pick.cursor_pk`` to the fetch copies'
+       read address and enable, and to ``parse.header_f``
+     - -392 ps
+     - The parse stage's header choice and offset position, followed by
+       the column row of every fetch copy.
+   * - ``parse.slow_pos_p`` to the slow-path registers
+     - -338 ps
+     - The extension scan of a long length out of the flops.
+   * - ``lanes.lanes_stream_release_pos_ln`` to
+       ``stream.stream_pick_class``
+     - -186 ps
+     - Room check, beat write, the block's window select from the buffer's
+       next state and the class compares.
 
 The release of a completed line straight from the gather stage gained one
 cycle of margin against C(p) + 10. That cycle can pay for one more
 pipeline stage on the path from the first beat to a line, for example a
-split of the fetch stage between its byte reads and its checks, or of the
-table stage after the group chains.
+split of the fetch stage between its byte selects and its checks.
 
-Most of the area is in wide selects over flops. The fetch stage reads
-three bytes per sequence and a 16-byte extension scan at random out of
-the 512-byte stream buffer, the lanes stage reads four 32-byte literal
-windows from it, the pick selects header summaries and classes out of a
-128-byte region for four tokens, and the gather makes 128 byte selects of
-64 inputs each. Every stream position also keeps its 27-bit header summary
-and its class in flops, recomputed in every cycle. Reaching the budget
-needs the stream buffer in banked RAM, read once per cycle as an aligned
-window that serves the literals and the headers, with the summaries and
-classes worked out for that window only.
+The decoder had 573,267 cells after buffering and -558 ps with every
+position summarized in flops and every window selected out of them. A run
+of ``make synth-unit-rga_lzd`` with only the summaries of the marker's
+window and the pick's block in place gave 535,023 cells and -485 ps, so
+the summaries saved 38,244 cells and the RAM copies for the lanes, the
+fetch stage and the boundary bytes another 71,236. Most of what is left
+is logic, not storage. The pick's block keeps 256 header summaries and classes, each
+with its adders and compares. The gather makes 128 byte selects of 64
+inputs each, the pick counts and stops over 128 positions, and the
+marker's table stage composes chains for 64 entry offsets. The flops of
+the stream buffer remain with their window selects for the summaries and
+the extension scan. Reaching the budget needs the pick's classes and the
+gather's selects rebuilt, not only the storage.
