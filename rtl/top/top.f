@@ -85,6 +85,7 @@ rtl/top/rga_top_compress_hold.sv
 rtl/top/rga_top_compress_slab.sv
 rtl/top/rga_top_compress_lane.sv
 rtl/top/rga_top_compress.sv
+rtl/lzd/rga_lzd_stream_ram.sv
 rtl/lzd/rga_lzd_stream.sv
 rtl/lzd/rga_lzd_mark.sv
 rtl/lzd/rga_lzd_pick.sv
