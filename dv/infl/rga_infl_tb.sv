@@ -510,7 +510,10 @@ module rga_infl_tb;
           );
       end
     end
+    // A header that failed is ready too, and its fault reaches the decode a
+    // cycle later, so it is left out by the fault flag
     if (dut.g_lane[0].lane_decoder.header.header_decode_ready && !ready_before &&
+        !dut.g_lane[0].lane_decoder.header.header_decode_error &&
         !dut.g_lane[0].lane_decoder.decode.stopped && !lane_rewound) begin
       if (int'(cycle - lane_first_beat) > header_cycles_worst) begin
         header_cycles_worst = int'(cycle - lane_first_beat);

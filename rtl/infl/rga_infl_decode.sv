@@ -393,22 +393,20 @@ module rga_infl_decode
   assign decode_error_d1 = error_d1 || range_error;
   assign decode_error_kind_d1 = range_error ? range_error_kind : error_kind_d1;
 
+  // Entry data is taken every cycle and used only under its valid bits, so
+  // the step's own checks do not reach these registers as an enable
   always_ff @(posedge clk) begin
-    if (step || header_error_push) begin
-      entry_q <= entry;
-      literal_len_d1[0] <= first_len;
-      literal_len_d1[1] <= second_len;
-      literal_bits_d1[0] <= bits_window[MAX_CODE_BITS-1:0];
-      literal_bits_d1[1] <= after_first[MAX_CODE_BITS-1:0];
-      dist_symbol_d1 <= dist_symbol;
-      dist_extra_d1 <= dist_t'(after_dist) & dist_t'(low_mask(dist_extra_bits));
-      entry_q.error <= step_error || header_error_push;
-      entry_q.last <= take_end || step_error || header_error_push;
-    end
-    if (step) begin
-      check_out_total_d1 <= out_total;
-      check_out_next_d1  <= out_next;
-    end
+    entry_q <= entry;
+    literal_len_d1[0] <= first_len;
+    literal_len_d1[1] <= second_len;
+    literal_bits_d1[0] <= bits_window[MAX_CODE_BITS-1:0];
+    literal_bits_d1[1] <= after_first[MAX_CODE_BITS-1:0];
+    dist_symbol_d1 <= dist_symbol;
+    dist_extra_d1 <= dist_t'(after_dist) & dist_t'(low_mask(dist_extra_bits));
+    entry_q.error <= step_error || header_error_push;
+    entry_q.last <= take_end || step_error || header_error_push;
+    check_out_total_d1 <= out_total;
+    check_out_next_d1 <= out_next;
   end
 
   always_comb begin

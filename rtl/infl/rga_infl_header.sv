@@ -681,8 +681,20 @@ module rga_infl_header
     end
   end
 
-  assign header_decode_error = step_error && (state != HEADER_DONE);
-  assign header_decode_error_kind = step_error_kind;
+  // The decode takes a header fault a cycle later, which keeps the
+  // code-length checks off its registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_decode_error <= 1'b0;
+      header_decode_error_kind <= FMT_NONE;
+    end else if (job_header_clear || restart_header_lengths) begin
+      header_decode_error <= 1'b0;
+      header_decode_error_kind <= FMT_NONE;
+    end else begin
+      header_decode_error <= step_error && (state != HEADER_DONE);
+      header_decode_error_kind <= step_error_kind;
+    end
+  end
 
   // Steps that read bits, for the restart checkpoints
   assign header_restart_prefix = (state == HEADER_BLOCK) || (state == HEADER_CL);
