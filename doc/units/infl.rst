@@ -13,10 +13,11 @@ gives every lane its own slot.
 
 .. code-block:: text
 
-   beats ─> input ring ─> header ─> length and rank tables ─> decode ─> entry queue ─> copy ─> line store ─> release
-            128 B flops   3 code-length  flops, 286 + 30       pair or    8 entries     8 B/cycle  64 lines    verdicts
-            64-bit window symbols/cycle  slots, 2-stage rank   one match                history    RAM         host or fill
-                                                               pass                    RAM
+   beats ─> input ring ─> header ─> tables ─> decode ─> literal lookup ─> entry queue ─> copy ─> line store ─> release
+            128 B flops   3 code-   lengths,  pair or   5 stages,         16 entries     8 B/cycle  64 lines    verdicts
+            64-bit window length    limits,   one match group counts                   history    RAM         host or fill
+                          symbols   codes by            and lengths                    RAM
+                          per cycle value               in RAM
 
 Files
 -----
@@ -43,6 +44,8 @@ Files
        length per cycle
    * - ``rga_infl_decode.sv``
      - Symbol decode, output and distance checks
+   * - ``rga_infl_literal.sv``
+     - Literal bytes from the code lengths and ranks of a decoded pair
    * - ``rga_infl_exec.sv``
      - Literal and match copy, history RAM, line assembly
    * - ``rga_infl_out.sv``
@@ -112,8 +115,13 @@ Header and tables
 The input ring holds 128 bytes in flops and gives the decode a 64-bit
 window at the read position. A beat is taken while the ring has room for
 64 more bytes. The beat is rotated to the write position once, so every
-slot takes the byte at its own index modulo 64, and the window is read
-from the two 8-byte ring words that hold its nine bytes.
+slot takes the byte at its own index modulo 64. The read position is kept
+as a fetched byte and a bit offset. Every cycle the 17 bytes from the read
+byte on are fetched from the ring as it is after that cycle's writes, and
+the next cycle's window is these registered bytes shifted by the offset,
+which is at most 7 plus one step's bits (57 at most, for the code-length
+code lengths). A step only adds its bits to the 7-bit offset, so no ring
+select and no 16-bit add lie in the decode loop.
 
 The header takes the 17 bits of block type and counts in one cycle and
 the code-length code lengths in the next. The code-length code is then
@@ -128,61 +136,82 @@ come. A cycle registers the runs its symbols cover and writes their
 lengths into the tables in the next cycle, so a run of 138 zeros costs no
 more than a single length.
 
-The tables store, for every symbol, its code length and its rank among the
-symbols of that length in symbol order. Once the last lengths are
-written, a rank pass covers 16 symbols of each table per cycle. Its first
-stage selects a group's lengths into flops, and its second ranks each
-symbol from the count of its length plus the symbols of the same length
-before it in the group, so the pass takes 19 cycles. The canonical walk
-then gives the first code and the limit (first code plus count) of every
-length. As the literal/length and distance walks pass each length, the
-end of block, the 29 length symbols and the 30 distance symbols of that
-length get their codes, left-aligned with a mask, so the decode can match
-them by value.
+The tables store the code length of every symbol, and for the end of
+block, the length symbols and the distances also the rank among the
+symbols of that length in symbol order. A run write sets every entry
+between the run bounds. Each bound is compared as a group of 16 entries
+and an offset in the group, so the group compares are shared by the 16
+entries. Once the last lengths are written, a rank pass covers 16 symbols
+of each table per cycle. Its first stage selects a group's lengths into
+flops, and its second ranks each symbol from the count of its length plus
+the symbols of the same length before it in the group, so the pass takes
+19 cycles. For each of the 16 literal groups, the pass also writes the
+count of every length before the group and the group's 16 lengths into
+RAMs for the literal lookup. The canonical walk then gives the first code
+and the limit (first code plus count) of every length. As the
+literal/length and distance walks pass each length, the end of block, the
+29 length symbols and the 30 distance symbols of that length get their
+codes, left-aligned with a mask, so the decode can match them by value.
 
 A code's length is the shortest length l whose prefix c is below
-limit(l), and a literal is the one whose slot holds l and c - first(l). A
-prefix that is not below any shorter limit is at least first(l), so one
-compare per length is enough, and the ranks of all lengths are formed
-beside the compares. This needs no sorted symbol table, so nothing is
-built by a loop over a RAM. For example, with the lengths 2, 1, 3, 3 for
-symbols A, B, C, D, the slots are A (2, 0), B (1, 0), C (3, 0) and
-D (3, 1). The first codes are 0, 2 and 6 and the limits 1, 3 and 8 for
-lengths 1, 2 and 3. The bits 111 give the prefixes 1, 3 and 7, so they
-decode as length 3, rank 1, which is D.
+limit(l), and its rank is c - first(l). A prefix that is not below any
+shorter limit is at least first(l), so one compare per length is enough.
+The rank is formed a cycle later from the registered bits. For example,
+with the lengths 2, 1, 3, 3 for symbols A, B, C, D, the first codes are
+0, 2 and 6 and the limits 1, 3 and 8 for lengths 1, 2 and 3. The bits 111
+give the prefixes 1, 3 and 7, so they decode as length 3, rank 1, which
+is D, the second symbol of length 3.
 
-The tables are matched in parallel every cycle, so they are flops and not
-RAM wrappers (286 + 30 slots of 13 bits per lane).
+The literal of length l and rank r lies in the last group of 16 literals
+whose count of l before the group is at most r. The literal lookup finds
+that group by a binary search over the counts, one RAM read per group
+bit, and then takes the member of the group's lengths with the offset
+r minus that count among the members of length l. Each literal of a pair
+has its own copies of the RAMs (four count RAMs and one length RAM), so
+the lookup takes five cycles and needs no sorted symbol table. Nothing is
+built by a loop over a RAM, and the decode loop never waits for a literal
+byte.
 
 Decode
 ------
 
-Each cycle the decode looks up the code at the read position. A literal
-is followed in the same cycle by the next code, which is taken too when it
-is a literal or the end of block. A length code is followed by its extra
+Each cycle the decode looks up the code at the read position. A literal is
+followed in the same cycle by the next code, which is taken too when it is
+a literal or the end of block. A length code is followed by its extra
 bits, its distance code and the distance's extra bits, and the match is
 the cycle's only entry. A literal followed by a length code goes alone.
 The code lengths come from the limit compares. The end of block and the
 length codes are matched by value, at the read position and after the
 first code, and so is the distance code. This gives the step's kind, the
-length's base and extra bit count and the distance without a slot match,
-and the slot match over the 256 literals only supplies the literal bytes.
-The entry goes through a register, where the segment of its last bit is
-added, into an 8-entry queue. The distance and output count are checked
-at that register, a cycle after the step. A step that fails these checks
-(``FMT_DIST_FAR``, ``FMT_OVERRUN`` or ``FMT_SHORT``) has already moved
-the read position, so the step behind it is held back and the entry is
-marked as the error, so the decode still stops at the fault. Bits
-that match no code or are missing (``FMT_BAD_SYMBOL``,
-``FMT_TRUNCATED``) stop the step in its own cycle.
+length's base and extra bit count and the distance without a table lookup.
+Every length and distance symbol also has the sum of its code length and
+extra bit count, formed from the table registers. A match step therefore
+takes the length code's sum from its value match, finds the distance code
+at that offset in the window, and adds the two sums for its bit count. The
+literal ranks and the distance value are formed a cycle after the step
+from registered bits, off the decode loop. The entry goes through a
+register, where the segment of its last bit is added, and the literal
+lookup, which fills in the literal bytes from the lengths and ranks of the
+pair, into a 16-entry queue. A step is taken only while the queue has room
+for it and for every entry in the register and the lookup. The distance
+and output count are checked at that register, a cycle after the step. A
+step that fails these checks (``FMT_DIST_FAR``, ``FMT_OVERRUN`` or
+``FMT_SHORT``) has already moved the read position, so the step behind it
+is held back and the entry is marked as the error, so the decode still
+stops at the fault. Bits that match no code or are missing
+(``FMT_BAD_SYMBOL``, ``FMT_TRUNCATED``) stop the step in its own cycle.
 
 The copy stage takes one entry, or 8 bytes of a match, per cycle. Match
 sources come from the current and previous lines in flops, or from a 4 KiB
 history RAM in two banks of even and odd lines, which the plan stage reads
-one cycle ahead. A line older than the previous one was written to the
-RAM at least 7 cycles before any read of it. A distance below 8 repeats
-its own pattern across the 8 lanes. Every copy cycle moves at least 2
-bytes on average, because a lone literal is always followed by a match.
+one cycle ahead. The 8 source bytes lie in two 8-byte words from the word
+of the first source byte, so the stage takes one word pair from the line
+flops and one from the two history lines, and each byte lane picks its
+byte from one of the two pairs by its line. A line older than the previous
+one was written to the RAM at least 7 cycles before any read of it. A
+distance below 8 repeats its own pattern across the 8 lanes. Every copy
+cycle moves at least 2 bytes on average, because a lone literal is always
+followed by a match.
 
 Line release
 ------------
@@ -199,7 +228,8 @@ its verdicts are already in. A host read stores only its requested line.
 Format errors
 -------------
 
-A malformed stream ends the job, never hangs it. The decode stops, and
+A malformed stream ends the job, never hangs it. A header fault reaches
+the decode a cycle after the header finds it. The decode stops, and
 the line being built, every later line and the chunk's last line are
 released with ``error`` once every segment has its final verdict. Lines
 finished before the fault are released as usual. The lane is idle again
@@ -335,7 +365,10 @@ again from there.
 
 A format error found while a segment has no final verdict may come from
 corrupted bytes. Error lines therefore wait for the final verdict of every
-segment of the chunk, and a rewind clears the error. A format error is
+segment of the chunk, and a rewind clears the error. A dropped resend of
+segment s clears it too when bytes of segment s had arrived as the error
+was found, because a host read that has stopped may have decoded past its
+line into the corrupted bytes. A format error is
 counted once, when its job ends, and not at all when a segment of the job
 failed its CRC for good.
 
@@ -352,9 +385,18 @@ Storage
    * - Input ring
      - 128 bytes
      - Flops
-   * - Literal/length and distance slots
-     - 316 × 13 bits
+   * - Code lengths
+     - 316 × 4 bits
      - Flops
+   * - Ranks of the end of block, length and distance symbols
+     - 60 × 9 bits
+     - Flops
+   * - Literal lookup, counts before each group
+     - 2 × 4 copies of 16 × 135 bits
+     - ``rga_ram_1r1w``
+   * - Literal lookup, group lengths
+     - 2 copies of 16 × 64 bits
+     - ``rga_ram_1r1w``
    * - Codes matched by value (end of block, lengths, distances)
      - 60 × 30 bits
      - Flops
@@ -362,7 +404,7 @@ Storage
      - 128 bytes
      - Flops
    * - Entry queue
-     - 8 entries
+     - 16 entries
      - ``rga_fifo``
    * - History
      - 2 banks of 32 × 512 bits
@@ -440,7 +482,7 @@ its cycle, and the resend's first beat taken right after its rewind.
      - Measured
      - Target
    * - Jobs and lines checked
-     - 1,096 jobs, 13,449 lines,
+     - 1,096 jobs, 13,448 lines,
        no failure
      - all correct
    * - Rewinds on lane 0 (dropped, whole job, header prefix, code-length
@@ -448,10 +490,10 @@ its cycle, and the resend's first beat taken right after its rewind.
      - 11, 60, 12, 7, 94
      - each at least 1
    * - Worst margin, 1 KiB chunks at full rate
-     - 41 cycles
+     - 36 cycles
      - 0 or more (L + 720)
    * - Worst margin, 4 KiB pages at full rate
-     - 38 cycles
+     - 33 cycles
      - 0 or more (L + 2256)
    * - Header and tables, worst, from the first beat
      - 153 cycles
@@ -460,37 +502,41 @@ its cycle, and the resend's first beat taken right after its rewind.
      - 37 cycles
      - 160
    * - Lines later than 160 + S/2 + 23 (S symbols up to the line)
-     - 3,829 of 6,691
-       (worst 515 cycles
+     - 3,897 of 6,691
+       (worst 517 cycles
        late)
      - none
 
 ``make test-infl`` runs the Large build, with one lane, and
 ``make test-infl-small`` runs the same jobs on the Small build, where the
 two lanes of one decoder take them as they free up. Both are part of
-``make test``. The Small run checks the same 1,096 jobs and 13,449 lines
+``make test``. The Small run checks the same 1,096 jobs and 13,448 lines
 with no failure and the same worst margins, and lane 0 alone sees every
-rewind kind (4, 32, 6, 4 and 44 of them).
+rewind kind (5, 26, 6, 4 and 49 of them). The four jobs cut short by a
+reset end at fixed cycles, so the number of lines checked depends on the
+decoder's latency.
 
 The last figure is missed. The cycle model counts a match as one symbol,
 but the decode spends a whole cycle on it, so a stream rich in short
 matches runs at about one symbol per cycle. Bytes still come out at two
-per cycle or more, which is why the L + 720 bound holds.
+per cycle or more, which is why the L + 720 bound holds. The literal
+lookup adds five cycles to every line, which is why the margins are five
+cycles smaller than before it.
 
 Timing and area
 ---------------
 
 These are the paths we expect to be longest at 450 MHz.
 
-* Decode loop: the window select at the read position, the first code's
-  15 limit compares with the 30 by-value compares beside them, the shift
-  by the code's length, then either the second code's compares, or the
-  length's extra bits and the 30 by-value distance compares, the step's
-  bit count, the truncation check and the add back into the read
-  position. The slot match over the literals is off this loop.
+* Decode loop: the window shift by the bit offset, the first code's
+  15 limit compares with the 30 by-value compares beside them, then
+  either the shift by the code's length and the second code's compares,
+  or the shift by the length code's bit count and the 30 by-value
+  distance compares, the step's bit count, the truncation check and the
+  add into the bit offset. The literal lookup is off this loop.
 * Header: the code-length decode at 29 offsets and the select chain of
-  its three symbols into the read position.
-* Copy: the 8 source bytes from two lines in flops or two RAM lines.
+  its three symbols into the bit offset.
+* Copy: the word pair selects and the byte of each lane.
 
 ``make synth-unit-rga_infl`` synthesizes the Large build's decoder (one
 lane). It skips Yosys's FSM extraction for this unit only, because on the
@@ -498,24 +544,50 @@ decode tables that pass ran for over 40 minutes without finishing. The
 budget of one lane is 60,000 cells, RAMs excluded, and the period is
 2,220 ps at the slow corner.
 
-The decoder as described here synthesizes to 175,678 cells (21,972 µm²)
-with a worst slack of -1,172 ps, on the path from the bit reader's read
-position back into itself through a symbol step, 80 logic levels long
-(``make synth-unit-rga_infl``). Both the cell budget and the clock are
-missed. The run before the changes below gave 138,389 cells before
-buffering (156,436 with the buffers placed for timing) and a worst slack
-of -4,635 ps, with -3,286 ps in the decode loop. Its failing path groups were the read position
-through a step's bit count into the restart checkpoints, the read
-position back into itself, the read position into the table slots and
-header state, and the rank pass. The changes since then are:
+.. list-table:: Synthesis of one lane (``make synth-unit-rga_infl``)
+   :header-rows: 1
+   :widths: 40 20 20 20
 
-* The code-length decode matches every start offset at once instead of
-  three symbols one after the other, and the run write is registered.
-* The rank pass selects its group into flops and ranks the 16 symbols in
-  parallel.
-* The crossing test of the restart runs a cycle after its step.
-* The end of block, length and distance codes are matched by value, so
-  the read position no longer waits for a slot match, and the distance
-  and output count checks run a cycle after their step.
-* The ring write rotates each beat once instead of selecting every byte
-  from 64, and the window is read from two ring words.
+   * - Design
+     - Cells
+     - Worst slack
+     - Target
+   * - Literal slots matched in flops, window read from the ring
+     - 175,678
+     - -1,172 ps
+     - 60,000 cells, 0 ps
+   * - Literal lookup in RAM, group compares for run writes, copy from
+       word pairs
+     - 129,534
+     - -1,248 ps
+     - 60,000 cells, 0 ps
+   * - Bit reader with fetch and bit offset
+     - 131,917
+     - -759 ps
+     - 60,000 cells, 0 ps
+   * - Step bit counts from value matches, ranks, distance and header
+       fields off the loop
+     - 134,201
+     - -491 ps
+     - 60,000 cells, 0 ps
+   * - Entry registers without enables, header fault a cycle later (this
+       chapter)
+     - 131,834
+     - -629 ps
+     - 60,000 cells, 0 ps
+
+Both the cell budget and the clock are missed. The worst path is now the
+decode loop itself, from the bit offset through the window shift, the
+first code's compares, the second code or the distance code, the ripple
+adds of the step's bit count and the truncation check back into the bit
+offset, 67 logic levels. The next failing groups are the output count of
+a match step (-539 ps) and the header's code-length steps (-462 ps), both
+from the bit offset. The decode loop gave -468 ps in the run before,
+with the same logic in the loop, so this figure moves by about 160 ps
+from run to run and only larger changes show in it.
+
+A hierarchical count of generic gates, run with Yosys outside the make
+targets, puts most of the remaining logic in the header: the code-length
+decode at 29 offsets, the code length flops with their run writes, the
+rank pass and the 60 codes matched by value with their setup. The copy
+stage and the input ring follow.
