@@ -81,9 +81,10 @@ assigns work oldest deadline first. Fill chunks are admitted only when no
 queued read's deadline is at risk, except for the guaranteed share of the
 Flows chapter. An LZ4 decoder that runs a read takes a second read, so
 that the stripe fetch of one job overlaps the decode of the one before.
-The queued read's first stripe waits at its subchannel's integrity input
-until its decoder opens the job, so a correction resend of the open job
-is never stuck behind it. Deflate decoders build the next job's tables while the current one decodes. With
+The queued read's stripes are parked in a buffer of its subchannel until
+its decoder opens the job, so neither the jobs behind it on that
+subchannel nor a correction resend of the open job wait for it. A pool
+can assign a waiting read in every cycle. Deflate decoders build the next job's tables while the current one decodes. With
 four Deflate decoders, 16 Deflate-1K reads are expected to finish within
 about L + 2260 against 4L + 2880. The Small build reaches the same
 capacity with two lanes in each of its two decoders. Its two compressors
@@ -134,55 +135,72 @@ reads, both now changed.
   Every pool and kind of job now has its own input stage, and a fill queue
   holds all 16 fill chunks the front end can have out.
 
-The corrected ``top_loaded_latency``, whose writes run for the whole
-measurement, has not been run on the Small or Large build with these
-changes, so the worst loaded figures per mode at L = 40 and L = 120 are
-still open (see the known-issues list). The memory-side test gives a first
-look at the cluster alone on the reduced build. Its loaded phase keeps up
-to 24 reads and fill chunks in flight on two LZ4 decoders, with fill lines
-taken only 60 % of the time and DRAM jitter, which is a heavier load than
-the requirement's and has no write stream. The table compares the revision
-before these changes with the current one on the same testbench and seed.
+``top_loaded_latency`` keeps its write load on for the whole measurement
+and gives every read an AXI ID that no open read holds. The table gives
+the worst read from AR to R on the Small build (``make top-set
+TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096
+TOP_SET=top_loaded_latency``, seed 1). Every bound holds. The Small build
+accepted 0.250 writes a cycle at L = 40 and 0.249 at L = 120, against the
+0.5 offered, which is the rate its two compressors evict. The Large build
+has not run the test.
 
-.. list-table:: Loaded phase of ``make test-memory`` (reduced build, L = 40, seed 5)
+.. list-table:: ``top_loaded_latency``, Small build, seed 1
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 22 10 16 16 18 18
 
-   * - Figure
-     - Before
-     - Now
+   * - Mode
+     - L
+     - Reads
+     - Worst
+     - Mean
      - Four idle bounds
-   * - LZ4-1K host job, accepted to line, worst
-     - 1,340
-     - 1,264
+   * - Raw
+     - 40
+     - 538
+     - 105
+     - 74.0
      - 448
-   * - LZ4-4K host job, worst
-     - 1,737
-     - 1,656
+   * - LZ4-1K
+     - 40
+     - 960
+     - 296
+     - 139.2
+     - 448
+   * - LZ4-4K
+     - 40
+     - 502
+     - 753
+     - 521.1
      - 832
-   * - Raw host job, worst
-     - 670
-     - 812
-     - 448
-   * - Deflate-1K host job, worst
-     - 722
-     - 911
-     - 3,040
-   * - Cycle at which the loaded phase ended
-     - 29,026
-     - 27,361
-     -
-   * - Reads queued behind an open LZ4 job
-     - 0
-     - 111
-     -
+   * - Raw
+     - 120
+     - 486
+     - 186
+     - 153.4
+     - 768
+   * - LZ4-1K
+     - 120
+     - 984
+     - 579
+     - 302.8
+     - 768
+   * - LZ4-4K
+     - 120
+     - 530
+     - 975
+     - 722.3
+     - 1,152
 
-The phase ends 1,665 cycles sooner, but its worst reads improve little,
-because with fill lines held back 40 % of the time a fill keeps its
-decoder for much longer than a read, and the reads queued on the other
-decoder then wait for both. Raw and Deflate reads now share their
-subchannel's integrity output with queued LZ4 reads, whose beats wait
-there for their decoder, which is where their worst case grew.
+Before the last three changes (a pool assignment at most once in three
+cycles, a queued read's stripes held at its subchannel's integrity input,
+and a raw builder serving one job at a time) the worst LZ4-4K read took
+846 cycles at L = 40.
+
+The memory-side test gives a look at the cluster alone on the reduced
+build. Its loaded phase keeps up to 24 reads and fill chunks in flight on
+two LZ4 decoders, with fill lines taken only 60 % of the time and DRAM
+jitter, which is a heavier load than the requirement's and has no write
+stream. Its worst jobs are given in the memory unit chapter's limitations.
 
 The other suspects were checked as follows.
 
@@ -194,14 +212,11 @@ The other suspects were checked as follows.
 * Tickets: the loaded test keeps at most 16 host reads and, with a fill
   queue of 16 per pool, at most 16 fill chunks on the memory side, which is
   half of the 64 tickets.
-* The dispatcher pool's rate of one assignment in three cycles: in the
-  reduced-build trace decoders freed up about 50 cycles apart, so it did
-  not limit. A queued read per decoder can at most double the rate of
-  assignments, which is expected to stay far below one in three cycles.
-  ``dv/memory/load_trace.py`` now reports how many assignments came three
-  cycles after the one before, for the next traced run.
-* The raw-line builder and the front end's four fill and four commit
-  slots: not measured under the requirement's load yet.
+* The dispatcher pool's rate of one assignment in three cycles: a traced
+  Small-build run found 609 of 1,489 LZ4 assignments at that minimum gap,
+  and a pool now assigns a waiting read in every cycle.
+* The raw-line builder now holds two jobs. The front end's four fill and
+  four commit slots have not been measured under the requirement's load.
 
 
 Faults

@@ -359,7 +359,7 @@ lower ticket frees up meanwhile.
      - 98 cycles
      - L + 72 - 12 = 100
    * - Idle raw read, worst line
-     - 64 cycles
+     - 62 cycles
      - L + 72 - 12 = 100
    * - Job accepted to first stripe command
      - 5 cycles
@@ -377,17 +377,17 @@ lower ticket frees up meanwhile.
      - 286
      - 286 from the layout
    * - Single-device fault, corrected LZ4-1K host read, worst line
-     - 354 cycles
+     - 248 cycles
      - L + 72 - 12 + L + 48 = 188
    * - Single-device fault, corrected LZ4-4K host read, worst line
-     - 543 cycles
+     - 379 cycles
      - L + 168 - 12 + L + 48 = 284
    * - Device-fault phase: codewords corrected, uncorrectable segments,
        retries
-     - 481, 4 and 4
+     - 451, 4 and 4
      - 4 uncorrectable segments (the two-device jobs)
    * - Reads queued behind an open LZ4 job, mixed phase
-     - 73
+     - 88
      - more than 0
 
 The 12 cycles taken off are the front-end share of the Budgets chapter.
@@ -406,81 +406,30 @@ its warm-up report to the next one:
      TOP_SET=top_loaded_latency top-set
    python3 dv/memory/load_trace.py --latency 40 <lines of the L = 40 phase>
 
-The write load stayed on for the whole measurement. The block accepted
-0.251 writes a cycle at L = 40 and 0.250 at L = 120 against the 0.5
-offered, which is the eviction rate of the Small build's two compressors.
-The table gives two figures per mode, each over every measured read. The
-first runs from AR to R at the host port, as the test checks it. The
-second runs from the host port's acceptance stamp to the line leaving the
-memory side, from the trace. No read was late by the second measure.
-
-.. list-table:: ``top_loaded_latency``, Small build, seed 1, 2,000 reads per value of L
-   :header-rows: 1
-   :widths: 22 10 22 22 24
-
-   * - Mode
-     - L
-     - AR to R, worst
-     - Memory side, worst
-     - Four idle bounds
-   * - Raw
-     - 40
-     - 685
-     - 118
-     - 448
-   * - LZ4-1K
-     - 40
-     - 678
-     - 402
-     - 448
-   * - LZ4-4K
-     - 40
-     - 744
-     - 738
-     - 832
-   * - Raw
-     - 120
-     - 726
-     - 176
-     - 768
-   * - LZ4-1K
-     - 120
-     - 837
-     - 472
-     - 768
-   * - LZ4-4K
-     - 120
-     - 903
-     - 897
-     - 1152
-
-The test fails on raw reads at L = 40 and on LZ4-1K reads at both values
-of L. Its reads take one of 16 AXI IDs, and with 16 reads outstanding a
-read often shares its ID with an older one. The host port returns reads
-of one ID in order, so a raw read behind an LZ4-4K read of its ID also
-waits for that read. The means show it, because the AR-to-R mean exceeds
-the memory-side mean by about 70 cycles for raw reads, 46 for LZ4-1K
-reads and 6 for LZ4-4K reads, which are the ones the others wait for.
-About half of an LZ4-4K read's time is spent waiting for a decoder (223 cycles
-on average at L = 40 and 335 at L = 120).
+The figures of the last untraced run, with every bound met, are in the
+Budgets chapter. The last traced run came before the dispatcher pool
+assigned in every cycle, before queued reads were parked and before the
+raw builder held two jobs. It found that about half of an LZ4-4K read's
+time was spent waiting for a decoder (223 cycles on average at L = 40 and
+335 at L = 120).
 
 Limitations
 -----------
 
-* While a queued LZ4 read waits for its decoder at the head of its
-  subchannel, the jobs behind it on that subchannel wait as well. In the
-  loaded phase of ``make test-memory`` (reduced build, heavier than the
-  requirement's load) the worst LZ4-4K host job took 2,117 cycles with
-  the queue on, against 1,656 with it off in the Budgets chapter's
-  table. The worst LZ4-1K job took 1,215 cycles (1,264), raw 877 (812)
-  and Deflate-1K 711 (911).
+* The loaded phase of ``make test-memory`` (reduced build, heavier than
+  the requirement's load, seed 5) still exceeds four idle bounds. With
+  queued LZ4 reads parked, the worst host jobs, accepted to line, took
+  1,937 cycles on LZ4-4K, 1,431 on LZ4-1K, 438 on raw and 711 on
+  Deflate-1K pages. With the stripes of a queued read held at the
+  integrity input, an earlier revision of the testbench measured 2,117,
+  1,215, 877 and 711. The LZ4-1K figure grew and has not been traced.
 
 * 64 tickets bound the jobs in flight on the memory side, against 256
   host reads. The loaded test needs at most 16 reads and 16 fill chunks at
   once.
-* A raw builder serves one job at a time, and a raw job at the head of a
-  subchannel's integrity output holds back the jobs behind it until its
-  lines have left.
+* A raw builder holds two jobs. A third raw job of the subchannel waits
+  at the integrity output, and holds back the jobs behind it, while both
+  of the earlier ones still hold lines.
 * The test target's Verilator build takes longer than 90 seconds on two
   cores.
 * Only LZ4 jobs are corrected. A raw or Deflate job with a failing
