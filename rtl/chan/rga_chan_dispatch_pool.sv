@@ -46,14 +46,10 @@ module rga_chan_dispatch_pool
   logic [WAIT_SLOTS-1:0] second_hot;
   logic [SLOT_WIDTH-1:0] first_index;
   logic [SLOT_WIDTH-1:0] second_index;
-  disp_entry_t first_entry;
-  disp_entry_t second_entry;
   logic first_valid_q;
   logic [SLOT_WIDTH-1:0] first_q;
-  disp_entry_t first_entry_q;
   logic second_valid_q;
   logic [SLOT_WIDTH-1:0] second_q;
-  disp_entry_t second_entry_q;
   logic first_live;
   logic second_live;
   logic winner_live;
@@ -214,16 +210,12 @@ module rga_chan_dispatch_pool
   always_comb begin
     first_index  = '0;
     second_index = '0;
-    first_entry  = '0;
-    second_entry = '0;
     for (int slot = 0; slot < WAIT_SLOTS; slot++) begin
       if (first_hot[slot]) begin
         first_index = first_index | SLOT_WIDTH'(slot);
-        first_entry = first_entry | slot_entry_q[slot];
       end
       if (second_hot[slot]) begin
         second_index = second_index | SLOT_WIDTH'(slot);
-        second_entry = second_entry | slot_entry_q[slot];
       end
     end
   end
@@ -232,17 +224,13 @@ module rga_chan_dispatch_pool
     if (!rst_n) begin
       first_valid_q <= 1'b0;
       first_q <= '0;
-      first_entry_q <= '0;
       second_valid_q <= 1'b0;
       second_q <= '0;
-      second_entry_q <= '0;
     end else begin
       first_valid_q <= (first_hot != '0);
       first_q <= first_index;
-      first_entry_q <= first_entry;
       second_valid_q <= (second_hot != '0);
       second_q <= second_index;
-      second_entry_q <= second_entry;
     end
   end
 
@@ -250,7 +238,7 @@ module rga_chan_dispatch_pool
   assign second_live  = second_valid_q && slot_valid_q[second_q];
   assign winner_live  = first_live || second_live;
   assign winner_slot  = first_live ? first_q : second_q;
-  assign winner_entry = first_live ? first_entry_q : second_entry_q;
+  assign winner_entry = slot_entry_q[winner_slot];
 
   // Fill chunks in arrival order
   rga_fifo #(
