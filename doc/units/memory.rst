@@ -319,7 +319,19 @@ which includes every fetch having returned. The checker
 fetch is sent only while a CRC failure of that subchannel is waiting for
 one, that none is waiting once the subchannel is idle, that error-class
 stripe reads and ECC beats occur only while a fetch is open, and that each
-fetch returns exactly the ECC stripes of its codeword range.
+fetch returns exactly the ECC stripes of its codeword range. It also bounds
+the failures waiting for their fetch by where they can wait: at most nine
+in read-side integrity (its ECC queue and one more while the log is a
+cycle behind), at most six of jobs that are not
+corrected (intake register, four-entry ECC-only queue, request register),
+and at most 41 of corrected jobs (intake register, and four segments each
+in the record being collected, the eight queued records and the engine's
+record), 56 in all. The corrected jobs' share is large because the engine
+sends the fetches of one record at a time, so every other failing LZ4 job
+of the subchannel waits behind a whole correction and retry. For example,
+a raw page with n = 4 and one failed device, read line by line, sends
+failing raw jobs faster than the scheduler takes their ECC-only requests,
+so integrity's queue and the whole ECC-only path fill up together.
 
 The testbench takes each poison request with a ready that is high about
 one cycle in four. After each fault-phase job it checks that exactly one

@@ -80,6 +80,7 @@ bind rga_top_memory_sub rga_top_memory_ecc_checker ecc_checker (
     .integ_csr_log_valid(crc_log_valid),
     .integ_ecc_fetch_valid(integ_ecc_fetch_valid),
     .ecc_integ_fetch_ready(ecc_integ_fetch_ready),
+    .integ_ecc_fetch(integ_ecc_fetch),
     .ecc_chan_req_valid(ecc_chan_req_valid),
     .chan_ecc_req_ready(chan_ecc_req_ready),
     .ecc_chan_req(ecc_chan_req),

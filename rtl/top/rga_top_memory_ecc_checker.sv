@@ -1,15 +1,18 @@
-// Error-path checks of one subchannel: one ECC fetch per CRC failure, error
-// stripes read only for a request, request handshake
+// Error-path checks of one subchannel: one ECC fetch per CRC failure, the
+// failures waiting for their fetch at each stage, error stripes read only
+// for a request, request handshake
 module rga_top_memory_ecc_checker
   import rga_pkg::*;
   import rga_chan_pkg::*;
   import rga_integ_pkg::*;
+  import rga_top_memory_pkg::*;
 (
     input logic          clk,
     input logic          rst_n,
     input logic          integ_csr_log_valid,
     input logic          integ_ecc_fetch_valid,
     input logic          ecc_integ_fetch_ready,
+    input ecc_fetch_t    integ_ecc_fetch,
     input logic          ecc_chan_req_valid,
     input logic          chan_ecc_req_ready,
     input chan_ecc_req_t ecc_chan_req,
@@ -24,7 +27,18 @@ module rga_top_memory_ecc_checker
 );
 
   localparam int unsigned COUNT_WIDTH = 8;
-  localparam int unsigned PENDING_LIMIT = RD_ECC_DEPTH + 2;
+
+  // Where a logged failure waits for its fetch. Integrity holds at most
+  // RD_ECC_DEPTH, one more while its log is a cycle behind. The error path
+  // then holds a failure of a job it does not correct in its intake
+  // register, its ECC-only queue and the request register, and a failure of
+  // a corrected job in its intake register or as a segment of the record
+  // being collected, of a queued record or of the engine's record, whose
+  // fetches are sent one record at a time.
+  localparam int unsigned INTEG_LIMIT = RD_ECC_DEPTH + 1;
+  localparam int unsigned LEGACY_LIMIT = ECC_LEGACY_DEPTH + 2;
+  localparam int unsigned RECORD_LIMIT = (ECC_RECORD_DEPTH + 2) * ECC_SEGMENTS + 1;
+  localparam int unsigned PENDING_LIMIT = INTEG_LIMIT + LEGACY_LIMIT + RECORD_LIMIT;
 
   typedef logic [COUNT_WIDTH-1:0] count_t;
 
@@ -32,7 +46,13 @@ module rga_top_memory_ecc_checker
   logic   request_fire;
   logic   beat_fire;
   logic   error_read;
+  logic   intake_fire;
+  logic   legacy_fetch_fire;
+  logic   record_fetch_fire;
   count_t failures_pending_q;
+  count_t integ_pending_q;
+  count_t legacy_pending_q;
+  count_t record_pending_q;
   count_t fetches_open_q;
   count_t beats_q;
   count_t beats_wanted;
@@ -41,6 +61,9 @@ module rga_top_memory_ecc_checker
   assign fetch_fire = request_fire && ecc_chan_req.fetch_ecc &&
       (ecc_chan_req.kind == JOB_ECC_FETCH);
   assign beat_fire = chan_ecc_beat_valid && ecc_chan_beat_ready;
+  assign intake_fire = integ_ecc_fetch_valid && ecc_integ_fetch_ready;
+  assign legacy_fetch_fire = fetch_fire && !ecc_chan_req.fetch_data;
+  assign record_fetch_fire = fetch_fire && ecc_chan_req.fetch_data;
   assign error_read = stripe_cmd_valid && stripe_cmd_ready && (stripe_cmd.op == STRIPE_READ) &&
       (stripe_cmd.tag >= stripe_tag_t'(ERR_TAG_BASE)) &&
       (32'(stripe_cmd.tag) < ERR_TAG_BASE + ERR_SLOTS);
@@ -49,11 +72,19 @@ module rga_top_memory_ecc_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       failures_pending_q <= '0;
+      integ_pending_q <= '0;
+      legacy_pending_q <= '0;
+      record_pending_q <= '0;
       fetches_open_q <= '0;
       beats_q <= '0;
     end else begin
       failures_pending_q <= failures_pending_q + count_t'(integ_csr_log_valid) -
           count_t'(fetch_fire);
+      integ_pending_q <= integ_pending_q + count_t'(integ_csr_log_valid) - count_t'(intake_fire);
+      legacy_pending_q <= legacy_pending_q + count_t'(intake_fire && !integ_ecc_fetch.correct) -
+          count_t'(legacy_fetch_fire);
+      record_pending_q <= record_pending_q + count_t'(intake_fire && integ_ecc_fetch.correct) -
+          count_t'(record_fetch_fire);
       fetches_open_q <= fetches_open_q + count_t'(request_fire) -
           count_t'(beat_fire && chan_ecc_beat.last);
       if (beat_fire) begin
@@ -70,9 +101,26 @@ module rga_top_memory_ecc_checker
   failures_bounded_a :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(failures_pending_q) <= PENDING_LIMIT);
 
+  // The same by stage. Integrity logs a failure a cycle after queueing it,
+  // and the error path takes it no earlier, so no stage count goes below
+  // zero. A corrected job's first request of a segment reads its data
+  // stripes too, which an ECC-only request never does.
+  integ_failures_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(integ_pending_q) <= INTEG_LIMIT) && (integ_pending_q[COUNT_WIDTH-1] == 1'b0));
+
+  legacy_failures_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(legacy_pending_q) <= LEGACY_LIMIT) && !(legacy_fetch_fire && (legacy_pending_q == '0)));
+
+  record_failures_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(record_pending_q) <= RECORD_LIMIT) && !(record_fetch_fire && (record_pending_q == '0)));
+
   idle_all_fetched_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sub_top_idle |-> (failures_pending_q == '0) && (fetches_open_q == '0));
+      sub_top_idle |-> (failures_pending_q == '0) && (integ_pending_q == '0) &&
+      (legacy_pending_q == '0) && (record_pending_q == '0) && (fetches_open_q == '0));
 
   // ECC stripes are read and returned only for a fetch
   error_read_needs_fetch_a :
