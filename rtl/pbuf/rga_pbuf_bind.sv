@@ -59,7 +59,14 @@ bind rga_pbuf rga_pbuf_checker #(
     .free_count_q(free_count_q),
     .dirty_q(dirty_q),
     .clean_count_q(clean_count_q),
-    .evicting_count_q(evicting_count_q)
+    .evicting_count_q(evicting_count_q),
+    .write_b_valid(write_b_valid),
+    .write_b_frame(write_b_frame),
+    .write_b_line(write_b_line),
+    .stream_b_valid(stream_b_valid),
+    .stream_b_frame(stream_b_frame),
+    .stream_b_line(stream_b_line),
+    .stream_start(stream_start)
 );
 
 bind rga_pbuf_cmd rga_pbuf_cmd_checker #(

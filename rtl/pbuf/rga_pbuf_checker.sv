@@ -63,7 +63,14 @@ module rga_pbuf_checker
     input logic              [FREE_COUNT_WIDTH-1:0] free_count_q,
     input logic              [          FRAMES-1:0] dirty_q,
     input logic              [FREE_COUNT_WIDTH-1:0] clean_count_q,
-    input logic              [FREE_COUNT_WIDTH-1:0] evicting_count_q
+    input logic              [FREE_COUNT_WIDTH-1:0] evicting_count_q,
+    input logic                                     write_b_valid,
+    input logic              [      FRAME_BITS-1:0] write_b_frame,
+    input line_t                                    write_b_line,
+    input logic                                     stream_b_valid,
+    input logic              [      FRAME_BITS-1:0] stream_b_frame,
+    input line_t                                    stream_b_line,
+    input logic                                     stream_start
 );
 
   // Writes and page operations share one tag lookup
@@ -221,6 +228,49 @@ module rga_pbuf_checker
         stream_held_q |-> (pbuf_lzc_valid[s] && (pbuf_lzc_line[s] == stream_line_q)));
   end
 
+  // Re-dirty, worked out from the stream's own line reads. A write merging
+  // at B in or after the cycle its line is at B of the stream was not seen
+  // by the stream, so the frame must stay dirty through the commit. The
+  // stream's line count and FIFO timing play no part here.
+  logic [LINES_PER_PAGE-1:0] streamed_q[FRAMES];
+  logic [FRAMES-1:0] late_write_q;
+  logic late_write_b;
+  logic late_commit_q;
+  logic [FRAME_BITS-1:0] late_commit_frame_q;
+
+  assign late_write_b = write_b_valid && (streamed_q[write_b_frame][write_b_line] ||
+      (stream_b_valid && (stream_b_frame == write_b_frame) && (stream_b_line == write_b_line)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int f = 0; f < FRAMES; f++) begin
+        streamed_q[f] <= '0;
+      end
+      late_write_q <= '0;
+      late_commit_q <= 1'b0;
+      late_commit_frame_q <= '0;
+    end else begin
+      for (int f = 0; f < FRAMES; f++) begin
+        if (stream_b_valid && (stream_b_frame == FRAME_BITS'(f))) begin
+          streamed_q[f][stream_b_line] <= 1'b1;
+        end
+        if (late_write_b && (write_b_frame == FRAME_BITS'(f))) begin
+          late_write_q[f] <= 1'b1;
+        end
+        if (stream_start && (queue_pick_q == FRAME_BITS'(f))) begin
+          streamed_q[f]   <= '0;
+          late_write_q[f] <= 1'b0;
+        end
+      end
+      late_commit_q <= commit_a && (late_write_q[op_frame_a] ||
+                                    (late_write_b && (write_b_frame == op_frame_a)));
+      late_commit_frame_q <= op_frame_a;
+    end
+  end
+
+  a_late_write_keeps_dirty :
+  assert property (@(posedge clk) disable iff (!rst_n) late_commit_q |-> dirty_q[late_commit_frame_q]);
+
   // Victim offers name a resident frame
   a_victim_resident :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -236,5 +286,7 @@ module rga_pbuf_checker
       read_go_a && write_go_a && fill_go_a && stream_go_a);
   c_op_drop :
   cover property (@(posedge clk) disable iff (!rst_n) op_go_a && op_drop_a);
+  c_late_write_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) late_commit_q);
 
 endmodule
