@@ -492,8 +492,14 @@ module tb_front;
     return entry;
   endfunction
 
-  // Compressor stand-in: collect the page, then commit or withdraw it
+  // Compressor stand-in: collect the page, then commit or withdraw it.
+  // With +stream_stalls the line handshake also stops in random bursts, so
+  // evictions slow down and writes back up behind the frames they wait for.
   bit allow_withdraw;
+  bit stream_stalls;
+  int stream_stall_left;
+  int unsigned stream_stall_cycles;
+  bit stream_take;
   line_data_t stream_image[LINES];
   bit stream_done;
   int stream_wait;
@@ -506,8 +512,16 @@ module tb_front;
       comp_front_commit_valid   <= 1'b0;
       comp_front_withdraw_valid <= 1'b0;
       stream_done = 1'b0;
+      stream_stall_left = 0;
     end else begin
-      comp_front_line_ready[0] <= !stream_done && ($urandom_range(99) < 70);
+      if (stream_stall_left > 0) begin
+        stream_stall_left--;
+        stream_stall_cycles++;
+      end else if (stream_stalls && ($urandom_range(999) < 20)) begin
+        stream_stall_left = $urandom_range(80, 2);
+      end
+      stream_take = ($urandom_range(99) < 70);
+      comp_front_line_ready[0] <= !stream_done && (stream_stall_left == 0) && stream_take;
       if (front_comp_line_valid[0] && comp_front_line_ready[0]) begin
         stream_image[front_comp_line[0].line] = front_comp_line[0].data;
         if (front_comp_line[0].poison) begin
@@ -876,28 +890,63 @@ module tb_front;
   end
 
   // Commands
+  // A command fails like a drain, after WATCHDOG_CYCLES without a response
   task automatic run_command(input csr_cmd_e kind, input int start, input int count);
+    int unsigned waited;
+    waited = 0;
     csr_cmd.kind <= kind;
     csr_cmd.zero_start <= reg_t'(start);
     csr_cmd.zero_count <= reg_t'(count);
     csr_cmd_valid <= 1'b1;
     @(posedge clk);
-    while (!cmd_csr_ready) @(posedge clk);
+    while (!cmd_csr_ready) begin
+      @(posedge clk);
+      waited++;
+      if (silent_cycles(waited) > WATCHDOG_CYCLES) stall_abort("command not taken");
+    end
     csr_cmd_valid <= 1'b0;
-    while (!cmd_csr_done) @(posedge clk);
+    while (!cmd_csr_done) begin
+      @(posedge clk);
+      waited++;
+      if (silent_cycles(waited) > WATCHDOG_CYCLES) stall_abort("command did not complete");
+    end
   endtask
 
+  // Waits until every request has its response. Writes that wait for a
+  // frame drain at the eviction rate, so a long backlog is not a hang: only
+  // WATCHDOG_CYCLES without any response is. The run stops there, because
+  // the later checks would compare against requests still in flight.
+  int unsigned drain_longest;
+
   task automatic wait_quiet();
-    int unsigned limit;
-    limit = 0;
+    int unsigned waited;
+    waited = 0;
     while (ar_pending || aw_pending || w_pending || (outstanding() != 0)) begin
       @(posedge clk);
-      limit++;
-      if (limit > WATCHDOG_CYCLES) begin
-        fail("requests did not drain");
-        break;
+      waited++;
+      if (silent_cycles(waited) > WATCHDOG_CYCLES) begin
+        stall_abort("requests did not drain");
       end
     end
+    if (waited > drain_longest) drain_longest = waited;
+  endtask
+
+  // Cycles without a response, counted from the start of a wait at most
+  function automatic longint unsigned silent_cycles(input int unsigned waited);
+    longint unsigned since;
+    since = cycle - last_progress;
+    return (since < longint'(waited)) ? since : longint'(waited);
+  endfunction
+
+  task automatic stall_abort(input string message);
+    fail($sformatf(
+         "%s: %0d requests outstanding, none answered for %0d cycles",
+         message,
+         outstanding(),
+         WATCHDOG_CYCLES
+         ));
+    $display("FAIL: tb_front (%0d errors)", errors);
+    $finish;
   endtask
 
   function automatic int outstanding();
@@ -1141,6 +1190,7 @@ module tb_front;
   endtask
 
   int unsigned flush_commands;
+  int unsigned init_writes;
 
   // Idle once the host is quiet and the evictions have settled
   task automatic wait_idle();
@@ -1405,14 +1455,13 @@ module tb_front;
 
   // Writes only: a held read stays outstanding
   task automatic wait_quiet_writes();
-    int unsigned limit;
-    limit = 0;
+    int unsigned waited;
+    waited = 0;
     while (aw_pending || w_pending || (expect_write[2].size() != 0)) begin
       @(posedge clk);
-      limit++;
-      if (limit > WATCHDOG_CYCLES) begin
-        fail("writes did not drain");
-        break;
+      waited++;
+      if (silent_cycles(waited) > WATCHDOG_CYCLES) begin
+        stall_abort("writes did not drain");
       end
     end
   endtask
@@ -1433,6 +1482,8 @@ module tb_front;
     $display(
         "front: entry statistics events %0d since the last reset (commits %0d, zero steps %0d)",
         stat_entries, commits_applied, zero_steps);
+    $display("front: longest drain %0d cycles, stream stall cycles %0d", drain_longest,
+             stream_stall_cycles);
   endtask
 
   initial begin
@@ -1449,6 +1500,9 @@ module tb_front;
     init_done = 1'b0;
     allow_withdraw = 1'b1;
     flush_commands = 0;
+    drain_longest = 0;
+    stream_stall_cycles = 0;
+    stream_stalls = $test$plusargs("stream_stalls");
     request_rate = 30;
     rst_n = 1'b0;
     csr_cfg = '0;
@@ -1491,13 +1545,21 @@ module tb_front;
     check_bad_map_stripe();
     poison_requests();
 
-    // Init again over dirty frames and dirty map lines, which it discards
+    // Init again over dirty frames and dirty map lines, which it discards.
+    // It is started with writes still waiting for frames, which must drain
+    // before the init can start.
     traffic_on = 1'b1;
     repeat (3000) @(posedge clk);
     traffic_on = 1'b0;
+    while (ar_pending || aw_pending || w_pending) @(posedge clk);
+    init_writes = 0;
+    for (int id = 0; id < IDS; id++) init_writes += expect_write[id].size();
+    $display("front: init started with %0d writes outstanding and %0d frames free", init_writes,
+             front_csr_free_frames);
+    if (init_writes == 0) fail("no write outstanding when init started");
+    init_and_check();
     wait_quiet();
     clear_host_model();
-    init_and_check();
     last_progress <= cycle;
     traffic_on = 1'b1;
     repeat (TRAFFIC_CYCLES / 8) @(posedge clk);

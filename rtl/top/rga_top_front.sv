@@ -632,12 +632,19 @@ module rga_top_front
   epoch_t evict_epoch_leave;
   csr_stat_event_t evict_csr_stat;
   logic evict_top_idle;
+  logic cmd_evict_block;
+  logic [COMMIT_SLOTS-1:0] evict_cmd_commit_busy;
+
+  // Init holds victims back only once the host has nothing outstanding. A
+  // write taken before the port closed may still wait for a frame, and only
+  // an eviction and a drop can give it one.
+  assign cmd_evict_block = cmd_top_meta || (cmd_top_block && !host_top_busy);
 
   rga_top_front_evict evict (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .top_evict_time           (time_q),
-      .cmd_evict_block          (cmd_top_block),
+      .cmd_evict_block          (cmd_evict_block),
       .pbuf_evict_victim_valid  (pbuf_evict_victim_valid),
       .evict_pbuf_victim_ready  (evict_pbuf_victim_ready),
       .pbuf_evict_victim        (pbuf_evict_victim),
@@ -655,6 +662,7 @@ module rga_top_front
       .cmd_evict_zero_issue     (cmd_evict_zero_issue),
       .evict_cmd_zero_credit    (evict_cmd_zero_credit),
       .evict_cmd_zero_done      (evict_cmd_zero_done),
+      .evict_cmd_commit_busy    (evict_cmd_commit_busy),
       .front_mem_free_valid     (front_mem_free_valid),
       .mem_front_free_ready     (mem_front_free_ready),
       .front_mem_free           (front_mem_free),
@@ -729,6 +737,7 @@ module rga_top_front
       .evict_cmd_zero_credit    (evict_cmd_zero_credit),
       .cmd_evict_zero_issue     (cmd_evict_zero_issue),
       .evict_cmd_zero_done      (evict_cmd_zero_done),
+      .evict_cmd_commit_busy    (evict_cmd_commit_busy),
       .cmd_pbuf_flush_start     (cmd_pbuf_flush_start),
       .cmd_pbuf_invalidate_start(cmd_pbuf_invalidate_start),
       .pbuf_cmd_flush_busy      (pbuf_cmd_flush_busy),

@@ -19,6 +19,8 @@ bind rga_top_front rga_top_front_checker #(
     .cmd_csr_ready(cmd_csr_ready),
     .cmd_csr_done(cmd_csr_done),
     .cmd_top_block(cmd_top_block),
+    .cmd_evict_block(cmd_evict_block),
+    .host_top_busy(host_top_busy),
     .front_mem_alloc_init(front_mem_alloc_init),
     .op_write_a(op_write_a),
     .pbuf_write_ready_a(pbuf_write_ready_a),

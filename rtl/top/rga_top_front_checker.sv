@@ -25,6 +25,8 @@ module rga_top_front_checker
     input logic          cmd_csr_ready,
     input logic          cmd_csr_done,
     input logic          cmd_top_block,
+    input logic          cmd_evict_block,
+    input logic          host_top_busy,
     input logic          front_mem_alloc_init,
 
     // Stage A, as the page buffer and the map queue see it
@@ -97,6 +99,11 @@ module rga_top_front_checker
   assert property (@(posedge clk) disable iff (!rst_n) cmd_csr_done |-> !cmd_csr_ready);
   a_alloc_init_blocked :
   assert property (@(posedge clk) disable iff (!rst_n) front_mem_alloc_init |-> cmd_top_block);
+
+  // No victim is held back while a host request is outstanding, because it
+  // may be a write waiting for a frame
+  a_victims_pass_for_host :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_evict_block |-> !host_top_busy);
   a_no_commit_in_init :
   assert property (@(posedge clk) disable iff (!rst_n)
       front_mem_alloc_init |-> !front_mem_reader_enter && !front_mem_reader_leave);

@@ -45,6 +45,9 @@ module rga_top_front_cmd
     output logic  cmd_evict_zero_issue,
     input  logic  evict_cmd_zero_done,
 
+    // Commit slots still waiting for their map results
+    input logic [COMMIT_SLOTS-1:0] evict_cmd_commit_busy,
+
     // Flush and invalidate
     output logic           cmd_pbuf_flush_start,
     output logic           cmd_pbuf_invalidate_start,
@@ -97,7 +100,17 @@ module rga_top_front_cmd
   assign cmd_pbuf_flush_start = cmd_go && (csr_cmd.kind == CMD_FLUSH);
   assign cmd_pbuf_invalidate_start = cmd_go && (csr_cmd.kind == CMD_INVALIDATE);
   assign frames_flushed = (state_q == CMD_FLUSH_FRAMES) && !flush_start_q && !pbuf_cmd_flush_busy;
-  assign cmd_map_scan_start = frames_flushed || cmd_pbuf_invalidate_start;
+
+  // The commit that clears a frame's flush mark may still wait for its map
+  // line, which the walker can install after the scan has passed its set.
+  // The scan therefore starts once every commit slot held when the frames
+  // were flushed has had its map result.
+  logic [COMMIT_SLOTS-1:0] commit_wait_q;
+  logic commits_applied;
+
+  assign commits_applied = (state_q == CMD_FLUSH_COMMITS) &&
+      ((commit_wait_q & evict_cmd_commit_busy) == '0);
+  assign cmd_map_scan_start = commits_applied || cmd_pbuf_invalidate_start;
   assign cmd_map_scan_mode = cmd_pbuf_invalidate_start ? MAP_SCAN_INVALIDATE : MAP_SCAN_FLUSH;
 
   // Map-table stripes of the configured pages, four entries per stripe
@@ -156,11 +169,12 @@ module rga_top_front_cmd
   // Sequencer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q      <= CMD_IDLE;
-      zero_page_q  <= '0;
-      zero_left_q  <= '0;
-      zero_valid_q <= 1'b0;
-      settle_q     <= '0;
+      state_q       <= CMD_IDLE;
+      zero_page_q   <= '0;
+      zero_left_q   <= '0;
+      zero_valid_q  <= 1'b0;
+      settle_q      <= '0;
+      commit_wait_q <= '0;
     end else begin
       unique case (state_q)
         CMD_IDLE: begin
@@ -206,6 +220,13 @@ module rga_top_front_cmd
         end
         CMD_FLUSH_FRAMES: begin
           if (frames_flushed) begin
+            commit_wait_q <= evict_cmd_commit_busy;
+            state_q <= CMD_FLUSH_COMMITS;
+          end
+        end
+        CMD_FLUSH_COMMITS: begin
+          commit_wait_q <= commit_wait_q & evict_cmd_commit_busy;
+          if (commits_applied) begin
             state_q <= CMD_FLUSH_MAP;
           end
         end

@@ -44,6 +44,9 @@ module rga_top_front_evict
     output logic evict_cmd_zero_credit,
     output logic evict_cmd_zero_done,
 
+    // Commit slots still waiting for their map results
+    output logic [COMMIT_SLOTS-1:0] evict_cmd_commit_busy,
+
     // Deferred frees
     output logic       front_mem_free_valid,
     input  logic       mem_front_free_ready,
@@ -448,6 +451,12 @@ module rga_top_front_evict
           commit_q[slot].valid <= 1'b0;
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < COMMIT_SLOTS; slot++) begin
+      evict_cmd_commit_busy[slot] = commit_q[slot].valid;
     end
   end
 

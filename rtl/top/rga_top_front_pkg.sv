@@ -93,7 +93,8 @@ package rga_top_front_pkg;
     CMD_FLUSH_FRAMES   = 4'd6,
     CMD_FLUSH_MAP      = 4'd7,
     CMD_INVALIDATE_RUN = 4'd8,
-    CMD_FINISH         = 4'd9
+    CMD_FINISH         = 4'd9,
+    CMD_FLUSH_COMMITS  = 4'd10
   } front_cmd_state_e;
 
   // Sum of the chunk lengths of an entry, as the statistics count it
