@@ -159,7 +159,8 @@ Evictions
 Victim offers pass from the page buffer to the hazard table. An eviction of
 a frame that is not full takes one of four fill slots at the victim
 handshake, and is held back while none is free. No victim passes while the
-init command runs.
+init command runs, except while it waits for host requests to finish (see
+Commands).
 
 The slot learns the entry from the eviction's map lookup. A zero-mode page
 completes the fill at once. A poisoned page (``poison`` set, mode not raw)
@@ -187,9 +188,15 @@ Commands
    * - Command
      - Work
    * - Init
-     - Holds victims back and closes the host port, waits until the front
-       end is idle, pulses ``front_mem_alloc_init`` and clears the page
-       buffer and the map cache. It then writes zeroed map-table stripes
+     - Closes the host port, waits until the front end is idle, pulses
+       ``front_mem_alloc_init`` and clears the page buffer and the map
+       cache. Victims are held back only once no host request is
+       outstanding, because a write taken before the port closed may
+       still wait for a frame, and only an eviction and a drop can free
+       one. The checker asserts this (``a_victims_pass_for_host``). For
+       example, with every frame dirty and 40 writes waiting, the writes
+       drain through about 20 evictions before the victims stop. It then
+       writes zeroed map-table stripes
        g = 0 to ceil(HOST_PAGES / 4) - 1, stripe g at index g / N_SUB of
        subchannel g mod N_SUB, all subchannels in parallel, and completes
        when the stripe ports have accepted every write, the allocator is
@@ -201,9 +208,14 @@ Commands
        slab.
    * - Flush
      - Pulses ``cmd_pbuf_flush_start`` and waits until the page buffer has
-       no marked frame left. It then starts the map cache's flush scan
-       and completes when the scan and the write-backs it marked are done,
-       so the map lines dirtied by the flush's own commits are written too.
+       no marked frame left. It then waits until every commit that held a
+       commit slot at that moment has had its map result, starts the map
+       cache's flush scan and completes when the scan and the write-backs
+       it marked are done, so the map lines dirtied by the flush's own
+       commits are written too. Without the wait for the commits, a commit
+       whose map line the walker is still fetching updates that line after
+       the scan has passed its set, and the flush ends with the line
+       dirty in the cache.
    * - Invalidate
      - Starts the page buffer's frame walk and the map cache's invalidate
        scan in the same cycle and completes when both are done.
@@ -233,8 +245,8 @@ the Storage format chapter. Reads are checked against a byte model, with
 one line whose decoded lines fail. The phases are requests before init
 (DECERR), init, mixed traffic with zero-range commands, a read sweep, idle
 read misses for the latency, a map-table stripe with bad check bytes, an
-init over dirty frames and map lines, a reset in mid-traffic, and a third
-init, traffic and sweep. In the middle of the mixed traffic the host goes
+init over dirty frames and map lines that starts while writes still wait
+for frames, a reset in mid-traffic, and a third init, traffic and sweep. In the middle of the mixed traffic the host goes
 quiet, withdraws are turned off and a flush runs. Every page's entry in
 the map-table model must then name the slab whose stored image equals the
 byte model. An invalidate follows, after which ``FREE_FRAMES`` must equal
@@ -242,24 +254,71 @@ the frame count, and a read of page 0 must read one map-table stripe and
 send a read job. A flush and an invalidate are then run again under
 traffic, and the later reads check the data.
 
-.. list-table:: Results (seed 7)
+Before each command and each read sweep the testbench waits until every
+request has its response. The host keeps up to 128 writes in flight, and
+once every frame is dirty each write waits for a frame, so a backlog
+drains at the rate of evictions (about two writes per eviction with the
+single compressor stand-in). That takes up to about 23,000 cycles. The
+wait therefore fails only when no response has come for 20,000 cycles,
+as the traffic watchdog does, and so does the wait for a command to
+complete. The run stops there, because every later check would compare
+against requests still in flight.
+
+``make test-front`` runs the test three times: once as above on seed 7,
+and on seeds 7 and 11 with ``+stream_stalls``. There the compressor
+stand-in also stops taking stream lines in random bursts of 2 to 80
+cycles, so evictions slow down, writes back up behind the frames they
+wait for, and writes land on frames at every point of their eviction
+while commands and zero-range steps run.
+
+.. list-table:: Results
    :header-rows: 1
-   :widths: 60 40
+   :widths: 52 16 16 16
 
    * - Figure
-     - Value
+     - Seed 7
+     - Seed 7, stalls
+     - Seed 11, stalls
    * - Reads, misses, writes
-     - 28,506, 26,841, 1,583
+     - 29,598, 27,718, 1,719
+     - 29,782, 27,713, 1,498
+     - 29,856, 27,646, 1,501
    * - Commits, withdraws, frees, fill jobs
-     - 673, 79, 589, 1,913
+     - 769, 67, 685, 2,086
+     - 667, 72, 583, 1,873
+     - 662, 76, 579, 1,818
    * - Map-table reads and writes
-     - 7,093, 3,713
+     - 7,355, 3,805
+     - 7,473, 3,686
+     - 7,472, 3,669
+   * - Longest wait for the host to go quiet
+     - 15,847 cycles
+     - 21,015 cycles
+     - 22,768 cycles
+   * - Stream stall cycles
+     - 0
+     - 105,380
+     - 107,836
+   * - Writes outstanding and frames free as the second init starts
+     - 128, 0
+     - 128, 0
+     - 128, 0
+   * - Second init, from the command to its completion
+     - 14,384 cycles
+     - 21,835 cycles
+     - 18,303 cycles
    * - AR handshake to read job, map-cache hit, idle
+     - 8 cycles
+     - 8 cycles
      - 8 cycles
    * - Ready after reset (bound 8192)
      - 18 cycles
+     - 18 cycles
+     - 18 cycles
    * - Init of 1024 map-table stripes, from idle
      - about 760 cycles
+     - about 785 cycles
+     - about 745 cycles
 
 Not built
 ---------

@@ -214,6 +214,14 @@ write of the frame is still at B or C (such a write merges after the
 finished stream, so it re-dirties). ``PBUF_OP_WITHDRAW`` leaves the frame
 dirty, clears re-dirtied and sets withdrawn.
 
+The checker works out the same rule on its own, from the stream's line
+reads and not from the stream's line count. It marks every line of a
+frame as its stream reads it, marks the frame when a write merges at B
+into a marked line or into the line the stream has at B in that cycle, and
+asserts that a commit of a marked frame leaves it dirty
+(``a_late_write_keeps_dirty``). A write that the stream did not see and
+that a commit then marked clean would be lost at the next drop.
+
 Drops
 -----
 
@@ -502,8 +510,7 @@ buffering and at least +150 ps of slack.
      - +169 ps
      - 2
 
-The committed version needs the two-line stream FIFOs for
-``make test-front`` (see the Known issues chapter), and they put it 8,411
+The committed version has the two-line stream FIFOs, which put it 8,411
 cells over its budget. Every worst path of these runs starts at the op
 lane's page (``haz_pbuf_op``) or the write valid and ends at a line RAM
 read address: the tag compare of the write lane decides whether the write goes,
