@@ -78,26 +78,71 @@ module rga_top_axi_master
   longint unsigned w_before_aw = 0;
   int unsigned errors = 0;
 
-  // Hang check: requests pending and no handshake on any channel
-  localparam longint unsigned STALL_CYCLES = 50000;
-  longint unsigned last_progress_cycle = 0;
+  // Progress watchdog. While requests are open, one of them must complete
+  // (R with RLAST, or B) at least every progress_cycles, and no accepted
+  // request may stay open past age_cycles. A test that holds a port on
+  // purpose for longer raises them.
+  longint unsigned progress_cycles = 50000;
+  longint unsigned age_cycles = 100000;
+  localparam int unsigned AGE_SCAN_CYCLES = 1024;
+  localparam int unsigned REPORT_IDS = 32;
+  longint unsigned last_completion_cycle = 0;
+  longint unsigned last_handshake_cycle = 0;
 
-  function automatic void report_stall();
-    foreach (read_fifo[i]) begin
-      foreach (read_fifo[i][j]) begin
-        $display("stall: read %0d of %h, ID %0h, AR at %0d", read_fifo[i][j].serial,
-                 read_fifo[i][j].addr, read_fifo[i][j].id, read_fifo[i][j].ar_cycle);
+  // Open requests per AXI ID, oldest first, for a hang report
+  function automatic void report_open();
+    int unsigned ids_shown;
+    longint unsigned read_age;
+    longint unsigned write_age;
+    ids_shown = 0;
+    $display("open: %0d reads and %0d writes pending at cycle %0d, last completion at %0d,",
+             requests.reads_pending, requests.writes_pending, cycle, last_completion_cycle);
+    $display("open: last handshake at %0d, %0d reads and %0d writes accepted and open",
+             last_handshake_cycle, reads_outstanding, writes_outstanding);
+    for (int i = 0; i < IDS; i++) begin
+      if (read_fifo[i].size() == 0 && write_fifo[i].size() == 0) continue;
+      ids_shown++;
+      if (ids_shown > REPORT_IDS) continue;
+      read_age  = (read_fifo[i].size() != 0) ? cycle - longint'(read_fifo[i][0].ar_cycle) : 0;
+      write_age = (write_fifo[i].size() != 0) ? cycle - longint'(write_fifo[i][0].aw_cycle) : 0;
+      $display("open: ID %0h: %0d reads, oldest %0d cycles (read %0d of %h)", i,
+               read_fifo[i].size(), read_age,
+               (read_fifo[i].size() != 0) ? read_fifo[i][0].serial : 0,
+               (read_fifo[i].size() != 0) ? read_fifo[i][0].addr : 0);
+      $display("open: ID %0h: %0d writes, oldest %0d cycles (write %0d to %h, W at %0d)", i,
+               write_fifo[i].size(), write_age,
+               (write_fifo[i].size() != 0) ? write_fifo[i][0].serial : 0,
+               (write_fifo[i].size() != 0) ? write_fifo[i][0].addr : 0,
+               (write_fifo[i].size() != 0) ? write_fifo[i][0].w_cycle : 0);
+    end
+    if (ids_shown > REPORT_IDS) $display("open: %0d more IDs", ids_shown - REPORT_IDS);
+    $display("open: %0d reads, %0d writes and %0d W beats not yet accepted",
+             requests.ar_queue.size(), requests.aw_queue.size(), requests.w_queue.size());
+    if (requests.ar_queue.size() != 0) begin
+      $display("open: next AR is read %0d of %h", requests.ar_queue[0].serial,
+               requests.ar_queue[0].addr);
+    end
+    if (requests.aw_queue.size() != 0) begin
+      $display("open: next AW is write %0d to %h", requests.aw_queue[0].serial,
+               requests.aw_queue[0].addr);
+    end
+    $fflush();
+  endfunction
+
+  // Age of the oldest accepted request still open
+  function automatic longint unsigned oldest_age();
+    longint unsigned age;
+    age = 0;
+    for (int i = 0; i < IDS; i++) begin
+      if (read_fifo[i].size() != 0 && cycle - longint'(read_fifo[i][0].ar_cycle) > age) begin
+        age = cycle - longint'(read_fifo[i][0].ar_cycle);
+      end
+      if (write_fifo[i].size() != 0 && write_fifo[i][0].aw_cycle >= 0 &&
+          cycle - longint'(write_fifo[i][0].aw_cycle) > age) begin
+        age = cycle - longint'(write_fifo[i][0].aw_cycle);
       end
     end
-    foreach (write_fifo[i]) begin
-      foreach (write_fifo[i][j]) begin
-        $display("stall: write %0d to %h, ID %0h, AW at %0d, W at %0d", write_fifo[i][j].serial,
-                 write_fifo[i][j].addr, write_fifo[i][j].id, write_fifo[i][j].aw_cycle,
-                 write_fifo[i][j].w_cycle);
-      end
-    end
-    $display("stall: %0d reads and %0d writes not yet accepted", requests.ar_queue.size(),
-             requests.aw_queue.size());
+    return age;
   endfunction
 
   function automatic bit chance(int unsigned percent);
@@ -231,16 +276,25 @@ module rga_top_axi_master
       cycle++;
       if ((s_axi_arvalid && s_axi_arready) || (s_axi_awvalid && s_axi_awready) ||
           (s_axi_wvalid && s_axi_wready) || (s_axi_bvalid && s_axi_bready) ||
-          (s_axi_rvalid && s_axi_rready) || (requests.reads_pending == 0 && requests.writes_pending == 0)) begin
-        last_progress_cycle = cycle;
-      end else if (cycle - last_progress_cycle > STALL_CYCLES) begin
+          (s_axi_rvalid && s_axi_rready)) begin
+        last_handshake_cycle = cycle;
+      end
+      if ((s_axi_bvalid && s_axi_bready) || (s_axi_rvalid && s_axi_rready && s_axi_rlast) ||
+          (requests.reads_pending == 0 && requests.writes_pending == 0)) begin
+        last_completion_cycle = cycle;
+      end else if (cycle - last_completion_cycle > progress_cycles) begin
         fail($sformatf(
-             "no handshake for %0d cycles with %0d reads and %0d writes pending",
-             STALL_CYCLES,
+             "watchdog: no request completed for %0d cycles with %0d reads and %0d writes pending",
+             progress_cycles,
              requests.reads_pending,
              requests.writes_pending
              ));
-        report_stall();
+        report_open();
+        $fatal(1);
+      end
+      if (cycle % AGE_SCAN_CYCLES == 0 && oldest_age() > age_cycles) begin
+        fail($sformatf("watchdog: a request has been open for more than %0d cycles", age_cycles));
+        report_open();
         $fatal(1);
       end
 

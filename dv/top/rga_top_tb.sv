@@ -386,7 +386,7 @@ module rga_top_tb
     return total;
   endfunction
 
-  // Clock, watchdog
+  // Clock, watchdogs
   longint unsigned cycle = 0;
   int unsigned errors = 0;
   bit faults_injected = 0;
@@ -399,10 +399,17 @@ module rga_top_tb
     forever #1 clk = ~clk;
   end
 
+  // Every test runs within its own cycle budget (test_budget), and the host
+  // master fails a run whose open requests stop completing. The budget is
+  // the whole run, start-up and final drain included.
+  longint unsigned cycle_budget = WATCHDOG_CYCLES;
+  string test_name = "";
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("FAIL: watchdog expired after %0d cycles", cycle);
+    if (cycle == cycle_budget) begin
+      $display("FAIL: watchdog: %s spent its budget of %0d cycles", test_name, cycle_budget);
+      report_hang();
       $fatal(1);
     end
   end
@@ -422,5 +429,23 @@ module rga_top_tb
   end
 
   `include "rga_top_tests.svh"
+
+  // What a hung run was doing when a watchdog fired
+  function automatic void report_hang();
+    if (step_busy) begin
+      $display("hang: step %s (%s) running since cycle %0d", step_now.kind.name(), step_now.what,
+               step_start_cycle);
+    end else begin
+      $display("hang: no step running, %0d of %0d steps done", steps_done, steps_posted);
+    end
+    u_axi.report_open();
+  endfunction
+
+  // Cycle budget of each test, the whole run included
+  function automatic longint unsigned test_budget(string name);
+    longint unsigned budget;
+    if ($value$plusargs("CYCLE_BUDGET=%d", budget)) return budget;
+    return WATCHDOG_CYCLES;
+  endfunction
 
 endmodule

@@ -283,22 +283,30 @@ task automatic step_run_command(int unsigned bit_index, string what);
   else step_finish_command(bit_index, COMMAND_CYCLES, what);
 endtask
 
+// The step running, for the watchdog's report
+step_t step_now;
+bit step_busy = 1'b0;
+longint unsigned step_start_cycle = 0;
+
 initial begin
-  step_t step;
   forever begin
     while (steps.size() == 0) @(posedge clk);
-    step = steps.pop_front();
-    case (step.kind)
-      STEP_WAIT_STATUS: step_wait_status(int'(step.value), step.extra[0], step.limit, step.what);
-      STEP_COMMAND: step_command(int'(step.value));
+    step_now = steps.pop_front();
+    step_busy = 1'b1;
+    step_start_cycle = cycle;
+    case (step_now.kind)
+      STEP_WAIT_STATUS:
+      step_wait_status(int'(step_now.value), step_now.extra[0], step_now.limit, step_now.what);
+      STEP_COMMAND: step_command(int'(step_now.value));
       STEP_WAIT_IDLE: step_wait_idle();
       STEP_FLUSH_AND_INVALIDATE: step_flush_and_invalidate();
       STEP_DRAIN: step_drain();
-      STEP_STARTUP: step_startup(step.value, step.extra);
-      STEP_RUN_COMMAND: step_run_command(int'(step.value), step.what);
-      STEP_FINISH_COMMAND: step_finish_command(int'(step.value), step.limit, step.what);
-      default: fail($sformatf("unknown step %0d", step.kind));
+      STEP_STARTUP: step_startup(step_now.value, step_now.extra);
+      STEP_RUN_COMMAND: step_run_command(int'(step_now.value), step_now.what);
+      STEP_FINISH_COMMAND: step_finish_command(int'(step_now.value), step_now.limit, step_now.what);
+      default: fail($sformatf("unknown step %0d", step_now.kind));
     endcase
+    step_busy = 1'b0;
     steps_done++;
   end
 end
@@ -1029,6 +1037,8 @@ initial begin
   if (!$value$plusargs("TEST=%s", name)) name = "top_write_read";
   if (!$value$plusargs("DUMP=%s", run_name)) run_name = name;
   if ($value$plusargs("DRAIN=%s", drain_name)) drain_by_flush = (drain_name != "pressure");
+  test_name = name;
+  cycle_budget = test_budget(name);
   model = new(HOST_PAGES);
   u_axi.model = model;
   u_axi.requests.model = model;
