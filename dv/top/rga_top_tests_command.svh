@@ -145,10 +145,13 @@ task automatic top_flush_under_traffic();
 endtask
 
 // Writes that land while a flush runs, one page rewritten all along. The
-// flush must end although that page keeps getting dirty.
+// flush must end although that page keeps getting dirty. The flag that
+// stops the rewrites is a module variable, because Verilator gives a
+// join_none process its own copy of the automatic variables it reads.
+bit hammer_on = 1'b0;
+
 task automatic top_flush_write_mid();
   logic refused;
-  bit   hammer;
   for (int page = 0; page < CFG.frames; page++) write_page(page, KIND_WORDS, 1000 + page);
   u_axi.wait_all();
   start_command(CMD_FLUSH, refused);
@@ -167,15 +170,15 @@ task automatic top_flush_write_mid();
         }
     ));
   end
-  hammer = 1'b1;
+  hammer_on = 1'b1;
   fork
-    for (int i = 0; hammer; i++) begin
+    for (int i = 0; hammer_on; i++) begin
       void'(u_axi.write(line_addr(0, 5), random_id(), content_line(KIND_RANDOM, 1200 + i, 0), '1));
       repeat (8) @(posedge clk);
     end
   join_none
   if (!refused) finish_command(CMD_FLUSH, COMMAND_CYCLES, "flush with writes landing");
-  hammer = 1'b0;
+  hammer_on = 1'b0;
   wait fork;
   u_axi.wait_all();
   flush_and_invalidate();
