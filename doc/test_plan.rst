@@ -214,9 +214,27 @@ Verification environment chapter and the known-issues list.
        and the page must end poisoned.
      - Requirement corner case
    * - ``top_poison_race``
-     - An uncorrectable read of the old slab while the page's eviction
-       commits.
+     - A read of page P fails uncorrectably on P's old slab (two failed
+       devices, the old slab's subchannel at L = 3000) while a rewrite of
+       P is flushed and commits a new slab. The failing read must get
+       SLVERR, and P must then read back its new data with OKAY, before
+       and after a drain, with its entry in DRAM not poisoned and
+       ``ERR_POISONED`` unchanged. Then a read of page Q fails while Q's
+       entry still names the failing slab, the faults are cleared, and
+       once ``STATUS.IDLE`` is set every line of Q must get SLVERR with
+       zero data, before and after a drain, with its entry in DRAM
+       poisoned.
      - R6
+   * - ``top_held_read_other_pages``
+     - Reads of page H are held behind H's zero-range step, which waits
+       for H's eviction, whose fill waits on a stalled subchannel. One
+       command steps one page at a time, so the host can hold only one
+       page this way. With two held reads and then eight, reads of
+       other stored pages (on other subchannels, map lines cached) are
+       issued one at a time, and each must finish within its mode's idle
+       bound plus 32 cycles while the held reads stay open. The same
+       reads with nothing held are printed as a reference.
+     - Held reads of one page never hold back other pages
    * - ``top_poisoned_page_write``
      - Partial and whole-line writes to a poisoned page, eviction, read of
        every line.

@@ -1080,6 +1080,8 @@ initial begin
     "top_fill_starvation": top_fill_starvation();
     "top_commands": top_commands();
     "top_old_slab_read": top_old_slab_read();
+    "top_poison_race": top_poison_race();
+    "top_held_read_other_pages": top_held_read_other_pages();
     "top_deflate_single_symbol": top_deflate_single_symbol();
     "top_two_device_fault": top_two_device_fault();
     "top_fault_latency": top_fault_latency();
@@ -1112,3 +1114,4 @@ end
 `include "rga_top_tests_command.svh"
 `include "rga_top_tests_deflate.svh"
 `include "rga_top_tests_campaign.svh"
+`include "rga_top_tests_order.svh"
