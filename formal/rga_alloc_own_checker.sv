@@ -86,7 +86,7 @@ module rga_alloc_own_checker
   assign watch_free = watching && free_fire && covers(
       commit_alloc_free.sub, commit_alloc_free.start_stripe, commit_alloc_free.slab_class
   );
-  assign grant_in_area = (alloc_enc_grant.sub < sub_t'(SUBS)) &&
+  assign grant_in_area = (int'(alloc_enc_grant.sub) < SUBS) &&
       (alloc_enc_grant.start_stripe >= csr_alloc_base[alloc_enc_grant.sub]) &&
       (({1'b0, alloc_enc_grant.start_stripe} + (STRIPE_ADDR_WIDTH + 1)'(alloc_enc_grant.slab_class)) <=
        {1'b0, csr_alloc_limit[alloc_enc_grant.sub]});
