@@ -127,7 +127,9 @@ Writes need more care. The front end presents only writes older than
 every read it still holds, and a parked read has already left it. A
 write of a page whose slot has ``parked`` above zero is therefore not
 placed (``park_write_clash``) until every parked read of the page has
-been placed, so no write changes the data of an earlier read. The count
+been placed, so no write changes the data of an earlier read. The write
+page is compared with the slot pages for this in a compare of its own,
+beside the op lane's CAM. The count
 drops when a read is placed, not when it is picked, so a read on its way
 back still holds the write. Because writes are placed in AW order, such a
 write holds the writes behind it until the read's page is released. A
@@ -468,10 +470,22 @@ picked a cycle ahead and the leave no longer waits for the hand-over.
      - 49,462
      - +14 ps
      - Victim page, op-lane CAM, slot state
-   * - Free slots picked in a tree (current)
+   * - Free slots picked in a tree
      - 54,970
      - +39 ps
      - Write payload to the commit ready, port to port
+   * - The same RTL, synthesized again with the current flow
+     - 69,994
+     - +59 ps
+     - Write page, op-lane CAM, unresolved count
+   * - Parked-read lists, write check on the op lane's match
+     - 73,376
+     - -132 ps
+     - Victim page, op-lane CAM, unresolved count
+   * - Parked-read lists, write check of its own (current)
+     - 76,558
+     - -42 ps
+     - Read page, read-lane CAM, unresolved count
 
 Register to register the current revision has 281 ps to spare, against
 122 ps before the tree pick. The lowest and highest free slot were picked
@@ -485,11 +499,19 @@ mux, eligibility and the slot update). If placement costs more than the
 margin, the next step is to look the op lane's page up a cycle ahead with
 the current cycle's slot changes forwarded, or to halve the slots.
 
-These runs predate the parked-read lists and the split into engines and
-window. The lists add the two 256-entry tag RAMs, 64 head and tail tags
-and a 64-way pick, all off the placement path: the pick and the RAM read
-start from registers, and a push uses the read lane's slot, as the
-slot counts do.
+The last three rows come from ``make synth-unit-rga_host_hazard``. Cell
+counts exclude the RAM macros, which include the two tag RAMs of the
+park. The parked-read lists first checked writes against parked
+reads through the op lane's CAM match. That put 64 more loads and an OR
+tree on the op lane and cost 190 ps against the earlier table, so the
+write page now has a compare of its own against the slots with parked
+reads, and the parked count is updated from its register and the read
+lane's one-hot match with the push and pop selects last. The current
+revision misses by 42 ps on the unresolved count of a slot, fed from the
+read port through the read-lane CAM, the encoded slot and a four-term
+add. The next step is to update that count from the one-hot match as
+well, with the late increments selected last, which removes the encode
+and decode from the path.
 
 Not built
 ---------
@@ -509,6 +531,8 @@ Known weaknesses
 
 * A read held at H for want of a free slot still holds every read behind
   it. This happens only with all 64 slots live.
+* The current revision misses the 2220 ps period by 42 ps before
+  placement (see Timing).
 * A page released with many parked reads gives them every other cycle of
   the read lane until its list is empty, so host reads run at half rate
   meanwhile (up to 512 cycles for 256 parked reads).

@@ -78,6 +78,8 @@ module rga_host_hazard
   haz_slot_t slot_q[SLOTS];
   haz_slot_t slot_next[SLOTS];
   logic [SLOTS-1:0] live;
+  logic [SLOTS-1:0] parked;
+  logic [SLOTS-1:0] write_parked_h;
   haz_commit_engine_t commit_q;
   haz_zero_engine_t zero_q;
   haz_poison_engine_t poison_q;
@@ -177,8 +179,8 @@ module rga_host_hazard
   // Live slots
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      live[slot] = (slot_q[slot].unresolved != '0) || (slot_q[slot].parked != '0) ||
-          slot_q[slot].evict ||
+      parked[slot] = (slot_q[slot].parked != '0);
+      live[slot] = (slot_q[slot].unresolved != '0) || parked[slot] || slot_q[slot].evict ||
           slot_q[slot].barrier || slot_q[slot].hold || slot_q[slot].drain ||
           slot_q[slot].no_evict;
     end
@@ -347,7 +349,17 @@ module rga_host_hazard
   assign op_room_h = op_hit_h ||
       (any_free_h && (op_joins_read_h || !read_wants_slot_h || two_free_h));
   assign op_credit_h = pbuf_haz_op_ready && map_haz_op_ready;
-  assign park_write_clash = op_hit_h && (op_state_h.parked != '0);
+
+  // Writes of a page with parked reads
+  // The write page has a compare of its own rather than sharing the op
+  // lane's match, which keeps the check off the op lane's path.
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      write_parked_h[slot] = parked[slot] && (slot_q[slot].page == host_haz_write.page);
+    end
+  end
+
+  assign park_write_clash = (write_parked_h != '0);
 
   // Entry-changing operations
   rga_host_hazard_engines #(
@@ -518,9 +530,17 @@ module rga_host_hazard
             unresolved_t'(reader_slot_done_valid_m && (reader_slot_done_m == slot_t'(slot)) &&
                           (reader_slot_done_generation_m == generation[0]));
       end
-      slot_next[slot].parked = slot_next[slot].parked +
-          parked_t'(park_push_h && (read_hit_slot_h == slot_t'(slot))) -
-          parked_t'(park_pop_h && (read_slot_h == slot_t'(slot)));
+
+      // A slot with parked reads is live and never taken by a new page, and
+      // a push or pop always hits its slot, so the count is taken from the
+      // register and the one-hot match, with the late selects last
+      if (park_push_h && read_match_h[slot]) begin
+        slot_next[slot].parked = slot_q[slot].parked + 1'b1;
+      end else if (park_pop_h && read_match_h[slot]) begin
+        slot_next[slot].parked = slot_q[slot].parked - 1'b1;
+      end else begin
+        slot_next[slot].parked = slot_q[slot].parked;
+      end
 
       if (update_valid_h && (update_slot_h == slot_t'(slot))) begin
         if (set_evict_h) begin
