@@ -136,5 +136,6 @@ bind rga_top_memory_sub rga_top_memory_sub_checker sub_checker (
     .integ_beat_valid(integ_beat_valid),
     .integ_beat_ready(integ_beat_ready),
     .integ_beat(integ_beat),
-    .integ_beat_route(integ_beat_route)
+    .integ_beat_route(integ_beat_route),
+    .chan_wait(chan_wait)
 );

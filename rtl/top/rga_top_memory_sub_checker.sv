@@ -1,4 +1,4 @@
-// Subchannel checks: the integrity input and output hold until taken
+// Subchannel checks: the integrity input and output hold until taken, park room
 module rga_top_memory_sub_checker
   import rga_pkg::*;
   import rga_chan_pkg::*;
@@ -16,8 +16,14 @@ module rga_top_memory_sub_checker
     input logic         integ_beat_valid,
     input logic         integ_beat_ready,
     input dec_beat_t    integ_beat,
-    input rd_route_t    integ_beat_route
+    input rd_route_t    integ_beat_route,
+    input logic         chan_wait
 );
+
+  // A queued LZ4 job always finds a free job entry in the park buffer, so it
+  // never waits at the integrity input for its decoder
+  park_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !chan_wait);
 
   rga_chan_hold_checker #(
       .WIDTH($bits(read_job_t))
