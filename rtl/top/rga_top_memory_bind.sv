@@ -137,7 +137,8 @@ bind rga_top_memory_sub rga_top_memory_sub_checker sub_checker (
     .integ_beat_valid(integ_beat_valid),
     .integ_beat_ready(integ_beat_ready),
     .integ_beat(integ_beat),
-    .integ_beat_route(integ_beat_route)
+    .integ_beat_route(integ_beat_route),
+    .chan_wait(chan_wait)
 );
 
 bind rga_top_memory_poison rga_top_memory_poison_checker #(
