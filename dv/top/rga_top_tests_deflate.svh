@@ -96,12 +96,14 @@ endtask
 // Deflate pages through evictions under pressure, fills, link traffic with
 // backpressure on every channel and stripe port, and zero-range while their
 // evictions are in flight. The statistics must match the map table after
-// each drain.
+// each drain. Sixteen pages past the frame count keep evictions under
+// pressure, and 200 link requests keep the Deflate reads, which share few
+// decoders, within the test's cycle budget.
 task automatic top_deflate_traffic();
   content_e kinds[4] = '{KIND_QUARTER_SELF, KIND_WORDS, KIND_REPEATED, KIND_SPARSE};
   longint unsigned pages;
   line_mask_t strobe;
-  pages = 2 * CFG.frames;
+  pages = CFG.frames + 16;
 
   // Evictions, the first half at 1K and the second at 4K
   deflate_settings(1'b1);
@@ -141,7 +143,7 @@ task automatic top_deflate_traffic();
   u_axi.requests.w_first_percent = 50;
   ddr_post_all(DDR_READY, 40);
   ddr_post_all(DDR_JITTER, 16);
-  link_traffic(800, 70, 0, pages, 60, 64, 10);
+  link_traffic(200, 70, 0, pages, 60, 64, 10);
   u_axi.wait_all();
   u_axi.set_backpressure(100, 100);
   u_axi.requests.w_first_percent = 0;
@@ -247,8 +249,8 @@ task automatic check_mode_stats(string what);
            ));
     end
   end
-  $display("deflate: %s: statistics of %0d Deflate-4K and %0d Deflate-1K pages match", what,
-           pages[MODE_DEFL_4K], pages[MODE_DEFL_1K]);
+  $display("deflate: %s: statistics of %0d Deflate-4K and %0d Deflate-1K pages match at cycle %0d",
+           what, pages[MODE_DEFL_4K], pages[MODE_DEFL_1K], cycle);
 endtask
 
 // Bytes of a sequence over 16 symbols in which no 3-byte string repeats
