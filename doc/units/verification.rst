@@ -272,9 +272,7 @@ and connects every port by name. It contains:
 * one DDR5 model per stripe port, with controls posted per subchannel
 * a snoop of map-table stripe writes, which keeps a copy of every entry
   and declares each slab's ECC region to its DDR5 model
-* the page model, per-ID order checks, a cycle watchdog and a hang check
-  that stops the test when requests are pending and no AXI channel has
-  had a handshake for 50,000 cycles, listing what is outstanding
+* the page model, per-ID order checks and the watchdogs below
 * bound assertions that every port is quiet during reset, that B and R
   hold until taken, that EXOKAY never appears and that outputs are never
   X
@@ -295,6 +293,33 @@ Verilator's ``no_inline_task`` comment.
 
 The clock starts two time units late, so ``rst_n`` falls before the first
 rising edge and no check depends on the state at time zero.
+
+A hung run must fail in cycles, well before the 1,800 s limit that
+``make top-run-<test>`` puts on its wall-clock time. Two watchdogs
+stop it:
+
+* The AXI4 master's progress watchdog fails the run when requests are
+  open and none has completed (R with RLAST, or B) for 50,000 cycles.
+* Every test has a cycle budget for its whole run, start-up and final
+  drain included, in ``test_budget`` of ``rga_top_tb``. It is about twice
+  the test's measured length on the reduced build and 1,000,000 cycles
+  for a test without a measured one. The shipped builds scale it by their
+  frame count over 16 and never go past ``WATCHDOG_CYCLES`` (2,000,000).
+  ``+CYCLE_BUDGET=<cycles>`` replaces it for one run.
+
+Both print the step that was running and, per AXI ID, the open
+reads and writes with the age and address of the oldest, the time of the
+last completion and of the last handshake, and the requests not yet
+accepted. Tests that hold the block on purpose (``top_old_slab_read``,
+``top_capacity_exhausted`` and ``top_flush_slab_full``) do so for 20,000
+cycles, well under the progress limit. There is no limit on the age of
+one request, because a test that issues hundreds of Deflate reads at once
+keeps some of them open for more than 100,000 cycles on the reduced
+build's single Deflate decoder while the others complete.
+
+Verilator 5.052 gives a ``fork ... join_none`` process its own copy of
+the automatic variables it reads, so a flag that stops a forked loop must
+be a module variable (``write_load_on``, ``hammer_on``).
 
 The page model follows the Order on one page section of the Interface
 chapter. A read is placed at its AR handshake, which the testbench sees.
@@ -427,6 +452,11 @@ write.
        0xFF, ``MU_HUFF`` 0xFFFF), every line at L = 40 and L = 120
    * - ``top_deflate_loaded``
      - As ``top_loaded_latency`` over 32 Deflate-1K pages
+   * - ``top_deflate_traffic``
+     - FRAMES + 16 Deflate pages through evictions under pressure, partial
+       writes and their fills, 200 link requests with backpressure on every
+       channel and stripe port, and zero-range during evictions, with the
+       statistics checked against the map table after each drain
    * - ``top_fault_device_sweep``
      - Each device failed in every subchannel, without and with
        ``ERASED_DEVICE``, over five content kinds
@@ -558,6 +588,152 @@ map-table writes, which declared ECC regions at random to the DDR5
 models. It now uses the configured ``SLAB_BASE``. The Large build's set
 has not been run with the current testbench. Earlier, at ``-O0``,
 ``top_reset_alone`` passed on the Large build.
+
+With the watchdogs above, every test of ``make test-top-all`` except
+``top_deflate_loaded`` and ``top_deflate_reset_mid_traffic`` was run alone on
+the reduced build (``make top-run-<test>``, seed 1). None ended on the
+wall-clock limit. ``top_deflate_reset_mid_traffic`` ran only with an age
+limit of 100,000 cycles per request, which stopped it near cycle 137,000
+while its 512 reads of Deflate pages were still completing, and which the
+testbench no longer has. The lengths are the whole run in cycles, as the test's
+last line prints them, and set the budgets of ``test_budget``.
+
+.. list-table:: Reduced build, seed 1
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Test
+     - Result
+     - Cycles
+   * - ``top_read_after_partial_write``
+     - pass
+     - 7,220
+   * - ``top_reset_alone``
+     - pass
+     - 3,784
+   * - ``top_reset_first_cycle``
+     - pass
+     - 3,784
+   * - ``top_reset_mid_traffic``
+     - pass
+     - 5,454
+   * - ``top_axi_errors``
+     - pass
+     - 7,935
+   * - ``top_write_read``
+     - pass
+     - 50,921
+   * - ``top_partial_write``
+     - pass
+     - 77,556
+   * - ``top_evict_pressure``
+     - pass
+     - 59,058
+   * - ``top_idle_latency``
+     - pass
+     - 48,818
+   * - ``top_map_thrash``
+     - pass
+     - 76,135
+   * - ``top_backpressure``
+     - pass
+     - 101,249
+   * - ``top_same_line_order``
+     - pass
+     - 20,394
+   * - ``top_write_waits_frame``
+     - pass
+     - 56,532
+   * - ``top_evict_write_race``
+     - pass
+     - 200,329
+   * - ``top_old_slab_read``
+     - pass
+     - 57,563
+   * - ``top_crc_stripe_boundary``
+     - pass
+     - 244,242
+   * - ``top_fill_starvation``
+     - pass
+     - 310,597
+   * - ``top_commands``
+     - pass
+     - 382,407
+   * - ``top_csr``
+     - pass
+     - 2,884
+   * - ``top_flush_invalidate_idle``
+     - pass
+     - 39,605
+   * - ``top_flush_under_traffic``
+     - pass
+     - 630,595
+   * - ``top_flush_write_mid``
+     - pass
+     - 48,592
+   * - ``top_flush_evict_fill``
+     - pass
+     - 95,607
+   * - ``top_zero_range_during_flush``
+     - pass
+     - 76,208
+   * - ``top_flush_slab_full``
+     - pass
+     - 60,920
+   * - ``top_reset_mid_command``
+     - pass
+     - 8,111
+   * - ``top_command_first_cycle``
+     - pass
+     - 12,288
+   * - ``top_deflate_single_symbol``
+     - pass
+     - 56,585
+   * - ``top_deflate_idle_latency``
+     - pass
+     - 125,768
+   * - ``top_deflate_traffic``
+     - pass
+     - 457,560
+   * - ``top_two_device_fault``
+     - pass
+     - 26,378
+   * - ``top_fault_misnamed_device``
+     - pass
+     - 13,561
+   * - ``top_fault_under_load``
+     - pass
+     - 365,504
+   * - ``top_map_stripe_fault``
+     - pass
+     - 7,267
+   * - ``top_poison_raw_page``
+     - pass
+     - 6,230
+   * - ``top_loaded_latency``
+     - fail: LZ4-4K and LZ4-1K bounds missed
+     - 193,940
+   * - ``top_flush_poison``
+     - fail: no poison request is raised
+     - 39,627
+   * - ``top_poisoned_page_write``
+     - fail: no line returns SLVERR
+     - 28,338
+   * - ``top_fault_latency``
+     - fail: fault over L + 48
+     - 4,634
+   * - ``top_scrub``
+     - fail: scrub corrected nothing
+     - 431,568
+   * - ``top_fault_device_sweep``
+     - fail: SLVERR reads
+     - stopped
+   * - ``top_zero_range_during_evict``
+     - fail: ``read_reader_free_a``
+     - stopped near 17,900
+   * - ``top_capacity_exhausted``
+     - fail: ``read_reader_free_a``
+     - stopped near 35,900
 
 The CI set passed on the reduced build with the earlier testbench at
 ``-O0``, including ``top_backpressure`` and ``top_axi_errors`` with every

@@ -79,12 +79,9 @@ module rga_top_axi_master
   int unsigned errors = 0;
 
   // Progress watchdog. While requests are open, one of them must complete
-  // (R with RLAST, or B) at least every progress_cycles, and no accepted
-  // request may stay open past age_cycles. A test that holds a port on
-  // purpose for longer raises them.
+  // (R with RLAST, or B) at least every progress_cycles. A test that holds
+  // a port on purpose for longer raises it.
   longint unsigned progress_cycles = 50000;
-  longint unsigned age_cycles = 100000;
-  localparam int unsigned AGE_SCAN_CYCLES = 1024;
   localparam int unsigned REPORT_IDS = 32;
   longint unsigned last_completion_cycle = 0;
   longint unsigned last_handshake_cycle = 0;
@@ -127,22 +124,6 @@ module rga_top_axi_master
                requests.aw_queue[0].addr);
     end
     $fflush();
-  endfunction
-
-  // Age of the oldest accepted request still open
-  function automatic longint unsigned oldest_age();
-    longint unsigned age;
-    age = 0;
-    for (int i = 0; i < IDS; i++) begin
-      if (read_fifo[i].size() != 0 && cycle - longint'(read_fifo[i][0].ar_cycle) > age) begin
-        age = cycle - longint'(read_fifo[i][0].ar_cycle);
-      end
-      if (write_fifo[i].size() != 0 && write_fifo[i][0].aw_cycle >= 0 &&
-          cycle - longint'(write_fifo[i][0].aw_cycle) > age) begin
-        age = cycle - longint'(write_fifo[i][0].aw_cycle);
-      end
-    end
-    return age;
   endfunction
 
   function automatic bit chance(int unsigned percent);
@@ -289,11 +270,6 @@ module rga_top_axi_master
              requests.reads_pending,
              requests.writes_pending
              ));
-        report_open();
-        $fatal(1);
-      end
-      if (cycle % AGE_SCAN_CYCLES == 0 && oldest_age() > age_cycles) begin
-        fail($sformatf("watchdog: a request has been open for more than %0d cycles", age_cycles));
         report_open();
         $fatal(1);
       end

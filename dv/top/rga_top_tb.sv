@@ -441,11 +441,52 @@ module rga_top_tb
     u_axi.report_open();
   endfunction
 
-  // Cycle budget of each test, the whole run included
+  // Cycle budget of each test on the reduced build, the whole run included,
+  // at about twice its measured length. The shipped builds scale it by
+  // their frame count, because most tests size their page sets by it, and
+  // never go past WATCHDOG_CYCLES. +CYCLE_BUDGET replaces it for one run.
+  localparam longint unsigned BUDGET_FRAMES = 16;
+  localparam longint unsigned DEFAULT_BUDGET = 1_000_000;
+
   function automatic longint unsigned test_budget(string name);
     longint unsigned budget;
     if ($value$plusargs("CYCLE_BUDGET=%d", budget)) return budget;
-    return WATCHDOG_CYCLES;
+    case (name)
+      "top_csr": budget = 100_000;
+      "top_poison_raw_page": budget = 100_000;
+      "top_map_stripe_fault": budget = 100_000;
+      "top_fault_latency": budget = 100_000;
+      "top_reset_mid_command": budget = 100_000;
+      "top_command_first_cycle": budget = 100_000;
+      "top_fault_misnamed_device": budget = 100_000;
+      "top_same_line_order": budget = 100_000;
+      "top_two_device_fault": budget = 100_000;
+      "top_poisoned_page_write": budget = 100_000;
+      "top_flush_poison": budget = 100_000;
+      "top_flush_invalidate_idle": budget = 100_000;
+      "top_write_read": budget = 150_000;
+      "top_write_waits_frame": budget = 150_000;
+      "top_deflate_single_symbol": budget = 150_000;
+      "top_old_slab_read": budget = 150_000;
+      "top_evict_pressure": budget = 150_000;
+      "top_flush_slab_full": budget = 150_000;
+      "top_zero_range_during_flush": budget = 200_000;
+      "top_partial_write": budget = 200_000;
+      "top_flush_evict_fill": budget = 200_000;
+      "top_flush_write_mid": budget = 300_000;
+      "top_deflate_idle_latency": budget = 300_000;
+      "top_evict_write_race": budget = 400_000;
+      "top_loaded_latency": budget = 400_000;
+      "top_crc_stripe_boundary": budget = 500_000;
+      "top_fill_starvation": budget = 700_000;
+      "top_fault_under_load": budget = 800_000;
+      "top_commands": budget = 800_000;
+      "top_scrub": budget = 900_000;
+      "top_flush_under_traffic": budget = 1_300_000;
+      default: budget = DEFAULT_BUDGET;
+    endcase
+    if (CFG.frames > BUDGET_FRAMES) budget = budget * CFG.frames / BUDGET_FRAMES;
+    return (budget < WATCHDOG_CYCLES) ? budget : WATCHDOG_CYCLES;
   endfunction
 
 endmodule
