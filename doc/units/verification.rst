@@ -589,14 +589,12 @@ models. It now uses the configured ``SLAB_BASE``. The Large build's set
 has not been run with the current testbench. Earlier, at ``-O0``,
 ``top_reset_alone`` passed on the Large build.
 
-With the watchdogs above, every test of ``make test-top-all`` except
-``top_deflate_loaded`` and ``top_deflate_reset_mid_traffic`` was run alone on
-the reduced build (``make top-run-<test>``, seed 1). None ended on the
-wall-clock limit. ``top_deflate_reset_mid_traffic`` ran only with an age
-limit of 100,000 cycles per request, which stopped it near cycle 137,000
-while its 512 reads of Deflate pages were still completing, and which the
-testbench no longer has. The lengths are the whole run in cycles, as the test's
+With the watchdogs above, every test of ``make test-top-all`` was run alone
+on the reduced build (``make top-run-<test>``, seed 1). None ended on the
+wall-clock limit. The lengths are the whole run in cycles, as the test's
 last line prints them, and set the budgets of ``test_budget``.
+``top_deflate_loaded`` read at about one line per 325 cycles on the single
+Deflate decoder and reached its budget in its second value of L.
 
 .. list-table:: Reduced build, seed 1
    :header-rows: 1
@@ -695,6 +693,13 @@ last line prints them, and set the budgets of ``test_budget``.
    * - ``top_deflate_traffic``
      - pass
      - 457,560
+   * - ``top_deflate_reset_mid_traffic``
+     - pass
+     - 381,194
+   * - ``top_deflate_loaded``
+     - fail: Deflate-1K read of 6,402 cycles at L = 40 against 3,040, then
+       the budget
+     - 1,000,000
    * - ``top_two_device_fault``
      - pass
      - 26,378
