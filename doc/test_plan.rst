@@ -231,9 +231,11 @@ Verification environment chapter and the known-issues list.
        command steps one page at a time, so the host can hold only one
        page this way. With two held reads and then eight, reads of
        other stored pages (on other subchannels, map lines cached) are
-       issued one at a time, and each must finish within its mode's idle
-       bound plus 32 cycles while the held reads stay open. The same
-       reads with nothing held are printed as a reference.
+       issued one at a time. Each must get its R within its mode's idle
+       bound plus 32 cycles of the cycle it is presented on AR, while the
+       held reads stay open, because a read held back at the host port
+       waits for its AR handshake. The same reads with nothing held are
+       printed as a reference.
      - Held reads of one page never hold back other pages
    * - ``top_poisoned_page_write``
      - Partial and whole-line writes to a poisoned page, eviction, read of

@@ -160,13 +160,17 @@ task automatic top_poison_race();
   read_all_lines(stay_page, 1'b1, "entry unchanged, after a drain", slverr);
 endtask
 
-// One read of a page with its own ID, timed from AR to R
+// One read of a page with its own ID, timed from the cycle it is presented
+// to R, because a read held back at the host port waits for its AR
 task automatic other_page_read(longint unsigned page, int unsigned line, axi_id_t id,
-                               output longint cycles);
+                               output longint cycles, output longint ar_wait);
   rga_read_txn txn;
+  longint presented;
+  presented = longint'(u_axi.cycle);
   txn = u_axi.read(line_addr(page, line), id);
   u_axi.wait_read(txn);
-  cycles = txn.r_cycle - txn.ar_cycle;
+  cycles  = txn.r_cycle - presented;
+  ar_wait = txn.ar_cycle - presented;
 endtask
 
 // Reads of pages other than the held one, each alone, against the idle
@@ -175,6 +179,7 @@ endtask
 task automatic other_page_round(longint unsigned pages[$], int unsigned round, string what,
                                 rga_read_txn held[$], output int unsigned missed);
   longint cycles;
+  longint ar_wait;
   longint bound;
   longint worst;
   rga_mode_e mode;
@@ -184,12 +189,14 @@ task automatic other_page_round(longint unsigned pages[$], int unsigned round, s
   foreach (pages[i]) begin
     mode  = entry_of(pages[i]).mode;
     bound = idle_bound(mode, LATENCY) + HELD_MARGIN;
-    other_page_read(pages[i], (7 * i + round) % LINES_PER_PAGE, axi_id_t'(200 + i), cycles);
+    other_page_read(pages[i], (7 * i + round) % LINES_PER_PAGE, axi_id_t'(200 + i), cycles,
+                    ar_wait);
     held_open = 0;
     foreach (held[h]) if (!held[h].done) held_open++;
     if (cycles > worst) worst = cycles;
-    $display("held: %s: page %0d (%s) read in %0d cycles, bound %0d, %0d of %0d held reads open",
-             what, pages[i], mode_name(mode), cycles, bound, held_open, held.size());
+    $display(
+        "held: %s: page %0d (%s) read in %0d cycles (AR after %0d), bound %0d, %0d of %0d held reads open",
+        what, pages[i], mode_name(mode), cycles, ar_wait, bound, held_open, held.size());
     if (cycles > bound) missed++;
     if (!held_released && held.size() != 0 && held_open != held.size()) begin
       fail($sformatf("%s: a held read finished before the read of page %0d", what, pages[i]));
