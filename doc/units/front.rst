@@ -258,7 +258,7 @@ Before each command and each read sweep the testbench waits until every
 request has its response. The host keeps up to 128 writes in flight, and
 once every frame is dirty each write waits for a frame, so a backlog
 drains at the rate of evictions (about two writes per eviction with the
-single compressor stand-in). That takes up to about 23,000 cycles. The
+single compressor stand-in). That takes up to about 30,000 cycles. The
 wait therefore fails only when no response has come for 20,000 cycles,
 as the traffic watchdog does, and so does the wait for a command to
 complete. The run stops there, because every later check would compare
@@ -280,33 +280,33 @@ while commands and zero-range steps run.
      - Seed 7, stalls
      - Seed 11, stalls
    * - Reads, misses, writes
-     - 29,598, 27,718, 1,719
-     - 29,782, 27,713, 1,498
-     - 29,856, 27,646, 1,501
+     - 29,863, 27,811, 1,648
+     - 30,749, 28,567, 1,385
+     - 30,401, 28,334, 1,372
    * - Commits, withdraws, frees, fill jobs
-     - 769, 67, 685, 2,086
-     - 667, 72, 583, 1,873
-     - 662, 76, 579, 1,818
+     - 690, 70, 606, 1,905
+     - 601, 64, 517, 1,647
+     - 595, 71, 511, 1,626
    * - Map-table reads and writes
-     - 7,355, 3,805
-     - 7,473, 3,686
-     - 7,472, 3,669
+     - 7,412, 3,718
+     - 7,670, 3,633
+     - 7,628, 3,614
    * - Longest wait for the host to go quiet
-     - 15,847 cycles
-     - 21,015 cycles
-     - 22,768 cycles
+     - 20,284 cycles
+     - 29,310 cycles
+     - 29,952 cycles
    * - Stream stall cycles
      - 0
-     - 105,380
-     - 107,836
+     - 128,273
+     - 131,096
    * - Writes outstanding and frames free as the second init starts
-     - 128, 0
+     - 127, 0
      - 128, 0
      - 128, 0
    * - Second init, from the command to its completion
-     - 14,384 cycles
-     - 21,835 cycles
-     - 18,303 cycles
+     - 16,830 cycles
+     - 25,504 cycles
+     - 30,420 cycles
    * - AR handshake to read job, map-cache hit, idle
      - 8 cycles
      - 8 cycles

@@ -196,10 +196,13 @@ in zero mode. Queued frames take a free stream, one per compressor. A
 stream reads lines 0 to 63, one whole line per bank access, and delivers
 them in order with the page, the frame, the poison bit and ``last`` on
 line 63. Bytes without a mask bit stream as zero. Each stream has a
-two-line FIFO and only reads a line when the FIFO has room for it,
-counting the line at B. A stream read also waits while a write or fill of
-the same line is at B or C, so it reads the RAM after every merge that
-came before it and needs no overlay.
+one-line FIFO and only reads a line when the FIFO has room for it,
+counting the line at B. The FIFO takes no line in a cycle in which it is
+full, even when it is read, so a stream reads at most one line every two
+cycles. That is 32 bytes per cycle, four times what a compressor takes. A
+stream read also waits while a write or fill of the same line is at B or
+C, so it reads the RAM after every merge that came before it and needs no
+overlay.
 
 A write re-dirties the frame if, one cycle after its merge (stage C), the
 frame's stream has already read that line, or the stream has finished.
@@ -451,19 +454,19 @@ Results from one run (seed 11):
    * - Figure
      - Value
    * - Reads (hits), writes
-     - 200,084 (100,307), 25,513
+     - 200,427 (99,824), 22,528
    * - Fill lines, streamed lines
-     - 96,083, 195,779
+     - 80,306, 165,166
    * - Commits, withdraws, drops, zero-range drops
-     - 2,608, 448, 443, 945
+     - 2,193, 385, 316, 944
    * - Writes during fill, stream, encode
-     - 1,721, 7,746, 3,836
+     - 1,234, 7,948, 2,501
    * - Cycles with all four lanes
-     - 887
+     - 546
    * - Ordered evictions checked
      - 4 of 4
    * - Flush and invalidate under traffic
-     - 1,308 and 17 cycles
+     - 1,757 and 17 cycles
    * - Read result latency
      - 2 cycles from stage A
 
@@ -504,18 +507,31 @@ buffering and at least +150 ps of slack.
      - 145,087
      - +77 ps
      - 1
-   * - As above, two-line stream FIFOs (the committed version)
+   * - As above, two-line stream FIFOs
      - 138,119
      - 158,411
      - +169 ps
      - 2
+   * - Victim offer in ``rga_pbuf_offer``, two-line stream FIFOs
+     - Not recorded
+     - 158,382
+     - +228 ps
+     - 2
+   * - Victim offer in ``rga_pbuf_offer``, one-line stream FIFOs (the
+       committed version)
+     - 126,110
+     - 146,881
+     - +150.5 ps
+     - 1
 
-The committed version has the two-line stream FIFOs, which put it 8,411
-cells over its budget. Every worst path of these runs starts at the op
-lane's page (``haz_pbuf_op``) or the write valid and ends at a line RAM
-read address: the tag compare of the write lane decides whether the write goes,
-the fill and stream lanes take only banks the write leaves, and the bank
-address is chosen from all four. Claiming the bank with the write as
+The committed version meets both budgets, the slack by 0.5 ps. The
+one-line FIFOs save about 11,500 cells, and a stream that reads one line
+every two cycles still runs four times as fast as its compressor. Every
+worst path of these runs starts at the op lane's page (``haz_pbuf_op``)
+or the write valid and ends at a line RAM read address: the tag compare of
+the write lane decides whether the write goes, the fill and stream lanes
+take only banks the write leaves, and the bank address is chosen from all
+four. Claiming the bank with the write as
 presented takes the compare out of that path, but a write that waits for a
 frame then holds its bank, and in ``make test-pbuf`` streams and fills
 stalled behind such writes (33,691 lines streamed instead of 194,595), so

@@ -18,7 +18,7 @@ package rga_pbuf_pkg;
   localparam int unsigned PICK_INDEX_WIDTH = $clog2(PICK_GROUP);
 
   // Per-stream output FIFO depth in lines
-  localparam int unsigned STREAM_DEPTH = 2;
+  localparam int unsigned STREAM_DEPTH = 1;
 
   localparam int unsigned LINE_COUNT_WIDTH = LINE_INDEX_WIDTH + 1;
   localparam int unsigned FREE_LOW_WIDTH = 16;
