@@ -63,10 +63,11 @@ added to this table.
      - Pooled decoders behind a crossbar, oldest deadline first, one fill
        job per chunk, double-buffered Deflate tables, early stop of host
        decodes.
-     - ``top_loaded_latency`` (failing on the reduced build, traced to
-       decoders held through the DRAM fetch and fill chunks blocking the
-       dispatcher's input stage, see the known-issues list; not run on the
-       shipped builds)
+     - ``top_loaded_latency`` on the Small build meets every LZ4 and raw
+       bound at L = 40 and 120 (Budgets chapter). ``top_deflate_loaded``
+       misses on the Small and reduced builds, because the Deflate tables
+       are not double-buffered. Neither has run on the Large build
+       (known-issues list).
    * - R5
      - A write lands after the eviction stream read its line but before the
        commit. The commit cleans the frame and the acknowledged write is
@@ -85,7 +86,9 @@ added to this table.
      - The poison request carries the failing location and applies only if
        the entry still names it. Scrub stays a reader until its rewrite is
        accepted.
-     - ``top_poison_race`` (not yet run), page-lifecycle model
+     - ``top_poison_race`` (the moved-entry half passes; the half whose
+       entry still names the slab failed before the memory side raised
+       poison requests and has not run since), page-lifecycle model
    * - R7
      - A chunk of one codeword whose check bytes sit on the failed device
        has 16 bad symbols and no other codeword to name the device, so the
@@ -115,8 +118,8 @@ added to this table.
      - Failed fills mark unfilled lines poisoned, the eviction goes on and
        stores the page raw with a line-poison mask. A whole-line write
        clears a line's poison.
-     - ``top_poisoned_page_write`` (failing, fault recovery is not built),
-       page-lifecycle model
+     - ``top_poisoned_page_write`` (failing, because the line-poison mask
+       is not read yet), page-lifecycle model
    * - R10
      - A 4000-byte LZ4-4K chunk with one CRC segment learns of the failure
        only at its end, so a fault costs about L + 59 plus RS time, over

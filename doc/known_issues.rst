@@ -7,6 +7,51 @@ landed and its tests pass. Tests that fail on purpose until a fix lands are
 also listed in ``dv/known_failing.txt``, which ``make test`` reads, so they
 are reported but do not stop the run.
 
+Data corruption and hangs
+-------------------------
+
+A release has none of these. They are listed first because they decide
+what must be fixed before one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Issue
+     - Reason
+   * - A raw page's line-poison mask is never read, so after a poison
+       request and a partial write of the page, the evicted page returns
+       its poisoned lines as zero data with OKAY. ``top_poisoned_page_write``
+       gets 56 such reads on the reduced and the Small build.
+     - The fill marks the unwritten lines poisoned and the eviction stores
+       the page raw with its mask, but neither reads nor fills check the
+       mask (front end, raw-line builder and read-side integrity). The same
+       path was reachable before through a failed fill. Now that the memory
+       side raises poison requests it is reached by the test.
+   * - The hazard table places one poison request at a time, and that
+       request waits for its page's eviction. If a fill of that page then
+       fails on a subchannel whose error path holds a host read's request
+       waiting for placement, the fill queues behind it and neither moves.
+     - Found by reasoning and not hit in any run. A poison queue in the
+       hazard table, or handing the reader over when the front end accepts
+       the request, removes it.
+   * - If a host read's line leaves correctly and a later segment of the
+       same job fails, the poison request hands over a tag that may already
+       belong to a new read.
+     - Found by reasoning, not tested.
+   * - Init waits for ever if a write has only its AW or only its W accepted
+       when init closes the host port.
+     - Found by reading ``rga_host_wr``, not tested.
+   * - A poison request applied during a flush may reach the map cache after
+       the flush scan has passed its set, as a late commit did before its
+       fix (Front end chapter).
+     - Found by reading, not tested.
+   * - ``top_zero_range_during_evict`` and ``top_capacity_exhausted`` stop on
+       ``read_reader_free_a`` of ``rga_host_hazard_readers_checker`` on the
+       reduced build (seed 1).
+     - Seen before the hazard table's park was rebuilt and not run since.
+       Not traced.
+
 Not built or not connected
 --------------------------
 
@@ -41,18 +86,18 @@ Not built or not connected
      - The Interface chapter gives no register for the kind, and a log
        entry needs the failing stripe and subchannel, which the Deflate
        pool does not know.
-   * - Raw and Deflate jobs are not corrected. A failing segment of one
-       still ends its job in error (SLVERR on a host read, error lines on
-       a fill) after its one ECC fetch, whose stripes are dropped.
+   * - Raw and Deflate jobs are not corrected or retried. A failing segment
+       of one still ends its job in error (SLVERR on a host read, error
+       lines on a fill) after its one ECC fetch, whose stripes are dropped,
+       and such a job raises no poison request and is not counted in
+       ``ERR_UNCORRECTABLE``.
      - The raw-line builder cannot take a resend, and the error path does
        not yet resend Deflate jobs, although ``rga_infl`` restarts in its
-       own testbench. LZ4 jobs are corrected, retried once and resent (Error
-       path chapter).
-   * - No poison request follows an uncorrectable segment, so the map
-       entry is never marked and later reads of the page fail again.
-     - The request would cross ``rga_top_memory`` and the front end to the
-       hazard table's poison port, which are outside the error path's
-       files.
+       own testbench. LZ4 jobs are corrected, retried once, resent, and
+       poisoned when the retry fails (Error path chapter).
+   * - ``ERR_POISONED`` is not counted.
+     - The count belongs where a request changes a page, in the map and
+       the front end.
    * - Each subchannel has its own ``rga_integ_fix``, not one shared RS
        decoder with bounded arbitration between subchannels and the
        map-table and free-list checks.
@@ -64,8 +109,6 @@ Not built or not connected
      - It keeps nothing of the first pass, so the resend comes from its
        own buffer. The extra data stripes come before the ECC stripes of
        the same request and add to the correction latency.
-   * - A raw page's line-poison mask is never read by reads or fills.
-     - It belongs with the connected fault recovery.
    * - ``rga_map`` corrects a failing map-table stripe blind only, and
        ``ERASED_DEVICE`` is not used for it. Its corrections are counted
        but not logged.
@@ -78,7 +121,8 @@ Not built or not connected
        interrupt instead of handing out the range (``make test-alloc``).
        A second node event that comes before the first is logged replaces
        it in the log, though both are counted.
-   * - Patrol scrub is not built.
+   * - Patrol scrub is not built, and ``top_scrub`` fails ("corrected
+       nothing").
      - Its queue and credits in ``rga_chan`` and the hazard table's scrub
        port are in place.
    * - The top-level mode monitor reads an eviction's candidate sizes at
@@ -101,25 +145,25 @@ Not built or not connected
        and evictions off.
      - The solvers slow down sharply past these depths (Formal verification
        chapter, Results). Each property also runs as concurrent SVA at the
-       top level. ``make formal`` is outside CI.
-   * - The Small build misses the loaded Deflate-1K bound. With 16 reads
-       outstanding and writes offered at half the host bandwidth,
-       ``top_deflate_loaded`` measured a worst read of 3,438 cycles at
-       L = 40 (bound 3,040) and 3,431 at L = 120 (bound 3,360), and then
-       reached the 1,800 s run limit. This was measured before the
-       loaded test gave each read an AXI ID that no open read holds, so
-       part of it is per-ID response order.
-     - The Small build accepted 0.25 writes a cycle, the rate its two
-       compressors can evict, against the 0.5 offered. Not traced
-       further.
+       top level. ``make formal`` is outside CI. The hazard proof passed
+       again at depth 8 with the rebuilt park, and its cover reaches the
+       first waited commit at step 8, so depth 8 only just reaches it.
+
+Missed targets
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
    * - Issue
      - Reason
    * - A single-device fault misses the L + 48 budget.
        ``make test-memory-fault-latency`` (reduced build, L = 40) measures
-       the worst corrected host read, accepted to line, at 249 cycles on
-       LZ4-1K pages against 188 (the idle bound less the front-end share,
-       plus L + 48) and 380 cycles on LZ4-4K against 284, down from 354
-       and 543. This was the second attempt at the target.
+       the worst corrected host read, accepted to line, at 248 to 249
+       cycles on LZ4-1K pages against 188 (the idle bound less the
+       front-end share, plus L + 48) and 379 to 380 cycles on LZ4-4K
+       against 284. This was the second attempt at the target.
      - In a traced LZ4-1K read, 58 cycles pass before the first failing
        segment is reported, then one DRAM round trip (49), the stripes
        and the data read again (about 40), the decode, erasure pass and
@@ -129,49 +173,55 @@ Not built or not connected
        only check bytes are fetched, and resending each segment as soon
        as it is corrected are the remaining steps.
    * - Timing at 450 MHz is not closed. Before placement at the slow
-       corner ``rga_lzd`` misses by 558 ps (``make synth-unit-rga_lzd``,
-       was 1,520) and ``rga_infl`` by 1,172 ps (``make
-       synth-unit-rga_infl``, was 4,635). The logic above the units missed
-       by 851 ps in an earlier ``make synth`` and has not been timed again
-       since its crossings were registered. ``rga_pbuf`` met with +169 ps
-       before its split. ``rga_integ_fix`` and ``rga_alloc`` with its node
+       corner ``rga_lzd`` misses by 518 ps (``make synth-unit-rga_lzd``),
+       ``rga_infl`` by 629 ps (``make synth-unit-rga_infl``) and
+       ``rga_host_hazard`` by 42 ps (``make synth-unit-rga_host_hazard``).
+       The logic above the units missed by 851 ps in an earlier ``make
+       synth`` and has not been timed again since its crossings were
+       registered. ``rga_integ_fix`` and ``rga_alloc`` with its node
        decoder have no timing figure. Both decoder figures are from the
-       second attempt at them.
-     - In the decoder the worst paths are the parse header to the
-       sequence queue (-558 ps) and to the parse state (-450), the pick
-       recurrence (-342), the marker window to its table (-299) and the
-       extension scan (-277). In ``rga_infl`` the worst path is the read
-       position of the bit reader, because a symbol step still selects
-       the window, compares limits and values, checks the distance and
-       adds the bit count in one cycle (Deflate decoder chapter).
-   * - Units over their cell budget: ``rga_lzd`` 573,267 cells after
-       buffering (508,683 before) against 200,000 (``make
-       synth-unit-rga_lzd``), and ``rga_infl`` 175,678 cells for one
+       third attempt at them.
+     - In ``rga_lzd`` the worst paths are the pick's cursor loop (-518 ps),
+       the fetch copies' read data to the sequence queue (-440), the parse
+       stage to the fetch copies' read addresses (-392) and the extension
+       scan (-338). In ``rga_infl`` the worst path is the decode loop from
+       the bit offset back to itself (67 levels), and its figure moved by
+       about 160 ps between runs of the same loop. In the hazard table the
+       unresolved-read count (read port, read match, encoded slot, a
+       four-term add) lost 101 ps when the park was rebuilt, and it should
+       be updated from the one-hot match with the late increments last.
+   * - Units over their cell budget: ``rga_lzd`` 463,787 cells after
+       buffering (411,886 before) against 200,000 (``make
+       synth-unit-rga_lzd``), and ``rga_infl`` 131,834 cells for one
        lane against the 60,000 of its chapter (``make
-       synth-unit-rga_infl``). Both are from the second attempt.
-     - ``rga_lzd`` keeps its 512-byte stream buffer, with a header
-       summary and a class per byte, in flops and reads it at random in
-       the pick, fetch and lanes stages. A banked RAM with the summaries
-       worked out for one window only is the way down. ``rga_infl``
-       keeps its tables in flops, matches 256 literal slots twice and
-       decodes the code lengths at 29 offsets at once.
-   * - ``rga_pbuf`` is over its cell budget: 158,382 cells after
-       buffering against 150,000 (``make synth-unit-rga_pbuf``, Large
-       build, +228 ps of slack), after its second attempt, which moved
-       the victim offer into a module of its own.
-     - The two-line eviction-stream FIFOs cost about 13,000 cells, and the
-       one-line FIFOs that measured 145,087 cells were given up because of
-       the front-end failure in the next row. The page tags (7,168 flops
-       in Large) and the two 256-way tag compares are most of what is
-       left.
-   * - With one-line eviction-stream FIFOs in ``rga_pbuf``,
-       ``make test-front`` (seed 7) failed: requests did not drain, reads
-       of page 3 line 25 and page 4 line 28 returned their old data, the
-       flush reported those lines not written back and page 25's map
-       entry was stale. ``make test-pbuf`` passed with them, and no
-       assertion fired.
-     - Not found. Only the stream timing differs, so it may be an ordering
-       race outside the page buffer that the slower streams expose.
+       synth-unit-rga_infl``). Both are from the third attempt.
+     - ``rga_lzd`` reads its stream buffer through nine RAM copies and
+       builds header summaries for one window and a four-window block
+       only, but the buffer itself stays in flops for the summaries and
+       the extension scan, and the pick's block of summaries and classes,
+       the gather's selects and the marker's table remain. In ``rga_infl``
+       about 85,000 of 142,000 generic gates are the header's code-length
+       decode, length flops, rank pass and value-match setup, which need
+       the code lengths in RAM.
+   * - The Small build misses the loaded Deflate-1K bound. With 16 reads
+       outstanding and writes offered at half the host bandwidth,
+       ``top_deflate_loaded`` measured a worst read of 3,438 cycles at
+       L = 40 (bound 3,040) and 3,431 at L = 120 (bound 3,360). On the
+       reduced build, with its one Deflate decoder, the worst read took
+       6,402 cycles at L = 40, and at L = 120 the test used up its
+       1,000,000-cycle budget with reads still completing about one every
+       325 cycles.
+     - Deflate tables are not double-buffered. The Small build accepted
+       0.25 writes a cycle, the rate its two compressors can evict,
+       against the 0.5 offered. The Small figures were measured before the
+       loaded test gave each read an AXI ID that no open read holds.
+   * - ``rga_infl`` does not decode two symbols per cycle on match-rich
+       streams: 3,897 of 6,691 lines came later than 160 + symbols / 2 +
+       23 cycles, the worst by 517 cycles (``make test-infl``).
+     - A match takes a decode cycle of its own and the copy stage moves
+       8 bytes a cycle. The L + 720 bound of a 1 KiB Deflate chunk still
+       holds, with 36 cycles to spare, and the L + 2256 bound of a 4 KiB
+       page with 33.
    * - Read-side integrity takes 60.1 bytes per cycle of stripe data over
        a run of jobs (``make test-integ``), against the 80 bytes per cycle
        of a stripe port.
@@ -179,80 +229,68 @@ Not built or not connected
        test's own run cannot go above 64. Reaching 80 needs a wider
        decoder bus. The whole-stripe splitter raised ``rga_integ_rd`` from
        66,738 to 115,306 cells per subchannel.
-   * - ``rga_infl`` does not decode two symbols per cycle on match-rich
-       streams: 3,829 of 6,691 lines came later than 160 + symbols / 2 +
-       23 cycles, the worst by 515 cycles (``make test-infl``).
-     - A match takes a decode cycle of its own. The L + 720 bound of a
-       1 KiB Deflate chunk still holds, with 41 cycles to spare, and the
-       L + 2256 bound of a 4 KiB page with 38.
-   * - ``top_loaded_latency`` misses one bound on the Small build. With
-       16 reads outstanding, each on an AXI ID no open read holds, and
-       writes offered at half the host bandwidth, the worst LZ4-4K read
-       took 846 cycles at L = 40 against 832. The other bounds hold: raw
-       103, LZ4-1K 343 at L = 40 (bound 448), and raw 176, LZ4-1K 564 and
-       LZ4-4K 971 at L = 120 (bounds 768, 768 and 1,152). This is the
-       second attempt at the target. The Large build has not run it.
-     - About half of an LZ4-4K read's time is spent waiting for a decoder
-       (223 cycles on average at L = 40 in a traced run), and 609 of 1,489
-       LZ4 assignments came at the dispatcher pool's minimum gap of three
-       cycles. The Small build took 0.25 writes a cycle, the rate its two
-       compressors evict, against the 0.5 offered. It runs under ``make
-       test-top-all``, outside CI.
-   * - Fault, poison, scrub and some command and Deflate tests of
-       ``make test-top-all`` fail. On the reduced build
-       ``top_fault_latency`` (98 cycles added against 88),
-       ``top_fault_device_sweep`` and ``top_fault_under_load`` (SLVERR
-       reads) fail, and ``top_two_device_fault`` and
-       ``top_fault_misnamed_device`` pass. On the Small build
-       ``top_map_stripe_fault`` and ``top_poison_raw_page`` pass, and
-       ``top_poisoned_page_write`` stops on the error path checker's
-       ``failures_bounded_a`` (next entry). ``top_scrub`` was not run.
-       ``top_flush_poison`` fails because no
-       poison request is raised, and ``top_flush_write_mid`` reached the
-       1,800 s run limit with its cause not found. On the Small build
-       ``top_deflate_single_symbol``, ``top_deflate_idle_latency`` and
-       ``top_deflate_reset_mid_traffic`` pass, ``top_deflate_loaded``
-       misses its bound (entry above) and ``top_deflate_traffic`` reached
-       the run limit without a verdict.
-     - Raw and Deflate chunks are not corrected, the memory side raises
-       no poison request, scrub is not built and fault recovery misses its
-       latency. The passing Deflate tests take about 9 minutes together,
-       too long for the CI set.
+   * - The loaded LZ4 bounds are shown on the Small build only.
+       ``top_loaded_latency`` meets them there (worst raw 105, LZ4-1K 296
+       and LZ4-4K 753 cycles at L = 40 against 448, 448 and 832; 186, 579
+       and 975 at L = 120 against 768, 768 and 1,152). The Large build has
+       not run it. On the reduced build, before the dispatcher change, the
+       test missed (LZ4-4K 1,138 and LZ4-1K 731 at L = 40).
+     - The Small build accepted 0.250 writes a cycle (0.249 at L = 120)
+       against the 0.5 offered, the rate its two compressors evict. The
+       Large build's top level took longer to build than the time left.
+   * - The Large build's top-level tests have not passed with the current
+       testbench. In a run on the earlier tree, 8 of the 11 CI tests and
+       ``top_loaded_latency``, ``top_fill_starvation`` and
+       ``top_write_waits_frame`` stopped on ``grant_in_area_a`` of the slab
+       ownership checker, and the three reset tests passed.
+     - The checker compared the grant's 3-bit subchannel with ``sub_t'(8)``,
+       which is 0 on the Large build. It now compares integers, and the
+       Large set has not run since. Its build needs about an hour and more
+       memory than was free.
+   * - ``top_poison_race`` fails on the page whose map entry still names the
+       failing slab: after the uncorrectable read the page read back OKAY
+       with its old data and the entry was never poisoned. Its other half,
+       where the entry has moved to a new slab, passes.
+     - Measured before the memory side raised poison requests, and not run
+       since. ``top_flush_poison``, which needs the same request, now
+       passes on the reduced and Small builds.
+   * - ``top_held_read_other_pages`` failed: with eight reads of one page
+       held behind its zero-range step, a read of another page waited
+       9,289 cycles for its AR (9,371 to R, bound 144).
+     - Measured with the old four-entry park. The park now has room for
+       every read tag and ``make test-hazard`` passes its held-page phase,
+       but the top-level test has not run since.
+   * - Fault and scrub tests of ``make test-top-all`` fail. On the reduced
+       build ``top_fault_latency`` (98 cycles added against 88) and
+       ``top_fault_device_sweep`` fail, and ``top_two_device_fault``,
+       ``top_fault_misnamed_device``, ``top_fault_under_load``,
+       ``top_map_stripe_fault``, ``top_poison_raw_page`` and
+       ``top_flush_poison`` pass. ``top_scrub`` and
+       ``top_poisoned_page_write`` are in the entries above.
+     - Raw and Deflate chunks are not corrected, scrub is not built and
+       fault recovery misses its latency.
    * - The fault-injection campaign (``make test-top-campaign``, outside
-       CI) stopped at its 13th trial on the reduced build, on
-       ``failures_bounded_a`` of the error path's checker, with one
-       unnamed failed device on every stripe of a raw page.
-       ``top_poisoned_page_write`` stops on the same assertion on the
-       Small build. The 12 trials
-       before it gave correct data for every single-device LZ4-1K fault
-       and SLVERR without corrupt data for every two-device fault, and
-       SLVERR where reedsolo corrects the raw pages.
-     - Raw chunks are not corrected. The assertion has not been traced.
-       The campaign has not run on the Small build or reached LZ4-4K
-       single-device and Deflate trials.
-   * - The Large build's CI set (``make test-top-large``) is outside
-       ``make test`` and has not been run with the current testbench.
-       Earlier runs on the Large build passed ``top_reset_alone`` and
-       failed ``top_backpressure`` and ``top_idle_latency`` on the
-       testbench's old slab base, which the Small build's set now passes
-       with.
-     - With it the CI run would come near its 120-minute limit on two
-       cores (CI time entry below). Running it in CI waits on a decision
-       about what else leaves CI.
-   * - A full CI run (``.ci/run``) is over its time on a two-core machine.
-       A clean checkout pinned to six cores (``taskset -c 2-7``) took 34
-       minutes and 7,780 CPU seconds. The target is 60 minutes on two
-       cores (and an aim of ten). A second clean
-       checkout pinned to two cores (``taskset -c 0,1``), run at the same
-       time, passed lint and elab in 13 minutes and ``make test`` 34
-       minutes later, 47 minutes in all. Its mutant step had not finished
-       when the measurement was stopped. At the 28 CPU minutes the mutants
-       took on six cores it adds about 14 minutes, so the whole run comes
-       to about 61 minutes on two cores.
-     - The single-threaded Verilator lint of the Large ``rga_top`` (about
-       9 minutes) and elab of the Small ``rga_top`` (about 7) set the
-       floor of the lint step. Of the rest, the Small build's top-level
-       set and the mutants take about a third each.
+       CI) has run only on the reduced build: 240 trials over four seeds
+       with 0 corrupt lines and 0 bad responses, but 5,457 SLVERR lines and
+       119 counter mismatches that the judge does not allow, all on raw and
+       Deflate pages.
+     - Raw and Deflate chunks are not corrected. The earlier stop on
+       ``failures_bounded_a`` was a bound in the error path's checker that
+       left out the error path's own queues, and the checker now counts
+       each stage against its own depth. The campaign has not reached the
+       Small build.
+   * - ``rga_chan_dispatch`` synthesizes to 53,118 cells on the Large build
+       (``make synth-unit-rga_chan_dispatch``, +124.9 ps), above the
+       module size of about 50,000 cells that the layout flow takes.
+     - The deadline order matrix of each pool, which lets a pool assign in
+       every cycle.
+   * - A full CI run (``.ci/run``) on a two-core machine: see the
+       Verification environment chapter, Continuous integration, for the
+       last measured time against the target of 60 minutes.
+     - The single-threaded Verilator lint of the Large ``rga_top`` and
+       elab of the Small ``rga_top`` set the floor of the lint step. Of the
+       rest, the Small build's top-level set and the mutants take about a
+       third each.
 
 Weaknesses
 ----------
@@ -263,38 +301,57 @@ Weaknesses
 
    * - Issue
      - Reason
-   * - Idle read latency has little margin on the memory side: 2 cycles
-       for 4 KiB LZ4 and 3 for 1 KiB LZ4 in ``make test-memory``.
+   * - Idle read latency has little margin on the memory side: 1 cycle
+       for 4 KiB LZ4 and 2 for 1 KiB LZ4 in ``make test-memory``.
      - A pipeline stage added anywhere on the read path uses it up.
-   * - In the hazard table a read held for want of a free slot, or
-       behind its page while all four park entries are taken, still holds
-       every read behind it. A write of a page with a parked read holds
-       every later write until that read is placed.
-     - Reads held behind their page's zero-range step or draining commit
-       are parked and passed (``make test-hazard``), but the park has four
-       entries and the write lane stays in AW order.
+   * - In the hazard table a read held for want of a free slot (all 64 in
+       use) holds every read behind it, and a write of a page with a parked
+       read holds every later write until that read is placed. A page
+       released with many parked reads takes every other cycle of the read
+       lane until they are placed, up to 512 cycles for 256 reads.
+     - Reads held behind their own page's zero-range step or draining
+       commit are parked, with room for every read tag, and reads of other
+       pages pass them (``make test-hazard``, held-page phase). Only two
+       pages can be held that way at once, one per engine.
    * - The memory side has 64 job tickets against 256 host reads, and a
-       raw-line builder serves one job at a time per subchannel.
-     - Neither limited the traced loaded run, which needs at most 32
-       tickets. A raw builder waiting for fill ready also holds back that
-       subchannel's integrity output.
-   * - With the LZ4 decoder queue on, a queued read's first stripe waits
-       at its subchannel's integrity input until its decoder opens the
-       job, and holds every job of that subchannel behind it.
-     - This keeps a correction resend of the open job from being stuck
-       behind the queued beats. In the loaded phase of ``make
-       test-memory`` the worst LZ4-4K job took 2,117 cycles against 1,656
-       with the queue off, and raw 877 against 812.
+       raw-line builder holds two jobs per subchannel. A third raw job
+       waits at the integrity output while both earlier jobs still hold
+       lines.
+     - Neither limited the loaded runs.
+   * - In the loaded phase of ``make test-memory`` the worst LZ4-1K job
+       took 1,431 cycles, against 1,215 on an earlier version of the
+       testbench.
+     - Not traced.
    * - The front end has four fill slots and four commit slots.
      - Not analysed under load. The dispatcher's fill queues are sized
        for the four fill slots, so more slots need deeper queues.
    * - The write bound under sustained reads (Flows chapter) is shown on
        the Small build only. ``top_fill_starvation`` and
        ``top_write_waits_frame`` pass there (``make top-run-<test>
-       TOP_BUILD=SMALL``), and the Large build has not run them.
+       TOP_BUILD=SMALL``), and the Large build has not passed them.
      - The slowest partial write under full read load took 10 cycles from
        AW to B, because B follows the merge into the page buffer and not
        the fill. The fill itself is checked by the data read back.
+   * - Every host write takes a frame credit, even when its page already
+       has a frame, so once frames run out writes drain at the eviction
+       rate.
+     - Found by reading the hazard table. A performance point, not a
+       fault.
+   * - The memory side takes a poison request in the cycle the hazard
+       table places it, so its take signal depends on the hazard table's
+       placement logic through the front end.
+     - Not timed yet.
+   * - The top-level cycle budgets of the shipped builds are scaled from
+       the reduced build's by the frame count, not measured, and the
+       host master's progress watchdog (50,000 cycles) has not been seen
+       to fire.
+     - The budget and an earlier age limit did fire, on
+       ``top_flush_write_mid`` and ``top_deflate_traffic``.
+   * - The front-end testbench fails a drain after 20,000 cycles without a
+       response, not after 20,000 cycles in all.
+     - With one-line eviction-stream FIFOs, drains against the test's
+       compressor stand-in take up to 30,000 cycles. The specification
+       sets no drain time, and a hang is still caught in cycles.
    * - Verilator 5.052 keeps one past value per module for ``$stable``
        and ``|=>``, shared by every iteration of a generate loop, so a
        hold check in a generated instance can compare one instance's
@@ -325,10 +382,6 @@ Weaknesses
        per grant plus a stripe round trip on a refill.
      - Four compressors need one slab per 128 cycles, so the margin is
        wide, but it is a one-request state machine.
-   * - A dispatcher pool assigns at most one job every three cycles unless
-       a decoder has room and the pool is empty.
-     - See the Budgets chapter for how far apart assignments came in the
-       traced loaded run.
    * - ``rga_lzc`` keeps one far distance per beat.
      - Part of the remaining ratio gap to lz4.
    * - ``rga_enc_code`` builds a page's five code sets in 499 of its 512
@@ -346,10 +399,6 @@ Weaknesses
      - It must go through layout unit by unit. Each Deflate submodule
        is below 40,000 cells on its own (Encoder chapter, Timing), but
        ``rga_enc`` itself has not been through layout.
-   * - ``rga_enc.sv`` holds about 740 lines of logic, above the split size
-       of about 600.
-     - The serialize stage (scan control, read stage, the LZ4 and Deflate
-       paths and the output merge) should move to a module of its own.
    * - Deflate throughput back to back is measured only in ``make
        test-enc``, whose histogram model announces a page's 4 KB set about
        80 cycles earlier than ``rga_lzc`` does in ``make test-compress``.
@@ -371,14 +420,25 @@ Weaknesses
        CRC recheck.
      - Nothing is left to erase in that case. Streaming the result before
        the recheck would need the verdict to follow the beats.
+   * - ``rga_infl`` finds each literal byte by a five-stage lookup over
+       per-group length counts in RAM, which added five cycles to a
+       Deflate line and took the idle margins from 41 and 38 cycles to 36
+       and 33.
+     - The lookup is pipelined and takes a literal pair every cycle, in
+       place of the 256 literal slots that were matched twice.
+   * - ``rga_lzd`` keeps its stream buffer copies as 576 RAM wrappers of
+       eight 8-bit words each (nine copies of eight banks of eight byte
+       columns).
+     - The RAM wrappers have no write mask, and a beat or a restore can
+       start and end at any byte. Larger banks need a byte-masked wrapper.
    * - The error log's source field gives the stripe job kind.
      - The log takes what ``rga_integ_rd`` reports.
-   * - ``rga_top_memory_ecc.sv`` holds about 736 lines of logic and
-       ``rga_integ_rd.sv`` about 610, past the 600-line limit of the house
-       rules. ``rga_map.sv`` holds about 610 after its split.
-     - The intake and the correction engine of the error path belong in
-       modules of their own.
-   * - Elaboration of ``rga_top`` needs about 5.3 GB of memory and the
+   * - ``rga_enc.sv`` holds about 740 lines of logic, ``rga_top_memory_ecc.sv``
+       about 736 and ``rga_integ_rd.sv`` about 610, past the 600-line limit
+       of the house rules.
+     - The serialize stage of ``rga_enc``, and the intake and correction
+       engine of the error path, belong in modules of their own.
+   * - Elaboration of ``rga_top`` needs about 7.5 GB of memory and the
        Verilator lint of the Large top about 3.2 GB.
      - The four-sequence decoder's loops.
    * - Two surviving mutants are waived as equivalent (``dv/mutants``).

@@ -323,8 +323,11 @@ while commands and zero-range steps run.
 Not built
 ---------
 
-* The poison request, scrub and MSHR-resolution ports of the hazard table
-  have no source. A raw page's line-poison mask is not read, so a read or
-  fill of such a page sees only the chunk data.
+* The scrub and MSHR-resolution ports of the hazard table have no source.
+  The poison port takes the memory side's requests (Error path chapter,
+  Poison request), and a host read's request is taken only in the cycle
+  the hazard table places it.
+* A raw page's line-poison mask is not read, so a read or fill of such a
+  page sees only the chunk data.
 * A fill chunk competes with reads and writes for page-buffer banks and
   can wait behind a read stream that keeps hitting its bank.

@@ -28,14 +28,16 @@ The design, as specified in `doc/`:
 
 ## Status
 
-The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. Flush and invalidate act as the Interface chapter specifies. The top-level suite runs it against a page model and a Python decode of every stored page. CI runs its eleven-test CI set on the Small build at a small configured capacity (`make test-top-small`), where every test passes, and the reduced and Large builds run the same set outside CI. The encoder writes Deflate pages (one dynamic block per chunk) when `DEFLATE_ENABLE` is set and the mode rule keeps them, and the Deflate decoder pool reads them back. On the Small build the top-level Deflate tests check every stored chunk with zlib, every eviction's mode against the mode rule, and idle reads of Deflate pages against their bounds, outside CI. A failing CRC segment of an LZ4 chunk is corrected on the memory side: a run of neighbouring failing segments is fetched with its check bytes, decoded blind and with device erasures, read once more if that fails, and the chunk is resent to its decoder, which restarts. Raw and Deflate chunks are not corrected yet (a failing segment gives SLVERR). The front end applies a poison request to the map entry, but the memory side does not raise one yet. Map-table stripes and free-list nodes are checked and corrected from their own check bytes.
+The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. Flush and invalidate act as the Interface chapter specifies. The top-level suite runs it against a page model and a Python decode of every stored page. CI runs its eleven-test CI set on the Small build at a small configured capacity (`make test-top-small`), where every test passes, and the reduced and Large builds run the same set outside CI. The encoder writes Deflate pages (one dynamic block per chunk) when `DEFLATE_ENABLE` is set and the mode rule keeps them, and the Deflate decoder pool reads them back. On the Small build the top-level Deflate tests check every stored chunk with zlib, every eviction's mode against the mode rule, and idle reads of Deflate pages against their bounds, outside CI. A failing CRC segment of an LZ4 chunk is corrected on the memory side: a run of neighbouring failing segments is fetched with its check bytes, decoded blind and with device erasures, read once more if that fails, and the chunk is resent to its decoder, which restarts. When the retry of an LZ4 chunk still fails, the memory side raises one poison request for the job, and the front end applies it to the map entry through the hazard table only if the entry still names the failing slab. Raw and Deflate chunks are not corrected yet (a failing segment gives SLVERR), and a raw page's line-poison mask is not read yet, which can return poisoned lines as zeros with OKAY (known-issues list). Map-table stripes and free-list nodes are checked and corrected from their own check bytes.
+
+Reads held in the hazard table behind their own page's zero-range step or commit are parked, with room for every read tag, so reads of other pages pass them. The dispatcher's pools assign a read to a free decoder in every cycle, oldest deadline first, and a read queued behind a decoder's current LZ4 job waits in its subchannel's park buffer, not at the integrity input. A hung top-level run fails in cycles, on the host master's progress watchdog or on the test's cycle budget (Verification environment chapter).
 
 | Part | What is built |
 |---|---|
 | `rga_top` | Register block, front end, compression path and memory side |
 | Front end | AXI4 front end and hazard table of `rga_host`, `rga_pbuf`, `rga_map`, read completion, read jobs, fills, commits, init, zero-range, flush and invalidate |
 | Compression path | Per compressor `rga_lzc` (histograms in RAM), `rga_enc` (LZ4 and Deflate writers, mode selection) and write-side `rga_integ`, slab requests, commits held until their stripes are written |
-| Memory side | `rga_alloc`, `rga_chan_dispatch`, `rga_chan` and read-side `rga_integ` per subchannel, the `rga_lzd` and `rga_infl` pools, raw-line builders, an error path per subchannel that corrects, retries and resends LZ4 chunks |
+| Memory side | `rga_alloc`, `rga_chan_dispatch`, `rga_chan` and read-side `rga_integ` per subchannel, the `rga_lzd` and `rga_infl` pools, park buffers for queued LZ4 reads, raw-line builders, an error path per subchannel that corrects, retries, resends and poisons LZ4 chunks |
 | `rga_integ` | CRC-32C, RS(80,64) encoder, errors-and-erasures decoder and the segment correction engine `rga_integ_fix`, one per subchannel for now |
 | `rga_csr` | APB4 registers |
 
@@ -77,8 +79,8 @@ Each figure names the make target that printed it. Top-level figures are from th
 | ECC stripes read in the Small build's error-free CI set | 0 | 0 | `make test-top-small` |
 | Idle read on the memory side, job accepted to line, worst line (L = 40) | 98 (LZ4-1K) and 195 (LZ4-4K) cycles | 100 and 196 | `make test-memory` |
 | ECC stripes read in error-free top-level tests | 0 | 0 | `make test-top` |
-| Single-device fault, corrected LZ4-1K host read, accepted to line (memory side, L = 40) | 249 cycles (missed) | L + 72 - 12 + L + 48 = 188 | `make test-memory-fault-latency` |
-| Single-device fault, corrected LZ4-4K host read, accepted to line (memory side, L = 40) | 380 cycles (missed) | L + 168 - 12 + L + 48 = 284 | `make test-memory-fault-latency` |
+| Single-device fault, corrected LZ4-1K host read, accepted to line (memory side, L = 40) | 248 to 249 cycles (missed) | L + 72 - 12 + L + 48 = 188 | `make test-memory-fault-latency` |
+| Single-device fault, corrected LZ4-4K host read, accepted to line (memory side, L = 40) | 379 to 380 cycles (missed) | L + 168 - 12 + L + 48 = 284 | `make test-memory-fault-latency` |
 | Segment correction, 17 or 18 codewords, one failed device, request to last beat | 69 cycles | | `make test-integ` |
 | Read after a partial write of the page, line 63 | L + 65 cycles | L + 72 | `make test-top` |
 | 4 KB LZ4 output over the corpus | 1.115 times lz4's default | at most 1.15 | `make test-lzc-ratio` |
@@ -90,11 +92,11 @@ Each figure names the make target that printed it. Top-level figures are from th
 | LZ4 decoder on shaped streams, four sequences per cycle, worst line | 1 cycle inside C(p) + 10 | within C(p) + 10 | `make test-lzd` |
 | Write-side integrity, worst page (raw) | one page every 326 cycles | 512 | `make test-integ` |
 | Read-side integrity intake over a run of jobs | 60.1 bytes per cycle (missed) | 80 | `make test-integ` |
-| Deflate decoder, idle read of a 1 KiB chunk, worst line | 41 cycles inside L + 720 | L + 720 | `make test-infl` |
-| Deflate decoder, idle read of a 4 KiB page, worst line | 38 cycles inside L + 2256 | L + 2256 | `make test-infl` |
+| Deflate decoder, idle read of a 1 KiB chunk, worst line | 36 cycles inside L + 720 | L + 720 | `make test-infl` |
+| Deflate decoder, idle read of a 4 KiB page, worst line | 33 cycles inside L + 2256 | L + 2256 | `make test-infl` |
 | Deflate decoder, header and tables from the header's last bit | 37 cycles | 160 | `make test-infl` |
-| Deflate decoder, one lane | 175,678 cells, worst slack -1,172 ps (missed) | 60,000 cells, slack 0 | `make synth-unit-rga_infl` |
-| LZ4 decoder, after buffering | 573,267 cells, worst slack -558 ps (missed) | 200,000 cells, slack 0 | `make synth-unit-rga_lzd` |
+| Deflate decoder, one lane | 131,834 cells, worst slack -629 ps (missed) | 60,000 cells, slack 0 | `make synth-unit-rga_infl` |
+| LZ4 decoder, after buffering | 463,787 cells, worst slack -518 ps (missed) | 200,000 cells, slack 0 | `make synth-unit-rga_lzd` |
 | Encoder, Large build | worst slack +259.5 ps | 150 ps | `make synth-unit-rga_enc` |
 | Idle read, 1 KiB Deflate page, Small build at 4096 pages, every line | at most L + 317 cycles (L = 40 and 120) | L + 720 | `make top-run-top_deflate_idle_latency TOP_BUILD=SMALL` |
 | Idle read, 4 KiB Deflate page, Small build at 4096 pages, every line | at most L + 805 cycles (L = 40 and 120) | L + 2256 | `make top-run-top_deflate_idle_latency TOP_BUILD=SMALL` |
@@ -103,6 +105,10 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Subchannel read rate at the port | 0.875 stripes per cycle | 0.889 | `make test-chan` |
 | Write wait under saturated reads | 259 cycles | 296 (design bound) | `make test-chan` |
 | Map-cache hit result | 3 cycles | 3 | `make test-map` |
-| Loaded read, 16 outstanding with writes at half the host bandwidth, Small build at 4096 pages, worst read | raw 103, LZ4-1K 343, LZ4-4K 846 (missed) cycles at L = 40; raw 176, LZ4-1K 564, LZ4-4K 971 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-set TOP_BUILD=SMALL TOP_ARGS=+PAGES=4096 TOP_SET=top_loaded_latency` |
+| Page buffer, Large build | 146,881 cells, worst slack +150.5 ps | 150,000 cells, slack 0 | `make synth-unit-rga_pbuf` |
+| Hazard table, Large build | 76,558 cells, worst slack -42 ps (missed) | slack 0 | `make synth-unit-rga_host_hazard` |
+| Dispatcher, Large build | 53,118 cells, worst slack +124.9 ps | slack 0 | `make synth-unit-rga_chan_dispatch` |
+| Reads of free pages placed past parked reads, held-page phase | 3,975, longest wait at the port 9 cycles | | `make test-hazard` |
+| Loaded read, 16 outstanding with writes offered at half the host bandwidth (0.25 writes a cycle accepted), Small build at 4096 pages, worst read | raw 105, LZ4-1K 296, LZ4-4K 753 cycles at L = 40; raw 186, LZ4-1K 579, LZ4-4K 975 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-set TOP_BUILD=SMALL TOP_ARGS=+PAGES=4096 TOP_SET=top_loaded_latency` |
 
 Synthesis at the slow corner before placement is reported by `make synth` and `make synth-units` in the Synthesis chapter. Timing at 450 MHz is not yet closed.
