@@ -250,7 +250,10 @@ port budgets above. Cells and area are after buffering and leave out the
 RAMs. The rows that name a ``make synth-unit-<unit>`` target were measured
 by that target alone, after the unit's area rework. All other rows were
 measured by ``make synth``, which synthesizes each distinct block once, so
-the count column says how many instances of ``rga_top`` share the row. The units were still being edited
+the count column says how many instances of ``rga_top`` share the row.
+The rows of ``rga_host_hazard``, ``rga_pbuf``, ``rga_chan_dispatch``,
+``rga_lzd`` and ``rga_infl`` are from the current tree. The others are
+older and were not run again after the latest changes of their units. The units were still being edited
 while it ran. ``rtl/top/top.f`` lacked three new files at the time
 (``rga_lzd_mark``, ``rga_lzd_pick`` and ``rga_top_memory_ecc``), so the
 glue was timed from a copy of the list with them added, and with
@@ -287,22 +290,22 @@ rework, so the glue paths into ``rga_lzd`` must be measured again.
      - 0
      - 44
      - ``rd.order.tail_index_s3_q[1]`` to ``rd.order.head_q[131]``
-   * - ``rga_host_hazard``
+   * - ``rga_host_hazard``, ``make synth-unit-rga_host_hazard``
      - 1
-     - 54,970
-     - 8,128
-     - 39
-     - 0
-     - 32
-     - ``host_haz_write[77]`` to ``haz_commit_ready``
+     - 76,558
+     - 10,857
+     - -42
+     - -246
+     - 45
+     - ``host_haz_read[40]`` to ``slot_q[1060]``
    * - ``rga_pbuf``, ``make synth-unit-rga_pbuf``
      - 1
-     - 158,382
-     - 22,148
-     - 228
+     - 146,881
+     - 20,438
+     - 150
      - 0
-     - 36
-     - ``haz_pbuf_write_valid`` to ``lines.g_bank[1].line_ram`` read address
+     - 39
+     - ``haz_pbuf_op[10]`` to ``lines.g_bank[0].line_ram`` read address
    * - ``rga_map``
      - 1
      - 100,484
@@ -343,15 +346,14 @@ rework, so the glue paths into ``rga_lzd`` must be measured again.
      - 0
      - 40
      - ``sub_q[1]`` to ``free_q[197]``
-   * - ``rga_chan_dispatch``
+   * - ``rga_chan_dispatch``, ``make synth-unit-rga_chan_dispatch``
      - 1
-     - 43,525
-     - 6,457
-     - 253
+     - 53,118
+     - 8,399
+     - 125
      - 0
-     - 47
-     - ``deflate_pool.stage_deadline_q[32]`` to
-       ``deflate_pool.winner_entry_q[0]``
+     - 41
+     - ``lz4_pool.slot_valid_q[7]`` to ``map_disp_ready``
    * - ``rga_chan``
      - 8
      - 91,359
@@ -371,12 +373,20 @@ rework, so the glue paths into ``rga_lzd`` must be measured again.
      - ``unit_crc_left_q[0]`` to ``beat_index_q[31]``
    * - ``rga_lzd``, ``make synth-unit-rga_lzd``
      - 8
-     - 573,267
-     - 71,030
-     - -558
-     - -693,451
-     - 66
-     - ``parse.header_f`` to ``seq_queue.head_q`` and ``seq_queue.entries``
+     - 463,787
+     - 55,494
+     - -518
+     - -694,786
+     - 63
+     - ``pick.cursor_pk[7]`` to ``pick.cursor_pk[11]``
+   * - ``rga_infl``, ``make synth-unit-rga_infl``
+     - 4
+     - 131,834
+     - 17,026
+     - -629
+     - -39,056
+     - 67
+     - ``bits.fetch_offset[0]`` to ``bits.fetch_offset[6]`` of lane 0
    * - Glue of ``rga_top``
      - 1
      - 312,239
@@ -398,8 +408,8 @@ rework, so the glue paths into ``rga_lzd`` must be measured again.
 The blocks of ``rga_top`` came to 9.93 million cells and 1,318,000 µm²
 with the glue in that run, before any RAM macro is counted, and the eight
 ``rga_lzd`` were 5.4 million cells and 675,000 µm² of it. With the
-``rga_lzd`` row above, the eight decoders are 4.69 million cells and
-577,000 µm².
+``rga_lzd`` row above, the eight decoders are 3.71 million cells and
+444,000 µm².
 
 Cell budgets and layout modules
 -------------------------------
