@@ -86,9 +86,9 @@ added to this table.
      - The poison request carries the failing location and applies only if
        the entry still names it. Scrub stays a reader until its rewrite is
        accepted.
-     - ``top_poison_race`` (the moved-entry half passes; the half whose
-       entry still names the slab failed before the memory side raised
-       poison requests and has not run since), page-lifecycle model
+     - ``top_poison_race`` (both halves read back as required on the
+       reduced build; the test fails only because ``ERR_POISONED`` is not
+       counted yet), page-lifecycle model
    * - R7
      - A chunk of one codeword whose check bytes sit on the failed device
        has 16 bad symbols and no other codeword to name the device, so the

@@ -247,19 +247,12 @@ Missed targets
        which is 0 on the Large build. It now compares integers, and the
        Large set has not run since. Its build needs about an hour and more
        memory than was free.
-   * - ``top_poison_race`` fails on the page whose map entry still names the
-       failing slab: after the uncorrectable read the page read back OKAY
-       with its old data and the entry was never poisoned. Its other half,
-       where the entry has moved to a new slab, passes.
-     - Measured before the memory side raised poison requests, and not run
-       since. ``top_flush_poison``, which needs the same request, now
-       passes on the reduced and Small builds.
-   * - ``top_held_read_other_pages`` failed: with eight reads of one page
-       held behind its zero-range step, a read of another page waited
-       9,289 cycles for its AR (9,371 to R, bound 144).
-     - Measured with the old four-entry park. The park now has room for
-       every read tag and ``make test-hazard`` passes its held-page phase,
-       but the top-level test has not run since.
+   * - ``top_poison_race`` fails on one check on the reduced build: where
+       the map entry still names the failing slab, every line of the page
+       reads SLVERR, before and after a drain, as it must, but
+       ``ERR_POISONED`` stays 0. Where the entry has moved to a new slab,
+       the page reads back its new data on every line.
+     - ``ERR_POISONED`` is not counted (entry above).
    * - Fault and scrub tests of ``make test-top-all`` fail. On the reduced
        build ``top_fault_latency`` (98 cycles added against 88) and
        ``top_fault_device_sweep`` fail, and ``top_two_device_fault``,
@@ -311,7 +304,9 @@ Weaknesses
        lane until they are placed, up to 512 cycles for 256 reads.
      - Reads held behind their own page's zero-range step or draining
        commit are parked, with room for every read tag, and reads of other
-       pages pass them (``make test-hazard``, held-page phase). Only two
+       pages pass them (``make test-hazard``, held-page phase, and
+       ``top_held_read_other_pages`` on the reduced build, where no read of
+       another page went over its bound with eight reads held). Only two
        pages can be held that way at once, one per engine.
    * - The memory side has 64 job tickets against 256 host reads, and a
        raw-line builder holds two jobs per subchannel. A third raw job
