@@ -22,7 +22,10 @@ between select and serialize while its Deflate codes are finished.
      - Sizing, the page-end sideband, sequence records, stage 2 result,
        line-poison mask, Deflate store addresses and items
    * - ``rga_enc.sv``
-     - Slots, receive stage, buffers, serializer control, output queues
+     - Slots, receive stage, select stage hookup
+   * - ``rga_enc_serial.sv``
+     - Serialize stage: buffers, scan control, LZ4 and Deflate paths,
+       output merge and queues
    * - ``rga_enc_size.sv``
      - One per stream: block sizes and sequence records
    * - ``rga_enc_select.sv``
@@ -48,12 +51,12 @@ between select and serialize while its Deflate codes are finished.
      - Lane tables and the Deflate symbol coder
    * - ``rga_enc_dpack.sv``
      - Deflate bit packer and chunk output
-   * - ``rga_enc_checker.sv``, ``rga_enc_ring_checker.sv``,
-       ``rga_enc_code_checker.sv``, ``rga_enc_head_checker.sv``,
-       ``rga_enc_huff_checker.sv``, ``rga_enc_hwrite_checker.sv``,
-       ``rga_enc_deflate_checker.sv``, ``rga_enc_dflow_checker.sv``,
-       ``rga_enc_dpack_checker.sv``, ``rga_enc_bind.sv``,
-       ``rga_enc_code_bind.sv``
+   * - ``rga_enc_checker.sv``, ``rga_enc_serial_checker.sv``,
+       ``rga_enc_ring_checker.sv``, ``rga_enc_code_checker.sv``,
+       ``rga_enc_head_checker.sv``, ``rga_enc_huff_checker.sv``,
+       ``rga_enc_hwrite_checker.sv``, ``rga_enc_deflate_checker.sv``,
+       ``rga_enc_dflow_checker.sv``, ``rga_enc_dpack_checker.sv``,
+       ``rga_enc_bind.sv``, ``rga_enc_code_bind.sv``
      - Assertions
 
 Ports

@@ -13,4 +13,5 @@ rtl/enc/rga_enc_ring.sv
 rtl/enc/rga_enc_dflow.sv
 rtl/enc/rga_enc_dcode.sv
 rtl/enc/rga_enc_dpack.sv
+rtl/enc/rga_enc_serial.sv
 rtl/enc/rga_enc.sv

@@ -1,6 +1,7 @@
 -f rtl/enc/enc.f
 -f rtl/common/common_sva.f
 rtl/enc/rga_enc_checker.sv
+rtl/enc/rga_enc_serial_checker.sv
 rtl/enc/rga_enc_code_checker.sv
 rtl/enc/rga_enc_head_checker.sv
 rtl/enc/rga_enc_huff_checker.sv

@@ -31,13 +31,19 @@ bind rga_enc rga_enc_checker enc_checker (
     .size_4k_top_valid      (size_4k_top_valid),
     .size_4k_top_chunk      (size_4k_top_chunk),
     .size_1k_top_valid      (size_1k_top_valid),
-    .size_1k_top_chunk      (size_1k_top_chunk),
-    .pack_ring_valid        (pack_ring_valid),
-    .scan_enable            (scan_enable),
-    .pack_ring_count        (pack_ring_count),
-    .head_count             (head_count),
-    .beat_count             (beat_count),
-    .head_sent_q            (head_sent_q)
+    .size_1k_top_chunk      (size_1k_top_chunk)
+);
+
+bind rga_enc_serial rga_enc_serial_checker serial_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .pack_ring_valid      (pack_ring_valid),
+    .scan_enable          (scan_enable),
+    .pack_ring_count      (pack_ring_count),
+    .head_count           (head_count),
+    .beat_count           (beat_count),
+    .enc_integ_chunk_valid(enc_integ_chunk_valid),
+    .head_sent_q          (head_sent_q)
 );
 
 bind rga_enc_ring rga_enc_ring_checker ring_checker (
@@ -106,7 +112,7 @@ bind rga_enc_hwrite rga_enc_hwrite_checker hwrite_checker (
     .cl_bits         (fore_cl_q.bits)
 );
 
-bind rga_enc rga_enc_deflate_checker deflate_checker (
+bind rga_enc_serial rga_enc_deflate_checker deflate_checker (
     .clk                  (clk),
     .rst_n                (rst_n),
     .order_push           (page_start && serial_scans),

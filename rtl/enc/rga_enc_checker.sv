@@ -3,44 +3,38 @@ module rga_enc_checker
   import rga_pkg::*;
   import rga_enc_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   lzc_enc_job_valid,
-    input logic                                   lzc_enc_job_ready,
-    input evict_job_t                             lzc_enc_job,
-    input logic                                   lzc_enc_beat_valid,
-    input logic                                   lzc_enc_beat_ready,
-    input lz_beat_t                               lzc_enc_beat,
-    input lz_page_end_t                           lzc_enc_page_end,
-    input logic          [        BEAT_WIDTH-1:0] rx_beat_q,
-    input logic                                   enc_alloc_req_valid,
-    input logic                                   enc_alloc_req_ready,
-    input slab_req_t                              enc_alloc_req,
-    input logic                                   alloc_enc_grant_valid,
-    input logic                                   alloc_enc_grant_ready,
-    input slab_grant_t                            alloc_enc_grant,
-    input logic                                   enc_pbuf_withdraw_valid,
-    input logic                                   enc_pbuf_withdraw_ready,
-    input evict_job_t                             enc_pbuf_withdraw_job,
-    input logic                                   enc_integ_commit_valid,
-    input logic                                   enc_integ_commit_ready,
-    input evict_commit_t                          enc_integ_commit,
-    input line_poison_t                           enc_integ_poison,
-    input logic                                   enc_integ_chunk_valid,
-    input logic                                   enc_integ_chunk_ready,
-    input chunk_beat_t                            enc_integ_chunk,
-    input logic                                   top_select_valid,
-    input logic                                   top_select_ready,
-    input logic                                   size_4k_top_valid,
-    input logic          [                   1:0] size_4k_top_chunk,
-    input logic                                   size_1k_top_valid,
-    input logic          [                   1:0] size_1k_top_chunk,
-    input logic                                   pack_ring_valid,
-    input logic                                   scan_enable,
-    input logic          [PACKET_COUNT_WIDTH-1:0] pack_ring_count,
-    input logic          [                   2:0] head_count,
-    input logic          [                   1:0] beat_count,
-    input logic                                   head_sent_q
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           lzc_enc_job_valid,
+    input logic                           lzc_enc_job_ready,
+    input evict_job_t                     lzc_enc_job,
+    input logic                           lzc_enc_beat_valid,
+    input logic                           lzc_enc_beat_ready,
+    input lz_beat_t                       lzc_enc_beat,
+    input lz_page_end_t                   lzc_enc_page_end,
+    input logic          [BEAT_WIDTH-1:0] rx_beat_q,
+    input logic                           enc_alloc_req_valid,
+    input logic                           enc_alloc_req_ready,
+    input slab_req_t                      enc_alloc_req,
+    input logic                           alloc_enc_grant_valid,
+    input logic                           alloc_enc_grant_ready,
+    input slab_grant_t                    alloc_enc_grant,
+    input logic                           enc_pbuf_withdraw_valid,
+    input logic                           enc_pbuf_withdraw_ready,
+    input evict_job_t                     enc_pbuf_withdraw_job,
+    input logic                           enc_integ_commit_valid,
+    input logic                           enc_integ_commit_ready,
+    input evict_commit_t                  enc_integ_commit,
+    input line_poison_t                   enc_integ_poison,
+    input logic                           enc_integ_chunk_valid,
+    input logic                           enc_integ_chunk_ready,
+    input chunk_beat_t                    enc_integ_chunk,
+    input logic                           top_select_valid,
+    input logic                           top_select_ready,
+    input logic                           size_4k_top_valid,
+    input logic          [           1:0] size_4k_top_chunk,
+    input logic                           size_1k_top_valid,
+    input logic          [           1:0] size_1k_top_chunk
 );
 
   localparam int unsigned POSITION_WIDTH = PAGE_OFFSET_WIDTH + 1;
@@ -196,14 +190,6 @@ module rga_enc_checker
       (enc_alloc_req.slab_class >= SLAB_CLASS_WIDTH'(1)) &&
       (enc_alloc_req.slab_class <= SLAB_CLASS_WIDTH'(RAW_CLASS)));
 
-  // Serializer packing
-  packet_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pack_ring_valid && scan_enable |-> (pack_ring_count <= PACKET_COUNT_WIDTH'(PACKET_BYTES)));
-
-  queues_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (head_count <= 3'd4) && (beat_count <= 2'd2));
-
   // Output beats
   out_beat_shape_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -211,9 +197,6 @@ module rga_enc_checker
       (enc_integ_chunk.count != '0) && (enc_integ_chunk.count <= OUT_COUNT_WIDTH'(OUT_BEAT_BYTES)) &&
       ((enc_integ_chunk.count == OUT_COUNT_WIDTH'(OUT_BEAT_BYTES)) || enc_integ_chunk.chunk_last) &&
       (!enc_integ_chunk.page_last || enc_integ_chunk.chunk_last));
-
-  beat_after_head_a :
-  assert property (@(posedge clk) disable iff (!rst_n) enc_integ_chunk_valid |-> head_sent_q);
 
   head_entry_a :
   assert property (@(posedge clk) disable iff (!rst_n)

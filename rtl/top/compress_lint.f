@@ -15,8 +15,10 @@ rtl/enc/rga_enc_ring.sv
 rtl/enc/rga_enc_dflow.sv
 rtl/enc/rga_enc_dcode.sv
 rtl/enc/rga_enc_dpack.sv
+rtl/enc/rga_enc_serial.sv
 rtl/enc/rga_enc.sv
 rtl/enc/rga_enc_checker.sv
+rtl/enc/rga_enc_serial_checker.sv
 rtl/enc/rga_enc_ring_checker.sv
 rtl/enc/rga_enc_code_checker.sv
 rtl/enc/rga_enc_head_checker.sv

@@ -76,6 +76,7 @@ rtl/enc/rga_enc_ring.sv
 rtl/enc/rga_enc_dflow.sv
 rtl/enc/rga_enc_dcode.sv
 rtl/enc/rga_enc_dpack.sv
+rtl/enc/rga_enc_serial.sv
 rtl/enc/rga_enc.sv
 rtl/integ/rga_integ_crc.sv
 rtl/integ/rga_integ_rsenc.sv

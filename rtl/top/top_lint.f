@@ -32,6 +32,7 @@ rtl/lzc/rga_lzc_hist_checker.sv
 rtl/lzc/rga_lzc_hist_slot_checker.sv
 rtl/lzc/rga_lzc_bind.sv
 rtl/enc/rga_enc_checker.sv
+rtl/enc/rga_enc_serial_checker.sv
 rtl/enc/rga_enc_ring_checker.sv
 rtl/enc/rga_enc_code_checker.sv
 rtl/enc/rga_enc_head_checker.sv
