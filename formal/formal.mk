@@ -8,6 +8,7 @@ FORMAL_TASKS := alloc_epoch:bmc alloc:bmc chan:bmc chan_grant:prove chan_grant:c
 FORMAL_UNBOUNDED := alloc_epoch:prove chan:prove hazard:prove integ:prove
 FORMAL_SIM_SOURCES := -f rtl/common/common.f rtl/integ/rga_integ_table_pkg.sv \
   rtl/integ/rga_integ_pkg.sv rtl/integ/rga_integ_crc_check.sv rtl/integ/rga_integ_rd_pack.sv \
+  rtl/integ/rga_integ_rd_report.sv \
   rtl/integ/rga_integ_rd.sv rtl/chan/rga_chan_pkg.sv rtl/chan/rga_chan_expand.sv \
   rtl/chan/rga_chan_ring.sv rtl/chan/rga_chan_wq.sv rtl/chan/rga_chan_ecc_addr.sv \
   rtl/chan/rga_chan_return.sv rtl/chan/rga_chan.sv rtl/alloc/rga_alloc_pkg.sv \

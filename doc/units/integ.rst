@@ -33,9 +33,10 @@ checks it.
      - RS(80,64) encoder, one message a cycle
    * - ``rga_integ_wr.sv``, ``rga_integ_wr_stripe.sv``
      - Write side: segment walk and codeword packer, stripe assembly
-   * - ``rga_integ_rd.sv``, ``rga_integ_rd_pack.sv``
-     - Read side: beat queue, splitter, reports, verdict release, decoder
-       packer
+   * - ``rga_integ_rd.sv``, ``rga_integ_rd_pack.sv``,
+       ``rga_integ_rd_report.sv``
+     - Read side: beat queue, splitter, verdict release, decoder packer,
+       job status and ECC-fetch requests
    * - ``rga_integ_fix.sv``
      - Correction of one failing segment: blind and erasure passes on the RS
        decoder, device choice and the CRC recheck

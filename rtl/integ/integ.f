@@ -7,6 +7,7 @@ rtl/integ/rga_integ_wr_stripe.sv
 rtl/integ/rga_integ_wr.sv
 rtl/integ/rga_integ_crc_check.sv
 rtl/integ/rga_integ_rd_pack.sv
+rtl/integ/rga_integ_rd_report.sv
 rtl/integ/rga_integ_rd.sv
 rtl/integ/rga_integ_rsdec_bm.sv
 rtl/integ/rga_integ_rsdec_forney.sv

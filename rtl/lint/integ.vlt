@@ -4,6 +4,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/integ/rga_integ_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/integ/rga_integ_table_pkg.sv"
 // The shared FIFO reports its occupancy, and only its own checker reads it here
 lint_off -rule UNUSEDSIGNAL -file "*rtl/integ/rga_integ_rd.sv" -match "*fifo_count*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/integ/rga_integ_rd_report.sv" -match "*fifo_count*"
+// The reports leave the unit fields for verdict release to the parent
+lint_off -rule UNUSEDSIGNAL -file "*rtl/integ/rga_integ_rd_report.sv" -match "*check_meta*"
 // Checkers take whole structs and look at a few fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/integ/rga_integ_*_checker.sv"
 // The write side reads the map entry and ignores the page, frame and chunk_last of the header and beats

@@ -126,6 +126,7 @@ rtl/chan/rga_chan_return.sv
 rtl/chan/rga_chan.sv
 rtl/integ/rga_integ_crc_check.sv
 rtl/integ/rga_integ_rd_pack.sv
+rtl/integ/rga_integ_rd_report.sv
 rtl/integ/rga_integ_rd.sv
 rtl/integ/rga_integ_rsdec_bm.sv
 rtl/integ/rga_integ_rsdec_forney.sv
