@@ -428,11 +428,16 @@ Weaknesses
        start and end at any byte. Larger banks need a byte-masked wrapper.
    * - The error log's source field gives the stripe job kind.
      - The log takes what ``rga_integ_rd`` reports.
-   * - ``rga_enc.sv`` holds about 740 lines of logic, ``rga_top_memory_ecc.sv``
-       about 736 and ``rga_integ_rd.sv`` about 610, past the 600-line limit
-       of the house rules.
-     - The serialize stage of ``rga_enc``, and the intake and correction
-       engine of the error path, belong in modules of their own.
+   * - Counted as lines that are neither blank nor comment, eight files are
+       past the split size of about 600 lines: ``rga_top_memory_ecc.sv``
+       (918), ``rga_infl_header.sv`` (730), ``rga_integ_fix.sv`` (687),
+       ``rga_top_front.sv`` (683), ``rga_lzd_parse.sv`` (641),
+       ``rga_csr.sv`` (627), ``rga_alloc.sv`` (616) and
+       ``rga_enc_hwrite.sv`` (612).
+     - The intake and correction engine of the error path belong in
+       modules of their own, and the others need a split each.
+       ``rga_enc``, ``rga_integ_rd``, ``rga_host_hazard`` and ``rga_map``
+       were split below the size.
    * - Elaboration of ``rga_top`` needs about 7.5 GB of memory and the
        Verilator lint of the Large top about 3.2 GB.
      - The four-sequence decoder's loops.
