@@ -48,9 +48,20 @@ what must be fixed before one.
      - Found by reading, not tested.
    * - ``top_zero_range_during_evict`` and ``top_capacity_exhausted`` stop on
        ``read_reader_free_a`` of ``rga_host_hazard_readers_checker`` on the
-       reduced build (seed 1).
-     - Seen before the hazard table's park was rebuilt and not run since.
-       Not traced.
+       reduced build (seed 1). A read that hits the page buffer completes
+       at its final frame and frees its tag, about 10 cycles after it was
+       placed, before the hazard table has its map resolution. The tag is
+       then placed again as a reader that is still pending. The late
+       resolution is counted against the new read's slot and generation,
+       and the front end's per-tag state is overwritten, so a barrier can
+       pass too early or never, and an old map result can be classified
+       with the new read's frame state.
+     - Traced to the root, not fixed. The host should complete a read
+       with a final frame at its resolution, which comes at stage A + 4 or
+       later, through a new resolution input of ``rga_host_axi``. That
+       costs a page-buffer hit at least a cycle. The host unit testbench,
+       the ``rga_host_axi`` proof and the Host, Front end and Hazard table
+       chapters change with it.
 
 Not built or not connected
 --------------------------
