@@ -19,6 +19,7 @@ rtl/map/rga_map_walker_checker.sv
 rtl/map/rga_map_wb_checker.sv
 rtl/map/rga_map_scan_checker.sv
 rtl/map/rga_map_bind.sv
+rtl/chan/rga_chan_hold_checker.sv
 rtl/top/rga_top_front_checker.sv
 rtl/top/rga_top_front_poison_checker.sv
 rtl/top/rga_top_front_queue_checker.sv
