@@ -288,13 +288,16 @@ Missed targets
        module size of about 50,000 cells that the layout flow takes.
      - The deadline order matrix of each pool, which lets a pool assign in
        every cycle.
-   * - A full CI run (``.ci/run``) on a two-core machine: see the
-       Verification environment chapter, Continuous integration, for the
-       last measured time against the target of 60 minutes.
-     - The single-threaded Verilator lint of the Large ``rga_top`` and
-       elab of the Small ``rga_top`` set the floor of the lint step. Of the
-       rest, the Small build's top-level set and the mutants take about a
-       third each.
+   * - A whole two-core run of ``.ci/run`` has not been measured to its
+       end. Pinned to two cores, lint, elab and ``make test`` took 34
+       minutes, and with the mutants at their earlier CPU time the run
+       comes to about 50 minutes against the target of 60 and the aim of
+       ten (Verification environment chapter, Continuous integration).
+     - That run stopped at ``test-front``, whose file list lacked a
+       checker. The single-threaded Verilator lint of the Large
+       ``rga_top`` and elab of the Small ``rga_top`` set the floor of the
+       lint step, and the Small build's top-level testbench build takes
+       about 21 of the 34 minutes.
 
 Weaknesses
 ----------

@@ -1143,20 +1143,18 @@ the Large build's ``top_reset_alone`` 504. The Small build was not built
 at ``-O0`` again with the current testbench, so the two settings were
 not compared on one tree.
 
-A two-core run of ``.ci/run`` under ``taskset`` was not made, because
-the machine was shared with other builds all along. Adding up the table
-instead, with each mutant that has no figure of its own taken at the
-figure of its test, gives about 1,090 CPU seconds for lint, 440 for
-elab, 1,850 for the unit tests, 2,820 for the Small build's top-level
-set and 2,700 for the mutants, about 8,900 in all. The steps run two
-jobs at a time, so on two fully used cores that is at least 74 minutes,
-before the targets without a figure (``test-infl``, ``test-enc-code``
-and the ``rga_infl`` mutants). Figures taken under a load of 20 to 30 run high
-by up to a third, so a free two-core machine may come near 60 minutes,
-but that is an estimate and not a measurement. The Large build's set
-would add its build, which took about one and a half times the Small
-one's at ``-O0``, and its runs, which would bring the total near the
-120-minute limit.
+A clean clone of the tree, one commit before the front-end lint list
+gained the hold checker, ran ``.ci/run`` pinned to two cores
+(``taskset -c 0,1``), with an empty ``HOME``, while other builds used the
+remaining six cores. Lint, elab and ``make test`` took 2,054 seconds (34
+minutes) in all. ``test-top-small`` took 1,388 seconds of that, 123 of
+them in its eleven runs and the rest in its build, and ``test-memory``
+309. ``test-front`` stopped at its build on the missing file, which saved
+its three runs, and the run ended there, so the mutant step was not
+reached. With the mutants at the 28 CPU minutes they took on six cores
+in an earlier run, a whole two-core run comes to about 50 minutes, against
+the target of 60. That is an estimate for the mutant step, not a
+measurement.
 
 The largest items left are the Small build's top-level set (a third of
 the total, 1,948 CPU seconds of it in the build), the mutants (the three
