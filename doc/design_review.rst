@@ -63,11 +63,11 @@ added to this table.
      - Pooled decoders behind a crossbar, oldest deadline first, one fill
        job per chunk, double-buffered Deflate tables, early stop of host
        decodes.
-     - ``top_loaded_latency`` on the Small build meets every LZ4 and raw
-       bound at L = 40 and 120 (Budgets chapter). ``top_deflate_loaded``
-       misses on the Small and reduced builds, because the Deflate tables
-       are not double-buffered. Neither has run on the Large build
-       (known-issues list).
+     - ``top_loaded_latency`` meets every LZ4 and raw bound at L = 40 and
+       120 on the Small and the Large build (README, Measured results).
+       ``top_deflate_loaded`` misses on the Small and reduced builds,
+       because the Deflate tables are not double-buffered, and has not run
+       on the Large build (known-issues list).
    * - R5
      - A write lands after the eviction stream read its line but before the
        commit. The commit cleans the frame and the acknowledged write is

@@ -61,7 +61,9 @@ what must be fixed before one.
        later, through a new resolution input of ``rga_host_axi``. That
        costs a page-buffer hit at least a cycle. The host unit testbench,
        the ``rga_host_axi`` proof and the Host, Front end and Hazard table
-       chapters change with it.
+       chapters change with it. On the Large build the same assertion
+       stops ``top_evict_pressure`` (near cycle 63,560) and
+       ``top_write_waits_frame`` (near cycle 21,000), on seeds 1 and 2.
 
 Not built or not connected
 --------------------------
@@ -240,24 +242,23 @@ Missed targets
        test's own run cannot go above 64. Reaching 80 needs a wider
        decoder bus. The whole-stripe splitter raised ``rga_integ_rd`` from
        66,738 to 115,306 cells per subchannel.
-   * - The loaded LZ4 bounds are shown on the Small build only.
-       ``top_loaded_latency`` meets them there (worst raw 105, LZ4-1K 296
-       and LZ4-4K 753 cycles at L = 40 against 448, 448 and 832; 186, 579
-       and 975 at L = 120 against 768, 768 and 1,152). The Large build has
-       not run it. On the reduced build, before the dispatcher change, the
-       test missed (LZ4-4K 1,138 and LZ4-1K 731 at L = 40).
-     - The Small build accepted 0.250 writes a cycle (0.249 at L = 120)
-       against the 0.5 offered, the rate its two compressors evict. The
-       Large build's top level took longer to build than the time left.
-   * - The Large build's top-level tests have not passed with the current
-       testbench. In a run on the earlier tree, 8 of the 11 CI tests and
-       ``top_loaded_latency``, ``top_fill_starvation`` and
-       ``top_write_waits_frame`` stopped on ``grant_in_area_a`` of the slab
-       ownership checker, and the three reset tests passed.
-     - The checker compared the grant's 3-bit subchannel with ``sub_t'(8)``,
-       which is 0 on the Large build. It now compares integers, and the
-       Large set has not run since. Its build needs about an hour and more
-       memory than was free.
+   * - The Small build does not accept writes at half the host bandwidth
+       while ``top_loaded_latency`` measures its loaded reads. It took
+       0.250 writes a cycle (0.249 at L = 120) against the 0.5 offered, and
+       its reads met every bound (worst raw 105, LZ4-1K 296 and LZ4-4K 753
+       cycles at L = 40 against 448, 448 and 832; 186, 579 and 975 at
+       L = 120 against 768, 768 and 1,152). On the reduced build, before
+       the dispatcher change, the test missed (LZ4-4K 1,138 and LZ4-1K 731
+       at L = 40).
+     - 0.25 writes a cycle is the rate at which the Small build's two
+       compressors evict. The Large build accepted 0.500 and 0.495 writes
+       a cycle in the same test and met every bound (README).
+   * - On the Large build (``make test-top-large``, seed 1) 10 of the 11
+       CI tests pass, and ``top_evict_pressure`` fails.
+     - It stops on ``read_reader_free_a`` (first entry of this list). The
+       slab ownership checker compared the grant's 3-bit subchannel with
+       ``sub_t'(8)``, which is 0 on the Large build, and stopped 8 of the
+       11 before it compared integers.
    * - ``top_poison_race`` fails on one check on the reduced build: where
        the map entry still names the failing slab, every line of the page
        reads SLVERR, before and after a drain, as it must, but
@@ -334,10 +335,10 @@ Weaknesses
    * - The front end has four fill slots and four commit slots.
      - Not analysed under load. The dispatcher's fill queues are sized
        for the four fill slots, so more slots need deeper queues.
-   * - The write bound under sustained reads (Flows chapter) is shown on
-       the Small build only. ``top_fill_starvation`` and
-       ``top_write_waits_frame`` pass there (``make top-run-<test>
-       TOP_BUILD=SMALL``), and the Large build has not passed them.
+   * - The write bound under sustained reads (Flows chapter) is shown by
+       ``top_fill_starvation`` on the Small and Large builds and by
+       ``top_write_waits_frame`` on the Small build only. On the Large
+       build ``top_write_waits_frame`` stops on ``read_reader_free_a``.
      - The slowest partial write under full read load took 10 cycles from
        AW to B, because B follows the merge into the page buffer and not
        the fill. The fill itself is checked by the data read back.
