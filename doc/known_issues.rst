@@ -362,6 +362,14 @@ Weaknesses
      - With one-line eviction-stream FIFOs, drains against the test's
        compressor stand-in take up to 30,000 cycles. The specification
        sets no drain time, and a hang is still caught in cycles.
+   * - The test plan's cover points are ahead of what some tests reach.
+       ``top_idle_latency`` measures LZ4-1K and LZ4-4K pages but not raw
+       ones, and on the Large build ``top_axi_errors`` reached at most 51
+       reads and 83 writes outstanding against the 256 and 128 of the
+       cover point. The test plan also names four tests for ``make
+       test-top-large``, which runs all eleven of the CI set.
+     - Found while running the Large build's set. ``make coverage``,
+       which would check the cover points, is not in place.
    * - Verilator 5.052 keeps one past value per module for ``$stable``
        and ``|=>``, shared by every iteration of a generate loop, so a
        hold check in a generated instance can compare one instance's
