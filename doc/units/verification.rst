@@ -1143,8 +1143,9 @@ the Large build's ``top_reset_alone`` 504. The Small build was not built
 at ``-O0`` again with the current testbench, so the two settings were
 not compared on one tree.
 
-A clean clone of the tree, one commit before the front-end lint list
-gained the hold checker, ran ``.ci/run`` pinned to two cores
+A clean clone of the tree, taken before the front-end lint list gained
+the hold checker and before the encoder and read-side integrity splits,
+ran ``.ci/run`` pinned to two cores
 (``taskset -c 0,1``), with an empty ``HOME``, while other builds used the
 remaining six cores. Lint, elab and ``make test`` took 2,054 seconds (34
 minutes) in all. ``test-top-small`` took 1,388 seconds of that, 123 of
