@@ -55,7 +55,9 @@ Files
      - First four marked tokens at the cursor, cursor update
    * - ``rga_lzd_parse.sv``
      - Parse stage (four tokens per cycle, open sequences, extension scan)
-       and fetch stage (offsets, match lengths, format checks)
+   * - ``rga_lzd_fetch.sv``
+     - Fetch stage (offsets, match lengths, format checks, output count,
+       restart checkpoints)
    * - ``rga_lzd_seq_queue.sv``
      - Sequence queue with four pushes, four pops and a close per cycle
    * - ``rga_lzd_sched.sv``

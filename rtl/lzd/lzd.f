@@ -4,6 +4,7 @@ rtl/lzd/rga_lzd_stream_ram.sv
 rtl/lzd/rga_lzd_stream.sv
 rtl/lzd/rga_lzd_mark.sv
 rtl/lzd/rga_lzd_pick.sv
+rtl/lzd/rga_lzd_fetch.sv
 rtl/lzd/rga_lzd_parse.sv
 rtl/lzd/rga_lzd_seq_queue.sv
 rtl/lzd/rga_lzd_sched.sv

@@ -2,14 +2,11 @@
 //
 // The parse stage takes up to four marked tokens per cycle, each with its
 // header summary and class, and turns every complete one into a sequence
-// header. A
-// sequence with a long literal run whose tail has not arrived is queued open,
-// so its literals are executed while the parser waits for the offset, and
-// multi-byte length extensions are summed sixteen bytes per cycle. The fetch
-// stage reads offsets and match extensions, checks each sequence against the
-// bytes produced so far and the chunk length, and pushes it to the queue. Its
-// bytes come from the stream RAM copies, one per slot, which the parse stage
-// reads at the offset positions of the headers it registers.
+// header. A sequence with a long literal run whose tail has not arrived is
+// queued open, so its literals are executed while the parser waits for the
+// offset, and multi-byte length extensions are summed sixteen bytes per
+// cycle. The headers go on to the fetch stage (rga_lzd_fetch), which reads
+// their offsets from the stream RAM copies that this stage addresses.
 module rga_lzd_parse
   import rga_lzd_pkg::*;
 (
@@ -62,12 +59,9 @@ module rga_lzd_parse
   logic [3:0] slow_match_nibble_p;
   logic slow_resume_p;
   pos_t slow_token_pos_p;
-  lzd_check_t open_check_f;
 
   lzd_header_t [SLOTS-1:0] header_f;
   logic [SLOTS-1:0] header_valid_f;
-  length_t out_len_f;
-  length_t open_literal_len_f;
 
   // Fetch-stage feedback
   logic fetch_redirect;
@@ -474,230 +468,32 @@ module rga_lzd_parse
   // ---------------------------------------------------------------------------
   // Fetch stage
 
-  logic [SLOTS-1:0][15:0] offset_raw;
-  byte_t [SLOTS-1:0] match_ext_byte;
-  length_t [SLOTS-1:0] match_base_len;
-  length_t [SLOTS-1:0] match_ext_len;
-  length_t [SLOTS-1:0] match_len;
-  logic [SLOTS-1:0] continues;
-  seg_t [SLOTS-1:0] seg;
-  logic [SLOTS-1:0][LENGTH_WIDTH:0] start_out;
-  logic [SLOTS-1:0][LENGTH_WIDTH:0] literal_out;
-  logic [SLOTS-1:0][LENGTH_WIDTH:0] seq_out;
-  logic [SLOTS-1:0] check_error;
-  logic [LENGTH_WIDTH:0] chunk_len_wide;
-
-  assign chunk_len_wide = {1'b0, job_parse_chunk_len};
-
-  always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      offset_raw[slot] = {
-        stream_fetch_window[slot][WINDOW_OFFSET_WIDTH'(header_f[slot].offset_pos+1'b1)],
-        stream_fetch_window[slot][header_f[slot].offset_pos[WINDOW_OFFSET_WIDTH-1:0]]
-      };
-      match_ext_byte[slot] =
-          stream_fetch_window[slot][WINDOW_OFFSET_WIDTH'(header_f[slot].offset_pos+pos_t'(2))];
-      continues[slot] = !header_f[slot].final_seq && !header_f[slot].match_len_known &&
-          header_f[slot].match_ext && (match_ext_byte[slot] == 8'hff) &&
-          (header_f[slot].kind != HEADER_OPEN) && (header_f[slot].kind != HEADER_ERROR);
-      // An open header keeps its match fields for a restart, but its match
-      // length only counts once the close arrives
-      match_base_len[slot] = (header_f[slot].final_seq || (header_f[slot].kind == HEADER_OPEN)) ?
-          '0 : header_f[slot].match_len;
-      match_ext_len[slot] = (header_f[slot].final_seq || (header_f[slot].kind == HEADER_OPEN) ||
-                             !header_f[slot].match_ext || header_f[slot].match_len_known) ?
-          '0 : length_t'(match_ext_byte[slot]);
-      match_len[slot] = match_base_len[slot] + match_ext_len[slot];
-      seg[slot] = seg_of(header_f[slot].end_pos - 1'b1, stream_seg_end_valid, stream_seg_end_pos);
-    end
-  end
-
-  // Output count start_sum and after each header. Every count is written as its
-  // own sum of the parts in front of it, latest part first, so that
-  // synthesis builds one carry-save tree per count and shares no partial
-  // sums. A running count would chain eight adders through the four slots.
-  typedef logic [LENGTH_WIDTH:0] count_t;
-
-  count_t [SLOTS-1:0] literal_part;
-  count_t [SLOTS-1:0] base_part;
-  count_t [SLOTS-1:0] extension_part;
-
-  always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      logic match_counted;
-      match_counted = !header_f[slot].final_seq && (header_f[slot].kind != HEADER_OPEN) &&
-          !continues[slot];
-      literal_part[slot] = (header_f[slot].kind == HEADER_CLOSE) ? '0 :
-          count_t'(header_f[slot].literal_len);
-      base_part[slot] = match_counted ? count_t'(header_f[slot].match_len) : '0;
-      extension_part[slot] =
-          (match_counted && header_f[slot].match_ext && !header_f[slot].match_len_known) ?
-          count_t'(match_ext_byte[slot]) : '0;
-    end
-  end
-
-  always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      count_t start_sum;
-      count_t literal_sum;
-      count_t sequence_sum;
-      start_sum = '0;
-      for (int earlier = slot - 1; earlier >= 0; earlier--) begin
-        start_sum = start_sum + extension_part[earlier] + base_part[earlier] + literal_part[earlier];
-      end
-      start_out[slot] = start_sum + count_t'(out_len_f);
-      literal_sum = literal_part[slot];
-      for (int earlier = slot - 1; earlier >= 0; earlier--) begin
-        literal_sum = literal_sum + extension_part[earlier] + base_part[earlier] +
-            literal_part[earlier];
-      end
-      literal_out[slot] = literal_sum + count_t'(out_len_f);
-      sequence_sum = extension_part[slot] + base_part[slot] + literal_part[slot];
-      for (int earlier = slot - 1; earlier >= 0; earlier--) begin
-        sequence_sum = sequence_sum + extension_part[earlier] + base_part[earlier] +
-            literal_part[earlier];
-      end
-      seq_out[slot] = sequence_sum + count_t'(out_len_f);
-    end
-  end
-
-  // Format checks
-  always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      case (header_f[slot].kind)
-        HEADER_OPEN:  check_error[slot] = literal_out[slot] > chunk_len_wide;
-        HEADER_ERROR: check_error[slot] = 1'b1;
-        default: begin
-          if (header_f[slot].close_error) begin
-            check_error[slot] = 1'b1;
-          end else if (header_f[slot].final_seq) begin
-            check_error[slot] = literal_out[slot] != chunk_len_wide;
-          end else begin
-            check_error[slot] = (offset_raw[slot] == '0) ||
-                ({1'b0, offset_raw[slot]} > 17'(literal_out[slot])) ||
-                (literal_out[slot] > chunk_len_wide) || (seq_out[slot] > chunk_len_wide);
-          end
-        end
-      endcase
-    end
-  end
-
-  // A slot goes ahead only while every slot start_sum it is clean
-  logic [SLOTS-1:0] slot_done;
-
-  always_comb begin
-    logic clean;
-    clean = !job_parse_stop;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      slot_done[slot] = header_valid_f[slot] && clean;
-      clean = clean && !check_error[slot] && !continues[slot];
-    end
-  end
-
-  // Pushes, close and redirect
-  always_comb begin
-    parse_queue_push_f = '0;
-    parse_queue_entry_f = '0;
-    parse_queue_close_f = 1'b0;
-    parse_queue_close_data_f = '0;
-    fetch_redirect = 1'b0;
-    fetch_redirect_pos = '0;
-    fetch_redirect_len = '0;
-    fetch_redirect_offset_pos = '0;
-    fetch_error = 1'b0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (slot_done[slot]) begin
-        if (check_error[slot]) begin
-          fetch_error = 1'b1;
-        end
-        if (continues[slot] && !check_error[slot]) begin
-          fetch_redirect = 1'b1;
-          fetch_redirect_pos = header_f[slot].offset_pos + pos_t'(3);
-          fetch_redirect_len = match_len[slot];
-          fetch_redirect_offset_pos = header_f[slot].offset_pos;
-        end
-        if (header_f[slot].kind == HEADER_CLOSE) begin
-          parse_queue_close_f = 1'b1;
-          parse_queue_close_data_f.error = check_error[slot];
-          parse_queue_close_data_f.final_seq = header_f[slot].final_seq;
-          parse_queue_close_data_f.seg = seg[slot];
-          parse_queue_close_data_f.total_len = open_literal_len_f + match_base_len[slot] +
-              match_ext_len[slot];
-          parse_queue_close_data_f.offset = length_t'(offset_raw[slot]);
-          // A close that needs more extension bytes leaves the entry open
-          if (continues[slot] && !check_error[slot]) begin
-            parse_queue_close_f = 1'b0;
-          end
-        end else begin
-          parse_queue_push_f[slot] = 1'b1;
-          if (check_error[slot]) begin
-            parse_queue_entry_f[slot].error = 1'b1;
-          end else begin
-            parse_queue_entry_f[slot].final_seq = header_f[slot].final_seq;
-            parse_queue_entry_f[slot].open = (header_f[slot].kind == HEADER_OPEN) || continues[slot];
-            parse_queue_entry_f[slot].seg = seg[slot];
-            parse_queue_entry_f[slot].literal_pos = header_f[slot].literal_pos;
-            parse_queue_entry_f[slot].literal_len = header_f[slot].literal_len;
-            parse_queue_entry_f[slot].total_len = header_f[slot].literal_len +
-                match_base_len[slot] + match_ext_len[slot];
-            parse_queue_entry_f[slot].offset = length_t'(offset_raw[slot]);
-          end
-        end
-      end
-    end
-  end
-
-  // Sequences finished this cycle, for the restart checkpoints. A sequence
-  // whose end is not known yet is kept as the open one until its close.
-  lzd_check_t [SLOTS-1:0] slot_check;
-  logic [SLOTS-1:0] slot_pending;
-
-  always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      slot_check[slot].token_pos = header_f[slot].token_pos;
-      slot_check[slot].literal_pos = header_f[slot].literal_pos;
-      slot_check[slot].literal_len = header_f[slot].literal_len;
-      slot_check[slot].match_ext = header_f[slot].match_ext;
-      slot_check[slot].match_nibble = header_f[slot].match_nibble;
-      slot_check[slot].out_len = length_t'(start_out[slot]);
-      slot_pending[slot] = !check_error[slot] && (header_f[slot].kind != HEADER_ERROR) &&
-          ((header_f[slot].kind == HEADER_OPEN) || continues[slot]);
-      parse_restart_span_f[slot].valid = slot_done[slot] && !slot_pending[slot];
-      parse_restart_span_f[slot].unbounded = (header_f[slot].kind == HEADER_ERROR) ||
-          (header_f[slot].kind == HEADER_OPEN) || header_f[slot].close_error;
-      parse_restart_span_f[slot].end_pos = header_f[slot].end_pos;
-      parse_restart_span_f[slot].check = (header_f[slot].kind == HEADER_CLOSE) ? open_check_f :
-          slot_check[slot];
-    end
-  end
-
-  // Output count and the literal length of the open entry
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_len_f <= '0;
-      open_literal_len_f <= '0;
-      open_check_f <= '0;
-    end else if (job_parse_clear) begin
-      out_len_f <= '0;
-      open_literal_len_f <= '0;
-      open_check_f <= '0;
-    end else if (restart_parse_load) begin
-      out_len_f <= restart_parse_rewind.out_len + restart_parse_rewind.open_len;
-      open_literal_len_f <= restart_parse_rewind.open_len;
-      open_check_f <= restart_parse_rewind.check;
-    end else begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        if (slot_done[slot]) begin
-          out_len_f <= length_t'(seq_out[slot]);
-        end
-        if (slot_done[slot] && ((header_f[slot].kind == HEADER_OPEN) || continues[slot]) &&
-            (header_f[slot].kind != HEADER_CLOSE)) begin
-          open_literal_len_f <= header_f[slot].literal_len;
-          open_check_f <= slot_check[slot];
-        end
-      end
-    end
-  end
+  rga_lzd_fetch fetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_fetch_clear(job_parse_clear),
+      .job_fetch_stop(job_parse_stop),
+      .job_fetch_chunk_len(job_parse_chunk_len),
+      .stream_fetch_window(stream_fetch_window),
+      .stream_seg_end_valid(stream_seg_end_valid),
+      .stream_seg_end_pos(stream_seg_end_pos),
+      .parse_fetch_header_f(header_f),
+      .parse_fetch_valid_f(header_valid_f),
+      .restart_fetch_load(restart_parse_load),
+      .restart_fetch_out_len(restart_parse_rewind.out_len),
+      .restart_fetch_open_len(restart_parse_rewind.open_len),
+      .restart_fetch_check(restart_parse_rewind.check),
+      .fetch_parse_redirect(fetch_redirect),
+      .fetch_parse_redirect_pos(fetch_redirect_pos),
+      .fetch_parse_redirect_len(fetch_redirect_len),
+      .fetch_parse_redirect_offset_pos(fetch_redirect_offset_pos),
+      .fetch_parse_error(fetch_error),
+      .fetch_queue_push_f(parse_queue_push_f),
+      .fetch_queue_entry_f(parse_queue_entry_f),
+      .fetch_queue_close_f(parse_queue_close_f),
+      .fetch_queue_close_data_f(parse_queue_close_data_f),
+      .fetch_restart_span_f(parse_restart_span_f)
+  );
 
   function automatic length_t match_base(input logic [3:0] nibble);
     return length_t'(nibble) + length_t'(rga_pkg::MATCH_MIN);
