@@ -12,14 +12,16 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_raw.sv" -match "*inte
 // Checkers take whole structs and look at some of their fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory*_checker.sv"
 // The ECC fetch needs only the failing segment's position and slab from the request
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc.sv" -match "*integ_ecc_fetch*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc_intake.sv" -match "*integ_ecc_fetch*"
 // Returned stripes are sorted by the request order, and their ticket is kept only beside them
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc.sv" -match "*sink_head*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc.sv" -match "*chan_ecc_job*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc_fetch.sv" -match "*sink_head*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc_fetch.sv" -match "*chan_ecc_job*"
 // The error path keeps whole requests, job reports and segment records and reads the fields each step needs
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc.sv" -match "*item_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc.sv" -match "*seg*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc_intake.sv" -match "*item_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc*.sv" -match "*seg*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc_*.sv" -match "*rec_q*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc_plan.sv" -match "*retry_now*"
 // The device and count of a correction are not logged yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc.sv" -match "*fix_ecc_beat*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc_events.sv" -match "*fix_ecc_beat*"
 // The error path raises no poison request yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory.sv" -match "*front_mem_poison_ready*"

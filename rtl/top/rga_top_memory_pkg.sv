@@ -43,6 +43,67 @@ package rga_top_memory_pkg;
     stripe_beat_t beat;
   } ecc_sink_entry_t;
 
+  // Error-path positions: codeword words of a slab, stripes from its start
+  // and ECC stripes of its ECC region
+  localparam int unsigned ECC_WORD_WIDTH = 7;
+  localparam int unsigned ECC_STRIPE_INDEX_WIDTH = 7;
+  localparam int unsigned ECC_INDEX_WIDTH = 4;
+
+  typedef logic [rga_integ_pkg::EXPANDED_LEN_WIDTH-1:0] ecc_expanded_t;
+  typedef logic [ECC_WORD_WIDTH-1:0] ecc_word_t;
+  typedef logic [ECC_STRIPE_INDEX_WIDTH-1:0] ecc_stripe_index_t;
+  typedef logic [ECC_INDEX_WIDTH-1:0] ecc_index_t;
+
+  // One failing segment: its codewords and where its stored bytes start
+  typedef struct packed {
+    rga_integ_pkg::seg_index_t seg;
+    ecc_word_t first;
+    ecc_word_t last;
+    logic [rga_integ_pkg::CODEWORD_LANE_WIDTH-1:0] lane;
+    chunk_len_t bytes;
+    ecc_stripe_index_t stripe;
+    rga_integ_pkg::stripe_lane_t stripe_lane;
+  } ecc_seg_t;
+
+  // One job to correct and resend
+  typedef struct packed {
+    read_job_t job;
+    rga_integ_pkg::rd_slab_t slab;
+    rga_integ_pkg::seg_index_t last_seg;
+    ecc_seg_t [ECC_SEGMENTS-1:0] segs;
+    ecc_expanded_t end_offset;
+  } ecc_record_t;
+
+  // A request sent to the scheduler, for sorting its stripes
+  typedef struct packed {
+    logic legacy;
+    logic data;
+    ecc_stripe_index_t data_first;
+    ecc_stripe_index_t data_count;
+    ecc_index_t ecc_first;
+    ecc_word_t word_first;
+    ecc_word_t word_last;
+    logic gather;
+  } ecc_order_t;
+
+  // Division by five as a reciprocal multiply, exact below 1024
+  localparam int unsigned ECC_RECIPROCAL_5 = 205;
+  localparam int unsigned ECC_RECIPROCAL_SHIFT = 10;
+
+  function automatic slab_class_t ecc_fifth_of(input logic [9:0] value);
+    logic [17:0] product;
+    product = 18'(value) * 18'(ECC_RECIPROCAL_5);
+    return slab_class_t'(product >> ECC_RECIPROCAL_SHIFT);
+  endfunction
+
+  // Expanded offset of a stripe lane in its slab
+  function automatic ecc_expanded_t ecc_offset_of(
+      input ecc_stripe_index_t stripe, input ecc_stripe_index_t start, input ecc_expanded_t lane);
+    ecc_stripe_index_t delta;
+    delta = stripe - start;
+    return (ecc_expanded_t'(delta) << 6) + (ecc_expanded_t'(delta) << 4) + lane;
+  endfunction
+
   // What a job needs after the dispatcher: the decoder's job and, for a raw
   // job, the page line of its first data byte
   typedef struct packed {

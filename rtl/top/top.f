@@ -137,6 +137,10 @@ rtl/top/rga_top_memory_arb.sv
 rtl/top/rga_top_memory_jobs.sv
 rtl/top/rga_top_memory_raw.sv
 rtl/top/rga_top_memory_ecc_buffer.sv
+rtl/top/rga_top_memory_ecc_intake.sv
+rtl/top/rga_top_memory_ecc_plan.sv
+rtl/top/rga_top_memory_ecc_fetch.sv
+rtl/top/rga_top_memory_ecc_events.sv
 rtl/top/rga_top_memory_ecc.sv
 rtl/top/rga_top_memory_deflate.sv
 rtl/top/rga_top_memory_sub.sv
