@@ -72,6 +72,7 @@ module tb_front;
   logic front_csr_map_corrected;
   logic front_csr_map_error_valid;
   map_error_t front_csr_map_error;
+  logic front_csr_poisoned;
   logic front_comp_line_valid[C];
   logic comp_front_line_ready[C];
   pbuf_stream_line_t front_comp_line[C];
@@ -169,6 +170,7 @@ module tb_front;
       .front_csr_map_corrected(front_csr_map_corrected),
       .front_csr_map_error_valid(front_csr_map_error_valid),
       .front_csr_map_error(front_csr_map_error),
+      .front_csr_poisoned(front_csr_poisoned),
       .front_comp_line_valid(front_comp_line_valid),
       .comp_front_line_ready(comp_front_line_ready),
       .front_comp_line(front_comp_line),

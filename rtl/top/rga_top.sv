@@ -100,6 +100,7 @@ module rga_top
   csr_stat_event_t front_csr_stat;
   logic front_csr_map_corrected;
   logic front_csr_map_error_valid;
+  logic front_csr_poisoned;
   rga_map_pkg::map_error_t front_csr_map_error;
 
   // Eviction streams and their end
@@ -276,6 +277,7 @@ module rga_top
       .front_csr_map_corrected(front_csr_map_corrected),
       .front_csr_map_error_valid(front_csr_map_error_valid),
       .front_csr_map_error(front_csr_map_error),
+      .front_csr_poisoned(front_csr_poisoned),
       .front_comp_line_valid(front_comp_line_valid),
       .comp_front_line_ready(comp_front_line_ready),
       .front_comp_line(front_comp_line),
@@ -547,6 +549,7 @@ module rga_top
     unit_csr_strobe.err = mem_csr_err;
     unit_csr_strobe.err.inline_corrected = mem_csr_err.inline_corrected +
         csr_incr_t'(front_csr_map_corrected) + csr_incr_t'(node_corrected);
+    unit_csr_strobe.err.poisoned = mem_csr_err.poisoned + csr_incr_t'(front_csr_poisoned);
     unit_csr_strobe.err.inline_uncorrectable = mem_csr_err.inline_uncorrectable +
         csr_incr_t'(front_csr_map_error_valid) + csr_incr_t'(node_uncorrectable);
     unit_csr_strobe.stat = front_csr_stat;

@@ -79,6 +79,7 @@ module rga_top_front
     output logic                   front_csr_map_corrected,
     output logic                   front_csr_map_error_valid,
     output map_error_t             front_csr_map_error,
+    output logic                   front_csr_poisoned,
 
     // Eviction streams
     output logic              front_comp_line_valid[C],
@@ -568,6 +569,11 @@ module rga_top_front
   // Poison requests end at their map result, applied or not
   assign map_haz_poison_done = map_result_valid && (map_result.status == MAP_RESULT_FINAL) &&
       (map_result_id.owner == MAP_ID_ZERO) && (map_result_id.index == MAP_INDEX_POISON);
+
+  // A poison request changed its page when it found the failing slab still
+  // named by a compressed entry that was not yet poisoned
+  assign front_csr_poisoned = map_haz_poison_done && map_result.applied &&
+      (map_result.entry.mode != MODE_RAW) && !map_result.entry.poison;
 
   logic poison_top_idle;
 
