@@ -26,6 +26,8 @@ module rga_formal_host
     input logic [     SLOT_WIDTH-1:0] env_frame_slot,
     input logic                       env_frame_done,
     input logic                       env_frame_error,
+    input logic                       env_resolve_pick,
+    input logic [     SLOT_WIDTH-1:0] env_resolve_slot,
     input logic                       env_line_pick,
     input logic [     SLOT_WIDTH-1:0] env_line_slot,
     input logic                       env_line_error
@@ -42,6 +44,8 @@ module rga_formal_host
     logic hazard;
     logic sent;
     logic framed;
+    logic final_frame;
+    logic resolved;
     logic complete;
     read_tag_t tag;
     axi_resp_e resp;
@@ -62,6 +66,8 @@ module rga_formal_host
   host_read_req_t host_haz_read;
   logic haz_host_frame_valid;
   host_read_frame_t haz_host_frame;
+  logic haz_host_resolve_valid;
+  read_tag_t haz_host_resolve_tag;
   logic dec_host_line_valid;
   dec_line_t dec_host_line;
 
@@ -76,6 +82,7 @@ module rga_formal_host
   logic [REQUESTS-1:0] match_mask;
   logic [REQUESTS-1:0] oldest_mask;
   logic frame_fire;
+  logic resolve_fire;
   logic line_fire;
 
   function automatic line_data_t marker(input seq_t seq);
@@ -154,6 +161,8 @@ module rga_formal_host
       .host_haz_write(),
       .haz_host_frame_valid(haz_host_frame_valid),
       .haz_host_frame(haz_host_frame),
+      .haz_host_resolve_valid(haz_host_resolve_valid),
+      .haz_host_resolve_tag(haz_host_resolve_tag),
       .dec_host_line_valid(dec_host_line_valid),
       .dec_host_line(dec_host_line),
       .pbuf_host_wbuf_read(1'b0),
@@ -190,8 +199,16 @@ module rga_formal_host
           error: env_frame_error
       };
 
+  // Resolution at the hazard table, before or after the frame, and always
+  // before a decoded line
+  assign resolve_fire = env_resolve_pick && slot_q[env_resolve_slot].valid &&
+      slot_q[env_resolve_slot].sent && !slot_q[env_resolve_slot].resolved;
+  assign haz_host_resolve_valid = resolve_fire;
+  assign haz_host_resolve_tag = slot_q[env_resolve_slot].tag;
+
   assign line_fire = env_line_pick && slot_q[env_line_slot].valid &&
-      slot_q[env_line_slot].framed && !slot_q[env_line_slot].complete &&
+      slot_q[env_line_slot].framed && slot_q[env_line_slot].resolved &&
+      !slot_q[env_line_slot].final_frame && !slot_q[env_line_slot].complete &&
       !(frame_fire && (env_frame_slot == env_line_slot));
   assign dec_host_line_valid = line_fire;
   assign dec_host_line = '{
@@ -252,6 +269,8 @@ module rga_formal_host
               hazard: ar_legal && ar_in_capacity,
               sent: 1'b0,
               framed: 1'b0,
+              final_frame: 1'b0,
+              resolved: 1'b0,
               complete: !(ar_legal && ar_in_capacity),
               tag: '0,
               resp: !ar_legal ? RESP_SLVERR : (!ar_in_capacity ? RESP_DECERR : RESP_OKAY)
@@ -263,9 +282,17 @@ module rga_formal_host
             slot_q[slot].sent <= 1'b1;
             slot_q[slot].tag  <= host_haz_read.tag;
           end
+          if (resolve_fire && (env_resolve_slot == SLOT_WIDTH'(slot))) begin
+            slot_q[slot].resolved <= 1'b1;
+            if (slot_q[slot].final_frame) begin
+              slot_q[slot].complete <= 1'b1;
+            end
+          end
           if (frame_fire && (env_frame_slot == SLOT_WIDTH'(slot))) begin
-            slot_q[slot].framed   <= 1'b1;
-            slot_q[slot].complete <= env_frame_done || env_frame_error;
+            slot_q[slot].framed <= 1'b1;
+            slot_q[slot].final_frame <= env_frame_done || env_frame_error;
+            slot_q[slot].complete <= (env_frame_done || env_frame_error) &&
+                (slot_q[slot].resolved || (resolve_fire && (env_resolve_slot == SLOT_WIDTH'(slot))));
             if (env_frame_error) begin
               slot_q[slot].resp <= RESP_SLVERR;
             end

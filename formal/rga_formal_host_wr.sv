@@ -155,6 +155,8 @@ module rga_formal_host_wr
       .host_haz_write(host_haz_write),
       .haz_host_frame_valid(1'b0),
       .haz_host_frame('0),
+      .haz_host_resolve_valid(1'b0),
+      .haz_host_resolve_tag('0),
       .dec_host_line_valid(1'b0),
       .dec_host_line('0),
       .pbuf_host_wbuf_read(read_fire),

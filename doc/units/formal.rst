@@ -116,7 +116,11 @@ leave with the epoch they were given. Slabs are freed only from the four
 slots that hold granted slabs. The memory side of ``rga_chan`` answers a
 tag only while it is outstanding. The hazard table side of
 ``rga_host_axi`` names requests in AR order and completes each read with
-a frame and, when the frame is not final, one decoded line.
+a frame and, when the frame is not final, one decoded line. Each read
+also gets one resolution, before or after its frame and before its
+decoded line, and a read with a final frame counts as complete only once
+both have come, so an R that leaves before the resolution fails the
+proof.
 
 The hazard harness runs ``rga_host_hazard`` with four slots on four
 pages and four read tags. A read tag is offered only while it is free.
@@ -332,7 +336,9 @@ clock on a shared 8-core machine. The last run of the alloc, alloc epoch,
 integrity and page-buffer tasks and of ``formal-sim`` was made at low
 priority beside a CI run, and all passed (alloc 1,091 s, alloc epoch
 55 s, integrity 2,479 s, page buffer 1,216 s and its cover 1,088 s), so
-the times in the table are from the runs before it.
+the times in the table are from the runs before it. The three host tasks
+were run again on a loaded machine after the read side gained its
+resolution input, and their times are from that run.
 
 .. list-table::
    :header-rows: 1
@@ -362,17 +368,17 @@ the times in the table are from the runs before it.
      - ``smtbmc bitwuzla``
      - 10
      - PASS
-     - 153 s
+     - 192 s
    * - ``host_wr bmc``
      - ``smtbmc bitwuzla``
      - 10
      - PASS
-     - 320 s
+     - 276 s
    * - ``host_wr cover``
      - ``smtbmc bitwuzla``
      - 12
      - all reached (steps 7, 8 and 9)
-     - 550 s
+     - 1,077 s (307 s of process time)
    * - ``chan_grant prove``
      - ``smtbmc yices``
      - unbounded (2-induction)

@@ -23,8 +23,9 @@ commands.
      - Map request queue, two in and one out, with a credit for the hazard
        table
    * - ``rga_top_front_read.sv``
-     - Frame completions, read resolution, zero-page and poisoned-page
-       lines, read job requests, decoded lines to the host
+     - Frame completions, read resolution (to the hazard table and the
+       host), zero-page and poisoned-page lines, read job requests,
+       decoded lines to the host
    * - ``rga_top_front_jobs.sv``, ``rga_top_front_build.sv``
      - Read-job builder, read and fill job queues, the job port
    * - ``rga_top_front_ramq.sv``
@@ -110,6 +111,14 @@ least three cycles after stage A and decides the rest.
      - A read job request goes to the builder in the same cycle. The read
        resolves with ``stored`` set a cycle later, which registers it as a
        reader before its job can leave the builder.
+
+Every resolution also goes to ``rga_host_axi`` with its tag, in the same
+cycle as to the hazard table. A read whose frame completion was final
+completes at the host only then, because the host frees the tag after R
+and the hazard table must not see it placed again while its reader entry
+is pending. With a map-cache hit the resolution comes one cycle after the
+frame completion, so a page-buffer hit costs one cycle. After a map-cache
+miss the hit waits for the walker, as a miss does.
 
 Lines the front end makes itself wait in a 256-entry queue and go to the
 host in cycles without a decoded line, because decoded lines have no

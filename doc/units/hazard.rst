@@ -305,6 +305,11 @@ What the other units must provide
 * Exactly one resolution per placed read and scrub step, with ``stored``
   set when it will read a slab (a page-buffer miss on a stored, not wholly
   poisoned entry). A scrub step resolves on the MSHR port.
+* A read tag placed again only after its previous read has resolved. The
+  host frees a tag after the read's last R beat, and a read answered by
+  its frame alone (a page-buffer hit or a poisoned line) completes only
+  once the front end has passed its resolution to the host as well. The
+  reader checker asserts this at placement (``read_reader_free_a``).
 * A leave for every reader that was registered. A read that posts a
   poison request must send its leave only after the cycle in which the
   request has been accepted here (a checker asserts that the two never

@@ -65,6 +65,20 @@ bit. Both completion ports are always accepted. When the read is issued
 we read both RAMs at its tag and merge them byte by byte under the mask.
 Any response other than OKAY carries zero data.
 
+The resolution port tells us, once per read sent to the hazard table, that
+the table has counted off the read's reader entry. Its tag is freed after
+the last R beat and can be placed at the table again right away, so it must
+not be freed while that entry is still pending. A read whose frame
+completion is final therefore completes at the later of its frame and its
+resolution. Two flags per tracker keep this: one says the resolution has
+come, the other that a final frame is waiting for it, and the resolution
+then completes the read through a fourth completion port of the order
+lists. A decoded line always comes after the resolution, so it needs no
+such wait. In the block the resolution follows the frame by one cycle
+when the map cache hits (the frame at stage A + 3, the resolution at
+A + 4), so a page-buffer hit costs one cycle. After a map-cache miss the
+hit waits for the walker.
+
 Writes
 ------
 
@@ -152,8 +166,9 @@ Latency and rate
 
 A read reaches the hazard table two cycles after its AR handshake when the
 request queue is empty. The R beat of a read is valid three cycles after
-its final completion, when its ID has nothing older pending and R is not
-stalled. Both sides take one request and send one response per cycle,
+its final completion (for a read answered by its frame, the later of the
+frame and the resolution), when its ID has nothing older pending and R is
+not stalled. Both sides take one request and send one response per cycle,
 also on a single ID, which the test measures with streams of hits.
 
 Ports toward the rest of the block
@@ -186,10 +201,15 @@ Ports toward the rest of the block
      - in
      - Frame bytes of a read, exactly once per read request, always
        accepted
+   * - ``haz_host_resolve_valid``, ``haz_host_resolve_tag``
+     - in
+     - The read with this tag has resolved at the hazard table, exactly
+       once per read request, before or after its frame, always accepted
    * - ``dec_host_line_valid``, ``dec_host_line``
      - in
      - Decoded line of a read whose frame completion was not final, in a
-       later cycle, always accepted
+       later cycle than the frame and no earlier than the resolution,
+       always accepted
    * - ``pbuf_host_wbuf_read``, ``pbuf_host_wbuf_tag``,
        ``host_pbuf_wbuf_data``
      - in/in/out
@@ -211,8 +231,8 @@ Choices where the Interface chapter is silent
   WLAST on its first beat breaks the AXI protocol, and the write pairs
   with its AW only at WLAST.
 * The completion ports carry no ready. The hazard table, page buffer and
-  decoders may deliver one frame completion, one decoded line and one
-  write completion in every cycle.
+  decoders may deliver one frame completion, one resolution, one decoded
+  line and one write completion in every cycle.
 
 Test
 ----
@@ -227,12 +247,17 @@ per-ID order of R and B, that every accepted request gets exactly one
 response with the right RESP and merged data, that requests reach the
 hazard table in order and no write passes a read accepted before it
 joined, the 256 and 128 limits and the pairing rule at the write limit,
-and that READY stays low while the port is closed. The phases are requests
-presented from the first cycle after reset with zero open capacity (all
-DECERR or SLVERR), mixed traffic with 16 IDs, long completion delays with four IDs to fill both
-tracker pools, W ahead of AW and AW ahead of W, a reset in mid-traffic
-followed by requests presented before the port opens, and hit streams
-that measure the response rate.
+and that READY stays low while the port is closed. The stand-in sends each read's resolution after
+its own random delay, before or after the frame, and one in five much
+later, as after a map-cache miss. A decoded line waits for its
+resolution. The scoreboard fails an R that comes before the resolution of
+a read answered by its frame, and a tag placed again before its
+resolution. The phases are requests presented from the first cycle after
+reset with zero open capacity (all DECERR or SLVERR), mixed traffic with
+16 IDs, long completion delays with four IDs to fill both tracker pools,
+W ahead of AW and AW ahead of W, a reset in mid-traffic followed by
+requests presented before the port opens, late resolutions (four in five
+late) with eight IDs, and hit streams that measure the response rate.
 
 Synthesis
 ---------
@@ -249,13 +274,15 @@ Large build, before placement, from ``make synth-unit-rga_host_axi``.
      - Budget
    * - Cells after buffering
      - 85,804
-     - 34,737
+     - 39,609
      - 60,000
    * - Worst setup slack
      - +864 ps
-     - +364 ps
+     - +299 ps
      - at least +150 ps
 
-The worst path runs from the link stage of the read order lists
-(``rd.order.tail_index_s3_q``) through the tail check, the pick and the
-issue into ``rd.order.head_q``, in 44 levels.
+The figures with the order lists in RAMs include the resolution flags and
+the fourth completion port of the read side, which added about 4,900
+cells (34,737 before, at +364 ps). The worst path runs from the ID RAM
+of the read order lists (``rd.order.tail_id_ram``) through the tail
+check, the pick and the issue into ``rd.order.head_q``, in 42 levels.

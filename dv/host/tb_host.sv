@@ -55,6 +55,8 @@ module tb_host;
   host_write_req_t host_haz_write;
   logic haz_host_frame_valid;
   host_read_frame_t haz_host_frame;
+  logic haz_host_resolve_valid;
+  read_tag_t haz_host_resolve_tag;
   logic dec_host_line_valid;
   dec_line_t dec_host_line;
   logic pbuf_host_wbuf_read;
@@ -116,6 +118,8 @@ module tb_host;
       .host_haz_write(host_haz_write),
       .haz_host_frame_valid(haz_host_frame_valid),
       .haz_host_frame(haz_host_frame),
+      .haz_host_resolve_valid(haz_host_resolve_valid),
+      .haz_host_resolve_tag(haz_host_resolve_tag),
       .dec_host_line_valid(dec_host_line_valid),
       .dec_host_line(dec_host_line),
       .pbuf_host_wbuf_read(pbuf_host_wbuf_read),
@@ -180,6 +184,8 @@ module tb_host;
     longint ar_cycle;
     bit resolved;
     longint resolved_cycle;
+    bit frame_final;
+    bit resolve_in;
     line_data_t data;
     logic [1:0] resp;
     int unsigned beats;
@@ -334,11 +340,19 @@ module tb_host;
     write_tag_t tag;
   } write_event_t;
 
+  typedef struct {
+    longint due;
+    read_tag_t tag;
+  } resolve_event_t;
+
   frame_event_t frame_events[$];
   line_event_t line_events[$];
   line_event_t line_after_frame[read_tag_t];
   write_event_t wbuf_events[$];
   write_event_t done_events[$];
+  resolve_event_t resolve_events[$];
+  bit resolve_wait[READ_TRACKERS];
+  int unsigned frames_before_resolve;
   write_rec write_by_tag[WRITE_TRACKERS];
   read_rec read_by_tag[READ_TRACKERS];
   bit wbuf_check_pending;
@@ -346,6 +360,16 @@ module tb_host;
 
   function automatic longint delay();
     return cycles + longint'($urandom_range(min_delay, max_delay));
+  endfunction
+
+  // The map result of a read may come long after its frame, as after a
+  // map-cache miss
+  int unsigned late_resolve_percent;
+
+  function automatic longint resolve_due();
+    if ($urandom_range(99) < late_resolve_percent)
+      return cycles + longint'($urandom_range(max_delay, 4 * max_delay + 20));
+    return delay();
   endfunction
 
   // Decide how a read resolves and what it must return
@@ -389,15 +413,17 @@ module tb_host;
       end
     end
     frame_events.push_back(frame);
+    resolve_events.push_back('{due: resolve_due(), tag: tag});
   endfunction
 
   // Completion ports, at most one event each per cycle
   always @(negedge clk) begin
     haz_host_frame_valid <= 0;
-    dec_host_line_valid  <= 0;
-    pbuf_host_wbuf_read  <= 0;
+    haz_host_resolve_valid <= 0;
+    dec_host_line_valid <= 0;
+    pbuf_host_wbuf_read <= 0;
     pbuf_host_done_valid <= 0;
-    haz_host_read_ready  <= ($urandom_range(99) < haz_ready_percent);
+    haz_host_read_ready <= ($urandom_range(99) < haz_ready_percent);
     haz_host_write_ready <= ($urandom_range(99) < haz_ready_percent);
     if (rst_n) begin
       foreach (frame_events[i]) begin
@@ -419,8 +445,17 @@ module tb_host;
           break;
         end
       end
+      foreach (resolve_events[i]) begin
+        if (resolve_events[i].due <= cycles) begin
+          haz_host_resolve_valid <= 1;
+          haz_host_resolve_tag   <= resolve_events[i].tag;
+          resolve_events.delete(i);
+          break;
+        end
+      end
+      // A decoded line needs its read's resolution first, as at the top level
       foreach (line_events[i]) begin
-        if (line_events[i].due <= cycles) begin
+        if (line_events[i].due <= cycles && !resolve_wait[line_events[i].tag]) begin
           dec_host_line_valid <= 1;
           dec_host_line.tag   <= line_events[i].tag;
           dec_host_line.line  <= line_t'($urandom);
@@ -617,6 +652,9 @@ module tb_host;
             fail($sformatf("hazard read for serial %0d names the wrong line", rec.serial));
           if (read_by_tag[host_haz_read.tag] != null)
             fail($sformatf("read tag %0d is still in use", host_haz_read.tag));
+          if (resolve_wait[host_haz_read.tag])
+            fail($sformatf("read tag %0d placed again before its resolution", host_haz_read.tag));
+          resolve_wait[host_haz_read.tag] = 1;
           read_by_tag[host_haz_read.tag] = rec;
           rec.tag = host_haz_read.tag;
           plan_read(rec, host_haz_read.tag);
@@ -663,12 +701,36 @@ module tb_host;
         if (write_by_tag[pbuf_host_done.tag] != null) write_by_tag[pbuf_host_done.tag].merged = 1;
         write_by_tag[pbuf_host_done.tag] = null;
       end
-      if (haz_host_frame_valid && (haz_host_frame.done || haz_host_frame.error)) begin
-        if (read_by_tag[haz_host_frame.tag] != null) begin
-          read_by_tag[haz_host_frame.tag].resolved = 1;
-          read_by_tag[haz_host_frame.tag].resolved_cycle = cycles;
+      // A read answered by its frame completes at the later of the frame and
+      // the resolution
+      if (haz_host_resolve_valid) begin
+        read_rec rec;
+        rec = read_by_tag[haz_host_resolve_tag];
+        if (!resolve_wait[haz_host_resolve_tag] || rec == null) begin
+          fail($sformatf(
+               "resolution of read tag %0d, which is not waiting for one", haz_host_resolve_tag));
+        end else begin
+          rec.resolve_in = 1;
+          if (rec.frame_final) begin
+            rec.resolved = 1;
+            rec.resolved_cycle = cycles;
+            read_by_tag[haz_host_resolve_tag] = null;
+          end
         end
-        read_by_tag[haz_host_frame.tag] = null;
+        resolve_wait[haz_host_resolve_tag] = 0;
+      end
+      if (haz_host_frame_valid && (haz_host_frame.done || haz_host_frame.error)) begin
+        read_rec rec;
+        rec = read_by_tag[haz_host_frame.tag];
+        if (rec != null) begin
+          rec.frame_final = 1;
+          if (!rec.resolve_in) frames_before_resolve++;
+          if (rec.resolve_in) begin
+            rec.resolved = 1;
+            rec.resolved_cycle = cycles;
+            read_by_tag[haz_host_frame.tag] = null;
+          end
+        end
       end
       if (dec_host_line_valid) begin
         if (read_by_tag[dec_host_line.tag] != null) begin
@@ -746,7 +808,11 @@ module tb_host;
     line_after_frame.delete();
     wbuf_events.delete();
     done_events.delete();
-    for (int t = 0; t < READ_TRACKERS; t++) read_by_tag[t] = null;
+    resolve_events.delete();
+    for (int t = 0; t < READ_TRACKERS; t++) begin
+      read_by_tag[t]  = null;
+      resolve_wait[t] = 0;
+    end
     for (int t = 0; t < WRITE_TRACKERS; t++) write_by_tag[t] = null;
     wbuf_check_pending = 0;
     reads_outstanding  = 0;
@@ -836,6 +902,9 @@ module tb_host;
     traffic_on = 0;
     hits_only = 0;
     error_percent = 15;
+    late_resolve_percent = 20;
+    frames_before_resolve = 0;
+
     set_shape(50, 50, 50, 70, 70, 1, 40, 16);
     rst_n = 0;
     top_host_open = 0;
@@ -881,7 +950,15 @@ module tb_host;
     run_phase(4000);
     drain(60000);
 
+    // Resolutions long after the frames, as after map-cache misses
+    late_resolve_percent = 80;
+    set_shape(60, 40, 40, 80, 80, 1, 60, 8);
+    run_phase(4000);
+    drain(60000);
+    late_resolve_percent = 20;
+
     // Throughput of hit streams
+    late_resolve_percent = 0;
     measure_throughput(1024, many_id_rate);
     measure_throughput(1, one_id_rate);
     begin
@@ -913,6 +990,8 @@ module tb_host;
         many_id_rate, one_id_rate, write_rate);
     $display("host: AR to hazard request at least %0d cycles, completion to R at least %0d cycles",
              min_request_latency, min_response_latency);
+    $display("host: %0d final frames before their resolution", frames_before_resolve);
+    if (frames_before_resolve == 0) fail("no final frame came before its resolution");
     if (max_reads_outstanding != READ_LIMIT || max_writes_outstanding != WRITE_LIMIT)
       fail("the tracker limits were not reached");
     if (errors == 0) begin

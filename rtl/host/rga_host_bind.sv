@@ -16,6 +16,8 @@ bind rga_host_rd rga_host_rd_checker #(
     .host_haz_read(host_haz_read),
     .haz_host_frame_valid(haz_host_frame_valid),
     .haz_host_frame(haz_host_frame),
+    .haz_host_resolve_valid(haz_host_resolve_valid),
+    .haz_host_resolve_tag(haz_host_resolve_tag),
     .dec_host_line_valid(dec_host_line_valid),
     .dec_host_line(dec_host_line),
     .outstanding_q(outstanding_q),
@@ -30,7 +32,9 @@ bind rga_host_rd rga_host_rd_checker #(
     .r_in_ready(r_in_ready),
     .alloc_index_s1(alloc_index_s1),
     .issue_valid(issue_valid),
-    .issue_index(issue_index)
+    .issue_index(issue_index),
+    .free_push(free_push),
+    .free_index(r_out.index)
 );
 
 bind rga_host_wr rga_host_wr_checker #(

@@ -2,7 +2,8 @@
 // when legal and within capacity, goes to the hazard table one cycle later
 // without waiting behind anything of its own. The frame bytes and the decoded
 // line of a read land in two buffer RAMs and are merged under the frame mask
-// when the read is issued, in ID order, to the R channel.
+// when the read is issued, in ID order, to the R channel. A read answered by
+// its frame alone completes once the hazard table has its resolution.
 module rga_host_rd
   import rga_pkg::*;
   import rga_host_pkg::*;
@@ -34,6 +35,8 @@ module rga_host_rd
     output host_read_req_t                         host_haz_read,
     input  logic                                   haz_host_frame_valid,
     input  host_read_frame_t                       haz_host_frame,
+    input  logic                                   haz_host_resolve_valid,
+    input  read_tag_t                              haz_host_resolve_tag,
     input  logic                                   dec_host_line_valid,
     input  dec_line_t                              dec_host_line,
     input  write_seq_t                             wr_rd_seq,
@@ -104,6 +107,8 @@ module rga_host_rd
   // Tracker state beside the order lists
   logic [READ_TRACKERS-1:0] error_q;
   logic [READ_TRACKERS-1:0] frame_done_q;
+  logic [READ_TRACKERS-1:0] resolved_q;
+  logic [READ_TRACKERS-1:0] final_wait_q;
   alloc_word_t alloc_word_s1;
   alloc_word_t alloc_word_s2;
   axi_resp_e resp_s2;
@@ -116,9 +121,10 @@ module rga_host_rd
   logic [FREE_COUNT_WIDTH-1:0] free_count;
 
   // Completions and issue
-  logic [2:0] done_valid;
-  index_t [2:0] done_index;
+  logic [3:0] done_valid;
+  index_t [3:0] done_index;
   logic frame_done;
+  logic frame_resolved;
   logic issue_enable;
   logic issue_valid;
   index_t issue_index;
@@ -245,22 +251,31 @@ module rga_host_rd
   assign rd_wr_wait_seq = req_out.seq;
 
   // Completions
+  // A final frame completes only once its read has resolved at the hazard
+  // table, because a tag freed earlier can be placed again while its reader
+  // entry is still pending.
   assign frame_done = haz_host_frame_valid && (haz_host_frame.done || haz_host_frame.error);
+  assign frame_resolved = resolved_q[haz_host_frame.tag] ||
+      (haz_host_resolve_valid && (haz_host_resolve_tag == haz_host_frame.tag));
   assign done_valid[0] = ar_valid_s1_q && !to_hazard_s1;
   assign done_index[0] = alloc_index_s1;
-  assign done_valid[1] = frame_done;
+  assign done_valid[1] = frame_done && frame_resolved;
   assign done_index[1] = haz_host_frame.tag;
   assign done_valid[2] = dec_host_line_valid;
   assign done_index[2] = dec_host_line.tag;
+  assign done_valid[3] = haz_host_resolve_valid && final_wait_q[haz_host_resolve_tag];
+  assign done_index[3] = haz_host_resolve_tag;
 
   for (genvar t = 0; t < READ_TRACKERS; t++) begin : g_tracker
     logic alloc;
     logic frame;
     logic line;
+    logic resolve;
 
     assign alloc = ar_valid_s1_q && (alloc_index_s1 == index_t'(t));
     assign frame = haz_host_frame_valid && (haz_host_frame.tag == index_t'(t));
-    assign line  = dec_host_line_valid && (dec_host_line.tag == index_t'(t));
+    assign line = dec_host_line_valid && (dec_host_line.tag == index_t'(t));
+    assign resolve = haz_host_resolve_valid && (haz_host_resolve_tag == index_t'(t));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -275,6 +290,23 @@ module rga_host_rd
         frame_done_q[t] <= 1'b0;
       end else if (alloc || frame) begin
         frame_done_q[t] <= frame && haz_host_frame.done;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        resolved_q[t] <= 1'b0;
+      end else if (alloc || resolve) begin
+        resolved_q[t] <= !alloc;
+      end
+    end
+
+    // Final frame in, resolution still to come
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        final_wait_q[t] <= 1'b0;
+      end else if (alloc || resolve || (frame && frame_done)) begin
+        final_wait_q[t] <= !alloc && !resolve && !resolved_q[t];
       end
     end
   end
@@ -327,7 +359,7 @@ module rga_host_rd
 
   rga_host_order #(
       .TRACKERS(READ_TRACKERS),
-      .COMPLETE_PORTS(3)
+      .COMPLETE_PORTS(4)
   ) order (
       .clk(clk),
       .rst_n(rst_n),

@@ -19,6 +19,8 @@ module rga_host_rd_checker
     input host_read_req_t                     host_haz_read,
     input logic                               haz_host_frame_valid,
     input host_read_frame_t                   haz_host_frame,
+    input logic                               haz_host_resolve_valid,
+    input read_tag_t                          haz_host_resolve_tag,
     input logic                               dec_host_line_valid,
     input dec_line_t                          dec_host_line,
     input logic             [COUNT_WIDTH-1:0] outstanding_q,
@@ -33,20 +35,28 @@ module rga_host_rd_checker
     input logic                               r_in_ready,
     input read_tag_t                          alloc_index_s1,
     input logic                               issue_valid,
-    input read_tag_t                          issue_index
+    input read_tag_t                          issue_index,
+    input logic                               free_push,
+    input read_tag_t                          free_index
 );
 
   // Which trackers may take which completion, tracked beside the design
   logic [READ_TRACKERS-1:0] waiting_frame_q;
   logic [READ_TRACKERS-1:0] waiting_line_q;
+  logic [READ_TRACKERS-1:0] waiting_resolve_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waiting_frame_q <= '0;
-      waiting_line_q  <= '0;
+      waiting_line_q <= '0;
+      waiting_resolve_q <= '0;
     end else begin
       if (ar_valid_s1_q && to_hazard_s1) begin
-        waiting_frame_q[alloc_index_s1] <= 1'b1;
+        waiting_frame_q[alloc_index_s1]   <= 1'b1;
+        waiting_resolve_q[alloc_index_s1] <= 1'b1;
+      end
+      if (haz_host_resolve_valid) begin
+        waiting_resolve_q[haz_host_resolve_tag] <= 1'b0;
       end
       if (haz_host_frame_valid) begin
         waiting_frame_q[haz_host_frame.tag] <= 1'b0;
@@ -116,8 +126,24 @@ module rga_host_rd_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       dec_host_line_valid |-> waiting_line_q[dec_host_line.tag]);
 
+  // Resolutions: one per read sent to the hazard table, and ahead of every
+  // decoded line. A tag is never freed while its reader entry is pending.
+  resolve_expected_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      haz_host_resolve_valid |-> waiting_resolve_q[haz_host_resolve_tag]);
+
+  line_after_resolve_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_host_line_valid |-> !waiting_resolve_q[dec_host_line.tag] ||
+      (haz_host_resolve_valid && (haz_host_resolve_tag == dec_host_line.tag)));
+
+  free_after_resolve_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_push |-> !waiting_resolve_q[free_index]);
+
   issue_not_waiting_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_valid |-> !waiting_frame_q[issue_index] && !waiting_line_q[issue_index]);
+      issue_valid |-> !waiting_frame_q[issue_index] && !waiting_line_q[issue_index] &&
+      !waiting_resolve_q[issue_index]);
 
 endmodule

@@ -1,9 +1,9 @@
 // Read completion of the front end. The page-buffer result of every read goes
 // to rga_host_axi as its frame completion, final for a full line or a
 // poisoned one. The map result then decides the rest: a stored page sends a
-// read job in the same cycle, the read resolves at the hazard table a cycle
-// later, and a zero page or a poisoned page is answered here with a line of
-// our own. Decoded lines pass
+// read job in the same cycle, the read resolves at the hazard table and the
+// host a cycle later, and a zero page or a poisoned page is answered here
+// with a line of our own. Decoded lines pass
 // through to the host and end the reader's registration.
 module rga_top_front_read
   import rga_pkg::*;
@@ -35,6 +35,8 @@ module rga_top_front_read
     // Resolution toward the hazard table
     output logic         read_haz_resolve_valid,
     output haz_resolve_t read_haz_resolve,
+    output logic         read_host_resolve_valid,
+    output read_tag_t    read_host_resolve_tag,
 
     // Read jobs toward the builder, never refused, with the stamp a cycle later
     output logic           read_build_valid,
@@ -169,6 +171,10 @@ module rga_top_front_read
   assign read_haz_resolve_valid = result_valid_r;
   assign read_haz_resolve.reader = reader_t'(tag_r);
   assign read_haz_resolve.stored = stored_r;
+
+  // The host holds back a read answered by its frame until this point
+  assign read_host_resolve_valid = result_valid_r;
+  assign read_host_resolve_tag = tag_r;
 
   // Our own lines wait for a cycle without a decoded line
   logic own_push;
