@@ -87,7 +87,10 @@ takes a tracker and leaves its index in a pairing queue, and the other
 half takes the index from there. Only one side can be ahead at a time, so
 one queue and a flag for its side are enough. At 128 writes outstanding
 ``AWREADY`` is high only when a W is waiting for its AW, and ``WREADY``
-only when an AW is waiting for its W or a burst is under way. The first W
+only when an AW is waiting for its W or a burst is under way. The same
+holds while the port is closed. Init closes the port and waits until no
+request is outstanding or half accepted, so a write with only its AW or
+only its W in must still be able to complete. The first W
 beat goes to the write buffer (data and strobes, one word each per
 tracker) and the rest of a malformed burst is dropped up to WLAST.
 
@@ -184,7 +187,9 @@ Ports toward the rest of the block
    * - ``top_host_open``
      - in
      - Accept new requests (``STATUS.READY`` and no init running). It is
-       registered, so READY follows it one cycle later.
+       registered, so READY follows it one cycle later. While it is low,
+       only the partner of a half-accepted write and the rest of a W
+       burst are taken.
    * - ``csr_host_open_pages``
      - in
      - Open capacity in pages from ``rga_csr``
@@ -247,7 +252,8 @@ per-ID order of R and B, that every accepted request gets exactly one
 response with the right RESP and merged data, that requests reach the
 hazard table in order and no write passes a read accepted before it
 joined, the 256 and 128 limits and the pairing rule at the write limit,
-and that READY stays low while the port is closed. The stand-in sends each read's resolution after
+and that READY stays low while the port is closed, except for the partner
+of a half-accepted write. The stand-in sends each read's resolution after
 its own random delay, before or after the frame, and one in five much
 later, as after a map-cache miss. A decoded line waits for its
 resolution. The scoreboard fails an R that comes before the resolution of
@@ -257,7 +263,10 @@ reset with zero open capacity (all DECERR or SLVERR), mixed traffic with
 16 IDs, long completion delays with four IDs to fill both tracker pools,
 W ahead of AW and AW ahead of W, a reset in mid-traffic followed by
 requests presented before the port opens, late resolutions (four in five
-late) with eight IDs, and hit streams that measure the response rate.
+late) with eight IDs, eight port closings with a write half in (four
+with W ahead of AW and four with AW ahead of W, each of which must leave
+the host idle with no new request taken), and hit streams that measure
+the response rate.
 
 Synthesis
 ---------

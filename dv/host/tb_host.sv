@@ -574,15 +574,21 @@ module tb_host;
   bit open_before;
   longint oldest_write_ready_wait;
   int unsigned ar_stall;
+  int unsigned aw_only;
+  int unsigned w_only;
 
   always @(posedge clk) begin
     ar_taken = 0;
     aw_taken = 0;
     w_taken  = 0;
     if (rst_n) begin
-      // READY stays low until the port has been open for a cycle
-      if (!open_before && (s_axi_arready || s_axi_awready || s_axi_wready))
-        fail("READY high while the host port is closed");
+      // READY stays low until the port has been open for a cycle, except for
+      // the partner of a write that is half in and the rest of a W burst
+      if (!open_before && s_axi_arready) fail("ARREADY high while the host port is closed");
+      if (!open_before && s_axi_awready && w_only == 0)
+        fail("AWREADY high while the host port is closed and no W waits for its AW");
+      if (!open_before && s_axi_wready && aw_only == 0 && !(w_current != null && w_beat != 0))
+        fail("WREADY high while the host port is closed and no AW waits for its W");
 
       // AR
       if (s_axi_arvalid && s_axi_arready) begin
@@ -609,8 +615,10 @@ module tb_host;
         if (!aw_current.w_started) begin
           if (writes_outstanding >= WRITE_LIMIT) fail("AW taken at the write limit without its W");
           writes_outstanding++;
+          aw_only++;
         end else begin
           w_before_aw++;
+          w_only--;
         end
         aw_current.aw_in = 1;
         writes_by_id[aw_current.id].push_back(aw_current);
@@ -625,6 +633,9 @@ module tb_host;
             if (writes_outstanding >= WRITE_LIMIT)
               fail("W taken at the write limit without its AW");
             writes_outstanding++;
+            w_only++;
+          end else begin
+            aw_only--;
           end
           w_current.w_started = 1;
         end
@@ -815,8 +826,10 @@ module tb_host;
     end
     for (int t = 0; t < WRITE_TRACKERS; t++) write_by_tag[t] = null;
     wbuf_check_pending = 0;
-    reads_outstanding  = 0;
+    reads_outstanding = 0;
     writes_outstanding = 0;
+    aw_only = 0;
+    w_only = 0;
   endfunction
 
   task automatic drain(input int unsigned limit);
@@ -886,6 +899,50 @@ module tb_host;
     hits_only = 0;
   endtask
 
+  // Close the port, as init does, while a write has only one half in. The
+  // partner must still be taken and the host must go idle, with no new
+  // request accepted.
+  int unsigned half_closes;
+  int unsigned half_close_aw_only;
+  int unsigned half_close_w_only;
+
+  task automatic close_with_half_write(input int unsigned aw, input int unsigned w);
+    int unsigned waited = 0;
+    int unsigned reads_before;
+    set_shape(30, aw, w, 80, 80, 1, 30, 64);
+    traffic_on = 1;
+    while (!dut.wr.wr_host_partial && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!dut.wr.wr_host_partial) begin
+      fail("no write was half in before the port closed");
+      return;
+    end
+    half_closes++;
+    if (aw_only != 0) half_close_aw_only++;
+    if (w_only != 0) half_close_w_only++;
+    top_host_open = 0;
+    traffic_on = 0;
+    set_shape(30, 100, 100, 100, 100, 1, 30, 64);
+    repeat (2) @(negedge clk);
+    reads_before = reads_by_kind[KIND_LEGAL] + reads_by_kind[KIND_MALFORMED] +
+        reads_by_kind[KIND_BEYOND];
+    waited = 0;
+    while (host_top_busy && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (host_top_busy) fail("host never went idle with the port closed and a write half in");
+    if (aw_only != 0 || w_only != 0)
+      fail($sformatf("%0d AW and %0d W still without their partner", aw_only, w_only));
+    if (reads_by_kind[KIND_LEGAL] + reads_by_kind[KIND_MALFORMED] + reads_by_kind[KIND_BEYOND] !=
+        reads_before)
+      fail("AR accepted while the port was closed");
+    top_host_open = 1;
+    drain(20000);
+  endtask
+
   real many_id_rate;
   real one_id_rate;
   real write_rate;
@@ -904,7 +961,9 @@ module tb_host;
     error_percent = 15;
     late_resolve_percent = 20;
     frames_before_resolve = 0;
-
+    half_closes = 0;
+    half_close_aw_only = 0;
+    half_close_w_only = 0;
     set_shape(50, 50, 50, 70, 70, 1, 40, 16);
     rst_n = 0;
     top_host_open = 0;
@@ -957,6 +1016,14 @@ module tb_host;
     drain(60000);
     late_resolve_percent = 20;
 
+    // The port closes with a write half in, W first and then AW first
+    for (int round = 0; round < 4; round++) begin
+      close_with_half_write(5, 90);
+      close_with_half_write(90, 10);
+    end
+    if (half_close_aw_only == 0 || half_close_w_only == 0)
+      fail("the port never closed with an AW alone or a W alone");
+
     // Throughput of hit streams
     late_resolve_percent = 0;
     measure_throughput(1024, many_id_rate);
@@ -990,7 +1057,9 @@ module tb_host;
         many_id_rate, one_id_rate, write_rate);
     $display("host: AR to hazard request at least %0d cycles, completion to R at least %0d cycles",
              min_request_latency, min_response_latency);
-    $display("host: %0d final frames before their resolution", frames_before_resolve);
+    $display(
+        "host: %0d final frames before their resolution; port closed %0d times with a write half in (%0d with an AW alone, %0d with a W alone)",
+        frames_before_resolve, half_closes, half_close_aw_only, half_close_w_only);
     if (frames_before_resolve == 0) fail("no final frame came before its resolution");
     if (max_reads_outstanding != READ_LIMIT || max_writes_outstanding != WRITE_LIMIT)
       fail("the tracker limits were not reached");

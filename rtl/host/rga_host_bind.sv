@@ -67,7 +67,9 @@ bind rga_host_wr rga_host_wr_checker #(
     .pbuf_host_done(pbuf_host_done),
     .rd_wr_wait_valid(rd_wr_wait_valid),
     .rd_wr_wait_seq(rd_wr_wait_seq),
-    .form_seq(form_q.seq)
+    .form_seq(form_q.seq),
+    .open_q(open_q),
+    .alloc(alloc)
 );
 
 bind rga_host_order rga_host_order_checker #(

@@ -176,12 +176,15 @@ module rga_host_wr
     end
   end
 
-  // At the limit only the partner of a half-accepted write is taken
+  // At the limit, and while the port is closed, only the partner of a
+  // half-accepted write and the rest of a W burst are taken. Init closes the
+  // port and then waits for every write to finish, so it must still let a
+  // write that is half in complete.
   assign pair_has_aw = pair_out_valid && (pair_side_q == PAIR_AW);
   assign pair_has_w = pair_out_valid && (pair_side_q == PAIR_W);
-  assign s_axi_awready = open_q && (pair_has_w || (outstanding_q != COUNT_WIDTH'(WRITE_TRACKERS)));
-  assign s_axi_wready = open_q &&
-      (w_burst_q || pair_has_aw || (outstanding_q != COUNT_WIDTH'(WRITE_TRACKERS)));
+  assign s_axi_awready = pair_has_w || (open_q && (outstanding_q != COUNT_WIDTH'(WRITE_TRACKERS)));
+  assign s_axi_wready = w_burst_q || pair_has_aw ||
+      (open_q && (outstanding_q != COUNT_WIDTH'(WRITE_TRACKERS)));
   assign aw_handshake = s_axi_awvalid && s_axi_awready;
   assign w_handshake = s_axi_wvalid && s_axi_wready;
   assign w_first = w_handshake && !w_burst_q;

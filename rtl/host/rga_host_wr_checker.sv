@@ -32,7 +32,9 @@ module rga_host_wr_checker
     input host_write_done_t                   pbuf_host_done,
     input logic                               rd_wr_wait_valid,
     input write_seq_t                         rd_wr_wait_seq,
-    input write_seq_t                         form_seq
+    input write_seq_t                         form_seq,
+    input logic                               open_q,
+    input logic                               alloc
 );
 
   // Trackers sent to the hazard table and not yet merged
@@ -64,6 +66,10 @@ module rga_host_wr_checker
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid |-> s_axi_bresp != RESP_EXOKAY);
 
   // Limits and tracker accounting
+  // A closed port only completes writes that are half in
+  closed_no_new_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !open_q |-> !alloc);
+
   write_limit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       outstanding_q <= COUNT_WIDTH'(WRITE_TRACKERS));
