@@ -29,7 +29,12 @@ Correction
 
 The shared RS decoder takes one codeword per cycle and finishes a pass in
 at most 12 cycles. The passes are pipelined, so the second pass of one
-codeword overlaps the first pass of the next.
+codeword overlaps the first pass of the next. Every subchannel's error
+path, the map-table check and the free-list node check take turns on it in
+passes of up to 16 codewords, round robin. A requester waits at most
+(R - 1) x 16 cycles for its turn with R requesters, which is 160 cycles on
+the Large build and 96 on the Small one, and without contention each
+codeword costs two cycles more than the decoder alone.
 
 #. Every codeword of the failing segment is first decoded blind, which
    corrects up to 8 symbol errors.
@@ -158,7 +163,8 @@ What is built
 
 Correction is built for LZ4 jobs, host reads and fills alike. Each
 subchannel has an error path (``rga_top_memory_ecc``) with its own
-buffer and, for now, its own copy of ``rga_integ_fix``.
+buffer and its own ``rga_integ_fix``, and every ``rga_integ_fix`` runs its
+passes on the one shared decoder.
 
 #. Read-side integrity marks every job it takes as a first pass that may
    be corrected (an LZ4 job) or not. A failing segment of a correctable
@@ -210,10 +216,16 @@ stays uncorrectable makes its own entry.
 ``make test-memory`` damages every device in turn on LZ4 pages with one,
 two and four segments per chunk, data and check bytes alike, and every
 line comes back correct. Two devices damaged inside one chunk fail only
-that chunk's lines, after one retry. ``make test-memory-fault-latency``
-(reduced build, L = 40) measures a corrected host read at up to 249 cycles
-from acceptance to line on LZ4-1K pages and 380 on LZ4-4K pages, against
-budgets of 188 and 284 (known issues list).
+that chunk's lines, after one retry. The same single-device jobs then run
+in pairs, one on each subchannel at once, while a testbench load keeps
+the map-table port of the shared decoder busy in bursts. Every line of
+the pairs must come back correct with one ECC fetch per failing segment.
+``make test-memory-fault-latency`` (reduced build, L = 40, no load on the
+map-table port) measures a corrected host read at up to 252 cycles from
+acceptance to line on LZ4-1K pages and 383 on LZ4-4K pages, against
+budgets of 188 and 284 (known issues list). With the load on the
+map-table port, ``make test-memory`` measures 263 and 388 cycles for
+the same jobs.
 
 Raw and Deflate jobs are not corrected, because the raw-line builder and
 ``rga_infl`` cannot take a resend. Their failing segments get the ECC
@@ -228,9 +240,6 @@ other job raises one.
 
 These parts are not built yet:
 
-* the shared RS decoder. Each subchannel has its own ``rga_integ_fix``,
-  so there is no arbitration between subchannels or with the map-table
-  and free-list checks
 * the fetch of only those data stripes that the job did not read. The
   error path reads every data stripe from the first failing segment to the
   end of the job, because it keeps none of the first pass
@@ -240,7 +249,14 @@ These parts are not built yet:
   again in full. Together with the data stripes read twice, this keeps a
   corrected read over the single-device budget
 * ``ERASED_DEVICE``, which does not reach the memory side, so the device
-  is always inferred
+  is always inferred. For map-table and free-list stripes an erasure pass
+  would also gain nothing yet. A device holds 8 symbols of an inline-ECC
+  stripe, which a blind pass already corrects, and the decoder's erasure
+  mode corrects no error outside the erased device
+* a log entry for a corrected map-table stripe. It is counted in
+  ``ERR_INLINE_CORRECTED``, but only free-list nodes log their
+  corrections
+* patrol scrub, whose port on the shared decoder is tied off
 * correction of raw and Deflate jobs, and so their retry and poison
   request, the line-poison mask check and the inline-ECC decode of
   map-table and free-list stripes

@@ -13,7 +13,8 @@ FORMAL_SIM_SOURCES := -f rtl/common/common.f rtl/integ/rga_integ_table_pkg.sv \
   rtl/chan/rga_chan_ring.sv rtl/chan/rga_chan_wq.sv rtl/chan/rga_chan_ecc_addr.sv \
   rtl/chan/rga_chan_return.sv rtl/chan/rga_chan.sv rtl/alloc/rga_alloc_pkg.sv \
   rtl/integ/rga_integ_rsdec_bm.sv rtl/integ/rga_integ_rsdec_forney.sv \
-  rtl/integ/rga_integ_rsdec.sv rtl/alloc/rga_alloc_node.sv rtl/alloc/rga_alloc_epoch.sv \
+  rtl/integ/rga_integ_rsdec.sv rtl/integ/rga_integ_rsdec_arb.sv \
+  rtl/integ/rga_integ_rsdec_share.sv rtl/alloc/rga_alloc_node.sv rtl/alloc/rga_alloc_epoch.sv \
   rtl/alloc/rga_alloc.sv rtl/host/rga_host_pkg.sv \
   rtl/host/rga_host_hazard_pkg.sv rtl/host/rga_host_hazard_readers.sv \
   rtl/host/rga_host_hazard_park.sv rtl/host/rga_host_hazard_engines.sv \

@@ -86,6 +86,13 @@ module rga_formal_alloc
     assign area_limit[sub] = STRIPE_ADDR_WIDTH'(AREA_BASE + AREA_STRIPES);
   end
 
+  // Node check on a decoder of its own; its results are cut in the proof
+  logic node_rsdec_valid;
+  logic rsdec_node_ready;
+  rga_integ_pkg::rs_request_t node_rsdec_request;
+  logic rsdec_node_valid;
+  rga_integ_pkg::rs_result_t rsdec_node_result;
+
   rga_alloc #(
       .CFG(CFG)
   ) dut (
@@ -120,7 +127,24 @@ module rga_formal_alloc
       .alloc_csr_busy(alloc_csr_busy),
       .alloc_csr_free_stripes(),
       .alloc_csr_capacity_low(),
-      .alloc_csr_list_error()
+      .alloc_csr_list_error(),
+      .alloc_rsdec_valid(node_rsdec_valid),
+      .rsdec_alloc_ready(rsdec_node_ready),
+      .alloc_rsdec_request(node_rsdec_request),
+      .rsdec_alloc_valid(rsdec_node_valid),
+      .rsdec_alloc_result(rsdec_node_result)
+  );
+
+  rga_integ_rsdec_share #(
+      .REQUESTERS(1)
+  ) rsdec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .user_rsdec_valid(node_rsdec_valid),
+      .rsdec_user_ready(rsdec_node_ready),
+      .user_rsdec_request(node_rsdec_request),
+      .rsdec_user_valid(rsdec_node_valid),
+      .rsdec_user_result(rsdec_node_result)
   );
 
   // Granted slabs, freed again in any order

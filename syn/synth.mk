@@ -12,7 +12,7 @@ SYNTH_BLOCKS ?= $(filter-out rga_fifo rga_top%,$(foreach entry,$(ELAB_TOPS),$(fi
   rga_infl
 
 # Units whose designers are still at work are run last
-SYNTH_LATE := rga_lzc rga_lzd rga_integ_wr rga_integ_rd rga_integ_rsdec rga_host_hazard \
+SYNTH_LATE := rga_lzc rga_lzd rga_integ_wr rga_integ_rd rga_integ_rsdec rga_integ_rsdec_share rga_host_hazard \
   rga_map rga_pbuf
 # rga_top and its clusters are left to make synth
 SYNTH_UNIT_TOPS := $(filter-out rga_top%,$(ELAB_TOPS))

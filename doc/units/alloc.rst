@@ -113,9 +113,11 @@ and the result is compared with the stored check bytes one cycle after the
 response.
 
 A node whose check bytes match goes straight on to relink the list head and
-push its slabs. A node that differs goes through a blind RS decoder (the
-integrity unit's ``rga_integ_rsdec``, twelve cycles), which corrects up to
-eight symbols, so one failed x4 device is always fixed. A corrected node is
+push its slabs. A node that differs takes one blind pass on the block's
+shared RS decoder (``rga_integ_rsdec_share`` in the integrity unit), which
+corrects up to eight symbols, so one failed x4 device is always fixed. The
+node waits for its turn there with the other requesters, at most 160 cycles
+on the Large build, and its result comes 14 cycles after the handshake. A corrected node is
 used as corrected. Nothing is written back, so the stripe stays damaged in
 DRAM until the node is spilled again.
 
@@ -235,7 +237,9 @@ The testbench logs every node stripe the allocator writes, and
 reedsolo's ``RSCodec(16)``. To damage nodes, the testbench flips all eight
 bytes of randomly chosen devices in the refill responses. Every node event
 must name the damaged stripe, and a corrected one must name the failed
-device.
+device. The node check shares a decoder with a second requester that sends
+bursts of random codewords throughout (the longest wait for the grant was
+15 cycles, against a bound of 16 with two requesters).
 
 .. list-table:: Results (seed 5)
    :header-rows: 1

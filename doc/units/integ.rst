@@ -7,8 +7,9 @@ are three kinds of instance. The write side (``rga_integ_wr``) sits behind
 each encoder and turns a page of chunk bytes into the data and ECC stripes
 of its slab. The read side (``rga_integ_rd``) sits behind each subchannel,
 strips and checks the CRCs of the stripes a read job brings back and feeds
-the chunk bytes to the decoder. One RS decoder (``rga_integ_rsdec``) is
-shared by the error path. The stored format itself (segments, expanded
+the chunk bytes to the decoder. One RS decoder (``rga_integ_rsdec_share``)
+is shared by every subchannel's error path, the map-table check and the
+free-list node check. The stored format itself (segments, expanded
 block, codewords, slab layout) is the one in the specification's storage
 format chapter, and this page only describes how the hardware produces and
 checks it.
@@ -44,6 +45,9 @@ checks it.
        ``rga_integ_rsdec_forney.sv``
      - RS decoder, its Berlekamp-Massey stages and the per-byte Forney
        correction
+   * - ``rga_integ_rsdec_share.sv``, ``rga_integ_rsdec_arb.sv``
+     - The shared decoder: one slot per requester, the pass arbiter and
+       the decoder
    * - ``rga_integ_*_checker.sv``, ``rga_integ_bind.sv``
      - Assertions, bound into the design for simulation
 
@@ -349,11 +353,69 @@ Symbol p of codeword j lies on device ``((64 * (j mod 5) + p) mod 80) / 8``
 for a data byte and ``2 * (j mod 5) + (p - 64) / 8`` for a check byte. So
 in any codeword two devices hold 16 symbols, six hold 8 and two hold none.
 
+Shared decoder
+--------------
+
+The block has one decoder, ``rga_integ_rsdec_share``. Its requesters are
+numbered with the subchannels first, then the map-table check, the
+free-list node check and patrol scrub, whose port is tied off until scrub
+is built. That makes 11 requesters on the Large build, 7 on the Small one
+and 5 on the reduced simulation build.
+
+Each requester hands over one ``rs_request_t`` at a time (codeword, group,
+blind or erasure mode, device and a 12-bit tag of its own) into a
+one-entry slot. The slot's ready is low only while it holds a codeword that
+is not granted in this cycle, so it depends on no requester's valid. The
+arbiter grants one slot a cycle into an issue register in front of the
+decoder, and the result comes back as ``rs_result_t`` with the tag and a
+valid for that requester alone. Results keep the order in which a
+requester's codewords were taken, and they have no ready, so a requester
+must have room for every codeword it has handed over.
+
+The arbiter is round robin over passes. The requester that was last
+granted (the owner) keeps the grant while its slot holds a codeword, for
+at most 16 grants in a row (``RS_PASS_CODEWORDS``). The grant then goes to
+the next requester after the owner that holds a codeword, and back to the
+owner only when nobody else waits. A pass therefore runs at one codeword a
+cycle, and the decoder never idles while a slot is full.
+
+A requester whose slot holds a codeword is granted within (R - 1) x 16
+cycles, where R is the number of requesters: the current owner may have a
+whole pass left and every other requester ahead in the order may take one
+pass. That is 160 cycles on the Large build, 96 on the Small one and 64 in
+the reduced build. Without contention a result comes 14 cycles after the
+handshake (slot, issue register and the 12 decoder stages), two more than
+the decoder alone. Under contention a run of c codewords can wait up to
+ceil(c / 16) times.
+
+.. list-table:: ``rga_integ_rsdec_share`` ports
+   :header-rows: 1
+   :widths: 36 10 54
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``user_rsdec_valid``, ``rsdec_user_ready``, ``user_rsdec_request``
+     - in, out
+     - One ``rs_request_t`` per requester, packed by requester number
+   * - ``rsdec_user_valid``
+     - out
+     - One bit per requester, set with its result
+   * - ``rsdec_user_result``
+     - out
+     - ``rs_result_t``: data, status, symbol count, device and the tag,
+       shared by all requesters
+
+The checker asserts that at most one slot is granted, only a full one, that
+some slot is granted whenever one is full, that no slot waits longer than
+the bound above and that a requester gets no result it did not ask for.
+
 Segment correction
 ------------------
 
 ``rga_integ_fix`` corrects a run of up to four neighbouring failing
-segments of one chunk on one RS decoder, with the passes overlapped. It
+segments of one chunk on the shared RS decoder, with the passes
+overlapped. It
 takes a request (``fix_req_t``) and then the run's codewords in order, each
 as 64 data bytes followed by 16 check bytes. The request names the codeword
 count (1 to 66), the lane of the first segment's first stored byte in
@@ -374,8 +436,9 @@ other.
    ``2g + 1`` of the failing codeword (group ``g``).
 #. A codeword that fails blind goes back into the decoder with each
    hypothesis's device erased as soon as its blind result is out. These
-   erasure decodes take the decoder ahead of new arrivals, which wait a
-   cycle.
+   erasure decodes take the decoder port ahead of new arrivals, which wait
+   a cycle. An erasure decode that the shared decoder does not take at
+   once holds its RAM word, and the next one waits for it.
 #. Each hypothesis has its own CRC recheck, which walks the run segment
    by segment. The codewords enter both checks in order, each once it is
    final: its blind result if that was clean or corrected, else its
@@ -431,6 +494,12 @@ lanes, so no other table is needed.
      - ``fix_beat_t``. Corrected: one beat per codeword with its 64 data
        bytes, ``unit_ok`` and ``last`` on the last. Uncorrected: one beat
        with ``last``
+   * - ``fix_rsdec_valid``, ``rsdec_fix_ready``, ``fix_rsdec_request``
+     - out, in
+     - Codewords to the shared decoder, tagged with index, group and pass
+   * - ``rsdec_fix_valid``, ``rsdec_fix_result``
+     - in
+     - Their results, in order
 
 Only a segment's own stored bytes are judged by its CRC. A corrected beat
 therefore carries the corrected bytes of the restored segments only, and
@@ -449,12 +518,12 @@ Reset
 
 Every control register has the asynchronous reset ``rst_n``. A reset drops
 whatever a unit holds: pages and stripes in the write side, jobs, beats,
-verdicts and reports in the read side, and codewords in the decoder
-pipeline. The subchannel and the encoder are reset together with the unit,
+verdicts and reports in the read side, and codewords in the shared
+decoder's slots and pipeline. The subchannel and the encoder are reset together with the unit,
 so nothing half-sent survives on either side. The write side's header
 ready and the read side's job and beat readies stay low during reset and
-in the first cycle after it, and the read side returns no credits until
-it has taken a beat.
+in the first cycle after it, and so do the shared decoder's slot readies.
+The read side returns no credits until it has taken a beat.
 
 Verification
 ------------
@@ -519,6 +588,14 @@ random flop values, has assertions on and stops on a cycle watchdog.
        the wrong device named, half back to back and half with gaps, and a
        reset with the pipeline full. Anything within the code's reach must
        match ``reedsolo`` exactly, including the symbol count and the device
+   * - share
+     - The fix run's segments dealt over three ``rga_integ_fix`` blocks at
+       once, while a fourth requester streams the rsdec run's codewords
+       back to back, all on one shared decoder with four requesters. Every
+       segment and codeword is checked as in the fix and rsdec runs. Each
+       requester's longest wait for the grant is reported and must stay
+       within the bound of 48 cycles, and at least one requester must have
+       waited
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -543,16 +620,19 @@ random flop values, has assertions on and stops on a cycle watchdog.
    * - RS decoder latency and rate
      - 12 cycles, one codeword per cycle
      - 12
+   * - Shared decoder, handshake to result, four requesters (share run)
+     - at most 37 cycles, longest grant wait 31 cycles
+     - 14 plus a wait of at most 48
    * - Segment correction, single-device fault of 17 or 18 codewords,
-       request to last beat (fixrate run)
-     - 69 cycles (first beat about 17 cycles earlier)
+       request to last beat (fixrate run, decoder not contended)
+     - 73 cycles (first beat about 17 cycles earlier)
      -
    * - Segment correction, device fault on a run of 19 to 66 codewords,
        request to last beat (fixrate run)
-     - 139 cycles
+     - 143 cycles
      -
    * - Segment correction, wrongly named device (fixrate run)
-     - 107 cycles
+     - 112 cycles
      -
    * - Read-side credit
      - 6 beats
@@ -570,8 +650,7 @@ Known limitations
 * ``rga_integ_fix`` overlaps its passes but sends a run only after the CRC
   recheck of its last segment, so a 17-codeword segment still spends 17
   cycles arriving and 17 leaving around the decoder and check latency, and
-  a 66-codeword run 66 and 66. Each subchannel has
-  its own copy, not the one shared decoder of the plan.
+  a 66-codeword run 66 and 66.
 * Taking a whole stripe a cycle costs area. The second CRC check, the
   second accumulator and the split queue bring ``rga_integ_rd`` from 66,738
   to 115,306 cells, once per subchannel.

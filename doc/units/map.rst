@@ -176,11 +176,14 @@ compare the result with the stripe's check bytes (devices 8 and 9). This
 is the remainder of the received codeword divided by the generator, which
 is zero exactly when all 16 syndromes are zero.
 
-A stripe whose check bytes do not match goes through a blind RS decoder
-(``rga_integ_rsdec``, twelve cycles), which corrects up to eight symbols,
-so any single failed x4 device is fixed. The decoder cannot stall, so a
-stripe enters it only when the four-entry fix queue behind it has room for
-it and for everything still in flight. Clean stripes and the fix queue share
+A stripe whose check bytes do not match takes one blind pass on the
+block's shared RS decoder (``rga_integ_rsdec_share`` in the integrity
+unit), which corrects up to eight symbols, so any single failed x4 device
+is fixed. The walker waits for its turn there with the other requesters,
+at most 160 cycles on the Large build, and its result comes 14 cycles
+after the handshake. Results cannot stall, so a stripe is offered only
+when the four-entry fix queue behind the decoder has room for it and for
+everything still in flight. Clean stripes and the fix queue share
 the fill port, and the fix queue goes first. A corrected line is installed
 as read, pulses ``map_csr_corrected`` (counted in ``ERR_INLINE_CORRECTED``)
 and is not written back, so the DRAM copy stays damaged until the line is
@@ -299,6 +302,12 @@ Ports
    * - ``map_csr_error_valid``, ``map_csr_error``
      - out
      - ``map_error_t``, one pulse per uncorrectable map-table stripe
+   * - ``map_rsdec_valid``, ``rsdec_map_ready``, ``map_rsdec_request``
+     - out/in/out
+     - Failing stripes to the shared RS decoder, tagged with their MSHR
+   * - ``rsdec_map_valid``, ``rsdec_map_result``
+     - in
+     - Their results, in order
 
 Reset
 -----
@@ -332,7 +341,10 @@ failed device (devices 0 to 9) and one stripe with three failed devices
 invalidate under traffic, and a final lookup of every page. After the
 quiet flush every entry of the DRAM table model must equal the page model.
 The first request is offered in the first cycle after reset. Every stripe
-the cache wrote is then checked against reedsolo.
+the cache wrote is then checked against reedsolo. The walker shares a
+decoder with a second requester that sends bursts of random codewords
+throughout, so failing stripes meet a busy decoder (the longest wait for
+the grant was 11 cycles, against a bound of 16 with two requesters).
 
 .. list-table:: Measured (seed 9)
    :header-rows: 1

@@ -51,6 +51,58 @@ module rga_alloc_tb;
   node_event_t alloc_csr_node;
   logic alloc_csr_list_error;
 
+  // Shared RS decoder with a rival requester beside the node check
+  localparam int unsigned RS_USERS = 2;
+  localparam int unsigned RS_NODE = 0;
+  localparam int unsigned RS_RIVAL = 1;
+
+  logic [RS_USERS-1:0] user_rsdec_valid;
+  logic [RS_USERS-1:0] rsdec_user_ready;
+  rga_integ_pkg::rs_request_t [RS_USERS-1:0] user_rsdec_request;
+  logic [RS_USERS-1:0] rsdec_user_valid;
+  rga_integ_pkg::rs_result_t rsdec_user_result;
+  int unsigned rival_sent;
+  int unsigned rival_received;
+  int unsigned node_wait;
+  int unsigned node_wait_max;
+  int unsigned node_decodes;
+
+  rga_integ_rsdec_share #(
+      .REQUESTERS(RS_USERS)
+  ) rsdec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .user_rsdec_valid(user_rsdec_valid),
+      .rsdec_user_ready(rsdec_user_ready),
+      .user_rsdec_request(user_rsdec_request),
+      .rsdec_user_valid(rsdec_user_valid),
+      .rsdec_user_result(rsdec_user_result)
+  );
+
+  tb_rsdec_rival rival (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(1'b1),
+      .rival_rsdec_valid(user_rsdec_valid[RS_RIVAL]),
+      .rsdec_rival_ready(rsdec_user_ready[RS_RIVAL]),
+      .rival_rsdec_request(user_rsdec_request[RS_RIVAL]),
+      .rsdec_rival_valid(rsdec_user_valid[RS_RIVAL]),
+      .rsdec_rival_result(rsdec_user_result),
+      .rival_sent(rival_sent),
+      .rival_received(rival_received)
+  );
+
+  // Longest wait of a node for the decoder
+  always @(posedge clk) begin
+    if (rst_n && rsdec_user_valid[RS_NODE]) node_decodes++;
+    if (!rst_n || !rsdec.slot_valid_q[RS_NODE] || rsdec.slot_grant[RS_NODE]) begin
+      node_wait = 0;
+    end else begin
+      node_wait++;
+      if (node_wait > node_wait_max) node_wait_max = node_wait;
+    end
+  end
+
   rga_alloc #(
       .CFG(CFG)
   ) dut (
@@ -87,7 +139,12 @@ module rga_alloc_tb;
       .alloc_csr_capacity_low(alloc_csr_capacity_low),
       .alloc_csr_node_valid(alloc_csr_node_valid),
       .alloc_csr_node(alloc_csr_node),
-      .alloc_csr_list_error(alloc_csr_list_error)
+      .alloc_csr_list_error(alloc_csr_list_error),
+      .alloc_rsdec_valid(user_rsdec_valid[RS_NODE]),
+      .rsdec_alloc_ready(rsdec_user_ready[RS_NODE]),
+      .alloc_rsdec_request(user_rsdec_request[RS_NODE]),
+      .rsdec_alloc_valid(rsdec_user_valid[RS_NODE]),
+      .rsdec_alloc_result(rsdec_user_result)
   );
 
   // Reference state
@@ -690,6 +747,9 @@ module rga_alloc_tb;
 
     $display("grants %0d, refusals %0d, free-list writes %0d, reads %0d", grants, refusals, spills,
              refills);
+    $display("node decodes %0d, rival decoder requests %0d, longest node wait for the decoder %0d",
+             node_decodes, rival_sent, node_wait_max);
+    if (node_wait_max == 0) fail("no node ever waited for the shared decoder");
     if (write_log != 0) $fclose(write_log);
     if (alloc_csr_list_error) fail("free-list node check failed");
     if (errors == 0) $display("PASS rga_alloc_tb: %0d checks", checks);

@@ -10,7 +10,8 @@ build-alloc:
 	@mkdir -p $(ALLOC_BUILD_DIR)
 	@$(VERILATOR) $(VERILATOR_UNIT_FLAGS) $(LINT_WAIVERS) +define+RGA_BUILD_REDUCED \
 	  --top-module rga_alloc_tb -Mdir $(ALLOC_BUILD_DIR) -o rga_alloc_tb \
-	  -f rtl/alloc/alloc_lint.f dv/alloc/rga_alloc_tb.sv \
+	  -f rtl/alloc/alloc_lint.f -f rtl/integ/rsdec.f \
+	  dv/integ/tb_rsdec_rival.sv dv/alloc/rga_alloc_tb.sv \
 	  > $(ALLOC_BUILD_DIR)/build.log 2>&1 || { tail -40 $(ALLOC_BUILD_DIR)/build.log; exit 1; }
 
 test-alloc: build-alloc

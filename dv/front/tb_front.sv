@@ -100,6 +100,25 @@ module tb_front;
   stripe_write_t front_mem_meta_write[S];
   logic mem_front_meta_done_valid[S];
   chan_write_done_t mem_front_meta_done[S];
+
+  // Map-table check on a decoder of its own
+  logic front_mem_rsdec_valid;
+  logic mem_front_rsdec_ready;
+  rga_integ_pkg::rs_request_t front_mem_rsdec_request;
+  logic mem_front_rsdec_valid;
+  rga_integ_pkg::rs_result_t mem_front_rsdec_result;
+
+  rga_integ_rsdec_share #(
+      .REQUESTERS(1)
+  ) rsdec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .user_rsdec_valid(front_mem_rsdec_valid),
+      .rsdec_user_ready(mem_front_rsdec_ready),
+      .user_rsdec_request(front_mem_rsdec_request),
+      .rsdec_user_valid(mem_front_rsdec_valid),
+      .rsdec_user_result(mem_front_rsdec_result)
+  );
   logic front_mem_free_valid;
   logic mem_front_free_ready;
   slab_free_t front_mem_free;
@@ -197,6 +216,11 @@ module tb_front;
       .front_mem_meta_write(front_mem_meta_write),
       .mem_front_meta_done_valid(mem_front_meta_done_valid),
       .mem_front_meta_done(mem_front_meta_done),
+      .front_mem_rsdec_valid(front_mem_rsdec_valid),
+      .mem_front_rsdec_ready(mem_front_rsdec_ready),
+      .front_mem_rsdec_request(front_mem_rsdec_request),
+      .mem_front_rsdec_valid(mem_front_rsdec_valid),
+      .mem_front_rsdec_result(mem_front_rsdec_result),
       .front_mem_free_valid(front_mem_free_valid),
       .mem_front_free_ready(mem_front_free_ready),
       .front_mem_free(front_mem_free),

@@ -9,7 +9,8 @@ FRONT_BUILD_DIR := $(BUILD_DIR)/front
 build-front:
 	@mkdir -p $(FRONT_BUILD_DIR)
 	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --unroll-count 4 $(LINT_WAIVERS) --top-module tb_front \
-	  -Mdir $(FRONT_BUILD_DIR)/obj -o tb_front -f rtl/top/front_lint.f dv/front/tb_front.sv \
+	  -Mdir $(FRONT_BUILD_DIR)/obj -o tb_front -f rtl/top/front_lint.f -f rtl/integ/rsdec.f \
+	  dv/front/tb_front.sv \
 	  > $(FRONT_BUILD_DIR)/build.log 2>&1 || { tail -40 $(FRONT_BUILD_DIR)/build.log; exit 1; }
 
 # The second and third runs stop the eviction stream in random bursts

@@ -478,14 +478,16 @@ def gen_rsdec(rng, folder):
     return cases
 
 
-def check_rsdec(folder, cases):
+def check_rsdec(folder, cases, name="rsdec", limit=12):
+    """Decoder results of the bare decoder (rsdec) or of the shared decoder's
+    stream requester (share), whose latency includes slot, issue and wait."""
     errors = 0
     rs = reedsolo.RSCodec(16)
-    rows = read_tokens(f"{folder}/rsdec_out.txt")
-    latency = [int(r[1]) for r in rows if r[0] == "T"]
+    rows = read_tokens(f"{folder}/{name}_out.txt")
+    latency = [int(r[1]) for r in rows if r[0] == ("T" if name == "rsdec" else "L")]
     rows = [r for r in rows if r[0] == "O"]
     if len(rows) != len(cases):
-        print(f"rsdec: {len(rows)} results for {len(cases)} codewords")
+        print(f"{name}: {len(rows)} results for {len(cases)} codewords")
         return 1
     tally = {}
     miscorrected = 0
@@ -499,7 +501,7 @@ def check_rsdec(folder, cases):
             decoded = None
         hit = case["hit"]
         within = set(hit) <= set(erased) if case["erase"] else len(hit) <= 8
-        label = f"rsdec: codeword {index} ({case['kind']}, {len(hit)} symbols)"
+        label = f"{name}: codeword {index} ({case['kind']}, {len(hit)} symbols)"
         tally.setdefault(case["kind"], [0, 0, 0])
         tally[case["kind"]][status] += 1
         if within:
@@ -522,11 +524,37 @@ def check_rsdec(folder, cases):
             errors += 1
     names = ["clean", "corrected", "uncorrectable"]
     for kind, counts in sorted(tally.items()):
-        print(f"rsdec: {kind:<13} " + ", ".join(f"{n} {names[i]}" for i, n in enumerate(counts)))
-    print(f"rsdec: {miscorrected} miscorrections beyond the code's reach (left to the CRC)")
-    print(f"rsdec: latency {max(latency) if latency else 'not measured'} cycles (target 12), "
-          f"one codeword per cycle")
-    if not latency or max(latency) > 12:
+        print(f"{name}: {kind:<13} " + ", ".join(f"{n} {names[i]}" for i, n in enumerate(counts)))
+    print(f"{name}: {miscorrected} miscorrections beyond the code's reach (left to the CRC)")
+    print(f"{name}: latency {max(latency) if latency else 'not measured'} cycles "
+          f"(limit {limit}), one codeword per cycle")
+    if not latency or max(latency) > limit:
+        errors += 1
+    return errors
+
+
+# Shared decoder: four requesters, passes of up to 16 codewords, and a
+# handshake that reaches the decoder two cycles later
+SHARE_USERS = 4
+SHARE_PASS = 16
+SHARE_WAIT_BOUND = (SHARE_USERS - 1) * SHARE_PASS
+SHARE_LATENCY = 12 + 2
+
+
+def check_share(folder, codewords, segments):
+    errors = check_rsdec(folder, codewords, "share", SHARE_LATENCY + SHARE_WAIT_BOUND)
+    errors += check_fix(folder, segments, "share")
+    waits = {int(r[1]): int(r[2]) for r in read_tokens(f"{folder}/share_out.txt") if r[0] == "W"}
+    if len(waits) != SHARE_USERS:
+        print(f"share: grant waits reported for {len(waits)} of {SHARE_USERS} requesters")
+        return errors + 1
+    for user, worst in sorted(waits.items()):
+        print(f"share: requester {user} waited at most {worst} cycles for the grant "
+              f"(bound {SHARE_WAIT_BOUND})")
+        if worst > SHARE_WAIT_BOUND:
+            errors += 1
+    if max(waits.values()) == 0:
+        print("share: no requester ever waited, so the arbitration was not exercised")
         errors += 1
     return errors
 
@@ -717,6 +745,8 @@ def check_fix(folder, cases, name="fix"):
         if row[0] == "T":
             latency[int(row[1])] = int(row[2])
             continue
+        if row[0] != "F":
+            continue
         index = int(row[1])
         if index not in results or results[index][-1][3]:
             results[index] = []
@@ -808,6 +838,8 @@ def main():
         errors += check_fix(folder, segments)
     if "fixrate" in sys.argv[3:] or len(sys.argv) == 3:
         errors += check_fix(folder, segments, "fixrate")
+    if "share" in sys.argv[3:] or len(sys.argv) == 3:
+        errors += check_share(folder, codewords, segments)
     print(f"integ check: {'PASS' if errors == 0 else 'FAIL'} ({errors} errors)")
     return 1 if errors else 0
 

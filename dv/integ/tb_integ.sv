@@ -758,44 +758,44 @@ module tb_integ;
   end
 
   // ------------------------------------------------------------ segment correction
+  // Three correction blocks and a codeword stream share one decoder. The fix
+  // and fixrate runs use the first block alone. The share run deals the
+  // segments over all three and streams the decoder cases through the fourth
+  // requester at the same time.
+  localparam int unsigned FIX_BLOCKS = 3;
+  localparam int unsigned SHARE_USERS = FIX_BLOCKS + 1;
+  localparam int unsigned SHARE_STREAM = 0;
+
   typedef struct {
     fix_req_t req;
     int first_word;
   } fix_case_t;
 
-  logic fix_req_valid;
-  logic fix_req_ready;
-  fix_req_t fix_req;
-  logic fix_word_valid;
-  logic fix_word_ready;
-  logic [RS_SYMBOLS*8-1:0] fix_word;
-  logic fix_beat_valid;
-  logic fix_beat_ready;
-  fix_beat_t fix_beat;
-
-  rga_integ_fix fix (
-      .clk(clk),
-      .rst_n(rst_n),
-      .path_fix_req_valid(fix_req_valid),
-      .path_fix_req_ready(fix_req_ready),
-      .path_fix_req(fix_req),
-      .path_fix_codeword_valid(fix_word_valid),
-      .path_fix_codeword_ready(fix_word_ready),
-      .path_fix_codeword(fix_word),
-      .fix_path_beat_valid(fix_beat_valid),
-      .fix_path_beat_ready(fix_beat_ready),
-      .fix_path_beat(fix_beat)
-  );
-
   fix_case_t fix_cases[$];
   logic [RS_SYMBOLS*8-1:0] fix_words[$];
-  int fix_sent;
-  int fix_words_left;
-  int fix_word_next;
-  bit fix_busy;
   int fix_done;
-  longint unsigned fix_start;
   bit fix_tight;
+  bit share_run;
+  int fix_blocks_used;
+
+  logic [SHARE_USERS-1:0] user_rsdec_valid;
+  logic [SHARE_USERS-1:0] rsdec_user_ready;
+  rs_request_t [SHARE_USERS-1:0] user_rsdec_request;
+  logic [SHARE_USERS-1:0] rsdec_user_valid;
+  rs_result_t rsdec_user_result;
+
+  rga_integ_rsdec_share #(
+      .REQUESTERS(SHARE_USERS),
+      .PASS_CODEWORDS(RS_PASS_CODEWORDS)
+  ) share (
+      .clk(clk),
+      .rst_n(rst_n),
+      .user_rsdec_valid(user_rsdec_valid),
+      .rsdec_user_ready(rsdec_user_ready),
+      .user_rsdec_request(user_rsdec_request),
+      .rsdec_user_valid(rsdec_user_valid),
+      .rsdec_user_result(rsdec_user_result)
+  );
 
   task automatic load_fix();
     int count;
@@ -828,53 +828,162 @@ module tb_integ;
     $fclose(case_file);
   endtask
 
-  // One segment at a time, codewords with random gaps, results with random
-  // backpressure. A reset drops the segment in progress, which is sent again.
-  // The fixrate run sends codewords back to back into a ready sink, to time
-  // the block.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fix_req_valid  <= 1'b0;
-      fix_word_valid <= 1'b0;
-      fix_sent = fix_done;
-      fix_words_left = 0;
-      fix_busy = 1'b0;
-    end else if (test_name == "fix" || test_name == "fixrate") begin
-      if (fix_req_valid && fix_req_ready) begin
-        fix_req_valid <= 1'b0;
+  for (genvar block = 0; block < FIX_BLOCKS; block++) begin : gen_fix
+    logic fix_req_valid;
+    logic fix_req_ready;
+    fix_req_t fix_req;
+    logic fix_word_valid;
+    logic fix_word_ready;
+    logic [RS_SYMBOLS*8-1:0] fix_word;
+    logic fix_beat_valid;
+    logic fix_beat_ready;
+    fix_beat_t fix_beat;
+
+    rga_integ_fix fix (
+        .clk(clk),
+        .rst_n(rst_n),
+        .path_fix_req_valid(fix_req_valid),
+        .path_fix_req_ready(fix_req_ready),
+        .path_fix_req(fix_req),
+        .path_fix_codeword_valid(fix_word_valid),
+        .path_fix_codeword_ready(fix_word_ready),
+        .path_fix_codeword(fix_word),
+        .fix_path_beat_valid(fix_beat_valid),
+        .fix_path_beat_ready(fix_beat_ready),
+        .fix_path_beat(fix_beat),
+        .fix_rsdec_valid(user_rsdec_valid[block+1]),
+        .rsdec_fix_ready(rsdec_user_ready[block+1]),
+        .fix_rsdec_request(user_rsdec_request[block+1]),
+        .rsdec_fix_valid(rsdec_user_valid[block+1]),
+        .rsdec_fix_result(rsdec_user_result)
+    );
+
+    // Segments block, block + blocks used, and so on, in order
+    int sent;
+    int done;
+    int current;
+    int words_left;
+    int word_next;
+    bit busy;
+    longint unsigned start;
+
+    function automatic int case_index(int ordinal);
+      return block + ordinal * fix_blocks_used;
+    endfunction
+
+    // Codewords with random gaps, results with random backpressure. A reset
+    // drops the segment in progress, which is sent again. The fixrate run
+    // sends codewords back to back into a ready sink, to time the block.
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fix_req_valid  <= 1'b0;
+        fix_word_valid <= 1'b0;
+        sent = done;
+        words_left = 0;
+        busy = 1'b0;
+      end else if ((test_name == "fix" || test_name == "fixrate" || share_run) &&
+                   block < fix_blocks_used) begin
+        if (fix_req_valid && fix_req_ready) begin
+          fix_req_valid <= 1'b0;
+        end
+        if (!fix_req_valid && !busy && case_index(sent) < fix_cases.size()) begin
+          current = case_index(sent);
+          fix_req_valid <= 1'b1;
+          fix_req <= fix_cases[current].req;
+          word_next = fix_cases[current].first_word;
+          words_left = int'(fix_cases[current].req.codewords);
+          start = cycle;
+          busy = 1'b1;
+          sent++;
+        end
+        if (fix_word_valid && fix_word_ready) begin
+          words_left--;
+          word_next++;
+        end
+        if (!fix_word_valid || fix_word_ready) begin
+          fix_word_valid <= (words_left > 0) && (fix_tight || $urandom_range(3) != 0);
+          if (words_left > 0) begin
+            fix_word <= fix_words[word_next];
+          end
+        end
+        fix_beat_ready <= fix_tight || $urandom_range(3) != 0;
+      end else begin
+        fix_req_valid  <= 1'b0;
+        fix_word_valid <= 1'b0;
+        fix_beat_ready <= 1'b1;
       end
-      if (!fix_req_valid && !fix_busy && fix_sent < fix_cases.size()) begin
-        fix_req_valid <= 1'b1;
-        fix_req <= fix_cases[fix_sent].req;
-        fix_word_next = fix_cases[fix_sent].first_word;
-        fix_words_left = int'(fix_cases[fix_sent].req.codewords);
-        fix_start = cycle;
-        fix_busy = 1'b1;
-        fix_sent++;
-      end
-      if (fix_word_valid && fix_word_ready) begin
-        fix_words_left--;
-        fix_word_next++;
-      end
-      if (!fix_word_valid || fix_word_ready) begin
-        fix_word_valid <= (fix_words_left > 0) && (fix_tight || $urandom_range(3) != 0);
-        if (fix_words_left > 0) begin
-          fix_word <= fix_words[fix_word_next];
+    end
+
+    always @(posedge clk) begin
+      if (rst_n && fix_beat_valid && fix_beat_ready && block < fix_blocks_used) begin
+        $fdisplay(out_file, "F %0d %h %h %h %h %h", case_index(done), fix_beat.corrected,
+                  fix_beat.device, fix_beat.fixed_codewords, fix_beat.last, fix_beat.data);
+        if (fix_beat.last) begin
+          $fdisplay(out_file, "T %0d %0d", case_index(done), cycle - start);
+          done = done + 1;
+          busy = 1'b0;
         end
       end
-      fix_beat_ready <= fix_tight || $urandom_range(3) != 0;
+    end
+  end
+
+  assign fix_done = gen_fix[0].done + gen_fix[1].done + gen_fix[2].done;
+
+  // Decoder cases through the stream requester, back to back
+  int stream_sent;
+  int stream_received;
+  longint unsigned stream_taken_cycle[int];
+  longint unsigned stream_latency;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      user_rsdec_valid[SHARE_STREAM] <= 1'b0;
+    end else if (share_run) begin
+      if (user_rsdec_valid[SHARE_STREAM] && rsdec_user_ready[SHARE_STREAM]) begin
+        stream_taken_cycle[stream_sent] = cycle;
+        stream_sent++;
+      end
+      if (!user_rsdec_valid[SHARE_STREAM] || rsdec_user_ready[SHARE_STREAM]) begin
+        user_rsdec_valid[SHARE_STREAM] <= stream_sent < dec_cases.size();
+        if (stream_sent < dec_cases.size()) begin
+          user_rsdec_request[SHARE_STREAM].codeword <= dec_cases[stream_sent].codeword;
+          user_rsdec_request[SHARE_STREAM].group <= RS_GROUP_WIDTH'(dec_cases[stream_sent].group);
+          user_rsdec_request[SHARE_STREAM].erase <= dec_cases[stream_sent].erase;
+          user_rsdec_request[SHARE_STREAM].device <= DEVICE_WIDTH'(dec_cases[stream_sent].device);
+          user_rsdec_request[SHARE_STREAM].tag <= rs_tag_t'(stream_sent);
+        end
+      end
+    end else begin
+      user_rsdec_valid[SHARE_STREAM] <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if ((test_name == "fix" || test_name == "fixrate") && rst_n && fix_beat_valid &&
-        fix_beat_ready) begin
-      $fdisplay(out_file, "F %0d %h %h %h %h %h", fix_done, fix_beat.corrected, fix_beat.device,
-                fix_beat.fixed_codewords, fix_beat.last, fix_beat.data);
-      if (fix_beat.last) begin
-        $fdisplay(out_file, "T %0d %0d", fix_done, cycle - fix_start);
-        fix_done <= fix_done + 1;
-        fix_busy = 1'b0;
+    if (share_run && rst_n && rsdec_user_valid[SHARE_STREAM]) begin
+      if (rsdec_user_result.tag != rs_tag_t'(stream_received)) begin
+        $fatal(1, "tb_integ: shared decoder result %0d out of order", rsdec_user_result.tag);
+      end
+      if (cycle - stream_taken_cycle[stream_received] > stream_latency) begin
+        stream_latency = cycle - stream_taken_cycle[stream_received];
+      end
+      $fdisplay(out_file, "O %h %h %h %h %h %h", stream_received, rsdec_user_result.status,
+                rsdec_user_result.count, rsdec_user_result.device_valid, rsdec_user_result.device,
+                rsdec_user_result.data);
+      stream_received <= stream_received + 1;
+    end
+  end
+
+  // Longest wait of each requester's slot for the grant
+  longint unsigned share_wait[SHARE_USERS];
+  longint unsigned share_wait_worst[SHARE_USERS];
+
+  always @(posedge clk) begin
+    for (int user = 0; user < SHARE_USERS; user++) begin
+      if (!rst_n || !share.slot_valid_q[user] || share.slot_grant[user]) begin
+        share_wait[user] = 0;
+      end else begin
+        share_wait[user]++;
+        if (share_wait[user] > share_wait_worst[user]) share_wait_worst[user] = share_wait[user];
       end
     end
   end
@@ -906,6 +1015,12 @@ module tb_integ;
       load_rsdec();
     end else if (test_name == "fix" || test_name == "fixrate") begin
       fix_tight = (test_name == "fixrate");
+      fix_blocks_used = 1;
+      load_fix();
+    end else if (test_name == "share") begin
+      share_run = 1'b1;
+      fix_blocks_used = FIX_BLOCKS;
+      load_rsdec();
       load_fix();
     end
     repeat (3) @(posedge clk);
@@ -946,6 +1061,13 @@ module tb_integ;
     end else if (test_name == "fixrate") begin
       wait (fix_done == fix_cases.size());
       repeat (5) @(posedge clk);
+    end else if (test_name == "share") begin
+      wait (fix_done == fix_cases.size() && stream_received == dec_cases.size());
+      repeat (5) @(posedge clk);
+      $fdisplay(out_file, "L %0d", stream_latency);
+      for (int user = 0; user < SHARE_USERS; user++) begin
+        $fdisplay(out_file, "W %0d %0d", user, share_wait_worst[user]);
+      end
     end
     $fclose(out_file);
     $display("tb_integ: %s finished after %0d cycles", test_name, cycle);

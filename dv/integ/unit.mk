@@ -1,13 +1,13 @@
 # Integrity unit: CRC-32C, RS(80,64) encoder, write side, read side
 INTEG_BUILD := $(BUILD_DIR)/integ
-INTEG_TESTS ?= blocks wr rd rsdec fix fixrate
+INTEG_TESTS ?= blocks wr rd rsdec fix fixrate share
 
 UNIT_TESTS += test-integ
 LINT_TOPS += rga_integ_wr:rtl/integ/integ_lint.f rga_integ_rd:rtl/integ/integ_lint.f \
-  rga_integ_rsdec:rtl/integ/integ_lint.f \
+  rga_integ_rsdec:rtl/integ/integ_lint.f rga_integ_rsdec_share:rtl/integ/integ_lint.f \
   rga_integ_fix:rtl/integ/integ_lint.f
 ELAB_TOPS += rga_integ_wr:rtl/integ/integ.f rga_integ_rd:rtl/integ/integ.f \
-  rga_integ_rsdec:rtl/integ/integ.f \
+  rga_integ_rsdec:rtl/integ/integ.f rga_integ_rsdec_share:rtl/integ/integ.f \
   rga_integ_fix:rtl/integ/integ.f
 
 .PHONY: build-integ test-integ

@@ -38,6 +38,56 @@ module rga_map_tb;
   logic map_csr_error_valid;
   map_error_t map_csr_error;
 
+  // Shared RS decoder with a rival requester beside the walker
+  localparam int unsigned RS_USERS = 2;
+  localparam int unsigned RS_MAP = 0;
+  localparam int unsigned RS_RIVAL = 1;
+
+  logic [RS_USERS-1:0] user_rsdec_valid;
+  logic [RS_USERS-1:0] rsdec_user_ready;
+  rga_integ_pkg::rs_request_t [RS_USERS-1:0] user_rsdec_request;
+  logic [RS_USERS-1:0] rsdec_user_valid;
+  rga_integ_pkg::rs_result_t rsdec_user_result;
+  int unsigned rival_sent;
+  int unsigned rival_received;
+  int unsigned map_wait;
+  int unsigned map_wait_max;
+
+  rga_integ_rsdec_share #(
+      .REQUESTERS(RS_USERS)
+  ) rsdec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .user_rsdec_valid(user_rsdec_valid),
+      .rsdec_user_ready(rsdec_user_ready),
+      .user_rsdec_request(user_rsdec_request),
+      .rsdec_user_valid(rsdec_user_valid),
+      .rsdec_user_result(rsdec_user_result)
+  );
+
+  tb_rsdec_rival rival (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(1'b1),
+      .rival_rsdec_valid(user_rsdec_valid[RS_RIVAL]),
+      .rsdec_rival_ready(rsdec_user_ready[RS_RIVAL]),
+      .rival_rsdec_request(user_rsdec_request[RS_RIVAL]),
+      .rsdec_rival_valid(rsdec_user_valid[RS_RIVAL]),
+      .rsdec_rival_result(rsdec_user_result),
+      .rival_sent(rival_sent),
+      .rival_received(rival_received)
+  );
+
+  // Longest wait of the walker's codeword for the decoder
+  always @(posedge clk) begin
+    if (!rst_n || !rsdec.slot_valid_q[RS_MAP] || rsdec.slot_grant[RS_MAP]) begin
+      map_wait = 0;
+    end else begin
+      map_wait++;
+      if (map_wait > map_wait_max) map_wait_max = map_wait;
+    end
+  end
+
   rga_map #(
       .CFG(CFG)
   ) dut (
@@ -65,6 +115,11 @@ module rga_map_tb;
       .map_chan_write       (map_chan_write),
       .chan_write_done_valid(chan_write_done_valid),
       .chan_write_done      (chan_write_done),
+      .map_rsdec_valid      (user_rsdec_valid[RS_MAP]),
+      .rsdec_map_ready      (rsdec_user_ready[RS_MAP]),
+      .map_rsdec_request    (user_rsdec_request[RS_MAP]),
+      .rsdec_map_valid      (rsdec_user_valid[RS_MAP]),
+      .rsdec_map_result     (rsdec_user_result),
       .map_csr_corrected    (map_csr_corrected),
       .map_csr_error_valid  (map_csr_error_valid),
       .map_csr_error        (map_csr_error)
@@ -844,6 +899,9 @@ module rga_map_tb;
     $display("map: corrected stripe events %0d (10 expected), uncorrectable %0d (1 expected)",
              corrected_events, error_events);
     $display("map: requests cut off by the reset %0d", dropped_at_reset);
+    $display("map: rival decoder requests %0d, longest walker wait for the decoder %0d cycles",
+             rival_sent, map_wait_max);
+    if (map_wait_max == 0) fail("the walker never waited for the shared decoder");
     if (requests_accepted != finals_seen + dropped_at_reset) begin
       fail("a request got no final result");
     end

@@ -10,7 +10,8 @@ build-map:
 	@mkdir -p $(MAP_BUILD_DIR)
 	@$(PYTHON) dv/map/map_stripes.py gen $(MAP_BUILD_DIR)/table.hex --seed 11
 	@$(VERILATOR) $(VERILATOR_UNIT_FLAGS) $(LINT_WAIVERS) --top-module rga_map_tb -Mdir $(MAP_BUILD_DIR)/obj \
-	  -o rga_map_tb -f rtl/map/map_lint.f dv/map/rga_map_tb.sv \
+	  -o rga_map_tb -f rtl/map/map_lint.f -f rtl/integ/rsdec.f \
+	  dv/integ/tb_rsdec_rival.sv dv/map/rga_map_tb.sv \
 	  > $(MAP_BUILD_DIR)/build.log 2>&1 || { tail -40 $(MAP_BUILD_DIR)/build.log; exit 1; }
 
 test-map: build-map

@@ -145,7 +145,36 @@ module rga_top_memory_tb;
       .stripe_cmd(stripe_cmd),
       .stripe_cmd_wdata(stripe_cmd_wdata),
       .stripe_rsp_valid(stripe_rsp_valid),
-      .stripe_rsp(stripe_rsp)
+      .stripe_rsp(stripe_rsp),
+      .front_mem_rsdec_valid(rival_rsdec_valid),
+      .mem_front_rsdec_ready(rsdec_rival_ready),
+      .front_mem_rsdec_request(rival_rsdec_request),
+      .mem_front_rsdec_valid(rsdec_rival_valid),
+      .mem_front_rsdec_result(rsdec_rival_result)
+  );
+
+  // The map-table port of the shared decoder carries a rival load, except
+  // while the single-device latency bound is checked
+  logic rival_rsdec_valid;
+  logic rsdec_rival_ready;
+  rga_integ_pkg::rs_request_t rival_rsdec_request;
+  logic rsdec_rival_valid;
+  rga_integ_pkg::rs_result_t rsdec_rival_result;
+  bit rival_enable;
+  int unsigned rival_sent;
+  int unsigned rival_received;
+
+  tb_rsdec_rival rival (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(rival_enable),
+      .rival_rsdec_valid(rival_rsdec_valid),
+      .rsdec_rival_ready(rsdec_rival_ready),
+      .rival_rsdec_request(rival_rsdec_request),
+      .rsdec_rival_valid(rsdec_rival_valid),
+      .rsdec_rival_result(rsdec_rival_result),
+      .rival_sent(rival_sent),
+      .rival_received(rival_received)
   );
 
   for (genvar sub = 0; sub < SUBS; sub++) begin : g_ddr
@@ -237,6 +266,8 @@ module rga_top_memory_tb;
   longint latency_1k_max;
   longint fault_1k_max;
   longint fault_4k_max;
+  bit fault_pairs;
+  longint pair_max;
   int unsigned corrected_seen;
   int unsigned uncorrectable_seen;
   int unsigned retries_seen;
@@ -302,11 +333,16 @@ module rga_top_memory_tb;
         end else if (bad && (mem_front_line.data != '0)) begin
           fail($sformatf("job %0d: error line with data", index));
         end
-        if ((job.phase == PHASE_FAULT) && !bad) begin
+        if ((job.phase == PHASE_FAULT) && !bad && !fault_pairs) begin
           longint latency;
           latency = cycle - accept_cycle[mem_front_line.tag];
           if (job.mode == MODE_LZ4_4K && latency > fault_4k_max) fault_4k_max = latency;
           if (job.mode == MODE_LZ4_1K && latency > fault_1k_max) fault_1k_max = latency;
+        end
+        if ((job.phase == PHASE_FAULT) && !bad && fault_pairs) begin
+          if (cycle - accept_cycle[mem_front_line.tag] > pair_max) begin
+            pair_max = cycle - accept_cycle[mem_front_line.tag];
+          end
         end
         if (job.phase == PHASE_IDLE) begin
           longint latency;
@@ -1009,6 +1045,7 @@ module rga_top_memory_tb;
     for (int sub = 0; sub < SUBS; sub++) csr_cfg.slab_limit[sub] = stripe_addr_t'(SLAB_LIMIT);
     csr_mem_latency = latency_t'(LATENCY);
     load_cases(dir);
+    rival_enable = !$test$plusargs("fault_latency");
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     while (!mem_top_ready) @(posedge clk);
@@ -1115,6 +1152,60 @@ module rga_top_memory_tb;
           fail("LZ4-4K single-device latency over target");
         end
       end
+    end
+
+    // Single-device faults in pairs, one job on each subchannel at once, with
+    // the rival load on the map-table port
+    begin
+      int queue[2][$];
+      int unsigned pairs;
+      int unsigned fetches_before;
+      int unsigned fetches_want;
+      int unsigned poison_before;
+      rival_enable = 1'b1;
+      fault_pairs = 1'b1;
+      pair_max = 0;
+      pairs = 0;
+      for (int index = 0; index < int'(job_total); index++) begin
+        if (jobs[index].phase != PHASE_FAULT || jobs[index].bad_lines != 0 ||
+            jobs[index].page == 21)
+          continue;
+        queue[jobs[index].sub%2].push_back(index);
+      end
+      while (queue[0].size() != 0 && queue[1].size() != 0) begin
+        int first;
+        int second;
+        first = queue[0].pop_front();
+        second = queue[1].pop_front();
+        fetches_before = fetches_seen;
+        fetches_want = jobs[first].crc_failures + jobs[second].crc_failures;
+        poison_before = poison_log.size();
+        send_job(first);
+        send_job(second, 1'b1);
+        wait_drained();
+        wait_idle();
+        pairs++;
+        if (fetches_seen - fetches_before != fetches_want) begin
+          fail($sformatf(
+               "fault pair %0d and %0d: %0d ECC fetches counted, expected %0d",
+               first,
+               second,
+               fetches_seen - fetches_before,
+               fetches_want
+               ));
+        end
+        if (poison_log.size() != poison_before) begin
+          fail($sformatf("fault pair %0d and %0d: poison requested", first, second));
+        end
+      end
+      void'(ecc_compare("fault pairs"));
+      checks += pairs;
+      fault_pairs  = 1'b0;
+      rival_enable = !$test$plusargs("fault_latency");
+      $display("fault pairs: %0d pairs on both subchannels at once, worst line %0d cycles", pairs,
+               pair_max);
+      $display("fault pairs: %0d rival decoder requests so far, %0d answered", rival_sent,
+               rival_received);
     end
 
     // Loaded mix with fill backpressure and DRAM jitter

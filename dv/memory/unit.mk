@@ -11,7 +11,8 @@ build-memory:
 	@$(PYTHON) dv/memory/memory_cases.py $(MEMORY_BUILD_DIR)
 	@$(VERILATOR) $(VERILATOR_UNIT_FLAGS) $(LINT_WAIVERS) +define+RGA_BUILD_REDUCED \
 	  --top-module rga_top_memory_tb -Mdir $(MEMORY_BUILD_DIR)/obj -o rga_top_memory_tb \
-	  -f rtl/top/memory_lint.f -f dv/ddr5/ddr5.f dv/memory/rga_top_memory_tb.sv \
+	  -f rtl/top/memory_lint.f -f dv/ddr5/ddr5.f dv/integ/tb_rsdec_rival.sv \
+	  dv/memory/rga_top_memory_tb.sv \
 	  > $(MEMORY_BUILD_DIR)/build.log 2>&1 || { tail -40 $(MEMORY_BUILD_DIR)/build.log; exit 1; }
 
 test-memory: build-memory

@@ -2,9 +2,6 @@
 rtl/chan/rga_chan_pkg.sv
 rtl/integ/rga_integ_table_pkg.sv
 rtl/integ/rga_integ_pkg.sv
-rtl/integ/rga_integ_rsdec_bm.sv
-rtl/integ/rga_integ_rsdec_forney.sv
-rtl/integ/rga_integ_rsdec.sv
 rtl/alloc/rga_alloc_pkg.sv
 rtl/alloc/rga_alloc_node.sv
 rtl/alloc/rga_alloc_epoch.sv

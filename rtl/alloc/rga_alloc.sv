@@ -9,6 +9,8 @@ module rga_alloc
   import rga_pkg::*;
   import rga_chan_pkg::*;
   import rga_alloc_pkg::*;
+  import rga_integ_pkg::rs_request_t;
+  import rga_integ_pkg::rs_result_t;
 #(
     parameter rga_cfg_t CFG = CFG_DEFAULT,
     localparam int unsigned SUBS = CFG.subchannels,
@@ -52,7 +54,13 @@ module rga_alloc
     output logic                       alloc_csr_capacity_low,
     output logic                       alloc_csr_node_valid,
     output node_event_t                alloc_csr_node,
-    output logic                       alloc_csr_list_error
+    output logic                       alloc_csr_list_error,
+    // Shared RS decoder
+    output logic                       alloc_rsdec_valid,
+    input  logic                       rsdec_alloc_ready,
+    output rs_request_t                alloc_rsdec_request,
+    input  logic                       rsdec_alloc_valid,
+    input  rs_result_t                 rsdec_alloc_result
 );
 
   localparam int unsigned CLASSES = RAW_CLASS + 1;
@@ -695,7 +703,12 @@ module rga_alloc
       .node_alloc_failed      (node_failed),
       .node_alloc_fix         (node_fix),
       .node_alloc_device_valid(node_device_valid),
-      .node_alloc_device      (node_device)
+      .node_alloc_device      (node_device),
+      .node_rsdec_valid       (alloc_rsdec_valid),
+      .rsdec_node_ready       (rsdec_alloc_ready),
+      .node_rsdec_request     (alloc_rsdec_request),
+      .rsdec_node_valid       (rsdec_alloc_valid),
+      .rsdec_node_result      (rsdec_alloc_result)
   );
 
 endmodule

@@ -1,7 +1,7 @@
 // Inline-ECC check of free-list node stripes. One encoder over the node
 // register gives the check bytes of a spilled node and the expected check
 // bytes of a refilled one. A refilled node whose check bytes differ takes
-// one blind pass through an RS decoder of our own, twelve cycles long.
+// one blind pass through the shared RS decoder.
 module rga_alloc_node
   import rga_pkg::*;
   import rga_integ_pkg::*;
@@ -17,7 +17,12 @@ module rga_alloc_node
     output logic                           node_alloc_failed,
     output alloc_node_t                    node_alloc_fix,
     output logic                           node_alloc_device_valid,
-    output logic        [DEVICE_WIDTH-1:0] node_alloc_device
+    output logic        [DEVICE_WIDTH-1:0] node_alloc_device,
+    output logic                           node_rsdec_valid,
+    input  logic                           rsdec_node_ready,
+    output rs_request_t                    node_rsdec_request,
+    input  logic                           rsdec_node_valid,
+    input  rs_result_t                     rsdec_node_result
 );
 
   logic [CODEWORD_BITS-1:0] message;
@@ -42,26 +47,33 @@ module rga_alloc_node
   rs_status_e decode_status;
   logic [DEVICE_WIDTH-1:0] decode_device;
   logic low_device_changed;
+  logic request_q;
 
-  rga_integ_rsdec decoder (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .in_valid        (alloc_node_verify && node_alloc_bad),
-      .in_codeword     ({alloc_node.check, message}),
-      .in_group        ('0),
-      .in_erase        (1'b0),
-      .in_device       ('0),
-      .in_side         (1'b0),
-      .out_valid       (decode_out),
-      .out_data        (decode_data),
-      .out_status      (decode_status),
-      .out_count       (),
-      .out_device_valid(node_alloc_device_valid),
-      .out_device      (decode_device),
-      .out_side        ()
-  );
+  // The allocator holds the node register until the result is back
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_q <= 1'b0;
+    end else if (alloc_node_verify && node_alloc_bad) begin
+      request_q <= 1'b1;
+    end else if (rsdec_node_ready) begin
+      request_q <= 1'b0;
+    end
+  end
 
-  assign node_alloc_fixed  = decode_out && (decode_status != RS_UNCORRECTABLE);
+  assign node_rsdec_valid = request_q;
+  assign node_rsdec_request.codeword = {alloc_node.check, message};
+  assign node_rsdec_request.group = '0;
+  assign node_rsdec_request.erase = 1'b0;
+  assign node_rsdec_request.device = '0;
+  assign node_rsdec_request.tag = '0;
+
+  assign decode_out = rsdec_node_valid;
+  assign decode_data = rsdec_node_result.data;
+  assign decode_status = rsdec_node_result.status;
+  assign decode_device = rsdec_node_result.device;
+  assign node_alloc_device_valid = rsdec_node_result.device_valid;
+
+  assign node_alloc_fixed = decode_out && (decode_status != RS_UNCORRECTABLE);
   assign node_alloc_failed = decode_out && (decode_status == RS_UNCORRECTABLE);
 
   always_comb begin

@@ -80,3 +80,16 @@ bind rga_integ_rsdec rga_integ_rsdec_checker rsdec_checker (
     .out_device_valid(out_device_valid),
     .out_device(out_device)
 );
+
+bind rga_integ_rsdec_share rga_integ_rsdec_share_checker #(
+    .REQUESTERS(REQUESTERS),
+    .PASS_CODEWORDS(PASS_CODEWORDS)
+) rsdec_share_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .user_rsdec_valid(user_rsdec_valid),
+    .rsdec_user_ready(rsdec_user_ready),
+    .rsdec_user_valid(rsdec_user_valid),
+    .slot_valid_q(slot_valid_q),
+    .slot_grant(slot_grant)
+);

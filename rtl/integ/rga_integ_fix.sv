@@ -8,17 +8,22 @@ module rga_integ_fix
   import rga_pkg::*;
   import rga_integ_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         path_fix_req_valid,
-    output logic                         path_fix_req_ready,
-    input  fix_req_t                     path_fix_req,
-    input  logic                         path_fix_codeword_valid,
-    output logic                         path_fix_codeword_ready,
-    input  logic      [RS_SYMBOLS*8-1:0] path_fix_codeword,
-    output logic                         fix_path_beat_valid,
-    input  logic                         fix_path_beat_ready,
-    output fix_beat_t                    fix_path_beat
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           path_fix_req_valid,
+    output logic                           path_fix_req_ready,
+    input  fix_req_t                       path_fix_req,
+    input  logic                           path_fix_codeword_valid,
+    output logic                           path_fix_codeword_ready,
+    input  logic        [RS_SYMBOLS*8-1:0] path_fix_codeword,
+    output logic                           fix_path_beat_valid,
+    input  logic                           fix_path_beat_ready,
+    output fix_beat_t                      fix_path_beat,
+    output logic                           fix_rsdec_valid,
+    input  logic                           rsdec_fix_ready,
+    output rs_request_t                    fix_rsdec_request,
+    input  logic                           rsdec_fix_valid,
+    input  rs_result_t                     rsdec_fix_result
 );
 
   typedef enum logic [2:0] {
@@ -95,6 +100,7 @@ module rga_integ_fix
   logic [INFLIGHT_WIDTH-1:0] inflight_q;
 
   // Erasure issue: raw RAM read, then the decoder one cycle later
+  logic erase_found;
   logic erase_issue;
   fix_pass_e erase_pass;
   fix_index_t erase_index;
@@ -107,6 +113,7 @@ module rga_integ_fix
 
   // Decoder
   logic dec_in_valid;
+  logic dec_take;
   logic [RS_SYMBOLS*8-1:0] dec_in_codeword;
   logic dec_in_erase;
   logic [DEVICE_WIDTH-1:0] dec_in_device;
@@ -194,7 +201,7 @@ module rga_integ_fix
   assign path_fix_req_ready = (phase_q == FIX_IDLE) && (inflight_q == '0);
 
   // Arrivals yield the decoder to an erasure issued the cycle before
-  assign path_fix_codeword_ready = loading_q && !erase_valid_s1_q;
+  assign path_fix_codeword_ready = loading_q && !erase_valid_s1_q && rsdec_fix_ready;
   assign load_fire = path_fix_codeword_valid && path_fix_codeword_ready;
 
   always_ff @(posedge clk) begin
@@ -235,19 +242,19 @@ module rga_integ_fix
 
   // Lowest pending codeword, hypothesis A first
   always_comb begin
-    erase_issue = 1'b0;
+    erase_found = 1'b0;
     erase_pass  = PASS_ERASE_A;
     erase_index = '0;
     for (int index = FIX_MAX_CODEWORDS - 1; index >= 0; index--) begin
       if (pending_b_q[index]) begin
-        erase_issue = 1'b1;
+        erase_found = 1'b1;
         erase_pass  = PASS_ERASE_B;
         erase_index = fix_index_t'(index);
       end
     end
     for (int index = FIX_MAX_CODEWORDS - 1; index >= 0; index--) begin
       if (pending_a_q[index]) begin
-        erase_issue = 1'b1;
+        erase_found = 1'b1;
         erase_pass  = PASS_ERASE_A;
         erase_index = fix_index_t'(index);
       end
@@ -255,6 +262,9 @@ module rga_integ_fix
   end
 
   assign erase_group = group_q[erase_index];
+
+  // A stalled erasure keeps its RAM word, so the next one waits for it
+  assign erase_issue = erase_found && (!erase_valid_s1_q || rsdec_fix_ready);
 
   // The raw copy serves the erasure issue, and the send once every decode
   // is done
@@ -268,7 +278,9 @@ module rga_integ_fix
       erase_index_s1_q <= '0;
       erase_group_s1_q <= '0;
     end else begin
-      erase_valid_s1_q <= erase_issue;
+      if (!erase_valid_s1_q || rsdec_fix_ready) begin
+        erase_valid_s1_q <= erase_issue;
+      end
       if (erase_issue) begin
         erase_pass_s1_q  <= erase_pass;
         erase_index_s1_q <= erase_index;
@@ -277,8 +289,9 @@ module rga_integ_fix
     end
   end
 
-  // Decoder, shared by the blind pass and both hypotheses
-  assign dec_in_valid = load_fire || erase_valid_s1_q;
+  // Decoder requests, the blind pass and both hypotheses
+  assign dec_in_valid = erase_valid_s1_q || (loading_q && path_fix_codeword_valid);
+  assign dec_take = dec_in_valid && rsdec_fix_ready;
   assign dec_in_erase = erase_valid_s1_q;
   assign dec_in_codeword = erase_valid_s1_q ? raw_rdata : path_fix_codeword;
   assign dec_in_device = (erase_pass_s1_q == PASS_ERASE_B) ? hyp_b_device_q : hyp_a_device_q;
@@ -286,25 +299,20 @@ module rga_integ_fix
   assign dec_in_side.group = erase_valid_s1_q ? erase_group_s1_q : load_group_q;
   assign dec_in_side.pass = erase_valid_s1_q ? erase_pass_s1_q : PASS_BLIND;
 
-  rga_integ_rsdec #(
-      .side_t(fix_side_t)
-  ) decoder (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(dec_in_valid),
-      .in_codeword(dec_in_codeword),
-      .in_group(dec_in_side.group),
-      .in_erase(dec_in_erase),
-      .in_device(dec_in_device),
-      .in_side(dec_in_side),
-      .out_valid(dec_out_valid),
-      .out_data(dec_out_data),
-      .out_status(dec_out_status),
-      .out_count(dec_out_count),
-      .out_device_valid(dec_out_device_valid),
-      .out_device(dec_out_device),
-      .out_side(dec_out_side)
-  );
+  assign fix_rsdec_valid = dec_in_valid;
+  assign fix_rsdec_request.codeword = dec_in_codeword;
+  assign fix_rsdec_request.group = dec_in_side.group;
+  assign fix_rsdec_request.erase = dec_in_erase;
+  assign fix_rsdec_request.device = dec_in_device;
+  assign fix_rsdec_request.tag = rs_tag_t'(dec_in_side);
+
+  assign dec_out_valid = rsdec_fix_valid;
+  assign dec_out_data = rsdec_fix_result.data;
+  assign dec_out_status = rsdec_fix_result.status;
+  assign dec_out_count = rsdec_fix_result.count;
+  assign dec_out_device_valid = rsdec_fix_result.device_valid;
+  assign dec_out_device = rsdec_fix_result.device;
+  assign dec_out_side = fix_side_t'(rsdec_fix_result.tag);
 
   assign dec_out_fail = (dec_out_status == RS_UNCORRECTABLE);
   assign blind_out = dec_out_valid && (dec_out_side.pass == PASS_BLIND);
@@ -351,8 +359,8 @@ module rga_integ_fix
       blind_fixed_q        <= '0;
       blind_failed_q       <= '0;
     end else begin
-      if (dec_in_valid != dec_out_valid) begin
-        inflight_q <= dec_in_valid ? inflight_q + 1'b1 : inflight_q - 1'b1;
+      if (dec_take != dec_out_valid) begin
+        inflight_q <= dec_take ? inflight_q + 1'b1 : inflight_q - 1'b1;
       end
       if (req_fire) begin
         blind_done_q         <= '0;

@@ -218,6 +218,37 @@ package rga_integ_pkg;
     logic [RS_SYMBOLS*8-1:0] codeword;
   } rs_carry_t;
 
+  // Shared decoder requests and results. The tag is the requester's own and
+  // comes back with the result.
+  localparam int unsigned RS_TAG_WIDTH = 12;
+  localparam int unsigned RS_PASS_CODEWORDS = 16;
+
+  // Requesters after the subchannels: map-table check, free-list node check
+  // and patrol scrub
+  localparam int unsigned RS_USERS_EXTRA = 3;
+  localparam int unsigned RS_USER_MAP = 0;
+  localparam int unsigned RS_USER_NODE = 1;
+  localparam int unsigned RS_USER_SCRUB = 2;
+
+  typedef logic [RS_TAG_WIDTH-1:0] rs_tag_t;
+
+  typedef struct packed {
+    logic [RS_SYMBOLS*8-1:0] codeword;
+    logic [RS_GROUP_WIDTH-1:0] group;
+    logic erase;
+    logic [DEVICE_WIDTH-1:0] device;
+    rs_tag_t tag;
+  } rs_request_t;
+
+  typedef struct packed {
+    logic [CODEWORD_BITS-1:0] data;
+    rs_status_e status;
+    logic [RS_COUNT_WIDTH-1:0] count;
+    logic device_valid;
+    logic [DEVICE_WIDTH-1:0] device;
+    rs_tag_t tag;
+  } rs_result_t;
+
   // Segment correction. A run of failing segments, from the first one's
   // first stored byte to the end of a 4 KB chunk (4,112 stored bytes
   // starting anywhere in a codeword), spans at most 66 codewords.

@@ -7,3 +7,5 @@ lint_off -rule UNUSEDPARAM -file "*rtl/alloc/rga_alloc_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/alloc/rga_alloc.sv" -match "*enc_alloc_req*"
 // Checkers take whole structs and look at some of their fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/alloc/rga_alloc*_checker.sv"
+// A node takes one blind decode of its own, so the symbol count and tag of the decoder result go unused
+lint_off -rule UNUSEDSIGNAL -file "*rtl/alloc/rga_alloc_node.sv" -match "*rsdec_node_result*"

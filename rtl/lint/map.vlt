@@ -7,3 +7,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/map/rga_map*.sv" -match "*function varia
 lint_off -rule UNUSEDSIGNAL -file "*rtl/map/rga_map*_checker.sv"
 // The package also carries figures for the testbench and the hazard table
 lint_off -rule UNUSEDPARAM -file "*rtl/map/rga_map_pkg.sv"
+// A map-table stripe is only corrected blind, so the symbol count and device of a decoder result go unused
+lint_off -rule UNUSEDSIGNAL -file "*rtl/map/rga_map_walker.sv" -match "*rsdec_walk_result*"

@@ -8,6 +8,8 @@ module rga_map
   import rga_pkg::*;
   import rga_chan_pkg::*;
   import rga_map_pkg::*;
+  import rga_integ_pkg::rs_request_t;
+  import rga_integ_pkg::rs_result_t;
 #(
     parameter rga_cfg_t CFG = CFG_DEFAULT,
     localparam int unsigned SUBS = CFG.subchannels
@@ -42,6 +44,13 @@ module rga_map
     output stripe_write_t    map_chan_write       [SUBS],
     input  logic             chan_write_done_valid[SUBS],
     input  chan_write_done_t chan_write_done      [SUBS],
+
+    // Shared RS decoder
+    output logic        map_rsdec_valid,
+    input  logic        rsdec_map_ready,
+    output rs_request_t map_rsdec_request,
+    input  logic        rsdec_map_valid,
+    input  rs_result_t  rsdec_map_result,
 
     // Corrected and uncorrectable map-table stripes
     output logic       map_csr_corrected,
@@ -641,7 +650,12 @@ module rga_map
       .chan_map_rsp        (chan_map_rsp),
       .map_chan_write_valid(map_chan_write_valid),
       .map_chan_write_ready(map_chan_write_ready),
-      .map_chan_write      (map_chan_write)
+      .map_chan_write      (map_chan_write),
+      .walk_rsdec_valid    (map_rsdec_valid),
+      .rsdec_walk_ready    (rsdec_map_ready),
+      .walk_rsdec_request  (map_rsdec_request),
+      .rsdec_walk_valid    (rsdec_map_valid),
+      .rsdec_walk_result   (rsdec_map_result)
   );
 
   // Flush and invalidate scans

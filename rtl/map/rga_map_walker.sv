@@ -1,7 +1,7 @@
 // Map-table stripe traffic of the map cache. We issue one read per MSHR
 // that still needs its stripe and check the inline RS(80,64) check bytes of
 // every returning stripe by encoding its 64 data bytes again. A stripe that
-// fails goes through our own RS decoder, which corrects up to eight symbols
+// fails goes to the shared RS decoder, which corrects up to eight symbols
 // blind. An uncorrectable stripe is read once more, and if it fails again the
 // line goes back as four poisoned entries with an error flag. Dirty lines
 // leave through a two-stage encoder toward the stripe's subchannel.
@@ -45,7 +45,14 @@ module rga_map_walker
     input  chan_meta_rsp_t  chan_map_rsp        [SUBS],
     output logic            map_chan_write_valid[SUBS],
     input  logic            map_chan_write_ready[SUBS],
-    output stripe_write_t   map_chan_write      [SUBS]
+    output stripe_write_t   map_chan_write      [SUBS],
+
+    // Shared RS decoder
+    output logic                       walk_rsdec_valid,
+    input  logic                       rsdec_walk_ready,
+    output rga_integ_pkg::rs_request_t walk_rsdec_request,
+    input  logic                       rsdec_walk_valid,
+    input  rga_integ_pkg::rs_result_t  rsdec_walk_result
 );
 
   typedef logic [SUB_BITS-1:0] sub_index_t;
@@ -211,7 +218,8 @@ module rga_map_walker
   logic fix_room;
 
   assign mismatch_s1 = (check_expect_s1 != check_data_s1[STRIPE_BITS-1:MAP_LINE_BITS]);
-  assign check_ready_s1 = mismatch_s1 ? fix_room : (!fill_valid_s2 || fill_take_s2);
+  assign check_ready_s1 = mismatch_s1 ? (fix_room && rsdec_walk_ready) :
+      (!fill_valid_s2 || fill_take_s2);
   assign check_in_ready = !check_valid_s1 || check_ready_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -230,9 +238,10 @@ module rga_map_walker
   end
 
   // Blind decode of failing stripes
-  // The decoder cannot stall, so a stripe enters only with a free slot in
-  // the fix queue for it and for every stripe still in the decoder.
+  // Results cannot stall, so a stripe enters only with a free slot in the
+  // fix queue for it and for every stripe still in the decoder.
   logic decode_in;
+  logic decode_take;
   logic decode_out;
   mshr_t decode_out_mshr;
   map_line_t decode_out_data;
@@ -240,34 +249,28 @@ module rga_map_walker
   logic [FIX_COUNT_WIDTH-1:0] decode_count_q;
   logic [FIX_COUNT_WIDTH-1:0] fix_count;
 
-  assign fix_room  = (32'(decode_count_q) + 32'(fix_count)) < FIX_DEPTH;
+  assign fix_room = (32'(decode_count_q) + 32'(fix_count)) < FIX_DEPTH;
   assign decode_in = check_valid_s1 && mismatch_s1 && fix_room;
 
-  rga_integ_rsdec #(
-      .side_t(mshr_t)
-  ) decoder (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .in_valid        (decode_in),
-      .in_codeword     (check_data_s1),
-      .in_group        ('0),
-      .in_erase        (1'b0),
-      .in_device       ('0),
-      .in_side         (check_mshr_s1),
-      .out_valid       (decode_out),
-      .out_data        (decode_out_data),
-      .out_status      (decode_out_status),
-      .out_count       (),
-      .out_device_valid(),
-      .out_device      (),
-      .out_side        (decode_out_mshr)
-  );
+  assign decode_take = decode_in && rsdec_walk_ready;
+
+  assign walk_rsdec_valid = decode_in;
+  assign walk_rsdec_request.codeword = check_data_s1;
+  assign walk_rsdec_request.group = '0;
+  assign walk_rsdec_request.erase = 1'b0;
+  assign walk_rsdec_request.device = '0;
+  assign walk_rsdec_request.tag = rga_integ_pkg::rs_tag_t'(check_mshr_s1);
+
+  assign decode_out = rsdec_walk_valid;
+  assign decode_out_data = map_line_t'(rsdec_walk_result.data);
+  assign decode_out_status = rsdec_walk_result.status;
+  assign decode_out_mshr = mshr_t'(rsdec_walk_result.tag);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decode_count_q <= '0;
-    end else if (decode_in != decode_out) begin
-      decode_count_q <= decode_in ? decode_count_q + 1'b1 : decode_count_q - 1'b1;
+    end else if (decode_take != decode_out) begin
+      decode_count_q <= decode_take ? decode_count_q + 1'b1 : decode_count_q - 1'b1;
     end
   end
 

@@ -42,10 +42,13 @@ rtl/integ/rga_integ_rd.sv
 rtl/integ/rga_integ_rsdec_bm.sv
 rtl/integ/rga_integ_rsdec_forney.sv
 rtl/integ/rga_integ_rsdec.sv
+rtl/integ/rga_integ_rsdec_arb.sv
+rtl/integ/rga_integ_rsdec_share.sv
 rtl/integ/rga_integ_wr_checker.sv
 rtl/integ/rga_integ_rsenc_checker.sv
 rtl/integ/rga_integ_rd_checker.sv
 rtl/integ/rga_integ_rsdec_checker.sv
+rtl/integ/rga_integ_rsdec_share_checker.sv
 rtl/integ/rga_integ_bind.sv
 rtl/top/rga_top_compress_pkg.sv
 rtl/top/rga_top_compress_merge.sv

@@ -26,9 +26,6 @@ rtl/chan/rga_chan_pkg.sv
 rtl/map/rga_map_pkg.sv
 rtl/integ/rga_integ_table_pkg.sv
 rtl/integ/rga_integ_pkg.sv
-rtl/integ/rga_integ_rsdec_bm.sv
-rtl/integ/rga_integ_rsdec_forney.sv
-rtl/integ/rga_integ_rsdec.sv
 rtl/map/rga_map_rsenc.sv
 rtl/map/rga_map_walker.sv
 rtl/map/rga_map_wb.sv

@@ -138,6 +138,13 @@ module rga_top
   logic mem_front_meta_done_valid[SUBS];
   rga_chan_pkg::chan_write_done_t mem_front_meta_done[SUBS];
 
+  // Map-table check on the shared RS decoder
+  logic front_mem_rsdec_valid;
+  logic mem_front_rsdec_ready;
+  rga_integ_pkg::rs_request_t front_mem_rsdec_request;
+  logic mem_front_rsdec_valid;
+  rga_integ_pkg::rs_result_t mem_front_rsdec_result;
+
   // Slabs and readers
   logic front_mem_free_valid;
   logic mem_front_free_ready;
@@ -304,6 +311,11 @@ module rga_top
       .front_mem_meta_write(front_mem_meta_write),
       .mem_front_meta_done_valid(slice_front_meta_done_valid_q),
       .mem_front_meta_done(slice_front_meta_done_q),
+      .front_mem_rsdec_valid(front_mem_rsdec_valid),
+      .mem_front_rsdec_ready(mem_front_rsdec_ready),
+      .front_mem_rsdec_request(front_mem_rsdec_request),
+      .mem_front_rsdec_valid(mem_front_rsdec_valid),
+      .mem_front_rsdec_result(mem_front_rsdec_result),
       .front_mem_free_valid(front_mem_free_valid),
       .mem_front_free_ready(mem_front_free_ready),
       .front_mem_free(front_mem_free),
@@ -384,6 +396,11 @@ module rga_top
       .front_mem_meta_write(front_mem_meta_write),
       .mem_front_meta_done_valid(mem_front_meta_done_valid),
       .mem_front_meta_done(mem_front_meta_done),
+      .front_mem_rsdec_valid(front_mem_rsdec_valid),
+      .mem_front_rsdec_ready(mem_front_rsdec_ready),
+      .front_mem_rsdec_request(front_mem_rsdec_request),
+      .mem_front_rsdec_valid(mem_front_rsdec_valid),
+      .mem_front_rsdec_result(mem_front_rsdec_result),
       .front_mem_free_valid(front_mem_free_valid),
       .mem_front_free_ready(mem_front_free_ready),
       .front_mem_free(front_mem_free),

@@ -10,6 +10,8 @@ module rga_top_front
   import rga_host_hazard_pkg::*;
   import rga_pbuf_pkg::*;
   import rga_map_pkg::*;
+  import rga_integ_pkg::rs_request_t;
+  import rga_integ_pkg::rs_result_t;
   import rga_chan_pkg::*;
   import rga_lzd_pkg::*;
   import rga_csr_pkg::*;
@@ -115,6 +117,11 @@ module rga_top_front
     output stripe_write_t    front_mem_meta_write      [S],
     input  logic             mem_front_meta_done_valid [S],
     input  chan_write_done_t mem_front_meta_done       [S],
+    output logic             front_mem_rsdec_valid,
+    input  logic             mem_front_rsdec_ready,
+    output rs_request_t      front_mem_rsdec_request,
+    input  logic             mem_front_rsdec_valid,
+    input  rs_result_t       mem_front_rsdec_result,
 
     // Slabs and readers
     output logic        front_mem_free_valid,
@@ -538,6 +545,11 @@ module rga_top_front
       .map_chan_write       (map_write),
       .chan_write_done_valid(map_done_valid),
       .chan_write_done      (mem_front_meta_done),
+      .map_rsdec_valid      (front_mem_rsdec_valid),
+      .rsdec_map_ready      (mem_front_rsdec_ready),
+      .map_rsdec_request    (front_mem_rsdec_request),
+      .rsdec_map_valid      (mem_front_rsdec_valid),
+      .rsdec_map_result     (mem_front_rsdec_result),
       .map_csr_corrected    (front_csr_map_corrected),
       .map_csr_error_valid  (front_csr_map_error_valid),
       .map_csr_error        (front_csr_map_error)

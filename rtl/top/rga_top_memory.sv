@@ -54,6 +54,12 @@ module rga_top_memory
     input  stripe_write_t               front_mem_meta_write        [SUBS],
     output logic                        mem_front_meta_done_valid   [SUBS],
     output chan_write_done_t            mem_front_meta_done         [SUBS],
+    // Map-table check on the shared RS decoder
+    input  logic                        front_mem_rsdec_valid,
+    output logic                        mem_front_rsdec_ready,
+    input  rs_request_t                 front_mem_rsdec_request,
+    output logic                        mem_front_rsdec_valid,
+    output rs_result_t                  mem_front_rsdec_result,
     // Slabs and readers
     input  logic                        front_mem_free_valid,
     output logic                        mem_front_free_ready,
@@ -177,6 +183,16 @@ module rga_top_memory
   logic ecc_status_fetch[SUBS];
   logic sub_top_idle[SUBS];
 
+  // Shared RS decoder: subchannels first, then the map-table check, the
+  // free-list node check and scrub
+  localparam int unsigned RS_USERS = SUBS + RS_USERS_EXTRA;
+
+  logic [RS_USERS-1:0] user_rsdec_valid;
+  logic [RS_USERS-1:0] rsdec_user_ready;
+  rs_request_t [RS_USERS-1:0] user_rsdec_request;
+  logic [RS_USERS-1:0] rsdec_user_valid;
+  rs_result_t rsdec_user_result;
+
   // Poison requests
   logic ecc_top_poison_valid[SUBS];
   logic top_ecc_poison_ready[SUBS];
@@ -228,7 +244,12 @@ module rga_top_memory
       .alloc_csr_capacity_low(mem_csr_capacity_low),
       .alloc_csr_node_valid(mem_csr_node_valid),
       .alloc_csr_node(mem_csr_node),
-      .alloc_csr_list_error(mem_csr_list_error)
+      .alloc_csr_list_error(mem_csr_list_error),
+      .alloc_rsdec_valid(user_rsdec_valid[SUBS+RS_USER_NODE]),
+      .rsdec_alloc_ready(rsdec_user_ready[SUBS+RS_USER_NODE]),
+      .alloc_rsdec_request(user_rsdec_request[SUBS+RS_USER_NODE]),
+      .rsdec_alloc_valid(rsdec_user_valid[SUBS+RS_USER_NODE]),
+      .rsdec_alloc_result(rsdec_user_result)
   );
 
   assign mem_front_alloc_busy = alloc_busy;
@@ -364,9 +385,37 @@ module rga_top_memory
         .ecc_top_poison_valid(ecc_top_poison_valid[sub]),
         .top_ecc_poison_ready(top_ecc_poison_ready[sub]),
         .ecc_top_poison(ecc_top_poison[sub]),
+        .sub_rsdec_valid(user_rsdec_valid[sub]),
+        .rsdec_sub_ready(rsdec_user_ready[sub]),
+        .sub_rsdec_request(user_rsdec_request[sub]),
+        .rsdec_sub_valid(rsdec_user_valid[sub]),
+        .rsdec_sub_result(rsdec_user_result),
         .sub_top_idle(sub_top_idle[sub])
     );
   end
+
+  // Shared RS decoder
+  assign user_rsdec_valid[SUBS+RS_USER_MAP] = front_mem_rsdec_valid;
+  assign mem_front_rsdec_ready = rsdec_user_ready[SUBS+RS_USER_MAP];
+  assign user_rsdec_request[SUBS+RS_USER_MAP] = front_mem_rsdec_request;
+  assign mem_front_rsdec_valid = rsdec_user_valid[SUBS+RS_USER_MAP];
+  assign mem_front_rsdec_result = rsdec_user_result;
+
+  // Patrol scrub has no requests yet
+  assign user_rsdec_valid[SUBS+RS_USER_SCRUB] = 1'b0;
+  assign user_rsdec_request[SUBS+RS_USER_SCRUB] = '0;
+
+  rga_integ_rsdec_share #(
+      .REQUESTERS(RS_USERS)
+  ) rsdec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .user_rsdec_valid(user_rsdec_valid),
+      .rsdec_user_ready(rsdec_user_ready),
+      .user_rsdec_request(user_rsdec_request),
+      .rsdec_user_valid(rsdec_user_valid),
+      .rsdec_user_result(rsdec_user_result)
+  );
 
   // An LZ4 decoder can hold a second job, whose beats may reach the
   // crossbar first. A beat goes on only once its job is the decoder's open

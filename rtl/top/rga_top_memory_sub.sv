@@ -92,6 +92,12 @@ module rga_top_memory_sub
     output logic                                        ecc_top_poison_valid,
     input  logic                                        top_ecc_poison_ready,
     output ecc_poison_t                                 ecc_top_poison,
+    // Shared RS decoder
+    output logic                                        sub_rsdec_valid,
+    input  logic                                        rsdec_sub_ready,
+    output rs_request_t                                 sub_rsdec_request,
+    input  logic                                        rsdec_sub_valid,
+    input  rs_result_t                                  rsdec_sub_result,
     output logic                                        sub_top_idle
 );
 
@@ -484,7 +490,12 @@ module rga_top_memory_sub
       .path_fix_codeword(fix_codeword),
       .fix_path_beat_valid(fix_beat_valid),
       .fix_path_beat_ready(fix_beat_ready),
-      .fix_path_beat(fix_beat)
+      .fix_path_beat(fix_beat),
+      .fix_rsdec_valid(sub_rsdec_valid),
+      .rsdec_fix_ready(rsdec_sub_ready),
+      .fix_rsdec_request(sub_rsdec_request),
+      .rsdec_fix_valid(rsdec_sub_valid),
+      .rsdec_fix_result(rsdec_sub_result)
   );
 
   // Raw jobs stay here
