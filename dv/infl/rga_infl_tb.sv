@@ -29,6 +29,7 @@ module rga_infl_tb;
   logic infl_pbuf_fill_valid[LANES];
   logic pbuf_infl_fill_ready[LANES];
   rga_lzd_pkg::lzd_fill_line_t infl_pbuf_fill[LANES];
+  logic infl_disp_job_done[LANES];
   logic [FORMAT_INCR_WIDTH-1:0] infl_csr_format_incr;
   logic [FORMAT_COUNT_WIDTH-1:0] infl_csr_format_errors;
   fmt_error_e infl_csr_format_kind;
@@ -52,6 +53,7 @@ module rga_infl_tb;
       .infl_pbuf_fill_valid(infl_pbuf_fill_valid),
       .pbuf_infl_fill_ready(pbuf_infl_fill_ready),
       .infl_pbuf_fill(infl_pbuf_fill),
+      .infl_disp_job_done(infl_disp_job_done),
       .infl_csr_format_incr(infl_csr_format_incr),
       .infl_csr_format_errors(infl_csr_format_errors),
       .infl_csr_format_kind(infl_csr_format_kind)
@@ -109,7 +111,6 @@ module rga_infl_tb;
   int symbol_misses;
   int symbol_lines;
   int faults_expected;
-  int fault_kind_seen[LANES];
   int next_job;
   int header_cycles_worst;
   int table_cycles_worst;
@@ -197,30 +198,31 @@ module rga_infl_tb;
     $fclose(file);
   endtask
 
-  // One job on one lane: job handshake, beats, verdicts and line checks
-  task automatic run_job(input int lane, input int number, input bit check_timing);
-    job_t job;
-    longint unsigned first_beat_cycle;
-    longint unsigned start_cycle;
-    bit first_seen;
-    int seg_size;
-    int seg_first[4];
-    int seg_last_byte[4];
-    int verdict_due[4];
-    int lines_seen;
-    bit random_mode;
-    job = jobs[number];
-    random_mode = job.mode != MODE_FULL_RATE;
-    seg_size = (job.bytes + job.segments - 1) / job.segments;
-    for (int seg = 0; seg < job.segments; seg++) begin
-      seg_first[seg] = (seg * seg_size < job.bytes) ? seg * seg_size : job.bytes;
-      seg_last_byte[seg] = ((seg + 1) * seg_size < job.bytes) ? (seg + 1) * seg_size : job.bytes;
-      verdict_due[seg] = -1;
-    end
-    if (job.fault != 0) faults_expected++;
-    fault_kind_seen[lane] = 0;
+  // Jobs taken and ended per lane, and the format error kind at each end
+  localparam int unsigned END_RECORDS = 64;
+  int accept_count[LANES];
+  int done_count[LANES];
+  int done_kind[LANES][END_RECORDS];
+  longint unsigned first_beat_at[];
 
-    // Job
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_done
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        done_count[lane] <= 0;
+      end else if (infl_disp_job_done[lane]) begin
+        done_kind[lane][done_count[lane]%END_RECORDS] <=
+            dut.g_lane[lane].lane_decoder.lane_format_error ?
+            int'(dut.g_lane[lane].lane_decoder.lane_format_error_kind) : 0;
+        done_count[lane] <= done_count[lane] + 1;
+      end
+    end
+  end
+
+  // Job handshake on one lane, returning the job's place among the lane's jobs
+  task automatic offer_job(input int lane, input int number, output int place);
+    job_t job;
+    job = jobs[number];
+    if (job.fault != 0) faults_expected++;
     disp_infl_job[lane] <= '{
         tag: read_tag_t'(number),
         kind: (job.kind == KIND_HOST) ? rga_lzd_pkg::LZD_HOST_READ : rga_lzd_pkg::LZD_FILL,
@@ -230,207 +232,238 @@ module rga_infl_tb;
         frame: frame_t'(number)
     };
     disp_infl_job_valid[lane] <= 1'b1;
-    do @(posedge clk); while (!(disp_infl_job_valid[lane] && infl_disp_job_ready[lane]));
+    do @(posedge clk); while (!(disp_infl_job_valid[lane] && infl_disp_job_ready[lane]) && !abort);
     disp_infl_job_valid[lane] <= 1'b0;
-    start_cycle = cycle;
-    first_seen = 1'b0;
-    first_beat_cycle = cycle;
-    lines_seen = 0;
+    place = accept_count[lane];
+    accept_count[lane]++;
+    first_beat_at[number] = cycle;
+  endtask
 
-    fork
-      // Passes: the first from segment 0, then one resend per round from the
-      // restart segment, each after every verdict of the pass before it
-      for (int pass = 0; pass <= job.restart_rounds && !abort; pass++) begin
-        int from_seg;
-        bit corrupt;
-        from_seg = (pass == 0) ? 0 : job.restart_seg;
-        corrupt = (job.restart_rounds != 0) &&
-            ((pass < job.restart_rounds) || (job.fail_seg == job.restart_seg));
-        for (int seg = from_seg; seg < job.segments; seg++) verdict_due[seg] = -1;
-        if (pass != 0) repeat ($urandom_range(40)) @(posedge clk);
-        fork
-          // Beats, segment by segment
-          begin
-            for (int seg = from_seg; seg < job.segments && !abort; seg++) begin
-              int position;
-              position = seg_first[seg];
-              do begin
-                int count;
-                dec_beat_t beat;
-                count = seg_last_byte[seg] - position;
-                if (count > 64) count = 64;
-                if (random_mode && count > 1) count = 1 + $urandom_range(count - 1);
-                if (random_mode) begin
-                  int gap;
-                  gap = ($urandom_range(3) == 0) ? $urandom_range(4) : 0;
-                  repeat (gap) @(posedge clk);
-                end
-                beat = '0;
-                for (int index = 0; index < count; index++) begin
-                  int place;
-                  byte_t value;
-                  place = position + index;
-                  value = stream_bytes[job.byte_start+place];
-                  // The failing segment's first, middle and last bytes
-                  if (corrupt && seg == job.restart_seg &&
-                      (place == seg_first[seg] || place == seg_last_byte[seg] - 1 ||
-                       place == (seg_first[seg] + seg_last_byte[seg]) / 2)) begin
-                    value = value ^ 8'h5a;
-                  end
-                  beat.data[8*index+:8] = value;
-                end
-                beat.count = 7'(count);
-                beat.seg = 2'(seg);
-                beat.seg_last = (position + count == seg_last_byte[seg]);
-                beat.chunk_last = beat.seg_last && (seg == job.segments - 1);
-                beat.restart = (pass != 0) && (position == seg_first[from_seg]);
-                integ_infl_beat[lane] <= beat;
-                integ_infl_beat_valid[lane] <= 1'b1;
-                do
-                @(posedge clk);
-                while (!(integ_infl_beat_valid[lane] && infl_integ_beat_ready[lane]) && !abort);
-                if (!first_seen) begin
-                  first_seen = 1'b1;
-                  first_beat_cycle = cycle - 1;
-                end
-                // An aborted beat stays up until the reset, as a real sender's would
-                if (abort) break;
-                integ_infl_beat_valid[lane] <= 1'b0;
-                position += count;
-                if (beat.seg_last) begin
-                  verdict_due[seg] = int'(cycle) + (random_mode ? $urandom_range(30) : 0);
-                end
-              end while (position < seg_last_byte[seg] && !abort);
-            end
-          end
-          // Verdicts, in segment order once due
-          begin
-            for (int seg = from_seg; seg < job.segments && !abort; seg++) begin
-              bit correcting;
-              while ((verdict_due[seg] < 0 || int'(cycle) < verdict_due[seg]) && !abort)
-              @(posedge clk);
-              correcting = (job.restart_rounds != 0) && (seg == job.restart_seg) &&
-                  (pass < job.restart_rounds);
-              integ_infl_verdict[lane] <= '{
-                  seg: 2'(seg),
-                  pass: !correcting && (seg != job.fail_seg),
-                  correcting: correcting
-              };
-              integ_infl_verdict_valid[lane] <= 1'b1;
-              @(posedge clk);
-              integ_infl_verdict_valid[lane] <= 1'b0;
-            end
-          end
-        join
-      end
-      // Lines
-      begin
-        while (lines_seen < job.lines && !abort) begin
-          logic fire;
-          logic error;
-          line_data_t data;
-          int line;
-          host_infl_line_ready[lane] <= !random_mode || ($urandom_range(1) == 0);
-          pbuf_infl_fill_ready[lane] <= !random_mode || ($urandom_range(1) == 0);
-          @(posedge clk);
-          if (cycle - start_cycle > WATCHDOG_CYCLES) begin
-            fail($sformatf("job %0d (%s) watchdog", number, job.label));
-            break;
-          end
-          fire = 1'b0;
-          if (infl_host_line_valid[lane] && host_infl_line_ready[lane]) begin
-            fire  = 1'b1;
-            error = infl_host_line[lane].error;
-            data  = infl_host_line[lane].data;
-            line  = int'(infl_host_line[lane].line) - job.first_line;
-            if (job.kind != KIND_HOST) fail($sformatf("job %0d host line on a fill", number));
-            if (infl_host_line[lane].tag != read_tag_t'(number)) fail("host tag");
-            if (int'(infl_host_line[lane].line) != job.req_line) fail("host line number");
-          end
-          if (infl_pbuf_fill_valid[lane] && pbuf_infl_fill_ready[lane]) begin
-            fire  = 1'b1;
-            error = infl_pbuf_fill[lane].error;
-            data  = infl_pbuf_fill[lane].data;
-            line  = int'(infl_pbuf_fill[lane].line) - job.first_line;
-            if (job.kind == KIND_HOST) fail($sformatf("job %0d fill line on a host read", number));
-            if (infl_pbuf_fill[lane].frame != frame_t'(number)) fail("fill frame");
-          end
-          if (fire) begin
-            int entry;
-            int code;
-            int elapsed;
-            entry = job.line_start + lines_seen;
-            code = line_code[entry];
-            elapsed = int'(cycle - 1 - first_beat_cycle);
-            lines_checked++;
-            if (line != line_index[entry]) begin
-              fail($sformatf(
-                   "job %0d (%s) line %0d out of order, expected %0d",
-                   number,
-                   job.label,
-                   line,
-                   line_index[entry]
-                   ));
-            end else if (code == CODE_DATA && (error || data != line_data[entry])) begin
-              fail(
-                  $sformatf(
-                  "job %0d (%s) line %0d: error %0d or data differs", number, job.label, line, error
-                  ));
-            end else if (code == CODE_ERROR && (!error || data != '0)) begin
-              fail($sformatf(
-                   "job %0d (%s) line %0d: expected an error line", number, job.label, line));
-            end else if (error && data != '0) begin
-              fail("error line with data");
-            end
-            if (check_timing && job.idle != 0 && code == CODE_DATA) begin
-              int margin;
-              margin = job.idle - elapsed;
-              if (margin < 0) begin
-                fail($sformatf(
-                     "job %0d (%s) line %0d released %0d cycles after the first beat, bound %0d",
-                     number,
-                     job.label,
-                     line,
-                     elapsed,
-                     job.idle
-                     ));
+  // Passes of one job: the first from segment 0, then one resend per round
+  // from the restart segment, each after every verdict of the pass before it
+  task automatic send_passes(input int lane, input int number);
+    job_t job;
+    int seg_size;
+    int seg_first[4];
+    int seg_last_byte[4];
+    int verdict_due[4];
+    bit random_mode;
+    bit first_seen;
+    job = jobs[number];
+    random_mode = job.mode != MODE_FULL_RATE;
+    first_seen = 1'b0;
+    seg_size = (job.bytes + job.segments - 1) / job.segments;
+    for (int seg = 0; seg < job.segments; seg++) begin
+      seg_first[seg] = (seg * seg_size < job.bytes) ? seg * seg_size : job.bytes;
+      seg_last_byte[seg] = ((seg + 1) * seg_size < job.bytes) ? (seg + 1) * seg_size : job.bytes;
+      verdict_due[seg] = -1;
+    end
+    for (int pass = 0; pass <= job.restart_rounds && !abort; pass++) begin
+      int from_seg;
+      bit corrupt;
+      from_seg = (pass == 0) ? 0 : job.restart_seg;
+      corrupt = (job.restart_rounds != 0) &&
+          ((pass < job.restart_rounds) || (job.fail_seg == job.restart_seg));
+      for (int seg = from_seg; seg < job.segments; seg++) verdict_due[seg] = -1;
+      if (pass != 0) repeat ($urandom_range(40)) @(posedge clk);
+      fork
+        // Beats, segment by segment
+        begin
+          for (int seg = from_seg; seg < job.segments && !abort; seg++) begin
+            int position;
+            position = seg_first[seg];
+            do begin
+              int count;
+              dec_beat_t beat;
+              count = seg_last_byte[seg] - position;
+              if (count > 64) count = 64;
+              if (random_mode && count > 1) count = 1 + $urandom_range(count - 1);
+              if (random_mode) begin
+                int gap;
+                gap = ($urandom_range(3) == 0) ? $urandom_range(4) : 0;
+                repeat (gap) @(posedge clk);
               end
-              if (job.chunk_len == 1024 && margin < worst_idle_margin_1k)
-                worst_idle_margin_1k = margin;
-              if (job.chunk_len == 4096 && margin < worst_idle_margin_4k)
-                worst_idle_margin_4k = margin;
-              symbol_lines++;
-              if (line_deadline[entry] - elapsed < worst_symbol_margin) begin
-                worst_symbol_margin = line_deadline[entry] - elapsed;
+              beat = '0;
+              for (int index = 0; index < count; index++) begin
+                int place;
+                byte_t value;
+                place = position + index;
+                value = stream_bytes[job.byte_start+place];
+                // The failing segment's first, middle and last bytes
+                if (corrupt && seg == job.restart_seg &&
+                    (place == seg_first[seg] || place == seg_last_byte[seg] - 1 ||
+                     place == (seg_first[seg] + seg_last_byte[seg]) / 2)) begin
+                  value = value ^ 8'h5a;
+                end
+                beat.data[8*index+:8] = value;
               end
-              if (elapsed > line_deadline[entry]) symbol_misses++;
-            end
-            lines_seen++;
+              beat.count = 7'(count);
+              beat.seg = 2'(seg);
+              beat.seg_last = (position + count == seg_last_byte[seg]);
+              beat.chunk_last = beat.seg_last && (seg == job.segments - 1);
+              beat.restart = (pass != 0) && (position == seg_first[from_seg]);
+              integ_infl_beat[lane] <= beat;
+              integ_infl_beat_valid[lane] <= 1'b1;
+              do
+              @(posedge clk);
+              while (!(integ_infl_beat_valid[lane] && infl_integ_beat_ready[lane]) && !abort);
+              if (!first_seen) begin
+                first_seen = 1'b1;
+                first_beat_at[number] = cycle - 1;
+              end
+              // An aborted beat stays up until the reset, as a real sender's would
+              if (abort) break;
+              integ_infl_beat_valid[lane] <= 1'b0;
+              position += count;
+              if (beat.seg_last) begin
+                verdict_due[seg] = int'(cycle) + (random_mode ? $urandom_range(30) : 0);
+              end
+            end while (position < seg_last_byte[seg] && !abort);
           end
         end
-        host_infl_line_ready[lane] <= 1'b0;
-        pbuf_infl_fill_ready[lane] <= 1'b0;
+        // Verdicts, in segment order once due
+        begin
+          for (int seg = from_seg; seg < job.segments && !abort; seg++) begin
+            bit correcting;
+            while ((verdict_due[seg] < 0 || int'(cycle) < verdict_due[seg]) && !abort)
+            @(posedge clk);
+            correcting = (job.restart_rounds != 0) && (seg == job.restart_seg) &&
+                (pass < job.restart_rounds);
+            integ_infl_verdict[lane] <= '{
+                seg: 2'(seg),
+                pass: !correcting && (seg != job.fail_seg),
+                correcting: correcting
+            };
+            integ_infl_verdict_valid[lane] <= 1'b1;
+            @(posedge clk);
+            integ_infl_verdict_valid[lane] <= 1'b0;
+          end
+        end
+      join
+    end
+  endtask
+
+  // Lines of one job in order, then its end and format error kind
+  task automatic check_lines(input int lane, input int number, input int place,
+                             input bit check_timing);
+    job_t job;
+    longint unsigned start_cycle;
+    int lines_seen;
+    bit random_mode;
+    job = jobs[number];
+    random_mode = job.mode != MODE_FULL_RATE;
+    start_cycle = cycle;
+    lines_seen = 0;
+    while (lines_seen < job.lines && !abort) begin
+      logic fire;
+      logic error;
+      line_data_t data;
+      int line;
+      host_infl_line_ready[lane] <= !random_mode || ($urandom_range(1) == 0);
+      pbuf_infl_fill_ready[lane] <= !random_mode || ($urandom_range(1) == 0);
+      @(posedge clk);
+      if (cycle - start_cycle > WATCHDOG_CYCLES) begin
+        fail($sformatf("job %0d (%s) watchdog", number, job.label));
+        break;
       end
-    join
-    // The lane takes its next job only once this one has ended
-    while (!infl_disp_job_ready[lane] && !abort) begin
+      fire = 1'b0;
+      if (infl_host_line_valid[lane] && host_infl_line_ready[lane]) begin
+        fire  = 1'b1;
+        error = infl_host_line[lane].error;
+        data  = infl_host_line[lane].data;
+        line  = int'(infl_host_line[lane].line) - job.first_line;
+        if (job.kind != KIND_HOST) fail($sformatf("job %0d host line on a fill", number));
+        if (infl_host_line[lane].tag != read_tag_t'(number)) fail("host tag");
+        if (int'(infl_host_line[lane].line) != job.req_line) fail("host line number");
+      end
+      if (infl_pbuf_fill_valid[lane] && pbuf_infl_fill_ready[lane]) begin
+        fire  = 1'b1;
+        error = infl_pbuf_fill[lane].error;
+        data  = infl_pbuf_fill[lane].data;
+        line  = int'(infl_pbuf_fill[lane].line) - job.first_line;
+        if (job.kind == KIND_HOST) fail($sformatf("job %0d fill line on a host read", number));
+        if (infl_pbuf_fill[lane].frame != frame_t'(number)) fail("fill frame");
+      end
+      if (fire) begin
+        int entry;
+        int code;
+        int elapsed;
+        entry = job.line_start + lines_seen;
+        code = line_code[entry];
+        elapsed = int'(cycle - 1 - first_beat_at[number]);
+        lines_checked++;
+        if (line != line_index[entry]) begin
+          fail($sformatf(
+               "job %0d (%s) line %0d out of order, expected %0d",
+               number,
+               job.label,
+               line,
+               line_index[entry]
+               ));
+        end else if (code == CODE_DATA && (error || data != line_data[entry])) begin
+          fail($sformatf(
+               "job %0d (%s) line %0d: error %0d or data differs", number, job.label, line, error));
+        end else if (code == CODE_ERROR && (!error || data != '0)) begin
+          fail($sformatf("job %0d (%s) line %0d: expected an error line", number, job.label, line));
+        end else if (error && data != '0) begin
+          fail("error line with data");
+        end
+        if (check_timing && job.idle != 0 && code == CODE_DATA) begin
+          int margin;
+          margin = job.idle - elapsed;
+          if (margin < 0) begin
+            fail($sformatf(
+                 "job %0d (%s) line %0d released %0d cycles after the first beat, bound %0d",
+                 number,
+                 job.label,
+                 line,
+                 elapsed,
+                 job.idle
+                 ));
+          end
+          if (job.chunk_len == 1024 && margin < worst_idle_margin_1k) worst_idle_margin_1k = margin;
+          if (job.chunk_len == 4096 && margin < worst_idle_margin_4k) worst_idle_margin_4k = margin;
+          symbol_lines++;
+          if (line_deadline[entry] - elapsed < worst_symbol_margin) begin
+            worst_symbol_margin = line_deadline[entry] - elapsed;
+          end
+          if (elapsed > line_deadline[entry]) symbol_misses++;
+        end
+        lines_seen++;
+      end
+    end
+    host_infl_line_ready[lane] <= 1'b0;
+    pbuf_infl_fill_ready[lane] <= 1'b0;
+    // The job has ended once the lane says so
+    while (done_count[lane] <= place && !abort) begin
       @(posedge clk);
       if (cycle - start_cycle > WATCHDOG_CYCLES) begin
         fail($sformatf("job %0d (%s) never ended", number, job.label));
         break;
       end
     end
-    if (!abort && job.fault != 0 && fault_kind_seen[lane] != job.fault) begin
+    if (!abort && job.fault != 0 && done_kind[lane][place%END_RECORDS] != job.fault) begin
       fail($sformatf(
            "job %0d (%s) format error %0d, expected %0d",
            number,
            job.label,
-           fault_kind_seen[lane],
+           done_kind[lane][place%END_RECORDS],
            job.fault
            ));
     end
     if (!abort) jobs_done++;
     job_end_cycle = cycle;
+  endtask
+
+  // One job alone on one lane
+  task automatic run_job(input int lane, input int number, input bit check_timing);
+    int place;
+    offer_job(lane, number, place);
+    if (abort) return;
+    fork
+      send_passes(lane, number);
+      check_lines(lane, number, place, check_timing);
+    join
   endtask
 
   // Rewinds of lane 0 by kind: drop, whole job, header prefix, code lengths
@@ -442,6 +475,38 @@ module rga_infl_tb;
     end
   end
 
+  // Order cases of the next job on lane 0: jobs taken while busy, a next job
+  // offered while the current one waits for a correction, a next job's resend
+  // held until it becomes current, and rewinds of jobs that came in as next
+  int   order_next_taken;
+  int   order_offer_correcting;
+  int   order_next_resend;
+  int   order_rewind_after_swap;
+  logic order_resend_before;
+  logic order_via_swap;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_resend_before <= 1'b0;
+      order_via_swap <= 1'b0;
+    end else begin
+      if (dut.g_lane[0].lane_decoder.next_take) order_next_taken++;
+      if (integ_infl_verdict_valid[0] && integ_infl_verdict[0].correcting &&
+          disp_infl_job_valid[0] && dut.g_lane[0].lane_decoder.job_active &&
+          !dut.g_lane[0].lane_decoder.next_held) begin
+        order_offer_correcting++;
+      end
+      order_resend_before <= integ_infl_beat_valid[0] && integ_infl_beat[0].restart &&
+          dut.g_lane[0].lane_decoder.next_held;
+      if (integ_infl_beat_valid[0] && integ_infl_beat[0].restart &&
+          dut.g_lane[0].lane_decoder.next_held && !order_resend_before) begin
+        order_next_resend++;
+      end
+      if (dut.g_lane[0].lane_decoder.swap) order_via_swap <= 1'b1;
+      else if (dut.g_lane[0].lane_decoder.job_start) order_via_swap <= 1'b0;
+      if (dut.g_lane[0].lane_decoder.restart_rewind && order_via_swap) order_rewind_after_swap++;
+    end
+  end
+
   // The per-cycle increments must add up to the count
   int format_incr_total;
   always @(posedge clk) begin
@@ -449,30 +514,29 @@ module rga_infl_tb;
     else format_incr_total <= format_incr_total + int'(infl_csr_format_incr);
   end
 
-  // Format error kind of each lane, for the fault check
+  // Format errors as they happen, on request
   for (genvar lane = 0; lane < LANES; lane++) begin : g_fault
     always @(posedge clk) begin
-      if (dut.g_lane[lane].lane_decoder.lane_format_error) begin
-        fault_kind_seen[lane] <= int'(dut.g_lane[lane].lane_decoder.lane_format_error_kind);
-        if ($test$plusargs("trace")) begin
-          $display("infl: lane %0d format error %0d at cycle %0d", lane,
-                   dut.g_lane[lane].lane_decoder.lane_format_error_kind, cycle);
-        end
+      if (dut.g_lane[lane].lane_decoder.lane_format_error && $test$plusargs("trace")) begin
+        $display("infl: lane %0d format error %0d at cycle %0d", lane,
+                 dut.g_lane[lane].lane_decoder.lane_format_error_kind, cycle);
       end
     end
   end
 
   // Header and table cycles of lane 0, from its first beat and from the
-  // header's last code-length symbol
+  // header's last code-length symbol, for jobs taken by an idle lane
   longint unsigned lane_first_beat;
   longint unsigned lane_tables_start;
   logic lane_first_seen;
   logic lane_rewound;
   logic ready_before;
   always @(posedge clk) begin
-    if (!dut.g_lane[0].lane_decoder.job_active) begin
+    if (!dut.g_lane[0].lane_decoder.job_active || dut.g_lane[0].lane_decoder.next_take) begin
       lane_first_seen <= 1'b0;
-      lane_rewound <= 1'b0;
+      lane_rewound <= dut.g_lane[0].lane_decoder.next_take;
+    end else if (dut.g_lane[0].lane_decoder.swap) begin
+      lane_rewound <= 1'b1;
     end else if (dut.g_lane[0].lane_decoder.restart_rewind) begin
       lane_rewound <= 1'b1;
     end else if (integ_infl_beat_valid[0] && infl_integ_beat_ready[0] && !lane_first_seen) begin
@@ -548,20 +612,64 @@ module rga_infl_tb;
     end
   end
 
-  // One job runner per lane, each its own initial block. When both were
-  // forked from one loop, their calls of run_job shared the arguments in
-  // the simulator, so lane 0's runner went on with lane 1's job.
+  // Three runners per lane, each its own initial block: one offers jobs, one
+  // sends their beats and verdicts, and one checks their lines. An untimed
+  // job is offered as soon as the job before it was taken, so the lane must
+  // hold it off until every beat and final verdict of that job is in. A
+  // timed job is offered only to an idle lane. When runners were forked from
+  // one loop, their calls shared the arguments in the simulator.
   logic lanes_start = 1'b0;
   int   lanes_done;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_runner
+    int pass_queue  [$];
+    int line_queue  [$];
+    int place_queue [$];
+    bit offers_done;
+    int passes_sent;
+
     initial begin
+      offers_done = 1'b0;
+      passes_sent = 0;
       wait (lanes_start);
       while (next_job < jobs.size()) begin
         int number;
+        int place;
         number = next_job;
         next_job++;
-        run_job(lane, number, 1'b1);
+        if (jobs[number].idle != 0) begin
+          while (done_count[lane] != accept_count[lane] || passes_sent != accept_count[lane])
+          @(posedge clk);
+        end
+        offer_job(lane, number, place);
+        pass_queue.push_back(number);
+        line_queue.push_back(number);
+        place_queue.push_back(place);
+      end
+      offers_done = 1'b1;
+    end
+
+    initial begin
+      wait (lanes_start);
+      forever begin
+        int number;
+        wait (pass_queue.size() != 0);
+        number = pass_queue.pop_front();
+        send_passes(lane, number);
+        passes_sent++;
+      end
+    end
+
+    initial begin
+      wait (lanes_start);
+      forever begin
+        int number;
+        int place;
+        wait (line_queue.size() != 0 || offers_done);
+        if (line_queue.size() == 0) break;
+        number = line_queue.pop_front();
+        place  = place_queue.pop_front();
+        check_lines(lane, number, place, 1'b1);
       end
       lanes_done++;
     end
@@ -577,6 +685,7 @@ module rga_infl_tb;
       pbuf_infl_fill_ready[lane] <= 1'b0;
     end
     repeat (3) @(posedge clk);
+    for (int lane = 0; lane < LANES; lane++) accept_count[lane] = 0;
     rst_n <= 1'b1;
   endtask
 
@@ -600,6 +709,8 @@ module rga_infl_tb;
     if (!$value$plusargs("vectors=%s", path)) path = "build/infl/vectors";
     read_vectors({path, "/jobs.txt"});
     $display("infl: %0d jobs read", jobs.size());
+    first_beat_at = new[jobs.size()];
+    for (int lane = 0; lane < LANES; lane++) accept_count[lane] = 0;
     for (int lane = 0; lane < LANES; lane++) begin
       disp_infl_job[lane] = '0;
       integ_infl_beat[lane] = '0;
@@ -655,6 +766,13 @@ module rga_infl_tb;
         rewinds[0], rewinds[1], rewinds[2], rewinds[3], rewinds[4]);
     for (int kind = 0; kind < 5; kind++) begin
       if (rewinds[kind] == 0) fail($sformatf("no rewind of kind %0d", kind));
+    end
+    $display(
+        "infl: next jobs on lane 0: %0d taken while busy, %0d offered during a correction, %0d resends held while next, %0d rewinds after a swap",
+        order_next_taken, order_offer_correcting, order_next_resend, order_rewind_after_swap);
+    if (order_next_taken == 0 || order_offer_correcting == 0 || order_next_resend == 0 ||
+        order_rewind_after_swap == 0) begin
+      fail("an order case of the next job did not occur on lane 0");
     end
     $display("infl: worst margin against L+720 (1 KB chunks, full rate): %0d cycles",
              worst_idle_margin_1k);

@@ -1,5 +1,5 @@
-// Deflate decoder: one or more independent lanes, each decoding one chunk at a
-// time, and a format-error count over all of them
+// Deflate decoder: one or more independent lanes, each decoding one chunk while
+// it builds the next chunk's tables, and a format-error count over all of them
 module rga_infl
   import rga_infl_pkg::*;
 #(
@@ -22,6 +22,7 @@ module rga_infl
     output logic                                                 infl_pbuf_fill_valid    [LANES],
     input  logic                                                 pbuf_infl_fill_ready    [LANES],
     output rga_lzd_pkg::lzd_fill_line_t                          infl_pbuf_fill          [LANES],
+    output logic                                                 infl_disp_job_done      [LANES],
     output logic                        [ FORMAT_INCR_WIDTH-1:0] infl_csr_format_incr,
     output logic                        [FORMAT_COUNT_WIDTH-1:0] infl_csr_format_errors,
     output fmt_error_e                                           infl_csr_format_kind
@@ -48,6 +49,7 @@ module rga_infl
         .lane_pbuf_fill_valid(infl_pbuf_fill_valid[lane]),
         .pbuf_lane_fill_ready(pbuf_infl_fill_ready[lane]),
         .lane_pbuf_fill(infl_pbuf_fill[lane]),
+        .lane_disp_job_done(infl_disp_job_done[lane]),
         .lane_format_error(lane_format_error[lane]),
         .lane_format_error_kind(lane_format_error_kind[lane])
     );

@@ -18,11 +18,19 @@ module rga_infl_lane_checker
     input rga_lzd_pkg::lzd_fill_line_t       lane_pbuf_fill,
     input logic                              job_active,
     input rga_lzd_pkg::lzd_kind_e            job_kind,
+    input logic                              job_load,
+    input rga_pkg::line_t                    job_load_first_line,
+    input logic                              next_take,
+    input logic                              next_held,
+    input logic                              job_context,
+    input logic                              header_context,
+    input logic                              current_final,
     input logic                              decode_queue_push_d1,
     input logic                              queue_push_ready,
     input logic                        [6:0] header_bits_consume,
     input logic                        [6:0] decode_bits_consume,
     input bit_pos_t                          bits_avail,
+    input bit_pos_t                          header_avail,
     input logic                              header_restart_step,
     input logic                              decode_restart_step,
     input logic                              restart_rewind,
@@ -86,9 +94,9 @@ module rga_infl_lane_checker
     if (!rst_n) begin
       host_line_sent <= 1'b0;
       next_fill_line <= '0;
-    end else if (disp_lane_job_valid && lane_disp_job_ready) begin
+    end else if (job_load) begin
       host_line_sent <= 1'b0;
-      next_fill_line <= disp_lane_job.first_line;
+      next_fill_line <= job_load_first_line;
     end else begin
       if (lane_host_line_valid && host_lane_line_ready) begin
         host_line_sent <= 1'b1;
@@ -104,13 +112,31 @@ module rga_infl_lane_checker
   assert property (@(posedge clk) disable iff (!rst_n) decode_queue_push_d1 |-> queue_push_ready);
 
   // Bits are only consumed once they have arrived, by one stage at a time
+  // on each ring
   consume_arrived_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bit_pos_t'(7'(header_bits_consume | decode_bits_consume)) <= bits_avail);
+      bit_pos_t'(7'(decode_bits_consume)) <= bits_avail &&
+      bit_pos_t'(7'(header_bits_consume)) <= header_avail);
 
   consume_one_stage_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      header_bits_consume == '0 || decode_bits_consume == '0);
+      header_context == job_context |-> header_bits_consume == '0 || decode_bits_consume == '0);
+
+  // A next job comes only after every beat and final verdict of the current
+  // one, so a resend never meets a held next job
+  next_after_final_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_take |-> job_active && current_final && !next_held);
+
+  header_on_next_ring_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (header_context != job_context) == next_held);
+
+  rewind_without_next_a :
+  assert property (@(posedge clk) disable iff (!rst_n) restart_rewind |-> !next_held);
+
+  next_current_final_a :
+  assert property (@(posedge clk) disable iff (!rst_n) next_held |-> current_final);
 
   // A rewind finds every stage drained, and the resend's first beat is taken
   // in the cycle after it

@@ -6,17 +6,20 @@
 // length l and rank r lies in the last group whose count of l is at most r.
 // We find that group by a binary search, one RAM read per group bit, and then
 // the literal among the group's lengths. Each literal of the pair has its own
-// RAM copies, so an entry leaves five cycles after it came in.
+// RAM copies, so an entry leaves five cycles after it came in. Every RAM has
+// two banks, one for the decoding job and one for the next job's rank pass.
 module rga_infl_literal
   import rga_infl_pkg::*;
 (
     input  logic                                  clk,
     input  logic                                  rst_n,
     input  logic                                  job_literal_clear,
+    input  logic                                  header_literal_bank,
     input  logic                                  header_literal_write,
     input  logic        [LITERAL_GROUP_WIDTH-1:0] header_literal_group,
     input  code_len_t   [    RANK_GROUP_SIZE-1:0] header_literal_lengths,
     input  count_t      [        MAX_CODE_BITS:1] header_literal_counts,
+    input  logic                                  decode_literal_bank,
     input  logic                                  decode_literal_valid_d1,
     input  infl_entry_t                           decode_literal_entry_d1,
     input  code_slot_t  [                    1:0] decode_literal_code_d1,
@@ -32,6 +35,8 @@ module rga_infl_literal
   localparam int unsigned MEMBER_WIDTH = $clog2(RANK_GROUP_SIZE);
 
   typedef logic [LITERAL_GROUP_WIDTH-1:0] group_t;
+
+  localparam int unsigned BANKED_GROUPS = 2 * LITERAL_GROUPS;
 
   // One literal on its way through the search: the group found so far, with
   // the bit under test set, and the count of its length earlier that group
@@ -90,15 +95,15 @@ module rga_infl_literal
 
     for (genvar slot = 0; slot < PAIR; slot++) begin : g_literal
       rga_ram_1r1w #(
-          .DEPTH(LITERAL_GROUPS),
+          .DEPTH(BANKED_GROUPS),
           .WIDTH(COUNTS_WIDTH)
       ) counts (
           .clk(clk),
           .ram_read(stage_valid[stage]),
-          .ram_read_addr(probe[slot].group),
+          .ram_read_addr({decode_literal_bank, probe[slot].group}),
           .ram_rdata(counts_data[stage][slot]),
           .ram_write(header_literal_write),
-          .ram_write_addr(header_literal_group),
+          .ram_write_addr({header_literal_bank, header_literal_group}),
           .ram_wdata(header_literal_counts)
       );
     end
@@ -129,15 +134,15 @@ module rga_infl_literal
   // Group lengths
   for (genvar slot = 0; slot < PAIR; slot++) begin : g_lengths
     rga_ram_1r1w #(
-        .DEPTH(LITERAL_GROUPS),
+        .DEPTH(BANKED_GROUPS),
         .WIDTH(GROUP_LENGTHS_WIDTH)
     ) lengths (
         .clk(clk),
         .ram_read(stage_valid[SEARCH_STAGES]),
-        .ram_read_addr(resolved[SEARCH_STAGES][slot].group),
+        .ram_read_addr({decode_literal_bank, resolved[SEARCH_STAGES][slot].group}),
         .ram_rdata(lengths_data[slot]),
         .ram_write(header_literal_write),
-        .ram_write_addr(header_literal_group),
+        .ram_write_addr({header_literal_bank, header_literal_group}),
         .ram_wdata(header_literal_lengths)
     );
   end

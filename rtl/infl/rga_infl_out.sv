@@ -1,11 +1,14 @@
 // Deflate line release: finished lines wait in a line store until the CRC
-// verdicts they depend on are in, so the decode never waits for a verdict
+// verdicts they depend on are in, so the decode never waits for a verdict.
+// A clear loads the verdicts that a next job collected while it waited.
 module rga_infl_out
   import rga_infl_pkg::*;
 (
     input  logic                                       clk,
     input  logic                                       rst_n,
     input  logic                                       job_out_clear,
+    input  logic                        [SEGMENTS-1:0] job_out_verdict_seen,
+    input  logic                        [SEGMENTS-1:0] job_out_verdict_failed,
     input  rga_lzd_pkg::lzd_kind_e                     job_out_kind,
     input  rga_pkg::read_tag_t                         job_out_tag,
     input  rga_pkg::line_t                             job_out_first_line,
@@ -122,8 +125,8 @@ module rga_infl_out
       held_valid <= 1'b0;
       held_error <= 1'b0;
       held_line <= '0;
-      out_verdict_seen <= '0;
-      verdict_failed <= '0;
+      out_verdict_seen <= job_out_verdict_seen;
+      verdict_failed <= job_out_verdict_failed;
       out_job_done <= 1'b0;
     end else begin
       if (store_write) begin

@@ -72,7 +72,8 @@ module rga_infl_restart
     point_now = '0;
     point_now.length_index = header_restart_length_index;
     point_now.previous_len = header_restart_previous_len;
-    point_now.out_pos = decode_restart_out_total;
+    // A header step comes before any output. While a next job's header runs,
+    // the decode's count belongs to the current job.
     if (header_restart_prefix) begin
       point_now.kind = RESTART_PREFIX;
     end else if (header_restart_step) begin
@@ -81,6 +82,7 @@ module rga_infl_restart
     end else begin
       point_now.kind = RESTART_DECODE;
       point_now.read_pos = bits_read_pos;
+      point_now.out_pos = decode_restart_out_total;
     end
   end
 

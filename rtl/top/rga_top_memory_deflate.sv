@@ -1,7 +1,10 @@
 // Deflate decoder pool: the rga_infl decoders and their lanes, one slot per
-// lane. A slot's job waits in a register until its lane is idle, the lane's
-// ready coming back ends the job, and the slots' lines share one host output
-// and one fill output, lowest slot first.
+// lane. A lane can hold a current job and a next one. The slot reports itself
+// free to the dispatcher whenever its lane could take a job and no job waits
+// in the slot's register, so a busy lane gets its next job once the current
+// one has all its beats and final verdicts. Tickets go back as the lane ends
+// each job, and the slots' lines share one host output and one fill output,
+// lowest slot first.
 module rga_top_memory_deflate
   import rga_pkg::*;
   import rga_top_memory_pkg::*;
@@ -44,8 +47,14 @@ module rga_top_memory_deflate
   localparam int unsigned SLOT_WIDTH = (DEFLATE_SLOTS > 1) ? $clog2(DEFLATE_SLOTS) : 1;
 
   logic [DEFLATE_SLOTS-1:0] pending_q;
-  logic [DEFLATE_SLOTS-1:0] busy_q;
+  logic [DEFLATE_SLOTS-1:0] claimed_q;
+  logic [DEFLATE_SLOTS-1:0] current_q;
+  logic [DEFLATE_SLOTS-1:0] next_q;
   logic [DEFLATE_SLOTS-1:0] ended_q;
+  logic [DEFLATE_SLOTS-1:0] offer;
+  ticket_t current_ticket_q[DEFLATE_SLOTS];
+  ticket_t next_ticket_q[DEFLATE_SLOTS];
+  ticket_t ended_ticket_q[DEFLATE_SLOTS];
   rga_lzd_pkg::lzd_job_t job_q[DEFLATE_SLOTS];
   logic release_found;
   logic [SLOT_WIDTH-1:0] release_slot;
@@ -57,40 +66,68 @@ module rga_top_memory_deflate
   rga_lzd_pkg::lzd_fill_line_t slot_fill_line[DEFLATE_SLOTS];
   logic job_valid[DEFLATE_SLOTS];
   logic job_ready[DEFLATE_SLOTS];
+  logic job_done[DEFLATE_SLOTS];
   rga_lzd_pkg::lzd_job_t job[DEFLATE_SLOTS];
   logic [rga_infl_pkg::FORMAT_INCR_WIDTH-1:0] decoder_format_incr[CFG.deflate_decoders];
 
-  // Slots
+  // Slots. The crossbar routes by the ticket of the job assigned last,
+  // because the job before it has no beat or verdict still to come.
   for (genvar slot = 0; slot < DEFLATE_SLOTS; slot++) begin : g_slot
     logic assign_here;
+    logic take;
     logic finish;
 
     assign assign_here = jobs_deflate_valid && (SLOT_WIDTH'(jobs_deflate_slot) == SLOT_WIDTH'(slot));
+    assign take = pending_q[slot] && job_ready[slot];
     assign finish = deflate_jobs_release && (SLOT_WIDTH'(release_slot) == SLOT_WIDTH'(slot));
+    assign offer[slot] = claimed_q[slot] && !pending_q[slot] && job_ready[slot];
     assign job_valid[slot] = pending_q[slot];
     assign job[slot] = job_q[slot];
-    assign deflate_xbar_open[slot] = pending_q[slot] || busy_q[slot];
+    assign deflate_xbar_open[slot] = pending_q[slot] || current_q[slot];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pending_q[slot] <= 1'b0;
-        busy_q[slot] <= 1'b0;
+        claimed_q[slot] <= 1'b0;
+        current_q[slot] <= 1'b0;
+        next_q[slot] <= 1'b0;
         ended_q[slot] <= 1'b0;
         deflate_xbar_ticket[slot] <= '0;
+        current_ticket_q[slot] <= '0;
+        next_ticket_q[slot] <= '0;
+        ended_ticket_q[slot] <= '0;
       end else begin
         if (assign_here) begin
           pending_q[slot] <= 1'b1;
+          claimed_q[slot] <= 1'b1;
           deflate_xbar_ticket[slot] <= jobs_deflate_ticket;
-        end else if (pending_q[slot] && job_ready[slot]) begin
-          pending_q[slot] <= 1'b0;
+        end else begin
+          if (take) begin
+            pending_q[slot] <= 1'b0;
+          end
+          if (offer[slot]) begin
+            claimed_q[slot] <= 1'b0;
+          end
         end
-        if (pending_q[slot] && job_ready[slot]) begin
-          busy_q[slot] <= 1'b1;
-        end else if (busy_q[slot] && job_ready[slot]) begin
-          busy_q[slot]  <= 1'b0;
+
+        // The lane takes a job while idle or as its next one, and never in
+        // the cycle it ends one
+        if (take && !current_q[slot]) begin
+          current_q[slot] <= 1'b1;
+          current_ticket_q[slot] <= deflate_xbar_ticket[slot];
+        end else if (take) begin
+          next_q[slot] <= 1'b1;
+          next_ticket_q[slot] <= deflate_xbar_ticket[slot];
+        end else if (job_done[slot]) begin
+          current_q[slot] <= next_q[slot];
+          current_ticket_q[slot] <= next_ticket_q[slot];
+          next_q[slot] <= 1'b0;
+        end
+
+        if (job_done[slot]) begin
           ended_q[slot] <= 1'b1;
-        end
-        if (finish) begin
+          ended_ticket_q[slot] <= current_ticket_q[slot];
+        end else if (finish) begin
           ended_q[slot] <= 1'b0;
         end
       end
@@ -107,6 +144,7 @@ module rga_top_memory_deflate
   for (genvar decoder = 0; decoder < CFG.deflate_decoders; decoder++) begin : g_infl
     logic lane_job_valid[LANES];
     logic lane_job_ready[LANES];
+    logic lane_job_done[LANES];
     rga_lzd_pkg::lzd_job_t lane_job[LANES];
     logic lane_beat_valid[LANES];
     logic lane_beat_ready[LANES];
@@ -125,6 +163,7 @@ module rga_top_memory_deflate
 
       assign lane_job_valid[lane] = job_valid[SLOT];
       assign job_ready[SLOT] = lane_job_ready[lane];
+      assign job_done[SLOT] = lane_job_done[lane];
       assign lane_job[lane] = job[SLOT];
       assign lane_beat_valid[lane] = xbar_infl_beat_valid[SLOT];
       assign infl_xbar_beat_ready[SLOT] = lane_beat_ready[lane];
@@ -158,6 +197,7 @@ module rga_top_memory_deflate
         .infl_pbuf_fill_valid(lane_fill_valid),
         .pbuf_infl_fill_ready(lane_fill_ready),
         .infl_pbuf_fill(lane_fill_line),
+        .infl_disp_job_done(lane_job_done),
         .infl_csr_format_incr(decoder_format_incr[decoder]),
         .infl_csr_format_errors(),
         .infl_csr_format_kind()
@@ -228,13 +268,14 @@ module rga_top_memory_deflate
   end
 
   assign deflate_jobs_release = release_found;
-  assign deflate_jobs_ticket  = deflate_xbar_ticket[release_slot];
+  assign deflate_jobs_ticket  = ended_ticket_q[release_slot];
 
+  // A slot is free again for the dispatcher once its lane can take a job
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       deflate_disp_done <= '0;
     end else begin
-      deflate_disp_done <= release_found ? (DEFLATE_SLOTS'(1) << release_slot) : '0;
+      deflate_disp_done <= offer;
     end
   end
 
