@@ -48,6 +48,42 @@ Read
 #. The line is merged into the buffer entry, R is sent in ID order, and
    the read deregisters from its epoch.
 
+Deflate jobs on a busy lane
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A Deflate lane holds a current job and can take one next job. Each lane is
+one slot of the Deflate pool, and the slot reports itself free to the
+dispatcher as soon as its lane could take another job. For a busy lane
+that is the moment when every beat of the current job is in, every segment
+has a verdict without ``correcting`` set and the current job's tables have
+been copied for its decode. From then on nothing more can arrive for the
+current job, so the crossbar routes the slot's beats and verdicts by the
+ticket of the job assigned last.
+
+The next job's beats fill the lane's second 128-byte input ring, and the
+header parser builds its tables into the second bank while the current
+job decodes from its own copy. Once the ring is full the lane stops taking
+beats. When the current job ends (its lines are out, its verdicts are in
+and its queues are empty), the two swap in one cycle and the next job
+starts to decode from its prepared tables. Its ticket goes back to the
+jobs table only when it ends too.
+
+For example, a 1 KiB Deflate chunk arrives in about 16 beats, so its lane
+is free for a next job about 20 cycles after its last beat. A read of the
+chunk's last line still has several hundred cycles of decode to run, and
+the next job's stripe fetch (L plus about 24 cycles) and its header and
+tables (at most 160 cycles from its first beat) fit in that time at L = 40
+and L = 120. A read of an early line ends sooner, and its successor then
+finishes its tables after the swap.
+
+A correction resend can reach a lane only for its current job or its next
+job. A verdict with ``correcting`` set keeps the lane from taking a next
+job, so the resend of a current job never meets one. A next job whose own
+segment fails under correction gets its resend held at the lane until it
+has become the current job and its first pass has drained. The resend
+then restarts it from the checkpoint of the failing segment, which rebuilds
+the tables if that segment holds part of the header.
+
 Write
 -----
 

@@ -1396,6 +1396,24 @@ Ordering chapter.
      - The order is free, including the order of B and R responses with
        different IDs, the subchannel chosen for a slab and the decoder
        chosen for a job.
+   * - Two Deflate jobs (reads or fill chunks) on one decoder lane
+     - The later job is given to the lane only once every beat of the
+       earlier one is in and every one of its segments has a final verdict.
+       Its header and tables are then built while the earlier job decodes,
+       and it decodes once the earlier job has ended. Lines of the two jobs
+       never mix, and both return the same data as on two idle lanes.
+   * - Correction resend of a Deflate job and the next job of its lane
+     - They cannot meet. A resend follows a verdict with ``correcting``
+       set, which is not final, so the lane takes no next job until the
+       resend's own verdicts are final. Every beat of the next job follows
+       every beat, resends included, of the job before it.
+   * - Correction resend of a Deflate job that waits as a lane's next job
+     - The resend is held until the job has become the lane's current job
+       and its first pass has drained, and is then taken as for any job.
+       Its tables are built again from the resend's checkpoint when the
+       failing segment holds part of the header, and kept otherwise. A
+       restart of a lane's current job never meets a next job, so no next
+       job's tables have to survive one.
 
 Reset and initialization
 ------------------------

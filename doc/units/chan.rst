@@ -265,8 +265,9 @@ subchannel output: a host read can pass a fill there (the host ring goes
 first), so a read queued behind a fill could wait for a fill that waits
 for it. With reads behind reads only, the per-subchannel order and the
 per-decoder order agree with the order of assignment, which rules out a
-cycle. Deflate slots take one job at a time,
-because a slot opens its job as soon as it is assigned.
+cycle. The Deflate pool queues nothing here, because a
+Deflate slot reports itself free only when its lane can take the job at
+once (see the memory cluster chapter).
 
 A pool can assign a waiting read in every cycle in which a decoder has
 room. The choice is at most one cycle stale: a read that entered its slot

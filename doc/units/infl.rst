@@ -7,17 +7,20 @@ the encoder writes. Each lane parses the block header, builds its
 literal/length and distance tables, and then decodes a literal pair or one
 match per cycle into lines. Like ``rga_lzd``, it decodes speculatively and
 holds each finished line until the CRC verdicts of the segments it was
-decoded from are in. The Large build has one lane per decoder, and the
-Small build two (``CFG.deflate_lanes``). Lanes share nothing, and the pool
-gives every lane its own slot.
+decoded from are in. A lane takes its next job while the current one
+decodes, parses that job's header and builds its tables into a second
+bank, and starts decoding it two cycles after the current job ends. The
+Large build has one lane per decoder, and the Small build two
+(``CFG.deflate_lanes``). Lanes share nothing, and the pool gives every
+lane its own slot.
 
 .. code-block:: text
 
-   beats ─> input ring ─> header ─> tables ─> decode ─> literal lookup ─> entry queue ─> copy ─> line store ─> release
-            128 B flops   3 code-   lengths,  pair or   5 stages,         16 entries     8 B/cycle  64 lines    verdicts
-            64-bit window length    limits,   one match group counts                   history    RAM         host or fill
-                          symbols   codes by            and lengths                    RAM
-                          per cycle value               in RAM
+   beats ─> input rings ─> header ─> tables ─> table copy ─> decode ─> literal lookup ─> entry queue ─> copy ─> line store ─> release
+            2 × 128 B     3 code-   lengths,  of the        pair or   5 stages,         16 entries     8 B/cycle  64 lines    verdicts
+            64-bit window length    limits,   decoding      one match group counts                   history    RAM         host or fill
+                          symbols   codes by  job                     and lengths in                 RAM
+                          per cycle value                             two RAM banks
 
 Files
 -----
@@ -34,7 +37,7 @@ Files
    * - ``rga_infl.sv``
      - Lanes, format-error count
    * - ``rga_infl_lane.sv``
-     - Job control, input drain, stage wiring
+     - Current and next job, input rings, table copy, stage wiring
    * - ``rga_infl_bits.sv``
      - Input ring, read window, segment ends
    * - ``rga_infl_header.sv``
@@ -74,7 +77,11 @@ pool sits beside the LZ4 pool.
      - Core clock, active-low asynchronous reset
    * - ``disp_infl_job_valid``, ``infl_disp_job_ready``, ``disp_infl_job``
      - in
-     - Job (``rga_lzd_pkg::lzd_job_t``). Ready while the lane is idle
+     - Job (``rga_lzd_pkg::lzd_job_t``). Ready while the lane is idle, or
+       while it can take a next job (see Next job)
+   * - ``infl_disp_job_done``
+     - out
+     - The lane's current job ends in this cycle
    * - ``integ_infl_beat_valid``, ``infl_integ_beat_ready``,
        ``integ_infl_beat``
      - in
@@ -100,14 +107,69 @@ pool sits beside the LZ4 pool.
      - out
      - Kind of the latest format error (``fmt_error_e``)
 
-The job sequence is the one of ``rga_lzd``. A job is taken only while the
-lane is idle, beats are taken from the cycle after, and the lane goes back
-to idle once the ``chunk_last`` beat is in, a verdict has arrived for
-every segment up to that beat's segment, the lines the job owes are out
-(one for a host read, all of them for a fill) and the entry queue is
-empty. Data is zero whenever ``error`` is set. Once the requested line of
-a host read is out, or the decode has ended, the rest of the input is
-taken and dropped.
+The job sequence is the one of ``rga_lzd``, with one more job in flight.
+Beats are taken from the cycle after a job is taken, and a job ends once
+its ``chunk_last`` beat is in, a final verdict has arrived for every
+segment up to that beat's segment, the lines it owes are out (one for a
+host read, all of them for a fill) and the entry queue is empty. The lane
+then goes back to idle, or its next job becomes the current one. Data is
+zero whenever ``error`` is set. Once the requested line of a host read is
+out, or the decode has ended, the rest of the input is taken and dropped.
+
+Next job
+--------
+
+A busy lane raises ``infl_disp_job_ready`` once its current job has its
+``chunk_last`` beat, a final verdict (``correcting`` clear) for every
+segment, and its tables in the decode's copy. No resend of the current job
+can follow then, and the header parser is free. The ready is dropped in
+the cycle the current job ends, so a job is never taken in that cycle.
+Every beat and verdict that arrives while a next job is held belongs to
+the next job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Part
+     - Current job
+     - Next job
+   * - Input ring
+     - One of the two, fixed for the job
+     - The other one, cleared when the job is taken
+   * - Header parser and its tables
+     - Until the next job is taken
+     - From the cycle it is taken
+   * - Decode tables (limits, codes matched by value, sums)
+     - Registered copy of the header's tables, held while a next job is
+       held
+     - Copied in the cycle of the swap
+   * - Literal lookup RAMs
+     - Read from the job's bank
+     - Written into the other bank by the rank pass
+   * - Verdicts
+     - In the line store
+     - Collected in the lane and loaded into the line store at the swap
+   * - Restart checkpoints
+     - Cleared when the next job is taken
+     - Recorded from the next job's header steps on
+
+The header flags a fault for one cycle only. A fault of the next job's
+header is kept in the lane and handed to the decode in the cycle after
+the swap, as if the header had just found it.
+
+At the swap the decode, literal lookup, copy stage and line store are
+cleared and the next job's ring and tables become the current ones. The
+header keeps the job's state, which a later rewind into the header needs.
+The first decode step of the new job comes two cycles after the previous
+job's end, so a lane that always has a next job loses two cycles per job
+to the swap, against the header and table time it saves.
+
+A next job can fail a segment under correction while it waits. Its resend
+is held at the lane (``infl_integ_beat_ready`` low) until the swap and
+until its first pass has drained, as for any resend. Its header steps
+recorded their checkpoints while it waited, with no output position, so a
+rewind into its header works as for a job that started on an idle lane.
 
 Header and tables
 -----------------
@@ -382,8 +444,8 @@ Storage
    * - Storage, per lane
      - Size
      - Kind
-   * - Input ring
-     - 128 bytes
+   * - Input rings
+     - 2 × 128 bytes
      - Flops
    * - Code lengths
      - 316 × 4 bits
@@ -392,13 +454,17 @@ Storage
      - 60 × 9 bits
      - Flops
    * - Literal lookup, counts before each group
-     - 2 × 4 copies of 16 × 135 bits
+     - 2 × 4 copies of 2 banks × 16 × 135 bits
      - ``rga_ram_1r1w``
    * - Literal lookup, group lengths
-     - 2 copies of 16 × 64 bits
+     - 2 copies of 2 banks × 16 × 64 bits
      - ``rga_ram_1r1w``
    * - Codes matched by value (end of block, lengths, distances)
      - 60 × 30 bits
+     - Flops
+   * - Decode's copy of the tables (codes matched by value, distance
+       slots, code length sums, limits and first codes)
+     - About 2,800 bits
      - Flops
    * - Current and previous line
      - 128 bytes
@@ -469,9 +535,21 @@ number of malformed jobs, the kind of each must match the model's, and
 the per-cycle increments must add up to the count. Every rewind kind
 (dropped, whole job, header prefix, code-length step and symbol step) must
 occur on lane 0.
+
+Each lane has three runners: one offers jobs, one sends their beats and
+verdicts, and one checks their lines and their end. A full-rate job is
+offered only to an idle lane, so its timing is that of an idle decoder.
+Every other job is offered as soon as the job before it was taken, so the
+lane must hold it off until that job's beats and final verdicts are in,
+and then takes it as its next job. Lane 0 must see each order case at
+least once: a job taken while the lane is busy, a job offered while the
+current one waits for a correction, a resend of a job that waits as the
+next one, and a rewind of a job that came in through a swap.
+
 Assertions cover the handshakes, error lines without data, one host line
-per job, fill lines in order, the entry queue's room, bits consumed only
-after they arrived, a rewind only with every stage drained and no step in
+per job, fill lines in order, a next job only after the current one's
+final verdicts and never during a rewind, the entry queue's room, bits
+consumed only after they arrived, a rewind only with every stage drained and no step in
 its cycle, and the resend's first beat taken right after its rewind.
 
 .. list-table:: Results (``make test-infl``)
@@ -489,11 +567,15 @@ its cycle, and the resend's first beat taken right after its rewind.
        step, symbol step)
      - 11, 60, 12, 7, 94
      - each at least 1
+   * - Order cases on lane 0 (taken while busy, offered during a
+       correction, resend held while next, rewind after a swap)
+     - 372, 155, 27, 152
+     - each at least 1
    * - Worst margin, 1 KiB chunks at full rate
-     - 36 cycles
+     - 35 cycles
      - 0 or more (L + 720)
    * - Worst margin, 4 KiB pages at full rate
-     - 33 cycles
+     - 32 cycles
      - 0 or more (L + 2256)
    * - Header and tables, worst, from the first beat
      - 153 cycles
@@ -502,8 +584,8 @@ its cycle, and the resend's first beat taken right after its rewind.
      - 37 cycles
      - 160
    * - Lines later than 160 + S/2 + 23 (S symbols up to the line)
-     - 3,897 of 6,691
-       (worst 517 cycles
+     - 3,914 of 6,691
+       (worst 518 cycles
        late)
      - none
 
@@ -512,7 +594,8 @@ its cycle, and the resend's first beat taken right after its rewind.
 two lanes of one decoder take them as they free up. Both are part of
 ``make test``. The Small run checks the same 1,096 jobs and 13,448 lines
 with no failure and the same worst margins, and lane 0 alone sees every
-rewind kind (5, 26, 6, 4 and 49 of them). The four jobs cut short by a
+rewind kind (6, 31, 6, 5 and 45 of them) and every order case (179, 76,
+15 and 79). The four jobs cut short by a
 reset end at fixed cycles, so the number of lines checked depends on the
 decoder's latency.
 
@@ -520,8 +603,8 @@ The last figure is missed. The cycle model counts a match as one symbol,
 but the decode spends a whole cycle on it, so a stream rich in short
 matches runs at about one symbol per cycle. Bytes still come out at two
 per cycle or more, which is why the L + 720 bound holds. The literal
-lookup adds five cycles to every line, which is why the margins are five
-cycles smaller than before it.
+lookup adds five cycles to every line and the decode's table copy one
+more, which is why the margins are six cycles smaller than before them.
 
 Timing and area
 ---------------

@@ -165,11 +165,22 @@ Deflate jobs
 ------------
 
 A job assigned to a Deflate slot waits in a register of
-``rga_top_memory_deflate`` until that slot's ``rga_infl`` lane is idle.
-The crossbar routes the job's beats and verdicts to the slot as it does
-for the LZ4 slots, and the slot goes back to the dispatcher when the lane
-reports the job done. The Large build has one lane per decoder and the
-Small build two, and each lane is a slot of its own.
+``rga_top_memory_deflate`` until that slot's ``rga_infl`` lane can take
+it, which is while the lane is idle or once its current job has every
+beat and a final verdict for every segment. The lane then builds the new
+job's tables while the current one decodes (see the Deflate decoder
+chapter). The slot goes back to the dispatcher whenever its lane could
+take a job and no job waits in the register, so the dispatcher sees a
+slot with a job near its end as free. The crossbar routes beats and
+verdicts by the ticket of the job assigned last, because nothing more
+comes for the job before it. Each job's ticket goes back to the jobs
+table when the lane reports that job done. The Large build has one lane
+per decoder and the Small build two, and each lane is a slot of its own.
+
+A Deflate job taken as a lane's next job can hold its subchannel's output
+once the lane's second ring is full, until the current job ends. The
+current job needs nothing from any subchannel by then, so it ends as soon
+as its lines are taken, and the wait cannot close a cycle.
 
 Lines, writes and slabs
 -----------------------
