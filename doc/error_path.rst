@@ -156,14 +156,16 @@ bound of a single-device fault is in the Budgets chapter.
 What is built
 -------------
 
-Correction is built for LZ4 jobs, host reads and fills alike. Each
-subchannel has an error path (``rga_top_memory_ecc``) with its own
-buffer and, for now, its own copy of ``rga_integ_fix``.
+Correction is built for LZ4, raw and Deflate jobs, host reads and fills
+alike. Each subchannel has an error path (``rga_top_memory_ecc``) with its
+own buffer and, for now, its own copy of ``rga_integ_fix``.
 
-#. Read-side integrity marks every job it takes as a first pass that may
-   be corrected (an LZ4 job) or not. A failing segment of a correctable
-   job gets a verdict with ``correcting`` set and raises its one ECC
-   fetch request, and the job's status follows its last segment.
+#. Read-side integrity marks every job that the scheduler sends as a first
+   pass that may be corrected. A failing segment gets a verdict with
+   ``correcting`` set and raises its one ECC fetch request, and the job's
+   status follows its last segment. The LZ4 decoder, the raw-line builder
+   and the Deflate lane all hold the lines that depend on such a segment
+   until the resend has been judged.
 #. The error path takes a job's failing segments as they come. When its
    engine is idle it starts on the job at the first failing segment,
    before the job's status closes the record, and otherwise once the
@@ -207,20 +209,60 @@ with the device that ``rga_integ_fix`` reports, and adds the run's changed
 codewords to ``ERR_CORRECTED``. A segment of the run that is retried or
 stays uncorrectable makes its own entry.
 
-``make test-memory`` damages every device in turn on LZ4 pages with one,
-two and four segments per chunk, data and check bytes alike, and every
-line comes back correct. Two devices damaged inside one chunk fail only
-that chunk's lines, after one retry. ``make test-memory-fault-latency``
-(reduced build, L = 40) measures a corrected host read at up to 249 cycles
-from acceptance to line on LZ4-1K pages and 380 on LZ4-4K pages, against
-budgets of 188 and 284 (known issues list).
+``make test-memory`` damages every device in turn on LZ4-1K and raw
+pages with one, two and four segments per chunk, and four devices on
+Deflate-1K pages, data and check bytes alike, and every line comes back
+correct. Two devices damaged inside one chunk of an LZ4-1K, a raw and a
+Deflate-1K page fail only that chunk's lines, after one retry.
 
-Raw and Deflate jobs are not corrected, because the raw-line builder and
-``rga_infl`` cannot take a resend. Their failing segments get the ECC
-fetch alone, the stripes are dropped, and the lines are released with
-``error`` as before, with no retry and no poison request.
+.. list-table:: Single-device fault, corrected host read, job accepted to line (``make test-memory-fault-latency``, reduced build, L = 40)
+   :header-rows: 1
+   :widths: 40 30 30
 
-``make test-memory`` checks that each of the LZ4 jobs with two failed
+   * - Mode
+     - Worst line
+     - Budget
+   * - LZ4-1K
+     - 248 cycles
+     - 188
+   * - LZ4-4K
+     - 379 cycles
+     - 284
+   * - raw
+     - 230 cycles
+     - 188 (the LZ4-1K bound)
+   * - Deflate-1K
+     - 967 cycles
+     - 836
+
+Every budget is missed (known issues list). On the same run the first beat
+of a Deflate resend was taken by its lane at most 202 cycles after the
+resend's first stripe entered integrity, and at most 23 cycles after it
+reached the lane, over 22 resends.
+
+The resend reaches each kind of job in its own way:
+
+* An LZ4 decoder rewinds to the last sequence boundary before the resent
+  segment.
+* The raw-line builder finds the job's slot by ticket and writes the
+  resent lines over the job's own ring lines, from the line where the
+  first pass put the resent segment's first line. The slot is kept until
+  the resend's last beat has been written.
+* A Deflate job goes back to the ``rga_infl`` lane that holds it, which
+  lets the first pass drain, sets every stage back to its checkpoint at
+  the resent segment's boundary and then takes the resend's first beat.
+
+A resend must never queue behind beats that wait for their own decoder,
+because the job holding that decoder could be the one being resent. Three
+rules keep it clear. A queued LZ4 job is parked until its decoder opens it
+(Memory side chapter). A Deflate lane is given one job at a time, from
+assignment until the lane reports it done, so every beat that reaches a
+lane belongs to the job it holds and the lane takes it without waiting for
+anything else. A raw job enters integrity only while the raw builder has a
+slot for it, counting the raw jobs already inside, so a raw job never waits
+at the integrity output.
+
+``make test-memory`` checks that each job with two failed
 devices in one chunk raises exactly one poison request, with the
 subchannel, start stripe, kind and tag or frame of the job, while the
 front end takes a request in only about one cycle in four, and that no
@@ -241,6 +283,5 @@ These parts are not built yet:
   corrected read over the single-device budget
 * ``ERASED_DEVICE``, which does not reach the memory side, so the device
   is always inferred
-* correction of raw and Deflate jobs, and so their retry and poison
-  request, the line-poison mask check and the inline-ECC decode of
-  map-table and free-list stripes
+* the line-poison mask check and the inline-ECC decode of map-table and
+  free-list stripes

@@ -576,8 +576,7 @@ Known limitations
   second accumulator and the split queue bring ``rga_integ_rd`` from 66,738
   to 115,306 cells, once per subchannel.
 * The poison request after an uncorrectable segment is raised by the
-  memory side's error path (``rga_top_memory_ecc``), for LZ4 jobs only,
-  because raw and Deflate jobs are not corrected and so never retried.
+  memory side's error path (``rga_top_memory_ecc``), not here.
 * The read side does not read or check a raw page's line-poison mask.
 * Erasure mode corrects erasures only and does not use the leftover
   redundancy for extra errors.

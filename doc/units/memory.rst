@@ -28,8 +28,15 @@ schedulers.
        read-side integrity, error path, segment correction, raw builder,
        write completions by kind
    * - ``rga_top_memory_ecc.sv``
-     - Error path: records of failing jobs, requests, returned stripes,
-       correction engine, retry, resend and error events
+     - Error path: correction engine, retry and resend
+   * - ``rga_top_memory_ecc_intake.sv``
+     - Error-path intake: records of failing jobs, ECC-only requests
+   * - ``rga_top_memory_ecc_plan.sv``
+     - Error-path requests of the engine's record, retries and runs
+   * - ``rga_top_memory_ecc_fetch.sv``
+     - Error-path requests to the scheduler, returned stripes, buffer
+   * - ``rga_top_memory_ecc_events.sv``
+     - Error-path log entries and the poison request
    * - ``rga_top_memory_ecc_buffer.sv``
      - Error-path buffer: codeword words in two banks, ECC stripes,
        codeword and stripe reads
@@ -150,8 +157,28 @@ without a wait. Verdicts find their slot by ticket. Lines leave from the
 oldest slot, and a slot and its lines go free once all of its beats and
 verdicts are in and its lines have left. The builder therefore takes the
 next job's beats while the lines of the job before wait for their
-verdicts or for fill ready. Integrity output is held only while two
-earlier raw jobs of the subchannel both still hold lines.
+verdicts or for fill ready.
+
+A raw job enters read-side integrity only while the builder has a slot for
+it, counting the raw jobs that have entered integrity and not yet reached
+the builder (``raw_sub_jobs`` and a count in the subchannel). A third raw
+job of the subchannel therefore waits at the integrity input, not at its
+output. At the output it would hold back the correction resend of an
+earlier raw job, which is the only thing that frees that job's slot.
+
+A failing segment of a raw job is corrected like any other (Error path
+chapter). Its verdict comes with ``correcting`` set, so the builder does
+not count it and the segment's lines, and every line after them, wait. The
+resend's first beat carries ``restart`` and the job's ticket. The builder
+finds the slot by ticket and writes the resent lines over the slot's own
+ring lines, from the line where the first pass put the first line of the
+resent segment (kept per segment in the slot). The resend's verdicts are
+final. A slot whose job has a segment under correction is not freed before
+the resend's last beat has been written, even if its lines have left. For
+example, a fill of a raw chunk with n = 4 whose segment 2 fails releases
+lines 0 to 7 of the chunk at once, holds lines 8 to 15, and releases them
+after the resend has rewritten them from ring line 8 and segments 2 and 3
+have passed again.
 
 The builder places the job's bytes by the page line of its first data
 byte. For a fill it is ``decode.first_line``. For a host read it is taken
@@ -170,6 +197,16 @@ The crossbar routes the job's beats and verdicts to the slot as it does
 for the LZ4 slots, and the slot goes back to the dispatcher when the lane
 reports the job done. The Large build has one lane per decoder and the
 Small build two, and each lane is a slot of its own.
+
+The dispatcher gives a Deflate slot one job at a time, from assignment
+until the lane reports it done, so a Deflate job needs no park buffer and
+every beat that reaches a lane belongs to the job the lane holds. A
+correction resend of that job reaches the lane the same way, by the
+decoder named in its route. Its first beat carries ``restart``, and the
+lane takes it once its first pass has drained, after setting its stages
+back to the checkpoint of the resent segment (Deflate decoder chapter). No
+beat ahead of the resend waits for the lane, so the resend never queues
+behind another job's beats.
 
 Lines, writes and slabs
 -----------------------
@@ -206,11 +243,22 @@ may belong to another job.
 its subchannel in the order integrity made them. A failing segment goes
 ahead of the status queue only when it belongs to the job being collected,
 and tickets are unique among jobs in flight, so a job's segments end up in
-one record that its status closes. Records of LZ4 jobs wait in an
-eight-entry queue for the correction engine, which takes one at a time as
-the Error path chapter describes: fetch, correct each segment, retry once,
-resend. A segment of a raw or Deflate job becomes an ECC-only request at
-once, and its stripes are dropped when they return.
+one record that its status closes. Records wait in a queue for the
+correction engine, which takes one at a time as the Error path chapter
+describes: fetch, correct each segment, retry once, resend. Every job that
+the scheduler sends is marked correctable, LZ4, raw and Deflate alike. A
+failing segment of a job that integrity is told not to correct would
+become an ECC-only request at once, with its stripes dropped when they
+return. The memory side sends no such job.
+
+A failing job keeps its decoder slot or raw-builder slot until it has been
+resent, so a subchannel never has more failing jobs than decoder slots
+plus two raw slots. The queue holds all of them but the record being
+collected and the engine's own: eight records on the reduced and Small
+builds and twelve on the Large build (8 LZ4 decoders, 4 Deflate lanes and
+2 raw slots). It must, because a full queue stops the intake, which stops
+integrity's job reports, and integrity then takes no new job, including
+the resend that would empty the queue.
 
 The position of a segment is its expanded offset, 80 (stripe - start) +
 lane, where the stripe distance is taken from the low 7 address bits
@@ -306,9 +354,9 @@ Tests
 DDR5 models (L = 40). ``dv/memory/memory_cases.py`` stores ten corpus
 pages with the reference writer (LZ4-4K, LZ4-1K with n = 1, 2 and 4, raw
 with n = 4 and n = 1, Deflate-1K, an LZ4-4K page with two failing
-segments and a raw page with one), and twelve pages with device faults,
-and the testbench reads every line of three pages one job at a time, then
-sends the seven jobs with a failing segment one at a time, then the 49
+segments and a raw page with one), and 28 pages with device faults, and
+the testbench reads every line of three pages one job at a time, then
+sends the seven jobs with a failing segment one at a time, then the 128
 device-fault jobs one at a time, runs 203 mixed
 host reads and fills with fill backpressure, DRAM jitter and ready gaps,
 exercises the allocator, eviction, map-table and deferred-free ports, and
@@ -316,17 +364,44 @@ resets in mid-traffic with a job offered in the first cycle after the
 reset. Expected lines come from the corpus page. The mixed phase reports
 how many reads were queued behind an open LZ4 job.
 
-The device-fault pages are LZ4-1K pages, one per device 0 to 9, with
-n = 1, 2 or 4, where every byte the device holds in every stripe of the
-slab, data and ECC regions, is damaged. Three host reads and one fill of
-each must return the page's own data. An LZ4-4K page with device 3
-damaged gets three host reads. An LZ4-1K page with n = 1 has devices 2 and
-7 damaged in the stripes that lie wholly inside chunk 1, so host reads and
-the fill of chunk 1 must return error lines and reads of chunks 0 and 2
-must return data. The ECC reads and fetch counts of these jobs are checked
+A device fault damages every byte the device holds in every stripe of
+the slab, data and ECC regions alike. The single-device pages are listed
+below, and every host read and fill of them must return the page's own
+data. Devices are not named, because ``ERASED_DEVICE`` does not reach the
+memory side, so every correction infers its device.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Pages
+     - Failed device
+     - Jobs per page
+   * - LZ4-1K, n = 1, 2 or 4
+     - one page per device 0 to 9
+     - host reads of lines 5, 30 and 63, fill of chunk 2
+   * - LZ4-4K, n = 4
+     - 3
+     - host reads of lines 0, 31 and 63
+   * - raw, n = 1, 2 or 4
+     - one page per device 0 to 9
+     - host reads of lines 0, 5, 31 and 63, fill of one chunk
+   * - Deflate-1K, n = 4, 2, 1 and 4
+     - 1, 4, 8 and 9
+     - host reads of lines 0, 17, 40 and 63, fill of one chunk
+
+The host reads cover the first line of a chunk, a line inside a segment,
+the last line of a chunk and the last line of the page. An LZ4-1K, a raw
+and a Deflate-1K page with n = 1 each have devices 2 and 7 damaged in the
+stripes that lie wholly inside chunk 1, so host reads and the fill of
+chunk 1 must return error lines after one retry, each with one poison
+request, and reads of the other chunks must return data. The ECC reads and fetch counts of these jobs are checked
 as for the other failing jobs, and the testbench reports the worst
 accepted-to-line latency of a corrected host read against the idle bound
-plus L + 48. ``make test-memory-fault-latency`` runs the same testbench
+plus L + 48, per mode (raw against the LZ4-1K bound). For every Deflate
+resend it also measures the time from the resend's first stripe entering
+integrity to its first beat being taken by the lane, and from that beat
+reaching the lane to its being taken. ``make test-memory-fault-latency`` runs the same testbench
 with ``+fault_latency``, which fails the run when that bound is missed.
 
 The generator also works out, from the storage format alone, which
@@ -351,16 +426,15 @@ cycle behind), at most six of jobs that are not
 corrected (intake register, four-entry ECC-only queue, request register),
 and at most 41 of corrected jobs (intake register, and four segments each
 in the record being collected, the eight queued records and the engine's
-record), 56 in all. The corrected jobs' share is large because the engine
-sends the fetches of one record at a time, so every other failing LZ4 job
-of the subchannel waits behind a whole correction and retry. For example,
-a raw page with n = 4 and one failed device, read line by line, sends
-failing raw jobs faster than the scheduler takes their ECC-only requests,
-so integrity's queue and the whole ECC-only path fill up together.
+record), 56 in all on the reduced build. The corrected jobs' share is
+large because the engine sends the fetches of one record at a time, so
+every other failing job of the subchannel waits behind a whole correction
+and retry. The share of jobs that are not corrected is kept, although the
+memory side now marks every job correctable.
 
 The testbench takes each poison request with a ready that is high about
 one cycle in four. After each fault-phase job it checks that exactly one
-request came for each LZ4 job with lines that must fail, with that job's
+request came for each job with lines that must fail, with that job's
 subchannel, start stripe, kind and host tag or fill frame, and none for
 any other job, and after the loaded phase that the total matches the jobs
 sent.
@@ -408,26 +482,39 @@ lower ticket frees up meanwhile.
      - 0
      - 0
    * - ECC fetches per failing segment, jobs sent alone
-     - 1 (7 jobs, 11 segments, 30 stripe reads, and 49 device-fault jobs)
+     - 1 (7 jobs, 11 segments, 30 stripe reads, and 128 device-fault jobs)
      - 1
    * - CRC failures, ECC fetches and CRC log entries before the reset
-     - 126, 126 and 126
-     - 126
+     - 248, 248 and 248
+     - 248
    * - ECC stripe reads in the whole run
-     - 286
-     - 286 from the layout
+     - 572
+     - 572 from the layout
    * - Single-device fault, corrected LZ4-1K host read, worst line
      - 248 cycles
      - L + 72 - 12 + L + 48 = 188
    * - Single-device fault, corrected LZ4-4K host read, worst line
      - 379 cycles
      - L + 168 - 12 + L + 48 = 284
+   * - Single-device fault, corrected raw host read, worst line
+     - 230 cycles
+     - L + 72 - 12 + L + 48 = 188
+   * - Single-device fault, corrected Deflate-1K host read, worst line
+     - 967 cycles
+     - L + 720 - 12 + L + 48 = 836
+   * - Deflate resend, first stripe into integrity to first beat taken by
+       the lane, worst of 22
+     - 202 cycles
+     -
+   * - Deflate resend, first beat at the lane to taken, worst of 22
+     - 23 cycles
+     -
    * - Device-fault phase: codewords corrected, uncorrectable segments,
-       retries
-     - 451, 4 and 4
-     - 4 uncorrectable segments (the two-device jobs)
+       retries, poison requests
+     - 1142, 9, 9 and 9
+     - 9 uncorrectable segments and 9 requests (the two-device jobs)
    * - Reads queued behind an open LZ4 job, mixed phase
-     - 88
+     - 90
      - more than 0
 
 The 12 cycles taken off are the front-end share of the Budgets chapter.
@@ -458,22 +545,25 @@ Limitations
 
 * The loaded phase of ``make test-memory`` (reduced build, heavier than
   the requirement's load, seed 5) still exceeds four idle bounds. With
-  queued LZ4 reads parked, the worst host jobs, accepted to line, took
-  1,937 cycles on LZ4-4K, 1,431 on LZ4-1K, 438 on raw and 711 on
-  Deflate-1K pages. With the stripes of a queued read held at the
-  integrity input, an earlier revision of the testbench measured 2,117,
-  1,215, 877 and 711. The LZ4-1K figure grew and has not been traced.
+  raw jobs corrected, the worst host jobs without a failing segment,
+  accepted to line, took 1,921 cycles on LZ4-4K, 1,390 on LZ4-1K, 426 on
+  raw and 714 on Deflate-1K pages. With the stripes of a queued read held
+  at the integrity input, an earlier revision of the testbench measured
+  2,117, 1,215, 877 and 711. The LZ4-1K figure grew and has not been
+  traced.
+* A corrected raw or Deflate-1K host read misses the single-device
+  budget, for the same reasons as an LZ4 read (Error path chapter, What
+  is built), and a Deflate lane decodes the chunk again from the resent
+  segment's checkpoint.
 
 * 64 tickets bound the jobs in flight on the memory side, against 256
   host reads. The loaded test needs at most 16 reads and 16 fill chunks at
   once.
 * A raw builder holds two jobs. A third raw job of the subchannel waits
-  at the integrity output, and holds back the jobs behind it, while both
-  of the earlier ones still hold lines.
+  at the integrity input, and holds back the scheduler's jobs behind it,
+  while both of the earlier ones still hold lines.
 * The test target's Verilator build takes longer than 90 seconds on two
   cores.
-* Only LZ4 jobs are corrected. A raw or Deflate job with a failing
-  segment still ends in error.
 * The error path keeps one record in its engine at a time, and each
   subchannel has its own ``rga_integ_fix``.
 * Until ``rga_top`` drives ``front_mem_read_slab``, fetches at the top

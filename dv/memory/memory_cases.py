@@ -186,7 +186,7 @@ def build(seed):
 
     # Failing CRCs: LZ4-4K with segments 0 and 2 hit (two fetches a job, and
     # the error path corrects both and resends the chunk), raw n = 4 with
-    # segment 1 of chunk 2 hit (lines 36 to 39 fail, raw jobs are not corrected)
+    # segment 1 of chunk 2 hit (corrected and resent to the raw builder)
     store.put(8, 0, page[2], fmt.MODE_LZ4_4K, [rga_lz4.encode(page[2])], 2)
     store.corrupt_byte(8, 3, 0x10)
     store.corrupt_byte(8, 2074, 0x40)
@@ -213,11 +213,9 @@ def build(seed):
         loaded.append(make_job(store, 8, KIND_HOST, line, PHASE_LOADED, crc_failures=2))
     loaded.append(make_job(store, 8, KIND_FILL, 0, PHASE_LOADED, crc_failures=2))
     for line in (33, 36, 39, 40):
-        bad = 1 << line if 36 <= line <= 39 else 0
-        loaded.append(make_job(store, 9, KIND_HOST, line, PHASE_LOADED, bad_lines=bad,
-                               crc_failures=1 if bad else 0))
-    loaded.append(make_job(store, 9, KIND_FILL, 32, PHASE_LOADED, bad_lines=0xF << 36,
-                           crc_failures=1))
+        loaded.append(make_job(store, 9, KIND_HOST, line, PHASE_LOADED,
+                               crc_failures=1 if 36 <= line <= 39 else 0))
+    loaded.append(make_job(store, 9, KIND_FILL, 32, PHASE_LOADED, crc_failures=1))
     rng.shuffle(loaded)
     jobs += loaded
     jobs += fault_pages(store, rng, page)
@@ -226,8 +224,9 @@ def build(seed):
 
 def fault_pages(store, rng, page):
     """Device faults sent one job at a time: every device alone on an LZ4-1K
-    page (data and check bytes), one device on an LZ4-4K page, and two
-    devices inside one chunk of an LZ4-1K page."""
+    page and on a raw page (data and check bytes), one device on an LZ4-4K
+    page and on four Deflate-1K pages, and two devices inside one chunk of an
+    LZ4-1K, a raw and a Deflate-1K page."""
     jobs = []
     for device in range(fmt.DEVICES):
         name = 10 + device
@@ -256,6 +255,67 @@ def fault_pages(store, rng, page):
                              crc_failures=None, retried=bad != 0))
     jobs.append(make_job(store, 21, KIND_FILL, 16, PHASE_FAULT, bad_lines=0xFFFF << 16,
                          crc_failures=None, retried=True))
+    jobs += raw_fault_pages(store, rng, page)
+    jobs += deflate_fault_pages(store, rng, page)
+    return jobs
+
+
+def two_device_jobs(store, name, rng, host_lines):
+    """Devices 2 and 7 damaged in the stripes wholly inside chunk 1: the
+    lines of chunk 1 fail after one retry, and the other chunks read back."""
+    offset, span, _, _ = chunk_jobs(store.slabs[name], 1)
+    inside = range(-(-offset // fmt.STRIPE_BYTES), (offset + span) // fmt.STRIPE_BYTES)
+    store.corrupt_devices(name, [2, 7], rng, inside)
+    jobs = []
+    for line in host_lines:
+        bad = 1 << line if 16 <= line < 32 else 0
+        jobs.append(make_job(store, name, KIND_HOST, line, PHASE_FAULT, bad_lines=bad,
+                             crc_failures=None, retried=bad != 0))
+    jobs.append(make_job(store, name, KIND_FILL, 16, PHASE_FAULT, bad_lines=0xFFFF << 16,
+                         crc_failures=None, retried=True))
+    return jobs
+
+
+def raw_fault_pages(store, rng, page):
+    """Raw pages with one failed device each, every device and every segment
+    count, read at the first line of a chunk, inside a segment, at the last
+    line of a chunk and of the page, and filled chunk by chunk."""
+    jobs = []
+    for device in range(fmt.DEVICES):
+        name = 22 + device
+        data = page[(18, 19, 21, 22, 23, 24, 25, 26, 27, 28)[device]]
+        store.put(name, device % 2, data, fmt.MODE_RAW,
+                  [data[q * 1024:(q + 1) * 1024] for q in range(4)], device % 3)
+        store.corrupt_devices(name, [device], rng)
+        for line in (0, 5, 31, 63):
+            jobs.append(make_job(store, name, KIND_HOST, line, PHASE_FAULT, crc_failures=None))
+        jobs.append(make_job(store, name, KIND_FILL, 16 * (device % 4), PHASE_FAULT,
+                             crc_failures=None))
+    data = page[29]
+    store.put(32, 1, data, fmt.MODE_RAW, [data[q * 1024:(q + 1) * 1024] for q in range(4)], 0)
+    jobs += two_device_jobs(store, 32, rng, (5, 16, 25, 40))
+    return jobs
+
+
+def deflate_fault_pages(store, rng, page):
+    """Deflate-1K pages with one failed device each, data and check bytes,
+    read at lines spread over the page and filled, and one with two devices
+    failed inside chunk 1."""
+    jobs = []
+    for index, device in enumerate((1, 4, 8, 9)):
+        name = 33 + index
+        data = page[(30, 31, 32, 36)[index]]
+        quarters = [data[q * 1024:(q + 1) * 1024] for q in range(4)]
+        store.put(name, index % 2, data, fmt.MODE_DEFL_1K, [deflate(q) for q in quarters],
+                  (2, 1, 0, 2)[index])
+        store.corrupt_devices(name, [device], rng)
+        for line in (0, 17, 40, 63):
+            jobs.append(make_job(store, name, KIND_HOST, line, PHASE_FAULT, crc_failures=None))
+        jobs.append(make_job(store, name, KIND_FILL, 16 * index, PHASE_FAULT, crc_failures=None))
+    data = page[37]
+    quarters = [data[q * 1024:(q + 1) * 1024] for q in range(4)]
+    store.put(37, 0, data, fmt.MODE_DEFL_1K, [deflate(q) for q in quarters], 0)
+    jobs += two_device_jobs(store, 37, rng, (5, 20, 40))
     return jobs
 
 

@@ -10,12 +10,13 @@ module rga_top_memory_tb;
   localparam int unsigned FRONT_SHARE = 12;
   localparam int unsigned TARGET_1K = LATENCY + IDLE_BOUND_LZ4_1K - FRONT_SHARE;
   localparam int unsigned TARGET_4K = LATENCY + IDLE_BOUND_LZ4_4K - FRONT_SHARE;
+  localparam int unsigned TARGET_DEFL_1K = LATENCY + IDLE_BOUND_DEFL_1K - FRONT_SHARE;
   localparam int unsigned WATCHDOG_CYCLES = 20000;
   localparam int unsigned SLAB_BASE = 512;
   // The allocator starts above the slabs the generator stored
-  localparam int unsigned ALLOC_BASE = 1024;
+  localparam int unsigned ALLOC_BASE = 2048;
   localparam int unsigned SLAB_LIMIT = 4000;
-  localparam int unsigned MAX_JOBS = 512;
+  localparam int unsigned MAX_JOBS = 640;
   localparam int unsigned PHASE_IDLE = 0;
   localparam int unsigned PHASE_LOADED = 1;
   localparam int unsigned PHASE_FAULT = 2;
@@ -237,6 +238,16 @@ module rga_top_memory_tb;
   longint latency_1k_max;
   longint fault_1k_max;
   longint fault_4k_max;
+  longint fault_raw_max;
+  longint fault_defl_max;
+  // Deflate resends: first resent stripe into integrity, and first resent
+  // beat offered to its lane, each to that beat being taken
+  localparam int unsigned DEFLATE_SLOTS = CFG.deflate_decoders * CFG.deflate_lanes;
+  longint resend_start_cycle[SUBS];
+  longint restart_offer_cycle[DEFLATE_SLOTS];
+  longint deflate_resend_max;
+  longint deflate_rewind_max;
+  int unsigned deflate_resends;
   int unsigned corrected_seen;
   int unsigned uncorrectable_seen;
   int unsigned retries_seen;
@@ -307,6 +318,8 @@ module rga_top_memory_tb;
           latency = cycle - accept_cycle[mem_front_line.tag];
           if (job.mode == MODE_LZ4_4K && latency > fault_4k_max) fault_4k_max = latency;
           if (job.mode == MODE_LZ4_1K && latency > fault_1k_max) fault_1k_max = latency;
+          if (job.mode == MODE_RAW && latency > fault_raw_max) fault_raw_max = latency;
+          if (job.mode == MODE_DEFL_1K && latency > fault_defl_max) fault_defl_max = latency;
         end
         if (job.phase == PHASE_IDLE) begin
           longint latency;
@@ -419,6 +432,40 @@ module rga_top_memory_tb;
           ecc_seen[key]++;
           ecc_reads_seen++;
           ecc_reads_all++;
+        end
+      end
+    end
+  end
+
+  // Deflate resends. Deflate jobs run one at a time per lane, so the first
+  // restart beat at a lane belongs to the latest resend of the subchannels.
+  for (genvar sub = 0; sub < SUBS; sub++) begin : g_resend
+    always @(posedge clk) begin
+      if (rst_n && dut.g_sub[sub].slice.resend_valid && dut.g_sub[sub].slice.resend_ready &&
+          dut.g_sub[sub].slice.resend_beat.first) begin
+        resend_start_cycle[sub] <= cycle;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int slot = 0; slot < int'(DEFLATE_SLOTS); slot++) begin
+        if (dut.xbar_infl_beat_valid[slot] && dut.xbar_infl_beat[slot].restart) begin
+          if (restart_offer_cycle[slot] < 0) restart_offer_cycle[slot] = cycle;
+          if (dut.infl_xbar_beat_ready[slot]) begin
+            longint start;
+            start = resend_start_cycle[0];
+            for (int sub = 1; sub < SUBS; sub++) begin
+              if (resend_start_cycle[sub] > start) start = resend_start_cycle[sub];
+            end
+            deflate_resends++;
+            if (cycle - start > deflate_resend_max) deflate_resend_max = cycle - start;
+            if (cycle - restart_offer_cycle[slot] > deflate_rewind_max) begin
+              deflate_rewind_max = cycle - restart_offer_cycle[slot];
+            end
+            restart_offer_cycle[slot] = -1;
+          end
         end
       end
     end
@@ -542,7 +589,7 @@ module rga_top_memory_tb;
   end
 
   function automatic bit poison_due(job_case_t job);
-    return (job.bad_lines != '0) && ((job.mode == MODE_LZ4_1K) || (job.mode == MODE_LZ4_4K));
+    return job.bad_lines != '0;
   endfunction
 
   // The requests since first, against the one job sent alone
@@ -991,6 +1038,13 @@ module rga_top_memory_tb;
     latency_1k_max  = 0;
     fault_1k_max    = 0;
     fault_4k_max    = 0;
+    fault_raw_max   = 0;
+    fault_defl_max  = 0;
+    deflate_resend_max = 0;
+    deflate_rewind_max = 0;
+    deflate_resends = 0;
+    foreach (resend_start_cycle[sub]) resend_start_cycle[sub] = 0;
+    foreach (restart_offer_cycle[slot]) restart_offer_cycle[slot] = -1;
     corrected_seen  = 0;
     uncorrectable_seen = 0;
     retries_seen    = 0;
@@ -1105,6 +1159,14 @@ module rga_top_memory_tb;
                fault_1k_max, TARGET_1K + LATENCY + 48);
       $display("  single-device LZ4-4K worst line %0d cycles, target L+168-12+L+48 = %0d",
                fault_4k_max, TARGET_4K + LATENCY + 48);
+      $display("  single-device raw worst line %0d cycles, target L+72-12+L+48 = %0d",
+               fault_raw_max, TARGET_1K + LATENCY + 48);
+      $display("  single-device Deflate-1K worst line %0d cycles, target L+720-12+L+48 = %0d",
+               fault_defl_max, TARGET_DEFL_1K + LATENCY + 48);
+      $display("  Deflate resends %0d: resend into integrity to first beat taken, worst %0d cycles",
+               deflate_resends, deflate_resend_max);
+      $display("  Deflate resends: first resent beat at its lane to taken, worst %0d cycles",
+               deflate_rewind_max);
       // The bound is checked by its own target, which runs this testbench
       // with +fault_latency
       if ($test$plusargs("fault_latency")) begin
@@ -1113,6 +1175,12 @@ module rga_top_memory_tb;
         end
         if (fault_4k_max > longint'(TARGET_4K + LATENCY + 48)) begin
           fail("LZ4-4K single-device latency over target");
+        end
+        if (fault_raw_max > longint'(TARGET_1K + LATENCY + 48)) begin
+          fail("raw single-device latency over target");
+        end
+        if (fault_defl_max > longint'(TARGET_DEFL_1K + LATENCY + 48)) begin
+          fail("Deflate-1K single-device latency over target");
         end
       end
     end

@@ -9,6 +9,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_jobs.sv" -match "*dis
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_deflate.sv" -match "*jobs_deflate_*"
 // Decoder and pool fields of the route were used to steer the beat here
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_raw.sv" -match "*integ_raw_beat_route*"
+// The release side reads a slot's counts and verdicts, and the resend its segment starts
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_raw.sv" -match "*release_job*"
 // Checkers take whole structs and look at some of their fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory*_checker.sv"
 // The ECC fetch needs only the failing segment's position and slab from the request

@@ -64,7 +64,12 @@ bind rga_top_memory_raw rga_top_memory_raw_checker raw_checker (
     .release_closed(release_job.closed),
     .release_written(release_job.written),
     .release_end(release_job.release_end),
-    .used(used_q)
+    .used(used_q),
+    .resend_start(resend_take && integ_raw_beat.restart),
+    .resend_found(resend_hit[0] || resend_hit[1]),
+    .resend_due(job_q[resend_sel].resend_due),
+    .resend_open(resend_open_q),
+    .resend_same(job_q[resend_sel_q].ticket == ticket_t'(integ_raw_beat_route.tag))
 );
 
 bind rga_top_memory_status rga_top_memory_status_checker #(

@@ -1,9 +1,10 @@
-// Error path of one subchannel. For an LZ4 job we fetch the data and check
-// stripes of each failing segment as soon as it is known, correct every run
-// of neighbouring failing segments on one decoder as its codewords come
-// back, and read a run once more if it stays wrong. The job is then resent
-// from its first failing segment, with each stripe leaving as soon as its
-// words are final. Failing segments of other jobs get their ECC fetch only.
+// Error path of one subchannel. For a job marked correctable (LZ4, raw or
+// Deflate) we fetch the data and check stripes of each failing segment as
+// soon as it is known, correct every run of neighbouring failing segments on
+// one decoder as its codewords come back, and read a run once more if it
+// stays wrong. The job is then resent from its first failing segment, with
+// each stripe leaving as soon as its words are final. Failing segments of a
+// job not marked correctable get their ECC fetch only.
 module rga_top_memory_ecc
   import rga_pkg::*;
   import rga_chan_pkg::*;

@@ -32,10 +32,19 @@ package rga_top_memory_pkg;
   // ECC stripes held per subchannel for the correction step
   localparam int unsigned ECC_SINK_DEPTH = 4;
 
+  // Jobs a raw builder holds
+  localparam int unsigned RAW_JOBS = 2;
+
   // Error-path queues: records of corrected jobs with up to four failing
-  // segments each, and the ECC-only requests of other jobs
+  // segments each, and the ECC-only requests of other jobs. A failing job
+  // keeps its decoder or raw slot until it is resent, so a subchannel has at
+  // most one failing job per decoder slot and raw slot. The queue holds all
+  // of them but the record being collected and the engine's, because a full
+  // queue stops integrity's job reports and with them the resend.
   localparam int unsigned ECC_SEGMENTS = 4;
-  localparam int unsigned ECC_RECORD_DEPTH = 8;
+  localparam int unsigned ECC_FAILING_JOBS = CFG_DEFAULT.lz4_decoders +
+      CFG_DEFAULT.deflate_decoders * CFG_DEFAULT.deflate_lanes + RAW_JOBS;
+  localparam int unsigned ECC_RECORD_DEPTH = (ECC_FAILING_JOBS > 10) ? ECC_FAILING_JOBS - 2 : 8;
   localparam int unsigned ECC_LEGACY_DEPTH = 4;
 
   typedef struct packed {

@@ -1,43 +1,48 @@
 // Raw-page line builder of one subchannel. A raw chunk needs no decoding,
 // so the aligned bytes from read-side integrity are cut into lines and kept
-// until the CRC verdict of their own segment arrives. A host read releases
-// its requested line, a fill every line of the job in order, and a failed
-// segment releases its lines with error set and zero data. The line store
-// is a ring of two jobs, so the next job's beats are taken while the lines
-// of the one before wait for their verdicts or for the fill port.
+// until the final CRC verdict of their own segment arrives. A host read
+// releases its requested line, a fill every line of the job in order, and a
+// failed segment releases its lines with error set and zero data. A segment
+// under correction holds its lines until the error path resends the job from
+// that segment, and the resent lines are written over the job's own ring
+// lines. The ring holds two jobs, so the next job's beats are taken while
+// the lines of the one before wait for their verdicts or for the fill port.
 module rga_top_memory_raw
   import rga_pkg::*;
   import rga_integ_pkg::*;
   import rga_top_memory_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input  logic                              clk,
+    input  logic                              rst_n,
     // Raw beats and verdicts of this subchannel
-    input  logic                        integ_raw_beat_valid,
-    output logic                        raw_integ_beat_ready,
-    input  dec_beat_t                   integ_raw_beat,
-    input  rd_route_t                   integ_raw_beat_route,
-    input  logic                        integ_raw_verdict_valid,
-    input  seg_verdict_t                integ_raw_verdict,
-    input  rd_route_t                   integ_raw_verdict_route,
+    input  logic                              integ_raw_beat_valid,
+    output logic                              raw_integ_beat_ready,
+    input  dec_beat_t                         integ_raw_beat,
+    input  rd_route_t                         integ_raw_beat_route,
+    input  logic                              integ_raw_verdict_valid,
+    input  seg_verdict_t                      integ_raw_verdict,
+    input  rd_route_t                         integ_raw_verdict_route,
     // Job table
-    output ticket_t                     raw_jobs_ticket,
-    input  ticket_entry_t               jobs_raw_entry,
-    output logic                        raw_jobs_release,
-    output ticket_t                     raw_jobs_release_ticket,
+    output ticket_t                           raw_jobs_ticket,
+    input  ticket_entry_t                     jobs_raw_entry,
+    output logic                              raw_jobs_release,
+    output ticket_t                           raw_jobs_release_ticket,
     // Lines out
-    output logic                        raw_host_line_valid,
-    input  logic                        host_raw_line_ready,
-    output dec_line_t                   raw_host_line,
-    output logic                        raw_fill_line_valid,
-    input  logic                        fill_raw_line_ready,
-    output rga_lzd_pkg::lzd_fill_line_t raw_fill_line
+    output logic                              raw_host_line_valid,
+    input  logic                              host_raw_line_ready,
+    output dec_line_t                         raw_host_line,
+    output logic                              raw_fill_line_valid,
+    input  logic                              fill_raw_line_ready,
+    output rga_lzd_pkg::lzd_fill_line_t       raw_fill_line,
+    // Jobs holding a slot, and a new job taking one, for the integrity input
+    output logic                        [1:0] raw_sub_jobs,
+    output logic                              raw_sub_job_start
 );
 
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned OUT_COUNT_WIDTH = $clog2(OUT_DEPTH + 1);
   localparam int unsigned SEGMENTS = 4;
-  localparam int unsigned JOBS = 2;
+  localparam int unsigned JOBS = RAW_JOBS;
   localparam int unsigned RING_LINES = JOBS * RAW_LINES;
   localparam int unsigned RING_WIDTH = $clog2(RING_LINES);
 
@@ -57,6 +62,8 @@ module rga_top_memory_raw
     seg_index_t last_seg;
     logic [SEGMENTS-1:0] verdict_seen;
     logic [SEGMENTS-1:0] verdict_pass;
+    raw_count_t [SEGMENTS-1:0] seg_start;
+    logic resend_due;
   } raw_job_t;
 
   // Line as it leaves, with where it goes
@@ -80,6 +87,16 @@ module rga_top_memory_raw
   raw_out_t read_side_q;
 
   logic beat_take;
+  logic first_take;
+  logic resend_take;
+  logic resend_open_q;
+  logic resend_sel_q;
+  ring_index_t resend_ptr_q;
+  logic resend_hit[JOBS];
+  logic resend_sel;
+  ring_index_t resend_start;
+  ring_index_t write_index;
+  logic seg_begin_q;
   raw_count_t request_offset;
   logic verdict_hit[JOBS];
   raw_job_t release_job;
@@ -103,9 +120,11 @@ module rga_top_memory_raw
   // Write side. The first beat of a job takes the next job slot, and its
   // table entry is read by the beat's own ticket in the same cycle.
   assign raw_jobs_ticket = ticket_t'(integ_raw_beat_route.tag);
-  assign raw_integ_beat_ready = (used_q != (RING_WIDTH + 1)'(RING_LINES)) &&
-      (write_open_q || !job_valid_q[write_sel_q]);
+  assign raw_integ_beat_ready = integ_raw_beat.restart || resend_open_q ||
+      ((used_q != (RING_WIDTH + 1)'(RING_LINES)) && (write_open_q || !job_valid_q[write_sel_q]));
   assign beat_take = integ_raw_beat_valid && raw_integ_beat_ready;
+  assign resend_take = beat_take && (integ_raw_beat.restart || resend_open_q);
+  assign first_take = beat_take && !resend_take;
   assign request_offset = raw_count_t'(jobs_raw_entry.decode.req_line -
                                        jobs_raw_entry.raw_first_line);
 
@@ -114,7 +133,7 @@ module rga_top_memory_raw
       write_open_q <= 1'b0;
       write_sel_q  <= 1'b0;
       write_ptr_q  <= '0;
-    end else if (beat_take) begin
+    end else if (first_take) begin
       write_open_q <= !integ_raw_beat.chunk_last;
       write_ptr_q  <= write_ptr_q + 1'b1;
       if (integ_raw_beat.chunk_last) begin
@@ -123,12 +142,51 @@ module rga_top_memory_raw
     end
   end
 
+  // A resend finds its job by ticket and starts at the ring line where the
+  // first pass wrote the first line of the resent segment
+  always_comb begin
+    resend_sel = 1'b0;
+    for (int job = 0; job < JOBS; job++) begin
+      resend_hit[job] = job_valid_q[job] &&
+          (job_q[job].ticket == ticket_t'(integ_raw_beat_route.tag));
+      if (resend_hit[job]) resend_sel = 1'(job);
+    end
+  end
+
+  assign resend_start = job_q[resend_sel].base +
+      ring_index_t'(job_q[resend_sel].seg_start[integ_raw_beat.seg]);
+  assign write_index = !resend_take ? write_ptr_q :
+      (integ_raw_beat.restart ? resend_start : resend_ptr_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resend_open_q <= 1'b0;
+      resend_sel_q  <= 1'b0;
+      resend_ptr_q  <= '0;
+    end else if (resend_take) begin
+      resend_open_q <= !integ_raw_beat.chunk_last;
+      resend_ptr_q  <= write_index + 1'b1;
+      if (integ_raw_beat.restart) begin
+        resend_sel_q <= resend_sel;
+      end
+    end
+  end
+
+  // Segment starts of the first pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_begin_q <= 1'b1;
+    end else if (first_take) begin
+      seg_begin_q <= integ_raw_beat.seg_last || integ_raw_beat.chunk_last;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int line = 0; line < RING_LINES; line++) begin
         line_seg_q[line] <= '0;
       end
-    end else if (beat_take) begin
+    end else if (first_take) begin
       line_seg_q[write_ptr_q] <= integ_raw_beat.seg;
     end
   end
@@ -146,8 +204,13 @@ module rga_top_memory_raw
   for (genvar job = 0; job < JOBS; job++) begin : g_job
     logic write_here;
     logic release_here;
+    logic resend_here;
+    logic resend_end_here;
 
-    assign write_here   = beat_take && (write_sel_q == 1'(job));
+    assign write_here = first_take && (write_sel_q == 1'(job));
+    assign resend_here = resend_take &&
+        ((integ_raw_beat.restart ? resend_sel : resend_sel_q) == 1'(job));
+    assign resend_end_here = resend_here && integ_raw_beat.chunk_last;
     assign release_here = (release_sel_q == 1'(job));
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -174,6 +237,8 @@ module rga_top_memory_raw
           job_q[job].last_seg <= integ_raw_beat.seg;
           job_q[job].verdict_seen <= '0;
           job_q[job].verdict_pass <= '0;
+          job_q[job].seg_start <= '0;
+          job_q[job].resend_due <= 1'b0;
           if (jobs_raw_entry.decode.kind == rga_lzd_pkg::LZD_HOST_READ) begin
             job_q[job].released <= request_offset;
             job_q[job].release_end <= request_offset + 1'b1;
@@ -183,6 +248,9 @@ module rga_top_memory_raw
           end
         end else if (write_here) begin
           job_q[job].written <= job_q[job].written + 1'b1;
+          if (seg_begin_q) begin
+            job_q[job].seg_start[integ_raw_beat.seg] <= job_q[job].written;
+          end
           if (integ_raw_beat.chunk_last) begin
             job_q[job].closed   <= 1'b1;
             job_q[job].last_seg <= integ_raw_beat.seg;
@@ -191,9 +259,15 @@ module rga_top_memory_raw
             end
           end
         end
-        if (verdict_hit[job]) begin
+        // A segment under correction is judged again by the resend
+        if (verdict_hit[job] && !integ_raw_verdict.correcting) begin
           job_q[job].verdict_seen[integ_raw_verdict.seg] <= 1'b1;
           job_q[job].verdict_pass[integ_raw_verdict.seg] <= integ_raw_verdict.pass;
+        end
+        if (verdict_hit[job] && integ_raw_verdict.correcting) begin
+          job_q[job].resend_due <= 1'b1;
+        end else if (resend_end_here) begin
+          job_q[job].resend_due <= 1'b0;
         end
         if (release_here && release_fire) begin
           job_q[job].released <= job_q[job].released + 1'b1;
@@ -208,7 +282,8 @@ module rga_top_memory_raw
   assign verdicts_needed = SEGMENTS'((1 << (int'(release_job.last_seg) + 1)) - 1);
   assign verdicts_done = (release_job.verdict_seen & verdicts_needed) == verdicts_needed;
   assign job_end = job_valid_q[release_sel_q] && release_job.closed && verdicts_done &&
-      (release_job.released == release_job.release_end) && !read_pending_q;
+      !release_job.resend_due && (release_job.released == release_job.release_end) &&
+      !read_pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -221,11 +296,14 @@ module rga_top_memory_raw
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       used_q <= '0;
-    end else if (beat_take || job_end) begin
-      used_q <= used_q + (RING_WIDTH + 1)'(beat_take) -
+    end else if (first_take || job_end) begin
+      used_q <= used_q + (RING_WIDTH + 1)'(first_take) -
           (job_end ? (RING_WIDTH + 1)'(release_job.written) : '0);
     end
   end
+
+  assign raw_sub_jobs = 2'(job_valid_q[0]) + 2'(job_valid_q[1]);
+  assign raw_sub_job_start = first_take && !write_open_q;
 
   assign raw_jobs_release = job_end;
   assign raw_jobs_release_ticket = release_job.ticket;
@@ -240,7 +318,7 @@ module rga_top_memory_raw
       .ram_read_addr(release_index),
       .ram_rdata(ram_rdata),
       .ram_write(beat_take),
-      .ram_write_addr(write_ptr_q),
+      .ram_write_addr(write_index),
       .ram_wdata(integ_raw_beat.data)
   );
 

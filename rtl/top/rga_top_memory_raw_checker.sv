@@ -1,4 +1,4 @@
-// Raw builder checks: whole-line beats, requested line inside the job, output and ring room
+// Raw builder checks: whole-line beats, requested line inside the job, output and ring room, resends
 module rga_top_memory_raw_checker
   import rga_pkg::*;
   import rga_top_memory_pkg::*;
@@ -14,7 +14,12 @@ module rga_top_memory_raw_checker
     input logic                           release_closed,
     input logic      [  RAW_LINE_WIDTH:0] release_written,
     input logic      [  RAW_LINE_WIDTH:0] release_end,
-    input logic      [RAW_LINE_WIDTH+1:0] used
+    input logic      [RAW_LINE_WIDTH+1:0] used,
+    input logic                           resend_start,
+    input logic                           resend_found,
+    input logic                           resend_due,
+    input logic                           resend_open,
+    input logic                           resend_same
 );
 
   // Raw segments are whole lines, so integrity sends whole-line beats
@@ -32,5 +37,14 @@ module rga_top_memory_raw_checker
   // The ring holds two jobs of at most one chunk each
   ring_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) used <= (RAW_LINE_WIDTH + 2)'(2 * RAW_LINES));
+
+  // A resend finds the slot of its job, which is waiting for it
+  resend_slot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) resend_start |-> resend_found && resend_due);
+
+  // Integrity sends one job at a time, so every beat of an open resend
+  // belongs to the resent job
+  resend_whole_a :
+  assert property (@(posedge clk) disable iff (!rst_n) resend_open && beat_take |-> resend_same);
 
 endmodule

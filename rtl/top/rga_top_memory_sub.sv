@@ -120,6 +120,12 @@ module rga_top_memory_sub
   logic chan_wait;
   logic chan_to_park;
   logic chan_offer;
+  logic chan_raw;
+  logic chan_raw_wait;
+  logic [1:0] raw_jobs;
+  logic [1:0] raw_inflight_q;
+  logic raw_enter;
+  logic raw_taken;
   owner_e owner_q;
   owner_e owner;
   logic src_valid;
@@ -265,7 +271,22 @@ module rga_top_memory_sub
   assign chan_park_new = chan_new && chan_lz4 && !chan_open && park_job_in_ready;
   assign chan_wait = chan_new && chan_lz4 && !chan_open && !park_job_in_ready;
   assign chan_to_park = chan_integ_valid && (parking_q || chan_park_new);
-  assign chan_offer = chan_integ_valid && !chan_to_park && !chan_wait;
+  assign chan_offer = chan_integ_valid && !chan_to_park && !chan_wait && !chan_raw_wait;
+
+  // A raw job enters integrity only while the raw builder has a slot for it,
+  // counting the raw jobs already inside. A raw job waiting at the integrity
+  // output for a slot would hold back the resend that frees one.
+  assign chan_raw = !chan_integ_job.decoder_deflate && (chan_integ_job.decoder == RAW_DECODER);
+  assign chan_raw_wait = chan_new && chan_raw && ((3'(raw_jobs) + 3'(raw_inflight_q)) >= 3'(RAW_JOBS));
+  assign raw_enter = (owner == OWNER_CHAN) && chan_raw && src_valid && src_ready && src_beat.first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raw_inflight_q <= '0;
+    end else if (raw_enter != raw_taken) begin
+      raw_inflight_q <= raw_enter ? raw_inflight_q + 1'b1 : raw_inflight_q - 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -341,8 +362,7 @@ module rga_top_memory_sub
     end
   end
 
-  // Only LZ4 jobs are corrected, since the raw builder and the Deflate
-  // decoder cannot take a resend
+  // Every scheduler job is a first pass that the error path may correct
   always_comb begin
     src_valid = 1'b0;
     src_beat  = chan_integ_beat;
@@ -363,7 +383,7 @@ module rga_top_memory_sub
       end
       OWNER_CHAN: begin
         src_valid = chan_offer;
-        src_pass.correct = chan_lz4;
+        src_pass.correct = 1'b1;
       end
       default: begin
       end
@@ -519,7 +539,9 @@ module rga_top_memory_sub
       .raw_host_line(raw_host_line),
       .raw_fill_line_valid(raw_fill_line_valid),
       .fill_raw_line_ready(fill_raw_line_ready),
-      .raw_fill_line(raw_fill_line)
+      .raw_fill_line(raw_fill_line),
+      .raw_sub_jobs(raw_jobs),
+      .raw_sub_job_start(raw_taken)
   );
 
   // Write completions by kind; free-list writes need none
