@@ -671,6 +671,7 @@ module tb_front;
   int hold_page;
   bit held_valid;
   read_tag_t held_tag;
+  frame_t held_frame;
   map_entry_t held_entry;
   host_line_t held_line;
 
@@ -732,6 +733,7 @@ module tb_front;
               hold_next_job = 1'b0;
               held_valid = 1'b1;
               held_tag = front_mem_read.decode.tag;
+              held_frame = front_mem_read.decode.frame;
               held_entry = slabs[index].entry;
               item.line.data = '0;
               item.line.error = 1'b1;
@@ -1291,10 +1293,11 @@ module tb_front;
     end
   end
 
-  task automatic send_poison(input read_tag_t tag, input map_entry_t entry);
+  // The frame field echoes the job's own, as the memory side does
+  task automatic send_poison(input read_tag_t tag, input frame_t frame, input map_entry_t entry);
     mem_front_poison.tag <= tag;
     mem_front_poison.kind <= LZD_HOST_READ;
-    mem_front_poison.frame <= '0;
+    mem_front_poison.frame <= frame;
     mem_front_poison.sub <= entry.sub;
     mem_front_poison.start_stripe <= entry.start_stripe;
     mem_front_poison_valid <= 1'b1;
@@ -1402,7 +1405,7 @@ module tb_front;
     done_before = poison_done;
     applied_before = poison_applied;
     hold_read(page, 4);
-    send_poison(held_tag, held_entry);
+    send_poison(held_tag, held_frame, held_entry);
     release_held();
     wait_quiet();
     wait_idle();
@@ -1420,6 +1423,17 @@ module tb_front;
     end
     $display("front: poison request on the current slab of page %0d applied", page);
 
+    // A late request of a read that has been answered, whose tag may
+    // already belong to a newer read, is dropped
+    done_before = poison_done;
+    send_poison(held_tag, held_frame, held_entry);
+    send_poison(held_tag, held_frame + 1'b1, held_entry);
+    wait_quiet();
+    wait_idle();
+    if (poison_done != done_before) begin
+      fail($sformatf("%0d late poison requests reached the map", poison_done - done_before));
+    end
+
     // The read fails on the old slab after a commit has moved the page, so
     // its poison request must leave the new entry alone
     done_before = poison_done;
@@ -1432,7 +1446,7 @@ module tb_front;
     if (last_entry[dut_page(raced)].start_stripe == old_entry.start_stripe) begin
       fail("flush did not move the raced page to a new slab");
     end
-    send_poison(held_tag, old_entry);
+    send_poison(held_tag, held_frame, old_entry);
     release_held();
     wait_quiet();
     run_command(CMD_INVALIDATE, 0, 0);

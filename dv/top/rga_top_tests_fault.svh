@@ -160,9 +160,41 @@ task automatic top_poisoned_page_write();
     reads.push_back(u_axi.read(line_addr(60, line), random_id()));
   end
   u_axi.wait_all();
-  foreach (reads[i]) if (reads[i].resp == RESP_SLVERR) poisoned_reads++;
+  foreach (reads[i]) begin
+    if (reads[i].resp == RESP_SLVERR) poisoned_reads++;
+    if (i >= 8 && reads[i].resp != RESP_SLVERR) begin
+      fail($sformatf("poisoned line %0d reads back OKAY", i));
+    end
+  end
   if (poisoned_reads == 0) fail("poisoned page reads back without any SLVERR");
   $display("poison: %0d of 64 lines still poisoned after 8 whole-line writes", poisoned_reads);
+
+  // The page is now raw with a line-poison mask. Its next eviction fills
+  // the frame through the mask, so only the line written whole is cleared.
+  if (!entry_of(60).poison || entry_of(60).mode != MODE_RAW) begin
+    fail("partly poisoned page not stored raw with a line-poison mask");
+  end
+  void'(u_axi.write(line_addr(60, 20), random_id(), content_line(KIND_RANDOM, 62, 20), '1));
+  void'(u_axi.write(
+      line_addr(60, 30), random_id(), content_line(KIND_RANDOM, 62, 30), 64'h0000_0000_ffff_0000
+  ));
+  drain();
+  reads.delete();
+  poisoned_reads = 0;
+  for (int line = 0; line < LINES_PER_PAGE; line++) begin
+    reads.push_back(u_axi.read(line_addr(60, line), random_id()));
+  end
+  u_axi.wait_all();
+  foreach (reads[i]) begin
+    if (reads[i].resp == RESP_SLVERR) poisoned_reads++;
+    if ((i < 8 || i == 20) && reads[i].resp != RESP_OKAY) begin
+      fail($sformatf("line %0d written whole reads back poisoned", i));
+    end
+    if (i >= 8 && i != 20 && reads[i].resp != RESP_SLVERR) begin
+      fail($sformatf("poisoned line %0d reads back OKAY after a fill", i));
+    end
+  end
+  $display("poison: %0d of 64 lines poisoned after a fill through the mask", poisoned_reads);
 endtask
 
 // An uncorrectable segment of a raw page, then a fault on its line mask

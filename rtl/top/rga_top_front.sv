@@ -576,23 +576,36 @@ module rga_top_front
       (map_result.entry.mode != MODE_RAW) && !map_result.entry.poison;
 
   logic poison_top_idle;
+  logic poison_cmd_open;
+  read_tag_t poison_read_tag;
+  tag_generation_t read_poison_generation;
+  logic read_poison_answered;
+  logic poison_read_hold_valid;
+  read_tag_t poison_read_hold_tag;
+  logic poison_read_place_valid;
+  read_tag_t poison_read_place_tag;
 
-  rga_top_front_poison #(
-      .CFG(CFG)
-  ) poison (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .haz_poison_read_valid_a  (haz_read_valid_a),
-      .haz_poison_read_a        (haz_read_a),
-      .evict_poison_victim_valid(evict_haz_victim_valid && haz_evict_victim_ready),
-      .evict_poison_victim      (evict_haz_victim),
-      .mem_poison_valid         (mem_front_poison_valid),
-      .poison_mem_ready         (front_mem_poison_ready),
-      .mem_poison               (mem_front_poison),
-      .poison_haz_valid         (poison_haz_valid),
-      .haz_poison_ready         (haz_poison_ready),
-      .poison_haz               (poison_haz),
-      .poison_top_idle          (poison_top_idle)
+  rga_top_front_poison poison (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .haz_poison_read_valid_a(haz_read_valid_a),
+      .haz_poison_read_a      (haz_read_a),
+      .read_poison_answered   (read_poison_answered),
+      .poison_read_hold_valid (poison_read_hold_valid),
+      .poison_read_hold_tag   (poison_read_hold_tag),
+      .poison_read_place_valid(poison_read_place_valid),
+      .poison_read_place_tag  (poison_read_place_tag),
+      .mem_poison_valid       (mem_front_poison_valid),
+      .poison_mem_ready       (front_mem_poison_ready),
+      .mem_poison             (mem_front_poison),
+      .poison_haz_valid       (poison_haz_valid),
+      .haz_poison_ready       (haz_poison_ready),
+      .poison_haz             (poison_haz),
+      .map_poison_done        (map_haz_poison_done),
+      .poison_cmd_open        (poison_cmd_open),
+      .poison_read_tag        (poison_read_tag),
+      .read_poison_generation (read_poison_generation),
+      .poison_top_idle        (poison_top_idle)
   );
 
   // Read completion
@@ -603,30 +616,37 @@ module rga_top_front
   logic read_top_idle;
 
   rga_top_front_read read (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .top_read_time         (time_q),
-      .haz_read_valid_a      (haz_read_valid_a),
-      .haz_read_a            (haz_read_a),
-      .pbuf_read_rsp_valid_c (pbuf_read_rsp_valid_c),
-      .pbuf_read_rsp_c       (pbuf_read_rsp_c),
-      .read_host_frame_valid (read_host_frame_valid),
-      .read_host_frame       (read_host_frame),
-      .map_read_result_valid (map_read_result_valid),
-      .map_read_result       (map_result),
-      .read_haz_resolve_valid(read_haz_resolve_valid),
-      .read_haz_resolve      (read_haz_resolve),
-      .read_build_valid      (read_build_valid),
-      .read_build            (read_build),
-      .read_build_stamp      (read_build_stamp),
-      .mem_read_line_valid   (mem_front_line_valid),
-      .mem_read_line         (mem_front_line),
-      .read_host_line_valid  (read_host_line_valid),
-      .read_host_line        (read_host_line),
-      .read_haz_leave_valid  (read_haz_leave_valid),
-      .read_haz_leave        (read_haz_leave),
-      .read_csr_stat         (read_csr_stat),
-      .read_top_idle         (read_top_idle)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .top_read_time          (time_q),
+      .haz_read_valid_a       (haz_read_valid_a),
+      .haz_read_a             (haz_read_a),
+      .pbuf_read_rsp_valid_c  (pbuf_read_rsp_valid_c),
+      .pbuf_read_rsp_c        (pbuf_read_rsp_c),
+      .read_host_frame_valid  (read_host_frame_valid),
+      .read_host_frame        (read_host_frame),
+      .map_read_result_valid  (map_read_result_valid),
+      .map_read_result        (map_result),
+      .read_haz_resolve_valid (read_haz_resolve_valid),
+      .read_haz_resolve       (read_haz_resolve),
+      .read_build_valid       (read_build_valid),
+      .read_build             (read_build),
+      .read_build_stamp       (read_build_stamp),
+      .poison_read_tag        (poison_read_tag),
+      .read_poison_generation (read_poison_generation),
+      .read_poison_answered   (read_poison_answered),
+      .poison_read_hold_valid (poison_read_hold_valid),
+      .poison_read_hold_tag   (poison_read_hold_tag),
+      .poison_read_place_valid(poison_read_place_valid),
+      .poison_read_place_tag  (poison_read_place_tag),
+      .mem_read_line_valid    (mem_front_line_valid),
+      .mem_read_line          (mem_front_line),
+      .read_host_line_valid   (read_host_line_valid),
+      .read_host_line         (read_host_line),
+      .read_haz_leave_valid   (read_haz_leave_valid),
+      .read_haz_leave         (read_haz_leave),
+      .read_csr_stat          (read_csr_stat),
+      .read_top_idle          (read_top_idle)
   );
 
   // Eviction side
@@ -744,6 +764,7 @@ module rga_top_front
       .cmd_evict_zero_issue     (cmd_evict_zero_issue),
       .evict_cmd_zero_done      (evict_cmd_zero_done),
       .evict_cmd_commit_busy    (evict_cmd_commit_busy),
+      .poison_cmd_open          (poison_cmd_open),
       .cmd_pbuf_flush_start     (cmd_pbuf_flush_start),
       .cmd_pbuf_invalidate_start(cmd_pbuf_invalidate_start),
       .pbuf_cmd_flush_busy      (pbuf_cmd_flush_busy),

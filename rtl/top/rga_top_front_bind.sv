@@ -65,6 +65,8 @@ bind rga_top_front_poison rga_top_front_poison_checker poison_checker (
     .poison_mem_ready(poison_mem_ready),
     .mem_poison(mem_poison),
     .lookup_valid_q(lookup_valid_q),
+    .keep_q(keep_q),
+    .queue_ready(queue_ready),
     .poison_haz_valid(poison_haz_valid),
     .haz_poison_ready(haz_poison_ready),
     .poison_haz(poison_haz)

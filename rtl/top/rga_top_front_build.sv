@@ -1,6 +1,7 @@
 // Read-job builder. It turns a map entry and a page line into the stripe
 // range of the chunk that holds the line (or, for a host read of a raw page,
-// of the one CRC segment that holds it), in two registered stages: the byte
+// of the one CRC segment that holds it, or for a mask job of the raw page's
+// line-poison mask and its CRC), in two registered stages: the byte
 // range, then the stripes and the job fields. Fill chunks use the same path
 // with the chunk's first line. The acceptance stamp joins one cycle after
 // the request because it comes out of a RAM.
@@ -81,7 +82,14 @@ module rga_top_front_build
     segment_offset = offset_t'(segment) * (offset_t'(segment_bytes) + offset_t'(CRC_BYTES));
     stage_1.first = prefix + (stage_1.raw_line ? segment_offset : '0);
 
-    if (stage_1.raw_line) begin
+    if (src_build.mask) begin
+      stage_1.raw_line   = 1'b0;
+      stage_1.first      = offset_t'(MASK_OFFSET);
+      stage_1.job_len    = chunk_len_t'(MASK_BYTES);
+      stage_1.job_bytes  = offset_t'(MASK_BYTES + CRC_BYTES);
+      stage_1.out_len    = chunk_len_t'(MASK_BYTES);
+      stage_1.first_line = '0;
+    end else if (stage_1.raw_line) begin
       stage_1.job_len   = segment_bytes;
       stage_1.job_bytes = offset_t'(segment_bytes) + offset_t'(CRC_BYTES);
       stage_1.out_len   = segment_bytes;
@@ -125,7 +133,7 @@ module rga_top_front_build
     job.disp.job.first_offset = 7'(stage_1_q.first - stripe_base);
     job.disp.job.skip_bytes = '0;
     job.disp.job.chunk_len = stage_1_q.job_len;
-    job.disp.job.seg_log2 = stage_1_q.raw_line ? '0 : entry.seg_log2;
+    job.disp.job.seg_log2 = (stage_1_q.raw_line || stage_1_q.src.mask) ? '0 : entry.seg_log2;
     job.disp.job.seg_first = '0;
     job.disp.job.deadline = stamp;
     job.disp.sub = entry.sub;
@@ -134,7 +142,7 @@ module rga_top_front_build
     job.decode.tag = job.disp.job.tag;
     job.decode.kind = stage_1_q.src.fill ? LZD_FILL : LZD_HOST_READ;
     job.decode.first_line = stage_1_q.first_line;
-    job.decode.req_line = stage_1_q.src.line;
+    job.decode.req_line = stage_1_q.src.mask ? '0 : stage_1_q.src.line;
     job.decode.chunk_len = stage_1_q.out_len;
     job.decode.frame = stage_1_q.src.frame;
     job.slab.start_stripe = entry.start_stripe;

@@ -47,6 +47,7 @@ module rga_top_front_cmd
 
     // Commit slots still waiting for their map results
     input logic [COMMIT_SLOTS-1:0] evict_cmd_commit_busy,
+    input logic poison_cmd_open,
 
     // Flush and invalidate
     output logic           cmd_pbuf_flush_start,
@@ -104,12 +105,14 @@ module rga_top_front_cmd
   // The commit that clears a frame's flush mark may still wait for its map
   // line, which the walker can install after the scan has passed its set.
   // The scan therefore starts once every commit slot held when the frames
-  // were flushed has had its map result.
+  // were flushed has had its map result. A poison request placed by then
+  // is waited for the same way, for the same reason.
   logic [COMMIT_SLOTS-1:0] commit_wait_q;
+  logic poison_wait_q;
   logic commits_applied;
 
   assign commits_applied = (state_q == CMD_FLUSH_COMMITS) &&
-      ((commit_wait_q & evict_cmd_commit_busy) == '0);
+      ((commit_wait_q & evict_cmd_commit_busy) == '0) && !(poison_wait_q && poison_cmd_open);
   assign cmd_map_scan_start = commits_applied || cmd_pbuf_invalidate_start;
   assign cmd_map_scan_mode = cmd_pbuf_invalidate_start ? MAP_SCAN_INVALIDATE : MAP_SCAN_FLUSH;
 
@@ -175,6 +178,7 @@ module rga_top_front_cmd
       zero_valid_q  <= 1'b0;
       settle_q      <= '0;
       commit_wait_q <= '0;
+      poison_wait_q <= 1'b0;
     end else begin
       unique case (state_q)
         CMD_IDLE: begin
@@ -221,11 +225,13 @@ module rga_top_front_cmd
         CMD_FLUSH_FRAMES: begin
           if (frames_flushed) begin
             commit_wait_q <= evict_cmd_commit_busy;
+            poison_wait_q <= poison_cmd_open;
             state_q <= CMD_FLUSH_COMMITS;
           end
         end
         CMD_FLUSH_COMMITS: begin
           commit_wait_q <= commit_wait_q & evict_cmd_commit_busy;
+          poison_wait_q <= poison_wait_q && poison_cmd_open;
           if (commits_applied) begin
             state_q <= CMD_FLUSH_MAP;
           end

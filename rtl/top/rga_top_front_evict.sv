@@ -213,7 +213,7 @@ module rga_top_front_evict
         enter_any  = 1'b1;
         enter_slot = fill_index_t'(slot);
       end
-      if (fill_q[slot].state == FILL_JOBS) begin
+      if ((fill_q[slot].state == FILL_JOBS) || (fill_q[slot].state == FILL_MASK)) begin
         jobs_any  = 1'b1;
         jobs_slot = fill_index_t'(slot);
       end
@@ -243,14 +243,17 @@ module rga_top_front_evict
   assign evict_epoch_leave = fill_q[leave_slot].epoch;
   assign leave_go = leave_any && epoch_evict_leave_ready;
 
-  // Chunk jobs
+  // Chunk jobs, after the mask job of a raw page with a line-poison mask
   logic jobs_go;
   logic jobs_last;
+  logic jobs_mask;
 
+  assign jobs_mask = (fill_q[jobs_slot].state == FILL_MASK);
   assign evict_build_valid = jobs_any;
   always_comb begin
     evict_build = '0;
     evict_build.fill = 1'b1;
+    evict_build.mask = jobs_mask;
     evict_build.tag = read_tag_t'(fill_q[jobs_slot].frame);
     evict_build.line = {fill_q[jobs_slot].chunk, 4'b0000};
     evict_build.frame = fill_q[jobs_slot].frame;
@@ -260,20 +263,48 @@ module rga_top_front_evict
   assign jobs_go   = jobs_any && build_evict_ready;
   assign jobs_last = mode_4k(fill_q[jobs_slot].entry.mode) || (fill_q[jobs_slot].chunk == 2'd3);
 
+  // The mask line of a fill is kept in its slot and never reaches the page
+  // buffer. Later lines of the fill are poisoned where the mask says so,
+  // and every line is when the mask failed its CRC.
+  logic mask_take;
+  logic line_found;
+  fill_index_t line_slot;
+  logic line_masked;
+
+  always_comb begin
+    mask_take   = 1'b0;
+    line_found  = 1'b0;
+    line_slot   = '0;
+    line_masked = 1'b0;
+    for (int slot = FILL_SLOTS - 1; slot >= 0; slot--) begin
+      if (fill_q[slot].state == FILL_MASK_WAIT && (fill_q[slot].frame == mem_front_fill.frame)) begin
+        mask_take = mem_front_fill_valid;
+      end
+      if (((fill_q[slot].state == FILL_JOBS) || (fill_q[slot].state == FILL_LINES)) &&
+          (fill_q[slot].frame == mem_front_fill.frame)) begin
+        line_found = 1'b1;
+        line_slot  = fill_index_t'(slot);
+      end
+    end
+    line_masked = line_found && fill_q[line_slot].mask[mem_front_fill.line];
+  end
+
   // Fill lines: decoded lines first, then poisoned lines of a poisoned page
   logic fill_go;
   logic fill_hit;
   fill_index_t fill_slot;
   logic poison_go;
+  logic line_pass;
 
-  assign front_mem_fill_ready = pbuf_evict_fill_ready;
+  assign line_pass = mem_front_fill_valid && !mask_take;
+  assign front_mem_fill_ready = mask_take || pbuf_evict_fill_ready;
   always_comb begin
-    evict_pbuf_fill_valid  = mem_front_fill_valid || poison_any;
+    evict_pbuf_fill_valid  = line_pass || poison_any;
     evict_pbuf_fill.frame  = mem_front_fill.frame;
     evict_pbuf_fill.line   = mem_front_fill.line;
-    evict_pbuf_fill.data   = mem_front_fill.data;
-    evict_pbuf_fill.poison = mem_front_fill.error;
-    if (!mem_front_fill_valid) begin
+    evict_pbuf_fill.data   = line_masked ? '0 : mem_front_fill.data;
+    evict_pbuf_fill.poison = mem_front_fill.error || line_masked;
+    if (!line_pass) begin
       evict_pbuf_fill.frame  = fill_q[poison_slot].frame;
       evict_pbuf_fill.line   = line_t'(fill_q[poison_slot].poison_sent);
       evict_pbuf_fill.data   = '0;
@@ -281,7 +312,7 @@ module rga_top_front_evict
     end
   end
   assign fill_go   = evict_pbuf_fill_valid && pbuf_evict_fill_ready;
-  assign poison_go = fill_go && !mem_front_fill_valid;
+  assign poison_go = fill_go && !line_pass;
 
   always_comb begin
     fill_hit  = 1'b0;
@@ -354,6 +385,18 @@ module rga_top_front_evict
           FILL_ENTER: begin
             if (enter_go && (enter_slot == fill_index_t'(slot))) begin
               fill_q[slot].epoch <= epoch_evict_enter;
+              fill_q[slot].state <= entry_masked(fill_q[slot].entry) ? FILL_MASK : FILL_JOBS;
+            end
+          end
+          FILL_MASK: begin
+            if (jobs_go && (jobs_slot == fill_index_t'(slot))) begin
+              fill_q[slot].state <= FILL_MASK_WAIT;
+            end
+          end
+          FILL_MASK_WAIT: begin
+            if (mask_take && (fill_q[slot].frame == mem_front_fill.frame)) begin
+              fill_q[slot].mask  <= mem_front_fill.error ? '1 :
+                  mem_front_fill.data[LINES_PER_PAGE-1:0];
               fill_q[slot].state <= FILL_JOBS;
             end
           end

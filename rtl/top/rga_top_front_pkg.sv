@@ -18,6 +18,17 @@ package rga_top_front_pkg;
   localparam int unsigned BYTES_WIDTH = CHUNK_LEN_WIDTH + 2;
   localparam int unsigned OFFSET_WIDTH = CHUNK_LEN_WIDTH + 2;
 
+  // Line-poison mask of a raw page: 8 bytes and their CRC after four 1 KB
+  // chunks with one CRC each, at expanded byte 4112
+  localparam int unsigned MASK_OFFSET = 4 * (CHUNK_1K_BYTES + CRC_BYTES);
+  localparam int unsigned MASK_BYTES = 8;
+
+  // Placements of one read tag, counted modulo 16. A host read's job carries
+  // the count in its frame field, so a poison request of an earlier read of
+  // a reused tag can be told apart.
+  localparam int unsigned TAG_GENERATION_WIDTH = 4;
+  typedef logic [TAG_GENERATION_WIDTH-1:0] tag_generation_t;
+
   // The owner of a map request, in the top bits of its id
   typedef enum logic [1:0] {
     MAP_ID_READ   = 2'd0,
@@ -35,9 +46,11 @@ package rga_top_front_pkg;
   localparam logic [7:0] MAP_INDEX_ZERO = 8'd0;
   localparam logic [7:0] MAP_INDEX_POISON = 8'd1;
 
-  // A host read or one fill chunk on its way to the job builder
+  // A host read or one fill chunk on its way to the job builder. A mask job
+  // reads a raw page's line-poison mask and its CRC instead of a chunk.
   typedef struct packed {
     logic fill;
+    logic mask;
     read_tag_t tag;
     line_t line;
     frame_t frame;
@@ -45,22 +58,32 @@ package rga_top_front_pkg;
     deadline_t stamp;
   } front_job_src_t;
 
-  // Host line answered by the front end itself (zero page or poisoned page)
+  // Host line answered by the front end itself (zero page, poisoned page or
+  // poisoned line of a raw page). Only the last ends a reader registration.
   typedef struct packed {
     read_tag_t tag;
     logic error;
+    logic leave;
   } front_host_line_t;
 
+  // Mask verdict of a host read of a raw page with a line-poison mask
+  typedef struct packed {
+    read_tag_t tag;
+    logic poisoned;
+  } front_mask_verdict_t;
+
   // Fill slot of an eviction whose frame is not full
-  typedef enum logic [2:0] {
-    FILL_FREE   = 3'd0,
-    FILL_LOOKUP = 3'd1,
-    FILL_ENTER  = 3'd2,
-    FILL_JOBS   = 3'd3,
-    FILL_LINES  = 3'd4,
-    FILL_POISON = 3'd5,
-    FILL_LEAVE  = 3'd6,
-    FILL_DONE   = 3'd7
+  typedef enum logic [3:0] {
+    FILL_FREE      = 4'd0,
+    FILL_LOOKUP    = 4'd1,
+    FILL_ENTER     = 4'd2,
+    FILL_JOBS      = 4'd3,
+    FILL_LINES     = 4'd4,
+    FILL_POISON    = 4'd5,
+    FILL_LEAVE     = 4'd6,
+    FILL_DONE      = 4'd7,
+    FILL_MASK      = 4'd8,
+    FILL_MASK_WAIT = 4'd9
   } fill_state_e;
 
   typedef struct packed {
@@ -72,6 +95,7 @@ package rga_top_front_pkg;
     logic [1:0] chunk;
     logic [LINE_INDEX_WIDTH:0] lines;
     logic [LINE_INDEX_WIDTH:0] poison_sent;
+    logic [LINES_PER_PAGE-1:0] mask;
   } fill_slot_t;
 
   // Commit waiting for its map result
@@ -106,6 +130,11 @@ package rga_top_front_pkg;
   // Modes with one chunk for the whole page
   function automatic logic mode_4k(input rga_mode_e mode);
     return (mode == MODE_LZ4_4K) || (mode == MODE_DEFL_4K);
+  endfunction
+
+  // Raw pages that keep a line-poison mask after their last chunk
+  function automatic logic entry_masked(input map_entry_t entry);
+    return entry.poison && (entry.mode == MODE_RAW);
   endfunction
 
   // Entries whose every line reads as poisoned

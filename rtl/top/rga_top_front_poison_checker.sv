@@ -9,6 +9,8 @@ module rga_top_front_poison_checker
     input logic            poison_mem_ready,
     input top_poison_t     mem_poison,
     input logic            lookup_valid_q,
+    input logic            keep_q,
+    input logic            queue_ready,
     input logic            poison_haz_valid,
     input logic            haz_poison_ready,
     input haz_poison_req_t poison_haz
@@ -21,15 +23,22 @@ module rga_top_front_poison_checker
       poison_haz
   ));
 
-  // A looked-up request always finds the holding register free
-  a_hold_free :
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid_q |-> !poison_haz_valid);
-
-  // The memory side's request is taken when the hazard table places it, and
-  // it stays offered until then
-  a_taken_when_placed :
+  // The memory side's request is taken in the cycle after its lookup
+  // starts and never waits for the hazard table, so an error path cannot
+  // stall behind a request that waits for its page's eviction
+  a_taken_after_lookup :
   assert property (@(posedge clk) disable iff (!rst_n)
-      poison_mem_ready |-> mem_poison_valid && poison_haz_valid && haz_poison_ready);
+      poison_mem_ready == (mem_poison_valid && lookup_valid_q));
+
+  // Every kept request belongs to an unanswered read of its own tag, so the
+  // queue always has room
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) keep_q |-> queue_ready);
+
+  // Every placed request hands over its reader
+  a_reader_handed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      poison_haz_valid |-> poison_haz.reader_valid);
 
   rga_chan_hold_checker #(
       .WIDTH($bits(top_poison_t))

@@ -2,7 +2,9 @@
 module rga_top_memory_raw_checker
   import rga_pkg::*;
   import rga_top_memory_pkg::*;
-(
+#(
+    localparam int unsigned MASK_BEAT_BYTES = 8
+) (
     input logic                           clk,
     input logic                           rst_n,
     input logic                           beat_take,
@@ -17,10 +19,12 @@ module rga_top_memory_raw_checker
     input logic      [RAW_LINE_WIDTH+1:0] used
 );
 
-  // Raw segments are whole lines, so integrity sends whole-line beats
+  // Raw segments are whole lines, so integrity sends whole-line beats. The
+  // one exception is a line-poison mask, a job of one 8-byte beat.
   whole_line_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_take |-> (integ_raw_beat.count == 7'(LINE_BYTES)));
+      beat_take |-> (integ_raw_beat.count == 7'(LINE_BYTES)) ||
+      ((integ_raw_beat.count == 7'(MASK_BEAT_BYTES)) && integ_raw_beat.chunk_last));
 
   out_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) out_in_valid |-> out_in_ready);
