@@ -86,9 +86,8 @@ added to this table.
      - The poison request carries the failing location and applies only if
        the entry still names it. Scrub stays a reader until its rewrite is
        accepted.
-     - ``top_poison_race`` (both halves read back as required on the
-       reduced build; the test fails only because ``ERR_POISONED`` is not
-       counted yet), page-lifecycle model
+     - ``top_poison_race`` (passing on the reduced and the Small build),
+       page-lifecycle model
    * - R7
      - A chunk of one codeword whose check bytes sit on the failed device
        has 16 bad symbols and no other codeword to name the device, so the
@@ -118,8 +117,9 @@ added to this table.
      - Failed fills mark unfilled lines poisoned, the eviction goes on and
        stores the page raw with a line-poison mask. A whole-line write
        clears a line's poison.
-     - ``top_poisoned_page_write`` (failing, because the line-poison mask
-       is not read yet), page-lifecycle model
+     - ``top_poisoned_page_write`` (passing on the Small build, where
+       exactly the 56 lines not written whole read SLVERR and a second
+       eviction fills through the mask), page-lifecycle model
    * - R10
      - A 4000-byte LZ4-4K chunk with one CRC segment learns of the failure
        only at its end, so a fault costs about L + 59 plus RS time, over

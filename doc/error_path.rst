@@ -84,18 +84,34 @@ Poison request
 A job raises at most one poison request, however many of its segments
 stay uncorrectable. The request names the failing subchannel and the
 slab's start stripe, and the front end adds the page, which it finds from
-the host read's tag or the fill's frame. The memory side raises it as soon
-as the first segment of the job is known to fail after its retry, and the
-job is not resent into read-side integrity before the front end has taken
-the request. For a host read the front end takes it only in the cycle the
-hazard table places it, so the read's SLVERR always comes after the
-request has its place in page order. The read's reader registration moves
-to the request at that point and is released once the request has been
-applied or logged, so the slab cannot be reused before the location check
-(Ordering chapter, rule on poison requests). A fill's request is taken from
-the error path once its page has been looked up, because a fill must be
-able to finish while a poison request of the same page waits for the
-fill's eviction.
+the host read's tag. The memory side raises it as soon as the first
+segment of the job is known to fail after its retry, and the job is not
+resent into read-side integrity before the front end has taken the
+request.
+
+The front end takes every request one cycle after it is offered, and a
+host read's request then waits in a queue of its own for the hazard
+table. We take it at once because its place in page order can wait for an
+eviction of the page, and that eviction's fill may need the same error
+path. Instead, the front end holds back every line of the failed read
+until the hazard table has placed the request, so the read's SLVERR still
+comes after the request has its place in page order. The read's reader
+registration moves to the request at placement and is released once the
+request has been applied or logged, so the slab cannot be reused before
+the location check (Ordering chapter, rule on poison requests).
+
+Some requests are taken and dropped. Their segments are still counted in
+``ERR_UNCORRECTABLE`` and logged.
+
+* A fill's request. It would have to wait for the fill's own eviction,
+  whose commit moves the entry off the failing slab, so it could never
+  change the entry. The fill's lines are already poisoned in the frame and
+  reach DRAM as the page's line-poison mask.
+* A request of a host read that has already been answered, or whose tag
+  has been placed again since its job was built. The job carries its tag's
+  placement count, modulo 16, in its frame field, and the front end
+  compares it. Such a request comes from a segment after the read's own
+  line, and a later read of the failing lines raises its own request.
 
 What later reads of the page see follows from page order:
 
@@ -126,6 +142,14 @@ A raw page with a mask reads the mask and its CRC with every line. A
 failing mask CRC is handled like a failing segment, with one ECC fetch for
 codeword 64, correction and retry. If the mask stays uncorrectable, every
 line of the page counts as poisoned.
+
+The front end reads the mask with a job of its own (a mask job, 8 bytes and
+their CRC at expanded offset 4112) before the line's job, and sends the
+line's job only when the line's bit is clear. A fill reads the mask first
+in the same way and poisons the returned lines whose bits are set (Front
+end chapter, Line-poison masks). A mask job is a raw job, so for now a
+failing mask CRC gets its ECC fetch but no correction or retry, and the
+mask counts as uncorrectable.
 
 Inline-ECC stripes
 ------------------
@@ -242,5 +266,5 @@ These parts are not built yet:
 * ``ERASED_DEVICE``, which does not reach the memory side, so the device
   is always inferred
 * correction of raw and Deflate jobs, and so their retry and poison
-  request, the line-poison mask check and the inline-ECC decode of
-  map-table and free-list stripes
+  request, the correction of a line-poison mask and the inline-ECC decode
+  of map-table and free-list stripes

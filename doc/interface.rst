@@ -441,7 +441,8 @@ but the line stays poisoned.
 
 The failing read always gets SLVERR, and it is sent only after the block
 has placed the page's poison request in page order, one request per
-failing read or fill. Other reads of the page that are in flight while the
+failing read. A failing fill poisons the lines it could not fill in the
+page buffer instead. Other reads of the page that are in flight while the
 poison is being applied, including reads issued after that SLVERR, may get
 either correct data with OKAY or SLVERR, never wrong data with OKAY. Once the block is idle
 (``STATUS.IDLE`` set) and no eviction of the page was in flight, reads of

@@ -239,7 +239,10 @@ Verification environment chapter and the known-issues list.
      - Held reads of one page never hold back other pages
    * - ``top_poisoned_page_write``
      - Partial and whole-line writes to a poisoned page, eviction, read of
-       every line.
+       every line, then one whole-line and one partial write to the page
+       now stored raw with its mask, whose eviction fills through the mask,
+       and a second read of every line. Exactly the lines not written
+       whole must read SLVERR.
      - R9
    * - ``top_poison_raw_page``
      - Uncorrectable segment on a raw page, then a fault on its mask.

@@ -24,7 +24,11 @@ commands.
        table
    * - ``rga_top_front_read.sv``
      - Frame completions, read resolution, zero-page and poisoned-page
-       lines, read job requests, decoded lines to the host
+       lines, line-poison masks of host reads, read job requests, lines
+       held for poison requests, decoded lines to the host
+   * - ``rga_top_front_poison.sv``
+     - Poison requests from the memory side, their queue toward the hazard
+       table
    * - ``rga_top_front_jobs.sv``, ``rga_top_front_build.sv``
      - Read-job builder, read and fill job queues, the job port
    * - ``rga_top_front_ramq.sv``
@@ -110,6 +114,9 @@ least three cycles after stage A and decides the rest.
      - A read job request goes to the builder in the same cycle. The read
        resolves with ``stored`` set a cycle later, which registers it as a
        reader before its job can leave the builder.
+   * - Raw mode with ``poison`` set
+     - As a stored mode, but the job reads the page's line-poison mask
+       (see Line-poison masks below).
 
 Lines the front end makes itself wait in a 256-entry queue and go to the
 host in cycles without a decoded line, because decoded lines have no
@@ -131,6 +138,10 @@ stages. Chunk c is 0 in the 4K modes and line[5:4] otherwise, with n =
   the line: segment i = (64 line[3:0]) / (1024 / n), at x + i (1024 / n +
   4), 1024 / n bytes with seg_log2 0. A fill of a raw page reads whole
   chunks.
+* A mask job reads the line-poison mask of a raw page and its CRC, 8 bytes
+  at x = 4112 with seg_log2 0, so one stripe (51) at offset 32. Its
+  ``decode.first_line`` and ``decode.req_line`` are 0, and the raw-line
+  builder returns it as line 0 of the job, with the mask in bytes 0 to 7.
 * ``first_stripe`` is start_stripe + floor(x / 80), ``first_offset`` is x
   mod 80, and ``stripe_count`` runs to the stripe of the job's last byte.
   ``skip_bytes`` and ``seg_first`` are zero. floor(x / 80) is
@@ -148,6 +159,10 @@ For example, an LZ4-1K entry with chunk lengths 300, 420, 250, 500 and n =
 4 has chunk 2 at x = 300 + 420 + 2 x 16 = 752. A read of line 37 gets
 first stripe start + 9, offset 32, and a job of 266 bytes that ends at byte
 1017 in stripe 12, so four stripes.
+
+A host read's job carries the number of times its tag has been placed,
+modulo 16, in ``decode.frame``, which a host read does not otherwise use.
+The memory side returns it with a poison request (see Poison requests).
 
 Built read jobs queue by tag, 256 entries in a RAM. Fill jobs use a
 four-entry queue that is credited before a fill chunk enters the builder,
@@ -168,7 +183,74 @@ writes 64 poisoned fill lines, which poison every line that is not full. A
 stored page registers the fill as a reader, sends one job per chunk,
 counts the 64 lines into the page buffer, leaves the epoch and completes
 with a fill completion at the hazard table. Fills register and leave in
-cycles the hazard table leaves free on the epoch port.
+cycles the hazard table leaves free on the epoch port. A raw page with
+``poison`` set first sends a mask job and keeps the returned mask in its
+slot, and only then sends its chunk jobs (see Line-poison masks).
+
+Line-poison masks
+-----------------
+
+A raw page whose entry has ``poison`` set carries a 64-bit line-poison
+mask after its last chunk (Storage format chapter), and the front end
+reads it before any of the page's data. Bit k of the mask poisons line k.
+
+A host read of such a page first sends a mask job. Its line never reaches
+the host. The read completion keeps it for a cycle and then looks up the
+read's own line in it. When that bit is set, or the mask failed its CRC,
+the host gets a line with ``error`` set (SLVERR) and the reader's
+registration ends with it. Otherwise the read's own job follows, built
+from the entry and acceptance stamp that were kept by tag when the mask
+job left. It takes a builder cycle without a map result, and a poisoned
+answer takes an own-line push without one from the map result. A read of
+such a page therefore costs two DRAM round trips. For example, a read of
+line 12 of a page whose mask has bits 8 to 63 set is answered SLVERR after
+the mask job alone, while a read of line 3 reads the mask and then the
+segment of line 3.
+
+A fill of such a page sends the mask job after the fill has registered as
+a reader. The slot takes the mask line off the fill port without passing
+it to the page buffer, and then sends the chunk jobs as usual. Every
+returned line whose mask bit is set goes to the page buffer as a poisoned
+line with zero data, so it stays poisoned unless the host has written it
+whole. A mask that failed its CRC poisons all 64 lines. The eviction then
+stores the page raw with the frame's poisoned lines as its new mask.
+
+A raw page without ``poison`` set reads no mask and costs nothing extra.
+
+Poison requests
+---------------
+
+The memory side offers one poison request at a time, with the failed
+job's tag, kind and frame field and the slab it read. The front end looks
+the read's page up by tag and takes the request in the next cycle,
+whatever the hazard table is doing, so the error path that raised it never
+waits for the request's place in page order. That place can take as long
+as an eviction of the page, and an error path that waited for it could
+hold the very fill that eviction needs.
+
+A taken request is kept only when it belongs to a host read that is still
+waiting for its line and whose tag has not been placed again since its job
+was built (the count in the frame field matches). Kept requests wait in a
+queue with one entry per read tracker for the hazard table's poison port. The read
+completion holds back every line of that read until the hazard table has
+placed the request, and then answers it with SLVERR. The reader's
+registration has moved to the request at placement, so that line ends no
+registration. Each kept request holds an unanswered read of its own tag,
+so the queue never fills (``a_queue_room``).
+
+The rest are dropped, and their segment is still counted and logged by the
+memory side:
+
+* A fill's request. It could only be applied after its own eviction had
+  committed and moved the entry off the failing slab, and its lines are
+  already poisoned in the frame, which the eviction stores as the page's
+  line-poison mask.
+* A request of a read that has been answered, or whose tag has been placed
+  again. Its page is no longer known for certain, and a later read of the
+  failing lines fails and raises a request of its own.
+
+``ERR_POISONED`` counts a poison request whose map result is applied to a
+compressed entry that was not yet poisoned.
 
 A commit waits in a holding register for the hazard table and keeps one of
 four commit slots, with its frame and new mode, until its map result. That
@@ -215,7 +297,10 @@ Commands
        commits are written too. Without the wait for the commits, a commit
        whose map line the walker is still fetching updates that line after
        the scan has passed its set, and the flush ends with the line
-       dirty in the cache.
+       dirty in the cache. A poison request that the hazard table had
+       placed by then is waited for in the same way. A request placed later
+       is concurrent with the flush, like a host write, and its map line
+       may stay dirty.
    * - Invalidate
      - Starts the page buffer's frame walk and the map cache's invalidate
        scan in the same cycle and completes when both are done.
@@ -324,10 +409,5 @@ Not built
 ---------
 
 * The scrub and MSHR-resolution ports of the hazard table have no source.
-  The poison port takes the memory side's requests (Error path chapter,
-  Poison request), and a host read's request is taken only in the cycle
-  the hazard table places it.
-* A raw page's line-poison mask is not read, so a read or fill of such a
-  page sees only the chunk data.
 * A fill chunk competes with reads and writes for page-buffer banks and
   can wait behind a read stream that keeps hitting its bank.

@@ -169,6 +169,12 @@ lane, ahead of new requests.
 
 ``haz_csr_zero_done`` pulses in the cycle a zero-range step is at stage A.
 
+A poison request can wait in its engine for a whole eviction of its page,
+and the next request waits at the poison port until then. The front end
+therefore feeds the port from a queue and takes every request off the
+memory side at once, so no error path waits for this engine while it holds
+a fill that the eviction needs (Front end chapter, Poison requests).
+
 Epochs
 ^^^^^^
 

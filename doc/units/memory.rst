@@ -259,8 +259,8 @@ ticket, looks a request up while its job still holds the ticket, and keeps
 the result in one slot per subchannel. A full slot is offered on
 ``mem_front_poison_*`` (``rga_top_pkg::top_poison_t``), one at a time in
 round-robin order. A fill's request leaves its error path at the lookup,
-and a host read's only when the front end takes it, which is when the
-hazard table places it. A subchannel with a full slot can raise its next
+and a host read's when the front end takes it, one cycle after it is
+offered (Front end chapter, Poison requests). A subchannel with a full slot can raise its next
 request but keeps it, and holds that job's resend, until its slot is free.
 No request is dropped: ``rga_top_memory_poison_checker`` asserts that each
 request stays offered and unchanged until taken, that a host read's is

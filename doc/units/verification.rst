@@ -471,7 +471,7 @@ write.
        be correct or SLVERR
    * - ``top_poisoned_page_write``
      - Whole-line and partial writes to a poisoned page, eviction, read of
-       every line
+       every line, then a second round through the page's line-poison mask
    * - ``top_poison_raw_page``
      - An uncorrectable first segment of a raw page, then a transient fault
        on its line-poison mask
