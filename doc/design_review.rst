@@ -117,9 +117,9 @@ added to this table.
      - Failed fills mark unfilled lines poisoned, the eviction goes on and
        stores the page raw with a line-poison mask. A whole-line write
        clears a line's poison.
-     - ``top_poisoned_page_write`` (passing on the Small build, where
-       exactly the 56 lines not written whole read SLVERR and a second
-       eviction fills through the mask), page-lifecycle model
+     - ``top_poisoned_page_write`` (passing on the reduced and the Small
+       build, where exactly the 56 lines not written whole read SLVERR and
+       a second eviction fills through the mask), page-lifecycle model
    * - R10
      - A 4000-byte LZ4-4K chunk with one CRC segment learns of the failure
        only at its end, so a fault costs about L + 59 plus RS time, over
