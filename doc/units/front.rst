@@ -117,7 +117,8 @@ cycle as to the hazard table. A read whose frame completion was final
 completes at the host only then, because the host frees the tag after R
 and the hazard table must not see it placed again while its reader entry
 is pending. With a map-cache hit the resolution comes one cycle after the
-frame completion, so a page-buffer hit costs one cycle. After a map-cache
+frame completion (stage A + 4 against A + 3), so a page-buffer hit costs
+one cycle. After a map-cache
 miss the hit waits for the walker, as a miss does.
 
 Lines the front end makes itself wait in a 256-entry queue and go to the

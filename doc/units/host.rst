@@ -76,7 +76,8 @@ then completes the read through a fourth completion port of the order
 lists. A decoded line always comes after the resolution, so it needs no
 such wait. In the block the resolution follows the frame by one cycle
 when the map cache hits (the frame at stage A + 3, the resolution at
-A + 4), so a page-buffer hit costs one cycle. After a map-cache miss the
+A + 4), so by the pipeline stages a page-buffer hit costs one cycle. The
+top-level tests do not measure hit latency. After a map-cache miss the
 hit waits for the walker.
 
 Writes
@@ -266,7 +267,9 @@ requests presented before the port opens, late resolutions (four in five
 late) with eight IDs, eight port closings with a write half in (four
 with W ahead of AW and four with AW ahead of W, each of which must leave
 the host idle with no new request taken), and hit streams that measure
-the response rate.
+the response rate. On seed 5, ``make test-host`` saw 2,164 final frames
+arrive before their resolution, and four of the port closings had an AW
+alone in and four a W alone.
 
 Synthesis
 ---------
