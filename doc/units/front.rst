@@ -330,6 +330,12 @@ while commands and zero-range steps run.
      - about 785 cycles
      - about 745 cycles
 
+The table comes from the runs before the host waited for resolutions.
+With that rule in place, ``make test-front`` passed all three runs again
+with 29,692, 30,245 and 30,439 reads (27,862, 28,407 and 28,511 misses),
+1,611, 1,439 and 1,374 writes, and 685, 607 and 603 commits. The idle
+AR handshake to read job stayed at 8 cycles.
+
 Not built
 ---------
 
