@@ -124,7 +124,8 @@ cycle as to the hazard table. A read whose frame completion was final
 completes at the host only then, because the host frees the tag after R
 and the hazard table must not see it placed again while its reader entry
 is pending. With a map-cache hit the resolution comes one cycle after the
-frame completion, so a page-buffer hit costs one cycle. After a map-cache
+frame completion (stage A + 4 against A + 3), so a page-buffer hit costs
+one cycle. After a map-cache
 miss the hit waits for the walker, as a miss does.
 
 Lines the front end makes itself wait in a 256-entry queue and go to the
@@ -413,6 +414,12 @@ while commands and zero-range steps run.
      - about 760 cycles
      - about 785 cycles
      - about 745 cycles
+
+The table comes from the runs before the host waited for resolutions.
+With that rule in place, ``make test-front`` passed all three runs again
+with 29,692, 30,245 and 30,439 reads (27,862, 28,407 and 28,511 misses),
+1,611, 1,439 and 1,374 writes, and 685, 607 and 603 commits. The idle
+AR handshake to read job stayed at 8 cycles.
 
 Not built
 ---------
