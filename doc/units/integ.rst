@@ -623,6 +623,13 @@ random flop values, has assertions on and stops on a cycle watchdog.
    * - Shared decoder, handshake to result, four requesters (share run)
      - at most 37 cycles, longest grant wait 31 cycles
      - 14 plus a wait of at most 48
+   * - ``rga_integ_rsdec_share`` before placement, slow corner, 11
+       requesters (``make synth-unit-rga_integ_rsdec_share``)
+     - slack +746 ps, 271,127 cells
+     - slack of at least +150 ps
+   * - The same with 7 requesters (``SYNTH_BUILD=SMALL``)
+     - slack +706 ps, 262,808 cells
+     - slack of at least +150 ps
    * - Segment correction, single-device fault of 17 or 18 codewords,
        request to last beat (fixrate run, decoder not contended)
      - 73 cycles (first beat about 17 cycles earlier)

@@ -396,14 +396,50 @@ rework, so the glue paths into ``rga_lzd`` must be measured again.
      - 7
      - ``u_memory.g_sub[3].slice.integ_rd`` (``integ_dec_beat_valid``) to
        ``u_memory.g_lzd[5].lzd`` (``integ_lzd_beat[4]``)
+   * - ``rga_integ_rsdec_share``, ``make synth-unit-rga_integ_rsdec_share``
+     - 1
+     - 271,127
+     - 38,989
+     - 746
+     - 0
+     - 29
+     - ``arbiter.owner_q[0]`` to ``rsdec_user_ready[5]``
    * - ``rga_integ_rsdec``, ``make synth-unit-rga_integ_rsdec``
-     - not in ``rga_top``
+     - inside ``rga_integ_rsdec_share``
      - 239,628
      - 33,483
      - 744
      - 0
      - 29
      - ``root_s10[3]`` to ``out_data[270]``
+
+The design has one RS decoder, ``rga_integ_rsdec_share``, with a slot
+for each requester (every subchannel's ``rga_integ_fix``, the map walker,
+the free-list node check and scrub) in front of ``rga_integ_rsdec``.
+Before it, each of those requesters except scrub had a decoder of its own.
+
+.. list-table:: Decoder cells before and after sharing
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Build
+     - Own decoders (239,628 each)
+     - Shared decoder
+     - Saved
+   * - Large
+     - 10, 2,396,280 cells
+     - 271,127 (11 requesters, +746 ps)
+     - 2,125,153 cells
+   * - Small
+     - 6, 1,437,768 cells
+     - 262,808 (7 requesters, +706 ps, ``SYNTH_BUILD=SMALL``)
+     - 1,174,960 cells
+
+The shared figures come from ``make synth-unit-rga_integ_rsdec_share``,
+and the decoder's own from ``make synth-unit-rga_integ_rsdec``. The slots
+and the issue register cost 31,499 cells on the Large build and 23,180 on
+the Small one. The 9.93 million cells of ``rga_top`` below were measured
+before the decoder was shared.
 
 The blocks of ``rga_top`` came to 9.93 million cells and 1,318,000 µm²
 with the glue in that run, before any RAM macro is counted, and the eight
@@ -429,10 +465,11 @@ for Large and Small, and only the instance counts differ. These are
 ``rga_chan``, ``rga_enc``, ``rga_enc_code``, ``rga_host_hazard``,
 ``rga_integ_fix``, ``rga_integ_rd``, ``rga_integ_rsdec``,
 ``rga_integ_wr``, ``rga_lzc`` and ``rga_lzd``. The other units size their
-tables from the build (frames, map entries, subchannels, Deflate lanes),
+tables from the build (frames, map entries, subchannels, Deflate lanes,
+decoder requesters),
 so they need their own run with ``SYNTH_BUILD=SMALL`` (for example
 ``make synth-unit-rga_pbuf SYNTH_BUILD=SMALL BUILD_DIR=build_small``).
-None of these runs has been made yet.
+Apart from the shared RS decoder, none of these runs has been made yet.
 
 Cells are after buffering, per instance. A Large figure without a target
 comes from the ``make synth`` run of the Results table.
@@ -466,10 +503,10 @@ comes from the ``make synth`` run of the Results table.
      - 424,827
      - Same netlist
      - Not split yet
-   * - ``rga_integ_rsdec``
+   * - ``rga_integ_rsdec_share``
      - None
-     - 239,628 (``make synth-unit-rga_integ_rsdec``)
-     - Same netlist
+     - 271,127 (``make synth-unit-rga_integ_rsdec_share``)
+     - 262,808 (``make synth-unit-rga_integ_rsdec_share SYNTH_BUILD=SMALL``)
      - Not split yet
    * - ``rga_enc``
      - None
