@@ -240,6 +240,13 @@ of a Deflate resend was taken by its lane at most 202 cycles after the
 resend's first stripe entered integrity, and at most 23 cycles after it
 reached the lane, over 22 resends.
 
+At the top level, on the Small build at 4096 pages (seed 1),
+``top_fault_misnamed_device``, ``top_fault_under_load``,
+``top_two_device_fault``, ``top_flush_poison`` and ``top_poison_raw_page``
+pass with raw and Deflate jobs corrected. ``top_fault_device_sweep``, whose
+pages include raw ones, did not finish within the 1,800-second limit of its
+make target on a shared machine, so it has no result on that build.
+
 The resend reaches each kind of job in its own way:
 
 * An LZ4 decoder rewinds to the last sequence boundary before the resent
