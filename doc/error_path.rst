@@ -243,9 +243,15 @@ reached the lane, over 22 resends.
 At the top level, on the Small build at 4096 pages (seed 1),
 ``top_fault_misnamed_device``, ``top_fault_under_load``,
 ``top_two_device_fault``, ``top_flush_poison`` and ``top_poison_raw_page``
-pass with raw and Deflate jobs corrected. ``top_fault_device_sweep``, whose
-pages include raw ones, did not finish within the 1,800-second limit of its
-make target on a shared machine, so it has no result on that build.
+pass with raw and Deflate jobs corrected. On the reduced build
+(``make top-set``, seed 1) the first four of them pass as well.
+``top_fault_device_sweep``, whose pages include raw ones, fails on both.
+On the reduced build it spent its budget of 1,000,000 cycles at about read
+8,960 of its 12,800, with 25 reads open for up to 14,500 cycles while
+others still completed, because every read on the failed device now waits
+for a correction and each subchannel corrects one job at a time. On the
+Small build it did not finish within the 1,800-second limit of its make
+target on a shared machine.
 
 The resend reaches each kind of job in its own way:
 
