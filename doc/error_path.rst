@@ -279,6 +279,19 @@ of a Deflate resend was taken by its lane at most 202 cycles after the
 resend's first stripe entered integrity, and at most 23 cycles after it
 reached the lane, over 22 resends.
 
+At the top level, on the Small build at 4096 pages (seed 1),
+``top_fault_misnamed_device``, ``top_fault_under_load``,
+``top_two_device_fault``, ``top_flush_poison`` and ``top_poison_raw_page``
+pass with raw and Deflate jobs corrected. On the reduced build
+(``make top-set``, seed 1) the first four of them pass as well.
+``top_fault_device_sweep``, whose pages include raw ones, fails on both.
+On the reduced build it spent its budget of 1,000,000 cycles at about read
+8,960 of its 12,800, with 25 reads open for up to 14,500 cycles while
+others still completed, because every read on the failed device now waits
+for a correction and each subchannel corrects one job at a time. On the
+Small build it did not finish within the 1,800-second limit of its make
+target on a shared machine.
+
 The resend reaches each kind of job in its own way:
 
 * An LZ4 decoder rewinds to the last sequence boundary before the resent
