@@ -489,7 +489,8 @@ Verification
 ------------
 
 The testbench (``dv/infl``) runs 1,092 jobs written with a fixed seed by
-``gen_vectors.py``, then four resets in the middle of a job, each followed
+``gen_vectors.py``, then 206 of them twice more back to back (see below),
+then four resets in the middle of a job, each followed
 by a job that starts in the first cycle after the reset. Expected data
 comes from zlib (raw Deflate, window bits -15). ``infl_model.py`` parses
 every stream the way the decoder groups its symbols, which gives each
@@ -546,6 +547,11 @@ least once: a job taken while the lane is busy, a job offered while the
 current one waits for a correction, a resend of a job that waits as the
 next one, and a rewind of a job that came in through a swap.
 
+After the mixed run, lane 0 runs the full-rate host reads of the last line
+of a 1 KiB chunk back to back twice, once with each job offered only when
+the one before has ended and once with each offered as soon as the one
+before has sent its last verdict. The second run must take fewer cycles.
+
 Assertions cover the handshakes, error lines without data, one host line
 per job, fill lines in order, a next job only after the current one's
 final verdicts and never during a rewind, the entry queue's room, bits
@@ -560,7 +566,7 @@ its cycle, and the resend's first beat taken right after its rewind.
      - Measured
      - Target
    * - Jobs and lines checked
-     - 1,096 jobs, 13,448 lines,
+     - 1,508 jobs, 13,860 lines,
        no failure
      - all correct
    * - Rewinds on lane 0 (dropped, whole job, header prefix, code-length
@@ -569,8 +575,12 @@ its cycle, and the resend's first beat taken right after its rewind.
      - each at least 1
    * - Order cases on lane 0 (taken while busy, offered during a
        correction, resend held while next, rewind after a swap)
-     - 372, 155, 27, 152
+     - 577, 155, 27, 152
      - each at least 1
+   * - 206 reads of a 1 KiB chunk's last line back to back, cycles per
+       read, each alone and with next jobs
+     - 488 and 410
+     - fewer with next jobs
    * - Worst margin, 1 KiB chunks at full rate
      - 35 cycles
      - 0 or more (L + 720)
@@ -592,10 +602,10 @@ its cycle, and the resend's first beat taken right after its rewind.
 ``make test-infl`` runs the Large build, with one lane, and
 ``make test-infl-small`` runs the same jobs on the Small build, where the
 two lanes of one decoder take them as they free up. Both are part of
-``make test``. The Small run checks the same 1,096 jobs and 13,448 lines
-with no failure and the same worst margins, and lane 0 alone sees every
-rewind kind (6, 31, 6, 5 and 45 of them) and every order case (179, 76,
-15 and 79). The four jobs cut short by a
+``make test``. The Small run checks the same 1,508 jobs and 13,860 lines
+with no failure and the same worst margins and back-to-back figures, and
+lane 0 alone sees every rewind kind (6, 31, 6, 5 and 45 of them) and
+every order case (384, 76, 15 and 79). The four jobs cut short by a
 reset end at fixed cycles, so the number of lines checked depends on the
 decoder's latency.
 
@@ -653,19 +663,31 @@ budget of one lane is 60,000 cells, RAMs excluded, and the period is
      - 134,201
      - -491 ps
      - 60,000 cells, 0 ps
-   * - Entry registers without enables, header fault a cycle later (this
-       chapter)
+   * - Entry registers without enables, header fault a cycle later
      - 131,834
      - -629 ps
      - 60,000 cells, 0 ps
+   * - Second input ring, decode's table copy and literal RAM banks for
+       the next job (this chapter)
+     - 165,544
+     - -605 ps
+     - 60,000 cells, 0 ps
 
-Both the cell budget and the clock are missed. The worst path is now the
+Both the cell budget and the clock are missed. The next job added 33,710
+cells to the lane, which come from the second ring with its fetch and
+save logic, the decode's copy of about 2,800 bits of tables with its load
+enables, and the ring selects. We did not break that figure down by part.
+The literal lookup's second banks are in the RAM macros and add no
+cells.
+
+The worst path is now the
 decode loop itself, from the bit offset through the window shift, the
 first code's compares, the second code or the distance code, the ripple
 adds of the step's bit count and the truncation check back into the bit
-offset, 67 logic levels. The next failing groups are the output count of
-a match step (-539 ps) and the header's code-length steps (-462 ps), both
-from the bit offset. The decode loop gave -468 ps in the run before,
+offset, 67 logic levels. With two rings the loop runs from either ring's
+offset through the window select of the current job's ring and back. The
+next failing groups are the header's code-length steps (-492 ps) and the
+output count of a match step (-431 ps), both from the bit offset. The decode loop gave -468 ps in the run before,
 with the same logic in the loop, so this figure moves by about 160 ps
 from run to run and only larger changes show in it.
 

@@ -675,6 +675,41 @@ module rga_infl_tb;
     end
   end
 
+  // Back-to-back jobs on one lane: each job is offered once the one before
+  // it has sent its last verdict, either as a next job or only after the
+  // one before it has ended
+  int stream_jobs  [$];
+  int stream_taken [$];
+  int stream_places[$];
+
+  task automatic run_stream(input int lane, input bit overlap, output longint unsigned cycles);
+    longint unsigned start;
+    start = cycle;
+    stream_taken.delete();
+    stream_places.delete();
+    fork
+      begin
+        foreach (stream_jobs[index]) begin
+          int place;
+          if (!overlap) begin
+            while (done_count[lane] != accept_count[lane]) @(posedge clk);
+          end
+          offer_job(lane, stream_jobs[index], place);
+          stream_places.push_back(place);
+          stream_taken.push_back(stream_jobs[index]);
+          send_passes(lane, stream_jobs[index]);
+        end
+      end
+      begin
+        for (int index = 0; index < stream_jobs.size(); index++) begin
+          wait (stream_taken.size() > index);
+          check_lines(lane, stream_taken[index], stream_places[index], 1'b0);
+        end
+      end
+    join
+    cycles = cycle - start;
+  endtask
+
   task automatic reset_pulse();
     rst_n <= 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -738,6 +773,29 @@ module rga_infl_tb;
     if (format_errors_before != faults_expected) begin
       fail($sformatf(
            "%0d format errors counted, %0d malformed jobs", format_errors_before, faults_expected));
+    end
+
+    // Full-rate reads of the last line of 1 KiB chunks, back to back on lane 0
+    begin
+      longint unsigned serial_cycles;
+      longint unsigned overlap_cycles;
+      foreach (jobs[number]) begin
+        if (jobs[number].kind == KIND_HOST && jobs[number].chunk_len == 1024 &&
+            jobs[number].mode == MODE_FULL_RATE && jobs[number].req_line ==
+            jobs[number].first_line + 15 && jobs[number].fault == 0 &&
+            jobs[number].fail_seg == NO_FAIL && jobs[number].restart_rounds == 0) begin
+          stream_jobs.push_back(number);
+        end
+      end
+      run_stream(0, 1'b0, serial_cycles);
+      run_stream(0, 1'b1, overlap_cycles);
+      $display(
+          "infl: %0d reads of a 1 KB chunk's last line back to back on lane 0: %0d cycles each alone, %0d with next jobs",
+          stream_jobs.size(), serial_cycles / stream_jobs.size(),
+          overlap_cycles / stream_jobs.size());
+      if (stream_jobs.size() == 0 || overlap_cycles >= serial_cycles) begin
+        fail("next jobs did not shorten a back-to-back run");
+      end
     end
 
     // Reset in the middle of a job, then a job in the first cycle after reset
