@@ -68,13 +68,15 @@ and its queues are empty), the two swap in one cycle and the next job
 starts to decode from its prepared tables. Its ticket goes back to the
 jobs table only when it ends too.
 
-For example, a 1 KiB Deflate chunk arrives in about 16 beats, so its lane
-is free for a next job about 20 cycles after its last beat. A read of the
-chunk's last line still has several hundred cycles of decode to run, and
-the next job's stripe fetch (L plus about 24 cycles) and its header and
-tables (at most 160 cycles from its first beat) fit in that time at L = 40
-and L = 120. A read of an early line ends sooner, and its successor then
-finishes its tables after the swap.
+Note that a lane takes beats only while its 128-byte ring has room, so
+the current job's last beat is taken when its decode is within about 128
+input bytes of the end. The overlap is therefore the time the decode needs
+for those bytes plus the drain of its queues and lines, not the whole
+decode. For example, reads of the last line of 1 KiB chunks, run back to
+back on one lane in the unit testbench, took 488 cycles each alone and
+410 each with next jobs (``make test-infl``). On the top level the next
+job's stripe fetch (L plus about 24 cycles) also has to fit in that time
+before its header can start.
 
 A correction resend can reach a lane only for its current job or its next
 job. A verdict with ``correcting`` set keeps the lane from taking a next

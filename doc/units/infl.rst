@@ -165,6 +165,11 @@ The first decode step of the new job comes two cycles after the previous
 job's end, so a lane that always has a next job loses two cycles per job
 to the swap, against the header and table time it saves.
 
+The current job's last beat reaches the ring only once the decode has
+consumed all but about 128 bytes of the input, so a next job is taken
+near the end of the current one, and its header overlaps only that tail
+and the drain. A larger input buffer would widen the overlap.
+
 A next job can fail a segment under correction while it waits. Its resend
 is held at the lane (``infl_integ_beat_ready`` low) until the swap and
 until its first pass has drained, as for any resend. Its header steps
