@@ -177,6 +177,12 @@ comes for the job before it. Each job's ticket goes back to the jobs
 table when the lane reports that job done. The Large build has one lane
 per decoder and the Small build two, and each lane is a slot of its own.
 
+Note that a busy slot that reports itself free can be chosen while
+another lane is idle, because the dispatcher takes the lowest free slot.
+The read then waits for the busy lane's current job to end instead of
+starting at once. Holding a busy slot's report back while another slot is
+idle and unassigned would avoid most of these cases, and is not built.
+
 A Deflate job taken as a lane's next job can hold its subchannel's output
 once the lane's second ring is full, until the current job ends. The
 current job needs nothing from any subchannel by then, so it ends as soon
