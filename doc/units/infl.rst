@@ -614,7 +614,35 @@ every order case (384, 76, 15 and 79). The four jobs cut short by a
 reset end at fixed cycles, so the number of lines checked depends on the
 decoder's latency.
 
-The last figure is missed. The cycle model counts a match as one symbol,
+On the top level the Small build was run with next jobs in its lanes, at
+a configured capacity of 4,096 pages (``make top-run-<test>
+TOP_BUILD=SMALL`` after ``make test-top-small``). Every Deflate test's
+data and stored chunks were correct, and only the loaded bound at L = 40
+is missed.
+
+.. list-table:: Small build, Deflate tests
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - Measured
+     - Target
+   * - Idle read of a 1 KiB chunk, worst line (``top_deflate_idle_latency``)
+     - L + 326 at L = 40 and L = 120
+     - L + 720
+   * - Idle read of a 4 KiB page, worst line (``top_deflate_idle_latency``)
+     - L + 814 at L = 40 and L = 120
+     - L + 2256
+   * - Loaded Deflate-1K read, worst of 2,000 (``top_deflate_loaded``)
+     - 3,155 at L = 40 (3,438 before next jobs), 3,119 at L = 120 (3,431
+       before)
+     - 3,040 and 3,360
+   * - ``top_deflate_single_symbol``, ``top_deflate_traffic``,
+       ``top_deflate_reset_mid_traffic``
+     - pass
+     - pass
+
+The last figure of the unit results is missed. The cycle model counts a match as one symbol,
 but the decode spends a whole cycle on it, so a stream rich in short
 matches runs at about one symbol per cycle. Bytes still come out at two
 per cycle or more, which is why the L + 720 bound holds. The literal
