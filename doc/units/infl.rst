@@ -165,6 +165,11 @@ The first decode step of the new job comes two cycles after the previous
 job's end, so a lane that always has a next job loses two cycles per job
 to the swap, against the header and table time it saves.
 
+The current job's last beat reaches the ring only once the decode has
+consumed all but about 128 bytes of the input, so a next job is taken
+near the end of the current one, and its header overlaps only that tail
+and the drain. A larger input buffer would widen the overlap.
+
 A next job can fail a segment under correction while it waits. Its resend
 is held at the lane (``infl_integ_beat_ready`` low) until the swap and
 until its first pass has drained, as for any resend. Its header steps
@@ -489,7 +494,8 @@ Verification
 ------------
 
 The testbench (``dv/infl``) runs 1,092 jobs written with a fixed seed by
-``gen_vectors.py``, then four resets in the middle of a job, each followed
+``gen_vectors.py``, then 206 of them twice more back to back (see below),
+then four resets in the middle of a job, each followed
 by a job that starts in the first cycle after the reset. Expected data
 comes from zlib (raw Deflate, window bits -15). ``infl_model.py`` parses
 every stream the way the decoder groups its symbols, which gives each
@@ -546,6 +552,11 @@ least once: a job taken while the lane is busy, a job offered while the
 current one waits for a correction, a resend of a job that waits as the
 next one, and a rewind of a job that came in through a swap.
 
+After the mixed run, lane 0 runs the full-rate host reads of the last line
+of a 1 KiB chunk back to back twice, once with each job offered only when
+the one before has ended and once with each offered as soon as the one
+before has sent its last verdict. The second run must take fewer cycles.
+
 Assertions cover the handshakes, error lines without data, one host line
 per job, fill lines in order, a next job only after the current one's
 final verdicts and never during a rewind, the entry queue's room, bits
@@ -560,7 +571,7 @@ its cycle, and the resend's first beat taken right after its rewind.
      - Measured
      - Target
    * - Jobs and lines checked
-     - 1,096 jobs, 13,448 lines,
+     - 1,508 jobs, 13,860 lines,
        no failure
      - all correct
    * - Rewinds on lane 0 (dropped, whole job, header prefix, code-length
@@ -569,8 +580,12 @@ its cycle, and the resend's first beat taken right after its rewind.
      - each at least 1
    * - Order cases on lane 0 (taken while busy, offered during a
        correction, resend held while next, rewind after a swap)
-     - 372, 155, 27, 152
+     - 577, 155, 27, 152
      - each at least 1
+   * - 206 reads of a 1 KiB chunk's last line back to back, cycles per
+       read, each alone and with next jobs
+     - 488 and 410
+     - fewer with next jobs
    * - Worst margin, 1 KiB chunks at full rate
      - 35 cycles
      - 0 or more (L + 720)
@@ -592,14 +607,42 @@ its cycle, and the resend's first beat taken right after its rewind.
 ``make test-infl`` runs the Large build, with one lane, and
 ``make test-infl-small`` runs the same jobs on the Small build, where the
 two lanes of one decoder take them as they free up. Both are part of
-``make test``. The Small run checks the same 1,096 jobs and 13,448 lines
-with no failure and the same worst margins, and lane 0 alone sees every
-rewind kind (6, 31, 6, 5 and 45 of them) and every order case (179, 76,
-15 and 79). The four jobs cut short by a
+``make test``. The Small run checks the same 1,508 jobs and 13,860 lines
+with no failure and the same worst margins and back-to-back figures, and
+lane 0 alone sees every rewind kind (6, 31, 6, 5 and 45 of them) and
+every order case (384, 76, 15 and 79). The four jobs cut short by a
 reset end at fixed cycles, so the number of lines checked depends on the
 decoder's latency.
 
-The last figure is missed. The cycle model counts a match as one symbol,
+On the top level the Small build was run with next jobs in its lanes, at
+a configured capacity of 4,096 pages (``make top-run-<test>
+TOP_BUILD=SMALL`` after ``make test-top-small``). Every Deflate test's
+data and stored chunks were correct, and only the loaded bound at L = 40
+is missed.
+
+.. list-table:: Small build, Deflate tests
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - Measured
+     - Target
+   * - Idle read of a 1 KiB chunk, worst line (``top_deflate_idle_latency``)
+     - L + 326 at L = 40 and L = 120
+     - L + 720
+   * - Idle read of a 4 KiB page, worst line (``top_deflate_idle_latency``)
+     - L + 814 at L = 40 and L = 120
+     - L + 2256
+   * - Loaded Deflate-1K read, worst of 2,000 (``top_deflate_loaded``)
+     - 3,155 at L = 40 (3,438 before next jobs), 3,119 at L = 120 (3,431
+       before)
+     - 3,040 and 3,360
+   * - ``top_deflate_single_symbol``, ``top_deflate_traffic``,
+       ``top_deflate_reset_mid_traffic``
+     - pass
+     - pass
+
+The last figure of the unit results is missed. The cycle model counts a match as one symbol,
 but the decode spends a whole cycle on it, so a stream rich in short
 matches runs at about one symbol per cycle. Bytes still come out at two
 per cycle or more, which is why the L + 720 bound holds. The literal
@@ -653,19 +696,31 @@ budget of one lane is 60,000 cells, RAMs excluded, and the period is
      - 134,201
      - -491 ps
      - 60,000 cells, 0 ps
-   * - Entry registers without enables, header fault a cycle later (this
-       chapter)
+   * - Entry registers without enables, header fault a cycle later
      - 131,834
      - -629 ps
      - 60,000 cells, 0 ps
+   * - Second input ring, decode's table copy and literal RAM banks for
+       the next job (this chapter)
+     - 165,544
+     - -605 ps
+     - 60,000 cells, 0 ps
 
-Both the cell budget and the clock are missed. The worst path is now the
+Both the cell budget and the clock are missed. The next job added 33,710
+cells to the lane, which come from the second ring with its fetch and
+save logic, the decode's copy of about 2,800 bits of tables with its load
+enables, and the ring selects. We did not break that figure down by part.
+The literal lookup's second banks are in the RAM macros and add no
+cells.
+
+The worst path is now the
 decode loop itself, from the bit offset through the window shift, the
 first code's compares, the second code or the distance code, the ripple
 adds of the step's bit count and the truncation check back into the bit
-offset, 67 logic levels. The next failing groups are the output count of
-a match step (-539 ps) and the header's code-length steps (-462 ps), both
-from the bit offset. The decode loop gave -468 ps in the run before,
+offset, 67 logic levels. With two rings the loop runs from either ring's
+offset through the window select of the current job's ring and back. The
+next failing groups are the header's code-length steps (-492 ps) and the
+output count of a match step (-431 ps), both from the bit offset. The decode loop gave -468 ps in the run before,
 with the same logic in the loop, so this figure moves by about 160 ps
 from run to run and only larger changes show in it.
 
