@@ -307,10 +307,12 @@ The resend reaches each kind of job in its own way:
 A resend must never queue behind beats that wait for their own decoder,
 because the job holding that decoder could be the one being resent. Three
 rules keep it clear. A queued LZ4 job is parked until its decoder opens it
-(Memory side chapter). A Deflate lane is given one job at a time, from
-assignment until the lane reports it done, so every beat that reaches a
-lane belongs to the job it holds and the lane takes it without waiting for
-anything else. A raw job enters integrity only while the raw builder has a
+(Memory side chapter). A Deflate lane takes a next job only once its
+current job has every beat and a final verdict for every segment, and a
+resend of the next job is held until it has become the current one, so a
+resend is always for the job the lane decodes. Beats of a next job that
+wait at a subchannel's output wait only for the end of a current job that
+needs nothing more from any subchannel. A raw job enters integrity only while the raw builder has a
 slot for it, counting the raw jobs already inside, so a raw job never waits
 at the integrity output.
 

@@ -215,15 +215,16 @@ once the lane's second ring is full, until the current job ends. The
 current job needs nothing from any subchannel by then, so it ends as soon
 as its lines are taken, and the wait cannot close a cycle.
 
-The dispatcher gives a Deflate slot one job at a time, from assignment
-until the lane reports it done, so a Deflate job needs no park buffer and
-every beat that reaches a lane belongs to the job the lane holds. A
-correction resend of that job reaches the lane the same way, by the
-decoder named in its route. Its first beat carries ``restart``, and the
-lane takes it once its first pass has drained, after setting its stages
-back to the checkpoint of the resent segment (Deflate decoder chapter). No
-beat ahead of the resend waits for the lane, so the resend never queues
-behind another job's beats.
+A Deflate slot holds at most two jobs, the one its lane decodes and a
+next job. The lane takes the next job only once the current one has every
+beat and a final verdict for every segment (Deflate decoder chapter), so a
+correction resend is always for the job the lane decodes, and a resend of
+the next job is held until it has become the current one. A Deflate job
+needs no park buffer. A resend reaches the lane by the decoder named in
+its route. Its first beat carries ``restart``, and the lane takes it once
+its first pass has drained, after setting its stages back to the
+checkpoint of the resent segment. No beat ahead of the resend waits for
+the lane, so the resend never queues behind another job's beats.
 
 Lines, writes and slabs
 -----------------------
