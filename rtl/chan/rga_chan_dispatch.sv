@@ -57,6 +57,13 @@ module rga_chan_dispatch
 
   logic stage_load;
   logic [STAGES-1:0] stage_ready;
+  logic [STAGES-1:0] stage_open;
+  logic hold_valid_q;
+  disp_stage_e hold_route_q;
+  disp_entry_t hold_q;
+  logic hold_load;
+  disp_stage_e load_route;
+  disp_entry_t load_entry;
   deadline_t idle_bound;
   disp_stage_e route;
   disp_entry_t arrival;
@@ -124,8 +131,33 @@ module rga_chan_dispatch
           )
       };
 
-  assign map_disp_ready = !stage_valid_q[route] || stage_ready[route];
-  assign stage_load = map_disp_valid && map_disp_ready;
+  // A job whose stage is busy waits in the hold register, so the ready to
+  // the map side comes from a flop. The stage readies depend on the pools'
+  // assignment in the same cycle and settle too late to leave the unit.
+  assign map_disp_ready = !hold_valid_q;
+  assign stage_open = ~stage_valid_q | stage_ready;
+  assign load_route = hold_valid_q ? hold_route_q : route;
+  assign load_entry = hold_valid_q ? hold_q : arrival;
+  assign stage_load = (hold_valid_q || map_disp_valid) && stage_open[load_route];
+  assign hold_load = map_disp_valid && !hold_valid_q && !stage_open[route];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= 1'b0;
+    end else if (hold_load || stage_load) begin
+      hold_valid_q <= hold_load;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_route_q <= STAGE_DIRECT;
+      hold_q       <= '0;
+    end else if (hold_load) begin
+      hold_route_q <= route;
+      hold_q       <= arrival;
+    end
+  end
 
   assign stage_ready[STAGE_LZ4_READ] = lz4_read_ready;
   assign stage_ready[STAGE_LZ4_FILL] = lz4_fill_ready;
@@ -136,7 +168,7 @@ module rga_chan_dispatch
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
     logic load_here;
 
-    assign load_here = stage_load && (route == disp_stage_e'(stage));
+    assign load_here = stage_load && (load_route == disp_stage_e'(stage));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -150,7 +182,7 @@ module rga_chan_dispatch
       if (!rst_n) begin
         stage_q[stage] <= '0;
       end else if (load_here) begin
-        stage_q[stage] <= arrival;
+        stage_q[stage] <= load_entry;
       end
     end
   end

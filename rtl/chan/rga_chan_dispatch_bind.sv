@@ -21,3 +21,13 @@ bind rga_chan_dispatch_pool rga_chan_dispatch_checker #(
     .disp_pool_fill_valid(disp_pool_fill_valid),
     .disp_pool_fill_ready(disp_pool_fill_ready)
 );
+
+bind rga_chan_dispatch rga_chan_hold_checker #(
+    .WIDTH($bits(hold_route_q) + $bits(hold_q))
+) hold_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid(hold_valid_q),
+    .ready(stage_load),
+    .payload({hold_route_q, hold_q})
+);
