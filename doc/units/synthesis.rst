@@ -1,8 +1,8 @@
 Synthesis and timing
 ====================
 
-We synthesize the Large build on ASAP7 and time it at the slow corner
-against the 450 MHz core clock (2220 ps). The flow runs before placement,
+We synthesize both shipped builds on ASAP7 and time them at the slow
+corner against the 450 MHz core clock (2220 ps). The flow runs before placement,
 so it steers the RTL: a path that misses here will miss in layout too, and
 the designer should pipeline it while the unit is still fresh. Sign-off
 belongs to ``make pnr``.
@@ -198,6 +198,13 @@ writes into ``build/syn/rga_top/`` and each block into
    * - ``summary.txt``
      - One line: cells, area, worst slack, TNS, logic levels, worst path
 
+Both builds write into the same directory. A block whose elaborated
+design is the same in both builds (every block without a build parameter)
+is therefore synthesized once, and the second build's run keeps its
+result. Blocks that do depend on the build are redone on every change of
+``SYNTH_BUILD``, so copy ``report.txt`` and the block summaries away
+before running the other build when both sets of figures are needed.
+
 ``make synth`` fails when a block does not synthesize or cannot be timed.
 Negative slack is reported, not failed, because this flow only steers the
 RTL.
@@ -244,389 +251,437 @@ What the flow leaves out
 Results
 -------
 
-Measured on the Large build before placement, at the slow corner. Slack
-is the worst setup slack of the block alone, positive when met, with the
-port budgets above. Cells and area are after buffering and leave out the
-RAMs. The rows that name a ``make synth-unit-<unit>`` target were measured
-by that target alone, after the unit's area rework. All other rows were
-measured by ``make synth``, which synthesizes each distinct block once, so
-the count column says how many instances of ``rga_top`` share the row.
-The rows of ``rga_host_hazard``, ``rga_pbuf``, ``rga_chan_dispatch``,
-``rga_lzd`` and ``rga_infl`` are from the current tree. The others are
-older and were not run again after the latest changes of their units. The units were still being edited
-while it ran. ``rtl/top/top.f`` lacked three new files at the time
-(``rga_lzd_mark``, ``rga_lzd_pick`` and ``rga_top_memory_ecc``), so the
-glue was timed from a copy of the list with them added, and with
-``SYNTH_REUSE=all`` against the block results of the previous run. Only
-``rga_chan`` and ``rga_integ_rd`` were synthesized again. The ``rga_lzd``
-row was measured alone by ``make synth-unit-rga_lzd`` after its marker
-rework, so the glue paths into ``rga_lzd`` must be measured again.
+The tables below were measured by ``make synth`` on commit ``6ec3ed4``
+(Large) and by ``make synth SYNTH_BUILD=SMALL`` on commit ``0251b5f``
+(Small), which adds the dispatcher's hold register, before placement at
+the slow corner. Slack is the worst setup slack of the block alone, with
+the port budgets above, and the glue row is the logic above the blocks
+timed against their boundary models. Cells and area are per instance,
+after buffering and without the RAMs, and the totals count every
+instance. The worst path runs from the first name to the second.
+
+The Small run used the same directory as the Large one, so every block
+whose elaborated design is the same in both builds kept the Large result
+instead of being synthesized twice (the run's log says ``unchanged``).
+Those blocks take no build parameter. Their Small rows repeat the Large
+figures with the Small instance counts.
+
+Large build
+~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
-   :widths: 17 6 9 9 8 10 6 35
+   :widths: 20 8 10 10 8 44
 
    * - Block
-     - Count
+     - Instances
      - Cells
      - Area (µm²)
      - Slack (ps)
-     - TNS (ps)
-     - Levels
      - Worst path
    * - ``rga_csr``
      - 1
      - 16,392
      - 2,378
-     - 99
-     - 0
-     - 50
+     - 98.7
      - ``stats.g_mode[5].read_s2_q`` to ``stats.reads_q[287]``
-   * - ``rga_host_axi``, ``make synth-unit-rga_host_axi``
+   * - ``rga_host_axi``
      - 1
      - 34,737
      - 5,124
-     - 364
-     - 0
-     - 44
+     - 363.6
      - ``rd.order.tail_index_s3_q[1]`` to ``rd.order.head_q[131]``
-   * - ``rga_host_hazard``, ``make synth-unit-rga_host_hazard``
+   * - ``rga_host_hazard``
      - 1
      - 76,558
      - 10,857
-     - -42
-     - -246
-     - 45
+     - -42.0
      - ``host_haz_read[40]`` to ``slot_q[1060]``
-   * - ``rga_pbuf``, ``make synth-unit-rga_pbuf``
+   * - ``rga_pbuf``
      - 1
      - 146,881
      - 20,438
-     - 150
-     - 0
-     - 39
-     - ``haz_pbuf_op[10]`` to ``lines.g_bank[0].line_ram`` read address
+     - 150.5
+     - ``haz_pbuf_op[10]`` to ``lines.g_bank[0].line_ram/ram_read_addr[1]``
    * - ``rga_map``
      - 1
-     - 100,484
-     - 15,361
-     - 463
-     - 0
-     - 44
-     - ``install_queue.read_index[0]`` to ``op_b[4]``
+     - 333,432
+     - 47,865
+     - 383.0
+     - ``walker.check_data_s1[418]`` to ``chan_map_rsp_ready[0]``
    * - ``rga_lzc``
      - 4
-     - 424,827
-     - 57,586
-     - 290
-     - 0
-     - 42
-     - ``hist_beat_h[45]`` to ``hist.count_1k.counter[5004]``
+     - 298,301
+     - 40,321
+     - 366.4
+     - ``beat_info_s[124]`` to ``parse_4k.variant_s11[191]``
    * - ``rga_enc``
      - 4
-     - 52,183
-     - 6,909
-     - 596
-     - 0
-     - 33
-     - ``select.mu_blk_q[4]`` to ``select.blk_product_q[27]``
+     - 203,257
+     - 27,491
+     - 227.0
+     - ``huff.head.close_p2[60]`` to ``huff.head.run_add_p3[68]``
    * - ``rga_integ_wr``
      - 4
      - 57,662
      - 8,793
-     - 703
-     - 0
-     - 24
+     - 702.8
      - ``enc_integ_chunk[2]`` to ``codeword_index_q[6]``
    * - ``rga_alloc``
      - 1
-     - 54,687
-     - 7,725
-     - 235
-     - 0
-     - 40
-     - ``sub_q[1]`` to ``free_q[197]``
-   * - ``rga_chan_dispatch``, ``make synth-unit-rga_chan_dispatch``
+     - 294,876
+     - 41,600
+     - 195.5
+     - ``sub_q[0]`` to ``free_q[229]``
+   * - ``rga_chan_dispatch``
      - 1
-     - 53,118
-     - 8,399
-     - 125
-     - 0
-     - 41
-     - ``lz4_pool.slot_valid_q[7]`` to ``map_disp_ready``
+     - 53,415
+     - 8,454
+     - 20.1
+     - ``lz4_pool.slot_valid_q[6]`` to ``map_disp_ready``
    * - ``rga_chan``
      - 8
      - 91,359
      - 14,712
-     - 729
-     - 0
-     - 31
-     - ``return_side.meta_ring.used_q[3]`` to
-       ``meta_expand.next_addr_q[31]``
+     - 729.3
+     - ``return_side.meta_ring.used_q[3]`` to ``meta_expand.next_addr_q[31]``
    * - ``rga_integ_rd``
      - 8
-     - 66,499
-     - 9,624
-     - -79
-     - -134
-     - 50
-     - ``unit_crc_left_q[0]`` to ``beat_index_q[31]``
-   * - ``rga_lzd``, ``make synth-unit-rga_lzd``
+     - 119,457
+     - 16,788
+     - 607.9
+     - ``chan_integ_job[29]`` to ``job_fifo.slots[0][10]``
+   * - ``rga_integ_fix``
+     - 8
+     - 284,242
+     - 39,877
+     - -202.0
+     - ``pending_b_q[64]`` to ``erase_group_s1_q[0]``
+   * - ``rga_lzd``
      - 8
      - 463,787
      - 55,494
-     - -518
-     - -694,786
-     - 63
+     - -517.9
      - ``pick.cursor_pk[7]`` to ``pick.cursor_pk[11]``
-   * - ``rga_infl``, ``make synth-unit-rga_infl``
+   * - ``rga_infl``
      - 4
      - 131,834
      - 17,026
-     - -629
-     - -39,056
-     - 67
-     - ``bits.fetch_offset[0]`` to ``bits.fetch_offset[6]`` of lane 0
+     - -628.5
+     - ``g_lane[0].lane_decoder.bits.fetch_offset[0]`` to ``g_lane[0].lane_decoder.bits.fetch_offset[6]``
    * - Glue of ``rga_top``
      - 1
-     - 312,239
-     - 44,626
-     - -851
-     - -3,358,881
-     - 7
-     - ``u_memory.g_sub[3].slice.integ_rd`` (``integ_dec_beat_valid``) to
-       ``u_memory.g_lzd[5].lzd`` (``integ_lzd_beat[4]``)
-   * - ``rga_integ_rsdec``, ``make synth-unit-rga_integ_rsdec``
-     - not in ``rga_top``
-     - 239,628
-     - 33,483
-     - 744
-     - 0
-     - 29
-     - ``root_s10[3]`` to ``out_data[270]``
+     - 1,098,977
+     - 161,848
+     - -162.7
+     - ``u_front.hazard/haz_host_write_ready`` to ``u_front.host/haz_host_write_ready``
+   * - Total
+     - 
+     - 12,490,244
+     - 1,688,062
+     - -628.5
+     - 
 
-The blocks of ``rga_top`` came to 9.93 million cells and 1,318,000 µm²
-with the glue in that run, before any RAM macro is counted, and the eight
-``rga_lzd`` were 5.4 million cells and 675,000 µm² of it. With the
-``rga_lzd`` row above, the eight decoders are 3.71 million cells and
-444,000 µm².
+Small build
+~~~~~~~~~~~
+
+The rows of ``rga_chan``, ``rga_enc``, ``rga_host_hazard``,
+``rga_integ_fix``, ``rga_integ_rd``, ``rga_integ_wr``, ``rga_lzc`` and
+``rga_lzd`` are the Large results, kept by the Small run. The
+``rga_chan_dispatch`` row and the glue include the dispatcher's hold
+register, which the Large run predates.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 10 10 8 44
+
+   * - Block
+     - Instances
+     - Cells
+     - Area (µm²)
+     - Slack (ps)
+     - Worst path
+   * - ``rga_csr``
+     - 1
+     - 15,870
+     - 2,332
+     - 98.0
+     - ``stats.g_mode[1].read_s2_q`` to ``stats.reads_q[95]``
+   * - ``rga_host_axi``
+     - 1
+     - 34,678
+     - 5,110
+     - 305.8
+     - ``rd.order.tail_id_ram/ram_rdata[9]`` to ``rd.order.head_q[248]``
+   * - ``rga_host_hazard``
+     - 1
+     - 76,558
+     - 10,857
+     - -42.0
+     - ``host_haz_read[40]`` to ``slot_q[1060]``
+   * - ``rga_pbuf``
+     - 1
+     - 67,359
+     - 9,274
+     - 257.3
+     - ``haz_pbuf_write_valid`` to ``lines.g_bank[1].line_ram/ram_read_addr[3]``
+   * - ``rga_map``
+     - 1
+     - 326,500
+     - 46,966
+     - 318.8
+     - ``miss.install_queue.read_index[0]`` to ``op_b[5]``
+   * - ``rga_lzc``
+     - 2
+     - 298,301
+     - 40,321
+     - 366.4
+     - ``beat_info_s[124]`` to ``parse_4k.variant_s11[191]``
+   * - ``rga_enc``
+     - 2
+     - 203,257
+     - 27,491
+     - 227.0
+     - ``huff.head.close_p2[60]`` to ``huff.head.run_add_p3[68]``
+   * - ``rga_integ_wr``
+     - 2
+     - 57,662
+     - 8,793
+     - 702.8
+     - ``enc_integ_chunk[2]`` to ``codeword_index_q[6]``
+   * - ``rga_alloc``
+     - 1
+     - 274,414
+     - 38,622
+     - 261.1
+     - ``sub_q[0]`` to ``free_q[31]``
+   * - ``rga_chan_dispatch``
+     - 1
+     - 48,029
+     - 7,667
+     - 296.9
+     - ``lz4_pool.slot_valid_q[5]`` to ``disp_xbar_deflate_valid``
+   * - ``rga_chan``
+     - 4
+     - 91,359
+     - 14,712
+     - 729.3
+     - ``return_side.meta_ring.used_q[3]`` to ``meta_expand.next_addr_q[31]``
+   * - ``rga_integ_rd``
+     - 4
+     - 119,457
+     - 16,788
+     - 607.9
+     - ``chan_integ_job[29]`` to ``job_fifo.slots[0][10]``
+   * - ``rga_integ_fix``
+     - 4
+     - 284,242
+     - 39,877
+     - -202.0
+     - ``pending_b_q[64]`` to ``erase_group_s1_q[0]``
+   * - ``rga_lzd``
+     - 4
+     - 463,787
+     - 55,494
+     - -517.9
+     - ``pick.cursor_pk[7]`` to ``pick.cursor_pk[11]``
+   * - ``rga_infl``
+     - 2
+     - 265,692
+     - 34,410
+     - -622.2
+     - ``g_lane[0].lane_decoder.bits.fetch_offset[0]`` to ``g_lane[0].lane_decoder.bits.fetch_offset[6]``
+   * - Glue of ``rga_top``
+     - 1
+     - 579,179
+     - 86,050
+     - -145.2
+     - ``u_front.hazard/haz_host_write_ready`` to ``u_front.host/haz_host_write_ready``
+   * - Total
+     - 
+     - 6,907,791
+     - 936,395
+     - -622.2
+     - 
+
+Three things hold most of the cells beyond the unit budgets. ``rga_map``
+and ``rga_alloc`` each contain a blind RS decoder (``rga_integ_rsdec``)
+for the map-table and free-list checks, and every ``rga_integ_fix``
+contains one too, so the Large build carries ten RS decoders where the
+architecture has one shared decoder. The decoder alone came to 239,628
+cells in an earlier ``make synth-unit-rga_integ_rsdec``. The glue is
+mostly flops in the memory cluster. Of its 187,319 flops, 93,408 are the
+error paths of the eight subchannels (``u_memory.g_sub[*].slice.ecc``,
+11,676 each), 13,248 the crossbar slots and 10,272 the park buffers.
 
 Cell budgets and layout modules
 -------------------------------
 
 The specification sets a cell budget per instance, counted before
-placement with the RAM macros left out: 200,000 for ``rga_lzd``, 150,000
-for ``rga_pbuf`` and 60,000 for ``rga_host_axi``. The layout flow routes
-about 60,000 ASAP7 cells within the memory of a build machine, so
-``make pnr`` will take modules of at most about 50,000 cells each, at the
-size at which they are laid out. A unit above that size goes through
-layout as its submodules and the logic of its own top, each near or below
-50,000.
+placement with the RAM macros left out: 200,000 for ``rga_lzd``, 60,000
+per lane for ``rga_infl``, 150,000 for ``rga_pbuf`` and 60,000 for
+``rga_host_axi``. The layout flow routes about 60,000 ASAP7 cells within
+the memory of a build machine, so ``make pnr`` takes modules of at most
+about 50,000 cells each, at the size at which they are laid out. A larger
+unit goes through layout as its submodules and the logic of its own top,
+each near or below 50,000.
 
-Most units take no build parameter. Their RTL never reads the build
-configuration, so ``make synth-unit-<unit>`` elaborates the same netlist
-for Large and Small, and only the instance counts differ. These are
-``rga_chan``, ``rga_enc``, ``rga_enc_code``, ``rga_host_hazard``,
-``rga_integ_fix``, ``rga_integ_rd``, ``rga_integ_rsdec``,
-``rga_integ_wr``, ``rga_lzc`` and ``rga_lzd``. The other units size their
-tables from the build (frames, map entries, subchannels, Deflate lanes),
-so they need their own run with ``SYNTH_BUILD=SMALL`` (for example
-``make synth-unit-rga_pbuf SYNTH_BUILD=SMALL BUILD_DIR=build_small``).
-None of these runs has been made yet.
-
-Cells are after buffering, per instance. A Large figure without a target
-comes from the ``make synth`` run of the Results table.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 10 26 18 28
-
-   * - Unit
-     - Budget
-     - Large
-     - Small
-     - Layout modules
-   * - ``rga_lzd``
-     - 200,000
-     - 573,267 (``make synth-unit-rga_lzd``)
-     - Same netlist
-     - Not split yet
-   * - ``rga_pbuf``
-     - 150,000
-     - 158,382 (``make synth-unit-rga_pbuf``)
-     - Not measured
-     - Not measured
-   * - ``rga_host_axi``
-     - 60,000
-     - 34,737 (``make synth-unit-rga_host_axi``)
-     - Not measured
-     - Whole unit
-   * - ``rga_lzc``
-     - None
-     - 424,827
-     - Same netlist
-     - Not split yet
-   * - ``rga_integ_rsdec``
-     - None
-     - 239,628 (``make synth-unit-rga_integ_rsdec``)
-     - Same netlist
-     - Not split yet
-   * - ``rga_enc``
-     - None
-     - 203,765 (``make synth-unit-rga_enc``, Encoder chapter)
-     - Same netlist
-     - Its Deflate submodules, each below 40,000 (Encoder chapter)
-   * - ``rga_infl``
-     - None
-     - 175,678 for one lane (``make synth-unit-rga_infl``)
-     - Not measured (two lanes)
-     - Not split yet
-   * - ``rga_map``
-     - None
-     - 100,484
-     - Not measured
-     - Not split yet
-   * - ``rga_chan``
-     - None
-     - 91,359
-     - Same netlist
-     - Not split yet
-   * - ``rga_integ_rd``
-     - None
-     - 66,499
-     - Same netlist
-     - Not split yet
-   * - ``rga_integ_wr``
-     - None
-     - 57,662
-     - Same netlist
-     - Not split yet
-   * - ``rga_host_hazard``
-     - None
-     - 54,970
-     - Same netlist
-     - Not split yet
-   * - ``rga_alloc``
-     - None
-     - 54,687
-     - Not measured
-     - Not split yet
-   * - ``rga_chan_dispatch``
-     - None
-     - 43,525
-     - Not measured
-     - Whole unit
-   * - ``rga_csr``
-     - None
-     - 16,392
-     - Not measured
-     - Whole unit
-
-Budgets are met by ``rga_host_axi`` only. ``rga_lzd`` is nearly three
-times its budget and ``rga_infl`` about three times the 60,000 of its
-chapter, and ``rga_pbuf`` is 8,382 cells over. In ``rga_pbuf``
-most of what is left is the frame lookup of stage A: 256 page tags of 28
-bits (7,168 flops with their enables) and two 256-way compares against
-them, one for the read lane and one for the op lane, because both look a
-page up in every cycle. A smaller lookup needs fewer places a page can
-go, which changes how frames are chosen, so it has not been tried.
-
-For layout, ``rga_pbuf`` splits into ``rga_pbuf_lines``,
-``rga_pbuf_stream``, ``rga_pbuf_victim``, ``rga_pbuf_offer``,
-``rga_pbuf_free`` and ``rga_pbuf_cmd``, with the tags and frame state of
-``rga_pbuf`` itself as one more module. The run that gives each of them
-its own figure is
+Every module in the table below is larger than that on the Large build.
+Its Large figures come from the run above unless a target is named. The
+split column names the submodules that would be laid out on their own.
+None of these splits has been synthesized yet, so no submodule has a cell
+figure of its own. The run that gives one unit's submodules their own
+rows is, for the page buffer,
 
 .. code-block:: sh
 
    make synth-unit TOP=rga_pbuf LIST=rtl/pbuf/pbuf.f \
-     SYNTH_BLOCKS="rga_pbuf_lines rga_pbuf_stream rga_pbuf_victim rga_pbuf_offer rga_pbuf_free rga_pbuf_cmd"
+     SYNTH_BLOCKS="rga_pbuf_lines rga_pbuf_stream rga_pbuf_pick rga_pbuf_offer rga_pbuf_free rga_pbuf_cmd"
 
-which reports each submodule as a block and the rest as the glue. It has
-not been run on the current RTL. The units marked "Not split yet" have no
-measured partition below 50,000 cells.
+which reports each submodule as a block and the rest as the glue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 12 14 44
+
+   * - Module
+     - Large cells
+     - Small cells
+     - Budget
+     - Planned split for layout
+   * - Glue of ``rga_top``
+     - 1,098,977
+     - 579,179
+     - None
+     - The logic of the three clusters, each laid out with its own submodules. In the memory cluster the error path of each subchannel (``rga_top_memory_ecc``, 11,676 flops) and the crossbar slots are the largest parts.
+   * - ``rga_lzd``
+     - 463,787
+     - 463,787
+     - 200,000
+     - ``rga_lzd_stream``, ``rga_lzd_parse``, ``rga_lzd_mark``, ``rga_lzd_pick``, ``rga_lzd_seq_queue``, ``rga_lzd_sched``, ``rga_lzd_lanes``, ``rga_lzd_gather``, ``rga_lzd_restart`` and ``rga_lzd_out``
+   * - ``rga_map``
+     - 333,432
+     - 326,500
+     - None
+     - The RS decoder of ``rga_map_walker``, then ``rga_map_ways``, ``rga_map_mshr``, ``rga_map_wb``, ``rga_map_walker``, ``rga_map_scan``, ``rga_map_select`` and ``rga_map_merge``
+   * - ``rga_lzc``
+     - 298,301
+     - 298,301
+     - None
+     - ``rga_lzc_near``, ``rga_lzc_far``, ``rga_lzc_cand``, ``rga_lzc_hist``, the two ``rga_lzc_parse`` and ``rga_lzc_shape``, and ``rga_lzc_out``
+   * - ``rga_alloc``
+     - 294,876
+     - 274,414
+     - None
+     - The RS decoder of ``rga_alloc_node``, then ``rga_alloc_node``, ``rga_alloc_epoch`` and the free-stack logic of ``rga_alloc``
+   * - ``rga_integ_fix``
+     - 284,242
+     - 284,242
+     - None
+     - The RS decoder, then the rest of the unit (about 44,000)
+   * - ``rga_enc``
+     - 203,257
+     - 203,257
+     - None
+     - Its Deflate submodules, each below 40,000 (Encoder chapter), ``rga_enc_select``, ``rga_enc_serial`` and the two ``rga_enc_size``
+   * - ``rga_pbuf``
+     - 146,881
+     - 67,359
+     - 150,000
+     - ``rga_pbuf_lines``, ``rga_pbuf_stream``, ``rga_pbuf_pick``, ``rga_pbuf_offer``, ``rga_pbuf_free``, ``rga_pbuf_cmd``, and the tags and frame state of ``rga_pbuf``
+   * - ``rga_infl``
+     - 131,834 (one lane)
+     - 265,692 (two lanes)
+     - 60,000 per lane
+     - Per lane ``rga_infl_header``, ``rga_infl_decode``, ``rga_infl_bits``, ``rga_infl_exec``, ``rga_infl_literal``, ``rga_infl_out`` and ``rga_infl_restart``
+   * - ``rga_integ_rd``
+     - 119,457
+     - 119,457
+     - None
+     - ``rga_integ_rd_pack``, ``rga_integ_rd_report``, ``rga_integ_crc_check``, and the splitter and job logic of ``rga_integ_rd``
+   * - ``rga_chan``
+     - 91,359
+     - 91,359
+     - None
+     - The four ``rga_chan_expand``, ``rga_chan_return``, ``rga_chan_wq`` and ``rga_chan_ecc_addr``
+   * - ``rga_host_hazard``
+     - 76,558
+     - 76,558
+     - None
+     - ``rga_host_hazard_window``, ``rga_host_hazard_park``, ``rga_host_hazard_readers`` and ``rga_host_hazard_engines``
+   * - ``rga_integ_wr``
+     - 57,662
+     - 57,662
+     - None
+     - ``rga_integ_wr_stripe``, ``rga_integ_rsenc`` and ``rga_integ_crc``
+   * - ``rga_chan_dispatch``
+     - 54,401 (``make synth-unit-rga_chan_dispatch``)
+     - 48,029
+     - None
+     - The two ``rga_chan_dispatch_pool``, and the input stages and hold
+       register of ``rga_chan_dispatch``
+
+Budgets are met by ``rga_pbuf`` and ``rga_host_axi``. ``rga_lzd`` is 2.3
+times its budget and ``rga_infl`` 2.2 times the budget of one lane.
+
+Where the RS decoder is shared as the architecture states, ``rga_map``,
+``rga_alloc`` and ``rga_integ_fix`` each lose about 240,000 cells, which
+leaves about 94,000, 55,000 and 44,000. The shared decoder itself is then
+one module of its own, and its syndrome, key-equation
+(``rga_integ_rsdec_bm``) and error-value (``rga_integ_rsdec_forney``)
+stages are the natural layout modules.
 
 Paths to fix
 ------------
 
 Every group of failing endpoints is listed in the block's
-``violators.rpt``. The groups and what we would change:
+``violators.rpt``. Below are all the groups of both runs except those of
+``rga_lzd`` (34 groups) and ``rga_infl`` (20 groups), which are given by
+their worst groups only. A figure is the Large one unless the Small one is
+named, and the blocks the Small run kept have the same groups in both.
 
-``rga_lzd``, -1,520 to -826 ps, from ``seq_queue.read_index`` to ``sched.out_pos_sc``, ``sched.sched_lanes_plan_sc``, ``sched.consumed_sc``, ``sched.halted_sc`` and the queue indices
-   The scheduler reads the queue head through the read-index mux and plans
-   the lanes in the same cycle, and its consumed count steps the index.
-   Keeping the next four head entries in registers (a prefetch stage in
-   ``rga_lzd_seq_queue``) lets the scheduler start from flops.
-``rga_lzd``, -863 to -448 ps, from ``parse.header_f`` to ``seq_queue.entries``, ``parse.state_p``, ``parse.slow_*_p``, ``parse.open_check_f``, ``parse.out_len_f`` and ``restart.span_rs``
-   The decoded header feeds the length sums, the format checks, the
-   redirect and the queue write in the same cycle. A register on the
-   decoded lengths before the queue write fixes the queue side, and the
-   error and redirect can act a cycle later with the parse stage dropping
-   that cycle's work.
-``rga_lzd``, -806 to -13 ps, from ``restart.seg_rs`` to ``restart.rewind_rs``, ``restart.rewind_needed_rs``, ``restart.rewind_line_rs``, ``restart.state_rs`` and ``restart.drain_rs``
-   The rewind arithmetic selects the restart segment's checkpoint and end
-   and works out the rewind in one cycle. It is loaded from registers after
-   a four-cycle drain, so it can be spread over two of those cycles.
-``rga_lzd``, -782 to -20 ps, from ``mark.window_mk`` to the marker's table registers (``window_walk_tb``, ``low_quad_walk_tb``, ``low_pair_walk_tb``, ``third_pair_walk_tb``, ``group_marks_tb``, ``group_walk_tb``)
-   The table stage selects the next window's header summaries, follows
-   the group chains and composes them in three levels in one cycle. A
-   register after the group chains fixes it, but it adds a cycle between a
-   beat and its marks, which must be paid back elsewhere on the decoder's
-   path because the shaped streams have no cycle to spare against
-   C(p) + 10.
-``rga_lzd``, -577 ps over 2,048 endpoints, from ``lanes.lanes_gather_far_base_ln`` and the history RAM read data to ``gather.recent_ga``
-   The far copy source is picked from the recent lines after the RAM read
-   and a base mux. The RAM read data should be registered before the
-   32-byte source select.
-``rga_lzd``, -538 to -367 ps, from ``parse.slow_pos_p`` to ``parse.header_f``, ``parse.parse_mark_resume_pos`` and ``parse.slow_literal_pos_p``
-   The extension scan reads 16 bytes of the stream buffer at the slow
-   position and sums them in the same cycle.
-``rga_lzd``, -319 to -86 ps, from ``pick.cursor_pk`` to ``pick.cursor_pk`` and ``parse.slow_match_*_p``
-   The pick recurrence: the cursor's two windows of marks, the mark counts
-   in seven doubling steps, the first stopping token and the cursor select.
-``rga_integ_rd``, -79 ps, from ``unit_crc_left_q`` to ``beat_index_q``
-   ``unit_left`` (an add of the data and CRC bytes left) feeds the piece
-   size, the unit-end compare and the beat pop, which enables a 32-bit
-   increment. Keeping ``unit_left`` as its own register, updated with the
-   same decrements, takes the add out of the cycle, and ``beat_index_q``
-   only needs the slab width (65 stripes, 7 bits).
-Glue of ``rga_top``, -851 ps over 12,456 endpoints, from ``integ_rd`` (``integ_dec_beat_valid``) through the memory crossbar to ``lzd`` (``integ_lzd_beat``)
-   Most of this was the decoder's own input path, which needed the beat
-   before the crossbar's delay was added. Inside ``rga_lzd`` that path now
-   meets its port budget, with 241 ps to spare on the worst stream class
-   register. Every decoder slot of the crossbar now has its own output
-   registers (``rga_top_memory_xbar_slot``), so the beat reaches the
-   decoder from a flop and the ready going back
-   (``lzd_integ_beat_ready`` to ``integ_dec_beat_ready``, -390 ps) stops at
-   the slot. The glue has not been timed again since.
-Glue of ``rga_top``, -775 ps, from ``rga_pbuf`` (``pbuf_haz_victim``) to ``rga_host_hazard``
-   The victim offer was muxed from the frame tags after the sweep result in
-   the same cycle and went straight into the hazard table's op lane. The
-   offer's frame, kind and page now come from registers and a RAM in
-   ``rga_pbuf``, and only a recheck of the frame's state is left in front
-   of the port. The glue has not been timed again since.
-Glue of ``rga_top``, -408 to -330 ps, from ``rga_chan`` to ``rga_integ_rd`` (``chan_integ_job``, ``chan_integ_beat``), ``rga_alloc`` (``chan_alloc_rsp``) and ``rga_map`` (``chan_map_rsp``)
-   The channel's outputs settle late and the receivers decode them in the
-   arrival cycle. The free-list responses now pass a register slice on
-   their way to ``rga_alloc`` and the map responses one on their way to
-   the front end. The job and beat outputs into ``rga_integ_rd`` are still
-   unregistered.
-Glue of ``rga_top``, -310 to -287 ps, from the compress lane FIFOs (``chunk_fifo``, ``head_fifo``) to ``rga_integ_wr``, and from ``rga_lzc`` (``lzc_enc_beat``) to ``rga_enc``
-   The lane's FIFOs read out through their index mux into the integrity
-   unit's input logic. The FIFO outputs should be registered in
-   ``rga_top_compress_lane``, and ``lzc_enc_beat`` registered at the
-   ``rga_enc`` input.
-Glue of ``rga_top``, -176 to -59 ps, the line return (``mem_front_line_valid`` to ``dec_host_line``), the slab request merge to ``rga_alloc``, the CSR configuration to ``rga_enc`` and the write completions to ``rga_map``
-   Each is one cluster-level mux or merge after a late unit output. The
-   slab requests, the thresholds and the write completions now cross
-   between the clusters through registers. Only the line return is left,
-   and it is on the read latency budget, so its stage would cost a cycle
-   of every read.
-Glue of ``rga_top``, -444 ps, unused AXI and APB inputs (``s_axi_awqos``, ``s_axi_arcache``, ``apb_pprot`` and so on)
-   These are not real paths. A unit input that drives nothing reported a
-   slack of minus its input delay, and the boundary model turned that into
-   a setup of the whole period. ``syn/time_unit.tcl`` now writes no arc for
-   such inputs, but the run above predates the fix.
+``rga_infl``, -629 to -410 ps (Small -622 ps), from ``bits.fetch_offset`` of each lane to itself, ``decode.out_total``, ``decode.check_out_next_d1``, ``header.state`` and ``restart.step_error_d1``
+   The decode loop from the bit offset back to itself, 67 levels. Every
+   other group starts at the same offset.
+``rga_lzd``, -518 to -234 ps, from ``pick.cursor_pk``, ``parse.slow_pos_p`` and the fetch copies' read data to ``pick.cursor_pk``, ``seq_queue.head_q``, ``seq_queue.entries``, ``parse.header_f`` and the fetch copies' read addresses
+   The pick's cursor loop (-518 ps), the fetch copies' read data into the
+   sequence queue (-440 ps over 444 endpoints and -339 ps over 1,815), the
+   parse stage to the fetch copies' read addresses (-392 ps) and the
+   extension scan into ``parse.header_f`` (-364 ps).
+``rga_integ_fix``, -202 ps, from ``pending_b_q`` to ``erase_group_s1_q``, and -131 and -102 ps from ``pending_b_q`` to ``pending_b_q`` and ``pending_a_q``
+   The erasure issue picks the lowest pending codeword out of 66 with two
+   priority loops, hypothesis A over B, and then selects that codeword's
+   group, 75 levels in one cycle. The same pick clears the pending bits.
+   A find-first tree over the one-hot pending masks, or keeping the next
+   pending index in a register that is updated as bits clear, takes the
+   loops out of the cycle.
+``rga_host_hazard``, -42 ps over 31 endpoints, from ``host_haz_read`` to ``slot_q``
+   The read request port reaches the slot state in one cycle. It is a port
+   path with the 444 ps budget on the input, so the glue run gives the real
+   figure, and there it does not fail.
+Glue of ``rga_top``, -163 ps (Small -145 ps) over 3 endpoints, from ``u_front.hazard`` (``haz_host_write_ready``) to ``u_front.host``
+   The hazard table's write ready settles late (it depends on the
+   candidate placed in the same cycle), and the AXI unit decodes it before
+   its own flops. The glue adds no cell, so one of the two units must
+   register its side.
+Glue of ``rga_top``, -118 to -14 ps over 814 endpoints, from ``u_memory.dispatch`` (``map_disp_ready``) to ``u_front.jobs.read_queue``
+   The dispatcher's ready depended on its pools' assignment in the same
+   cycle and left the unit 1,756 ps after the edge. A job whose input stage
+   is busy now waits in a hold register in ``rga_chan_dispatch``, so the
+   ready comes from a flop and settles 153 ps after the edge. The Large
+   glue was timed before this change. The Small glue, timed after it, has
+   no failing path from the dispatcher.
+Glue of ``rga_top``, -104 ps over 84 endpoints, from ``rga_chan`` (``chan_integ_job``) to ``rga_integ_rd``
+   The job leaves ``rga_chan`` 409 ps after the edge, the subchannel
+   slice's source select (correction resend, parked job or scheduler)
+   adds about 750 ps, and ``rga_integ_rd`` needs 1,168 ps before the edge
+   to work out the segment size and the bytes from the first segment on
+   before its job FIFO. Computing those two values in ``rga_chan``, or a
+   register after the source select, fixes it. The Small glue meets this
+   path.
+Glue of ``rga_top``, -53 and -4 ps (Small -104 and -4 ps), from ``u_front.hazard`` (``haz_pbuf_victim_ready``) to ``u_front.evict.fill_q`` and ``u_front.pbuf``
+   The victim ready of the hazard table settles late, like the write
+   ready above.
 
 Thin margins
 ------------
@@ -634,14 +689,21 @@ Thin margins
 These blocks meet timing here but keep less than 300 ps, which wires and
 the clock tree will take:
 
-* ``rga_host_hazard`` (39 ps): the write request port
-  (``host_haz_write``) reaches ``haz_commit_ready`` and the slot state
-  (``slot_q``) in one cycle. These are port paths with the 444 ps budget
-  on both ends, so the glue run gives the real figure.
-* ``rga_csr`` (99 ps): the 48-bit statistics counters (``stats.reads_q``)
-  ripple. ABC chose the ripple chain because it met the target, so this
-  is safe once a timing-driven flow resizes it.
-* ``rga_alloc`` (235 ps) and ``rga_chan_dispatch`` (253 ps): the free-map
-  update from ``sub_q`` and the deadline compare into the winning entry.
-* ``rga_lzc`` (290 ps): the histogram counters, now one stage after the
-  output record (``hist_beat_h``).
+* ``rga_chan_dispatch``: the Large row was measured before the hold
+  register, with 20.1 ps from ``lz4_pool.slot_valid_q`` to the map-side
+  ready. With the hold register, ``make synth-unit-rga_chan_dispatch``
+  measured 54,401 cells and 244.6 ps on the Large build, from
+  ``lz4_pool.first_q`` to ``disp_xbar_deflate_valid``, and the ready
+  settles 155.9 ps after the edge. The Small row has 296.9 ps.
+* ``rga_csr`` (98.7 ps Large, 98.0 ps Small): the statistics strobes
+  (``unit_csr_strobe``) into the 48-bit counters, which ripple. ABC chose
+  the ripple chain because it met the target, so a timing-driven flow can
+  still resize it.
+* ``rga_pbuf`` (150.5 ps Large, 257.3 ps Small): the op request port
+  (``haz_pbuf_op``) to its ready (``pbuf_haz_op_ready``), a port path with
+  the 444 ps budget on both ends.
+* ``rga_alloc`` (195.5 ps Large, 261.1 ps Small): the grant ready of the
+  encoder side (``alloc_enc_grant_ready``) to ``enc_alloc_req_ready``,
+  again through two ports, and the free-map update from ``sub_q``.
+* ``rga_enc`` (227.0 ps): the histogram counts from ``rga_lzc``
+  (``lzc_enc_hist_counts``) into the code builder's copy registers.
