@@ -529,16 +529,24 @@ each near or below 50,000.
 Every module in the table below is larger than that on the Large build.
 Its Large figures come from the run above unless a target is named. The
 split column names the submodules that would be laid out on their own.
-None of these splits has been synthesized yet, so no submodule has a cell
-figure of its own. The run that gives one unit's submodules their own
-rows is, for the page buffer,
+The figures in that column were measured by a ``make synth-unit`` run
+that names the submodules as blocks, on commit ``159fe59``, and the other
+splits have not been synthesized yet. For the page buffer that run is
 
 .. code-block:: sh
 
    make synth-unit TOP=rga_pbuf LIST=rtl/pbuf/pbuf.f \
      SYNTH_BLOCKS="rga_pbuf_lines rga_pbuf_stream rga_pbuf_pick rga_pbuf_offer rga_pbuf_free rga_pbuf_cmd"
 
-which reports each submodule as a block and the rest as the glue.
+which reports each submodule as a block and the rest as the glue. The
+same form with ``TOP=rga_chan LIST=rtl/chan/chan.f`` and
+``SYNTH_BLOCKS="rga_chan_expand rga_chan_return rga_chan_wq rga_chan_ecc_addr"``,
+or ``TOP=rga_integ_rd LIST=rtl/integ/integ.f`` and
+``SYNTH_BLOCKS="rga_integ_rd_pack rga_integ_rd_report"``, gave the split
+figures below. A module with a type parameter (``rga_fifo``,
+``rga_integ_crc_check``) cannot be a black box in ``read_slang``, so it
+stays in the glue. Both ``rga_integ_rd_pack`` and ``rga_chan_return`` are
+still somewhat above 50,000.
 
 .. list-table::
    :header-rows: 1
@@ -598,12 +606,15 @@ which reports each submodule as a block and the rest as the glue.
      - 119,457
      - 119,457
      - None
-     - ``rga_integ_rd_pack``, ``rga_integ_rd_report``, ``rga_integ_crc_check``, and the splitter and job logic of ``rga_integ_rd``
+     - ``rga_integ_rd_pack`` (59,274), ``rga_integ_rd_report`` (10,184)
+       and the rest of ``rga_integ_rd`` with its CRC checks (52,948)
    * - ``rga_chan``
      - 91,359
      - 91,359
      - None
-     - The four ``rga_chan_expand``, ``rga_chan_return``, ``rga_chan_wq`` and ``rga_chan_ecc_addr``
+     - ``rga_chan_return`` (51,407), ``rga_chan_wq`` (12,698), the four
+       ``rga_chan_expand`` (3,010 each), ``rga_chan_ecc_addr`` (1,697) and
+       the rest of ``rga_chan`` (13,663)
    * - ``rga_host_hazard``
      - 76,558
      - 76,558
