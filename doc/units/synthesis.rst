@@ -542,8 +542,10 @@ which reports each submodule as a block and the rest as the glue. The
 same form with ``TOP=rga_chan LIST=rtl/chan/chan.f`` and
 ``SYNTH_BLOCKS="rga_chan_expand rga_chan_return rga_chan_wq rga_chan_ecc_addr"``,
 or ``TOP=rga_integ_rd LIST=rtl/integ/integ.f`` and
-``SYNTH_BLOCKS="rga_integ_rd_pack rga_integ_rd_report"``, gave the split
-figures below. A module with a type parameter (``rga_fifo``,
+``SYNTH_BLOCKS="rga_integ_rd_pack rga_integ_rd_report"``, or
+``TOP=rga_lzc LIST=rtl/lzc/lzc.f`` with its seven submodule types, gave
+the split figures below. Each submodule is then timed against the port
+budget on both sides, so its slack says little, and we give cells only. A module with a type parameter (``rga_fifo``,
 ``rga_integ_crc_check``) cannot be a black box in ``read_slang``, so it
 stays in the glue. Both ``rga_integ_rd_pack`` and ``rga_chan_return`` are
 still somewhat above 50,000.
@@ -576,7 +578,11 @@ still somewhat above 50,000.
      - 298,301
      - 298,301
      - None
-     - ``rga_lzc_near``, ``rga_lzc_far``, ``rga_lzc_cand``, ``rga_lzc_hist``, the two ``rga_lzc_parse`` and ``rga_lzc_shape``, and ``rga_lzc_out``
+     - ``rga_lzc_far`` (76,560), ``rga_lzc_near`` (37,609), the two
+       ``rga_lzc_parse`` (30,457 and 30,210), ``rga_lzc_cand`` (24,675),
+       ``rga_lzc_hist`` (22,828), the two ``rga_lzc_shape`` (21,007 and
+       20,967), ``rga_lzc_out`` (12,534) and the rest of ``rga_lzc``
+       (36,744). ``rga_lzc_far`` must be split further.
    * - ``rga_alloc``
      - 294,876
      - 274,414
