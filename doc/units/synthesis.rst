@@ -530,8 +530,9 @@ Every module in the table below is larger than that on the Large build.
 Its Large figures come from the run above unless a target is named. The
 split column names the submodules that would be laid out on their own.
 The figures in that column were measured by a ``make synth-unit`` run
-that names the submodules as blocks, on commit ``159fe59``, and the other
-splits have not been synthesized yet. For the page buffer that run is
+that names the submodules as blocks, on the RTL of commit ``0251b5f``,
+and the other splits have not been synthesized yet. For the page buffer
+that run is
 
 .. code-block:: sh
 
