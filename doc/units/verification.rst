@@ -484,6 +484,19 @@ write.
      - Rounds of six fresh pages under one mode setting, one sticky fault
        per stored page (single device, named device, soft errors or two
        devices) and every line read (``+CAMPAIGN_ROUNDS``, default 10)
+   * - ``top_fault_every_mode``
+     - A page stored raw, LZ4-1K, LZ4-4K, Deflate-1K and Deflate-4K, each
+       read line by line clean and then under four placements of one
+       failed device, first not named and then named in
+       ``ERASED_DEVICE``. Three placements flip the device on the stripe
+       holding the first, a middle or the last stored byte of a chunk
+       (chunk 1 of a four-chunk page) and on every ECC stripe of the slab,
+       and the fourth fails the device on the whole subchannel. Every read
+       must be OKAY with the model's data and within L + 48 of its clean
+       time. ``ERR_CRC`` must move, ``ERR_ECC_FETCH`` by as much,
+       ``ERR_CORRECTED`` too, ``ERR_UNCORRECTABLE`` and ``ERR_POISONED``
+       not at all, and every correction in the log must name the failed
+       device and its subchannel.
    * - ``top_deflate_single_symbol``
      - Deflate pages of one repeated byte and of a de Bruijn sequence with
        no repeated 3-byte string (fails until the Deflate encoder exists)

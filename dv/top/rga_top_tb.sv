@@ -361,6 +361,7 @@ module rga_top_tb
   // start-up sets when a test runs at less than the whole capacity.
   longint unsigned slab_base = SLAB_BASE;
   longint unsigned map_stripe_reads[N_SUB];
+  longint unsigned map_stripe_writes[N_SUB];
   longint unsigned slab_stripe_reads[N_SUB];
 
   for (genvar s = 0; s < N_SUB; s++) begin : g_snoop
@@ -368,6 +369,7 @@ module rga_top_tb
       if (rst_n && stripe_cmd_valid[s] && stripe_cmd_ready[s]) begin
         if (stripe_cmd[s].op == STRIPE_WRITE && stripe_cmd[s].addr < slab_base) begin
           snoop_map_write(s, stripe_cmd[s].addr, stripe_cmd_wdata[s]);
+          map_stripe_writes[s] <= map_stripe_writes[s] + 1;
         end
         if (stripe_cmd[s].op == STRIPE_READ && stripe_cmd[s].addr < slab_base) begin
           map_stripe_reads[s] <= map_stripe_reads[s] + 1;
@@ -483,6 +485,7 @@ module rga_top_tb
       "top_commands": budget = 800_000;
       "top_scrub": budget = 900_000;
       "top_flush_under_traffic": budget = 1_300_000;
+      "top_fault_every_mode": budget = 2_000_000;
       default: budget = DEFAULT_BUDGET;
     endcase
     if (CFG.frames > BUDGET_FRAMES) budget = budget * CFG.frames / BUDGET_FRAMES;

@@ -1106,6 +1106,7 @@ initial begin
     "top_command_first_cycle": top_command_first_cycle();
     "top_flush_poison": top_flush_poison();
     "top_fault_campaign": top_fault_campaign();
+    "top_fault_every_mode": top_fault_every_mode();
     "top_deflate_idle_latency": top_deflate_idle_latency();
     "top_deflate_loaded": top_deflate_loaded();
     "top_deflate_traffic": top_deflate_traffic();
@@ -1125,3 +1126,4 @@ end
 `include "rga_top_tests_deflate.svh"
 `include "rga_top_tests_campaign.svh"
 `include "rga_top_tests_order.svh"
+`include "rga_top_tests_fault_modes.svh"
