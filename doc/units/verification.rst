@@ -753,6 +753,55 @@ Deflate decoder and reached its budget in its second value of L.
      - fail: ``read_reader_free_a``
      - stopped near 35,900
 
+``top_fault_every_mode`` was run alone on the reduced build
+(``make top-run-top_fault_every_mode``, seed 1, 618,473 cycles). Each mode
+had 512 reads, 64 per placement, and the worst extra time is taken over
+every read of the mode, SLVERR answers included. It fails on the raw and
+Deflate rows, whose failing segments end in SLVERR with no corrected
+codeword, and on the LZ4 rows by their extra latency. No log entry named
+another device or subchannel than the one faulted.
+
+.. list-table:: ``top_fault_every_mode``, reduced build, seed 1, L = 40
+   :header-rows: 1
+   :widths: 20 12 12 14 18 24
+
+   * - Mode
+     - Reads
+     - SLVERR
+     - ``ERR_CRC``
+     - ``ERR_CORRECTED``
+     - Worst extra (L + 48 = 88)
+   * - raw
+     - 512
+     - 152
+     - 152
+     - 0
+     - 2
+   * - LZ4-1K
+     - 512
+     - 0
+     - 400
+     - 416
+     - 140
+   * - LZ4-4K
+     - 512
+     - 0
+     - 1,024
+     - 1,472
+     - 130
+   * - Deflate-1K
+     - 512
+     - 256
+     - 400
+     - 0
+     - 1
+   * - Deflate-4K
+     - 512
+     - 416
+     - 896
+     - 0
+     - 2
+
 The CI set passed on the reduced build with the earlier testbench at
 ``-O0``, including ``top_backpressure`` and ``top_axi_errors`` with every
 checker bound, with idle figures of L + 65 (LZ4-1K) and L + 161 (LZ4-4K)

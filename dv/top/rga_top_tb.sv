@@ -485,7 +485,7 @@ module rga_top_tb
       "top_commands": budget = 800_000;
       "top_scrub": budget = 900_000;
       "top_flush_under_traffic": budget = 1_300_000;
-      "top_fault_every_mode": budget = 2_000_000;
+      "top_fault_every_mode": budget = 1_300_000;
       default: budget = DEFAULT_BUDGET;
     endcase
     if (CFG.frames > BUDGET_FRAMES) budget = budget * CFG.frames / BUDGET_FRAMES;
