@@ -442,6 +442,32 @@ write.
      - Two devices flipped in every data stripe of a stored page, read
        while a flush of FRAMES dirty pages runs, then a second flush that
        must write the page's entry poisoned
+   * - ``top_poison_during_flush``
+     - Two LZ4 pages with two devices flipped in every data stripe while a
+       flush of FRAMES dirty frames runs. One read of page A is issued with
+       the ``CMD`` write and must fail before the flush ends, one of page B
+       once the flush writes its first map-table stripe, then every line of
+       both. Every read must return SLVERR, ``ERR_POISONED`` must rise by
+       exactly 2, the flush must complete, and a second flush must write
+       both entries poisoned.
+   * - ``top_init_half_write``
+     - Init with one write whose AW is in and whose W is held for 200
+       cycles, then the other way round (``+INIT_W_FIRST`` swaps the
+       order, because a hung init ends the run). Init must finish within
+       20,000 cycles of its ``CMD`` write with ``INIT_DONE`` raised, the
+       write must get its B before that, and the page must read zero
+       afterwards.
+   * - ``top_read_tag_reuse``
+     - Reads of four resident pages on IDs 0 to 3 with at most six open,
+       so read tags come back within a few cycles, beside map-cache misses
+       over 600 map lines at L = 300 with half the stripe commands refused,
+       and 2 FRAMES pages of writes. Four rounds of flush, invalidate,
+       zero-range of the two resident zero pages and invalidate run under
+       these reads. The resident pages are written whole before each
+       invalidate, which then drops their map lines while their frames
+       stay, so hits complete before their map resolutions. At least a
+       quarter of the resident reads must finish in under L cycles, which
+       only a page-buffer hit can.
    * - ``top_reset_mid_command``
      - Reset 0 to 40 cycles after flush, zero-range and invalidate start,
        with link traffic in flight
@@ -801,6 +827,25 @@ another device or subchannel than the one faulted.
      - 896
      - 0
      - 2
+
+The read-tag, init and flush-poison tests were run alone on the reduced
+build (``make top-run-<test>``, seed 1) with a testbench built at
+``-CFLAGS -O0``.
+
+* ``top_read_tag_reuse`` passes in 48,509 cycles. 18,678 of 18,768
+  resident-page reads finished in under L beside 2,749 map-miss reads, and
+  the four rounds of barriers ran under them. No checker fired, so the
+  run did not reach the read-tag lifetime fault that stops
+  ``top_zero_range_during_evict``.
+* ``top_init_half_write`` fails on both orders (the second with
+  ``+INIT_W_FIRST``). The idle init takes 577 cycles. With one half of a
+  write in, ``CMD_STATUS.BUSY`` is still set 20,003 cycles after the
+  ``CMD`` write and the other half is never accepted.
+* ``top_poison_during_flush`` fails on one check in 49,785 cycles.
+  Page A's read got SLVERR 368 cycles after the ``CMD`` write, inside the
+  7,812-cycle flush, page B's 8,149 cycles after it. Both pages read SLVERR
+  on every line and reached DRAM poisoned, but ``ERR_POISONED`` did not
+  move.
 
 The CI set passed on the reduced build with the earlier testbench at
 ``-O0``, including ``top_backpressure`` and ``top_axi_errors`` with every

@@ -461,6 +461,7 @@ module rga_top_tb
       "top_reset_mid_command": budget = 100_000;
       "top_command_first_cycle": budget = 100_000;
       "top_fault_misnamed_device": budget = 100_000;
+      "top_init_half_write": budget = 100_000;
       "top_same_line_order": budget = 100_000;
       "top_two_device_fault": budget = 100_000;
       "top_poisoned_page_write": budget = 100_000;
@@ -485,6 +486,8 @@ module rga_top_tb
       "top_commands": budget = 800_000;
       "top_scrub": budget = 900_000;
       "top_flush_under_traffic": budget = 1_300_000;
+      "top_read_tag_reuse": budget = 400_000;
+      "top_poison_during_flush": budget = 400_000;
       "top_fault_every_mode": budget = 1_300_000;
       default: budget = DEFAULT_BUDGET;
     endcase

@@ -1107,6 +1107,9 @@ initial begin
     "top_flush_poison": top_flush_poison();
     "top_fault_campaign": top_fault_campaign();
     "top_fault_every_mode": top_fault_every_mode();
+    "top_read_tag_reuse": top_read_tag_reuse();
+    "top_init_half_write": top_init_half_write();
+    "top_poison_during_flush": top_poison_during_flush();
     "top_deflate_idle_latency": top_deflate_idle_latency();
     "top_deflate_loaded": top_deflate_loaded();
     "top_deflate_traffic": top_deflate_traffic();
@@ -1127,3 +1130,4 @@ end
 `include "rga_top_tests_campaign.svh"
 `include "rga_top_tests_order.svh"
 `include "rga_top_tests_fault_modes.svh"
+`include "rga_top_tests_race.svh"
