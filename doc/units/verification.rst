@@ -442,6 +442,32 @@ write.
      - Two devices flipped in every data stripe of a stored page, read
        while a flush of FRAMES dirty pages runs, then a second flush that
        must write the page's entry poisoned
+   * - ``top_poison_during_flush``
+     - Two LZ4 pages with two devices flipped in every data stripe while a
+       flush of FRAMES dirty frames runs. One read of page A is issued with
+       the ``CMD`` write and must fail before the flush ends, one of page B
+       once the flush writes its first map-table stripe, then every line of
+       both. Every read must return SLVERR, ``ERR_POISONED`` must rise by
+       exactly 2, the flush must complete, and a second flush must write
+       both entries poisoned.
+   * - ``top_init_half_write``
+     - Init with one write whose AW is in and whose W is held for 200
+       cycles, then the other way round (``+INIT_W_FIRST`` swaps the
+       order, because a hung init ends the run). Init must finish within
+       20,000 cycles of its ``CMD`` write with ``INIT_DONE`` raised, the
+       write must get its B before that, and the page must read zero
+       afterwards.
+   * - ``top_read_tag_reuse``
+     - Reads of four resident pages on IDs 0 to 3 with at most six open,
+       so read tags come back within a few cycles, beside map-cache misses
+       over 600 map lines at L = 300 with half the stripe commands refused,
+       and 2 FRAMES pages of writes. Four rounds of flush, invalidate,
+       zero-range of the two resident zero pages and invalidate run under
+       these reads. The resident pages are written whole before each
+       invalidate, which then drops their map lines while their frames
+       stay, so hits complete before their map resolutions. At least a
+       quarter of the resident reads must finish in under L cycles, which
+       only a page-buffer hit can.
    * - ``top_reset_mid_command``
      - Reset 0 to 40 cycles after flush, zero-range and invalidate start,
        with link traffic in flight
@@ -484,6 +510,19 @@ write.
      - Rounds of six fresh pages under one mode setting, one sticky fault
        per stored page (single device, named device, soft errors or two
        devices) and every line read (``+CAMPAIGN_ROUNDS``, default 10)
+   * - ``top_fault_every_mode``
+     - A page stored raw, LZ4-1K, LZ4-4K, Deflate-1K and Deflate-4K, each
+       read line by line clean and then under four placements of one
+       failed device, first not named and then named in
+       ``ERASED_DEVICE``. Three placements flip the device on the stripe
+       holding the first, a middle or the last stored byte of a chunk
+       (chunk 1 of a four-chunk page) and on every ECC stripe of the slab,
+       and the fourth fails the device on the whole subchannel. Every read
+       must be OKAY with the model's data and within L + 48 of its clean
+       time. ``ERR_CRC`` must move, ``ERR_ECC_FETCH`` by as much,
+       ``ERR_CORRECTED`` too, ``ERR_UNCORRECTABLE`` and ``ERR_POISONED``
+       not at all, and every correction in the log must name the failed
+       device and its subchannel.
    * - ``top_deflate_single_symbol``
      - Deflate pages of one repeated byte and of a de Bruijn sequence with
        no repeated 3-byte string (fails until the Deflate encoder exists)
@@ -739,6 +778,74 @@ Deflate decoder and reached its budget in its second value of L.
    * - ``top_capacity_exhausted``
      - fail: ``read_reader_free_a``
      - stopped near 35,900
+
+``top_fault_every_mode`` was run alone on the reduced build
+(``make top-run-top_fault_every_mode``, seed 1, 618,473 cycles). Each mode
+had 512 reads, 64 per placement, and the worst extra time is taken over
+every read of the mode, SLVERR answers included. It fails on the raw and
+Deflate rows, whose failing segments end in SLVERR with no corrected
+codeword, and on the LZ4 rows by their extra latency. No log entry named
+another device or subchannel than the one faulted.
+
+.. list-table:: ``top_fault_every_mode``, reduced build, seed 1, L = 40
+   :header-rows: 1
+   :widths: 20 12 12 14 18 24
+
+   * - Mode
+     - Reads
+     - SLVERR
+     - ``ERR_CRC``
+     - ``ERR_CORRECTED``
+     - Worst extra (L + 48 = 88)
+   * - raw
+     - 512
+     - 152
+     - 152
+     - 0
+     - 2
+   * - LZ4-1K
+     - 512
+     - 0
+     - 400
+     - 416
+     - 140
+   * - LZ4-4K
+     - 512
+     - 0
+     - 1,024
+     - 1,472
+     - 130
+   * - Deflate-1K
+     - 512
+     - 256
+     - 400
+     - 0
+     - 1
+   * - Deflate-4K
+     - 512
+     - 416
+     - 896
+     - 0
+     - 2
+
+The read-tag, init and flush-poison tests were run alone on the reduced
+build (``make top-run-<test>``, seed 1) with a testbench built at
+``-CFLAGS -O0``.
+
+* ``top_read_tag_reuse`` passes in 48,509 cycles. 18,678 of 18,768
+  resident-page reads finished in under L beside 2,749 map-miss reads, and
+  the four rounds of barriers ran under them. No checker fired, so the
+  run did not reach the read-tag lifetime fault that stops
+  ``top_zero_range_during_evict``.
+* ``top_init_half_write`` fails on both orders (the second with
+  ``+INIT_W_FIRST``). The idle init takes 577 cycles. With one half of a
+  write in, ``CMD_STATUS.BUSY`` is still set 20,003 cycles after the
+  ``CMD`` write and the other half is never accepted.
+* ``top_poison_during_flush`` fails on one check in 49,785 cycles.
+  Page A's read got SLVERR 368 cycles after the ``CMD`` write, inside the
+  7,812-cycle flush, page B's 8,149 cycles after it. Both pages read SLVERR
+  on every line and reached DRAM poisoned, but ``ERR_POISONED`` did not
+  move.
 
 The CI set passed on the reduced build with the earlier testbench at
 ``-O0``, including ``top_backpressure`` and ``top_axi_errors`` with every
