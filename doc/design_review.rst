@@ -65,8 +65,10 @@ added to this table.
        decodes.
      - ``top_loaded_latency`` meets every LZ4 and raw bound at L = 40 and
        120 on the Small and the Large build (README, Measured results).
-       ``top_deflate_loaded`` misses on the Small and reduced builds,
-       because the Deflate tables are not double-buffered, and has not run
+       Deflate lanes take a next job and build its tables while the
+       current one decodes (``make test-infl``, order cases). With that,
+       ``top_deflate_loaded`` meets its bound on the Small build at
+       L = 120 and misses at L = 40 (3,155 against 3,040), and has not run
        on the Large build (known-issues list).
    * - R5
      - A write lands after the eviction stream read its line but before the
@@ -95,8 +97,10 @@ added to this table.
      - high
      - A codeword failing blind with no device named is decoded with each
        of its two check-byte devices erased, and the CRC picks.
-     - ``top_fault_device_sweep`` over every device and chunk sizes from
-       one codeword up (failing, fault recovery is not connected),
+     - ``top_fault_every_mode`` (every read of every mode corrected with
+       OKAY, one device named or not, failing only its latency bound),
+       ``top_fault_device_sweep`` over every device and chunk sizes from
+       one codeword up (failing on its cycle budget),
        ``test-integ`` (passing: the correction engine alone on a
        one-codeword segment whose check bytes sit on the failed device,
        for every device)
@@ -105,8 +109,8 @@ added to this table.
        waits for its ECC fetch, which can never issue. Both hang.
      - high
      - Error-path reads have reserved credits and their own buffer.
-     - ``top_fault_under_load`` with a cycle watchdog (failing, fault recovery
-       is not built),
+     - ``top_fault_under_load`` with a cycle watchdog (passing on the
+       reduced build),
        ``test-chan`` (passing: error-path fetches progress with every
        normal credit in use)
    * - R9
@@ -128,8 +132,8 @@ added to this table.
      - 4K modes always use four segments, and RS passes take at most 12
        cycles at one codeword per cycle. The rule of going straight to
        erasures once a device is named was replaced by S2.
-     - ``top_fault_latency`` on 1K and 4K LZ4 pages (failing, fault recovery is
-       not built),
+     - ``top_fault_latency`` on 1K and 4K LZ4 pages (failing, 99 cycles
+       added against L + 48 = 88),
        ``test-integ`` (passing: RS decoder at 12 cycles, one codeword per
        cycle)
    * - R11
@@ -155,8 +159,9 @@ added to this table.
      - A poison request on a raw page becomes a fill and an eviction that
        store it raw with n = 1 and a mask, and the mask carries its own
        CRC-32C, checked on every read.
-     - ``top_poison_raw_page`` with a mask fault (passes, but its check means
-       little until fault recovery is built)
+     - ``top_poison_raw_page`` with a mask fault (passing),
+       ``top_poisoned_page_write`` (passing: reads and fills read the mask
+       of the page stored raw)
    * - S2
      - Once a device is named, every further codeword goes straight to
        erasure decoding. A transient error names the wrong device, and
@@ -165,8 +170,8 @@ added to this table.
      - Every codeword is decoded blind first. Erasures are used only for
        codewords that fail blind, and the check-byte devices are tried only
        when no device is named. The passes are pipelined to keep L + 48.
-     - ``top_fault_misnamed_device`` (failing, fault recovery is not
-       connected), ``test-integ`` (passing: the correction engine alone
+     - ``top_fault_misnamed_device`` (passing on the reduced build),
+       ``test-integ`` (passing: the correction engine alone
        with a wrongly named ``ERASED_DEVICE`` and blind-fixable soft
        errors)
    * - S3
@@ -192,15 +197,15 @@ added to this table.
        loaded read bound still holds.
      - ``test-dispatch`` (passing: a starving fill waits behind at most 7
        reads), ``top_fill_starvation`` (passing, ``make test-top-all``) and
-       ``top_loaded_latency`` (failing, see the known-issues list)
+       ``top_loaded_latency`` (passing on the Small and Large builds)
    * - S5
      - Small has two Deflate decoders. Sixteen loaded reads of last lines
        of Deflate-1K chunks need about L + 4300 against 4L + 2880.
      - medium
      - Each Small Deflate decoder has two lanes with their own tables and
        history, scheduled independently (``deflate_lanes`` = 2).
-     - ``top_loaded_latency`` on Small with Deflate pages (not yet run,
-       Deflate not yet built)
+     - ``top_deflate_loaded`` on Small (meets its bound at L = 120, misses
+       at L = 40, known-issues list)
    * - S6
      - A write takes its place at the AW/W handshake but waits long for a
        frame. Every later read of the page must wait behind it, which

@@ -741,111 +741,99 @@ Deflate decoder and reached its budget in its second value of L.
      - 1,000,000
    * - ``top_two_device_fault``
      - pass
-     - 26,378
+     - 27,339
    * - ``top_fault_misnamed_device``
      - pass
-     - 13,561
+     - 13,848
    * - ``top_fault_under_load``
      - pass
-     - 365,504
+     - 349,924
    * - ``top_map_stripe_fault``
      - pass
-     - 7,267
+     - 7,816
    * - ``top_poison_raw_page``
      - pass
-     - 6,230
+     - 5,959
    * - ``top_loaded_latency``
      - fail: LZ4-4K and LZ4-1K bounds missed
      - 193,940
    * - ``top_flush_poison``
-     - fail: no poison request is raised
-     - 39,627
+     - pass
+     - 39,744
    * - ``top_poisoned_page_write``
-     - fail: no line returns SLVERR
-     - 28,338
+     - pass
+     - 30,182
    * - ``top_fault_latency``
-     - fail: fault over L + 48
-     - 4,634
+     - fail: fault over L + 48 (99 cycles added against 88)
+     - 4,635
    * - ``top_scrub``
      - fail: scrub corrected nothing
      - 431,568
    * - ``top_fault_device_sweep``
-     - fail: SLVERR reads
-     - stopped
+     - fail: cycle budget used up with reads still completing
+     - 1,000,000
    * - ``top_zero_range_during_evict``
-     - fail: ``read_reader_free_a``
-     - stopped near 17,900
+     - pass
+     - 62,738
    * - ``top_capacity_exhausted``
-     - fail: ``read_reader_free_a``
-     - stopped near 35,900
+     - pass
+     - 54,986
 
-``top_fault_every_mode`` was run alone on the reduced build
-(``make top-run-top_fault_every_mode``, seed 1, 618,473 cycles). Each mode
-had 512 reads, 64 per placement, and the worst extra time is taken over
-every read of the mode, SLVERR answers included. It fails on the raw and
-Deflate rows, whose failing segments end in SLVERR with no corrected
-codeword, and on the LZ4 rows by their extra latency. No log entry named
-another device or subchannel than the one faulted.
+The rows above from ``top_flush_poison`` on, and the runs below, are from
+the tree with raw and Deflate correction, the shared RS decoder, the
+line-poison masks and read completion at resolution, on the reduced build
+at seed 1 (``make top-run-<test>``). ``top_fault_device_sweep`` there is
+the figure of its last run before the tree was final. The other rows are
+older.
+
+``top_fault_every_mode`` reads 512 lines of each mode, 64 per placement
+of the fault, and the worst extra time is taken over every read of the
+mode. Every read returned its data with OKAY, and no log entry named
+another device or subchannel than the one faulted. It fails only on the
+L + 48 bound, in 34 of its cases (913,232 cycles).
 
 .. list-table:: ``top_fault_every_mode``, reduced build, seed 1, L = 40
    :header-rows: 1
-   :widths: 20 12 12 14 18 24
+   :widths: 30 15 30 25
 
    * - Mode
-     - Reads
      - SLVERR
-     - ``ERR_CRC``
-     - ``ERR_CORRECTED``
-     - Worst extra (L + 48 = 88)
+     - Worst extra over the clean read
+     - Bound (L + 48)
    * - raw
-     - 512
-     - 152
-     - 152
      - 0
-     - 2
+     - 120
+     - 88
    * - LZ4-1K
-     - 512
      - 0
-     - 400
-     - 416
-     - 140
+     - 146
+     - 88
    * - LZ4-4K
-     - 512
      - 0
-     - 1,024
-     - 1,472
-     - 130
+     - 135
+     - 88
    * - Deflate-1K
-     - 512
-     - 256
-     - 400
      - 0
-     - 1
+     - 149
+     - 88
    * - Deflate-4K
-     - 512
-     - 416
-     - 896
      - 0
-     - 2
+     - 641
+     - 88
 
-The read-tag, init and flush-poison tests were run alone on the reduced
-build (``make top-run-<test>``, seed 1) with a testbench built at
-``-CFLAGS -O0``.
-
-* ``top_read_tag_reuse`` passes in 48,509 cycles. 18,678 of 18,768
-  resident-page reads finished in under L beside 2,749 map-miss reads, and
-  the four rounds of barriers ran under them. No checker fired, so the
-  run did not reach the read-tag lifetime fault that stops
-  ``top_zero_range_during_evict``.
-* ``top_init_half_write`` fails on both orders (the second with
-  ``+INIT_W_FIRST``). The idle init takes 577 cycles. With one half of a
-  write in, ``CMD_STATUS.BUSY`` is still set 20,003 cycles after the
-  ``CMD`` write and the other half is never accepted.
-* ``top_poison_during_flush`` fails on one check in 49,785 cycles.
-  Page A's read got SLVERR 368 cycles after the ``CMD`` write, inside the
-  7,812-cycle flush, page B's 8,149 cycles after it. Both pages read SLVERR
-  on every line and reached DRAM poisoned, but ``ERR_POISONED`` did not
-  move.
+* ``top_read_tag_reuse`` passes in 47,828 cycles, with no checker fired.
+  It did not reach the read-tag lifetime fault before its fix either, so
+  that fault is covered by ``top_zero_range_during_evict`` and
+  ``top_capacity_exhausted`` (both stopped on ``read_reader_free_a``
+  before it and pass now), by the host testbench's late resolutions and
+  by ``free_after_resolve_a``.
+* ``top_init_half_write`` passes on both orders. The idle init takes 577
+  cycles, and with one half of a write in, init is done 777 cycles after
+  the ``CMD`` write, after the write's B.
+* ``top_poison_during_flush`` passes in 49,787 cycles, with
+  ``ERR_POISONED`` up by 2 for the two poisoned pages.
+* ``top_poison_race``, ``top_held_read_other_pages`` and
+  ``top_write_waits_frame`` pass (21,148, 21,620 and 56,374 cycles).
 
 The CI set passed on the reduced build with the earlier testbench at
 ``-O0``, including ``top_backpressure`` and ``top_axi_errors`` with every

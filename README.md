@@ -28,17 +28,17 @@ The design, as specified in `doc/`:
 
 ## Status
 
-The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. Flush and invalidate act as the Interface chapter specifies. The top-level suite runs it against a page model and a Python decode of every stored page. CI runs its eleven-test CI set on the Small build at a small configured capacity (`make test-top-small`), where every test passes, and the reduced and Large builds run the same set outside CI. The encoder writes Deflate pages (one dynamic block per chunk) when `DEFLATE_ENABLE` is set and the mode rule keeps them, and the Deflate decoder pool reads them back. On the Small build the top-level Deflate tests check every stored chunk with zlib, every eviction's mode against the mode rule, and idle reads of Deflate pages against their bounds, outside CI. A failing CRC segment of an LZ4 chunk is corrected on the memory side: a run of neighbouring failing segments is fetched with its check bytes, decoded blind and with device erasures, read once more if that fails, and the chunk is resent to its decoder, which restarts. When the retry of an LZ4 chunk still fails, the memory side raises one poison request for the job, and the front end applies it to the map entry through the hazard table only if the entry still names the failing slab. Raw and Deflate chunks are not corrected yet (a failing segment gives SLVERR), and a raw page's line-poison mask is not read yet, which can return poisoned lines as zeros with OKAY (known-issues list). Map-table stripes and free-list nodes are checked and corrected from their own check bytes.
+The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. Flush and invalidate act as the Interface chapter specifies. The top-level suite runs it against a page model and a Python decode of every stored page. CI runs its eleven-test CI set on the Small build at a small configured capacity (`make test-top-small`), where every test passes, and the reduced and Large builds run the same set outside CI, where every test passes too. The encoder writes Deflate pages (one dynamic block per chunk) when `DEFLATE_ENABLE` is set and the mode rule keeps them, and the Deflate decoder pool reads them back. On the Small build the top-level Deflate tests check every stored chunk with zlib, every eviction's mode against the mode rule, and idle reads of Deflate pages against their bounds, outside CI. A failing CRC segment of an LZ4, raw or Deflate chunk is corrected on the memory side: a run of neighbouring failing segments is fetched with its check bytes, decoded blind and with device erasures on the one shared RS decoder, read once more if that fails, and the chunk is resent to its LZ4 decoder, raw-line builder or Deflate lane, which restarts. When the retry of a host read's chunk still fails, the memory side raises one poison request for the job, and the front end takes it at once and applies it to the map entry through the hazard table only if the entry still names the failing slab, counting it in `ERR_POISONED`. A fill's failing lines are poisoned in its frame and reach DRAM as the raw page's line-poison mask, and host reads and fills of such a page read the mask first, so only the lines it names answer SLVERR. Map-table stripes and free-list nodes are checked and corrected from their own check bytes. Patrol scrub is not built (known-issues list).
 
-Reads held in the hazard table behind their own page's zero-range step or commit are parked, with room for every read tag, so reads of other pages pass them. The dispatcher's pools assign a read to a free decoder in every cycle, oldest deadline first, and a read queued behind a decoder's current LZ4 job waits in its subchannel's park buffer, not at the integrity input. A hung top-level run fails in cycles, on the host master's progress watchdog or on the test's cycle budget (Verification environment chapter).
+A read that the page buffer answers completes at the host only once the hazard table has its map resolution, so its read tag is never reused while the table still counts it. Reads held in the hazard table behind their own page's zero-range step or commit are parked, with room for every read tag, so reads of other pages pass them. The dispatcher's pools assign a read to a free decoder in every cycle, oldest deadline first, and a read queued behind a decoder's current LZ4 job waits in its subchannel's park buffer, not at the integrity input. A hung top-level run fails in cycles, on the host master's progress watchdog or on the test's cycle budget (Verification environment chapter).
 
 | Part | What is built |
 |---|---|
 | `rga_top` | Register block, front end, compression path and memory side |
 | Front end | AXI4 front end and hazard table of `rga_host`, `rga_pbuf`, `rga_map`, read completion, read jobs, fills, commits, init, zero-range, flush and invalidate |
 | Compression path | Per compressor `rga_lzc` (histograms in RAM), `rga_enc` (LZ4 and Deflate writers, mode selection) and write-side `rga_integ`, slab requests, commits held until their stripes are written |
-| Memory side | `rga_alloc`, `rga_chan_dispatch`, `rga_chan` and read-side `rga_integ` per subchannel, the `rga_lzd` and `rga_infl` pools, park buffers for queued LZ4 reads, raw-line builders, an error path per subchannel that corrects, retries, resends and poisons LZ4 chunks |
-| `rga_integ` | CRC-32C, RS(80,64) encoder, errors-and-erasures decoder and the segment correction engine `rga_integ_fix`, one per subchannel for now |
+| Memory side | `rga_alloc`, `rga_chan_dispatch`, `rga_chan` and read-side `rga_integ` per subchannel, the `rga_lzd` and `rga_infl` pools, park buffers for queued LZ4 reads, raw-line builders, an error path per subchannel that corrects, retries, resends and poisons LZ4, raw and Deflate chunks, and the Deflate lanes' next-job tables |
+| `rga_integ` | CRC-32C, RS(80,64) encoder, the segment correction engine `rga_integ_fix` of each subchannel, and one errors-and-erasures decoder shared by every subchannel, the map-table check and the free-list node check |
 | `rga_csr` | APB4 registers |
 
 The known-issues list, [doc/known_issues.rst](doc/known_issues.rst), names every missing part, failing test and missed target.
@@ -79,9 +79,13 @@ Each figure names the make target that printed it. Top-level figures are from th
 | ECC stripes read in the Small build's error-free CI set | 0 | 0 | `make test-top-small` |
 | Idle read on the memory side, job accepted to line, worst line (L = 40) | 98 (LZ4-1K) and 195 (LZ4-4K) cycles | 100 and 196 | `make test-memory` |
 | ECC stripes read in error-free top-level tests | 0 | 0 | `make test-top` |
-| Single-device fault, corrected LZ4-1K host read, accepted to line (memory side, L = 40) | 248 to 249 cycles (missed) | L + 72 - 12 + L + 48 = 188 | `make test-memory-fault-latency` |
-| Single-device fault, corrected LZ4-4K host read, accepted to line (memory side, L = 40) | 379 to 380 cycles (missed) | L + 168 - 12 + L + 48 = 284 | `make test-memory-fault-latency` |
-| Segment correction, 17 or 18 codewords, one failed device, request to last beat | 69 cycles | | `make test-integ` |
+| Single-device fault, corrected LZ4-1K host read, accepted to line (memory side, L = 40) | 252 cycles (missed) | L + 72 - 12 + L + 48 = 188 | `make test-memory-fault-latency` |
+| Single-device fault, corrected LZ4-4K host read, accepted to line (memory side, L = 40) | 383 cycles (missed) | L + 168 - 12 + L + 48 = 284 | `make test-memory-fault-latency` |
+| Single-device fault, corrected raw host read, accepted to line (memory side, L = 40) | 232 cycles (missed) | L + 72 - 12 + L + 48 = 188 | `make test-memory-fault-latency` |
+| Single-device fault, corrected Deflate-1K host read, accepted to line (memory side, L = 40) | 971 cycles (missed) | L + 720 - 12 + L + 48 = 836 | `make test-memory-fault-latency` |
+| Segment correction, 17 or 18 codewords, one failed device, request to last beat | 73 cycles | | `make test-integ` |
+| Shared RS decoder, Large build | 271,127 cells, worst slack +746 ps (replaces ten decoders, 2,125,153 cells fewer) | slack 150 ps | `make synth-unit-rga_integ_rsdec_share` |
+| Shared RS decoder, longest wait for a grant | at most 16 cycles per other requester (160 Large, 96 Small); 31 measured against 48 with four requesters | bounded | `make test-integ` |
 | Read after a partial write of the page, line 63 | L + 65 cycles | L + 72 | `make test-top` |
 | 4 KB LZ4 output over the corpus | 1.115 times lz4's default | at most 1.15 | `make test-lzc-ratio` |
 | Compressor throughput, back to back | 511.9 cycles per page | 512 | `make test-lzc` |
@@ -92,14 +96,16 @@ Each figure names the make target that printed it. Top-level figures are from th
 | LZ4 decoder on shaped streams, four sequences per cycle, worst line | 1 cycle inside C(p) + 10 | within C(p) + 10 | `make test-lzd` |
 | Write-side integrity, worst page (raw) | one page every 326 cycles | 512 | `make test-integ` |
 | Read-side integrity intake over a run of jobs | 60.1 bytes per cycle (missed) | 80 | `make test-integ` |
-| Deflate decoder, idle read of a 1 KiB chunk, worst line | 36 cycles inside L + 720 | L + 720 | `make test-infl` |
-| Deflate decoder, idle read of a 4 KiB page, worst line | 33 cycles inside L + 2256 | L + 2256 | `make test-infl` |
+| Deflate decoder, idle read of a 1 KiB chunk, worst line | 35 cycles inside L + 720 | L + 720 | `make test-infl` |
+| Deflate decoder, idle read of a 4 KiB page, worst line | 32 cycles inside L + 2256 | L + 2256 | `make test-infl` |
+| Deflate decoder, back-to-back reads of a 1 KiB chunk's last line on one lane | 488 cycles each alone, 410 with next jobs | | `make test-infl` |
 | Deflate decoder, header and tables from the header's last bit | 37 cycles | 160 | `make test-infl` |
-| Deflate decoder, one lane | 131,834 cells, worst slack -629 ps (missed) | 60,000 cells, slack 0 | `make synth-unit-rga_infl` |
+| Deflate decoder, one lane with next-job tables | 165,544 cells, worst slack -605 ps (missed) | 60,000 cells, slack 0 | `make synth-unit-rga_infl` |
 | LZ4 decoder, after buffering | 463,787 cells, worst slack -518 ps (missed) | 200,000 cells, slack 0 | `make synth-unit-rga_lzd` |
 | Encoder, Large build | worst slack +259.5 ps | 150 ps | `make synth-unit-rga_enc` |
-| Idle read, 1 KiB Deflate page, Small build at 4096 pages, every line | at most L + 317 cycles (L = 40 and 120) | L + 720 | `make top-run-top_deflate_idle_latency TOP_BUILD=SMALL` |
-| Idle read, 4 KiB Deflate page, Small build at 4096 pages, every line | at most L + 805 cycles (L = 40 and 120) | L + 2256 | `make top-run-top_deflate_idle_latency TOP_BUILD=SMALL` |
+| Idle read, 1 KiB Deflate page, Small build at 4096 pages, every line | at most L + 326 cycles (L = 40 and 120) | L + 720 | `make top-run-top_deflate_idle_latency TOP_BUILD=SMALL` |
+| Idle read, 4 KiB Deflate page, Small build at 4096 pages, every line | at most L + 814 cycles (L = 40 and 120) | L + 2256 | `make top-run-top_deflate_idle_latency TOP_BUILD=SMALL` |
+| Loaded Deflate read, 16 outstanding with writes offered at half the host bandwidth (0.25 writes a cycle accepted), Small build at 4096 pages, worst read | 3,155 cycles at L = 40 (missed), 3,119 at L = 120 | 4 x idle: 3,040 at L = 40, 3,360 at L = 120 | `make top-run-top_deflate_loaded TOP_BUILD=SMALL` |
 | Deflate code construction, five sets of a page | 499 cycles | 512 | `make test-enc-code` |
 | RS decoder latency | 12 cycles, one codeword per cycle | 12 | `make test-integ` |
 | Subchannel read rate at the port | 0.875 stripes per cycle | 0.889 | `make test-chan` |
@@ -107,11 +113,14 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Map-cache hit result | 3 cycles | 3 | `make test-map` |
 | Page buffer, Large build | 146,881 cells, worst slack +150.5 ps | 150,000 cells, slack 0 | `make synth-unit-rga_pbuf` |
 | Hazard table, Large build | 76,558 cells, worst slack -42 ps (missed) | slack 0 | `make synth-unit-rga_host_hazard` |
-| Dispatcher, Large build | 53,118 cells, worst slack +124.9 ps | slack 0 | `make synth-unit-rga_chan_dispatch` |
+| Dispatcher, Large build | 54,401 cells, worst slack +244.6 ps | slack 0 | `make synth-unit-rga_chan_dispatch` |
+| Host port, Large build | 39,609 cells, worst slack +299 ps | 60,000 cells, slack 0 | `make synth-unit-rga_host_axi` |
+| Whole design, Large build, before the RS decoder was shared | 12,490,244 cells, 1,688,062 µm² without RAMs, worst slack -628.5 ps, logic above the units -162.7 ps (missed) | slack 0 | `make synth` |
+| Whole design, Small build, before the RS decoder was shared | 6,907,791 cells, 936,395 µm² without RAMs, worst slack -622.2 ps, logic above the units -145.2 ps (missed) | slack 0 | `make synth SYNTH_BUILD=SMALL` |
 | Reads of free pages placed past parked reads, held-page phase | 3,975, longest wait at the port 9 cycles | | `make test-hazard` |
 | Reads of other pages while eight reads of one page are held, reduced build, worst read | 180 cycles, none over its idle bound plus 32 | idle bound plus 32 | `make top-run-top_held_read_other_pages` |
 | Idle read, Large build at 4096 pages, every line | at most L + 66 (LZ4-1K) and L + 162 (LZ4-4K) cycles (L = 40 and 120) | L + 72 and L + 168 | `make test-top-large` |
-| Loaded read, 16 outstanding with writes at half the host bandwidth (0.500 and 0.495 writes a cycle accepted), Large build at 4096 pages, worst read | raw 105, LZ4-1K 237, LZ4-4K 338 cycles at L = 40; raw 174, LZ4-1K 309, LZ4-4K 458 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-run-top_loaded_latency TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large TOP_ARGS=+PAGES=4096` |
+| Loaded read, 16 outstanding with writes at half the host bandwidth (0.500 and 0.496 writes a cycle accepted), Large build at 4096 pages, worst read | raw 109, LZ4-1K 235, LZ4-4K 372 cycles at L = 40; raw 177, LZ4-1K 314, LZ4-4K 474 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-run-top_loaded_latency TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large TOP_ARGS=+PAGES=4096` |
 | Loaded read, 16 outstanding with writes offered at half the host bandwidth (0.25 writes a cycle accepted), Small build at 4096 pages, worst read | raw 105, LZ4-1K 296, LZ4-4K 753 cycles at L = 40; raw 186, LZ4-1K 579, LZ4-4K 975 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-set TOP_BUILD=SMALL TOP_ARGS=+PAGES=4096 TOP_SET=top_loaded_latency` |
 
-Synthesis at the slow corner before placement is reported by `make synth` and `make synth-units` in the Synthesis chapter. Timing at 450 MHz is not yet closed.
+Synthesis at the slow corner before placement is reported by `make synth` and `make synth-units` in the Synthesis chapter, one row per block and build. Timing at 450 MHz is not yet closed.
