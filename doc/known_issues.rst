@@ -177,7 +177,7 @@ Missed targets
        while ``top_loaded_latency`` measures its loaded reads. It took
        0.250 writes a cycle (0.249 at L = 120) against the 0.5 offered, and
        its reads met every bound (worst raw 105, LZ4-1K 296 and LZ4-4K 753
-       cycles at L = 40 against 448, 448 and 832; 186, 579 and 975 at
+       cycles at L = 40 against 448, 448 and 832; 174, 530 and 979 at
        L = 120 against 768, 768 and 1,152). On the reduced build, before
        the dispatcher change, the test missed (LZ4-4K 1,138 and LZ4-1K 731
        at L = 40).
@@ -215,16 +215,22 @@ Missed targets
      - The deadline order matrix of each pool, which lets a pool assign in
        every cycle, and the hold register that keeps the ready to the map
        side on a flop.
-   * - A whole two-core run of ``.ci/run`` has not been measured to its
-       end. Pinned to two cores, lint, elab and ``make test`` took 34
-       minutes, and with the mutants at their earlier CPU time the run
-       comes to about 50 minutes against the target of 60 and the aim of
-       ten (Verification environment chapter, Continuous integration).
-     - That run stopped at ``test-front``, whose file list lacked a
-       checker. The single-threaded Verilator lint of the Large
-       ``rga_top`` and elab of the Small ``rga_top`` set the floor of the
-       lint step, and the Small build's top-level testbench build takes
-       about 21 of the 34 minutes.
+   * - A whole ``.ci/run`` pinned to two cores takes 46 minutes (2,775
+       seconds on a clean clone), inside the target of 60 but far from the
+       aim of ten (Verification environment chapter, Continuous
+       integration).
+     - The Small build's top-level set takes 1,392 seconds of it, most in
+       its testbench build, and the single-threaded Verilator lint of the
+       Large ``rga_top`` (378 seconds) sets the floor of the lint step.
+       The Large build's CI set is not in CI, because its build alone
+       would take the run past 60 minutes on two cores. It is run before a
+       landing instead.
+   * - A full run wrote about 11 GB of build files while the mutant copies
+       stayed on disk. On a disk with 2.7 GB free every C++ build of a run
+       failed at once.
+     - ``dv/mutants/run.py`` now deletes each copy once it is judged, and
+       ``.ci/run`` reports the free space and stops with its reason below
+       8 GB.
 
 Weaknesses
 ----------

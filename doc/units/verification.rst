@@ -1025,8 +1025,9 @@ leaves little room for the 1.15 compression target.
 Continuous integration
 ----------------------
 
-``.ci/run`` installs the packages it needs, then runs four steps, and a
-failure in any of them fails the run:
+``.ci/run`` installs the packages it needs, checks that the build disk
+has at least 8 GB free, then runs four steps, and a failure in any of
+them fails the run:
 
 .. list-table::
    :header-rows: 1
@@ -1238,19 +1239,16 @@ the Large build's ``top_reset_alone`` 504. The Small build was not built
 at ``-O0`` again with the current testbench, so the two settings were
 not compared on one tree.
 
-A clean clone of the tree, taken before the front-end lint list gained
-the hold checker and before the encoder and read-side integrity splits,
-ran ``.ci/run`` pinned to two cores
-(``taskset -c 0,1``), with an empty ``HOME``, while other builds used the
-remaining six cores. Lint, elab and ``make test`` took 2,054 seconds (34
-minutes) in all. ``test-top-small`` took 1,388 seconds of that, 123 of
-them in its eleven runs and the rest in its build, and ``test-memory``
-309. ``test-front`` stopped at its build on the missing file, which saved
-its three runs, and the run ended there, so the mutant step was not
-reached. With the mutants at the 28 CPU minutes they took on six cores
-in an earlier run, a whole two-core run comes to about 50 minutes, against
-the target of 60. That is an estimate for the mutant step, not a
-measurement.
+A clean clone of the tree ran ``.ci/run`` pinned to two cores
+(``taskset -c 0,1``), with ``CI=true``, an empty ``HOME`` and no standard
+input, while other builds used the remaining six cores. The whole run,
+lint, elab, ``make test`` (23 passed, 0 failed) and ``make mutants`` (29
+passed, 0 failed), took 2,775 seconds (46 minutes) against the target of
+60. ``test-top-small`` took 1,392 seconds of that, 199 of them in its
+eleven runs and the rest in its build, ``test-memory`` 351 and the
+Verilator lint of the Large ``rga_top`` 378. The run kept about 11 GB of
+build files, 5.7 GB of them in the mutant copies, which are now deleted
+as each mutant is judged.
 
 The largest items left are the Small build's top-level set (a third of
 the total, 1,948 CPU seconds of it in the build), the mutants (the three

@@ -31,8 +31,16 @@ def copy_tree(destination):
 
 
 def run_one(row):
+    work = ROOT / "build/mutants" / row[0]
+    try:
+        return judge_one(row, work)
+    finally:
+        # Each copy holds a whole build, so it goes as soon as it is judged
+        shutil.rmtree(work, ignore_errors=True)
+
+
+def judge_one(row, work):
     ident, unit, kind, path, line, old, new, test = row
-    work = ROOT / "build/mutants" / ident
     copy_tree(work)
     source = work / path
     if not source.exists():
