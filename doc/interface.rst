@@ -1308,13 +1308,14 @@ Capacity
      - RO
      - 0
      - Stripes of subchannel s not in any slab that is allocated or
-       awaiting its deferred free
+       awaiting its deferred free. It reads 0 until the first init
+       completes.
    * - 0x520
      - ``FREE_FRAMES.FRAMES``
      - 15:0
      - RO
-     - 0
-     - Free page-buffer frames
+     - 256 / 64 / 16
+     - Free page-buffer frames, counting frames still being wiped
    * - 0x524
      - ``SLAB_BASE.STRIPE``
      - 31:0

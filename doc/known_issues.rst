@@ -368,8 +368,8 @@ Weaknesses
    * - Map lookups run at half rate while a flush or invalidate scan runs.
      - Scan operations alternate with requests in the ``rga_map``
        pipeline.
-   * - After reset or init every frame is wiped before it is free, about
-       11 cycles a frame (about 2,800 cycles for the Large build's 256
+   * - After reset or init every frame is wiped before a write can take
+       it, about 11 cycles a frame (about 2,800 cycles for the Large build's 256
        frames).
      - Dropped frames are zeroed in the line RAM instead of keeping
        per-line valid flops.
