@@ -57,9 +57,10 @@ A transient error that a blind pass fixes on one device would otherwise
 push every other codeword of the job into erasure decoding on the wrong
 device, where 8 erasures and 8 real errors exceed the code.
 
-Every corrected codeword adds to ``ERR_CORRECTED`` and makes a log entry
-naming the implicated device (15 when the corrections spread over more
-than one).
+Every corrected codeword adds to ``ERR_CORRECTED``. A corrected run of
+neighbouring failing segments makes one log entry (kind 2) on its first
+restored segment, with the stripe of that segment's first byte, naming the
+implicated device (15 when the corrections spread over more than one).
 
 Retry and poison
 ----------------
@@ -236,8 +237,8 @@ Every segment fetch reads the ECC stripes of its codewords once, so
 ``ERR_ECC_FETCH`` still equals ``ERR_CRC`` once the block is idle. A
 corrected run makes one log entry (kind 2) on its first restored segment,
 with the device that ``rga_integ_fix`` reports, and adds the run's changed
-codewords to ``ERR_CORRECTED``. A segment of the run that is retried or
-stays uncorrectable makes its own entry.
+codewords to ``ERR_CORRECTED``. A segment of the run that stays
+uncorrectable after its retry makes its own entry.
 
 ``make test-memory`` damages every device in turn on LZ4-1K and raw
 pages with one, two and four segments per chunk, and four devices on

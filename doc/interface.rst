@@ -1226,8 +1226,11 @@ Errors
      - Decoder format errors after the CRCs passed
 
 The error log keeps the four newest events. Entry 0 is the newest, and a
-new event moves the others down and drops entry 3. Every CRC failure,
-correction and uncorrectable event makes one entry.
+new event moves the others down and drops entry 3. Every CRC failure and
+uncorrectable event makes one entry. A correction makes one entry (kind 2)
+per corrected run of neighbouring failing segments, on the first segment
+of the run that the correction restored, and ``ERR_CORRECTED`` counts every
+codeword it corrected.
 
 .. list-table::
    :header-rows: 1
@@ -1281,7 +1284,8 @@ correction and uncorrectable event makes one entry.
      - 31:0
      - RO
      - 0
-     - Stripe holding the first byte of the failing segment or codeword
+     - Stripe holding the first byte of the failing segment, or of a
+       corrected run's first restored segment
    * - 0x4A0
      - ``LOG_CLEAR.CLEAR``
      - 0

@@ -307,8 +307,9 @@ subchannel is idle only when no record, request, stripe or resend is left.
 Every first-pass CRC failure adds one to ``mem_csr_err.crc`` and makes one
 log entry (kind 1, device 15). Every first read of a segment's ECC stripes
 adds one to ``mem_csr_err.ecc_fetch``, so the two counts agree once the
-cluster is idle. A corrected segment adds its changed codewords to
-``mem_csr_err.corrected`` and makes one entry (kind 2) with its device. A
+cluster is idle. A corrected run adds its changed codewords to
+``mem_csr_err.corrected`` and makes one entry (kind 2) with its device, on
+its first restored segment. A
 retry adds one to ``mem_csr_err.retry`` and makes no entry. A segment
 still failing after its retry adds one to ``mem_csr_err.uncorrectable``
 and makes one entry (kind 3, device 15). The subchannel sends its CRC
