@@ -153,9 +153,7 @@ The front end reads the mask with a job of its own (a mask job, 8 bytes and
 their CRC at expanded offset 4112) before the line's job, and sends the
 line's job only when the line's bit is clear. A fill reads the mask first
 in the same way and poisons the returned lines whose bits are set (Front
-end chapter, Line-poison masks). A mask job is a raw job, so for now a
-failing mask CRC gets its ECC fetch but no correction or retry, and the
-mask counts as uncorrectable.
+end chapter, Line-poison masks).
 
 Inline-ECC stripes
 ------------------
@@ -342,7 +340,4 @@ These parts are not built yet:
   ``ERR_INLINE_CORRECTED``, but only free-list nodes log their
   corrections
 * patrol scrub, whose port on the shared decoder is tied off
-* a test of a line-poison mask whose segment fails its CRC. The mask
-  job is untested under faults, and a mask that stays wrong poisons every
-  line of its read
 * the inline-ECC decode of map-table and free-list stripes

@@ -287,7 +287,7 @@ Weaknesses
        counts the read as pending. No requirement bounds hit latency.
    * - A read of a raw page with a line-poison mask takes two DRAM round
        trips, the mask job and then the line's job. No bound is measured
-       for it, and no fault test hits a mask job.
+       for it.
      - The mask sits in the page's padding and is read only for pages
        whose entry has ``poison`` set.
    * - A poison request from a read that has since ended is recognised by
