@@ -377,7 +377,10 @@ to a write whose W is already in, and ``s_axi_wready`` is low unless the W
 belongs to a write whose AW is already in. The READY signals may also be low for other reasons
 (reset, initialization, a write waiting for a frame). When fewer requests
 are outstanding, the block is otherwise idle and a frame is free, a valid
-request is accepted within 16 cycles.
+request is accepted within 16 cycles. The block is otherwise idle when no
+eviction, fill, command step, poison request, scrub step or map write-back
+is in flight. Requests that wait only for RREADY or BREADY do not keep it
+from being idle. A frame is free while ``FREE_FRAMES`` is nonzero.
 
 W beats may arrive before, with or after their AW. AXI4 W beats carry no
 ID and belong to writes in AW order, and the block pairs them that way.
