@@ -1053,7 +1053,9 @@ Status and interrupts
      - RO
      - 0
      - No host request outstanding and no eviction, fill, command step,
-       poison request, scrub step or map write-back in flight
+       poison request, scrub step or map write-back in flight. Deferred
+       frees are not included, so ``FREE_STRIPES`` can still rise after
+       ``IDLE`` is set while queued frees are released.
    * - 0x204
      - ``INT_STATUS``
      - 4:0
