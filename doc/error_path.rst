@@ -70,14 +70,16 @@ If the segment still fails, its data and ECC stripes are read once more
 segment is uncorrectable.
 
 * A host read gets SLVERR with zero data.
-* A fill marks the lines of the chunk that are not already full as
-  poisoned in the frame.
+* A fill marks lines of the chunk as poisoned in the frame. Of the
+  chunk's lines that are not full, at least those the fill could not fill
+  (for a raw chunk, the lines of its failing segments) and at most all of
+  them are poisoned.
 * A poison request (``PAGE_OP_POISON``) carrying the subchannel and start
   stripe of the slab goes to the hazard table. It changes the entry only
   if the entry still names that slab, and is otherwise only logged. On a
   compressed page it sets ``poison``. On a raw page it starts a fill and
   an eviction instead, which store the page raw with n = 1 and a
-  line-poison mask of the lines that stay uncorrectable.
+  line-poison mask of the frame's poisoned lines.
 * ``ERR_UNCORRECTABLE`` counts the segment, the log records it and the
   ``UNCORRECTABLE`` event is raised.
 

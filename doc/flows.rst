@@ -150,8 +150,10 @@ poison request on a raw page, never by a read.
    job per chunk.
 #. Each decoded line is written into the frame, but only into bytes the
    host has not written, whatever the interleaving with host writes.
-#. If a chunk cannot be corrected, its lines that are not already full
-   are marked poisoned in the frame. If the page's entry is poisoned (any
+#. If a chunk cannot be corrected, lines of it are marked poisoned in the
+   frame. Of its lines that are not full, at least those the fill could
+   not fill (for a raw chunk, the lines of its failing segments) and at
+   most all of them are poisoned. If the page's entry is poisoned (any
    mode other than raw), nothing is read and every line that is not full
    is marked poisoned. For a raw page with a line-poison mask, the masked
    lines that are not full are marked poisoned.

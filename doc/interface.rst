@@ -434,8 +434,10 @@ A line becomes poisoned when the block cannot return correct data for it.
 The causes are an uncorrectable error on a read, fill or scrub of the
 page, a decoder format error after the CRCs passed, and an uncorrectable
 map-table stripe. For a page stored compressed, the whole page becomes
-poisoned. For a page stored raw, only the lines of the failing CRC
-segments do (see the Error path chapter).
+poisoned. For a page stored raw, of each failing chunk's lines that are
+not full (not every byte written by the host), at least the lines of its
+failing CRC segments and at most all of them become poisoned (see the
+Error path chapter).
 
 A read of a poisoned line gets SLVERR with zero data. A write with all 64
 strobes set clears the line's poison, and later reads of that line return
@@ -444,8 +446,10 @@ but the line stays poisoned.
 
 The failing read always gets SLVERR, and it is sent only after the block
 has placed the page's poison request in page order, one request per
-failing read. A failing fill poisons the lines it could not fill in the
-page buffer instead. Other reads of the page that are in flight while the
+failing read. A failing fill poisons lines in the page buffer instead. Of
+the failing chunk's lines that are not full, at least those the fill could
+not fill (for a raw chunk, the lines of its failing segments) and at most
+all of them are poisoned. Other reads of the page that are in flight while the
 poison is being applied, including reads issued after that SLVERR, may get
 either correct data with OKAY or SLVERR, never wrong data with OKAY. Once the block is idle
 (``STATUS.IDLE`` set) and no eviction of the page was in flight, reads of
@@ -1390,8 +1394,9 @@ Ordering chapter.
        that failed. Otherwise it is only logged and the page keeps the new
        data.
    * - Poison request on a page stored raw
-     - The page is filled and evicted, and only the lines of failing
-       segments end up poisoned.
+     - The page is filled and evicted. Of each failing chunk's lines that
+       are not full, at least the lines of its failing segments and at
+       most all of them end up poisoned.
    * - Write to a poisoned line
      - See Poison.
    * - Scrub and host requests
