@@ -1115,6 +1115,8 @@ Each mode m (0 zero, 1 raw, 2 LZ4-4K, 3 LZ4-1K, 4 Deflate-4K, 5 Deflate-1K)
 has five registers at 0x300 + 0x20m. Page and byte counts describe the
 map table as it stands. An eviction commit adds the new entry and removes
 the one it replaces, and so do zero-range steps and poison updates.
+After an uncorrectable map-table stripe, the four entries it held stay
+counted under their old modes until the next init.
 The 48-bit counters are read low word first, and reading the low word
 captures the high word for the next read of it.
 
