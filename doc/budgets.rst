@@ -73,7 +73,10 @@ Loaded reads
 With 16 random reads outstanding and writes at half the host bandwidth (a
 64-byte write every other cycle on average), no read may exceed four times
 its mode's idle bound: 4L + 288 for LZ4-1K, 4L + 672 for LZ4-4K and
-4L + 2880 for Deflate-1K.
+4L + 2880 for Deflate-1K. The 16 reads go to random lines of stored pages
+of any mode and subchannel, each with an ID that no open read holds. Raw
+and zero reads are held to four times the LZ4-1K idle bound, and a
+Deflate-4K read may be among them without a loaded bound of its own.
 
 The decoder pools carry this. The dispatcher gives each host read a
 deadline of its acceptance time plus four times its mode's idle bound and
