@@ -1,7 +1,8 @@
 // Same-page order at the ports of the hazard table: an eviction commit,
 // zero-range step or poison request reaches stage A only after every read
-// of its page placed before it has resolved, and nothing of a page is
-// placed while its zero-range step waits. A read may be accepted before it
+// of its page placed before it has resolved, nothing of a page is placed
+// while its zero-range step waits, and no eviction starts while a drop,
+// zero-range step or poison request of its page is at stage A to C. A read may be accepted before it
 // is placed, so reads are taken from stage A, a cycle after their placement,
 // and the engine placements are looked at a cycle late to match.
 module rga_host_hazard_order_checker
@@ -223,9 +224,45 @@ module rga_host_hazard_order_checker
       (pbuf_haz_victim_valid && haz_pbuf_victim_ready && (pbuf_haz_victim.page == zero_page_q)) ||
       (scrub_place && (chan_haz_scrub_page == zero_page_q))));
 
+  // Drops, zero-range steps and poison requests at stage A in the last
+  // three cycles, for eviction starts
+  logic frame_at_a;
+  logic [2:0] frame_at_a_q;
+  page_t frame_page_q[3];
+  logic evict_place;
+  logic evict_early;
+  logic evict_after_step;
+
+  assign frame_at_a = engine_at_a[ZERO] || engine_at_a[POISON] ||
+      (haz_pipe_op_valid_a && (haz_pipe_op_a.kind == HAZ_OP_DROP));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_at_a_q <= '0;
+    end else begin
+      frame_at_a_q <= {frame_at_a_q[1:0], frame_at_a};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    frame_page_q[0] <= haz_pipe_op_a.page;
+    frame_page_q[1] <= frame_page_q[0];
+    frame_page_q[2] <= frame_page_q[1];
+  end
+
+  assign evict_place = pbuf_haz_victim_valid && haz_pbuf_victim_ready &&
+      (pbuf_haz_victim.kind == VICTIM_EVICT);
+  assign evict_early = evict_place && (
+      (frame_at_a && (haz_pipe_op_a.page == pbuf_haz_victim.page)) ||
+      (frame_at_a_q[0] && (frame_page_q[0] == pbuf_haz_victim.page)) ||
+      (frame_at_a_q[1] && (frame_page_q[1] == pbuf_haz_victim.page)));
+  assign evict_after_step = evict_place && frame_at_a_q[2] &&
+      (frame_page_q[2] == pbuf_haz_victim.page);
+
 `ifdef FORMAL
   always_comb begin
     if (rst_n) begin
+      evict_after_frame_ops_a : assert (!evict_early);
       commit_after_reads_a : assert (!engine_at_a[COMMIT] || (before_q[COMMIT] == '0));
       zero_after_reads_a : assert (!engine_at_a[ZERO] || (before_q[ZERO] == '0));
       poison_after_reads_a : assert (!engine_at_a[POISON] || (before_q[POISON] == '0));
@@ -251,6 +288,7 @@ module rga_host_hazard_order_checker
     if (rst_n) begin
       commit_waited_c : cover (engine_at_a[COMMIT] && waited_q[COMMIT]);
       zero_waited_c : cover (engine_at_a[ZERO] && waited_q[ZERO]);
+      evict_after_step_c : cover (evict_after_step);
     end
   end
 `else
@@ -267,6 +305,12 @@ module rga_host_hazard_order_checker
 
   zero_holds_page_a :
   assert property (@(posedge clk) disable iff (!rst_n) !zero_late);
+
+  evict_after_frame_ops_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !evict_early);
+
+  evict_after_step_c :
+  cover property (@(posedge clk) disable iff (!rst_n) evict_after_step);
 `endif
 
 endmodule

@@ -16,6 +16,11 @@ module tb_hazard;
   localparam int unsigned HELD_PAGES = 8;
   localparam int unsigned FREE_PAGES = 3;
   localparam int unsigned PORT_READ_BOUND = 64;
+  // Directed cases: the page, and the cycles from a step at stage A until
+  // an eviction offered behind it must be placed
+  localparam page_t DIRECTED_PAGE = page_t'(2);
+  localparam int unsigned STEP_EVICT_BOUND = 4;
+  localparam string STAGE_NAMES[3] = '{"A", "B", "C"};
   localparam string ENGINE_NAMES[3] = '{"commit", "zero-range step", "poison request"};
   localparam string REQUEST_NAMES[8] = '{
       "read",
@@ -169,12 +174,14 @@ module tb_hazard;
   int unsigned poison_percent;
   int unsigned scrub_percent;
   int unsigned park_percent;
+  int unsigned park_min;
   int unsigned park_max;
   int unsigned credit_percent;
   int unsigned frame_percent;
   bit traffic;
   bit held_phase;
   page_t held_target;
+  bit directed;
 
   // Scoreboard state
   longint unsigned now;
@@ -257,6 +264,16 @@ module tb_hazard;
   bit recent_valid[3];
   page_t recent_page[3];
 
+  // Drops, zero-range steps and poison requests at stage A in this cycle
+  // and the two before, for eviction starts
+  bit frame_recent_valid[3];
+  page_t frame_recent_page[3];
+
+  // Directed cases
+  longint unsigned directed_step_a;
+  longint unsigned directed_victim_at;
+  bit directed_offer_seen;
+
   function automatic int unsigned chance(int unsigned percent);
     return (($urandom % 100) < percent) ? 1 : 0;
   endfunction
@@ -310,6 +327,7 @@ module tb_hazard;
     end
     write_check_q = 1'b0;
     expect_op_a_q = 1'b0;
+    frame_recent_valid = '{default: 1'b0};
     poison_engine_busy = 1'b0;
     poison_held = 1'b0;
     poison_released = 1'b0;
@@ -367,6 +385,7 @@ module tb_hazard;
     end else begin
       check_stage_a();
       track_recent();
+      track_frame_ops();
       check_placements();
       check_resolutions();
       check_leaves();
@@ -414,6 +433,7 @@ module tb_hazard;
           end
           check_earlier_reads(page, zero_seq[page], "zero step");
           zero_pending[page] = 1'b0;
+          directed_step(page);
           engine_done(1);
           zeros_done++;
           zero_next = now + 5 + ($urandom % 200);
@@ -435,7 +455,8 @@ module tb_hazard;
           end
           check_earlier_reads(page, poison_seq[page], "poison request");
           poison_pending[page] = 1'b0;
-          poison_issue_cycle   = now;
+          directed_step(page);
+          poison_issue_cycle = now;
           engine_done(2);
           poisons_done++;
         end
@@ -530,6 +551,27 @@ module tb_hazard;
     recent_page[0]  = haz_pipe_read_a.page;
   endtask
 
+  task automatic track_frame_ops();
+    frame_recent_valid[2] = frame_recent_valid[1];
+    frame_recent_page[2] = frame_recent_page[1];
+    frame_recent_valid[1] = frame_recent_valid[0];
+    frame_recent_page[1] = frame_recent_page[0];
+    frame_recent_valid[0] = haz_pipe_op_valid_a && (haz_pipe_op_a.kind inside {HAZ_OP_DROP,
+                                                                               HAZ_OP_ZERO,
+                                                                               HAZ_OP_POISON});
+    frame_recent_page[0] = haz_pipe_op_a.page;
+  endtask
+
+  // The step of the directed page is at stage A in the cycle after it
+  // executed, and the eviction offer must then be the op lane's candidate
+  task automatic directed_step(input page_t page);
+    if (directed && (page == DIRECTED_PAGE)) begin
+      directed_step_a = now;
+      directed_offer_seen = pbuf_haz_victim_valid && (pbuf_haz_victim.page == DIRECTED_PAGE) &&
+          (pbuf_haz_victim.kind == VICTIM_EVICT) && (dut.candidate_q == 3'(SOURCE_VICTIM));
+    end
+  endtask
+
   task automatic engine_done(input int engine);
     engine_waiting[engine] = 1'b0;
     if (now - engine_placed_at[engine] > max_engine_wait) begin
@@ -609,6 +651,18 @@ module tb_hazard;
       end
       if (zero_pending[page] || poison_pending[page]) begin
         fail($sformatf("eviction of page %0d started behind a zero or poison step", page));
+      end
+      for (int stage = 0; stage < 3; stage++) begin
+        if (frame_recent_valid[stage] && (frame_recent_page[stage] == page)) begin
+          fail($sformatf(
+               "eviction of page %0d started beside its drop or step at stage %s",
+               page,
+               STAGE_NAMES[stage]
+               ));
+        end
+      end
+      if (directed && (page == DIRECTED_PAGE)) begin
+        directed_victim_at = now;
       end
       evict_state[page] = EVICT_RUNNING;
       evict_frame[page] = pbuf_haz_victim.frame;
@@ -833,7 +887,7 @@ module tb_hazard;
     end
 
     // Host reads
-    if (!host_haz_read_valid || haz_host_read_ready) begin
+    if (!directed && (!host_haz_read_valid || haz_host_read_ready)) begin
       host_haz_read_valid <= 1'b0;
       tag = free_tag();
       if (traffic && (tag >= 0) && (chance(read_percent) != 0)) begin
@@ -858,14 +912,16 @@ module tb_hazard;
     end
 
     // Eviction starts may be taken back before they are accepted
-    if (haz_pbuf_victim_ready || (evict_hold == 0)) begin
-      pbuf_haz_victim_valid <= traffic && (chance(evict_percent) != 0);
-      pbuf_haz_victim.kind  <= ((chance(35) != 0) && !held_phase) ? VICTIM_DROP : VICTIM_EVICT;
-      pbuf_haz_victim.page  <= pick_page();
-      pbuf_haz_victim.frame <= frame_t'($urandom);
-      evict_hold = $urandom % 24;
-    end else begin
-      evict_hold--;
+    if (!directed) begin
+      if (haz_pbuf_victim_ready || (evict_hold == 0)) begin
+        pbuf_haz_victim_valid <= traffic && (chance(evict_percent) != 0);
+        pbuf_haz_victim.kind  <= ((chance(35) != 0) && !held_phase) ? VICTIM_DROP : VICTIM_EVICT;
+        pbuf_haz_victim.page  <= pick_page();
+        pbuf_haz_victim.frame <= frame_t'($urandom);
+        evict_hold = $urandom % 24;
+      end else begin
+        evict_hold--;
+      end
     end
 
     // Eviction progress: fill done, then commit or withdraw
@@ -913,7 +969,7 @@ module tb_hazard;
     end
 
     // Zero-range steps, one at a time
-    if (!csr_haz_zero_valid || haz_csr_zero_ready) begin
+    if (!directed && (!csr_haz_zero_valid || haz_csr_zero_ready)) begin
       csr_haz_zero_valid <= 1'b0;
       if (traffic && !haz_csr_zero_ready && (zero_next <= now) && (chance(zero_percent) != 0)) begin
         csr_haz_zero_valid <= 1'b1;
@@ -923,7 +979,7 @@ module tb_hazard;
     end
 
     // Poison requests, mostly naming a registered reader
-    if (!integ_haz_poison_valid || haz_integ_poison_ready) begin
+    if (!directed && (!integ_haz_poison_valid || haz_integ_poison_ready)) begin
       integ_haz_poison_valid <= 1'b0;
       if (traffic && !haz_integ_poison_ready && (chance(poison_percent) != 0)) begin
         candidates.delete();
@@ -962,7 +1018,7 @@ module tb_hazard;
       tag = int'(haz_pipe_read_a.tag);
       if (chance(park_percent) != 0) begin
         reader_state[tag] = READER_PARKED;
-        reader_due[tag]   = now + 2 + ($urandom % park_max);
+        reader_due[tag]   = now + park_min + ($urandom % park_max);
         parked_reads++;
       end else begin
         map_haz_resolve_valid_b  <= 1'b1;
@@ -1050,6 +1106,103 @@ module tb_hazard;
              enters, leaves, held_leaves);
   endtask
 
+  // A zero-range step or poison request of a page waits for a read of it,
+  // while an eviction of the page is offered and refused behind it. When the
+  // read resolves, the step executes in cycle t, and in t+1 the offer is the
+  // op lane's candidate with the slot bits that refused it cleared. The
+  // eviction must wait until the step has left stage C, and no longer.
+  task automatic step_then_evict(input bit poison);
+    automatic int tag;
+    automatic int unsigned count;
+    automatic string name;
+
+    name = poison ? "poison request" : "zero-range step";
+    directed = 1'b1;
+    traffic = 1'b0;
+    credit_percent = 100;
+    frame_percent = 100;
+    park_percent = 100;
+    park_min = 12;
+    park_max = 4;
+    directed_step_a = 0;
+    directed_victim_at = 0;
+    directed_offer_seen = 1'b0;
+
+    // Read of the page, resolved from an MSHR about 12 cycles after stage A
+    @(posedge clk);
+    tag = free_tag();
+    reader_state[tag] = READER_PLACED;
+    reader_page[tag] = '1;
+    reader_seq[tag] = '1;
+    host_haz_read_valid <= 1'b1;
+    host_haz_read.page  <= DIRECTED_PAGE;
+    host_haz_read.line  <= '0;
+    host_haz_read.tag   <= read_tag_t'(tag);
+    if (poison) begin
+      integ_haz_poison_valid <= 1'b1;
+      integ_haz_poison.page <= DIRECTED_PAGE;
+      integ_haz_poison.sub <= '0;
+      integ_haz_poison.start_stripe <= '0;
+      integ_haz_poison.reader_valid <= 1'b0;
+      integ_haz_poison.reader <= '0;
+    end else begin
+      csr_haz_zero_valid <= 1'b1;
+      csr_haz_zero_page  <= DIRECTED_PAGE;
+    end
+
+    // The step waits for the read, and the eviction is offered behind it
+    count = 0;
+    while (!(poison ? haz_integ_poison_ready : haz_csr_zero_ready) && (count < 100)) begin
+      if (haz_host_read_ready) begin
+        host_haz_read_valid <= 1'b0;
+      end
+      @(posedge clk);
+      count++;
+    end
+    host_haz_read_valid <= 1'b0;
+    integ_haz_poison_valid <= 1'b0;
+    csr_haz_zero_valid <= 1'b0;
+    pbuf_haz_victim_valid <= 1'b1;
+    pbuf_haz_victim.kind <= VICTIM_EVICT;
+    pbuf_haz_victim.page <= DIRECTED_PAGE;
+    pbuf_haz_victim.frame <= frame_t'(5);
+
+    count = 0;
+    while ((directed_victim_at == 0) && (count < 200)) begin
+      @(posedge clk);
+      count++;
+    end
+    pbuf_haz_victim_valid <= 1'b0;
+
+    if (directed_step_a == 0) begin
+      fail($sformatf("directed %s: the step never reached stage A", name));
+    end else if (!directed_offer_seen) begin
+      fail($sformatf("directed %s: the eviction was not the candidate after the step", name));
+    end else if (directed_victim_at == 0) begin
+      fail($sformatf("directed %s: the eviction was never placed", name));
+    end else if (directed_victim_at < directed_step_a + PIPE_STAGES) begin
+      fail($sformatf(
+           "directed %s: eviction placed %0d cycles after the step",
+           name,
+           directed_victim_at - directed_step_a
+           ));
+    end else if (directed_victim_at > directed_step_a + STEP_EVICT_BOUND) begin
+      fail($sformatf(
+           "directed %s: eviction held %0d cycles after the step",
+           name,
+           directed_victim_at - directed_step_a
+           ));
+    end
+    $display("directed %s: step at stage A in cycle %0d, eviction placed %0d cycles later", name,
+             directed_step_a, directed_victim_at - directed_step_a);
+    directed = 1'b0;
+    park_min = 2;
+    park_max = 40;
+    park_percent = 30;
+    credit_percent = 85;
+    frame_percent = 80;
+  endtask
+
   task automatic pulse_reset(input int unsigned cycles);
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
@@ -1081,10 +1234,12 @@ module tb_hazard;
     poison_percent = 2;
     scrub_percent = 3;
     park_percent = 30;
+    park_min = 2;
     park_max = 40;
     credit_percent = 85;
     frame_percent = 80;
     evict_hold = 0;
+    directed = 1'b0;
 
     // A falling edge starts the asynchronous reset from time zero
     rst_n = 1'b1;
@@ -1099,6 +1254,13 @@ module tb_hazard;
     pulse_reset(3);
     run_phase("after reset", 2000);
     drain("mixed");
+
+    // An eviction offered behind a zero-range step and a poison request
+    // that execute the cycle before it is looked at
+    step_then_evict(1'b0);
+    drain("zero-range step, then eviction");
+    step_then_evict(1'b1);
+    drain("poison request, then eviction");
 
     // One hot page read every cycle while its commits, zero-range steps
     // and poison requests must still get through

@@ -88,6 +88,8 @@ module rga_host_hazard
   logic run_q;
   logic drop_h;
   logic recent_h;
+  logic frame_recent_h;
+  logic victim_settled_h;
   logic zero_recent_h;
   logic write_bank_clash_h;
 
@@ -139,6 +141,7 @@ module rga_host_hazard
   logic op_alloc_h;
   logic op_issue_h;
   haz_op_t op_issue_payload_h;
+  logic op_issue_frame_h;
 
   // Engine execution
   logic commit_exec_h;
@@ -407,13 +410,19 @@ module rga_host_hazard
       .lane_window_read_page_h(read_h.page),
       .lane_window_op_issue_h(op_issue_h),
       .lane_window_op_page_h(op_issue_payload_h.page),
+      .lane_window_op_frame_h(op_issue_frame_h),
       .lane_window_candidate_page_h(candidate_page_h),
       .engine_window_zero_page(zero_q.page),
       .window_lane_recent_h(recent_h),
+      .window_lane_frame_recent_h(frame_recent_h),
       .window_engine_zero_recent_h(zero_recent_h)
   );
 
   assign drop_h = (pbuf_haz_victim.kind == VICTIM_DROP);
+
+  // Victim checks on the window come in as one early term beside the slot
+  // state, which keeps them off the op-lane CAM path
+  assign victim_settled_h = drop_h ? !recent_h : !frame_recent_h;
 
   // A write waits a cycle when the read placed beside it uses the same
   // page-buffer bank. Reads keep priority, and the front end only presents
@@ -430,7 +439,7 @@ module rga_host_hazard
       candidate_ok_h = !op_state_h.hold && op_credit_h && pbuf_haz_frame_ready &&
           !write_bank_clash_h && !park_write_clash;
       SOURCE_VICTIM:
-      candidate_ok_h = (drop_h ? !recent_h : op_room_h) && !op_state_h.evict &&
+      candidate_ok_h = victim_settled_h && (drop_h || op_room_h) && !op_state_h.evict &&
           !op_state_h.no_evict && op_credit_h;
       SOURCE_WITHDRAW: candidate_ok_h = op_credit_h;
       SOURCE_FILL: candidate_ok_h = op_credit_h;
@@ -629,6 +638,10 @@ module rga_host_hazard
       endcase
     end
   end
+
+  // Ops that drop a frame or change the entry outside an eviction
+  assign op_issue_frame_h = (op_issue_payload_h.kind == HAZ_OP_DROP) ||
+      (op_issue_payload_h.kind == HAZ_OP_ZERO) || (op_issue_payload_h.kind == HAZ_OP_POISON);
 
   // Stage A registers
   always_ff @(posedge clk or negedge rst_n) begin

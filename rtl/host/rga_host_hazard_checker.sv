@@ -14,6 +14,9 @@ module rga_host_hazard_checker
     input logic                           host_haz_write_valid,
     input logic                           haz_host_write_ready,
     input host_write_req_t                host_haz_write,
+    input logic                           pbuf_haz_victim_valid,
+    input logic                           haz_pbuf_victim_ready,
+    input haz_victim_t                    pbuf_haz_victim,
     input logic                           pbuf_haz_withdraw_valid,
     input logic                           haz_pbuf_withdraw_ready,
     input haz_frame_op_t                  pbuf_haz_withdraw,
@@ -168,6 +171,34 @@ module rga_host_hazard_checker
       haz_pipe_op_valid_a && (haz_pipe_op_a.kind == HAZ_OP_ZERO) |->
       !(write_a_q[0] && (write_page_a_q[0] == haz_pipe_op_a.page)) &&
       !(write_a_q[1] && (write_page_a_q[1] == haz_pipe_op_a.page)));
+
+  // No eviction starts while a drop, zero-range step or poison request of
+  // its page is at stage A, B or C
+  logic frame_op_a;
+  logic [1:0] frame_op_a_q;
+  page_t frame_page_a_q[2];
+
+  assign frame_op_a = haz_pipe_op_valid_a && ((haz_pipe_op_a.kind == HAZ_OP_DROP) ||
+      (haz_pipe_op_a.kind == HAZ_OP_ZERO) || (haz_pipe_op_a.kind == HAZ_OP_POISON));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_op_a_q <= '0;
+      frame_page_a_q[0] <= '0;
+      frame_page_a_q[1] <= '0;
+    end else begin
+      frame_op_a_q <= {frame_op_a_q[0], frame_op_a};
+      frame_page_a_q[0] <= haz_pipe_op_a.page;
+      frame_page_a_q[1] <= frame_page_a_q[0];
+    end
+  end
+
+  evict_after_frame_ops_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pbuf_haz_victim_valid && haz_pbuf_victim_ready && (pbuf_haz_victim.kind == VICTIM_EVICT) |->
+      !(frame_op_a && (haz_pipe_op_a.page == pbuf_haz_victim.page)) &&
+      !(frame_op_a_q[0] && (frame_page_a_q[0] == pbuf_haz_victim.page)) &&
+      !(frame_op_a_q[1] && (frame_page_a_q[1] == pbuf_haz_victim.page)));
 
   one_epoch_entry_a :
   assert property (@(posedge clk) disable iff (!rst_n)
