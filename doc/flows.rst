@@ -258,4 +258,6 @@ a page operation at the hazard table. A step waits there until any
 eviction or fill of its page has committed and every earlier read of the
 page has resolved its location. A zero-range step then sets the entry to
 zero mode, drops the frame and sends the old slab to the deferred free. A
-frame under eviction or fill is never dropped by a command.
+frame under eviction or fill is never dropped by a command, and no
+eviction of the page starts until the step has left the page buffer's
+stage C, so an eviction after the step reads the page's new contents.

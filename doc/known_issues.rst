@@ -89,8 +89,8 @@ Not built or not connected
      - The solvers slow down sharply past these depths (Formal verification
        chapter, Results). Each property also runs as concurrent SVA at the
        top level. ``make formal`` is outside CI. The hazard proof passed
-       again at depth 8 with the rebuilt park, and its cover reaches the
-       first waited commit at step 8, so depth 8 only just reaches it.
+       at depth 8 with the eviction check, and its cover reaches the
+       first waited commit at step 8, one step past the proof's depth.
 
 Missed targets
 --------------

@@ -255,6 +255,11 @@ Properties
      - hazard
      - A zero-range step reaches stage A only with no eviction of its page
        in flight (harness only).
+   * - ``evict_after_frame_ops_a``
+     - hazard
+     - No eviction is placed while a drop, zero-range step or poison
+       request of its page is at stage A, B or C (drops and poison
+       requests are tied off in the proof and checked at the top level).
    * - ``write_request_known_a``
      - host
      - A write request to the hazard table names a joined, legal,
@@ -338,7 +343,9 @@ priority beside a CI run, and all passed (alloc 1,091 s, alloc epoch
 55 s, integrity 2,479 s, page buffer 1,216 s and its cover 1,088 s), so
 the times in the table are from the runs before it. The three host tasks
 were run again on a loaded machine after the read side gained its
-resolution input, and their times are from that run.
+resolution input, and their times are from that run. The hazard tasks were
+run again after the hazard table gained its eviction check, and their
+times are from that run.
 
 .. list-table::
    :header-rows: 1
@@ -403,12 +410,12 @@ resolution input, and their times are from that run.
      - ``smtbmc yices``
      - 8
      - PASS
-     - 219 s (90 s CPU)
+     - 47 s
    * - ``hazard cover``
      - ``smtbmc yices``
      - 12
-     - both reached (steps 6 and 7)
-     - 36 s
+     - all three reached (steps 6, 7 and 8)
+     - 16 s
    * - ``integ bmc``
      - ``smtbmc yices``
      - 20
@@ -466,11 +473,14 @@ holds a frame comes at step 29 and is beyond it. The
 integrity harness first fills the eight-entry ECC queue, and takes a
 fetch from the full queue, at step 16. Depth 20 covers that and the
 splitter stalling on ECC room behind it. The hazard harness first
-executes a commit and a zero-range step that each waited for an earlier
-read of their page at steps 7 and 6, so depth 8 reaches exactly those
-first cases and nothing longer. Longer waits, such as reads parked in the map
-for several cycles ahead of a commit, are beyond it. Step 8 did not finish in 25 minutes with
-either yices or ``abc bmc3``.
+executes a zero-range step that waited for an earlier read of its page
+at step 6, places an eviction in the first cycle after a zero-range step
+of its page left stage C at step 7, and executes a commit that waited
+for an earlier read at step 8. Depth 8 checks steps 0 to 7, so it
+reaches the first two cases but not the waited commit. Longer waits, such
+as reads parked in the map for several cycles ahead of a commit, are
+beyond it. Step 8 did not finish in 25 minutes with either yices or
+``abc bmc3``.
 
 Every proof except the read-grant bound is bounded. The solvers slow
 down sharply after a few steps, so the depths are small and miss some of

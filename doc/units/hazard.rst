@@ -219,6 +219,20 @@ the page buffer can take in the next cycle.
   last three cycles. The page buffer drops the frame at stage A, which it
   can only do with no write of the frame left in its stages B and C. The
   check uses registers only.
+* A victim of kind ``VICTIM_EVICT`` is placed only when no drop, zero-range
+  step or poison request of its page was issued in the last three cycles,
+  so none of them is at stage A, B or C. The page buffer starts an eviction
+  in the cycle its victim is placed, while a zero-range step or poison
+  request clears ``hold`` and ``no_evict`` of its page in the cycle it
+  executes. Without the check, the page buffer could start evicting the
+  frame that it drops at stage A in the same cycle, and the eviction would
+  later commit the old data over the zero page. For example, a zero-range
+  step of page 4 executes in cycle t, and the eviction offer of page 4
+  that was refused behind it is placed in t+4, once the step has left
+  stage C. Pages with only reads or writes in flight are not held. The
+  check shares the window's page compares with the drop check and joins
+  the victim's eligibility as one term beside the slot state, so it stays
+  off the op-lane CAM path.
 * A write is placed only with ``pbuf_haz_frame_ready``, the page buffer's
   frame credit for the next cycle.
 
@@ -342,7 +356,8 @@ Files
      - Commit, zero-range and poison engines, their execution and stage-A
        payload
    * - ``rga_host_hazard_window.sv``
-     - Pages still at stages A to C, for drops and zero-range steps
+     - Pages still at stages A to C, for drops, eviction starts and
+       zero-range steps
    * - ``rga_host_hazard_park.sv``
      - Parked-read lists and their wake-up
    * - ``rga_host_hazard_readers.sv``
@@ -360,8 +375,10 @@ a read is parked only when it is not placed and a write of a parked page
 is never placed, that a parked read goes back to a slot that counts it,
 that a push and a pick never meet on one slot and a pick is followed by
 the read in the lane, that
-``drain`` belongs to the waiting commit, that stage A only follows
-announced room, and that every resolution is of a pending reader.
+``drain`` belongs to the waiting commit, that no eviction starts while a
+drop, zero-range step or poison request of its page is at stage A, B or
+C, that stage A only follows announced room, and that every resolution is
+of a pending reader.
 
 Test
 ----
@@ -385,7 +402,8 @@ checks:
 * that nothing of a page is placed behind its waiting zero-range step,
   and no eviction or drop behind its poison request;
 * at most one eviction per page, drops only with nothing of the page at
-  stage B or C;
+  stage B or C, and eviction starts only with no drop, zero-range step or
+  poison request of the page at stage A, B or C;
 * that every stored resolution registers once, every leave releases the
   epoch it registered with, a poison request's epoch is released only
   after ``map_haz_poison_done``, and registrations equal releases after
@@ -413,7 +431,17 @@ many pages, and the lists of pages released earlier drain while the next
 page is held. The testbench has 48 read tags, and all 48 were parked at
 once. The same testbench on the earlier four-entry park fails this
 phase, with reads of held pages waiting at the port until the zero-range
-step ran. The run takes about 20 s to build and 1 s to simulate.
+step ran.
+
+Two directed cases follow the mixed phase, one with a zero-range step and
+one with a poison request. A read of page 2 waits on a map miss, the step
+of page 2 is placed behind it, and an eviction of page 2 is offered and
+refused. When the read resolves, the step executes in cycle t, and in t+1
+the eviction offer is the op lane's candidate with the page's slot bits
+already clear. The case fails if this timing is not reached, or if the
+eviction is placed less than three or more than four cycles after the
+step reached stage A. The run takes about 20 s to build and 5 s to
+simulate.
 
 .. list-table:: Results (seed 11)
    :header-rows: 1
@@ -426,34 +454,38 @@ step ran. The run takes about 20 s to build and 1 s to simulate.
    * - Write placements per offered cycle, no backpressure (target 1)
      - 2999 of 3000 (the first write of the stream waits for its pick)
    * - Longest wait of an entry-changing op after placement (bound 4000)
-     - 298 cycles
+     - 299 cycles
    * - Longest wait of a request for acceptance (bound 4000)
-     - 1346 cycles
+     - 1184 cycles
    * - Commits, withdraws, drops, zero-range steps, poison requests
-     - 658, 174, 354, 1058, 1550
+     - 661, 154, 410, 1172, 1591
    * - Scrub steps, reads waiting on a map miss
-     - 1642, 11120
+     - 1643, 11180
    * - Epoch registrations and releases after the hot-page phases
-     - 21886 and 21886 (697 of them held by poison requests)
+     - 22230 and 22230 (706 of them held by poison requests)
    * - Reads parked behind their page, longest park
-     - 11597, 287 cycles
+     - 11589, 274 cycles
    * - Reads placed while a read of another page was parked
-     - 7064
+     - 7418
    * - Held-page phase: pages held in turn, most reads parked at once
-     - 471, 48 (every tag of the testbench)
+     - 543, 48 (every tag of the testbench)
    * - Held-page phase: reads of free pages placed past parked reads
-     - 3975
+     - 4053
    * - Held-page phase: longest wait of a read at the port (bound 64)
-     - 9 cycles
+     - 11 cycles
+   * - Directed cases: eviction placed after the zero-range step or poison
+       request reached stage A (bound 3 to 4)
+     - 3 cycles, 3 cycles
 
-Eleven one-line faults were tried against the test by hand (commit not
+Twelve one-line faults were tried against the test by hand (commit not
 waiting for reads, wrong wait generation, all reads in generation 0, no
 zero-range hold, no commit drain, evictions behind a poison request,
 zero-range step past an eviction, an op of a new page not sharing the
 read's new slot, no poison hand-over, poison epoch released before the
-request was applied, drops ignoring the pipeline). Each one fails the
-test, the two read holds and the slot sharing through the checkers and
-the rest through the scoreboard.
+request was applied, drops ignoring the pipeline, evictions ignoring the
+pipeline). Each one fails the test, the two read holds, the slot sharing
+and the evictions through the checkers and the rest through the
+scoreboard.
 
 Timing
 ------
