@@ -68,12 +68,12 @@ module rga_host_hazard_window
   end
 
   // Eviction check
-  // A zero-range step or poison request clears the slot bits that hold
-  // evictions of its page back as it executes, and a drop keeps none. The
-  // page buffer starts an eviction at H, so an eviction placed while such
-  // an op is still at stage A to C could stream the frame being dropped or
-  // the entry being changed. We hold only these ops' pages, from the same
-  // compares, and leave pages with reads or writes in flight alone.
+  // A zero-range step or poison request clears the slot bits that keep
+  // evictions of its page back in the cycle it executes, and a drop sets
+  // none. The page buffer starts an eviction in the cycle it is placed, so
+  // an eviction placed while such an op is at stage A to C could stream a
+  // frame that is being dropped. We hold the pages of these ops only, not
+  // pages with reads or writes in flight.
   always_comb begin
     window_lane_frame_recent_h = 1'b0;
     for (int stage = 0; stage < PIPE_STAGES; stage++) begin
