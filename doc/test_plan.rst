@@ -247,6 +247,17 @@ Verification environment chapter and the known-issues list.
    * - ``top_poison_raw_page``
      - Uncorrectable segment on a raw page, then a fault on its mask.
      - S1
+   * - ``top_zero_range_evict_race``
+     - ``FREE_FRAME_LOW`` one below the frame count, so page P's dirty
+       frame is alone and first in eviction order, and a write to another
+       page takes the last free frame and makes P's victim offer pending.
+       The ``CMD`` write of a zero-range of P and that write are swept
+       over offsets of -24 to +40 cycles, one apart, on a page never
+       stored (four whole lines) and on a stored page (four partial writes
+       and a read of line 40 that the step waits for). After each trial the
+       page must read zero plus one later write, through its frame and,
+       after a flush and an invalidate, from DRAM.
+     - Zero-range step against an eviction
    * - ``top_map_stripe_fault``
      - Correctable and uncorrectable faults on map-table stripes.
      - Inline ECC

@@ -526,6 +526,16 @@ write.
    * - ``top_deflate_single_symbol``
      - Deflate pages of one repeated byte and of a de Bruijn sequence with
        no repeated 3-byte string (fails until the Deflate encoder exists)
+   * - ``top_zero_range_evict_race``
+     - ``FREE_FRAME_LOW`` at FRAMES - 1, so a page's dirty frame is alone
+       and first in eviction order, and a whole-line write to a new page
+       that makes the page's victim offer pending, swept from 24 cycles
+       before to 40 cycles after the ``CMD`` write of a zero-range of the
+       page (``+ZERO_EVICT_FIRST``, ``+ZERO_EVICT_LAST``). Pages never
+       stored get four whole lines, stored pages four partial writes and a
+       read of line 40 before the command. After each trial a later write,
+       then reads through the frame and, after a flush and an invalidate,
+       from DRAM.
    * - ``top_reset_alone``
      - Reset with nothing in flight, register values in the first cycle
        after it, ``STATUS.READY`` within 8192 cycles

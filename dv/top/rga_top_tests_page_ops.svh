@@ -1,0 +1,116 @@
+// Page operations against evictions
+
+// Zero-range against a pending eviction. FREE_FRAME_LOW one below the frame
+// count leaves room for one frame, so page P's dirty frame is the first in
+// eviction order, and a write to another page makes P's victim offer
+// pending. We cannot see the cycle of the zero-range step from outside, so
+// the write to the other page is swept over a window of offsets from the
+// CMD write, one cycle apart.
+localparam int ZERO_EVICT_FIRST_OFFSET = -24;
+localparam int ZERO_EVICT_LAST_OFFSET = 40;
+localparam longint unsigned ZERO_EVICT_FIRST_PAGE = 256;
+localparam int unsigned ZERO_EVICT_LINES[6] = '{0, 1, 2, 9, 40, 63};
+
+// Set inside a join_none process, so a module variable
+rga_write_txn zero_evict_trigger;
+
+task automatic zero_evict_reads(longint unsigned page);
+  foreach (ZERO_EVICT_LINES[i])
+    void'(u_axi.read(line_addr(page, ZERO_EVICT_LINES[i]), random_id()));
+  u_axi.wait_all();
+endtask
+
+// One trial. A stored page gets partial writes, so its eviction needs a
+// fill, and a read of a line outside the frame that the step must wait for.
+// A page never stored gets four whole lines.
+task automatic zero_evict_trial(longint unsigned page, longint unsigned other, int offset,
+                                bit stored);
+  rga_read_txn held;
+  logic [31:0] free;
+  logic refused;
+  longint command_cycle;
+  string what;
+  what = $sformatf("zero-range of page %0d at offset %0d (%s)", page, offset,
+                   stored ? "stored" : "never stored");
+
+  // P's frame, dirty and alone
+  for (int line = 0; line < 4; line++) begin
+    void'(u_axi.write(
+        line_addr(
+            page, line
+        ),
+        random_id(),
+        content_line(
+            KIND_RANDOM, page, line
+        ),
+        stored ? {$urandom(), $urandom()} : '1
+    ));
+  end
+  wait_idle();
+  reg_read(REG_FREE_FRAMES, free);
+  if (free != CFG.frames - 1) fail($sformatf("%s: %0d frames free before the trial", what, free));
+  reg_write(REG_ZERO_START, 32'(page));
+  reg_write(REG_ZERO_COUNT, 32'd1);
+  reg_write(REG_INT_STATUS, 32'd1 << INT_CMD_DONE);
+  if (stored) begin
+    held = u_axi.read(line_addr(page, 40), random_id());
+    while (held.ar_cycle < 0) @(posedge clk);
+  end
+
+  // CMD write and the write that takes the last free frame, offset apart
+  fork
+    begin
+      repeat ((offset > 0) ? offset : 0) @(posedge clk);
+      zero_evict_trigger =
+          u_axi.write(line_addr(other, 0), random_id(), content_line(KIND_WORDS, other, 0), '1);
+    end
+  join_none
+  repeat ((offset < 0) ? -offset : 0) @(posedge clk);
+  u_apb.write(REG_CMD, 32'd1 << CMD_ZERO_RANGE, refused);
+  command_cycle = longint'(u_axi.cycle);
+  wait fork;
+  if (refused) fail($sformatf("%s: CMD write refused", what));
+  if (stored) u_axi.wait_read(held);
+  u_axi.wait_write(zero_evict_trigger);
+  $display("zero-evict: %s: AW of page %0d at %0d cycles from the CMD write", what, other,
+           zero_evict_trigger.aw_cycle - command_cycle);
+  if (!refused) finish_command(CMD_ZERO_RANGE, COMMAND_CYCLES, what);
+  model.zero_pages(page, 1);
+
+  // A later write, then reads through the frame and, after a flush and an
+  // invalidate, from DRAM
+  void'(u_axi.write(line_addr(page, 9), random_id(), content_line(KIND_WORDS, page, 9), '1));
+  u_axi.wait_all();
+  zero_evict_reads(page);
+  flush_and_invalidate();
+  zero_evict_reads(page);
+endtask
+
+task automatic top_zero_range_evict_race();
+  int first_offset;
+  int last_offset;
+  longint unsigned trials;
+  longint unsigned page;
+  logic [31:0] low;
+  if (!$value$plusargs("ZERO_EVICT_FIRST=%d", first_offset)) first_offset = ZERO_EVICT_FIRST_OFFSET;
+  if (!$value$plusargs("ZERO_EVICT_LAST=%d", last_offset)) last_offset = ZERO_EVICT_LAST_OFFSET;
+  trials = longint'(last_offset - first_offset + 1);
+
+  // Stored pages of the second half of the trials
+  for (longint unsigned i = 0; i < trials; i++) begin
+    write_page(ZERO_EVICT_FIRST_PAGE + 4 * i + 2, KIND_WORDS, 3000 + int'(i));
+    while (u_axi.requests.writes_pending > 96) @(posedge clk);
+  end
+  drain();
+
+  reg_read(REG_FREE_FRAME_LOW, low);
+  reg_write(REG_FREE_FRAME_LOW, 32'(CFG.frames - 1));
+  for (int stored = 0; stored < 2; stored++) begin
+    for (int offset = first_offset; offset <= last_offset; offset++) begin
+      page = ZERO_EVICT_FIRST_PAGE + 4 * longint'(offset - first_offset) + 2 * stored;
+      zero_evict_trial(page, page + 1, offset, stored[0]);
+    end
+  end
+  reg_write(REG_FREE_FRAME_LOW, low);
+  $display("zero-evict: %0d trials, offsets %0d to %0d", 2 * trials, first_offset, last_offset);
+endtask
