@@ -258,6 +258,14 @@ Verification environment chapter and the known-issues list.
        page must read zero plus one later write, through its frame and,
        after a flush and an invalidate, from DRAM.
      - Zero-range step against an eviction
+   * - ``top_free_stripes``
+     - ``FREE_STRIPES`` after a reset and before any init, with limits
+       above, at and below ``SLAB_BASE``, then after init with limits of 0,
+       ``SLAB_BASE`` / 2, ``SLAB_BASE`` + 30 and ``SLAB_BASE`` across the
+       subchannels (rotated after a second reset) and after each raise.
+       It must read 0 until the first init has completed and then the
+       stripes from ``SLAB_BASE`` up to the limit that are in no slab.
+     - Capacity
    * - ``top_map_stripe_fault``
      - Correctable and uncorrectable faults on map-table stripes.
      - Inline ECC

@@ -536,6 +536,11 @@ write.
        read of line 40 before the command. After each trial a later write,
        then reads through the frame and, after a flush and an invalidate,
        from DRAM.
+   * - ``top_free_stripes``
+     - ``FREE_STRIPES`` of every subchannel after a reset, after
+       ``SLAB_LIMIT`` writes before init, after two inits with limits of 0,
+       ``SLAB_BASE`` / 2, ``SLAB_BASE`` + 30 and ``SLAB_BASE``, and after
+       each raise
    * - ``top_reset_alone``
      - Reset with nothing in flight, register values in the first cycle
        after it, ``STATUS.READY`` within 8192 cycles

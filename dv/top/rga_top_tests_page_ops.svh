@@ -1,4 +1,4 @@
-// Page operations against evictions
+// Page operations against evictions and slab-area accounting
 
 // Zero-range against a pending eviction. FREE_FRAME_LOW one below the frame
 // count leaves room for one frame, so page P's dirty frame is the first in
@@ -113,4 +113,107 @@ task automatic top_zero_range_evict_race();
   end
   reg_write(REG_FREE_FRAME_LOW, low);
   $display("zero-evict: %0d trials, offsets %0d to %0d", 2 * trials, first_offset, last_offset);
+endtask
+
+// Free stripes against the slab area
+
+// Every FREE_STRIPES[s] against the stripes from SLAB_BASE up to the limit
+// not in a slab, or 0 before the first init
+task automatic check_free_stripes(longint unsigned limits[], bit init_done, string what);
+  logic [31:0] free;
+  longint unsigned expected;
+  for (int s = 0; s < N_SUB; s++) begin
+    expected = (init_done && limits[s] > slab_base) ? limits[s] - slab_base : 0;
+    reg_read(REG_FREE_STRIPES + 12'(4 * s), free);
+    if (free != expected) begin
+      fail($sformatf(
+           "%s: FREE_STRIPES[%0d] reads %0d with SLAB_LIMIT %0d, expected %0d",
+           what,
+           s,
+           free,
+           limits[s],
+           expected
+           ));
+    end
+  end
+endtask
+
+task automatic set_slab_limits(longint unsigned limits[]);
+  for (int s = 0; s < N_SUB; s++) reg_write(REG_SLAB_LIMIT + 12'(4 * s), 32'(limits[s]));
+endtask
+
+// Reset, READY and the configured capacity, so the block is as before its
+// first init
+task automatic free_stripes_reset();
+  logic [31:0] base;
+  @(negedge clk);
+  rst_n = 1'b0;
+  master_rst_n = 1'b0;
+  u_axi.drop_all();
+  model.clear_all();
+  model.init_done = 1'b0;
+  repeat (10) @(negedge clk);
+  rst_n = 1'b1;
+  master_rst_n = 1'b1;
+  wait_status(STATUS_READY, 1'b1, READY_CYCLES, "ready after reset");
+  if (host_pages != HOST_PAGES) reg_write(REG_HOST_PAGES, 32'(host_pages));
+  reg_read(REG_SLAB_BASE, base);
+  if (base != slab_base) fail($sformatf("SLAB_BASE reads %0d, expected %0d", base, slab_base));
+endtask
+
+task automatic free_stripes_init(longint unsigned limits[], string what);
+  set_slab_limits(limits);
+  check_free_stripes(limits, 1'b0, {what, ", before init"});
+  command(CMD_INIT);
+  wait_status(STATUS_INIT_DONE, 1'b1, 100000, what);
+  model.clear_all();
+  model.init_done = 1'b1;
+  check_free_stripes(limits, 1'b1, {what, ", after init"});
+endtask
+
+// Each limit raised in turn to the next value of the list, where that is
+// a raise
+task automatic free_stripes_raise(ref longint unsigned limits[], input longint unsigned value,
+                                  input string what);
+  string step;
+  for (int s = 0; s < N_SUB; s++) begin
+    if (limits[s] >= value) continue;
+    limits[s] = value;
+    reg_write(REG_SLAB_LIMIT + 12'(4 * s), 32'(value));
+    step = $sformatf("%s, SLAB_LIMIT[%0d] raised to %0d", what, s, value);
+    check_free_stripes(limits, 1'b1, step);
+  end
+endtask
+
+// Limits of 0, SLAB_BASE / 2, SLAB_BASE + 30 and SLAB_BASE across the
+// subchannels, rotated in the second round, then raised
+task automatic top_free_stripes();
+  longint unsigned limits  [];
+  longint unsigned patterns[4 ];
+  limits   = new[N_SUB];
+  patterns = '{0, slab_base / 2, slab_base + 30, slab_base};
+
+  // Before any init
+  free_stripes_reset();
+  check_free_stripes(limits, 1'b0, "after reset");
+  for (int s = 0; s < N_SUB; s++) limits[s] = (s % 2 == 0) ? slab_base + 100 : 5;
+  set_slab_limits(limits);
+  check_free_stripes(limits, 1'b0, "before init, limits above and below SLAB_BASE");
+  for (int s = 0; s < N_SUB; s++) limits[s] = (s % 2 == 0) ? slab_base : slab_base + 200;
+  set_slab_limits(limits);
+  check_free_stripes(limits, 1'b0, "before init, limits at and above SLAB_BASE");
+
+  for (int round = 0; round < 2; round++) begin
+    if (round != 0) free_stripes_reset();
+    for (int s = 0; s < N_SUB; s++) limits[s] = patterns[(s+2*round)%4];
+    free_stripes_init(limits, $sformatf("round %0d", round));
+    free_stripes_raise(limits, slab_base / 2, $sformatf("round %0d", round));
+    free_stripes_raise(limits, slab_base + 30, $sformatf("round %0d", round));
+  end
+
+  // Whole slab areas, and pages stored in them
+  free_stripes_raise(limits, slab_base + SLAB_STRIPES, "whole areas");
+  for (int page = 0; page < 4; page++) write_page(page, content_e'(1 + page), 9000 + page);
+  drain();
+  read_pages(0, 4);
 endtask

@@ -53,8 +53,9 @@ TOP_FAULT_TESTS := top_fault_device_sweep top_fault_latency top_fault_misnamed_d
 # Tests whose dump may hold poisoned pages
 TOP_FAULTED_TESTS := $(TOP_FAULT_TESTS) top_flush_poison
 
-# Zero-range against a pending eviction
-TOP_PAGE_OP_TESTS := top_zero_range_evict_race
+# Zero-range against a pending eviction and free stripes against the
+# slab area
+TOP_PAGE_OP_TESTS := top_zero_range_evict_race top_free_stripes
 TOP_OTHER_TESTS += $(TOP_PAGE_OP_TESTS)
 
 .PHONY: build-top top-set test-top test-top-small test-top-large test-top-all \
