@@ -247,6 +247,19 @@ Verification environment chapter and the known-issues list.
    * - ``top_poison_raw_page``
      - Uncorrectable segment on a raw page, then a fault on its mask.
      - S1
+   * - ``top_poison_raw_convert``
+     - A random page stored raw with ``SEG_LOG2`` 0, 1 and 2 in turn, held
+       in no frame, with two of devices 0 to 7 flipped on every read of
+       data stripe 4m, so codeword 5m is uncorrectable. One read of a line
+       of a failing segment, then idle with the fault in place, then every
+       line with the fault gone. ``ERR_POISONED`` must rise by 1, the entry
+       must be raw with ``poison`` set and ``SEG_LOG2`` 0, and SLVERR must
+       come on the same lines in every read, at least those of the failing
+       segments and at most those of their chunks. The other lines must
+       read OKAY with the model's data, a whole-line write must clear its
+       own line only, and the reference checker compares the stored mask
+       with the lines that answered SLVERR.
+     - Poison request on a raw page
    * - ``top_zero_range_evict_race``
      - ``FREE_FRAME_LOW`` one below the frame count, so page P's dirty
        frame is alone and first in eviction order, and a write to another

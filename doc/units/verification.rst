@@ -536,6 +536,11 @@ write.
        read of line 40 before the command. After each trial a later write,
        then reads through the frame and, after a flush and an invalidate,
        from DRAM.
+   * - ``top_poison_raw_convert``
+     - A random raw page with ``SEG_LOG2`` 0, 1 and 2, two of devices 0 to
+       7 flipped on every read of data stripe 4m, one failing read and idle
+       with the fault in place, then every line without it (see the Test
+       plan chapter for the checks)
    * - ``top_free_stripes``
      - ``FREE_STRIPES`` of every subchannel after a reset, after
        ``SLAB_LIMIT`` writes before init, after two inits with limits of 0,
@@ -561,8 +566,11 @@ and ``build/top_large``.
 ``TOP_RTL_LIST``, ``TOP_SEED`` and ``TOP_JOBS`` override the file list,
 the seed and the parallelism. Fault tests mark the pages they may
 poison, together with the rest of their map-table group, so the checker
-verifies their storage but not their content. Mode records cannot be
-written yet, because no port or register shows an eviction's candidate
+verifies their storage but not their content. A test that knows which
+lines of a page answer SLVERR marks them in the page model instead, and
+the dump then expects exactly those lines poisoned and the rest with the
+model's data, which checks a raw page's stored line-poison mask. Mode
+records cannot be written yet, because no port or register shows an eviction's candidate
 sizes, so the top-level run checks storage and data but not the mode
 rule.
 

@@ -490,6 +490,7 @@ module rga_top_tb
       "top_poison_during_flush": budget = 400_000;
       "top_fault_every_mode": budget = 1_300_000;
       "top_zero_range_evict_race": budget = 1_500_000;
+      "top_poison_raw_convert": budget = 100_000;
       "top_free_stripes": budget = 100_000;
       default: budget = DEFAULT_BUDGET;
     endcase

@@ -122,6 +122,8 @@ package rga_top_tb_pkg;
     line_data_t base[longint unsigned];
     rga_page_log logs[longint unsigned];
     bit poison_allowed[longint unsigned];
+    // Lines a test has seen poisoned, which the dump expects poisoned
+    bit line_poisoned[longint unsigned];
     longint line_rewritten[longint unsigned];
     bit touched[longint unsigned];
     longint unsigned host_pages;
@@ -168,8 +170,9 @@ package rga_top_tb_pkg;
       line_addr = txn.addr >> 6;
       log = log_of(txn.addr >> 12);
       log.reads_outstanding++;
-      txn.may_poison = poison_allowed.exists(txn.addr >> 12) &&
-          !(line_rewritten.exists(line_addr) && line_rewritten[line_addr] <= txn.ar_cycle);
+      txn.may_poison = line_poisoned.exists(line_addr) ||
+          (poison_allowed.exists(txn.addr >> 12) &&
+           !(line_rewritten.exists(line_addr) && line_rewritten[line_addr] <= txn.ar_cycle));
 
       // Writes surely before the read, and writes that may be
       lowest = 0;
@@ -211,6 +214,7 @@ package rga_top_tb_pkg;
 
     // A whole-line write clears that line's poison once its B is in
     function void write_done(rga_write_txn txn);
+      if (txn.strobe == '1) line_poisoned.delete(txn.addr >> 6);
       if (txn.strobe == '1 && poison_allowed.exists(
               txn.addr >> 12
           ) && !line_rewritten.exists(
@@ -304,13 +308,17 @@ package rga_top_tb_pkg;
       base.delete();
       logs.delete();
       poison_allowed.delete();
+      line_poisoned.delete();
       line_rewritten.delete();
       touched.delete();
     endfunction
 
     function void zero_pages(longint unsigned first, longint unsigned count);
       for (longint unsigned page = first; page < first + count; page++) begin
-        for (int line = 0; line < LINES_PER_PAGE; line++) base.delete(page * LINES_PER_PAGE + line);
+        for (int line = 0; line < LINES_PER_PAGE; line++) begin
+          base.delete(page * LINES_PER_PAGE + line);
+          line_poisoned.delete(page * LINES_PER_PAGE + line);
+        end
         logs.delete(page);
         poison_allowed.delete(page);
       end
@@ -329,6 +337,10 @@ package rga_top_tb_pkg;
         fold(page);
         for (int line = 0; line < LINES_PER_PAGE; line++) begin
           if (poison_allowed.exists(page)) continue;
+          if (line_poisoned.exists(page * LINES_PER_PAGE + line)) begin
+            $fwrite(fd, "L %0h %0d POISON %0128h\n", page, line, 0);
+            continue;
+          end
           $fwrite(fd, "L %0h %0d OK %0128h\n", page, line, line_value(page * LINES_PER_PAGE + line
                   ));
         end

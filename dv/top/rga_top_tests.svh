@@ -1115,6 +1115,7 @@ initial begin
     "top_deflate_traffic": top_deflate_traffic();
     "top_deflate_reset_mid_traffic": top_deflate_reset_mid_traffic();
     "top_zero_range_evict_race": top_zero_range_evict_race();
+    "top_poison_raw_convert": top_poison_raw_convert();
     "top_free_stripes": top_free_stripes();
     "top_reset_alone": reset_test(1'b0, 1'b0);
     "top_reset_first_cycle": reset_test(1'b0, 1'b1);

@@ -1,4 +1,4 @@
-// Page operations against evictions and slab-area accounting
+// Page operations against evictions, raw-page poison and slab-area accounting
 
 // Zero-range against a pending eviction. FREE_FRAME_LOW one below the frame
 // count leaves room for one frame, so page P's dirty frame is the first in
@@ -113,6 +113,199 @@ task automatic top_zero_range_evict_race();
   end
   reg_write(REG_FREE_FRAME_LOW, low);
   $display("zero-evict: %0d trials, offsets %0d to %0d", 2 * trials, first_offset, last_offset);
+endtask
+
+// Raw-page poison conversion
+
+// Lines of the CRC segments (low half) and of the chunks (high half) that
+// two devices of data stripe `stripe` touch on a raw page with 2^seg_log2
+// segments per chunk
+function automatic logic [127:0] raw_fault_lines(int unsigned seg_log2, int unsigned stripe,
+                                                 int unsigned first_device,
+                                                 int unsigned second_device);
+  /*verilator no_inline_task*/
+  logic [63:0] segment_lines;
+  logic [63:0] chunk_lines;
+  int unsigned device;
+  int unsigned offset;
+  int unsigned chunk;
+  int unsigned segment;
+  int unsigned segment_bytes;
+  int unsigned chunk_bytes;
+  int unsigned segment_lines_count;
+  segment_lines = '0;
+  chunk_lines = '0;
+  segment_bytes = CHUNK_1K_BYTES >> seg_log2;
+  chunk_bytes = CHUNK_1K_BYTES + CRC_BYTES * (1 << seg_log2);
+  segment_lines_count = (LINES_PER_PAGE / CHUNKS_PER_PAGE) >> seg_log2;
+  for (int d = 0; d < 2; d++) begin
+    device = (d == 0) ? first_device : second_device;
+    for (int b = 0; b < DEVICE_BYTES; b++) begin
+      offset  = STRIPE_BYTES * stripe + DEVICE_BYTES * device + b;
+      chunk   = offset / chunk_bytes;
+      segment = (offset % chunk_bytes) / (segment_bytes + CRC_BYTES);
+      if (chunk >= CHUNKS_PER_PAGE) continue;
+      for (int l = 0; l < segment_lines_count; l++) begin
+        segment_lines[(LINES_PER_PAGE/CHUNKS_PER_PAGE)*chunk+segment_lines_count*segment+l] = 1'b1;
+      end
+      chunk_lines[(LINES_PER_PAGE/CHUNKS_PER_PAGE)*chunk+:(LINES_PER_PAGE/CHUNKS_PER_PAGE)] = '1;
+    end
+  end
+  return {chunk_lines, segment_lines};
+endfunction
+
+// Every line of a page, returning the lines that answered SLVERR. The page
+// model checks the data of the others.
+task automatic read_poisoned_lines(longint unsigned page, output logic [63:0] poisoned);
+  rga_read_txn reads[$];
+  for (int line = 0; line < LINES_PER_PAGE; line++) begin
+    reads.push_back(u_axi.read(line_addr(page, line), random_id()));
+  end
+  u_axi.wait_all();
+  poisoned = '0;
+  foreach (reads[line]) poisoned[line] = (reads[line].resp == RESP_SLVERR);
+endtask
+
+task automatic check_poisoned_lines(longint unsigned page, logic [63:0] expected, string what);
+  logic [63:0] poisoned;
+  read_poisoned_lines(page, poisoned);
+  if (poisoned != expected) begin
+    fail($sformatf(
+         "page %0d %s: SLVERR on lines %h, the mask holds %h", page, what, poisoned, expected));
+  end
+endtask
+
+task automatic check_raw_entry(longint unsigned page, bit poison, int unsigned seg_log2,
+                               string what);
+  map_entry_t entry;
+  entry = entry_of(page);
+  if (entry.mode != MODE_RAW || entry.poison != poison || entry.seg_log2 != seg_log2) begin
+    fail($sformatf(
+         "page %0d %s: stored as %s, poison %0b, SEG_LOG2 %0d; expected raw, poison %0b, SEG_LOG2 %0d",
+         page,
+         what,
+         mode_name(
+             entry.mode
+         ),
+         entry.poison,
+         entry.seg_log2,
+         poison,
+         seg_log2
+         ));
+  end
+endtask
+
+// A raw page not held in a frame, two devices failed on every read of data
+// stripe 4m, which leaves codeword 5m uncorrectable, and one read of a line
+// of a failing segment. The poison request must store the page raw with
+// n = 1 and a mask of at least the failing segments' lines and at most
+// their chunks' lines.
+task automatic poison_convert_trial(longint unsigned page, int unsigned seg_log2);
+  map_entry_t entry;
+  int unsigned stripe;
+  int unsigned first_device;
+  int unsigned second_device;
+  int unsigned line;
+  logic [127:0] fault_lines;
+  logic [63:0] segment_lines;
+  logic [63:0] chunk_lines;
+  logic [63:0] poisoned;
+  logic [31:0] poisoned_before;
+  logic [31:0] poisoned_after;
+  stripe_data_t mask;
+  rga_read_txn failing;
+  string what;
+  what = $sformatf("SEG_LOG2 %0d", seg_log2);
+
+  reg_write(REG_MODE_CTRL, 32'(seg_log2) << 4);
+  write_page(page, KIND_RANDOM, 7000 + int'(page));
+  drain();
+  check_raw_entry(page, 1'b0, seg_log2, {what, ", before the fault"});
+
+  stripe = 4 * $urandom_range(12);
+  first_device = $urandom_range(7);
+  second_device = (first_device + 1 + $urandom_range(6)) % 8;
+  fault_lines = raw_fault_lines(seg_log2, stripe, first_device, second_device);
+  segment_lines = fault_lines[63:0];
+  chunk_lines = fault_lines[127:64];
+  line = 0;
+  while (!segment_lines[line]) line++;
+  $display("poison convert: page %0d %s, devices %0d and %0d of data stripe %0d, read of line %0d",
+           page, what, first_device, second_device, stripe, line);
+  $display("poison convert: failing segments' lines %h, their chunks' lines %h", segment_lines,
+           chunk_lines);
+
+  // The failing read, then idle with the fault in place
+  entry = entry_of(page);
+  faults_injected = 1'b1;
+  model.poison_allowed[page] = 1'b1;
+  reg_read(REG_ERR_POISONED, poisoned_before);
+  mask = device_pattern(first_device) | device_pattern(second_device);
+  ddr_post(entry.sub, DDR_FLIP, entry.start_stripe + stripe, 1, mask);
+  failing = u_axi.read(line_addr(page, line), random_id());
+  u_axi.wait_read(failing);
+  if (failing.resp != RESP_SLVERR) fail($sformatf("page %0d %s: failing read OKAY", page, what));
+  wait_idle();
+  clear_faults();
+  reg_read(REG_ERR_POISONED, poisoned_after);
+  if (poisoned_after - poisoned_before != 1) begin
+    fail($sformatf(
+         "page %0d %s: ERR_POISONED moved by %0d, expected 1",
+         page,
+         what,
+         poisoned_after - poisoned_before
+         ));
+  end
+
+  // Every line with the fault gone. From here the model expects exactly
+  // the lines that answered SLVERR to stay poisoned.
+  read_poisoned_lines(page, poisoned);
+  $display("poison convert: page %0d %s: SLVERR on lines %h", page, what, poisoned);
+  if ((segment_lines & ~poisoned) != 0) begin
+    fail(
+        $sformatf(
+        "page %0d %s: lines %h of failing segments read OKAY", page, what, segment_lines & ~poisoned
+        ));
+  end
+  if ((poisoned & ~chunk_lines) != 0) begin
+    fail($sformatf(
+         "page %0d %s: lines %h outside the failing chunks read SLVERR",
+         page,
+         what,
+         poisoned & ~chunk_lines
+         ));
+  end
+  model.poison_allowed.delete(page);
+  for (int l = 0; l < LINES_PER_PAGE; l++) begin
+    if (poisoned[l]) model.line_poisoned[page*LINES_PER_PAGE+l] = 1'b1;
+  end
+  check_poisoned_lines(page, poisoned, "read again");
+
+  // The stored entry and mask, from DRAM
+  drain();
+  check_raw_entry(page, 1'b1, 0, {what, ", after the conversion"});
+  check_poisoned_lines(page, poisoned, "from DRAM");
+
+  // A whole-line write clears the poison of its line only
+  if (poisoned != 0) begin
+    line = 0;
+    while (!poisoned[line]) line++;
+    void'(u_axi.write(
+        line_addr(page, line), random_id(), content_line(KIND_WORDS, page, line), '1
+    ));
+    u_axi.wait_all();
+    poisoned[line] = 1'b0;
+    check_poisoned_lines(page, poisoned, "after a whole-line write");
+    drain();
+    check_poisoned_lines(page, poisoned, "after a whole-line write, from DRAM");
+  end
+endtask
+
+task automatic top_poison_raw_convert();
+  for (int unsigned seg_log2 = 0; seg_log2 < 3; seg_log2++) begin
+    poison_convert_trial(700 + 8 * seg_log2, seg_log2);
+  end
+  reg_write(REG_MODE_CTRL, 32'h20);
 endtask
 
 // Free stripes against the slab area

@@ -53,10 +53,11 @@ TOP_FAULT_TESTS := top_fault_device_sweep top_fault_latency top_fault_misnamed_d
 # Tests whose dump may hold poisoned pages
 TOP_FAULTED_TESTS := $(TOP_FAULT_TESTS) top_flush_poison
 
-# Zero-range against a pending eviction and free stripes against the
-# slab area
-TOP_PAGE_OP_TESTS := top_zero_range_evict_race top_free_stripes
+# Zero-range against a pending eviction, raw-page poison conversion and
+# free stripes against the slab area
+TOP_PAGE_OP_TESTS := top_zero_range_evict_race top_poison_raw_convert top_free_stripes
 TOP_OTHER_TESTS += $(TOP_PAGE_OP_TESTS)
+TOP_FAULTED_TESTS += top_poison_raw_convert
 
 .PHONY: build-top top-set test-top test-top-small test-top-large test-top-all \
   top-report test-top-campaign top-campaign
