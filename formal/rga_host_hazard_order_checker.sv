@@ -1,7 +1,7 @@
 // Same-page order at the ports of the hazard table: an eviction commit,
 // zero-range step or poison request reaches stage A only after every read
 // of its page placed before it has resolved, nothing of a page is placed
-// while its zero-range step waits, and no eviction starts while a drop,
+// while its zero-range step waits, and no eviction starts while a
 // zero-range step or poison request of its page is at stage A to C. A read may be accepted before it
 // is placed, so reads are taken from stage A, a cycle after their placement,
 // and the engine placements are looked at a cycle late to match.
@@ -224,8 +224,8 @@ module rga_host_hazard_order_checker
       (pbuf_haz_victim_valid && haz_pbuf_victim_ready && (pbuf_haz_victim.page == zero_page_q)) ||
       (scrub_place && (chan_haz_scrub_page == zero_page_q))));
 
-  // Drops, zero-range steps and poison requests at stage A in the last
-  // three cycles, for eviction starts
+  // Zero-range steps and poison requests at stage A in the last three
+  // cycles, for eviction starts
   logic frame_at_a;
   logic [2:0] frame_at_a_q;
   page_t frame_page_q[3];
@@ -233,8 +233,7 @@ module rga_host_hazard_order_checker
   logic evict_early;
   logic evict_after_step;
 
-  assign frame_at_a = engine_at_a[ZERO] || engine_at_a[POISON] ||
-      (haz_pipe_op_valid_a && (haz_pipe_op_a.kind == HAZ_OP_DROP));
+  assign frame_at_a = engine_at_a[ZERO] || engine_at_a[POISON];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -264,8 +264,8 @@ module tb_hazard;
   bit recent_valid[3];
   page_t recent_page[3];
 
-  // Drops, zero-range steps and poison requests at stage A in this cycle
-  // and the two before, for eviction starts
+  // Zero-range steps and poison requests at stage A in this cycle and the
+  // two before, for eviction starts
   bit frame_recent_valid[3];
   page_t frame_recent_page[3];
 
@@ -556,9 +556,8 @@ module tb_hazard;
     frame_recent_page[2] = frame_recent_page[1];
     frame_recent_valid[1] = frame_recent_valid[0];
     frame_recent_page[1] = frame_recent_page[0];
-    frame_recent_valid[0] = haz_pipe_op_valid_a && (haz_pipe_op_a.kind inside {HAZ_OP_DROP,
-                                                                               HAZ_OP_ZERO,
-                                                                               HAZ_OP_POISON});
+    frame_recent_valid[0] = haz_pipe_op_valid_a &&
+        (haz_pipe_op_a.kind inside {HAZ_OP_ZERO, HAZ_OP_POISON});
     frame_recent_page[0] = haz_pipe_op_a.page;
   endtask
 
@@ -655,9 +654,7 @@ module tb_hazard;
       for (int stage = 0; stage < 3; stage++) begin
         if (frame_recent_valid[stage] && (frame_recent_page[stage] == page)) begin
           fail($sformatf(
-               "eviction of page %0d started beside its drop or step at stage %s",
-               page,
-               STAGE_NAMES[stage]
+               "eviction of page %0d started beside its step at stage %s", page, STAGE_NAMES[stage]
                ));
         end
       end

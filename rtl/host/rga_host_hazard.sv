@@ -88,8 +88,6 @@ module rga_host_hazard
   logic run_q;
   logic drop_h;
   logic recent_h;
-  logic frame_recent_h;
-  logic victim_settled_h;
   logic zero_recent_h;
   logic write_bank_clash_h;
 
@@ -141,7 +139,6 @@ module rga_host_hazard
   logic op_alloc_h;
   logic op_issue_h;
   haz_op_t op_issue_payload_h;
-  logic op_issue_frame_h;
 
   // Engine execution
   logic commit_exec_h;
@@ -161,8 +158,19 @@ module rga_host_hazard
   logic set_hold_h;
   logic clear_hold_h;
   logic set_no_evict_h;
-  logic clear_no_evict_h;
   logic scrub_place_h;
+
+  // Release of no_evict once a step has left stage C
+  typedef struct packed {
+    logic  valid;
+    slot_t slot;
+  } release_t;
+
+  release_t release_q[PIPE_STAGES];
+  release_t release_last;
+  logic release_newer;
+  logic release_waiting;
+  logic release_clear;
 
   // Reader bookkeeping
   logic reader_slot_done_valid_b;
@@ -410,19 +418,13 @@ module rga_host_hazard
       .lane_window_read_page_h(read_h.page),
       .lane_window_op_issue_h(op_issue_h),
       .lane_window_op_page_h(op_issue_payload_h.page),
-      .lane_window_op_frame_h(op_issue_frame_h),
       .lane_window_candidate_page_h(candidate_page_h),
       .engine_window_zero_page(zero_q.page),
       .window_lane_recent_h(recent_h),
-      .window_lane_frame_recent_h(frame_recent_h),
       .window_engine_zero_recent_h(zero_recent_h)
   );
 
   assign drop_h = (pbuf_haz_victim.kind == VICTIM_DROP);
-
-  // Victim checks on the window come in as one early term beside the slot
-  // state, which keeps them off the op-lane CAM path
-  assign victim_settled_h = drop_h ? !recent_h : !frame_recent_h;
 
   // A write waits a cycle when the read placed beside it uses the same
   // page-buffer bank. Reads keep priority, and the front end only presents
@@ -439,7 +441,7 @@ module rga_host_hazard
       candidate_ok_h = !op_state_h.hold && op_credit_h && pbuf_haz_frame_ready &&
           !write_bank_clash_h && !park_write_clash;
       SOURCE_VICTIM:
-      candidate_ok_h = victim_settled_h && (drop_h || op_room_h) && !op_state_h.evict &&
+      candidate_ok_h = (drop_h ? !recent_h : op_room_h) && !op_state_h.evict &&
           !op_state_h.no_evict && op_credit_h;
       SOURCE_WITHDRAW: candidate_ok_h = op_credit_h;
       SOURCE_FILL: candidate_ok_h = op_credit_h;
@@ -480,20 +482,17 @@ module rga_host_hazard
     set_hold_h = 1'b0;
     clear_hold_h = 1'b0;
     set_no_evict_h = 1'b0;
-    clear_no_evict_h = 1'b0;
     if (commit_exec_h) begin
       update_slot_h   = commit_q.slot;
       clear_evict_h   = 1'b1;
       clear_barrier_h = !commit_q.wait_all;
     end else if (poison_exec_h) begin
-      update_slot_h = poison_q.slot;
+      update_slot_h   = poison_q.slot;
       clear_barrier_h = 1'b1;
-      clear_no_evict_h = 1'b1;
     end else if (zero_exec_h) begin
-      update_slot_h = zero_q.slot;
+      update_slot_h   = zero_q.slot;
       clear_barrier_h = 1'b1;
-      clear_hold_h = 1'b1;
-      clear_no_evict_h = 1'b1;
+      clear_hold_h    = 1'b1;
     end else begin
       unique case (candidate_h)
         SOURCE_VICTIM: set_evict_h = !drop_h;
@@ -515,6 +514,42 @@ module rga_host_hazard
       endcase
     end
   end
+
+  // Release of no_evict
+  // A zero-range step or poison request keeps its page's no_evict set
+  // until it has left stage C, because the page buffer starts an eviction
+  // in the cycle it is placed and would otherwise stream the frame that the
+  // step drops at stage A. The release skips a slot that a newer step has
+  // taken in the meantime, and comes from registers only, so the victim
+  // check is unchanged.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < PIPE_STAGES; stage++) begin
+        release_q[stage] <= '0;
+      end
+    end else begin
+      release_q[0].valid <= poison_exec_h || zero_exec_h;
+      release_q[0].slot  <= poison_exec_h ? poison_q.slot : zero_q.slot;
+      for (int stage = 1; stage < PIPE_STAGES; stage++) begin
+        release_q[stage] <= release_q[stage-1];
+      end
+    end
+  end
+
+  assign release_last = release_q[PIPE_STAGES-1];
+
+  always_comb begin
+    release_newer = 1'b0;
+    for (int stage = 0; stage < PIPE_STAGES - 1; stage++) begin
+      if (release_q[stage].valid && (release_q[stage].slot == release_last.slot)) begin
+        release_newer = 1'b1;
+      end
+    end
+  end
+
+  assign release_waiting = (zero_q.valid && (zero_q.slot == release_last.slot)) ||
+      (poison_q.valid && !poison_q.issued && (poison_q.slot == release_last.slot));
+  assign release_clear = release_last.valid && !release_newer && !release_waiting;
 
   // Slot next state
   always_comb begin
@@ -551,6 +586,10 @@ module rga_host_hazard
         slot_next[slot].parked = slot_q[slot].parked;
       end
 
+      if (release_clear && (release_last.slot == slot_t'(slot))) begin
+        slot_next[slot].no_evict = 1'b0;
+      end
+
       if (update_valid_h && (update_slot_h == slot_t'(slot))) begin
         if (set_evict_h) begin
           slot_next[slot].evict = 1'b1;
@@ -577,9 +616,6 @@ module rga_host_hazard
         end
         if (set_no_evict_h) begin
           slot_next[slot].no_evict = 1'b1;
-        end
-        if (clear_no_evict_h) begin
-          slot_next[slot].no_evict = 1'b0;
         end
       end
     end
@@ -638,10 +674,6 @@ module rga_host_hazard
       endcase
     end
   end
-
-  // Ops that drop a frame or change the entry outside an eviction
-  assign op_issue_frame_h = (op_issue_payload_h.kind == HAZ_OP_DROP) ||
-      (op_issue_payload_h.kind == HAZ_OP_ZERO) || (op_issue_payload_h.kind == HAZ_OP_POISON);
 
   // Stage A registers
   always_ff @(posedge clk or negedge rst_n) begin

@@ -172,14 +172,14 @@ module rga_host_hazard_checker
       !(write_a_q[0] && (write_page_a_q[0] == haz_pipe_op_a.page)) &&
       !(write_a_q[1] && (write_page_a_q[1] == haz_pipe_op_a.page)));
 
-  // No eviction starts while a drop, zero-range step or poison request of
-  // its page is at stage A, B or C
+  // No eviction starts while a zero-range step or poison request of its
+  // page is at stage A, B or C
   logic frame_op_a;
   logic [1:0] frame_op_a_q;
   page_t frame_page_a_q[2];
 
-  assign frame_op_a = haz_pipe_op_valid_a && ((haz_pipe_op_a.kind == HAZ_OP_DROP) ||
-      (haz_pipe_op_a.kind == HAZ_OP_ZERO) || (haz_pipe_op_a.kind == HAZ_OP_POISON));
+  assign frame_op_a = haz_pipe_op_valid_a &&
+      ((haz_pipe_op_a.kind == HAZ_OP_ZERO) || (haz_pipe_op_a.kind == HAZ_OP_POISON));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

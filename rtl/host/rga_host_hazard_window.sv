@@ -9,30 +9,24 @@ module rga_host_hazard_window
     input  page_t lane_window_read_page_h,
     input  logic  lane_window_op_issue_h,
     input  page_t lane_window_op_page_h,
-    input  logic  lane_window_op_frame_h,
     input  page_t lane_window_candidate_page_h,
     input  page_t engine_window_zero_page,
     output logic  window_lane_recent_h,
-    output logic  window_lane_frame_recent_h,
     output logic  window_engine_zero_recent_h
 );
 
   logic [PIPE_STAGES-1:0] recent_read_q;
   logic [PIPE_STAGES-1:0] recent_op_q;
-  logic [PIPE_STAGES-1:0] recent_frame_q;
-  logic [PIPE_STAGES-1:0] candidate_op_match;
   page_t recent_read_page_q[PIPE_STAGES];
   page_t recent_op_page_q[PIPE_STAGES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      recent_read_q  <= '0;
-      recent_op_q    <= '0;
-      recent_frame_q <= '0;
+      recent_read_q <= '0;
+      recent_op_q   <= '0;
     end else begin
-      recent_read_q  <= {recent_read_q[PIPE_STAGES-2:0], lane_window_read_place_h};
-      recent_op_q    <= {recent_op_q[PIPE_STAGES-2:0], lane_window_op_issue_h};
-      recent_frame_q <= {recent_frame_q[PIPE_STAGES-2:0], lane_window_op_frame_h};
+      recent_read_q <= {recent_read_q[PIPE_STAGES-2:0], lane_window_read_place_h};
+      recent_op_q   <= {recent_op_q[PIPE_STAGES-2:0], lane_window_op_issue_h};
     end
   end
 
@@ -50,35 +44,12 @@ module rga_host_hazard_window
   // behind stage H, including a read placed in this cycle, because those
   // requests may still look at the frame.
   always_comb begin
-    for (int stage = 0; stage < PIPE_STAGES; stage++) begin
-      candidate_op_match[stage] = recent_op_q[stage] &&
-          (recent_op_page_q[stage] == lane_window_candidate_page_h);
-    end
-  end
-
-  always_comb begin
     window_lane_recent_h = lane_window_read_place_h &&
         (lane_window_read_page_h == lane_window_candidate_page_h);
     for (int stage = 0; stage < PIPE_STAGES; stage++) begin
       if ((recent_read_q[stage] && (recent_read_page_q[stage] == lane_window_candidate_page_h)) ||
-          candidate_op_match[stage]) begin
+          (recent_op_q[stage] && (recent_op_page_q[stage] == lane_window_candidate_page_h))) begin
         window_lane_recent_h = 1'b1;
-      end
-    end
-  end
-
-  // Eviction check
-  // A zero-range step or poison request clears the slot bits that keep
-  // evictions of its page back in the cycle it executes, and a drop sets
-  // none. The page buffer starts an eviction in the cycle it is placed, so
-  // an eviction placed while such an op is at stage A to C could stream a
-  // frame that is being dropped. We hold the pages of these ops only, not
-  // pages with reads or writes in flight.
-  always_comb begin
-    window_lane_frame_recent_h = 1'b0;
-    for (int stage = 0; stage < PIPE_STAGES; stage++) begin
-      if (recent_frame_q[stage] && candidate_op_match[stage]) begin
-        window_lane_frame_recent_h = 1'b1;
       end
     end
   end
