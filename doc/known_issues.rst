@@ -29,8 +29,11 @@ chapter). One is known.
        fails on the reduced build, seed 1, at offset -2 of its sweep (page
        never stored, the new page's AW 5 cycles before the ``CMD`` write)
        on ``a_evict_not_dropped`` of the page buffer's checker.
-     - The hazard table places the eviction victim without seeing the
-       drop of its page that is still on its way to the page buffer.
+     - The hazard table now keeps ``no_evict`` of the page set until the
+       step has left stage C (Hazard table chapter, Page-buffer rules),
+       and ``make test-hazard`` and the hazard proof check the rule.
+       ``top_zero_range_evict_race`` has not yet been run on that RTL, so
+       the entry stays until it passes.
 
 Wrong register values
 ---------------------

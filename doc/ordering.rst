@@ -42,9 +42,8 @@ Rules
    poison requests and scrub rewrites of the page wait until they have
    committed. An eviction withdrawn for want of a slab is no longer in
    flight, so nothing waits behind it. An eviction is placed only once
-   every command step, poison request and frame drop of its page placed
-   before it has left stage C, so it reads the frame as that operation
-   left it.
+   every command step and poison request of its page placed before it has
+   left stage C, so it reads the frame as that operation left it.
 #. A dirty map line stays in the write-back buffer, where lookups and
    MSHRs find it, until the stripe port has accepted its write.
    ``rga_chan`` never issues a read ahead of a queued write to the same

@@ -257,9 +257,9 @@ Properties
        in flight (harness only).
    * - ``evict_after_frame_ops_a``
      - hazard
-     - No eviction is placed while a drop, zero-range step or poison
-       request of its page is at stage A, B or C (drops and poison
-       requests are tied off in the proof and checked at the top level).
+     - No eviction is placed while a zero-range step or poison request of
+       its page is at stage A, B or C (poison requests are tied off in the
+       proof and checked at the top level).
    * - ``write_request_known_a``
      - host
      - A write request to the hazard table names a joined, legal,
@@ -410,12 +410,12 @@ times are from that run.
      - ``smtbmc yices``
      - 8
      - PASS
-     - 47 s
+     - 92 s
    * - ``hazard cover``
      - ``smtbmc yices``
      - 12
      - all three reached (steps 6, 7 and 8)
-     - 16 s
+     - 24 s
    * - ``integ bmc``
      - ``smtbmc yices``
      - 20

@@ -25,7 +25,8 @@ RAM. Both lanes are registered as stage A, so ``rga_pbuf`` and ``rga_map``
 see a read and an op in the same cycle, with the read ordered first.
 
 A slot exists while its page has something in flight: unresolved or
-parked reads, an eviction, or a zero-range step or poison request waiting. It holds the
+parked reads, an eviction, or a zero-range step or poison request waiting
+or still at stages A to C. It holds the
 state below. A slot whose state is all clear is free, and its tag is
 simply overwritten by the next page that needs one.
 
@@ -58,8 +59,9 @@ simply overwritten by the next page that needs one.
      - A commit waits for both generations (see below). Later reads and
        scrub steps of the page are held at H.
    * - ``no_evict``
-     - A zero-range step or poison request waits. No new eviction starts
-       and no frame of the page is dropped.
+     - A zero-range step or poison request waits, or has executed and is
+       still at stage A, B or C. No new eviction starts and no frame of
+       the page is dropped.
 
 Reads and generations
 ^^^^^^^^^^^^^^^^^^^^^
@@ -161,11 +163,12 @@ lane, ahead of new requests.
        generations. It clears ``evict`` when it executes.
    * - Zero-range step
      - Old generation drained, no eviction in flight
-     - Every later request of the page and new evictions and drops
+     - Every later request of the page, and new evictions and drops until
+       it has left stage C
    * - Poison request
      - Old generation drained, no eviction in flight, and
        ``pbuf_haz_frame_ready`` (a raw page needs a frame)
-     - New evictions and drops only
+     - New evictions and drops only, until it has left stage C
 
 ``haz_csr_zero_done`` pulses in the cycle a zero-range step is at stage A.
 
@@ -219,20 +222,19 @@ the page buffer can take in the next cycle.
   last three cycles. The page buffer drops the frame at stage A, which it
   can only do with no write of the frame left in its stages B and C. The
   check uses registers only.
-* A victim of kind ``VICTIM_EVICT`` is placed only when no drop, zero-range
-  step or poison request of its page was issued in the last three cycles,
-  so none of them is at stage A, B or C. The page buffer starts an eviction
-  in the cycle its victim is placed, while a zero-range step or poison
-  request clears ``hold`` and ``no_evict`` of its page in the cycle it
-  executes. Without the check, the page buffer could start evicting the
-  frame that it drops at stage A in the same cycle, and the eviction would
-  later commit the old data over the zero page. For example, a zero-range
-  step of page 4 executes in cycle t, and the eviction offer of page 4
-  that was refused behind it is placed in t+4, once the step has left
-  stage C. Pages with only reads or writes in flight are not held. The
-  check shares the window's page compares with the drop check and joins
-  the victim's eligibility as one term beside the slot state, so it stays
-  off the op-lane CAM path.
+* A zero-range step or poison request keeps ``no_evict`` of its page set
+  until it has left stage C, although it clears ``hold`` and ``barrier``
+  when it executes. The page buffer starts an eviction in the cycle its
+  victim is placed, so an eviction placed while the step is at stage A, B
+  or C could stream the frame that the step drops at stage A, and later
+  commit the old data over the zero page. For example, a zero-range step
+  of page 4 executes in cycle t, and the eviction offer of page 4 that was
+  refused behind it is placed in t+4. A three-stage pipeline of the
+  executed steps' slots clears ``no_evict`` from registers, and skips a
+  slot that a newer step has taken in the meantime, so the victim check
+  itself is unchanged. Pages with only reads or writes in flight are not
+  held. A frame drop needs no such wait, because the page buffer drops the
+  frame in the cycle the drop is placed.
 * A write is placed only with ``pbuf_haz_frame_ready``, the page buffer's
   frame credit for the next cycle.
 
@@ -356,8 +358,7 @@ Files
      - Commit, zero-range and poison engines, their execution and stage-A
        payload
    * - ``rga_host_hazard_window.sv``
-     - Pages still at stages A to C, for drops, eviction starts and
-       zero-range steps
+     - Pages still at stages A to C, for drops and zero-range steps
    * - ``rga_host_hazard_park.sv``
      - Parked-read lists and their wake-up
    * - ``rga_host_hazard_readers.sv``
@@ -376,9 +377,9 @@ is never placed, that a parked read goes back to a slot that counts it,
 that a push and a pick never meet on one slot and a pick is followed by
 the read in the lane, that
 ``drain`` belongs to the waiting commit, that no eviction starts while a
-drop, zero-range step or poison request of its page is at stage A, B or
-C, that stage A only follows announced room, and that every resolution is
-of a pending reader.
+zero-range step or poison request of its page is at stage A, B or C, that
+stage A only follows announced room, and that every resolution is of a
+pending reader.
 
 Test
 ----
@@ -402,8 +403,8 @@ checks:
 * that nothing of a page is placed behind its waiting zero-range step,
   and no eviction or drop behind its poison request;
 * at most one eviction per page, drops only with nothing of the page at
-  stage B or C, and eviction starts only with no drop, zero-range step or
-  poison request of the page at stage A, B or C;
+  stage B or C, and eviction starts only with no zero-range step or poison
+  request of the page at stage A, B or C;
 * that every stored resolution registers once, every leave releases the
   epoch it registered with, a poison request's epoch is released only
   after ``map_haz_poison_done``, and registrations equal releases after
@@ -454,23 +455,23 @@ simulate.
    * - Write placements per offered cycle, no backpressure (target 1)
      - 2999 of 3000 (the first write of the stream waits for its pick)
    * - Longest wait of an entry-changing op after placement (bound 4000)
-     - 299 cycles
+     - 302 cycles
    * - Longest wait of a request for acceptance (bound 4000)
-     - 1184 cycles
+     - 1664 cycles
    * - Commits, withdraws, drops, zero-range steps, poison requests
-     - 661, 154, 410, 1172, 1591
+     - 611, 167, 380, 1114, 1567
    * - Scrub steps, reads waiting on a map miss
-     - 1643, 11180
+     - 1641, 11223
    * - Epoch registrations and releases after the hot-page phases
      - 22230 and 22230 (706 of them held by poison requests)
    * - Reads parked behind their page, longest park
-     - 11589, 274 cycles
+     - 11599, 269 cycles
    * - Reads placed while a read of another page was parked
-     - 7418
+     - 7363
    * - Held-page phase: pages held in turn, most reads parked at once
-     - 543, 48 (every tag of the testbench)
+     - 498, 48 (every tag of the testbench)
    * - Held-page phase: reads of free pages placed past parked reads
-     - 4053
+     - 4046
    * - Held-page phase: longest wait of a read at the port (bound 64)
      - 11 cycles
    * - Directed cases: eviction placed after the zero-range step or poison
@@ -482,9 +483,9 @@ waiting for reads, wrong wait generation, all reads in generation 0, no
 zero-range hold, no commit drain, evictions behind a poison request,
 zero-range step past an eviction, an op of a new page not sharing the
 read's new slot, no poison hand-over, poison epoch released before the
-request was applied, drops ignoring the pipeline, evictions ignoring the
-pipeline). Each one fails the test, the two read holds, the slot sharing
-and the evictions through the checkers and the rest through the
+request was applied, drops ignoring the pipeline, ``no_evict`` cleared
+as the step executes). Each one fails the test, the two read holds and
+the slot sharing through the checkers and the rest through the
 scoreboard.
 
 Timing
