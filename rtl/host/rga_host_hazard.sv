@@ -158,8 +158,19 @@ module rga_host_hazard
   logic set_hold_h;
   logic clear_hold_h;
   logic set_no_evict_h;
-  logic clear_no_evict_h;
   logic scrub_place_h;
+
+  // Release of no_evict once a step has left stage C
+  typedef struct packed {
+    logic  valid;
+    slot_t slot;
+  } release_t;
+
+  release_t release_q[PIPE_STAGES];
+  release_t release_last;
+  logic release_newer;
+  logic release_waiting;
+  logic release_clear;
 
   // Reader bookkeeping
   logic reader_slot_done_valid_b;
@@ -471,20 +482,17 @@ module rga_host_hazard
     set_hold_h = 1'b0;
     clear_hold_h = 1'b0;
     set_no_evict_h = 1'b0;
-    clear_no_evict_h = 1'b0;
     if (commit_exec_h) begin
       update_slot_h   = commit_q.slot;
       clear_evict_h   = 1'b1;
       clear_barrier_h = !commit_q.wait_all;
     end else if (poison_exec_h) begin
-      update_slot_h = poison_q.slot;
+      update_slot_h   = poison_q.slot;
       clear_barrier_h = 1'b1;
-      clear_no_evict_h = 1'b1;
     end else if (zero_exec_h) begin
-      update_slot_h = zero_q.slot;
+      update_slot_h   = zero_q.slot;
       clear_barrier_h = 1'b1;
-      clear_hold_h = 1'b1;
-      clear_no_evict_h = 1'b1;
+      clear_hold_h    = 1'b1;
     end else begin
       unique case (candidate_h)
         SOURCE_VICTIM: set_evict_h = !drop_h;
@@ -506,6 +514,42 @@ module rga_host_hazard
       endcase
     end
   end
+
+  // Release of no_evict
+  // A zero-range step or poison request keeps its page's no_evict set
+  // until it has left stage C, because the page buffer starts an eviction
+  // in the cycle it is placed and would otherwise stream the frame that the
+  // step drops at stage A. The release skips a slot that a newer step has
+  // taken in the meantime, and comes from registers only, so the victim
+  // check is unchanged.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < PIPE_STAGES; stage++) begin
+        release_q[stage] <= '0;
+      end
+    end else begin
+      release_q[0].valid <= poison_exec_h || zero_exec_h;
+      release_q[0].slot  <= poison_exec_h ? poison_q.slot : zero_q.slot;
+      for (int stage = 1; stage < PIPE_STAGES; stage++) begin
+        release_q[stage] <= release_q[stage-1];
+      end
+    end
+  end
+
+  assign release_last = release_q[PIPE_STAGES-1];
+
+  always_comb begin
+    release_newer = 1'b0;
+    for (int stage = 0; stage < PIPE_STAGES - 1; stage++) begin
+      if (release_q[stage].valid && (release_q[stage].slot == release_last.slot)) begin
+        release_newer = 1'b1;
+      end
+    end
+  end
+
+  assign release_waiting = (zero_q.valid && (zero_q.slot == release_last.slot)) ||
+      (poison_q.valid && !poison_q.issued && (poison_q.slot == release_last.slot));
+  assign release_clear = release_last.valid && !release_newer && !release_waiting;
 
   // Slot next state
   always_comb begin
@@ -542,6 +586,10 @@ module rga_host_hazard
         slot_next[slot].parked = slot_q[slot].parked;
       end
 
+      if (release_clear && (release_last.slot == slot_t'(slot))) begin
+        slot_next[slot].no_evict = 1'b0;
+      end
+
       if (update_valid_h && (update_slot_h == slot_t'(slot))) begin
         if (set_evict_h) begin
           slot_next[slot].evict = 1'b1;
@@ -568,9 +616,6 @@ module rga_host_hazard
         end
         if (set_no_evict_h) begin
           slot_next[slot].no_evict = 1'b1;
-        end
-        if (clear_no_evict_h) begin
-          slot_next[slot].no_evict = 1'b0;
         end
       end
     end
