@@ -295,11 +295,17 @@ The clock starts two time units late, so ``rst_n`` falls before the first
 rising edge and no check depends on the state at time zero.
 
 A hung run must fail in cycles, well before the 1,800 s limit that
-``make top-run-<test>`` puts on its wall-clock time. Two watchdogs
-stop it:
+``make top-run-<test>`` puts on its wall-clock time, and a starved
+request must fail even while others complete. Three watchdogs stop a
+run:
 
 * The AXI4 master's progress watchdog fails the run when requests are
   open and none has completed (R with RLAST, or B) for 50,000 cycles.
+* Its age limit fails the run when one accepted request (from its AR, or
+  from its AW for a write) has been open for more than ``age_cycles``,
+  100,000 cycles unless the test raises it. The master checks the oldest
+  open request every 1,024 cycles, and every test prints the oldest age
+  it saw (``axi: oldest open request``).
 * Every test has a cycle budget for its whole run, start-up and final
   drain included, in ``test_budget`` of ``rga_top_tb``. It is about twice
   the test's measured length on the reduced build and 1,000,000 cycles
@@ -307,15 +313,24 @@ stop it:
   frame count over 16 and never go past ``WATCHDOG_CYCLES`` (2,000,000).
   ``+CYCLE_BUDGET=<cycles>`` replaces it for one run.
 
-Both print the step that was running and, per AXI ID, the open
+Each prints the step that was running and, per AXI ID, the open
 reads and writes with the age and address of the oldest, the time of the
 last completion and of the last handshake, and the requests not yet
 accepted. Tests that hold the block on purpose (``top_old_slab_read``,
 ``top_capacity_exhausted`` and ``top_flush_slab_full``) do so for 20,000
-cycles, well under the progress limit. There is no limit on the age of
-one request, because a test that issues hundreds of Deflate reads at once
-keeps some of them open for more than 100,000 cycles on the reduced
-build's single Deflate decoder while the others complete.
+cycles, well under the progress limit.
+
+We took the age limit from the worst read bounds of the specification.
+The longest is four times the idle bound of a 4 KiB Deflate page under
+load, 4 (L + 2256), which is 10,224 cycles at L = 300, the largest L of
+any test. The longest hold a test makes on purpose is 20,000 cycles, and a
+write may wait for a frame through such a hold. 100,000 cycles is ten
+times the first and five times the second. Only
+``top_deflate_reset_mid_traffic`` raises it, to 350,000 cycles, because
+its 512 reads of eight Deflate pages after the reset queue on the
+reduced build's single Deflate decoder at about 325 cycles a line. Its
+oldest request reached 159,341 cycles there (``make
+top-run-top_deflate_reset_mid_traffic``, seed 1).
 
 Verilator 5.052 gives a ``fork ... join_none`` process its own copy of
 the automatic variables it reads, so a flag that stops a forked loop must

@@ -78,10 +78,15 @@ module rga_top_axi_master
   longint unsigned w_before_aw = 0;
   int unsigned errors = 0;
 
-  // Progress watchdog. While requests are open, one of them must complete
-  // (R with RLAST, or B) at least every progress_cycles. A test that holds
-  // a port on purpose for longer raises it.
+  // Progress watchdog and age limit. While requests are open, one of them
+  // must complete (R with RLAST, or B) at least every progress_cycles, and
+  // no accepted request may stay open past age_cycles, which is checked
+  // every AGE_SCAN_CYCLES. A test that holds a port on purpose for longer
+  // raises them.
   longint unsigned progress_cycles = 50000;
+  longint unsigned age_cycles = 100000;
+  longint unsigned peak_age = 0;
+  localparam int unsigned AGE_SCAN_CYCLES = 1024;
   localparam int unsigned REPORT_IDS = 32;
   longint unsigned last_completion_cycle = 0;
   longint unsigned last_handshake_cycle = 0;
@@ -124,6 +129,22 @@ module rga_top_axi_master
                requests.aw_queue[0].addr);
     end
     $fflush();
+  endfunction
+
+  // Age of the oldest accepted request still open
+  function automatic longint unsigned oldest_age();
+    longint unsigned age;
+    age = 0;
+    for (int i = 0; i < IDS; i++) begin
+      if (read_fifo[i].size() != 0 && cycle - longint'(read_fifo[i][0].ar_cycle) > age) begin
+        age = cycle - longint'(read_fifo[i][0].ar_cycle);
+      end
+      if (write_fifo[i].size() != 0 && write_fifo[i][0].aw_cycle >= 0 &&
+          cycle - longint'(write_fifo[i][0].aw_cycle) > age) begin
+        age = cycle - longint'(write_fifo[i][0].aw_cycle);
+      end
+    end
+    return age;
   endfunction
 
   function automatic bit chance(int unsigned percent);
@@ -245,8 +266,9 @@ module rga_top_axi_master
   // in the cycle of a B is placed after that write, and a same-cycle AW/W is
   // placed after the read.
   always @(posedge clk or negedge rst_n) begin
-    rga_read_txn  read_txn;
+    rga_read_txn read_txn;
     rga_write_txn write_txn;
+    longint unsigned age;
     if (!rst_n) begin
       s_axi_arvalid <= 1'b0;
       s_axi_awvalid <= 1'b0;
@@ -272,6 +294,15 @@ module rga_top_axi_master
              ));
         report_open();
         $fatal(1);
+      end
+      if (cycle % AGE_SCAN_CYCLES == 0) begin
+        age = oldest_age();
+        if (age > peak_age) peak_age = age;
+        if (age > age_cycles) begin
+          fail($sformatf("watchdog: a request has been open for more than %0d cycles", age_cycles));
+          report_open();
+          $fatal(1);
+        end
       end
 
       if (s_axi_bvalid && s_axi_bready) take_b();

@@ -1021,6 +1021,8 @@ task automatic finish_test(string name);
   errors += u_axi.errors + u_apb.errors;
   $display("%s: %0d reads, %0d writes, %0d cycles", name, u_axi.reads_completed,
            u_axi.writes_completed, cycle);
+  $display("axi: oldest open request seen at %0d cycles, age limit %0d", u_axi.peak_age,
+           u_axi.age_cycles);
   if (u_axi.requests.reads_pending != 0 || u_axi.requests.writes_pending != 0)
     fail("requests without a response");
   if (errors != 0) begin

@@ -174,6 +174,12 @@ endtask
 // then Deflate pages stored and read back after the reset
 task automatic top_deflate_reset_mid_traffic();
   content_e kinds[4] = '{KIND_QUARTER_SELF, KIND_WORDS, KIND_REPEATED, KIND_SPARSE};
+
+  // The 512 reads of eight Deflate pages after the reset queue on the
+  // reduced build's single Deflate decoder at about 325 cycles a line, so
+  // the last of them stays open for up to about 170,000 cycles (159,341
+  // seen at seed 1)
+  u_axi.age_cycles = 350_000;
   deflate_settings(1'b1);
   for (longint unsigned page = 0; page < 2 * CFG.frames; page++) begin
     write_page(page, kinds[page%4], 5000 + int'(page));
