@@ -1307,8 +1307,9 @@ Capacity
      - 31:0
      - RO
      - 0
-     - Stripes of subchannel s not in any slab that is allocated or
-       awaiting its deferred free
+     - Stripes of the slab area of subchannel s not in any slab that is
+       allocated or awaiting its deferred free. Reads 0 until the first
+       init command, which sets it to the size of the area.
    * - 0x520
      - ``FREE_FRAMES.FRAMES``
      - 15:0

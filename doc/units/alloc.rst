@@ -177,9 +177,14 @@ frees wait while ``alloc_csr_busy`` is high. Reader counts are kept.
 
 ``alloc_csr_free_stripes`` counts, per subchannel, the stripes of the slab
 area that are neither allocated nor waiting in the deferred-free queue,
-including slabs in stacks and lists. A limit raised after init adds its
-stripes one cycle later. ``alloc_csr_capacity_low`` is high while some
-subchannel has fewer free stripes than ``csr_alloc_low_water``.
+including slabs in stacks and lists. The slab area runs from
+``csr_alloc_base`` up to ``csr_alloc_limit`` and is empty when the limit is
+at or below the base. The counters stay 0 after reset, although the
+allocator empties itself then, and the first ``csr_alloc_init`` sets each
+to the size of its area. After that, a raised limit adds the stripes that
+the raise brings above the base, two cycles later (one to register the
+area size, one to take the difference). ``alloc_csr_capacity_low`` is high
+while some subchannel has fewer free stripes than ``csr_alloc_low_water``.
 
 Ports
 -----
@@ -230,7 +235,10 @@ free-list memory in the testbench with random ready and response delays.
 The testbench keeps its own owner for every stripe and fails on any stripe
 granted twice, on a grant outside the slab area, and on a slab granted
 while a reader that was active at its free is still active. A refusal is
-checked against the testbench's own fresh room and settled frees.
+checked against the testbench's own fresh room and settled frees. As in
+the start-up sequence, every reset is followed by an init, and the free
+counters are compared with the testbench's own count, which is 0 until
+that init and counts only stripes above the base.
 
 The testbench logs every node stripe the allocator writes, and
 ``dv/alloc/node_stripes.py`` checks the check bytes of each one against
@@ -247,6 +255,10 @@ bursts of random codewords throughout (the longest wait for the grant was
 
    * - Check
      - Result
+   * - Limits of 200 and 5 written after reset, before any init
+     - both counters 0
+   * - Init with limits 0, then raised to 50, 130 and 1300 (base 100)
+     - counters 0, 0, 30 and 1200
    * - Class 3 fills both areas, then refused
      - 800 slabs, then ``granted`` low
    * - Limit of one subchannel raised by 30 stripes

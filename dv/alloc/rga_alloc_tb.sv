@@ -162,6 +162,7 @@ module rga_alloc_tb;
 
   int owner[SUBS][LIMIT + RAISE];
   int area_limit[SUBS];
+  bit area_open;
   slab_t live[$];
   freed_t freed[$];
   int fresh_end[SUBS];
@@ -565,8 +566,11 @@ module rga_alloc_tb;
   task automatic check_counters(string where);
     for (int sub = 0; sub < SUBS; sub++) begin
       longint expect_free;
-      expect_free = area_limit[sub] - BASE;
-      foreach (live[i]) if (live[i].sub == sub) expect_free -= live[i].slab_class;
+      expect_free = 0;
+      if (area_open && area_limit[sub] > BASE) begin
+        expect_free = area_limit[sub] - BASE;
+        foreach (live[i]) if (live[i].sub == sub) expect_free -= live[i].slab_class;
+      end
       if (longint'(alloc_csr_free_stripes[sub]) != expect_free) begin
         fail($sformatf(
              "%s: free stripes of sub %0d are %0d, expected %0d",
@@ -583,8 +587,28 @@ module rga_alloc_tb;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     clear_reference();
+    area_open = 1'b0;
     rst_n = 1'b1;
     while (alloc_csr_busy) @(posedge clk);
+  endtask
+
+  task automatic init_command();
+    csr_alloc_init = 1'b1;
+    @(posedge clk);
+    csr_alloc_init = 1'b0;
+    repeat (2) @(posedge clk);
+    while (alloc_csr_busy) @(posedge clk);
+    clear_reference();
+    area_open = 1'b1;
+  endtask
+
+  // Set every limit and let the area and raise stages settle
+  task automatic set_limits(int limit);
+    for (int sub = 0; sub < SUBS; sub++) begin
+      csr_alloc_limit[sub] = limit;
+      area_limit[sub] = limit;
+    end
+    repeat (5) @(posedge clk);
   endtask
 
   initial begin
@@ -617,6 +641,25 @@ module rga_alloc_tb;
     clear_reference();
     apply_reset();
     check_counters("after reset");
+
+    // Limits written before the first init leave the counters at 0
+    csr_alloc_limit[0] = BASE + 100;
+    area_limit[0] = BASE + 100;
+    csr_alloc_limit[1] = 5;
+    area_limit[1] = 5;
+    repeat (5) @(posedge clk);
+    check_counters("after limits written before the first init");
+
+    // Limits raised from below the base count only the part above it
+    set_limits(0);
+    init_command();
+    check_counters("after init with limit 0");
+    set_limits(BASE / 2);
+    check_counters("after raising the limit to half the base");
+    set_limits(BASE + RAISE);
+    check_counters("after raising the limit past the base");
+    set_limits(LIMIT);
+    check_counters("after raising the limit to the test area");
 
     // Exhaustion, then recovery through spills and refills
     exhaust(3, first_count);
@@ -654,12 +697,7 @@ module rga_alloc_tb;
 
     // Nodes with one failed device are corrected on refill, and every slab
     // comes back
-    csr_alloc_init = 1'b1;
-    @(posedge clk);
-    csr_alloc_init = 1'b0;
-    repeat (2) @(posedge clk);
-    while (alloc_csr_busy) @(posedge clk);
-    clear_reference();
+    init_command();
     exhaust(3, first_count);
     free_all();
     repeat (RELEASE_SETTLE) @(posedge clk);
@@ -700,12 +738,7 @@ module rga_alloc_tb;
     repeat (RELEASE_SETTLE) @(posedge clk);
 
     // Deferred free against readers
-    csr_alloc_init = 1'b1;
-    @(posedge clk);
-    csr_alloc_init = 1'b0;
-    repeat (2) @(posedge clk);
-    while (alloc_csr_busy) @(posedge clk);
-    clear_reference();
+    init_command();
     exhaust(20, count);
     reader_rate = 40;
     reader_leave_block = cycle + 400;
@@ -726,17 +759,17 @@ module rga_alloc_tb;
     repeat (RELEASE_SETTLE) @(posedge clk);
 
     // Random classes, frees and readers, with a reset in mid-traffic
-    csr_alloc_init = 1'b1;
-    @(posedge clk);
-    csr_alloc_init = 1'b0;
-    repeat (2) @(posedge clk);
-    while (alloc_csr_busy) @(posedge clk);
-    clear_reference();
+    init_command();
     reader_rate = 30;
     free_rate = 3;
     request_auto = 1'b1;
     repeat (30000) @(posedge clk);
     apply_reset();
+    request_auto = 1'b0;
+    drain_readers();
+    init_command();
+    reader_rate  = 30;
+    request_auto = 1'b1;
     repeat (30000) @(posedge clk);
     request_auto = 1'b0;
     repeat (20) @(posedge clk);

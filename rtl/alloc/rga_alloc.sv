@@ -79,8 +79,10 @@ module rga_alloc
   logic [CLASSES-1:0] listed_q[SUBS];
   stripe_addr_t bump_q[SUBS];
   free_count_t free_q[SUBS];
-  stripe_addr_t limit_seen_q[SUBS];
+  stripe_addr_t area_q[SUBS];
+  stripe_addr_t area_seen_q[SUBS];
   stripe_addr_t raise_q[SUBS];
+  logic area_open_q;
   free_count_t free_gain[SUBS];
   free_count_t free_loss[SUBS];
   logic bump_pending_q;
@@ -560,25 +562,51 @@ module rga_alloc
     end
   end
 
-  // A limit raised after init adds its new stripes one cycle later
+  // Slab area sizes
+  // The area is registered first, so that the raise step below keeps a
+  // single compare and subtract. A limit at or below the base gives 0.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int sub = 0; sub < SUBS; sub++) begin
-        limit_seen_q[sub] <= '0;
+        area_q[sub] <= '0;
+      end
+    end else begin
+      for (int sub = 0; sub < SUBS; sub++) begin
+        area_q[sub] <= (csr_alloc_limit[sub] > csr_alloc_base[sub]) ?
+            csr_alloc_limit[sub] - csr_alloc_base[sub] : '0;
+      end
+    end
+  end
+
+  // Area growth after init, added to the free count one cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int sub = 0; sub < SUBS; sub++) begin
+        area_seen_q[sub] <= '0;
         raise_q[sub] <= '0;
       end
     end else begin
       for (int sub = 0; sub < SUBS; sub++) begin
         if (state_q == ALLOC_INIT) begin
-          limit_seen_q[sub] <= csr_alloc_limit[sub];
+          area_seen_q[sub] <= area_q[sub];
           raise_q[sub] <= '0;
-        end else if (csr_alloc_limit[sub] > limit_seen_q[sub]) begin
-          limit_seen_q[sub] <= csr_alloc_limit[sub];
-          raise_q[sub] <= csr_alloc_limit[sub] - limit_seen_q[sub];
+        end else if (area_q[sub] > area_seen_q[sub]) begin
+          area_seen_q[sub] <= area_q[sub];
+          raise_q[sub] <= area_q[sub] - area_seen_q[sub];
         end else begin
           raise_q[sub] <= '0;
         end
       end
+    end
+  end
+
+  // The init that follows reset is the allocator's own and leaves the
+  // counters at 0. They start with the first init command.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      area_open_q <= 1'b0;
+    end else if (csr_alloc_init) begin
+      area_open_q <= 1'b1;
     end
   end
 
@@ -588,14 +616,13 @@ module rga_alloc
       for (int sub = 0; sub < SUBS; sub++) begin
         free_q[sub] <= '0;
       end
-    end else if (state_q == ALLOC_INIT) begin
+    end else if (area_open_q) begin
       for (int sub = 0; sub < SUBS; sub++) begin
-        free_q[sub] <= (csr_alloc_limit[sub] > csr_alloc_base[sub]) ?
-            {1'b0, csr_alloc_limit[sub] - csr_alloc_base[sub]} : '0;
-      end
-    end else begin
-      for (int sub = 0; sub < SUBS; sub++) begin
-        free_q[sub] <= free_q[sub] + {1'b0, raise_q[sub]} + free_gain[sub] - free_loss[sub];
+        if (state_q == ALLOC_INIT) begin
+          free_q[sub] <= {1'b0, area_q[sub]};
+        end else begin
+          free_q[sub] <= free_q[sub] + {1'b0, raise_q[sub]} + free_gain[sub] - free_loss[sub];
+        end
       end
     end
   end
