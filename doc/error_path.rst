@@ -52,6 +52,16 @@ codeword costs two cycles more than the decoder alone.
    decoder then restarts at the last sequence boundary before the
    segment, and the read continues.
 
+The implicated device of a correction is the one on which its
+corrections of the restored bytes lay: the blind corrections, and the
+erased device when its erasure changed bytes of the segment. A device
+whose erasure restores the segment without changing any of its bytes is
+not implicated. For example, with device 1 failed on a raw page with four
+segments per chunk, line 22 is read from codewords 20 to 24. Codeword 20
+fails blind, and erasing device 0 also restores the segment, because
+every symbol it changes lies outside the segment. Codewords 21 to 23 were
+corrected blind on device 1, so device 1 is implicated.
+
 We decode blind first because a device named by one codeword can be wrong.
 A transient error that a blind pass fixes on one device would otherwise
 push every other codeword of the job into erasure decoding on the wrong

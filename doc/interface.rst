@@ -1256,7 +1256,8 @@ correction and uncorrectable event makes one entry.
      - 19:16
      - RO
      - 0
-     - Implicated device 0 to 9, or 15 when none
+     - Device on which the corrections lay, 0 to 9, or 15 when none or
+       when they spread over more than one (Error path, Correction)
    * - 0x480 + 8k
      - ``LOG_INFO[k].SUB``
      - 22:20

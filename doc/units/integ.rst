@@ -504,14 +504,20 @@ lanes, so no other table is needed.
 Only a segment's own stored bytes are judged by its CRC. A corrected beat
 therefore carries the corrected bytes of the restored segments only, and
 the bytes as read everywhere else, including the lanes of codeword 0
-before the run and of the last codeword after it. For the same reason the device can be ambiguous. When none of
-the segment's bytes lie on the failed device or on the other check-byte
-device of a one-codeword segment, both candidates restore the segment and
-the first one tried is reported.
+before the run and of the last codeword after it.
 
-Every beat also carries the device (the erased device if an erasure pass
-was used, the single device of all blind corrections, or 15 when they
-spread) and the number of codewords that were changed.
+Every beat also carries the device and the number of codewords that were
+changed. The device is the one on which the corrections lay: that of the
+blind corrections, and that of a hypothesis whose erasure pass changed
+bytes of a segment it restored, or 15 when these differ or a blind
+correction spread over several devices. An erasure rewrites every symbol
+of its device, so a wrong device can restore a segment that holds none of
+its bytes, and it is then not named. The walk compares each hypothesis's
+data with the blind copy, which keeps the bytes as read for a codeword
+that failed blind, over the segment's lanes, and registers the result per
+lane before it is reduced. A run whose restored bytes no correction
+reached cannot come from a failing CRC, and it gets the device of the
+restoring hypothesis.
 
 Reset
 -----
@@ -578,10 +584,14 @@ random flop values, has assertions on and stops on a cycle watchdog.
        codewords, and one case per device is a one-codeword chunk whose
        check bytes sit on it. Twelve more requests are runs of two to four
        neighbouring segments of one chunk (up to 66 codewords) with every
-       symbol of one device in error. A corrected result must equal the
-       stored data and name the device and the changed codewords, and every
-       case within reach must be corrected. Random gaps and backpressure,
-       and a reset in mid-segment
+       symbol of one device in error. Two more are the segments of lines
+       22 and 40 of a raw page with four segments per chunk and every
+       symbol of device 1 in error, where the first codeword fails blind
+       and erasing device 0 also restores the segment. A corrected result
+       must equal the stored data and name the device and the changed
+       codewords, and every case within reach must be corrected. The two
+       raw-page segments must name device 1 on every beat. Random gaps and
+       backpressure, and a reset in mid-segment
    * - rsdec
      - 900 codewords: clean, 1 to 8 blind errors, 9 to 14 blind errors,
        single-device faults with and without erasure, two-device faults and

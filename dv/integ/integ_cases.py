@@ -658,6 +658,12 @@ def gen_fix(rng, folder):
     # generator so that the cases above stay as they were
     run_rng = random.Random(SEED + 1)
     cases += [fix_run_case(run_rng) for _ in range(12)]
+    # One raw page with device 1 failed on every stripe, read at lines 22
+    # and 40. The first codeword of each segment fails blind before any
+    # blind correction names a device.
+    line_rng = random.Random(SEED + 2)
+    page = [bytes(line_rng.getrandbits(8) for _ in range(1024)) for _ in range(4)]
+    cases += [fix_raw_line_case(line_rng, page, line, 1) for line in (22, 40)]
     with open(f"{folder}/fix_cases.txt", "w", encoding="utf-8") as out:
         out.write(f"{len(cases):x}\n")
         for case in cases:
@@ -706,6 +712,36 @@ def fix_run_case(rng):
     return dict(shape="device_run", codewords=len(clean), lane=start % 64, stored=stored,
                 units=units, group=groups[0], erase=0, named=0, device=device, hit=hit,
                 clean=clean, words=words)
+
+
+def fix_raw_line_case(rng, chunks, line, device):
+    """The one-segment run of a raw page's line, n = 4, with every byte of
+    one device damaged in data and ECC stripes alike."""
+    nseg = 4
+    _, stripes, data, _ = ref.slab(chunks, nseg)
+    chunk, offset = divmod(64 * line, 1024)
+    bounds = ref.segments(1024, nseg)
+    seg = offset // (1024 // nseg)
+    start = chunk_starts(chunks, nseg)[chunk]
+    for a, b in bounds[:seg]:
+        start += b - a + 4
+    stored = bounds[seg][1] - bounds[seg][0] + 4
+    first, last = start // 64, (start + stored - 1) // 64
+    region = b"".join(stripes[:data])
+    checks = b"".join(stripes[data:])
+    clean = [region[64 * j:64 * j + 64] + checks[16 * j:16 * j + 16]
+             for j in range(first, last + 1)]
+    words, hit = [], []
+    for k, word in enumerate(clean):
+        word = bytearray(word)
+        positions = [p for p in range(80) if device_of((first + k) % 5, p) == device]
+        for p in positions:
+            word[p] ^= rng.randint(1, 255)
+        words.append(bytes(word))
+        hit.append(positions)
+    return dict(shape="raw_device_line", codewords=len(clean), lane=start % 64, stored=stored,
+                group=first % 5, erase=0, named=0, device=device, hit=hit, clean=clean,
+                words=words, line=line, first=first)
 
 
 def fix_reachable(case):
@@ -780,7 +816,16 @@ def check_fix(folder, cases, name="fix"):
                 errors += 1
             devices = {device_of((case["group"] + k) % 5, p)
                        for k, h in enumerate(case["hit"]) for p in h}
-            if len(devices) == 1 and beats[0][1] != min(devices):
+            if case["shape"] == "raw_device_line":
+                # Every correction lies on the one damaged device, so no
+                # other device's erasure may be named
+                named = sorted({b[1] for b in beats})
+                if named != [case["device"]]:
+                    print(f"{label}: line {case['line']}, codewords {case['first']} to "
+                          f"{case['first'] + case['codewords'] - 1}, device {named} reported, "
+                          f"{case['device']} damaged")
+                    errors += 1
+            elif len(devices) == 1 and beats[0][1] != min(devices):
                 if fix_explains(case, beats[0][1]):
                     ambiguous += 1
                 else:

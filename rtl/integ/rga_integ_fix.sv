@@ -184,6 +184,25 @@ module rga_integ_fix
   logic [FIX_UNITS-1:0] use_b_q;
   logic checks_done;
   logic decide_ready_q;
+
+  // Lanes of each restored segment that an erasure pass changed
+  logic [CODEWORD_DATA_BYTES-1:0] piece_lanes;
+  logic [CODEWORD_DATA_BYTES-1:0] touch_lanes_a;
+  logic [CODEWORD_DATA_BYTES-1:0] touch_lanes_b;
+  logic touch_valid_q;
+  fix_unit_t touch_unit_q;
+  logic [CODEWORD_DATA_BYTES-1:0] touch_lanes_a_q;
+  logic [CODEWORD_DATA_BYTES-1:0] touch_lanes_b_q;
+  logic [FIX_UNITS-1:0] unit_touch_a_q;
+  logic [FIX_UNITS-1:0] unit_touch_b_q;
+  logic erase_a_used;
+  logic erase_b_used;
+  logic blind_used;
+  logic report_spread;
+  logic report_none;
+  logic [DEVICE_WIDTH-1:0] report_restore;
+  logic [DEVICE_WIDTH-1:0] report_device;
+  logic [DEVICE_WIDTH-1:0] report_device_q;
   logic decide_round;
   logic any_blind_fail;
 
@@ -580,6 +599,9 @@ module rga_integ_fix
       unit_blind_fail_q <= '0;
       unit_fail_a_q     <= '0;
       unit_fail_b_q     <= '0;
+      unit_touch_a_q    <= '0;
+      unit_touch_b_q    <= '0;
+      report_device_q   <= DEVICE_SPREAD;
     end else begin
       if (walk_step) begin
         if (walk_last) begin
@@ -618,6 +640,12 @@ module rga_integ_fix
           unit_fail_b_q[walk_unit_q] <= 1'b1;
         end
       end
+      if (touch_valid_q && (touch_lanes_a_q != '0)) begin
+        unit_touch_a_q[touch_unit_q] <= 1'b1;
+      end
+      if (touch_valid_q && (touch_lanes_b_q != '0)) begin
+        unit_touch_b_q[touch_unit_q] <= 1'b1;
+      end
       if (check_a_valid) begin
         pass_a_q[check_a_unit] <= check_a_pass;
       end
@@ -646,6 +674,8 @@ module rga_integ_fix
             unit_blind_fail_q <= '0;
             unit_fail_a_q     <= '0;
             unit_fail_b_q     <= '0;
+            unit_touch_a_q    <= '0;
+            unit_touch_b_q    <= '0;
             phase_q           <= FIX_RUN;
           end
         end
@@ -657,14 +687,17 @@ module rga_integ_fix
         end
         FIX_DECIDE: begin
           if (decide_ready_q) begin
-            checked_all_q <= 1'b0;
-            use_b_q       <= ~ok_a;
-            unit_ok_q     <= unit_ok;
+            checked_all_q   <= 1'b0;
+            use_b_q         <= ~ok_a;
+            unit_ok_q       <= unit_ok;
+            report_device_q <= report_device;
             if (decide_round) begin
               round_q           <= 1'b1;
               unit_blind_fail_q <= '0;
               unit_fail_a_q     <= '0;
               unit_fail_b_q     <= '0;
+              unit_touch_a_q    <= '0;
+              unit_touch_b_q    <= '0;
               phase_q           <= FIX_RUN;
             end else begin
               phase_q <= (unit_ok != '0) ? FIX_SEND : FIX_FAIL;
@@ -730,6 +763,70 @@ module rga_integ_fix
       .out_meta(check_b_unit)
   );
 
+  // Erasure changes inside the segment
+  // An erasure pass rewrites every symbol of its device, so a wrong device
+  // can restore a segment that holds none of its bytes. We compare each
+  // hypothesis's data with the blind copy, which keeps the bytes as read
+  // for a codeword that failed blind, over the piece's own lanes only. The
+  // compare is registered per lane before it is reduced, to keep it off
+  // the RAM read paths.
+  always_comb begin
+    for (int lane = 0; lane < CODEWORD_DATA_BYTES; lane++) begin
+      piece_lanes[lane] = (LANE_WIDTH'(lane) >= walk_piece_lo_q) &&
+          (LANE_WIDTH'(lane) < walk_piece_hi_q);
+      touch_lanes_a[lane] = piece_lanes[lane] && (a_rdata[lane*8+:8] != blind_rdata[lane*8+:8]);
+      touch_lanes_b[lane] = piece_lanes[lane] && (b_rdata[lane*8+:8] != blind_rdata[lane*8+:8]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      touch_valid_q <= 1'b0;
+    end else begin
+      touch_valid_q <= check_in_valid && walk_blind_fail_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (check_in_valid && walk_blind_fail_q) begin
+      touch_unit_q    <= walk_piece_unit_q;
+      touch_lanes_a_q <= touch_lanes_a;
+      touch_lanes_b_q <= touch_lanes_b;
+    end
+  end
+
+  // Reported device
+  // The log names the device of the corrections that reach the restored
+  // segments: the blind corrections and the erasure changes found above.
+  // Two sources on different devices, or a blind correction on several,
+  // give DEVICE_SPREAD. A run whose restored bytes no correction reached
+  // has no failing CRC in the block, but a request can still name one, and
+  // it gets the device of the restoring hypothesis.
+  assign blind_used = (blind_fixed_q != '0);
+  assign erase_a_used = |(unit_ok & unit_blind_fail_q & ok_a & unit_touch_a_q);
+  assign erase_b_used = |(unit_ok & unit_blind_fail_q & ~ok_a & unit_touch_b_q);
+  assign report_none = !(blind_used || erase_a_used || erase_b_used);
+  assign report_spread = (blind_used && (blind_spread_q || !blind_device_valid_q)) ||
+      (blind_used && erase_a_used && (hyp_a_device_q != blind_device_q)) ||
+      (blind_used && erase_b_used && (hyp_b_device_q != blind_device_q)) ||
+      (erase_a_used && erase_b_used && (hyp_a_device_q != hyp_b_device_q));
+  assign report_restore = (|(unit_ok & unit_blind_fail_q & ~ok_a)) ? hyp_b_device_q :
+      ((|(unit_ok & unit_blind_fail_q)) ? hyp_a_device_q : DEVICE_SPREAD);
+
+  always_comb begin
+    if (report_none) begin
+      report_device = report_restore;
+    end else if (report_spread) begin
+      report_device = DEVICE_SPREAD;
+    end else if (blind_used) begin
+      report_device = blind_device_q;
+    end else if (erase_a_used) begin
+      report_device = hyp_a_device_q;
+    end else begin
+      report_device = hyp_b_device_q;
+    end
+  end
+
   // Send: each piece of a restored segment takes the chosen data, and every
   // other lane keeps the stored bytes. A codeword leaves with its last piece.
   assign piece_data = !walk_blind_fail_q ? blind_rdata :
@@ -761,9 +858,7 @@ module rga_integ_fix
                      (unit_ok_q != '0)) || ((phase_q == FIX_FAIL) && out_ready);
   assign out_beat.corrected = (phase_q != FIX_FAIL);
   assign out_beat.unit_ok = (phase_q == FIX_FAIL) ? '0 : unit_ok_q;
-  assign out_beat.device = any_blind_fail ?
-      ((|(use_b_q & unit_blind_fail_q & unit_ok_q)) ? hyp_b_device_q : hyp_a_device_q) :
-      ((blind_device_valid_q && !blind_spread_q) ? blind_device_q : DEVICE_SPREAD);
+  assign out_beat.device = report_device_q;
   assign out_beat.fixed_codewords = blind_fixed_q + blind_failed_q;
   assign out_beat.data = word_merged;
   assign out_beat.last = (phase_q == FIX_FAIL) || walk_last_q;
