@@ -247,6 +247,38 @@ Verification environment chapter and the known-issues list.
    * - ``top_poison_raw_page``
      - Uncorrectable segment on a raw page, then a fault on its mask.
      - S1
+   * - ``top_poison_raw_convert``
+     - A random page stored raw with ``SEG_LOG2`` 0, 1 and 2 in turn, held
+       in no frame, with two of devices 0 to 7 flipped on every read of
+       data stripe 4m, so codeword 5m is uncorrectable. One read of a line
+       of a failing segment, then idle with the fault in place, then every
+       line with the fault gone. ``ERR_POISONED`` must rise by 1, the entry
+       must be raw with ``poison`` set and ``SEG_LOG2`` 0, and SLVERR must
+       come on the same lines in every read, at least those of the failing
+       segments and at most those of their chunks. The other lines must
+       read OKAY with the model's data, a whole-line write must clear its
+       own line only, and the reference checker compares the stored mask
+       with the lines that answered SLVERR.
+     - Poison request on a raw page
+   * - ``top_zero_range_evict_race``
+     - ``FREE_FRAME_LOW`` one below the frame count, so page P's dirty
+       frame is alone and first in eviction order, and a write to another
+       page takes the last free frame and makes P's victim offer pending.
+       The ``CMD`` write of a zero-range of P and that write are swept
+       over offsets of -24 to +40 cycles, one apart, on a page never
+       stored (four whole lines) and on a stored page (four partial writes
+       and a read of line 40 that the step waits for). After each trial the
+       page must read zero plus one later write, through its frame and,
+       after a flush and an invalidate, from DRAM.
+     - Zero-range step against an eviction
+   * - ``top_free_stripes``
+     - ``FREE_STRIPES`` after a reset and before any init, with limits
+       above, at and below ``SLAB_BASE``, then after init with limits of 0,
+       ``SLAB_BASE`` / 2, ``SLAB_BASE`` + 30 and ``SLAB_BASE`` across the
+       subchannels (rotated after a second reset) and after each raise.
+       It must read 0 until the first init has completed and then the
+       stripes from ``SLAB_BASE`` up to the limit that are in no slab.
+     - Capacity
    * - ``top_map_stripe_fault``
      - Correctable and uncorrectable faults on map-table stripes.
      - Inline ECC

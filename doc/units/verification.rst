@@ -526,6 +526,26 @@ write.
    * - ``top_deflate_single_symbol``
      - Deflate pages of one repeated byte and of a de Bruijn sequence with
        no repeated 3-byte string (fails until the Deflate encoder exists)
+   * - ``top_zero_range_evict_race``
+     - ``FREE_FRAME_LOW`` at FRAMES - 1, so a page's dirty frame is alone
+       and first in eviction order, and a whole-line write to a new page
+       that makes the page's victim offer pending, swept from 24 cycles
+       before to 40 cycles after the ``CMD`` write of a zero-range of the
+       page (``+ZERO_EVICT_FIRST``, ``+ZERO_EVICT_LAST``). Pages never
+       stored get four whole lines, stored pages four partial writes and a
+       read of line 40 before the command. After each trial a later write,
+       then reads through the frame and, after a flush and an invalidate,
+       from DRAM.
+   * - ``top_poison_raw_convert``
+     - A random raw page with ``SEG_LOG2`` 0, 1 and 2, two of devices 0 to
+       7 flipped on every read of data stripe 4m, one failing read and idle
+       with the fault in place, then every line without it (see the Test
+       plan chapter for the checks)
+   * - ``top_free_stripes``
+     - ``FREE_STRIPES`` of every subchannel after a reset, after
+       ``SLAB_LIMIT`` writes before init, after two inits with limits of 0,
+       ``SLAB_BASE`` / 2, ``SLAB_BASE`` + 30 and ``SLAB_BASE``, and after
+       each raise
    * - ``top_reset_alone``
      - Reset with nothing in flight, register values in the first cycle
        after it, ``STATUS.READY`` within 8192 cycles
@@ -546,8 +566,11 @@ and ``build/top_large``.
 ``TOP_RTL_LIST``, ``TOP_SEED`` and ``TOP_JOBS`` override the file list,
 the seed and the parallelism. Fault tests mark the pages they may
 poison, together with the rest of their map-table group, so the checker
-verifies their storage but not their content. Mode records cannot be
-written yet, because no port or register shows an eviction's candidate
+verifies their storage but not their content. A test that knows which
+lines of a page answer SLVERR marks them in the page model instead, and
+the dump then expects exactly those lines poisoned and the rest with the
+model's data, which checks a raw page's stored line-poison mask. Mode
+records cannot be written yet, because no port or register shows an eviction's candidate
 sizes, so the top-level run checks storage and data but not the mode
 rule.
 
