@@ -4,8 +4,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/host/rga_host_axi.sv" -match "*s_axi_a?l
 lint_off -rule UNUSEDSIGNAL -file "*rtl/host/rga_host_axi.sv" -match "*s_axi_a?cache*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/host/rga_host_axi.sv" -match "*s_axi_a?prot*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/host/rga_host_axi.sv" -match "*s_axi_a?qos*"
-// The tag names the read tracker, so the decoder's line index is not needed
-lint_off -rule UNUSEDSIGNAL -file "*rtl/host/rga_host_rd.sv" -match "*dec_host_line*"
 // Free queues never fill because they hold at most every tracker once
 lint_off -rule PINCONNECTEMPTY -file "*rtl/host/rga_host_*.sv" -match "*in_ready*"
 // Checkers take whole structs and look at some of their fields

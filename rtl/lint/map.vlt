@@ -1,6 +1,8 @@
 `verilator_config
-// Queues sized to the MSHR and write-back counts cannot overflow, so their ready and count outputs stay open
-lint_off -rule PINCONNECTEMPTY -file "*rtl/map/rga_map*.sv"
+// Queues sized to the MSHR and write-back counts, and the walker's correction queue, whose room is
+// counted before each decode, cannot overflow, so their ready and count outputs stay open
+lint_off -rule PINCONNECTEMPTY -file "*rtl/map/rga_map*.sv" -match "*'in_ready'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/map/rga_map*.sv" -match "*'fifo_count'*"
 // Line and page helpers each take a bit field of their argument
 lint_off -rule UNUSEDSIGNAL -file "*rtl/map/rga_map*.sv" -match "*function variable*"
 // Checkers take whole structs and look at some of their fields

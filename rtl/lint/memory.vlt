@@ -1,14 +1,25 @@
 `verilator_config
-// Scrub, credit, status and occupancy outputs of the units are left open until scrub and the correction step exist
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/rga_top_memory*.sv"
+// FIFOs that take their room from in_ready leave their occupancy count open
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/rga_top_memory*.sv" -match "*'fifo_count'*"
+// Patrol scrub is not built, so the scheduler's scrub readies have no reader
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/rga_top_memory_sub.sv" -match "*'scrub_chan_*_ready'*"
+// The scheduler sends beats to read-side integrity on the beat ready, not on credits
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/rga_top_memory_sub.sv" -match "*'integ_chan_credit'*"
+// ERR_CRC counts the log pulses, so the read side's own failure count is not needed
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/rga_top_memory_sub.sv" -match "*'integ_csr_crc_fail_count'*"
+// The cluster has no port for the dispatcher's cycle count, and the front end stamps reads with its own
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/rga_top_memory.sv" -match "*'disp_host_time'*"
+// ERR_FORMAT adds the per-cycle increments, and no register takes the running count or the error kind
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/rga_top_memory_deflate.sv" -match "*'infl_csr_format_*'*"
 // The cluster takes the whole register set and uses only the slab area, the limits and the warning level
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory.sv" -match "*csr_cfg*"
 // Assignments also carry subchannel and kind, which the ticket table already holds
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_jobs.sv" -match "*disp_xbar_*"
 // The slot index is narrower than the decoder field, and error lines need no raw line
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_deflate.sv" -match "*jobs_deflate_*"
-// Decoder and pool fields of the route were used to steer the beat here
+// Decoder and pool fields of the route steered the beat and the verdict here, and the builder reads the tag
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_raw.sv" -match "*integ_raw_beat_route*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_raw.sv" -match "*integ_raw_verdict_route*"
 // The release side reads a slot's counts and verdicts, and the resend its segment starts
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_raw.sv" -match "*release_job*"
 // Checkers take whole structs and look at some of their fields
@@ -23,7 +34,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc_intake.sv" -match
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc*.sv" -match "*seg*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc_*.sv" -match "*rec_q*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc_plan.sv" -match "*retry_now*"
-// The device and count of a correction are not logged yet
+// The log takes the device, codeword count and last flag of a correction beat, and the engine its data and flags
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_ecc_events.sv" -match "*fix_ecc_beat*"
-// The error path raises no poison request yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory.sv" -match "*front_mem_poison_ready*"

@@ -5,6 +5,3 @@ lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/rga_pkg.sv"
 // Checkers sample the reset in disable iff, which Verilator counts as a synchronous use
 lint_off -rule SYNCASYNCNET
-// The raw-line builder has no restart yet, so it ignores the resend flag and treats every failed
-// verdict as final
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rga_top_memory_raw.sv" -match "*integ_raw_verdict*"

@@ -101,6 +101,15 @@ bind rga_top_memory_sub rga_top_memory_ecc_checker ecc_checker (
     .sub_top_idle(sub_top_idle)
 );
 
+bind rga_top_memory_ecc rga_top_memory_ecc_stream_checker stream_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gather_valid_q(gather_valid_q),
+    .codeword_in_ready(codeword_in_ready),
+    .resend_valid_q(resend_valid_q),
+    .resend_in_ready(resend_in_ready)
+);
+
 bind rga_top_memory_xbar_slot rga_top_memory_xbar_slot_checker #(
     .BEAT_COUNT_WIDTH(BEAT_COUNT_WIDTH)
 ) slot_checker (

@@ -139,6 +139,7 @@ module rga_top_memory_ecc
   logic gather_valid_q;
   logic [RS_SYMBOLS*8-1:0] gather_codeword;
   logic [STREAM_COUNT_WIDTH-1:0] codeword_count;
+  logic codeword_in_ready;
   word_t result_word_q;
   logic fix_write;
   logic fix_fire;
@@ -163,6 +164,7 @@ module rga_top_memory_ecc
   logic resend_last_q;
   stripe_data_t resend_data;
   logic [STREAM_COUNT_WIDTH-1:0] resend_count;
+  logic resend_in_ready;
   stripe_beat_t resend_beat_in;
   logic resend_done;
 
@@ -470,7 +472,7 @@ module rga_top_memory_ecc
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(gather_valid_q),
-      .in_ready(),
+      .in_ready(codeword_in_ready),
       .in_data(gather_codeword),
       .out_valid(ecc_fix_codeword_valid),
       .out_ready(fix_ecc_codeword_ready),
@@ -554,7 +556,7 @@ module rga_top_memory_ecc
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(resend_valid_q),
-      .in_ready(),
+      .in_ready(resend_in_ready),
       .in_data(resend_beat_in),
       .out_valid(ecc_sub_resend_valid),
       .out_ready(sub_ecc_resend_ready),

@@ -76,6 +76,7 @@ rtl/top/rga_top_memory_jobs_checker.sv
 rtl/top/rga_top_memory_raw_checker.sv
 rtl/top/rga_top_memory_status_checker.sv
 rtl/top/rga_top_memory_ecc_checker.sv
+rtl/top/rga_top_memory_ecc_stream_checker.sv
 rtl/top/rga_top_memory_poison_checker.sv
 rtl/top/rga_top_skid_checker.sv
 rtl/top/rga_top_memory_xbar_slot_checker.sv
