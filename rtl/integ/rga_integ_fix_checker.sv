@@ -62,6 +62,12 @@ module rga_integ_fix_checker
       fix_path_beat
   ));
 
+  // A result names one of the ten devices, or DEVICE_SPREAD
+  beat_device_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fix_path_beat_valid |-> (fix_path_beat.device < DEVICE_WIDTH'(10)) ||
+      (fix_path_beat.device == DEVICE_SPREAD));
+
   // The read-ahead credit keeps the result queue from overflowing
   out_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_ready);
