@@ -41,18 +41,14 @@ Wrong register values
 
    * - Issue
      - Reason
-   * - ``FREE_STRIPES[s]`` counts the stripes below ``SLAB_BASE``, and
-       counts before the first init. ``top_free_stripes`` fails on the
-       reduced build (seed 1): with ``SLAB_LIMIT`` at ``SLAB_BASE`` + 100
-       and at 5 before any init it reads 612 and 5 instead of 0, and after
-       an init with a limit of 0, raising the limit to ``SLAB_BASE`` / 2
-       reads 256 and then ``SLAB_BASE`` + 30 reads 542, both against the
-       expected 0 and 30. An init with the limits in place leaves the
-       right count.
-     - Every raise of a limit adds the whole raise to the count, before
-       init as well, without taking out the part below ``SLAB_BASE``.
-       Slabs are still placed inside the area, but ``CAPACITY_LOW`` warns
-       late.
+   * - ``top_free_stripes`` has not been run since ``rga_alloc`` was
+       mended. Before the mend it failed on the reduced build (seed 1):
+       with ``SLAB_LIMIT`` at ``SLAB_BASE`` + 100 and at 5 before any init
+       ``FREE_STRIPES`` read 612 and 5 instead of 0, and after an init with
+       a limit of 0, raising the limit to ``SLAB_BASE`` / 2 read 256 and
+       then ``SLAB_BASE`` + 30 read 542, against the expected 0 and 30.
+     - Not run after the mend. The same register sequences pass in
+       ``make test-alloc``.
 
 Not built or not connected
 --------------------------
