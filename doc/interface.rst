@@ -1270,7 +1270,8 @@ codeword it corrected.
      - 19:16
      - RO
      - 0
-     - Implicated device 0 to 9, or 15 when none
+     - Device on which the corrections lay, 0 to 9, or 15 when none or
+       when they spread over more than one (Error path, Correction)
    * - 0x480 + 8k
      - ``LOG_INFO[k].SUB``
      - 22:20
@@ -1322,9 +1323,9 @@ Capacity
      - 31:0
      - RO
      - 0
-     - Stripes of subchannel s not in any slab that is allocated or
-       awaiting its deferred free. It reads 0 until the first init
-       completes.
+     - Stripes of the slab area of subchannel s not in any slab that is
+       allocated or awaiting its deferred free. It reads 0 until the first
+       init completes, which sets it to the size of the area.
    * - 0x520
      - ``FREE_FRAMES.FRAMES``
      - 15:0

@@ -44,18 +44,14 @@ Wrong register values
 
    * - Issue
      - Reason
-   * - ``FREE_STRIPES[s]`` counts the stripes below ``SLAB_BASE``, and
-       counts before the first init. ``top_free_stripes`` fails on the
-       reduced build (seed 1): with ``SLAB_LIMIT`` at ``SLAB_BASE`` + 100
-       and at 5 before any init it reads 612 and 5 instead of 0, and after
-       an init with a limit of 0, raising the limit to ``SLAB_BASE`` / 2
-       reads 256 and then ``SLAB_BASE`` + 30 reads 542, both against the
-       expected 0 and 30. An init with the limits in place leaves the
-       right count.
-     - Every raise of a limit adds the whole raise to the count, before
-       init as well, without taking out the part below ``SLAB_BASE``.
-       Slabs are still placed inside the area, but ``CAPACITY_LOW`` warns
-       late.
+   * - ``top_free_stripes`` has not been run since ``rga_alloc`` was
+       mended. Before the mend it failed on the reduced build (seed 1):
+       with ``SLAB_LIMIT`` at ``SLAB_BASE`` + 100 and at 5 before any init
+       ``FREE_STRIPES`` read 612 and 5 instead of 0, and after an init with
+       a limit of 0, raising the limit to ``SLAB_BASE`` / 2 read 256 and
+       then ``SLAB_BASE`` + 30 read 542, against the expected 0 and 30.
+     - Not run after the mend. The same register sequences pass in
+       ``make test-alloc``.
 
 Not built or not connected
 --------------------------
@@ -488,9 +484,9 @@ Weaknesses
    * - The error log's source field gives the stripe job kind.
      - The log takes what ``rga_integ_rd`` reports.
    * - Counted as lines that are neither blank nor comment, seven files are
-       past the split size of about 600 lines: ``rga_infl_header.sv``
-       (730), ``rga_top_front.sv`` (725), ``rga_integ_fix.sv`` (692),
-       ``rga_alloc.sv`` (628), ``rga_csr.sv`` (627) and
+       past the split size of about 600 lines: ``rga_integ_fix.sv`` (766),
+       ``rga_infl_header.sv`` (730), ``rga_top_front.sv`` (725),
+       ``rga_alloc.sv`` (648), ``rga_csr.sv`` (627) and
        ``rga_enc_hwrite.sv`` (612).
      - Each needs a split. ``rga_top_memory_ecc``, ``rga_lzd_parse``,
        ``rga_enc``, ``rga_integ_rd``, ``rga_host_hazard`` and ``rga_map``
