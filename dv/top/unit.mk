@@ -50,6 +50,10 @@ TOP_OTHER_TESTS := top_same_line_order top_write_waits_frame top_evict_write_rac
 TOP_FAULT_TESTS := top_fault_device_sweep top_fault_latency top_fault_misnamed_device \
   top_fault_under_load top_two_device_fault top_poisoned_page_write top_poison_raw_page \
   top_map_stripe_fault top_scrub top_poison_race top_fault_every_mode top_poison_during_flush
+
+# Loaded reads over every stored mode, and single-device fault cases
+TOP_OTHER_TESTS += top_loaded_mixed
+
 # Tests whose dump may hold poisoned pages
 TOP_FAULTED_TESTS := $(TOP_FAULT_TESTS) top_flush_poison
 
