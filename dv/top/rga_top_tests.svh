@@ -1116,6 +1116,7 @@ initial begin
     "top_deflate_reset_mid_traffic": top_deflate_reset_mid_traffic();
     "top_loaded_mixed": top_loaded_mixed();
     "top_fault_deflate4k": top_fault_deflate4k();
+    "top_fault_log_device": top_fault_log_device();
     "top_reset_alone": reset_test(1'b0, 1'b0);
     "top_reset_first_cycle": reset_test(1'b0, 1'b1);
     "top_reset_mid_traffic": reset_test(1'b1, 1'b1);

@@ -77,3 +77,65 @@ task automatic top_fault_deflate4k();
   reg_write(REG_ERASED_DEVICE + 12'(4 * entry.sub), 32'h0);
   set_latency(LATENCY);
 endtask
+
+// Device 1 fails in every stripe of a raw page's slab, check stripes
+// included. With four segments a chunk, line 22 lies in codewords 20 to 24,
+// and codeword 20's check bytes sit on devices 0 and 1, so it fails blind
+// while the others are corrected on device 1. The log entry of the
+// correction must name device 1. Line 40 is read the same way.
+task automatic top_fault_log_device();
+  int unsigned lines[2] = '{22, 40};
+  int unsigned corrections;
+  map_entry_t entry;
+  rga_read_txn txn;
+  logic [31:0] count_before[5];
+  logic [31:0] count_after[5];
+  logic [31:0] info;
+  string what;
+  reg_write(REG_MODE_CTRL, 32'h20);
+  write_page(0, KIND_RANDOM, 7400);
+  drain();
+  entry = entry_of(0);
+  if (entry.mode != MODE_RAW || entry.seg_log2 != 2) begin
+    fail($sformatf(
+         "page 0 stored as %s with SEG_LOG2 %0d, not raw with 2",
+         mode_name(
+             entry.mode
+         ),
+         entry.seg_log2
+         ));
+    return;
+  end
+  void'(u_axi.read(line_addr(0, 0), random_id()));
+  u_axi.wait_all();
+  faults_injected = 1'b1;
+
+  foreach (lines[i]) begin
+    what = $sformatf("raw line %0d, device 1 in every stripe", lines[i]);
+    reg_write(REG_LOG_CLEAR, 32'd1);
+    read_fault_counters(count_before);
+    for (longint unsigned k = 0; k < entry.slab_class; k++) begin
+      ddr_post(entry.sub, DDR_FLIP, entry.start_stripe + k, 1, device_pattern(1));
+    end
+    repeat (4) @(posedge clk);
+    txn = u_axi.read(line_addr(0, lines[i]), random_id());
+    u_axi.wait_read(txn);
+    clear_faults();
+    wait_idle();
+    read_fault_counters(count_after);
+    for (int k = 0; k < LOG_ENTRIES; k++) begin
+      reg_read(REG_LOG_INFO + 12'(8 * k), info);
+      if (info[31]) begin
+        $display("fault log device: %s: log entry %0d kind %0d, subchannel %0d, device %0d", what,
+                 k, info[27:24], info[22:20], info[19:16]);
+      end
+    end
+    check_fault_log(entry, 1, what, corrections);
+    $display(
+        "fault log device: %s: response %0d, ERR_CRC +%0d, ERR_CORRECTED +%0d, %0d corrections logged",
+        what, txn.resp, count_after[0] - count_before[0], count_after[1] - count_before[1],
+        corrections);
+    if (txn.resp != RESP_OKAY) fail($sformatf("%s: response %0d, not OKAY", what, txn.resp));
+    if (corrections == 0) fail($sformatf("%s: no correction in the error log", what));
+  end
+endtask

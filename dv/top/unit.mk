@@ -52,8 +52,8 @@ TOP_FAULT_TESTS := top_fault_device_sweep top_fault_latency top_fault_misnamed_d
   top_map_stripe_fault top_scrub top_poison_race top_fault_every_mode top_poison_during_flush
 
 # Loaded reads over every stored mode, and single-device fault cases
-TOP_OTHER_TESTS += top_loaded_mixed top_fault_deflate4k
-TOP_FAULT_TESTS += top_fault_deflate4k
+TOP_OTHER_TESTS += top_loaded_mixed top_fault_deflate4k top_fault_log_device
+TOP_FAULT_TESTS += top_fault_deflate4k top_fault_log_device
 
 # Tests whose dump may hold poisoned pages
 TOP_FAULTED_TESTS := $(TOP_FAULT_TESTS) top_flush_poison
