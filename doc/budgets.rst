@@ -218,6 +218,109 @@ The other suspects were checked as follows.
 * The raw-line builder now holds two jobs. The front end's four fill and
   four commit slots have not been measured under the requirement's load.
 
+Loaded reads over every mode
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``top_loaded_mixed`` reads twelve pages stored together in every mode,
+about three to a subchannel on the Small build, with 16 reads outstanding.
+Its pages compress the way host data often does: text and counter records
+broken by long random runs give LZ4-1K slabs of 54 to 60 stripes, and a
+random block repeated at a distance beyond 1 KB gives LZ4-4K slabs of 40
+to 52 stripes. Half of its writes go to random lines of 24 stored pages of
+every mode, so they need fills, and half to whole pages. Because the
+writes to stored pages merge into frames that are already open, the Small
+build accepts nearly all the offered writes here.
+
+The table gives the worst read from AR to R on the Small build at 4096
+pages (``make top-run-top_loaded_mixed TOP_BUILD=SMALL
+TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``, seed 1). The LZ4
+bounds are missed by several times, at both values of L (known-issues
+list). Deflate-4K reads have no bound of their own.
+
+.. list-table:: ``top_loaded_mixed``, Small build, seed 1
+   :header-rows: 1
+   :widths: 22 10 16 16 18 18
+
+   * - Mode
+     - L
+     - Reads
+     - Worst
+     - Mean
+     - Four idle bounds
+   * - Zero
+     - 40
+     - 86
+     - 11
+     - 10.0
+     - 448
+   * - Raw
+     - 40
+     - 85
+     - 184
+     - 83.5
+     - 448
+   * - LZ4-1K
+     - 40
+     - 333
+     - 4,921
+     - 965.2
+     - 448
+   * - LZ4-4K
+     - 40
+     - 352
+     - 5,877
+     - 1,522.1
+     - 832
+   * - Deflate-1K
+     - 40
+     - 74
+     - 2,340
+     - 706.0
+     - 3,040
+   * - Deflate-4K
+     - 40
+     - 70
+     - 7,257
+     - 3,008.0
+     - none
+   * - Zero
+     - 120
+     - 69
+     - 11
+     - 10.1
+     - 768
+   * - Raw
+     - 120
+     - 79
+     - 300
+     - 162.6
+     - 768
+   * - LZ4-1K
+     - 120
+     - 343
+     - 4,773
+     - 1,313.9
+     - 768
+   * - LZ4-4K
+     - 120
+     - 334
+     - 5,704
+     - 1,813.7
+     - 1,152
+   * - Deflate-1K
+     - 120
+     - 82
+     - 1,817
+     - 651.6
+     - 3,360
+   * - Deflate-4K
+     - 120
+     - 93
+     - 6,736
+     - 3,004.3
+     - none
+
+The Large build has not run the test.
 
 Faults
 ------

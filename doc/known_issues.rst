@@ -200,6 +200,37 @@ Missed targets
        ``top_scrub`` fails (entry above).
      - The single-device budget is missed (entry above). A Deflate-4K
        chunk is decoded again from the checkpoint of its failing segment.
+   * - ``top_loaded_mixed`` fails on the Small build. With twelve pages of
+       every mode read together, 16 reads outstanding and writes at half
+       the host bandwidth, half of them needing fills, the worst LZ4-1K
+       read took 4,921 cycles and the worst LZ4-4K read 5,877 at L = 40
+       (bounds 448 and 832), and 4,773 and 5,704 at L = 120 (bounds 768
+       and 1,152). Raw, zero and Deflate-1K reads met their bounds
+       (Budgets chapter, Loaded reads over every mode). The Large build
+       has not run the test.
+     - Not traced from this test. The wait of a Deflate next job's beats
+       at its subchannel's integrity output (Weaknesses) holds every later
+       job of that subchannel, LZ4 and raw reads included, and is a
+       suspect.
+   * - ``top_fault_deflate4k`` fails on the Small build at L = 40. With
+       device 4 flipped in the data stripe that holds the middle of a
+       Deflate-4K page, every read returns its data with OKAY, but line 35
+       takes 712 cycles more than its clean read with the device named in
+       ``ERASED_DEVICE`` and 110 without, and line 60 takes 710 and 709
+       more, against L + 48 = 88.
+     - The lane decodes the page again from the checkpoint of the failing
+       segment (single-device entry above). Why naming the device makes
+       line 35 slower is not traced.
+   * - ``top_fault_log_device`` fails on either line it reads. With
+       device 1 flipped in every stripe of a raw page's slab, lines 22 and
+       40 return their data with OKAY, but the correction's log entry
+       names device 0, where the Interface chapter (Errors) asks for the
+       implicated device, device 1.
+     - Not traced from the ports. In both reads the first codeword of the
+       failing segment has its check bytes on devices 0 and 1 and fails
+       blind, while the others are corrected blind on device 1. Erasing
+       device 0 restores the segment, and the entry naming that erasure
+       and not the blind corrections' device is the suspect.
    * - The fault-injection campaign (``make test-top-campaign``, outside
        CI) has not run with raw and Deflate correction in place. Before it,
        the reduced build gave 240 trials over four seeds and the Small

@@ -137,6 +137,18 @@ Verification environment chapter and the known-issues list.
        measurement, at L = 40 and L = 120. Reads measured, worst and mean
        per mode are printed beside four times the idle bound.
      - Loaded bound, R4, S5
+   * - ``top_loaded_mixed``
+     - 16 random reads outstanding over twelve pages stored together in
+       every mode: four LZ4-1K and four LZ4-4K candidates, a raw page, a
+       Deflate-1K and a Deflate-4K page, and a page never written, so
+       several share a subchannel. Each read takes an ID that no open
+       read holds. Writes are offered at half the host bandwidth, half of
+       them to random lines of 24 stored pages, which need fills, and half
+       to whole pages. The stored mode of each read page is checked from
+       its map entry. At L = 40 and L = 120 the worst read of each mode
+       must stay within four times its idle bound (Deflate-4K reads are
+       reported only), and the writes accepted per cycle are printed.
+     - Loaded bound, R4, S5
    * - ``top_flush_invalidate_idle``
      - A flush, which alone must leave every page written with its entry
        in DRAM, a second flush and an invalidate on an idle block.
@@ -206,6 +218,22 @@ Verification environment chapter and the known-issues list.
      - A transient error on one device and a failed second device in one
        job.
      - S2
+   * - ``top_fault_deflate4k``
+     - A Deflate-4K page with device 4 flipped on every read of the data
+       stripe that holds its middle stored byte, map line cached, at
+       L = 40. Lines 35 and 60 are read clean and then faulted, with
+       ``ERASED_DEVICE`` naming the device and then not. Each faulted read
+       must return the model's data with OKAY, count a CRC failure and add
+       at most L + 48 cycles to the clean read of its line.
+     - R10, S2
+   * - ``top_fault_log_device``
+     - A random page stored raw with four segments a chunk, device 1
+       flipped on every read of every stripe of its slab, check stripes
+       included, and a read of line 22, then one of line 40. Each read
+       must return the model's data with OKAY, and the correction's log
+       entry must name device 1. For line 22 the check bytes of codeword
+       20 sit on devices 0 and 1, so that codeword fails blind.
+     - Error log
    * - ``top_fault_under_load``
      - Faults while every read credit is in use.
      - R8
@@ -412,8 +440,8 @@ Targets and how they are measured
      - ``top_deflate_idle_latency`` on each shipped build
    * - Loaded read
      - four times the idle bound
-     - ``top_loaded_latency`` and ``top_deflate_loaded`` on each shipped
-       build
+     - ``top_loaded_latency``, ``top_loaded_mixed`` and
+       ``top_deflate_loaded`` on each shipped build
    * - Single-device fault
      - at most L + 48 extra, correct data
      - ``make test`` (``top_fault_latency``)

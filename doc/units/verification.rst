@@ -523,6 +523,18 @@ write.
        ``ERR_CORRECTED`` too, ``ERR_UNCORRECTABLE`` and ``ERR_POISONED``
        not at all, and every correction in the log must name the failed
        device and its subchannel.
+   * - ``top_loaded_mixed``
+     - 16 reads outstanding over twelve pages of every mode stored
+       together, with writes offered at half the host bandwidth to random
+       lines of 24 stored pages and to whole pages, at L = 40 and
+       L = 120 (below)
+   * - ``top_fault_deflate4k``
+     - Device 4 flipped in the data stripe holding the middle stored byte
+       of a Deflate-4K page, lines 35 and 60 read clean and then faulted,
+       named in ``ERASED_DEVICE`` and then not, extra time against L + 48
+   * - ``top_fault_log_device``
+     - Device 1 flipped in every stripe of a raw page's slab, lines 22 and
+       40 read, and the correction's log entry must name device 1
    * - ``top_deflate_single_symbol``
      - Deflate pages of one repeated byte and of a de Bruijn sequence with
        no repeated 3-byte string (fails until the Deflate encoder exists)
@@ -834,6 +846,52 @@ L + 48 bound, in 34 of its cases (913,232 cycles).
   ``ERR_POISONED`` up by 2 for the two poisoned pages.
 * ``top_poison_race``, ``top_held_read_other_pages`` and
   ``top_write_waits_frame`` pass (21,148, 21,620 and 56,374 cycles).
+
+The three tests below were run on the Small build at 4096 pages, seed 1
+(``make top-run-<test> TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small
+TOP_ARGS=+PAGES=4096``). All three fail on the current design, and each
+is listed in the known-issues list.
+
+* ``top_loaded_mixed`` (222,321 cycles) misses the LZ4-1K and LZ4-4K
+  bounds at L = 40 and L = 120. Its figures are in the Budgets chapter,
+  Loaded reads over every mode.
+* ``top_fault_deflate4k`` (19,589 cycles) returns every line with
+  OKAY and the model's data, but each faulted read adds more than
+  L + 48 = 88 cycles to its clean read.
+* ``top_fault_log_device`` (6,292 cycles) returns both lines with OKAY
+  and the model's data, and ``ERR_CORRECTED`` rises by 4 for each, but the
+  correction's log entry names device 0 for both lines, where device 1
+  failed.
+
+.. list-table:: ``top_fault_deflate4k``, Small build, seed 1, L = 40
+   :header-rows: 1
+   :widths: 16 24 20 20 20
+
+   * - Line
+     - ``ERASED_DEVICE``
+     - Clean read
+     - Faulted read
+     - Extra (bound 88)
+   * - 35
+     - device 4 named
+     - 1,102
+     - 1,814
+     - 712
+   * - 60
+     - device 4 named
+     - 1,494
+     - 2,204
+     - 710
+   * - 35
+     - not named
+     - 1,102
+     - 1,212
+     - 110
+   * - 60
+     - not named
+     - 1,494
+     - 2,203
+     - 709
 
 The CI set passed on the reduced build with the earlier testbench at
 ``-O0``, including ``top_backpressure`` and ``top_axi_errors`` with every
