@@ -492,6 +492,9 @@ module rga_top_tb
       "top_zero_range_evict_race": budget = 1_500_000;
       "top_poison_raw_convert": budget = 100_000;
       "top_free_stripes": budget = 100_000;
+      "top_loaded_mixed": budget = 120_000;
+      "top_fault_deflate4k": budget = 25_000;
+      "top_fault_log_device": budget = 10_000;
       default: budget = DEFAULT_BUDGET;
     endcase
     if (CFG.frames > BUDGET_FRAMES) budget = budget * CFG.frames / BUDGET_FRAMES;

@@ -1119,6 +1119,9 @@ initial begin
     "top_zero_range_evict_race": top_zero_range_evict_race();
     "top_poison_raw_convert": top_poison_raw_convert();
     "top_free_stripes": top_free_stripes();
+    "top_loaded_mixed": top_loaded_mixed();
+    "top_fault_deflate4k": top_fault_deflate4k();
+    "top_fault_log_device": top_fault_log_device();
     "top_reset_alone": reset_test(1'b0, 1'b0);
     "top_reset_first_cycle": reset_test(1'b0, 1'b1);
     "top_reset_mid_traffic": reset_test(1'b1, 1'b1);
@@ -1137,3 +1140,5 @@ end
 `include "rga_top_tests_fault_modes.svh"
 `include "rga_top_tests_race.svh"
 `include "rga_top_tests_page_ops.svh"
+`include "rga_top_tests_mixed.svh"
+`include "rga_top_tests_fault_cases.svh"
