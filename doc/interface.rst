@@ -1324,8 +1324,8 @@ Capacity
      - RO
      - 0
      - Stripes of the slab area of subchannel s not in any slab that is
-       allocated or awaiting its deferred free. It reads 0 until the first
-       init completes, which sets it to the size of the area.
+       allocated or awaiting its deferred free. It reads 0 before the first
+       init, which sets it to the size of the area.
    * - 0x520
      - ``FREE_FRAMES.FRAMES``
      - 15:0
