@@ -257,6 +257,7 @@ def fault_pages(store, rng, page):
                          crc_failures=None, retried=True))
     jobs += raw_fault_pages(store, rng, page)
     jobs += deflate_fault_pages(store, rng, page)
+    jobs += deflate_4k_fault_pages(store, rng)
     return jobs
 
 
@@ -316,6 +317,43 @@ def deflate_fault_pages(store, rng, page):
     quarters = [data[q * 1024:(q + 1) * 1024] for q in range(4)]
     store.put(37, 0, data, fmt.MODE_DEFL_1K, [deflate(q) for q in quarters], 0)
     jobs += two_device_jobs(store, 37, rng, (5, 20, 40))
+    return jobs
+
+
+def letter_page(rng):
+    """Letters drawn with probabilities 1/2, 1/4, 1/8 and 1/16, and random
+    capitals otherwise: a page that Deflate keeps at about 1.5 KB."""
+    out = bytearray()
+    for _ in range(fmt.PAGE_BYTES):
+        draw = rng.random()
+        if draw < 0.5:
+            out.append(ord("e"))
+        elif draw < 0.75:
+            out.append(ord("t"))
+        elif draw < 0.875:
+            out.append(ord("a"))
+        elif draw < 0.9375:
+            out.append(ord("o"))
+        else:
+            out.append(rng.randint(ord("A"), ord("Z")))
+    return bytes(out)
+
+
+def deflate_4k_fault_pages(store, rng):
+    """One Deflate-4K page stored three times in four segments: clean, with
+    device 4 failed in the data stripe that holds line 35's bytes (segment 2),
+    and with device 6 failed in a stripe of segment 1. Line 35 of the clean
+    copy is read first, so the testbench can take the cycles that each
+    faulted read of that line adds."""
+    data = letter_page(rng)
+    stream = deflate(data)
+    jobs = []
+    for name, device, stripe in ((38, None, None), (39, 4, 10), (40, 6, 6)):
+        store.put(name, 0, data, fmt.MODE_DEFL_4K, [stream], 2)
+        if device is not None:
+            store.corrupt_devices(name, [device], rng, [stripe])
+        jobs.append(make_job(store, name, KIND_HOST, 35, PHASE_FAULT, crc_failures=None))
+    jobs.append(make_job(store, 39, KIND_FILL, 0, PHASE_FAULT, crc_failures=None))
     return jobs
 
 

@@ -271,6 +271,10 @@ module rga_top_memory_tb;
   longint pair_max;
   longint fault_raw_max;
   longint fault_defl_max;
+  // Deflate-4K: a clean read of a line, then faulted reads of the same line
+  longint defl_4k_clean[int unsigned];
+  longint fault_defl_4k_max;
+  longint fault_defl_4k_added;
   // Deflate resends: first resent stripe into integrity, and first resent
   // beat offered to its lane, each to that beat being taken
   localparam int unsigned DEFLATE_SLOTS = CFG.deflate_decoders * CFG.deflate_lanes;
@@ -351,6 +355,17 @@ module rga_top_memory_tb;
           if (job.mode == MODE_LZ4_1K && latency > fault_1k_max) fault_1k_max = latency;
           if (job.mode == MODE_RAW && latency > fault_raw_max) fault_raw_max = latency;
           if (job.mode == MODE_DEFL_1K && latency > fault_defl_max) fault_defl_max = latency;
+          if (job.mode == MODE_DEFL_4K && job.crc_failures == 0) begin
+            defl_4k_clean[job.req_line] = latency;
+          end else if (job.mode == MODE_DEFL_4K && defl_4k_clean.exists(job.req_line)) begin
+            if (latency - defl_4k_clean[job.req_line] > fault_defl_4k_added) begin
+              fault_defl_4k_added = latency - defl_4k_clean[job.req_line];
+              fault_defl_4k_max   = latency;
+            end
+          end else if (job.mode == MODE_DEFL_4K) begin
+            fail($sformatf("job %0d: Deflate-4K fault with no clean read of line %0d", index,
+                           job.req_line));
+          end
         end
         if ((job.phase == PHASE_FAULT) && !bad && fault_pairs) begin
           if (cycle - accept_cycle[mem_front_line.tag] > pair_max) begin
@@ -1076,6 +1091,8 @@ module rga_top_memory_tb;
     fault_4k_max    = 0;
     fault_raw_max   = 0;
     fault_defl_max  = 0;
+    fault_defl_4k_max = 0;
+    fault_defl_4k_added = 0;
     deflate_resend_max = 0;
     deflate_rewind_max = 0;
     deflate_resends = 0;
@@ -1200,6 +1217,8 @@ module rga_top_memory_tb;
                fault_raw_max, TARGET_1K + LATENCY + 48);
       $display("  single-device Deflate-1K worst line %0d cycles, target L+720-12+L+48 = %0d",
                fault_defl_max, TARGET_DEFL_1K + LATENCY + 48);
+      $display("  single-device Deflate-4K line 35, worst %0d cycles, %0d over the clean read, target L+48 = %0d",
+               fault_defl_4k_max, fault_defl_4k_added, LATENCY + 48);
       $display("  Deflate resends %0d: resend into integrity to first beat taken, worst %0d cycles",
                deflate_resends, deflate_resend_max);
       $display("  Deflate resends: first resent beat at its lane to taken, worst %0d cycles",
@@ -1218,6 +1237,9 @@ module rga_top_memory_tb;
         end
         if (fault_defl_max > longint'(TARGET_DEFL_1K + LATENCY + 48)) begin
           fail("Deflate-1K single-device latency over target");
+        end
+        if (fault_defl_4k_added > longint'(LATENCY + 48)) begin
+          fail("Deflate-4K single-device added latency over target");
         end
       end
     end
