@@ -23,6 +23,8 @@ module rga_infl_tb;
   dec_beat_t integ_infl_beat[LANES];
   logic integ_infl_verdict_valid[LANES];
   seg_verdict_t integ_infl_verdict[LANES];
+  logic ecc_infl_failing_valid[LANES];
+  seg_t ecc_infl_failing_seg[LANES];
   logic infl_host_line_valid[LANES];
   logic host_infl_line_ready[LANES];
   dec_line_t infl_host_line[LANES];
@@ -47,6 +49,8 @@ module rga_infl_tb;
       .integ_infl_beat(integ_infl_beat),
       .integ_infl_verdict_valid(integ_infl_verdict_valid),
       .integ_infl_verdict(integ_infl_verdict),
+      .ecc_infl_failing_valid(ecc_infl_failing_valid),
+      .ecc_infl_failing_seg(ecc_infl_failing_seg),
       .infl_host_line_valid(infl_host_line_valid),
       .host_infl_line_ready(host_infl_line_ready),
       .infl_host_line(infl_host_line),
@@ -261,9 +265,14 @@ module rga_infl_tb;
     for (int pass = 0; pass <= job.restart_rounds && !abort; pass++) begin
       int from_seg;
       bit corrupt;
+      bit early;
       from_seg = (pass == 0) ? 0 : job.restart_seg;
       corrupt = (job.restart_rounds != 0) &&
           ((pass < job.restart_rounds) || (job.fail_seg == job.restart_seg));
+      // Every other corrected job names its failing segment early, as the
+      // error path does, once the segment's first beat is in and only while
+      // the job is the lane's current one
+      early = (pass < job.restart_rounds) && (number % 2 == 0);
       for (int seg = from_seg; seg < job.segments; seg++) verdict_due[seg] = -1;
       if (pass != 0) repeat ($urandom_range(40)) @(posedge clk);
       fork
@@ -313,6 +322,18 @@ module rga_infl_tb;
               end
               // An aborted beat stays up until the reset, as a real sender's would
               if (abort) break;
+              if (early && (seg == job.restart_seg) && (position == seg_first[seg]) &&
+                  !lane_next_held[lane]) begin
+                ecc_infl_failing_seg[lane]   <= 2'(seg);
+                ecc_infl_failing_valid[lane] <= 1'b1;
+                early_sent[lane]++;
+                fork
+                  begin
+                    @(posedge clk);
+                    ecc_infl_failing_valid[lane] <= 1'b0;
+                  end
+                join_none
+              end
               integ_infl_beat_valid[lane] <= 1'b0;
               position += count;
               if (beat.seg_last) begin
@@ -505,6 +526,22 @@ module rga_infl_tb;
       else if (dut.g_lane[0].lane_decoder.job_start) order_via_swap <= 1'b0;
       if (dut.g_lane[0].lane_decoder.restart_rewind && order_via_swap) order_rewind_after_swap++;
     end
+  end
+
+  // Lanes holding a next job, for the early failing segment, and decodes
+  // held at a failing segment on lane 0
+  logic lane_next_held[LANES];
+  int unsigned early_sent[LANES];
+  int unsigned holds;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_next_held
+    assign lane_next_held[lane] = dut.g_lane[lane].lane_decoder.next_held;
+  end
+
+  logic hold_before;
+  always @(posedge clk) begin
+    hold_before <= rst_n && dut.g_lane[0].lane_decoder.decode_hold;
+    if (rst_n && dut.g_lane[0].lane_decoder.decode_hold && !hold_before) holds++;
   end
 
   // The per-cycle increments must add up to the count
@@ -716,6 +753,7 @@ module rga_infl_tb;
       disp_infl_job_valid[lane] <= 1'b0;
       integ_infl_beat_valid[lane] <= 1'b0;
       integ_infl_verdict_valid[lane] <= 1'b0;
+      ecc_infl_failing_valid[lane] <= 1'b0;
       host_infl_line_ready[lane] <= 1'b0;
       pbuf_infl_fill_ready[lane] <= 1'b0;
     end
@@ -750,7 +788,11 @@ module rga_infl_tb;
       disp_infl_job[lane] = '0;
       integ_infl_beat[lane] = '0;
       integ_infl_verdict[lane] = '0;
+      ecc_infl_failing_valid[lane] = 1'b0;
+      ecc_infl_failing_seg[lane] = '0;
+      early_sent[lane] = 0;
     end
+    holds = 0;
     rst_n = 1'b0;
     reset_pulse();
 
@@ -832,6 +874,9 @@ module rga_infl_tb;
         order_rewind_after_swap == 0) begin
       fail("an order case of the next job did not occur on lane 0");
     end
+    $display("infl: lane 0 held its decode at a failing segment %0d times, %0d early notices",
+             holds, early_sent[0]);
+    if (holds == 0 || early_sent[0] == 0) fail("no decode held at a failing segment on lane 0");
     $display("infl: worst margin against L+720 (1 KB chunks, full rate): %0d cycles",
              worst_idle_margin_1k);
     $display("infl: worst margin against the 4 KB bound (full rate): %0d cycles",

@@ -363,8 +363,8 @@ module rga_top_memory_tb;
               fault_defl_4k_max   = latency;
             end
           end else if (job.mode == MODE_DEFL_4K) begin
-            fail($sformatf("job %0d: Deflate-4K fault with no clean read of line %0d", index,
-                           job.req_line));
+            fail($sformatf(
+                 "job %0d: Deflate-4K fault with no clean read of line %0d", index, job.req_line));
           end
         end
         if ((job.phase == PHASE_FAULT) && !bad && fault_pairs) begin
@@ -1217,8 +1217,9 @@ module rga_top_memory_tb;
                fault_raw_max, TARGET_1K + LATENCY + 48);
       $display("  single-device Deflate-1K worst line %0d cycles, target L+720-12+L+48 = %0d",
                fault_defl_max, TARGET_DEFL_1K + LATENCY + 48);
-      $display("  single-device Deflate-4K line 35, worst %0d cycles, %0d over the clean read, target L+48 = %0d",
-               fault_defl_4k_max, fault_defl_4k_added, LATENCY + 48);
+      $display(
+          "  single-device Deflate-4K line 35, worst %0d cycles, %0d over the clean read, target L+48 = %0d",
+          fault_defl_4k_max, fault_defl_4k_added, LATENCY + 48);
       $display("  Deflate resends %0d: resend into integrity to first beat taken, worst %0d cycles",
                deflate_resends, deflate_resend_max);
       $display("  Deflate resends: first resent beat at its lane to taken, worst %0d cycles",

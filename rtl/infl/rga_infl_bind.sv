@@ -32,5 +32,7 @@ bind rga_infl_lane rga_infl_lane_checker lane_checker (
     .header_restart_step(header_restart_step),
     .decode_restart_step(decode_restart_step),
     .restart_rewind(restart_rewind),
-    .lane_quiet(lane_quiet)
+    .lane_quiet(lane_quiet),
+    .decode_hold(decode_hold),
+    .correcting_seen(correcting_seen)
 );

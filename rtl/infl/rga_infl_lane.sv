@@ -16,6 +16,8 @@ module rga_infl_lane
     input  rga_pkg::dec_beat_t          integ_lane_beat,
     input  logic                        integ_lane_verdict_valid,
     input  rga_pkg::seg_verdict_t       integ_lane_verdict,
+    input  logic                        ecc_lane_failing_valid,
+    input  seg_t                        ecc_lane_failing_seg,
     output logic                        lane_host_line_valid,
     input  logic                        host_lane_line_ready,
     output rga_pkg::dec_line_t          lane_host_line,
@@ -74,6 +76,11 @@ module rga_infl_lane
   logic exec_restart_idle;
   logic lane_quiet;
   logic crc_failed;
+  logic [SEGMENTS-1:0] correcting_seen;
+  logic [SEGMENTS-1:1] restart_point_valid;
+  logic decode_hold_now;
+  logic decode_hold;
+  logic decode_stop;
 
   // Next job
   logic next_held;
@@ -89,6 +96,8 @@ module rga_infl_lane
   logic [SEGMENTS-1:0] next_verdict_failed;
   logic [SEGMENTS-1:0] next_verdict_seen_now;
   logic [SEGMENTS-1:0] next_verdict_failed_now;
+  logic [SEGMENTS-1:0] next_correcting_seen;
+  logic [SEGMENTS-1:0] next_correcting_now;
   logic next_verdict_valid;
   logic job_context;
   logic header_context;
@@ -129,6 +138,7 @@ module rga_infl_lane
   assign req_line = chunk_line_t'(job.req_line - job.first_line);
   assign last_line = chunk_line_t'((job.chunk_len >> 6) - 1'b1);
   assign job_stop = out_done;
+  assign decode_stop = job_stop || decode_hold;
 
   // A next job is taken once the current one has all its beats, a final
   // verdict for each segment and its tables in the decode's copy, so no
@@ -157,12 +167,12 @@ module rga_infl_lane
       lane_integ_beat_ready = !next_chunk_last_seen && ring_room[beat_context];
     end else begin
       lane_integ_beat_ready = !chunk_last_seen &&
-          (job_stop || decode_finished || ring_room[job_context]);
+          (decode_stop || decode_finished || ring_room[job_context]);
     end
   end
 
   assign beat_accept = integ_lane_beat_valid && lane_integ_beat_ready;
-  assign bits_write  = beat_accept && (next_held || (!job_stop && !decode_finished));
+  assign bits_write  = beat_accept && (next_held || (!decode_stop && !decode_finished));
 
   always_comb begin
     ring_write = '0;
@@ -230,6 +240,76 @@ module rga_infl_lane
         next_verdict_seen <= next_verdict_seen_now;
         next_verdict_failed <= next_verdict_failed_now;
       end
+    end
+  end
+
+  // Segments under correction. The error path names a failing segment of
+  // the current job as soon as it fetches its check bytes, well before the
+  // segment's verdict comes behind its beats. After that the latest verdict
+  // of each segment decides, and a rewind clears the resent ones, whose new
+  // verdicts follow the resend. A next job keeps its own until the swap.
+  always_comb begin
+    next_correcting_now = next_correcting_seen;
+    if (next_held && integ_lane_verdict_valid) begin
+      next_correcting_now[integ_lane_verdict.seg] = integ_lane_verdict.correcting;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      correcting_seen <= '0;
+      next_correcting_seen <= '0;
+    end else begin
+      if (job_start) begin
+        correcting_seen <= '0;
+      end else if (swap) begin
+        correcting_seen <= next_correcting_now;
+      end else begin
+        if (!next_held && ecc_lane_failing_valid) begin
+          correcting_seen[ecc_lane_failing_seg] <= 1'b1;
+        end
+        if (!next_held && integ_lane_verdict_valid) begin
+          correcting_seen[integ_lane_verdict.seg] <= integ_lane_verdict.correcting;
+        end
+        if (restart_rewind) begin
+          for (int unsigned seg = 0; seg < SEGMENTS; seg++) begin
+            if (seg >= 32'(restart_rewind_seg)) begin
+              correcting_seen[seg] <= 1'b0;
+            end
+          end
+        end
+      end
+      if (next_take) begin
+        next_correcting_seen <= '0;
+      end else if (next_held) begin
+        next_correcting_seen <= next_correcting_now;
+      end
+    end
+  end
+
+  // The decode stops at a segment under correction once a step has crossed
+  // into it (at once for segment 0), and the rest of the first pass is taken
+  // and dropped. Everything decoded before the boundary is good, so the
+  // rewind can follow the resend's first beat at once instead of waiting for
+  // the first pass to run out. A checkpoint inside the header is left to the
+  // first pass until the tables are built, because a header rewind expects
+  // a finished header.
+  always_comb begin
+    decode_hold_now = correcting_seen[0];
+    for (int unsigned seg = 1; seg < SEGMENTS; seg++) begin
+      if (correcting_seen[seg] && restart_point_valid[seg] && tables_ready) begin
+        decode_hold_now = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_hold <= 1'b0;
+    end else if (job_clear || swap || restart_rewind) begin
+      decode_hold <= 1'b0;
+    end else begin
+      decode_hold <= decode_hold_now;
     end
   end
 
@@ -443,7 +523,7 @@ module rga_infl_lane
       .clk(clk),
       .rst_n(rst_n),
       .job_decode_clear(decode_clear),
-      .job_decode_stop(job_stop),
+      .job_decode_stop(decode_stop),
       .job_decode_chunk_len(job.chunk_len),
       .bits_window(bits_window),
       .bits_avail(bits_avail),
@@ -545,7 +625,7 @@ module rga_infl_lane
   logic restart_decode_step;
   logic restart_decode_error;
 
-  assign lane_quiet = (decode_finished || job_stop) && (queue_count == '0) &&
+  assign lane_quiet = (decode_finished || decode_stop) && (queue_count == '0) &&
       !literal_pending && exec_restart_idle && !next_held;
   assign restart_decode_step = decode_restart_step && !next_held;
   assign restart_decode_error = decode_restart_error && !next_held;
@@ -576,6 +656,7 @@ module rga_infl_lane
       .restart_take(restart_take),
       .restart_rewind(restart_rewind),
       .restart_rewind_kind(restart_rewind_kind),
+      .restart_point_valid(restart_point_valid),
       .restart_rewind_seg(restart_rewind_seg),
       .restart_rewind_read_pos(restart_rewind_read_pos),
       .restart_rewind_length_index(restart_rewind_length_index),

@@ -2,39 +2,41 @@
 module rga_infl_lane_checker
   import rga_infl_pkg::*;
 (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              disp_lane_job_valid,
-    input logic                              lane_disp_job_ready,
-    input rga_lzd_pkg::lzd_job_t             disp_lane_job,
-    input logic                              integ_lane_beat_valid,
-    input logic                              lane_integ_beat_ready,
-    input rga_pkg::dec_beat_t                integ_lane_beat,
-    input logic                              lane_host_line_valid,
-    input logic                              host_lane_line_ready,
-    input rga_pkg::dec_line_t                lane_host_line,
-    input logic                              lane_pbuf_fill_valid,
-    input logic                              pbuf_lane_fill_ready,
-    input rga_lzd_pkg::lzd_fill_line_t       lane_pbuf_fill,
-    input logic                              job_active,
-    input rga_lzd_pkg::lzd_kind_e            job_kind,
-    input logic                              job_load,
-    input rga_pkg::line_t                    job_load_first_line,
-    input logic                              next_take,
-    input logic                              next_held,
-    input logic                              job_context,
-    input logic                              header_context,
-    input logic                              current_final,
-    input logic                              decode_queue_push_d1,
-    input logic                              queue_push_ready,
-    input logic                        [6:0] header_bits_consume,
-    input logic                        [6:0] decode_bits_consume,
-    input bit_pos_t                          bits_avail,
-    input bit_pos_t                          header_avail,
-    input logic                              header_restart_step,
-    input logic                              decode_restart_step,
-    input logic                              restart_rewind,
-    input logic                              lane_quiet
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       disp_lane_job_valid,
+    input logic                                       lane_disp_job_ready,
+    input rga_lzd_pkg::lzd_job_t                      disp_lane_job,
+    input logic                                       integ_lane_beat_valid,
+    input logic                                       lane_integ_beat_ready,
+    input rga_pkg::dec_beat_t                         integ_lane_beat,
+    input logic                                       lane_host_line_valid,
+    input logic                                       host_lane_line_ready,
+    input rga_pkg::dec_line_t                         lane_host_line,
+    input logic                                       lane_pbuf_fill_valid,
+    input logic                                       pbuf_lane_fill_ready,
+    input rga_lzd_pkg::lzd_fill_line_t                lane_pbuf_fill,
+    input logic                                       job_active,
+    input rga_lzd_pkg::lzd_kind_e                     job_kind,
+    input logic                                       job_load,
+    input rga_pkg::line_t                             job_load_first_line,
+    input logic                                       next_take,
+    input logic                                       next_held,
+    input logic                                       job_context,
+    input logic                                       header_context,
+    input logic                                       current_final,
+    input logic                                       decode_queue_push_d1,
+    input logic                                       queue_push_ready,
+    input logic                        [         6:0] header_bits_consume,
+    input logic                        [         6:0] decode_bits_consume,
+    input bit_pos_t                                   bits_avail,
+    input bit_pos_t                                   header_avail,
+    input logic                                       header_restart_step,
+    input logic                                       decode_restart_step,
+    input logic                                       restart_rewind,
+    input logic                                       lane_quiet,
+    input logic                                       decode_hold,
+    input logic                        [SEGMENTS-1:0] correcting_seen
 );
 
   logic host_line_sent;
@@ -148,6 +150,15 @@ module rga_infl_lane_checker
   rewind_no_step_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       restart_rewind |-> !header_restart_step && !decode_restart_step);
+
+  // A decode held at a segment under correction takes no step until the
+  // rewind for its resend
+  hold_no_step_a :
+  assert property (@(posedge clk) disable iff (!rst_n) decode_hold |-> !decode_restart_step);
+
+  hold_correcting_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decode_hold |-> job_active && !next_held && (correcting_seen != '0));
 
   restart_beat_after_rewind_a :
   assert property (@(posedge clk) disable iff (!rst_n)

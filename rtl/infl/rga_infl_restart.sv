@@ -35,6 +35,7 @@ module rga_infl_restart
     output logic                         restart_take,
     output logic                         restart_rewind,
     output restart_kind_e                restart_rewind_kind,
+    output logic          [SEGMENTS-1:1] restart_point_valid,
     output seg_t                         restart_rewind_seg,
     output bit_pos_t                     restart_rewind_read_pos,
     output length_index_t                restart_rewind_length_index,
@@ -133,6 +134,7 @@ module rga_infl_restart
   assign seg = integ_restart_beat_seg;
   assign rewind_drop = lane_restart_stopped || ((seg != '0) && !point_valid[seg]);
   assign point_seg = point[seg-1'b1];
+  assign restart_point_valid = point_valid;
   assign restart_take = (state == RESTART_TAKE);
   assign restart_rewind = (state == RESTART_REWIND);
   assign restart_rewind_seg = seg;

@@ -181,6 +181,9 @@ module rga_top_memory
   logic integ_csr_log_valid[SUBS];
   crc_log_t integ_csr_log[SUBS];
   logic ecc_status_fetch[SUBS];
+  logic ecc_deflate_failing_valid[SUBS];
+  ticket_t ecc_deflate_failing_ticket[SUBS];
+  rga_integ_pkg::seg_index_t ecc_deflate_failing_seg[SUBS];
   logic sub_top_idle[SUBS];
 
   // Shared RS decoder: subchannels first, then the map-table check, the
@@ -382,6 +385,9 @@ module rga_top_memory
         .integ_csr_log_valid(integ_csr_log_valid[sub]),
         .integ_csr_log(integ_csr_log[sub]),
         .ecc_status_fetch(ecc_status_fetch[sub]),
+        .ecc_deflate_failing_valid(ecc_deflate_failing_valid[sub]),
+        .ecc_deflate_failing_ticket(ecc_deflate_failing_ticket[sub]),
+        .ecc_deflate_failing_seg(ecc_deflate_failing_seg[sub]),
         .ecc_top_poison_valid(ecc_top_poison_valid[sub]),
         .top_ecc_poison_ready(top_ecc_poison_ready[sub]),
         .ecc_top_poison(ecc_top_poison[sub]),
@@ -515,6 +521,9 @@ module rga_top_memory
       .xbar_infl_beat(xbar_infl_beat),
       .xbar_infl_verdict_valid(xbar_infl_verdict_valid),
       .xbar_infl_verdict(xbar_infl_verdict),
+      .ecc_deflate_failing_valid(ecc_deflate_failing_valid),
+      .ecc_deflate_failing_ticket(ecc_deflate_failing_ticket),
+      .ecc_deflate_failing_seg(ecc_deflate_failing_seg),
       .deflate_disp_done(infl_disp_done),
       .deflate_jobs_release(deflate_jobs_release),
       .deflate_jobs_ticket(deflate_jobs_ticket),

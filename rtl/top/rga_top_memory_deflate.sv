@@ -13,35 +13,39 @@ module rga_top_memory_deflate
     localparam int unsigned LANES         = CFG.deflate_lanes,
     localparam int unsigned DEFLATE_SLOTS = CFG.deflate_decoders * CFG.deflate_lanes
 ) (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
+    input logic clk,
+    input logic rst_n,
     // Assignment with its table entry
-    input  logic                                            jobs_deflate_valid,
-    input  decoder_t                                        jobs_deflate_slot,
-    input  ticket_t                                         jobs_deflate_ticket,
-    input  ticket_entry_t                                   jobs_deflate_entry,
+    input logic jobs_deflate_valid,
+    input decoder_t jobs_deflate_slot,
+    input ticket_t jobs_deflate_ticket,
+    input ticket_entry_t jobs_deflate_entry,
     // Slot state for the crossbar
-    output logic                        [DEFLATE_SLOTS-1:0] deflate_xbar_open,
-    output ticket_t                                         deflate_xbar_ticket    [DEFLATE_SLOTS],
+    output logic [DEFLATE_SLOTS-1:0] deflate_xbar_open,
+    output ticket_t deflate_xbar_ticket[DEFLATE_SLOTS],
     // Beats and verdicts from the crossbar
-    input  logic                                            xbar_infl_beat_valid   [DEFLATE_SLOTS],
-    output logic                                            infl_xbar_beat_ready   [DEFLATE_SLOTS],
-    input  dec_beat_t                                       xbar_infl_beat         [DEFLATE_SLOTS],
-    input  logic                                            xbar_infl_verdict_valid[DEFLATE_SLOTS],
-    input  seg_verdict_t                                    xbar_infl_verdict      [DEFLATE_SLOTS],
+    input logic xbar_infl_beat_valid[DEFLATE_SLOTS],
+    output logic infl_xbar_beat_ready[DEFLATE_SLOTS],
+    input dec_beat_t xbar_infl_beat[DEFLATE_SLOTS],
+    input logic xbar_infl_verdict_valid[DEFLATE_SLOTS],
+    input seg_verdict_t xbar_infl_verdict[DEFLATE_SLOTS],
+    // Failing segments from the error paths
+    input logic ecc_deflate_failing_valid[CFG.subchannels],
+    input ticket_t ecc_deflate_failing_ticket[CFG.subchannels],
+    input rga_integ_pkg::seg_index_t ecc_deflate_failing_seg[CFG.subchannels],
     // Slot and ticket back
-    output logic                        [DEFLATE_SLOTS-1:0] deflate_disp_done,
-    output logic                                            deflate_jobs_release,
-    output ticket_t                                         deflate_jobs_ticket,
+    output logic [DEFLATE_SLOTS-1:0] deflate_disp_done,
+    output logic deflate_jobs_release,
+    output ticket_t deflate_jobs_ticket,
     // Lines
-    output logic                                            deflate_host_line_valid,
-    input  logic                                            host_deflate_line_ready,
-    output dec_line_t                                       deflate_host_line,
-    output logic                                            deflate_fill_line_valid,
-    input  logic                                            fill_deflate_line_ready,
-    output rga_lzd_pkg::lzd_fill_line_t                     deflate_fill_line,
+    output logic deflate_host_line_valid,
+    input logic host_deflate_line_ready,
+    output dec_line_t deflate_host_line,
+    output logic deflate_fill_line_valid,
+    input logic fill_deflate_line_ready,
+    output rga_lzd_pkg::lzd_fill_line_t deflate_fill_line,
     // Format errors
-    output rga_csr_pkg::csr_incr_t                          deflate_csr_format_incr
+    output rga_csr_pkg::csr_incr_t deflate_csr_format_incr
 );
 
   localparam int unsigned SLOT_WIDTH = (DEFLATE_SLOTS > 1) ? $clog2(DEFLATE_SLOTS) : 1;
@@ -67,6 +71,8 @@ module rga_top_memory_deflate
   logic job_valid[DEFLATE_SLOTS];
   logic job_ready[DEFLATE_SLOTS];
   logic job_done[DEFLATE_SLOTS];
+  logic failing_valid_q[DEFLATE_SLOTS];
+  rga_integ_pkg::seg_index_t failing_seg_q[DEFLATE_SLOTS];
   rga_lzd_pkg::lzd_job_t job[DEFLATE_SLOTS];
   logic [rga_infl_pkg::FORMAT_INCR_WIDTH-1:0] decoder_format_incr[CFG.deflate_decoders];
 
@@ -138,6 +144,33 @@ module rga_top_memory_deflate
         job_q[slot] <= jobs_deflate_entry.decode;
       end
     end
+
+    // A failing segment goes to the slot only when it names the lane's
+    // current job. One of a next job is left to its verdict.
+    logic failing_found;
+    rga_integ_pkg::seg_index_t failing_seg;
+
+    always_comb begin
+      failing_found = 1'b0;
+      failing_seg   = '0;
+      for (int sub = 0; sub < int'(CFG.subchannels); sub++) begin
+        if (ecc_deflate_failing_valid[sub] &&
+            (ecc_deflate_failing_ticket[sub] == current_ticket_q[slot])) begin
+          failing_found = 1'b1;
+          failing_seg   = ecc_deflate_failing_seg[sub];
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        failing_valid_q[slot] <= 1'b0;
+        failing_seg_q[slot]   <= '0;
+      end else begin
+        failing_valid_q[slot] <= failing_found && current_q[slot] && !job_done[slot];
+        failing_seg_q[slot]   <= failing_seg;
+      end
+    end
   end
 
   // Decoders
@@ -151,6 +184,8 @@ module rga_top_memory_deflate
     dec_beat_t lane_beat[LANES];
     logic lane_verdict_valid[LANES];
     seg_verdict_t lane_verdict[LANES];
+    logic lane_failing_valid[LANES];
+    rga_infl_pkg::seg_t lane_failing_seg[LANES];
     logic lane_host_valid[LANES];
     logic lane_host_ready[LANES];
     dec_line_t lane_host_line[LANES];
@@ -170,6 +205,8 @@ module rga_top_memory_deflate
       assign lane_beat[lane] = xbar_infl_beat[SLOT];
       assign lane_verdict_valid[lane] = xbar_infl_verdict_valid[SLOT];
       assign lane_verdict[lane] = xbar_infl_verdict[SLOT];
+      assign lane_failing_valid[lane] = failing_valid_q[SLOT];
+      assign lane_failing_seg[lane] = rga_infl_pkg::seg_t'(failing_seg_q[SLOT]);
       assign slot_host_valid[SLOT] = lane_host_valid[lane];
       assign lane_host_ready[lane] = slot_host_ready[SLOT];
       assign slot_host_line[SLOT] = lane_host_line[lane];
@@ -191,6 +228,8 @@ module rga_top_memory_deflate
         .integ_infl_beat(lane_beat),
         .integ_infl_verdict_valid(lane_verdict_valid),
         .integ_infl_verdict(lane_verdict),
+        .ecc_infl_failing_valid(lane_failing_valid),
+        .ecc_infl_failing_seg(lane_failing_seg),
         .infl_host_line_valid(lane_host_valid),
         .host_infl_line_ready(lane_host_ready),
         .infl_host_line(lane_host_line),

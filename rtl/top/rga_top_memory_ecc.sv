@@ -52,6 +52,10 @@ module rga_top_memory_ecc
     output logic                             ecc_sub_poison_valid,
     input  logic                             sub_ecc_poison_ready,
     output ecc_poison_t                      ecc_sub_poison,
+    // Failing segment of a Deflate job, as its fetch is taken
+    output logic                             ecc_deflate_failing_valid,
+    output ticket_t                          ecc_deflate_failing_ticket,
+    output seg_index_t                       ecc_deflate_failing_seg,
     // Counts and activity
     output logic                             ecc_status_fetch,
     output logic                             ecc_top_idle
@@ -576,5 +580,22 @@ module rga_top_memory_ecc
   end
 
   assign ecc_top_idle = intake_idle && events_idle && fetch_idle && (state_q == FIX_IDLE);
+
+  // A Deflate lane hears of a failing segment as its fetch is taken. Its
+  // verdict reaches the lane only behind the segment's beats, which the lane
+  // takes at its decode rate, and the lane uses the early word to stop at
+  // the segment's boundary.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_deflate_failing_valid <= 1'b0;
+      ecc_deflate_failing_ticket <= '0;
+      ecc_deflate_failing_seg <= '0;
+    end else begin
+      ecc_deflate_failing_valid <= integ_ecc_fetch_valid && ecc_integ_fetch_ready &&
+          integ_ecc_fetch.correct && integ_ecc_fetch.job.decoder_deflate;
+      ecc_deflate_failing_ticket <= ticket_t'(integ_ecc_fetch.tag);
+      ecc_deflate_failing_seg <= integ_ecc_fetch.seg;
+    end
+  end
 
 endmodule

@@ -89,6 +89,9 @@ module rga_top_memory_sub
     output logic                                        integ_csr_log_valid,
     output crc_log_t                                    integ_csr_log,
     output logic                                        ecc_status_fetch,
+    output logic                                        ecc_deflate_failing_valid,
+    output ticket_t                                     ecc_deflate_failing_ticket,
+    output seg_index_t                                  ecc_deflate_failing_seg,
     output logic                                        ecc_top_poison_valid,
     input  logic                                        top_ecc_poison_ready,
     output ecc_poison_t                                 ecc_top_poison,
@@ -486,6 +489,9 @@ module rga_top_memory_sub
       .ecc_sub_poison_valid(ecc_top_poison_valid),
       .sub_ecc_poison_ready(top_ecc_poison_ready),
       .ecc_sub_poison(ecc_top_poison),
+      .ecc_deflate_failing_valid(ecc_deflate_failing_valid),
+      .ecc_deflate_failing_ticket(ecc_deflate_failing_ticket),
+      .ecc_deflate_failing_seg(ecc_deflate_failing_seg),
       .ecc_status_fetch(ecc_status_fetch),
       .ecc_top_idle(ecc_top_idle)
   );
