@@ -4,7 +4,7 @@
 // in the slot's register, so a busy lane gets its next job once the current
 // one has all its beats and final verdicts. Tickets go back as the lane ends
 // each job, and the slots' lines share one host output and one fill output,
-// lowest slot first.
+// lowest slot first, where a line that waits keeps its output until taken.
 module rga_top_memory_deflate
   import rga_pkg::*;
   import rga_top_memory_pkg::*;
@@ -261,11 +261,17 @@ module rga_top_memory_deflate
     end
   end
 
-  // Line outputs, lowest slot first
+  // Line outputs, lowest slot first. A line that waits at an output keeps
+  // the output until it is taken, even when a lower slot offers a line
+  // meanwhile, because every output holds its line until ready.
   logic host_found;
   logic [SLOT_WIDTH-1:0] host_pick;
   logic fill_found;
   logic [SLOT_WIDTH-1:0] fill_pick;
+  logic host_wait_q;
+  logic [SLOT_WIDTH-1:0] host_wait_slot_q;
+  logic fill_wait_q;
+  logic [SLOT_WIDTH-1:0] fill_wait_slot_q;
 
   always_comb begin
     host_found = 1'b0;
@@ -282,6 +288,12 @@ module rga_top_memory_deflate
         fill_pick  = SLOT_WIDTH'(slot);
       end
     end
+    if (host_wait_q) begin
+      host_pick = host_wait_slot_q;
+    end
+    if (fill_wait_q) begin
+      fill_pick = fill_wait_slot_q;
+    end
     for (int slot = 0; slot < DEFLATE_SLOTS; slot++) begin
       slot_host_ready[slot] = host_deflate_line_ready && (host_pick == SLOT_WIDTH'(slot));
       slot_fill_ready[slot] = fill_deflate_line_ready && (fill_pick == SLOT_WIDTH'(slot));
@@ -292,6 +304,20 @@ module rga_top_memory_deflate
   assign deflate_host_line = slot_host_line[host_pick];
   assign deflate_fill_line_valid = fill_found;
   assign deflate_fill_line = slot_fill_line[fill_pick];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_wait_q <= 1'b0;
+      host_wait_slot_q <= '0;
+      fill_wait_q <= 1'b0;
+      fill_wait_slot_q <= '0;
+    end else begin
+      host_wait_q <= deflate_host_line_valid && !host_deflate_line_ready;
+      host_wait_slot_q <= host_pick;
+      fill_wait_q <= deflate_fill_line_valid && !fill_deflate_line_ready;
+      fill_wait_slot_q <= fill_pick;
+    end
+  end
 
   // One ticket back per cycle
 
