@@ -196,7 +196,13 @@ its passes on the one shared decoder.
    status follows its last segment. The LZ4 decoder, the raw-line builder
    and the Deflate lane all hold the lines that depend on such a segment
    until the resend has been judged.
-#. The error path takes a job's failing segments as they come. When its
+#. The error path takes a job's failing segments as they come. For a
+   Deflate job it names each one to the Deflate pool (ticket and segment)
+   in the cycle after it takes the segment's fetch, and the pool passes it
+   to the lane whose current job has that ticket. The lane then stops its
+   decode at the segment's boundary (Deflate decoder chapter, Restart).
+   The segment's verdict would reach the lane much later, behind the
+   segment's beats, which the lane takes only at its decode rate. When its
    engine is idle it starts on the job at the first failing segment,
    before the job's status closes the record, and otherwise once the
    record reaches the head of its queue. It fetches, in this order, the
@@ -243,7 +249,10 @@ stays uncorrectable makes its own entry.
 pages with one, two and four segments per chunk, and four devices on
 Deflate-1K pages, data and check bytes alike, and every line comes back
 correct. Two devices damaged inside one chunk of an LZ4-1K, a raw and a
-Deflate-1K page fail only that chunk's lines, after one retry. The same single-device jobs then run
+Deflate-1K page fail only that chunk's lines, after one retry. A Deflate-4K
+page in four segments is read at line 35 clean, then with device 4 failed
+in a data stripe of segment 2 and with device 6 failed in a data stripe of
+segment 1. The same single-device jobs then run
 in pairs, one on each subchannel at once, while a testbench load keeps
 the map-table port of the shared decoder busy in bursts. Every line of
 the pairs must come back correct with one ECC fetch per failing segment.
@@ -271,13 +280,26 @@ the same jobs.
      - 230 cycles
      - 188 (the LZ4-1K bound)
    * - Deflate-1K
-     - 967 cycles
+     - 847 cycles
      - 836
+   * - Deflate-4K, line 35, over the clean read of the same line
+     - 100 cycles (924 in all)
+     - 88 (L + 48)
 
 Every budget is missed (known issues list). On the same run the first beat
-of a Deflate resend was taken by its lane at most 202 cycles after the
-resend's first stripe entered integrity, and at most 23 cycles after it
-reached the lane, over 22 resends.
+of a Deflate resend was taken by its lane at most 11 cycles after the
+resend's first stripe entered integrity, and at most 3 cycles after it
+reached the lane, over 25 resends.
+
+For example, in the Deflate-4K read whose segment 2 fails, the error path
+takes the segment's fetch 435 cycles after the job is accepted, while the
+lane still decodes segment 1. The lane stops at boundary 2 about 210
+cycles later, and the corrected resend enters integrity 75 cycles after
+that. Those 75 cycles, the rewind and the refill of the input ring are
+what the fault adds. Most of the error path's time, from the fetch to the
+resend, is hidden behind the decode of the segments before the failing
+one, so we expect the added time to be largest when the failing segment
+is an early one.
 
 At the top level, on the Small build at 4096 pages (seed 1),
 ``top_fault_misnamed_device``, ``top_fault_under_load``,
@@ -300,9 +322,11 @@ The resend reaches each kind of job in its own way:
   resent lines over the job's own ring lines, from the line where the
   first pass put the resent segment's first line. The slot is kept until
   the resend's last beat has been written.
-* A Deflate job goes back to the ``rga_infl`` lane that holds it, which
-  lets the first pass drain, sets every stage back to its checkpoint at
-  the resent segment's boundary and then takes the resend's first beat.
+* A Deflate job goes back to the ``rga_infl`` lane that holds it. The
+  lane has stopped its decode at the resent segment's boundary and dropped
+  the rest of the first pass, so it sets every stage back to its
+  checkpoint at that boundary as soon as the resend's first beat arrives,
+  and takes it.
 
 A resend must never queue behind beats that wait for their own decoder,
 because the job holding that decoder could be the one being resent. Three

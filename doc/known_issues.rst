@@ -106,8 +106,10 @@ Missed targets
        the worst corrected host read, accepted to line, at 252 cycles on
        LZ4-1K pages against 188 (the idle bound less the front-end share,
        plus L + 48), 383 on LZ4-4K against 284, 232 on raw pages against
-       188 and 971 on Deflate-1K against 836. Two attempts were made at
-       the target, and the raw and Deflate figures are their first.
+       188 and 847 on Deflate-1K against 836. A Deflate-4K read of line 35
+       adds 100 cycles to the clean read of the same line, against 88.
+       Two attempts were made at the target in every mode, and the raw
+       figure is from the first.
      - In a traced LZ4-1K read, 58 cycles pass before the first failing
        segment is reported, then one DRAM round trip (49), the stripes
        and the data read again (about 40), the decode, erasure pass and
@@ -116,7 +118,12 @@ Missed targets
        restart gains nothing. The shared RS decoder added 4 cycles. Keeping
        the first read's stripes, so that only check bytes are fetched, and
        resending each segment as soon as it is corrected are the remaining
-       steps. A Deflate lane decodes again from its checkpoint.
+       steps. A Deflate lane stops at the failing segment's boundary as
+       soon as the error path names the segment, so the fault adds what
+       is left of the error path's time, from the fetch to the resend
+       (about 200 cycles), once the decode of the earlier segments has
+       run out. By the same reasoning a fault in segment 0 hides none of it,
+       which no Deflate-4K test has measured yet.
    * - Timing at 450 MHz is not closed. Before placement at the slow
        corner (``make synth`` on the Large build, ``make synth
        SYNTH_BUILD=SMALL`` on the Small one, Synthesis chapter, Results)

@@ -89,6 +89,10 @@ pool sits beside the LZ4 pool.
    * - ``integ_infl_verdict_valid``, ``integ_infl_verdict``
      - in
      - CRC verdict of one segment, no ready
+   * - ``ecc_infl_failing_valid``, ``ecc_infl_failing_seg``
+     - in
+     - A segment of the lane's current job failed its CRC and is being
+       corrected (see Restart), no ready. It is never sent for a next job.
    * - ``infl_host_line_valid``, ``host_infl_line_ready``,
        ``infl_host_line``
      - out
@@ -172,7 +176,7 @@ and the drain. A larger input buffer would widen the overlap.
 
 A next job can fail a segment under correction while it waits. Its resend
 is held at the lane (``infl_integ_beat_ready`` low) until the swap and
-until its first pass has drained, as for any resend. Its header steps
+until its stages are quiet, as for any resend. Its header steps
 recorded their checkpoints while it waited, with no output position, so a
 rewind into its header works as for a job that started on an idle lane.
 
@@ -399,11 +403,27 @@ could not decode may lie past the boundary. A step that fails the
 distance or output count check has decoded all its bits and crosses only
 the boundaries inside them.
 
-The resend's first beat is held until the first pass has drained. The
-decode must have ended (at the end of block, a format error or the end of
-the input) or the job must have stopped, and the entry queue and copy
-stage must be empty. Then one cycle sets every stage back to the
-checkpoint of boundary s:
+A segment is under correction from the first of these on until its
+resend is rewound: a verdict with ``correcting`` set, or the error path
+naming the segment on ``ecc_infl_failing_valid``. The error path names it
+as it takes the segment's ECC fetch, which is well before the verdict,
+because the verdict follows the segment's beats and the lane takes those
+only at its decode rate. The lane treats both alike.
+
+While a segment s is under correction, the decode stops once a step has
+crossed boundary s, and at once for segment 0. Nothing decoded before the
+boundary depends on the segment, and everything after it will be decoded
+again from the resend, so the lane only waits. It takes and drops the rest
+of the first pass, so the resend, which follows those beats out of
+read-side integrity, reaches the lane without waiting for the decode. A
+boundary inside the header is left to the first pass until the tables are
+built, because a rewind into the code lengths expects a finished header.
+
+The resend's first beat is held until the lane is quiet. The decode must
+have ended (at the end of block, a format error or the end of the input),
+stopped at a segment under correction, or the job must have stopped, and
+the entry queue and copy stage must be empty. Then one cycle sets every
+stage back to the checkpoint of boundary s:
 
 * The ring's write position goes to the boundary, its read position to the
   checkpoint, and the saved bytes are written back.
@@ -528,7 +548,10 @@ stream. The jobs are:
   repeated byte, a byte pair and a ramp) are restarted at every segment,
   as a fill and as a host read of line 63. The first three give streams
   of 20 to 24 bytes, whose segment boundaries fall inside the header.
-  Restart jobs are host reads and fills, and none of them is timed.
+  Restart jobs are host reads and fills, and none of them is timed. For
+  every other restart job the testbench also names the failing segment on
+  ``ecc_infl_failing_valid`` as that segment's first beat is taken, as the
+  error path does, but only while the job is its lane's current one.
 
 Full-rate jobs send 64-byte beats without gaps, a verdict in the cycle
 after each segment's last beat and no backpressure, and they measure each
@@ -540,7 +563,8 @@ backpressure on both outputs. The format-error count must equal the
 number of malformed jobs, the kind of each must match the model's, and
 the per-cycle increments must add up to the count. Every rewind kind
 (dropped, whole job, header prefix, code-length step and symbol step) must
-occur on lane 0.
+occur on lane 0, and lane 0 must stop its decode at a failing segment at
+least once.
 
 Each lane has three runners: one offers jobs, one sends their beats and
 verdicts, and one checks their lines and their end. A full-rate job is
@@ -561,7 +585,9 @@ Assertions cover the handshakes, error lines without data, one host line
 per job, fill lines in order, a next job only after the current one's
 final verdicts and never during a rewind, the entry queue's room, bits
 consumed only after they arrived, a rewind only with every stage drained and no step in
-its cycle, and the resend's first beat taken right after its rewind.
+its cycle, the resend's first beat taken right after its rewind, and no
+decode step while the decode is stopped at a segment under correction,
+which happens only while one is.
 
 .. list-table:: Results (``make test-infl``)
    :header-rows: 1
@@ -580,8 +606,12 @@ its cycle, and the resend's first beat taken right after its rewind.
      - each at least 1
    * - Order cases on lane 0 (taken while busy, offered during a
        correction, resend held while next, rewind after a swap)
-     - 577, 155, 27, 152
+     - 577, 154, 27, 152
      - each at least 1
+   * - Decodes stopped at a failing segment on lane 0, and early names
+       of a failing segment sent to it
+     - 174 and 52
+     - at least 1
    * - 206 reads of a 1 KiB chunk's last line back to back, cycles per
        read, each alone and with next jobs
      - 488 and 410
@@ -609,8 +639,8 @@ its cycle, and the resend's first beat taken right after its rewind.
 two lanes of one decoder take them as they free up. Both are part of
 ``make test``. The Small run checks the same 1,508 jobs and 13,860 lines
 with no failure and the same worst margins and back-to-back figures, and
-lane 0 alone sees every rewind kind (6, 31, 6, 5 and 45 of them) and
-every order case (384, 76, 15 and 79). The four jobs cut short by a
+lane 0 alone sees every rewind kind (8, 30, 8, 3 and 46 of them), every
+order case (380, 80, 12 and 77) and 87 stopped decodes. The four jobs cut short by a
 reset end at fixed cycles, so the number of lines checked depends on the
 decoder's latency.
 
@@ -663,6 +693,10 @@ These are the paths we expect to be longest at 450 MHz.
 * Header: the code-length decode at 29 offsets and the select chain of
   its three symbols into the bit offset.
 * Copy: the word pair selects and the byte of each lane.
+
+The stop at a segment under correction is a flop beside the stop of a
+host read whose line is out, on the same step enable, so it adds no logic
+level to the decode loop.
 
 ``make synth-unit-rga_infl`` synthesizes the Large build's decoder (one
 lane). It skips Yosys's FSM extraction for this unit only, because on the

@@ -221,10 +221,19 @@ beat and a final verdict for every segment (Deflate decoder chapter), so a
 correction resend is always for the job the lane decodes, and a resend of
 the next job is held until it has become the current one. A Deflate job
 needs no park buffer. A resend reaches the lane by the decoder named in
-its route. Its first beat carries ``restart``, and the lane takes it once
-its first pass has drained, after setting its stages back to the
-checkpoint of the resent segment. No beat ahead of the resend waits for
-the lane, so the resend never queues behind another job's beats.
+its route. Its first beat carries ``restart``, and the lane takes it after
+setting its stages back to the checkpoint of the resent segment. No beat
+ahead of the resend waits for the lane, so the resend never queues behind
+another job's beats.
+
+Each subchannel's error path names a failing segment of a Deflate job
+(``ecc_deflate_failing_valid``, with the job's ticket and the segment) in
+the cycle after it takes the segment's ECC fetch. The pool registers it
+and passes it to the slot whose lane decodes the job with that ticket as
+its current job. One that names a next job, or no job, is dropped, because
+the segment's verdict will tell the lane later anyway. The lane stops at
+the segment's boundary and drops the rest of the first pass (Deflate
+decoder chapter, Restart).
 
 Lines, writes and slabs
 -----------------------
@@ -232,7 +241,10 @@ Lines, writes and slabs
 Host lines of all decoders, LZ4 and Deflate, and of the raw builders are
 merged by a round-robin arbiter into a register that drives
 ``mem_front_line``, which has no ready. Fill lines are merged the same way
-into a register that holds until ``front_mem_fill_ready``.
+into a register that holds until ``front_mem_fill_ready``. The Deflate pool
+is one source of each merge. It offers the line of its lowest slot that
+has one, and once a line waits it keeps that slot until the line is
+taken, even when a lower slot offers a line meanwhile.
 
 Eviction stripes enter each ``rga_chan`` on its integrity write port,
 map-table stripes on its map ports and free-list stripes on its
@@ -407,6 +419,10 @@ memory side, so every correction infers its device.
    * - Deflate-1K, n = 4, 2, 1 and 4
      - 1, 4, 8 and 9
      - host reads of lines 0, 17, 40 and 63, fill of one chunk
+   * - Deflate-4K, n = 4, stored three times
+     - none, 4 in data stripe 10 (segment 2), 6 in data stripe 6
+       (segment 1)
+     - host reads of line 35, fill of the page with device 4 failed
 
 The host reads cover the first line of a chunk, a line inside a segment,
 the last line of a chunk and the last line of the page. An LZ4-1K, a raw
@@ -416,11 +432,21 @@ chunk 1 must return error lines after one retry, each with one poison
 request, and reads of the other chunks must return data. The ECC reads and fetch counts of these jobs are checked
 as for the other failing jobs, and the testbench reports the worst
 accepted-to-line latency of a corrected host read against the idle bound
-plus L + 48, per mode (raw against the LZ4-1K bound). For every Deflate
+plus L + 48, per mode (raw against the LZ4-1K bound). A Deflate-4K read
+is instead taken against the clean read of the same line, which comes
+first, and the cycles it adds must stay within L + 48. For every Deflate
 resend it also measures the time from the resend's first stripe entering
 integrity to its first beat being taken by the lane, and from that beat
 reaching the lane to its being taken. ``make test-memory-fault-latency`` runs the same testbench
 with ``+fault_latency``, which fails the run when that bound is missed.
+
+``make test-memory-deflate-pool`` runs ``rga_top_memory_deflate`` alone
+with one decoder of two lanes. Slot 1 decodes a fill while the fill output
+is held, slot 0 starts a fill once slot 1 offers a line, and the output is
+let go 40 cycles after both offer lines and then taken at random. Two host
+reads follow the same way. The testbench checks that a waiting line holds
+on both outputs, every line's data (from zlib) and the order of the fill
+lines.
 
 The generator also works out, from the storage format alone, which
 segments of each job hold a corrupted byte and which ECC stripes hold the
@@ -518,14 +544,19 @@ lower ticket frees up meanwhile.
      - 230 cycles
      - L + 72 - 12 + L + 48 = 188
    * - Single-device fault, corrected Deflate-1K host read, worst line
-     - 967 cycles
+       (``make test-memory-fault-latency``)
+     - 847 cycles
      - L + 720 - 12 + L + 48 = 836
+   * - Single-device fault, corrected Deflate-4K host read of line 35,
+       cycles over the clean read (``make test-memory-fault-latency``)
+     - 100 (924 in all)
+     - L + 48 = 88
    * - Deflate resend, first stripe into integrity to first beat taken by
-       the lane, worst of 22
-     - 202 cycles
+       the lane, worst of 25 (``make test-memory-fault-latency``)
+     - 11 cycles
      -
-   * - Deflate resend, first beat at the lane to taken, worst of 22
-     - 23 cycles
+   * - Deflate resend, first beat at the lane to taken, worst of 25
+     - 3 cycles
      -
    * - Device-fault phase: codewords corrected, uncorrectable segments,
        retries, poison requests
@@ -569,10 +600,11 @@ Limitations
   at the integrity input, an earlier revision of the testbench measured
   2,117, 1,215, 877 and 711. The LZ4-1K figure grew and has not been
   traced.
-* A corrected raw or Deflate-1K host read misses the single-device
-  budget, for the same reasons as an LZ4 read (Error path chapter, What
-  is built), and a Deflate lane decodes the chunk again from the resent
-  segment's checkpoint.
+* A corrected raw or Deflate host read misses the single-device budget,
+  for the same reasons as an LZ4 read (Error path chapter, What is built).
+  A Deflate lane decodes again from the failing segment's boundary, so
+  what the error path's time does not overlap with the decode of the
+  segments before it is added in full.
 
 * 64 tickets bound the jobs in flight on the memory side, against 256
   host reads. The loaded test needs at most 16 reads and 16 fill chunks at
