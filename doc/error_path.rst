@@ -250,9 +250,8 @@ pages with one, two and four segments per chunk, and four devices on
 Deflate-1K pages, data and check bytes alike, and every line comes back
 correct. Two devices damaged inside one chunk of an LZ4-1K, a raw and a
 Deflate-1K page fail only that chunk's lines, after one retry. A Deflate-4K
-page in four segments is read at line 35 clean, then with device 4 failed
-in a data stripe of segment 2 and with device 6 failed in a data stripe of
-segment 1. The same single-device jobs then run
+page in four segments is read at line 35 clean, then with one device
+failed in a data stripe of segment 2, of segment 1 and of segment 0. The same single-device jobs then run
 in pairs, one on each subchannel at once, while a testbench load keeps
 the map-table port of the shared decoder busy in bursts. Every line of
 the pairs must come back correct with one ECC fetch per failing segment.
@@ -282,24 +281,25 @@ the same jobs.
    * - Deflate-1K
      - 847 cycles
      - 836
-   * - Deflate-4K, line 35, over the clean read of the same line
-     - 100 cycles (924 in all)
+   * - Deflate-4K, line 35, over the clean read of the same line, failing
+       segment 2, 1 and 0
+     - 82, 100 and 121 cycles (945 in all at worst)
      - 88 (L + 48)
 
 Every budget is missed (known issues list). On the same run the first beat
 of a Deflate resend was taken by its lane at most 11 cycles after the
 resend's first stripe entered integrity, and at most 3 cycles after it
-reached the lane, over 25 resends.
+reached the lane, over 26 resends.
 
-For example, in the Deflate-4K read whose segment 2 fails, the error path
-takes the segment's fetch 435 cycles after the job is accepted, while the
-lane still decodes segment 1. The lane stops at boundary 2 about 210
+For example, in the fill of the Deflate-4K page whose segment 2 fails,
+the error path takes the segment's fetch 435 cycles after the job is
+accepted, while the lane still decodes segment 1. The lane stops at boundary 2 about 210
 cycles later, and the corrected resend enters integrity 75 cycles after
 that. Those 75 cycles, the rewind and the refill of the input ring are
 what the fault adds. Most of the error path's time, from the fetch to the
 resend, is hidden behind the decode of the segments before the failing
-one, so we expect the added time to be largest when the failing segment
-is an early one.
+one, so the added time is largest when the failing segment is an early
+one (table above).
 
 At the top level, on the Small build at 4096 pages (seed 1),
 ``top_fault_misnamed_device``, ``top_fault_under_load``,

@@ -107,7 +107,9 @@ Missed targets
        LZ4-1K pages against 188 (the idle bound less the front-end share,
        plus L + 48), 383 on LZ4-4K against 284, 232 on raw pages against
        188 and 847 on Deflate-1K against 836. A Deflate-4K read of line 35
-       adds 100 cycles to the clean read of the same line, against 88.
+       adds up to 121 cycles to the clean read of the same line, against
+       88 (82 with the fault in segment 2, 100 in segment 1, 121 in
+       segment 0).
        Two attempts were made at the target in every mode, and the raw
        figure is from the first.
      - In a traced LZ4-1K read, 58 cycles pass before the first failing
@@ -122,8 +124,7 @@ Missed targets
        soon as the error path names the segment, so the fault adds what
        is left of the error path's time, from the fetch to the resend
        (about 200 cycles), once the decode of the earlier segments has
-       run out. By the same reasoning a fault in segment 0 hides none of it,
-       which no Deflate-4K test has measured yet.
+       run out, and a fault in segment 0 hides the least of it.
    * - Timing at 450 MHz is not closed. Before placement at the slow
        corner (``make synth`` on the Large build, ``make synth
        SYNTH_BUILD=SMALL`` on the Small one, Synthesis chapter, Results)
@@ -195,9 +196,10 @@ Missed targets
        reduced build (seed 1) ``top_fault_every_mode`` reads every line of
        raw, LZ4-1K, LZ4-4K, Deflate-1K and Deflate-4K pages with one
        failed device, named and not named, and every read returns its data
-       with OKAY (0 SLVERR), but 34 of its cases add more than L + 48 = 88
+       with OKAY (0 SLVERR), but 28 of its cases add more than L + 48 = 88
        cycles over the clean read: worst raw 120, LZ4-1K 146, LZ4-4K 135,
-       Deflate-1K 149 and Deflate-4K 641. ``top_fault_latency`` adds 99
+       Deflate-1K 142 and Deflate-4K 131. ``top_fault_deflate4k`` (Small
+       build) has not been run. ``top_fault_latency`` adds 99
        cycles to an LZ4-1K line. ``top_fault_device_sweep`` uses up its
        cycle budget (Weaknesses). ``top_two_device_fault``,
        ``top_fault_misnamed_device``, ``top_fault_under_load``,
@@ -205,8 +207,7 @@ Missed targets
        ``top_flush_poison``, ``top_poison_race``,
        ``top_poisoned_page_write`` and ``top_poison_during_flush`` pass.
        ``top_scrub`` fails (entry above).
-     - The single-device budget is missed (entry above). A Deflate-4K
-       chunk is decoded again from the checkpoint of its failing segment.
+     - The single-device budget is missed (entry above).
    * - The fault-injection campaign (``make test-top-campaign``, outside
        CI) has not run with raw and Deflate correction in place. Before it,
        the reduced build gave 240 trials over four seeds and the Small

@@ -419,9 +419,9 @@ memory side, so every correction infers its device.
    * - Deflate-1K, n = 4, 2, 1 and 4
      - 1, 4, 8 and 9
      - host reads of lines 0, 17, 40 and 63, fill of one chunk
-   * - Deflate-4K, n = 4, stored three times
+   * - Deflate-4K, n = 4, stored four times
      - none, 4 in data stripe 10 (segment 2), 6 in data stripe 6
-       (segment 1)
+       (segment 1), 2 in data stripe 2 (segment 0)
      - host reads of line 35, fill of the page with device 4 failed
 
 The host reads cover the first line of a chunk, a line inside a segment,
@@ -548,14 +548,14 @@ lower ticket frees up meanwhile.
      - 847 cycles
      - L + 720 - 12 + L + 48 = 836
    * - Single-device fault, corrected Deflate-4K host read of line 35,
-       cycles over the clean read (``make test-memory-fault-latency``)
-     - 100 (924 in all)
+       cycles over the clean read, worst (``make test-memory-fault-latency``)
+     - 121 (945 in all)
      - L + 48 = 88
    * - Deflate resend, first stripe into integrity to first beat taken by
-       the lane, worst of 25 (``make test-memory-fault-latency``)
+       the lane, worst of 26 (``make test-memory-fault-latency``)
      - 11 cycles
      -
-   * - Deflate resend, first beat at the lane to taken, worst of 25
+   * - Deflate resend, first beat at the lane to taken, worst of 26
      - 3 cycles
      -
    * - Device-fault phase: codewords corrected, uncorrectable segments,

@@ -340,15 +340,15 @@ def letter_page(rng):
 
 
 def deflate_4k_fault_pages(store, rng):
-    """One Deflate-4K page stored three times in four segments: clean, with
+    """One Deflate-4K page stored four times in four segments: clean, with
     device 4 failed in the data stripe that holds line 35's bytes (segment 2),
-    and with device 6 failed in a stripe of segment 1. Line 35 of the clean
-    copy is read first, so the testbench can take the cycles that each
-    faulted read of that line adds."""
+    with device 6 failed in a stripe of segment 1 and with device 2 failed in
+    a stripe of segment 0. Line 35 of the clean copy is read first, so the
+    testbench can take the cycles that each faulted read of that line adds."""
     data = letter_page(rng)
     stream = deflate(data)
     jobs = []
-    for name, device, stripe in ((38, None, None), (39, 4, 10), (40, 6, 6)):
+    for name, device, stripe in ((38, None, None), (39, 4, 10), (40, 6, 6), (41, 2, 2)):
         store.put(name, 0, data, fmt.MODE_DEFL_4K, [stream], 2)
         if device is not None:
             store.corrupt_devices(name, [device], rng, [stripe])

@@ -358,6 +358,8 @@ module rga_top_memory_tb;
           if (job.mode == MODE_DEFL_4K && job.crc_failures == 0) begin
             defl_4k_clean[job.req_line] = latency;
           end else if (job.mode == MODE_DEFL_4K && defl_4k_clean.exists(job.req_line)) begin
+            $display("  Deflate-4K page %0d line %0d: %0d cycles, %0d over the clean read",
+                     job.page, job.req_line, latency, latency - defl_4k_clean[job.req_line]);
             if (latency - defl_4k_clean[job.req_line] > fault_defl_4k_added) begin
               fault_defl_4k_added = latency - defl_4k_clean[job.req_line];
               fault_defl_4k_max   = latency;
