@@ -696,7 +696,9 @@ These are the paths we expect to be longest at 450 MHz.
 
 The stop at a segment under correction is a flop beside the stop of a
 host read whose line is out, on the same step enable, so it adds no logic
-level to the decode loop.
+level to the decode loop. The synthesis figures below were taken before
+that stop and the early name of a failing segment were added, and
+``make synth-unit-rga_infl`` has not been run since.
 
 ``make synth-unit-rga_infl`` synthesizes the Large build's decoder (one
 lane). It skips Yosys's FSM extraction for this unit only, because on the
