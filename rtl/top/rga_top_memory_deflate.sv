@@ -4,7 +4,7 @@
 // in the slot's register, so a busy lane gets its next job once the current
 // one has all its beats and final verdicts. Tickets go back as the lane ends
 // each job, and the slots' lines share one host output and one fill output,
-// lowest slot first.
+// lowest slot first, where a line that waits keeps its output until taken.
 module rga_top_memory_deflate
   import rga_pkg::*;
   import rga_top_memory_pkg::*;
@@ -13,35 +13,39 @@ module rga_top_memory_deflate
     localparam int unsigned LANES         = CFG.deflate_lanes,
     localparam int unsigned DEFLATE_SLOTS = CFG.deflate_decoders * CFG.deflate_lanes
 ) (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
+    input logic clk,
+    input logic rst_n,
     // Assignment with its table entry
-    input  logic                                            jobs_deflate_valid,
-    input  decoder_t                                        jobs_deflate_slot,
-    input  ticket_t                                         jobs_deflate_ticket,
-    input  ticket_entry_t                                   jobs_deflate_entry,
+    input logic jobs_deflate_valid,
+    input decoder_t jobs_deflate_slot,
+    input ticket_t jobs_deflate_ticket,
+    input ticket_entry_t jobs_deflate_entry,
     // Slot state for the crossbar
-    output logic                        [DEFLATE_SLOTS-1:0] deflate_xbar_open,
-    output ticket_t                                         deflate_xbar_ticket    [DEFLATE_SLOTS],
+    output logic [DEFLATE_SLOTS-1:0] deflate_xbar_open,
+    output ticket_t deflate_xbar_ticket[DEFLATE_SLOTS],
     // Beats and verdicts from the crossbar
-    input  logic                                            xbar_infl_beat_valid   [DEFLATE_SLOTS],
-    output logic                                            infl_xbar_beat_ready   [DEFLATE_SLOTS],
-    input  dec_beat_t                                       xbar_infl_beat         [DEFLATE_SLOTS],
-    input  logic                                            xbar_infl_verdict_valid[DEFLATE_SLOTS],
-    input  seg_verdict_t                                    xbar_infl_verdict      [DEFLATE_SLOTS],
+    input logic xbar_infl_beat_valid[DEFLATE_SLOTS],
+    output logic infl_xbar_beat_ready[DEFLATE_SLOTS],
+    input dec_beat_t xbar_infl_beat[DEFLATE_SLOTS],
+    input logic xbar_infl_verdict_valid[DEFLATE_SLOTS],
+    input seg_verdict_t xbar_infl_verdict[DEFLATE_SLOTS],
+    // Failing segments from the error paths
+    input logic ecc_deflate_failing_valid[CFG.subchannels],
+    input ticket_t ecc_deflate_failing_ticket[CFG.subchannels],
+    input rga_integ_pkg::seg_index_t ecc_deflate_failing_seg[CFG.subchannels],
     // Slot and ticket back
-    output logic                        [DEFLATE_SLOTS-1:0] deflate_disp_done,
-    output logic                                            deflate_jobs_release,
-    output ticket_t                                         deflate_jobs_ticket,
+    output logic [DEFLATE_SLOTS-1:0] deflate_disp_done,
+    output logic deflate_jobs_release,
+    output ticket_t deflate_jobs_ticket,
     // Lines
-    output logic                                            deflate_host_line_valid,
-    input  logic                                            host_deflate_line_ready,
-    output dec_line_t                                       deflate_host_line,
-    output logic                                            deflate_fill_line_valid,
-    input  logic                                            fill_deflate_line_ready,
-    output rga_lzd_pkg::lzd_fill_line_t                     deflate_fill_line,
+    output logic deflate_host_line_valid,
+    input logic host_deflate_line_ready,
+    output dec_line_t deflate_host_line,
+    output logic deflate_fill_line_valid,
+    input logic fill_deflate_line_ready,
+    output rga_lzd_pkg::lzd_fill_line_t deflate_fill_line,
     // Format errors
-    output rga_csr_pkg::csr_incr_t                          deflate_csr_format_incr
+    output rga_csr_pkg::csr_incr_t deflate_csr_format_incr
 );
 
   localparam int unsigned SLOT_WIDTH = (DEFLATE_SLOTS > 1) ? $clog2(DEFLATE_SLOTS) : 1;
@@ -67,6 +71,8 @@ module rga_top_memory_deflate
   logic job_valid[DEFLATE_SLOTS];
   logic job_ready[DEFLATE_SLOTS];
   logic job_done[DEFLATE_SLOTS];
+  logic failing_valid_q[DEFLATE_SLOTS];
+  rga_integ_pkg::seg_index_t failing_seg_q[DEFLATE_SLOTS];
   rga_lzd_pkg::lzd_job_t job[DEFLATE_SLOTS];
   logic [rga_infl_pkg::FORMAT_INCR_WIDTH-1:0] decoder_format_incr[CFG.deflate_decoders];
 
@@ -138,6 +144,33 @@ module rga_top_memory_deflate
         job_q[slot] <= jobs_deflate_entry.decode;
       end
     end
+
+    // A failing segment goes to the slot only when it names the lane's
+    // current job. One of a next job is left to its verdict.
+    logic failing_found;
+    rga_integ_pkg::seg_index_t failing_seg;
+
+    always_comb begin
+      failing_found = 1'b0;
+      failing_seg   = '0;
+      for (int sub = 0; sub < int'(CFG.subchannels); sub++) begin
+        if (ecc_deflate_failing_valid[sub] &&
+            (ecc_deflate_failing_ticket[sub] == current_ticket_q[slot])) begin
+          failing_found = 1'b1;
+          failing_seg   = ecc_deflate_failing_seg[sub];
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        failing_valid_q[slot] <= 1'b0;
+        failing_seg_q[slot]   <= '0;
+      end else begin
+        failing_valid_q[slot] <= failing_found && current_q[slot] && !job_done[slot];
+        failing_seg_q[slot]   <= failing_seg;
+      end
+    end
   end
 
   // Decoders
@@ -151,6 +184,8 @@ module rga_top_memory_deflate
     dec_beat_t lane_beat[LANES];
     logic lane_verdict_valid[LANES];
     seg_verdict_t lane_verdict[LANES];
+    logic lane_failing_valid[LANES];
+    rga_infl_pkg::seg_t lane_failing_seg[LANES];
     logic lane_host_valid[LANES];
     logic lane_host_ready[LANES];
     dec_line_t lane_host_line[LANES];
@@ -170,6 +205,8 @@ module rga_top_memory_deflate
       assign lane_beat[lane] = xbar_infl_beat[SLOT];
       assign lane_verdict_valid[lane] = xbar_infl_verdict_valid[SLOT];
       assign lane_verdict[lane] = xbar_infl_verdict[SLOT];
+      assign lane_failing_valid[lane] = failing_valid_q[SLOT];
+      assign lane_failing_seg[lane] = rga_infl_pkg::seg_t'(failing_seg_q[SLOT]);
       assign slot_host_valid[SLOT] = lane_host_valid[lane];
       assign lane_host_ready[lane] = slot_host_ready[SLOT];
       assign slot_host_line[SLOT] = lane_host_line[lane];
@@ -191,6 +228,8 @@ module rga_top_memory_deflate
         .integ_infl_beat(lane_beat),
         .integ_infl_verdict_valid(lane_verdict_valid),
         .integ_infl_verdict(lane_verdict),
+        .ecc_infl_failing_valid(lane_failing_valid),
+        .ecc_infl_failing_seg(lane_failing_seg),
         .infl_host_line_valid(lane_host_valid),
         .host_infl_line_ready(lane_host_ready),
         .infl_host_line(lane_host_line),
@@ -222,11 +261,17 @@ module rga_top_memory_deflate
     end
   end
 
-  // Line outputs, lowest slot first
+  // Line outputs, lowest slot first. A line that waits at an output keeps
+  // the output until it is taken, even when a lower slot offers a line
+  // meanwhile, because every output holds its line until ready.
   logic host_found;
   logic [SLOT_WIDTH-1:0] host_pick;
   logic fill_found;
   logic [SLOT_WIDTH-1:0] fill_pick;
+  logic host_wait_q;
+  logic [SLOT_WIDTH-1:0] host_wait_slot_q;
+  logic fill_wait_q;
+  logic [SLOT_WIDTH-1:0] fill_wait_slot_q;
 
   always_comb begin
     host_found = 1'b0;
@@ -243,6 +288,12 @@ module rga_top_memory_deflate
         fill_pick  = SLOT_WIDTH'(slot);
       end
     end
+    if (host_wait_q) begin
+      host_pick = host_wait_slot_q;
+    end
+    if (fill_wait_q) begin
+      fill_pick = fill_wait_slot_q;
+    end
     for (int slot = 0; slot < DEFLATE_SLOTS; slot++) begin
       slot_host_ready[slot] = host_deflate_line_ready && (host_pick == SLOT_WIDTH'(slot));
       slot_fill_ready[slot] = fill_deflate_line_ready && (fill_pick == SLOT_WIDTH'(slot));
@@ -253,6 +304,20 @@ module rga_top_memory_deflate
   assign deflate_host_line = slot_host_line[host_pick];
   assign deflate_fill_line_valid = fill_found;
   assign deflate_fill_line = slot_fill_line[fill_pick];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_wait_q <= 1'b0;
+      host_wait_slot_q <= '0;
+      fill_wait_q <= 1'b0;
+      fill_wait_slot_q <= '0;
+    end else begin
+      host_wait_q <= deflate_host_line_valid && !host_deflate_line_ready;
+      host_wait_slot_q <= host_pick;
+      fill_wait_q <= deflate_fill_line_valid && !fill_deflate_line_ready;
+      fill_wait_slot_q <= fill_pick;
+    end
+  end
 
   // One ticket back per cycle
 
