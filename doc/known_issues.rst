@@ -31,9 +31,10 @@ chapter). One is known.
        on ``a_evict_not_dropped`` of the page buffer's checker.
      - The hazard table now keeps ``no_evict`` of the page set until the
        step has left stage C (Hazard table chapter, Page-buffer rules),
-       and ``make test-hazard`` and the hazard proof check the rule.
-       ``top_zero_range_evict_race`` has not yet been run on that RTL, so
-       the entry stays until it passes.
+       and ``make test-hazard`` and the hazard proof check the rule. On
+       that RTL ``top_zero_range_evict_race`` passes on the reduced build
+       (seed 1, 130 trials). It has not been run on the Small build, so
+       the entry stays until it passes there.
 
 Wrong register values
 ---------------------

@@ -526,13 +526,22 @@ picked a cycle ahead and the leave no longer waits for the hand-over.
      - 73,376
      - -132 ps
      - Victim page, op-lane CAM, unresolved count
-   * - Parked-read lists, write check of its own (current)
+   * - Parked-read lists, write check of its own
      - 76,558
      - -42 ps
      - Read page, read-lane CAM, unresolved count
+   * - Eviction check on the stage window
+     - 76,385
+     - -137 ps
+     - Read page, read-lane CAM, op-lane eligibility, unresolved count
+   * - ``no_evict`` released after stage C (current)
+     - 76,303
+     - -122 ps
+     - Read page, read-lane CAM, unresolved count
 
-Register to register the current revision has 281 ps to spare, against
-122 ps before the tree pick. The lowest and highest free slot were picked
+Register to register the current revision has 127 ps to spare, against
+180 ps for the revision before the ``no_evict`` release and 122 ps before
+the tree pick. The lowest and highest free slot were picked
 by a loop over the slots, which mapped to a chain of one gate per slot and
 was the longest register path, so they now come from a six-level binary
 tree. The page-buffer rules did not lengthen the critical path: the bank
@@ -543,19 +552,27 @@ mux, eligibility and the slot update). If placement costs more than the
 margin, the next step is to look the op lane's page up a cycle ahead with
 the current cycle's slot changes forwarded, or to halve the slots.
 
-The last three rows come from ``make synth-unit-rga_host_hazard``. Cell
+The last five rows come from ``make synth-unit-rga_host_hazard``. Cell
 counts exclude the RAM macros, which include the two tag RAMs of the
 park. The parked-read lists first checked writes against parked
 reads through the op lane's CAM match. That put 64 more loads and an OR
 tree on the op lane and cost 190 ps against the earlier table, so the
 write page now has a compare of its own against the slots with parked
 reads, and the parked count is updated from its register and the read
-lane's one-hot match with the push and pop selects last. The current
-revision misses by 42 ps on the unresolved count of a slot, fed from the
-read port through the read-lane CAM, the encoded slot and a four-term
-add. The next step is to update that count from the one-hot match as
-well, with the late increments selected last, which removes the encode
-and decode from the path.
+lane's one-hot match with the push and pop selects last.
+
+An eviction check on the stage window, joined to the victim's
+eligibility, left the commit, zero-range and poison readies short by up
+to 60 ps as well, so ``no_evict`` is now released from registers and the
+victim check is the same as before. The current revision still misses by
+122 ps over 276 endpoints (31 endpoints and 42 ps for the revision before
+the release), on the unresolved count of a slot, fed from the read port
+through the read-lane CAM, the encoded slot and a four-term add. The
+release adds no gate to that path, so we take most of the difference to
+be the mapping's spread, and it has not been traced further. The next
+step is to update that count from the one-hot match as well, with the
+late increments selected last, which removes the encode and decode from
+the path.
 
 Not built
 ---------
@@ -575,7 +592,7 @@ Known weaknesses
 
 * A read held at H for want of a free slot still holds every read behind
   it. This happens only with all 64 slots live.
-* The current revision misses the 2220 ps period by 42 ps before
+* The current revision misses the 2220 ps period by 122 ps before
   placement (see Timing).
 * A page released with many parked reads gives them every other cycle of
   the read lane until its list is empty, so host reads run at half rate
