@@ -263,6 +263,14 @@ commit of an older eviction that leaves the frame clean, by a withdraw
 and by a drop. ``pbuf_cmd_flush_busy`` is high from the cycle after the
 start until the registered group flags of the marks are all clear.
 
+A write with ``haz_pbuf_write_mark`` set marks its one frame in the same
+way, and clears the frame's withdrawn flag so it gets an attempt at a
+slab. The hazard table sends such a write without strobes to start the
+conversion of a raw page (Flows chapter, Poison conversion), which needs
+the frame evicted whatever the free-frame count. Such a mark makes no
+flush busy unless a flush has started, and a flush that starts while it is
+pending keeps it. ``pbuf_top_marked`` shows that any mark is pending.
+
 Invalidate walks the frames one per cycle. A frame that is clean and not
 under eviction is offered for a drop ahead of the sweep's own offers, for
 at most 16 cycles, and the walk moves on when the drop is taken or the
@@ -322,7 +330,13 @@ Directions are seen from ``rga_pbuf``. Structs are in ``rga_pbuf_pkg``.
        outputs are low
    * - ``pbuf_cmd_flush_busy``, ``pbuf_cmd_invalidate_busy``
      - out
-     - The command's frame work runs, from the cycle after its start
+     - The command's frame work runs, from the cycle after its start. A
+       flush is busy until no frame is marked, including frames marked by
+       a conversion.
+   * - ``pbuf_top_marked``
+     - out
+     - Some frame is marked for eviction, by a flush or a conversion, two
+       cycles after the mark
    * - ``alloc_pbuf_retry``
      - in
      - Pulse, clears every withdrawn flag
@@ -346,6 +360,11 @@ Directions are seen from ``rga_pbuf``. Structs are in ``rga_pbuf_pkg``.
      - in/out/in
      - Write (``pbuf_write_req_t``: page, line, tag, strobes); the
        handshake is the write's frame reservation
+   * - ``haz_pbuf_write_mark``
+     - in
+     - With the write: mark its frame for eviction and clear its withdrawn
+       flag. The hazard table sends it, without strobes, for the
+       conversion of a raw page by a poison request.
    * - ``pbuf_haz_frame_ready``
      - out
      - Frame credit: a write presented in the next cycle finds a reserved

@@ -30,6 +30,7 @@ module rga_pbuf
     input  logic cmd_pbuf_invalidate_start,
     output logic pbuf_cmd_flush_busy,
     output logic pbuf_cmd_invalidate_busy,
+    output logic pbuf_top_marked,
 
     // Host reads
     input  logic           haz_pbuf_read_valid,
@@ -42,6 +43,7 @@ module rga_pbuf
     input  logic             haz_pbuf_write_valid,
     output logic             pbuf_haz_write_ready,
     input  pbuf_write_req_t  haz_pbuf_write,
+    input  logic             haz_pbuf_write_mark,
     output logic             pbuf_haz_frame_ready,
     output logic             pbuf_host_wbuf_read,
     output write_tag_t       pbuf_host_wbuf_tag,
@@ -143,6 +145,13 @@ module rga_pbuf
       haz_pbuf_write.line
   )));
   assign write_go_a = haz_pbuf_write_valid && pbuf_haz_write_ready;
+
+  // A marked write reserves its page's frame like any write and marks it
+  // for eviction, as a flush would. The hazard table sends it without
+  // strobes for a poison conversion.
+  logic mark_a;
+
+  assign mark_a = write_go_a && haz_pbuf_write_mark;
   assign write_alloc_a = write_go_a && !lane_hit_a;
   assign write_frame_a = lane_hit_a ? lane_frame_a : reserve_frame_q;
   assign pbuf_fill_ready = !(read_go_a && (line_bank(
@@ -522,6 +531,7 @@ module rga_pbuf
       .cmd_pbuf_invalidate_start(cmd_pbuf_invalidate_start),
       .pbuf_cmd_flush_busy(pbuf_cmd_flush_busy),
       .pbuf_cmd_invalidate_busy(pbuf_cmd_invalidate_busy),
+      .cmd_top_marked(pbuf_top_marked),
       .frame_cmd_dirty(tag_valid_q & dirty_q),
       .frame_cmd_drop_ok(drop_ok),
       .frame_cmd_evict_start(victim_evict_go),
@@ -532,6 +542,8 @@ module rga_pbuf
       .frame_cmd_withdraw(withdraw_a),
       .frame_cmd_withdraw_frame(op_frame_a),
       .frame_cmd_dropped(frame_dropped),
+      .frame_cmd_mark(mark_a),
+      .frame_cmd_mark_frame(write_frame_a),
       .cmd_sweep_flush(sweep_flush),
       .cmd_sweep_evict_mask(sweep_evict_mask),
       .cmd_offer_valid(scan_offer_valid),
@@ -590,6 +602,11 @@ module rga_pbuf
           redirty_q[f]   <= 1'b0;
           withdrawn_q[f] <= 1'b0;
           phase_q[f]     <= EVICT_NONE;
+        end
+
+        // A marked frame gets another attempt at a slab
+        if (mark_a && (write_frame_a == frame_index_t'(f))) begin
+          withdrawn_q[f] <= 1'b0;
         end
 
         // Eviction start and stream progress

@@ -2,8 +2,9 @@
 //
 // A flush marks every dirty frame when it starts and steers the eviction
 // sweep to marked frames until each has been committed by an eviction that
-// started after the mark, or has left the page buffer. An invalidate walks
-// the frames one per cycle and offers each clean, idle frame for a drop.
+// started after the mark, or has left the page buffer. A poison conversion
+// marks its one frame the same way. An invalidate walks the frames one per
+// cycle and offers each clean, idle frame for a drop.
 module rga_pbuf_cmd
   import rga_pkg::*;
   import rga_pbuf_pkg::*;
@@ -21,6 +22,7 @@ module rga_pbuf_cmd
     input  logic cmd_pbuf_invalidate_start,
     output logic pbuf_cmd_flush_busy,
     output logic pbuf_cmd_invalidate_busy,
+    output logic cmd_top_marked,
 
     // Frame state
     input logic [FRAMES-1:0] frame_cmd_dirty,
@@ -35,6 +37,8 @@ module rga_pbuf_cmd
     input logic                  frame_cmd_withdraw,
     input logic [FRAME_BITS-1:0] frame_cmd_withdraw_frame,
     input logic [    FRAMES-1:0] frame_cmd_dropped,
+    input logic                  frame_cmd_mark,
+    input logic [FRAME_BITS-1:0] frame_cmd_mark_frame,
 
     // Eviction sweep
     output logic              cmd_sweep_flush,
@@ -63,6 +67,14 @@ module rga_pbuf_cmd
   logic [FRAMES-1:0] owned_q;
   logic [GROUPS-1:0] group_q;
   logic [1:0] start_delay_q;
+  logic flush_run_q;
+  logic [FRAMES-1:0] mark_frames;
+
+  always_comb begin
+    for (int f = 0; f < FRAMES; f++) begin
+      mark_frames[f] = frame_cmd_mark && (frame_cmd_mark_frame == frame_index_t'(f));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -72,10 +84,13 @@ module rga_pbuf_cmd
       pending_q <= '0;
       owned_q   <= '0;
     end else if (cmd_pbuf_flush_start) begin
-      pending_q <= frame_cmd_dirty;
+      pending_q <= frame_cmd_dirty | mark_frames;
       owned_q   <= '0;
     end else begin
       for (int f = 0; f < FRAMES; f++) begin
+        if (mark_frames[f]) begin
+          pending_q[f] <= 1'b1;
+        end
         if (frame_cmd_evict_start && (frame_cmd_evict_frame == frame_index_t'(f)) && pending_q[f]) begin
           owned_q[f] <= 1'b1;
         end
@@ -113,7 +128,23 @@ module rga_pbuf_cmd
 
   assign cmd_sweep_flush = (group_q != '0);
   assign cmd_sweep_evict_mask = cmd_sweep_flush ? pending_q : '1;
-  assign pbuf_cmd_flush_busy = (start_delay_q != '0) || cmd_sweep_flush;
+  assign cmd_top_marked = cmd_sweep_flush;
+
+  // A flush is busy until no frame is marked, its own or a conversion's.
+  // Marks left without a flush do not make the next flush start look busy.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_run_q <= 1'b0;
+    end else if (top_pbuf_clear) begin
+      flush_run_q <= 1'b0;
+    end else if (cmd_pbuf_flush_start) begin
+      flush_run_q <= 1'b1;
+    end else if ((start_delay_q == '0) && !cmd_sweep_flush) begin
+      flush_run_q <= 1'b0;
+    end
+  end
+
+  assign pbuf_cmd_flush_busy = (start_delay_q != '0) || (flush_run_q && cmd_sweep_flush);
 
   // Invalidate walk
   logic walk_active_q;
