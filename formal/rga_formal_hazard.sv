@@ -153,6 +153,7 @@ module rga_formal_hazard
       .haz_map_resolve_ready(resolve_ready),
       .map_haz_resolve(resolve),
       .map_haz_poison_done(1'b0),
+      .map_haz_poison_convert(1'b0),
       .read_haz_leave_valid(1'b0),
       .read_haz_leave('0),
       .reader_alloc_enter(),

@@ -58,7 +58,8 @@ simply overwritten by the next page that needs one.
      - A commit waits for both generations (see below). Later reads and
        scrub steps of the page are held at H.
    * - ``no_evict``
-     - A zero-range step or poison request waits. No new eviction starts
+     - A zero-range step waits, or a poison request waits or has not yet
+       had its map result or run its conversion. No new eviction starts
        and no frame of the page is dropped.
 
 Reads and generations
@@ -165,9 +166,23 @@ lane, ahead of new requests.
    * - Poison request
      - Old generation drained, no eviction in flight, and
        ``pbuf_haz_frame_ready`` (a raw page needs a frame)
-     - New evictions and drops only
+     - New evictions and drops, and new zero-range steps and commits,
+       until its map result
 
 ``haz_csr_zero_done`` pulses in the cycle a zero-range step is at stage A.
+
+A poison request keeps ``barrier`` and ``no_evict`` set after it executes,
+until ``map_haz_poison_done``. When the result comes with
+``map_haz_poison_convert`` (the entry was raw and named the failing slab),
+the engine executes once more, as ``HAZ_OP_CONVERT``, with the same wait
+for no eviction and a frame credit, and only that clears the two bits.
+Otherwise the result clears them directly, through a port of the slot
+flags of its own that nothing else uses in that cycle. A
+``HAZ_OP_CONVERT`` goes to the page buffer as a write without strobes,
+which reserves and marks the page's frame. Its line is in a bank other
+than that of the read the lane may place beside it, so the page buffer
+never has to refuse it. A zero-range step or eviction of the page
+therefore never comes between the request and its conversion.
 
 A poison request can wait in its engine for a whole eviction of its page,
 and the next request waits at the poison port until then. The front end
@@ -289,6 +304,10 @@ buffer may take a victim offer back before it is accepted.
    * - ``map_haz_poison_done``
      - in
      - The issued poison request has been applied or logged
+   * - ``map_haz_poison_convert``
+     - in
+     - With ``map_haz_poison_done``: the request found a raw page on the
+       failing slab, and its conversion is to run
    * - ``read_haz_leave_valid``, ``read_haz_leave``
      - in
      - A registered reader no longer needs its slab

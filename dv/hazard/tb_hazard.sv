@@ -147,6 +147,7 @@ module tb_hazard;
       .haz_map_resolve_ready(haz_map_resolve_ready),
       .map_haz_resolve(map_haz_resolve),
       .map_haz_poison_done(map_haz_poison_done),
+      .map_haz_poison_convert(1'b0),
       .read_haz_leave_valid(read_haz_leave_valid),
       .read_haz_leave(read_haz_leave),
       .reader_alloc_enter(reader_alloc_enter),

@@ -59,6 +59,7 @@ module rga_host_hazard
     output logic            haz_map_resolve_ready,
     input  haz_resolve_t    map_haz_resolve,
     input  logic            map_haz_poison_done,
+    input  logic            map_haz_poison_convert,
     input  logic            read_haz_leave_valid,
     input  reader_t         read_haz_leave,
     output logic            reader_alloc_enter,
@@ -380,6 +381,7 @@ module rga_host_hazard
       .lane_engine_barrier_h(op_state_h.barrier),
       .reader_poison_held_h(reader_poison_held_h),
       .reader_poison_epoch_h(reader_poison_epoch_h),
+      .lane_engine_read_bank_h(read_h.line[FRAME_BANK_WIDTH-1:0]),
       .slot_engine_state(slot_q),
       .lane_engine_credit_h(op_credit_h),
       .pbuf_haz_frame_ready(pbuf_haz_frame_ready),
@@ -390,6 +392,7 @@ module rga_host_hazard
       .engine_lane_op_h(engine_op_h),
       .haz_csr_zero_done(haz_csr_zero_done),
       .map_haz_poison_done(map_haz_poison_done),
+      .map_haz_poison_convert(map_haz_poison_convert),
       .poison_reader_release_valid(poison_reader_release_valid),
       .poison_reader_release_ready(poison_reader_release_ready),
       .engine_commit_q(commit_q),
@@ -459,6 +462,11 @@ module rga_host_hazard
   assign haz_integ_poison_ready = poison_place_h;
   assign haz_chan_scrub_ready = scrub_place_h;
 
+  // Poison request applied or logged, without a conversion to run
+  logic poison_release_h;
+
+  assign poison_release_h = map_haz_poison_done && !map_haz_poison_convert;
+
   // Slot changes of this cycle's op
   always_comb begin
     update_valid_h = engine_exec_h || candidate_place_h;
@@ -478,8 +486,8 @@ module rga_host_hazard
       clear_barrier_h = !commit_q.wait_all;
     end else if (poison_exec_h) begin
       update_slot_h = poison_q.slot;
-      clear_barrier_h = 1'b1;
-      clear_no_evict_h = 1'b1;
+      clear_barrier_h = poison_q.convert;
+      clear_no_evict_h = poison_q.convert;
     end else if (zero_exec_h) begin
       update_slot_h = zero_q.slot;
       clear_barrier_h = 1'b1;
@@ -572,6 +580,15 @@ module rga_host_hazard
         if (clear_no_evict_h) begin
           slot_next[slot].no_evict = 1'b0;
         end
+      end
+
+      // A poison request keeps its page's barrier and eviction stop until
+      // its map result, so no zero-range step or eviction of the page comes
+      // between the request and a conversion. Nothing else can set either
+      // bit of that slot meanwhile.
+      if (poison_release_h && (poison_q.slot == slot_t'(slot))) begin
+        slot_next[slot].barrier  = 1'b0;
+        slot_next[slot].no_evict = 1'b0;
       end
     end
   end

@@ -34,6 +34,7 @@ bind rga_host_hazard rga_host_hazard_checker #(
     .map_haz_resolve_valid_b(map_haz_resolve_valid_b),
     .map_haz_resolve_b(map_haz_resolve_b),
     .map_haz_poison_done(map_haz_poison_done),
+    .map_haz_poison_convert(map_haz_poison_convert),
     .pbuf_haz_read_ready(pbuf_haz_read_ready),
     .map_haz_read_ready(map_haz_read_ready),
     .pbuf_haz_op_ready(pbuf_haz_op_ready),

@@ -38,6 +38,7 @@ module rga_host_hazard_checker
     input logic                           map_haz_resolve_valid_b,
     input haz_resolve_t                   map_haz_resolve_b,
     input logic                           map_haz_poison_done,
+    input logic                           map_haz_poison_convert,
     input logic                           pbuf_haz_read_ready,
     input logic                           map_haz_read_ready,
     input logic                           pbuf_haz_op_ready,
@@ -145,7 +146,8 @@ module rga_host_hazard_checker
   // The page buffer never has to refuse stage A
   page_buffer_banks_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      haz_pipe_read_valid_a && haz_pipe_op_valid_a && (haz_pipe_op_a.kind == HAZ_OP_WRITE) |->
+      haz_pipe_read_valid_a && haz_pipe_op_valid_a &&
+      ((haz_pipe_op_a.kind == HAZ_OP_WRITE) || (haz_pipe_op_a.kind == HAZ_OP_CONVERT)) |->
       (haz_pipe_read_a.line[FRAME_BANK_WIDTH-1:0] != haz_pipe_op_a.line[FRAME_BANK_WIDTH-1:0]));
 
   logic [1:0] write_a_q;
@@ -218,14 +220,20 @@ module rga_host_hazard_checker
       zero_q.valid |-> slot_q[zero_q.slot].hold && slot_q[zero_q.slot].barrier &&
       (slot_q[zero_q.slot].page == zero_q.page));
 
+  // The slot stays held until the map result, and through a conversion
   poison_slot_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      poison_q.valid && !poison_q.issued |-> slot_q[poison_q.slot].no_evict &&
-      slot_q[poison_q.slot].barrier && (slot_q[poison_q.slot].page == poison_q.page));
+      poison_q.valid && (!poison_q.done || poison_q.convert) |->
+      slot_q[poison_q.slot].no_evict && slot_q[poison_q.slot].barrier &&
+      (slot_q[poison_q.slot].page == poison_q.page));
 
   poison_done_expected_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       map_haz_poison_done |-> poison_q.valid && poison_q.issued && !poison_q.done);
+
+  poison_convert_with_done_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      map_haz_poison_convert |-> map_haz_poison_done);
 
   // Slot flags
   // A parked read leaves the lane only when its page is held, and a write

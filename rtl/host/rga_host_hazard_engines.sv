@@ -2,7 +2,9 @@
 // or poison request placed at stage H waits here, one engine each, for the
 // reads of its page placed before it to resolve, and then executes on the
 // op lane ahead of new requests. Each engine keeps its slot index, so its
-// counts are read without a lookup.
+// counts are read without a lookup. A poison request that finds its raw page
+// on the failing slab executes a second time, to reserve and mark the
+// page's frame for the fill and eviction that convert the page.
 module rga_host_hazard_engines
   import rga_pkg::*;
   import rga_host_hazard_pkg::*;
@@ -25,6 +27,7 @@ module rga_host_hazard_engines
     input  logic               lane_engine_barrier_h,
     input  logic               reader_poison_held_h,
     input  epoch_t             reader_poison_epoch_h,
+    input  frame_bank_t        lane_engine_read_bank_h,
     // Execution
     input  haz_slot_t          slot_engine_state          [SLOTS],
     input  logic               lane_engine_credit_h,
@@ -37,6 +40,7 @@ module rga_host_hazard_engines
     output logic               haz_csr_zero_done,
     // Poison completion and the epoch it holds
     input  logic               map_haz_poison_done,
+    input  logic               map_haz_poison_convert,
     output logic               poison_reader_release_valid,
     input  logic               poison_reader_release_ready,
     output haz_commit_engine_t engine_commit_q,
@@ -65,7 +69,8 @@ module rga_host_hazard_engines
   assign engine_lane_commit_exec_h = engine_commit_q.valid && commit_drained &&
       lane_engine_credit_h;
   assign engine_lane_poison_exec_h = !engine_lane_commit_exec_h && engine_poison_q.valid &&
-      !engine_poison_q.issued && (poison_unresolved[engine_poison_q.wait_generation] == '0) &&
+      ((!engine_poison_q.issued && (poison_unresolved[engine_poison_q.wait_generation] == '0)) ||
+       engine_poison_q.convert) &&
       !slot_engine_state[engine_poison_q.slot].evict && lane_engine_credit_h &&
       pbuf_haz_frame_ready;
   assign engine_lane_zero_exec_h = !engine_lane_commit_exec_h && !engine_lane_poison_exec_h &&
@@ -81,6 +86,14 @@ module rga_host_hazard_engines
       engine_lane_op_h.page  = engine_commit_q.commit.page;
       engine_lane_op_h.frame = engine_commit_q.commit.frame;
       engine_lane_op_h.entry = engine_commit_q.commit.entry;
+    end else if (engine_lane_poison_exec_h && engine_poison_q.convert) begin
+      // The reservation writes no byte, and its line takes a bank other
+      // than that of the read the lane may place beside it
+      engine_lane_op_h.kind = HAZ_OP_CONVERT;
+      engine_lane_op_h.page = engine_poison_q.page;
+      engine_lane_op_h.line = line_t'({
+        lane_engine_read_bank_h[FRAME_BANK_WIDTH-1:1], !lane_engine_read_bank_h[0]
+      });
     end else if (engine_lane_poison_exec_h) begin
       engine_lane_op_h.kind = HAZ_OP_POISON;
       engine_lane_op_h.page = engine_poison_q.page;
@@ -131,9 +144,10 @@ module rga_host_hazard_engines
 
   // Poison engine
   // It stays busy after issue until rga_map has applied or logged the
-  // request, and then hands back the failed reader's epoch.
+  // request, and on a raw page until the frame reservation has executed.
+  // It then hands back the failed reader's epoch.
   assign poison_reader_release_valid = engine_poison_q.valid && engine_poison_q.done &&
-      engine_poison_q.epoch_held;
+      !engine_poison_q.convert && engine_poison_q.epoch_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,6 +156,7 @@ module rga_host_hazard_engines
       engine_poison_q.valid <= 1'b1;
       engine_poison_q.issued <= 1'b0;
       engine_poison_q.done <= 1'b0;
+      engine_poison_q.convert <= 1'b0;
       engine_poison_q.slot <= lane_engine_slot_h;
       engine_poison_q.wait_generation <= lane_engine_generation_h;
       engine_poison_q.epoch_held <= reader_poison_held_h;
@@ -151,13 +166,15 @@ module rga_host_hazard_engines
       engine_poison_q.start_stripe <= lane_engine_poison_stripe_h;
     end else begin
       if (engine_lane_poison_exec_h) begin
-        engine_poison_q.issued <= 1'b1;
+        engine_poison_q.issued  <= 1'b1;
+        engine_poison_q.convert <= 1'b0;
       end
       if (map_haz_poison_done) begin
-        engine_poison_q.done <= 1'b1;
+        engine_poison_q.done    <= 1'b1;
+        engine_poison_q.convert <= map_haz_poison_convert;
       end
-      if (engine_poison_q.done && (!engine_poison_q.epoch_held || poison_reader_release_ready))
-          begin
+      if (engine_poison_q.done && !engine_poison_q.convert &&
+          (!engine_poison_q.epoch_held || poison_reader_release_ready)) begin
         engine_poison_q.valid <= 1'b0;
       end
     end

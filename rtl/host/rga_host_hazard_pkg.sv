@@ -16,6 +16,8 @@ package rga_host_hazard_pkg;
   // gives a bank's read port to one of them only.
   localparam int unsigned FRAME_BANK_WIDTH = 3;
 
+  typedef logic [FRAME_BANK_WIDTH-1:0] frame_bank_t;
+
   typedef logic [SLOT_INDEX_WIDTH-1:0] slot_t;
   typedef logic [READER_WIDTH-1:0] reader_t;
   typedef logic [UNRESOLVED_WIDTH-1:0] unresolved_t;
@@ -38,7 +40,8 @@ package rga_host_hazard_pkg;
     HAZ_OP_SCRUB          = 4'd8,
     HAZ_OP_EVICT_START    = 4'd10,
     HAZ_OP_EVICT_WITHDRAW = 4'd11,
-    HAZ_OP_DROP           = 4'd12
+    HAZ_OP_DROP           = 4'd12,
+    HAZ_OP_CONVERT        = 4'd13
   } haz_op_e;
 
   // Op-lane sources in round-robin order
@@ -141,10 +144,13 @@ package rga_host_hazard_pkg;
     page_t page;
   } haz_zero_engine_t;
 
+  // A poison request found its raw page on the failing slab when convert is
+  // set, and its frame reservation still has to run on the op lane
   typedef struct packed {
     logic valid;
     logic issued;
     logic done;
+    logic convert;
     slot_t slot;
     logic wait_generation;
     logic epoch_held;
