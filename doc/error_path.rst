@@ -76,7 +76,9 @@ segment is uncorrectable.
   if the entry still names that slab, and is otherwise only logged. On a
   compressed page it sets ``poison``. On a raw page it starts a fill and
   an eviction instead, which store the page raw with n = 1 and a
-  line-poison mask of the lines that stay uncorrectable.
+  line-poison mask. The fill meets the failing segment again, and its
+  chunk's lines that are not full are poisoned in the frame as for any
+  failing fill (Interface chapter, Poison, gives the bounds of the mask).
 * ``ERR_UNCORRECTABLE`` counts the segment, the log records it and the
   ``UNCORRECTABLE`` event is raised.
 
@@ -131,6 +133,10 @@ What later reads of the page see follows from page order:
 * An eviction that committed a new slab before the request is applied
   leaves the entry naming another slab, so the request is only logged and
   the page keeps the new data.
+* On a raw page, a read that resolves the entry before the conversion's
+  commit reads the failing slab. It gets SLVERR after its own retry, or
+  correct data once the fault has gone. A read that resolves the
+  converted entry reads the mask first, and a masked line gets SLVERR.
 * A whole-line write clears the poison of that line as usual.
 
 For example, a host read of line 40 of an LZ4-1K page with two failed

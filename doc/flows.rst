@@ -158,6 +158,25 @@ poison request on a raw page, never by a read.
 #. The fill completes with a ``PAGE_OP_FILL_DONE`` at the hazard table, and
    the eviction goes on.
 
+Poison conversion
+^^^^^^^^^^^^^^^^^
+
+A poison request whose map result finds a raw page still on the failing
+slab converts the page.
+
+#. The hazard table holds the page's barrier and stops its evictions from
+   the request's placement until its map result, so no zero-range step or
+   other eviction of the page comes in between.
+#. The request then runs once more on the op lane. At stage A it goes to
+   the page buffer as a write without strobes, which reserves the page's
+   frame if it has none and marks the frame for eviction as a flush does.
+   The write's completion is kept from the host.
+#. The marked frame is offered at once, whatever the free-frame count.
+   While any frame is marked, only marked frames are evicted.
+#. Its eviction fills it. The fill meets the fault again and poisons the
+   chunk's lines that are not full, and the eviction stores the page raw
+   with n = 1 and the frame's poisoned lines as its line-poison mask.
+
 Fill chunks compete with host reads for the decoders. The dispatcher
 admits a fill chunk only when that puts no queued read's deadline at
 risk. So that fills cannot starve, once the oldest fill chunk waiting

@@ -431,8 +431,16 @@ A line becomes poisoned when the block cannot return correct data for it.
 The causes are an uncorrectable error on a read, fill or scrub of the
 page, a decoder format error after the CRCs passed, and an uncorrectable
 map-table stripe. For a page stored compressed, the whole page becomes
-poisoned. For a page stored raw, only the lines of the failing CRC
-segments do (see the Error path chapter).
+poisoned. A page stored raw is converted instead: the block fills it into a
+page-buffer frame and evicts it, and the eviction stores it raw with n = 1
+and a line-poison mask (Storage format chapter). The mask holds at least
+the lines of the failing CRC segments and at most the lines of their
+chunks. Of a chunk's lines that are not full in the frame, it holds at
+least those the fill could not fill and at most all of them, so a line the
+host has written whole is never poisoned. A segment that the fill reads
+correctly poisons nothing. For example, a failing read of line 21 of a raw
+page with two segments per chunk poisons at least lines 16 to 23 and at
+most lines 16 to 31 (see the Error path chapter).
 
 A read of a poisoned line gets SLVERR with zero data. A write with all 64
 strobes set clears the line's poison, and later reads of that line return
@@ -996,7 +1004,10 @@ Flush and invalidate against other activity
      - Ordered with the flush's evictions at the hazard table. The flush
        does not wait for it. Its change to the map entry is written by the
        flush only if the map line is dirty when the scan reaches its set.
-     - A frame under a poison request's fill or eviction is skipped.
+       A raw page's conversion is written by the flush only if its frame
+       is marked for eviction before the flush has evicted its own frames.
+     - A frame under a poison request's fill or eviction, or marked for
+       one, is dirty and is skipped.
    * - Reset while the command runs
      - The command ends with no ``CMD_DONE``, ``BUSY`` reads 0, and the
        frames and map lines are lost. DRAM holds the stripe writes accepted
@@ -1192,8 +1203,9 @@ Errors
      - 31:0
      - CNT
      - 0
-     - Poison requests that changed a page (entry poisoned or page
-       converted)
+     - Poison requests applied to their page: a compressed entry that was
+       not yet poisoned gets ``poison``, or a raw page is converted (see
+       Poison)
    * - 0x410
      - ``ERR_ECC_FETCH``
      - 31:0
@@ -1380,8 +1392,35 @@ Ordering chapter.
        that failed. Otherwise it is only logged and the page keeps the new
        data.
    * - Poison request on a page stored raw
-     - The page is filled and evicted, and only the lines of failing
-       segments end up poisoned.
+     - The page is converted (see Poison) if its entry still names the
+       slab that failed, and the request counts in ``ERR_POISONED``.
+       Otherwise it is only logged.
+   * - Write to a page while a poison request converts it
+     - The write completes with OKAY and is never lost. A line it makes
+       full is not poisoned, whether it merges before or after the fill's
+       line. A partial write to a line that the fill poisons leaves the
+       line poisoned. A write that merges after the eviction has streamed
+       its line makes the page evict again later.
+   * - Zero-range step and a poison request of the same page
+     - A step placed before the request zeroes the entry, and the request
+       is only logged. A step placed after it waits for the request's map
+       result. On a raw page it may then drop the conversion's frame
+       before its eviction starts, or wait for that eviction to commit.
+       Either way the page reads as zeros after the step.
+   * - Two poison requests of one raw page
+     - The second waits until the first has had its map result and, for a
+       conversion, has marked its frame. If it finds the entry still on
+       the failing slab, it is counted in ``ERR_POISONED`` again, but the
+       page is evicted once. After the conversion has committed it is only
+       logged.
+   * - Init and a poison request's conversion
+     - Init waits for the request's map result and for a conversion's
+       eviction that is in flight, as for any eviction. A frame marked for
+       a conversion whose eviction has not started is discarded with every
+       other frame. The page reads as zero after init.
+   * - Reset while a poison request converts a page
+     - As for any reset (see Reset and initialization). The request, the
+       frame and its mark are lost.
    * - Write to a poisoned line
      - See Poison.
    * - Scrub and host requests

@@ -298,6 +298,19 @@ Weaknesses
      - Both follow from taking every poison request one cycle after it is
        offered, which removed the wait on the page's eviction (Error path
        chapter).
+   * - A poison request's conversion of a raw page marks the page's frame
+       with the page buffer's flush marks, so while it waits for its
+       eviction only marked frames are evicted, and writes waiting for a
+       frame wait for the conversion's fill and eviction.
+     - The flush marks already steer the eviction sweep to one frame
+       without a search. A conversion needs an uncorrectable raw segment,
+       so it is rare. Not measured under load.
+   * - A second poison request of a raw page that reaches the map entry
+       before the first request's conversion has committed is counted
+       again in ``ERR_POISONED``.
+     - The entry changes only at the conversion's commit, and the front
+       end keeps no record of pages being converted. The page is evicted
+       once (Interface chapter, Requests that meet).
    * - The flush waits only for poison requests that the hazard table
        placed before its map scan.
      - A later request reaches the map after the scan. Only

@@ -85,6 +85,12 @@ placed in the same cycle.
    * - Zero-range step
      - ``PBUF_OP_DROP``
      - Zero, owner zero
+   * - Poison request
+     - None
+     - Poison, owner zero, index poison
+   * - Conversion of a raw page (``HAZ_OP_CONVERT``)
+     - Write without strobes and with ``haz_pbuf_write_mark`` set
+     - None
 
 The owner sits in bits 9:8 of the map request id and goes back with the
 result, so each final result reaches its owner without a search.
@@ -260,7 +266,17 @@ memory side:
   failing lines fails and raises a request of its own.
 
 ``ERR_POISONED`` counts a poison request whose map result is applied to a
-compressed entry that was not yet poisoned.
+compressed entry that was not yet poisoned, or to a raw entry.
+
+A result applied to a raw entry also goes to the hazard table as
+``map_haz_poison_convert``, and the table runs the request once more as a
+conversion (Flows chapter, Poison conversion). The conversion reaches the
+page buffer as a write without strobes that reserves the page's frame and
+marks it for eviction. Its completion, two cycles after stage A, is kept
+from ``rga_host_axi``, and the write-buffer data it reads is not merged. ``STATUS.IDLE`` stays clear while the conversion is at stage A
+or B and while the page buffer has a marked frame, so the block is not
+idle before the conversion's eviction has ended. Init does not wait for
+marked frames, because it drops them.
 
 A commit waits in a holding register for the hazard table and keeps one of
 four commit slots, with its frame and new mode, until its map result. That

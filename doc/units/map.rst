@@ -241,9 +241,8 @@ Requests and results
      - Commit and zero: always set. Poison: set when the entry is not
        zero mode and names the request's subchannel and start stripe. The
        poison bit is then set, except on a raw entry, which is left
-       unchanged so that the caller starts the fill and eviction. The
-       front end counts ``ERR_POISONED`` from a poison result with
-       ``applied`` set whose entry was compressed and not yet poisoned.
+       unchanged and not written, because the front end converts the page
+       through a fill and an eviction (Flows chapter, Poison conversion).
 
 Every request has its place in the order of its line at acceptance: its
 final result shows every earlier request of the line and none of the

@@ -518,6 +518,21 @@ module tb_front;
     return entry;
   endfunction
 
+  // Conversion of a raw page by a poison request: the page under test, the
+  // slab and chunk whose fill lines fail, and what its evictions streamed
+  int convert_page;
+  bit fill_fault;
+  int fill_fault_slab;
+  int fill_fault_chunk;
+  bit [LINES-1:0] convert_poisoned;
+  int unsigned convert_streams;
+  int unsigned convert_fill_jobs;
+  int unsigned poisoned_count;
+
+  always @(posedge clk) begin
+    if (rst_n && front_csr_poisoned) poisoned_count++;
+  end
+
   // Compressor stand-in: collect the page, then commit or withdraw it.
   // With +stream_stalls the line handshake also stops in random bursts, so
   // evictions slow down and writes back up behind the frames they wait for.
@@ -551,7 +566,19 @@ module tb_front;
       if (front_comp_line_valid[0] && comp_front_line_ready[0]) begin
         stream_image[front_comp_line[0].line] = front_comp_line[0].data;
         if (front_comp_line[0].poison) begin
-          fail("streamed line poisoned");
+          if ((convert_page >= 0) && (front_comp_line[0].page == page_t'(dut_page(
+                  convert_page
+              )))) begin
+            convert_poisoned[front_comp_line[0].line] = 1'b1;
+          end else begin
+            fail("streamed line poisoned");
+          end
+        end
+        if (front_comp_line[0].last && (convert_page >= 0) &&
+            (front_comp_line[0].page == page_t'(dut_page(
+                convert_page
+            )))) begin
+          convert_streams++;
         end
         if (front_comp_line[0].last) begin
           stream_done  = 1'b1;
@@ -728,6 +755,9 @@ module tb_front;
           if (fill) begin
             int count;
             fill_jobs++;
+            if ((convert_page >= 0) && (slabs[index].page == dut_page(convert_page))) begin
+              convert_fill_jobs++;
+            end
             count = ((slabs[index].entry.mode == MODE_LZ4_4K) ||
                      (slabs[index].entry.mode == MODE_DEFL_4K)) ? 64 : 16;
             for (int l = 0; l < count; l++) begin
@@ -737,6 +767,11 @@ module tb_front;
               item.line.line = line_t'(int'(front_mem_read.decode.first_line) + l);
               item.line.data = slabs[index].image[int'(front_mem_read.decode.first_line)+l];
               item.line.error = 1'b0;
+              if (fill_fault && (index == fill_fault_slab) &&
+                  (int'(front_mem_read.decode.first_line) / 16 == fill_fault_chunk)) begin
+                item.line.data  = '0;
+                item.line.error = 1'b1;
+              end
               fill_lines.push_back(item);
             end
           end else begin
@@ -1406,6 +1441,98 @@ module tb_front;
     return -1;
   endfunction
 
+  function automatic int stored_raw_page(input int skip, input int skip_other);
+    for (int p = 0; p < PAGES; p++) begin
+      if ((p != skip) && (p != skip_other) && (p != ERROR_PAGE) && last_entry.exists(
+              dut_page(p)
+          ) && (last_entry[dut_page(
+              p
+          )].mode == MODE_RAW) && !last_entry[dut_page(
+              p
+          )].poison) begin
+        return p;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int slab_of(input map_entry_t entry);
+    int index;
+    if (!find_slab(entry.sub, entry.start_stripe, index)) return -1;
+    return index;
+  endfunction
+
+  // A failed read of a raw page on its current slab converts the page: the
+  // fill meets the same fault in the read's chunk, and the eviction streams
+  // that chunk's lines poisoned. ERR_POISONED counts the request once.
+  task automatic poison_raw_page(input int skip, input int skip_other);
+    int rawp;
+    int unsigned counted_before;
+    int unsigned done_before;
+    int unsigned applied_before;
+    int unsigned commits_before;
+    map_entry_t old_entry;
+    bit [LINES-1:0] expected;
+    rawp = stored_raw_page(skip, skip_other);
+    if (rawp < 0) begin
+      fail("no stored raw page to poison");
+      return;
+    end
+    counted_before = poisoned_count;
+    done_before = poison_done;
+    applied_before = poison_applied;
+    commits_before = commits_applied;
+    convert_page = rawp;
+    convert_poisoned = '0;
+    convert_streams = 0;
+    convert_fill_jobs = 0;
+    hold_read(rawp, 21);
+    old_entry = held_entry;
+    fill_fault_slab = slab_of(old_entry);
+    fill_fault_chunk = 1;
+    fill_fault = 1'b1;
+    send_poison(held_tag, held_frame, held_entry);
+    release_held();
+    wait_quiet();
+    wait_idle();
+    fill_fault = 1'b0;
+    expected   = '0;
+    for (int l = 16; l < 32; l++) expected[l] = 1'b1;
+    if ((poison_done != done_before + 1) || (poison_applied != applied_before + 1)) begin
+      fail($sformatf(
+           "poison request on a raw page: %0d done, %0d applied",
+           poison_done - done_before,
+           poison_applied - applied_before
+           ));
+    end
+    if (poisoned_count != counted_before + 1) begin
+      fail($sformatf(
+           "raw page conversion counted %0d times in ERR_POISONED", poisoned_count - counted_before
+           ));
+    end
+    if (convert_fill_jobs != 4) begin
+      fail($sformatf("raw page conversion sent %0d fill jobs", convert_fill_jobs));
+    end
+    if ((convert_streams != 1) || (commits_applied != commits_before + 1)) begin
+      fail($sformatf(
+           "raw page conversion streamed %0d times and committed %0d times",
+           convert_streams,
+           commits_applied - commits_before
+           ));
+    end
+    if (convert_poisoned != expected) begin
+      fail($sformatf("raw page conversion poisoned lines %h", convert_poisoned));
+    end
+    if (last_entry[dut_page(rawp)].start_stripe == old_entry.start_stripe) begin
+      fail("raw page conversion left the page on its failing slab");
+    end
+    $display("front: poison request on raw page %0d converted it, lines %h poisoned", rawp,
+             convert_poisoned);
+    convert_page = -1;
+    zero_pages(rawp, 1);
+    traffic_on = 1'b0;
+  endtask
+
   task automatic poison_requests();
     int page;
     int raced;
@@ -1488,6 +1615,8 @@ module tb_front;
     end
     $display("front: poison request on the old slab of page %0d left the new entry alone", raced);
 
+    poison_raw_page(page, raced);
+
     allow_withdraw = 1'b1;
     zero_pages(page, 1);
     traffic_on = 1'b0;
@@ -1528,6 +1657,9 @@ module tb_front;
 
   initial begin
     errors = 0;
+    convert_page = -1;
+    fill_fault = 1'b0;
+    poisoned_count = 0;
     poison_done = 0;
     poison_applied = 0;
     slverr_seen = 0;

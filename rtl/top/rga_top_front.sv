@@ -204,6 +204,7 @@ module rga_top_front
   write_tag_t pbuf_host_wbuf_tag;
   line_data_t host_pbuf_wbuf_data;
   logic pbuf_host_done_valid_c;
+  logic pbuf_done_valid_c;
   pbuf_write_done_t pbuf_host_done_c;
   host_write_done_t host_done;
   logic host_top_busy;
@@ -304,6 +305,7 @@ module rga_top_front
   logic haz_poison_ready;
   haz_poison_req_t poison_haz;
   logic map_haz_poison_done;
+  logic map_haz_poison_convert;
 
   assign haz_withdraw.page  = comp_front_withdraw.page;
   assign haz_withdraw.frame = comp_front_withdraw.frame;
@@ -354,6 +356,7 @@ module rga_top_front
       .haz_map_resolve_ready   (),
       .map_haz_resolve         ('0),
       .map_haz_poison_done     (map_haz_poison_done),
+      .map_haz_poison_convert  (map_haz_poison_convert),
       .read_haz_leave_valid    (read_haz_leave_valid),
       .read_haz_leave          (read_haz_leave),
       .reader_alloc_enter      (haz_reader_enter),
@@ -364,13 +367,31 @@ module rga_top_front
   );
 
   // Stage A toward the page buffer
+  // A conversion's frame reservation goes in as a write without strobes
+  // and marks the frame, and its completion is kept from the host.
   logic op_write_a;
+  logic op_convert_a;
+  logic convert_b_q;
+  logic convert_c_q;
   logic op_pbuf_a;
   pbuf_read_req_t pbuf_read_a;
   pbuf_write_req_t pbuf_write_a;
   pbuf_op_req_t pbuf_op_a;
 
-  assign op_write_a = haz_op_valid_a && (haz_op_a.kind == HAZ_OP_WRITE);
+  assign op_convert_a = haz_op_valid_a && (haz_op_a.kind == HAZ_OP_CONVERT);
+  assign op_write_a   = (haz_op_valid_a && (haz_op_a.kind == HAZ_OP_WRITE)) || op_convert_a;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      convert_b_q <= 1'b0;
+      convert_c_q <= 1'b0;
+    end else begin
+      convert_b_q <= op_convert_a;
+      convert_c_q <= convert_b_q;
+    end
+  end
+
+  assign pbuf_host_done_valid_c = pbuf_done_valid_c && !convert_c_q;
 
   assign pbuf_read_a.page = haz_read_a.page;
   assign pbuf_read_a.line = haz_read_a.line;
@@ -469,6 +490,7 @@ module rga_top_front
   logic [FREE_LOW_WIDTH-1:0] pbuf_free_frames;
   logic pbuf_write_ready_a;
   logic pbuf_op_ready_a;
+  logic pbuf_top_marked;
 
   rga_pbuf #(
       .CFG(CFG)
@@ -483,6 +505,7 @@ module rga_top_front
       .cmd_pbuf_invalidate_start(cmd_pbuf_invalidate_start),
       .pbuf_cmd_flush_busy      (pbuf_cmd_flush_busy),
       .pbuf_cmd_invalidate_busy (pbuf_cmd_invalidate_busy),
+      .pbuf_top_marked          (pbuf_top_marked),
       .haz_pbuf_read_valid      (haz_read_valid_a),
       .pbuf_haz_read_ready      (),
       .haz_pbuf_read            (pbuf_read_a),
@@ -491,11 +514,12 @@ module rga_top_front
       .haz_pbuf_write_valid     (op_write_a),
       .pbuf_haz_write_ready     (pbuf_write_ready_a),
       .haz_pbuf_write           (pbuf_write_a),
+      .haz_pbuf_write_mark      (op_convert_a),
       .pbuf_haz_frame_ready     (pbuf_haz_frame_ready),
       .pbuf_host_wbuf_read      (pbuf_host_wbuf_read),
       .pbuf_host_wbuf_tag       (pbuf_host_wbuf_tag),
       .host_pbuf_wbuf_data      (host_pbuf_wbuf_data),
-      .pbuf_host_done_valid_c_q (pbuf_host_done_valid_c),
+      .pbuf_host_done_valid_c_q (pbuf_done_valid_c),
       .pbuf_host_done_c_q       (pbuf_host_done_c),
       .fill_pbuf_valid          (evict_pbuf_fill_valid),
       .pbuf_fill_ready          (pbuf_evict_fill_ready),
@@ -582,14 +606,18 @@ module rga_top_front
   assign map_evict_result_valid = map_result_valid && (map_result.status == MAP_RESULT_FINAL) &&
       (map_result_id.owner != MAP_ID_READ);
 
-  // Poison requests end at their map result, applied or not
+  // Poison requests end at their map result, applied or not. One applied to
+  // a raw page goes on to convert it, through a frame reservation that the
+  // hazard table runs once the result is in.
   assign map_haz_poison_done = map_result_valid && (map_result.status == MAP_RESULT_FINAL) &&
       (map_result_id.owner == MAP_ID_ZERO) && (map_result_id.index == MAP_INDEX_POISON);
+  assign map_haz_poison_convert = map_haz_poison_done && map_result.applied &&
+      (map_result.entry.mode == MODE_RAW);
 
   // A poison request changed its page when it found the failing slab still
-  // named by a compressed entry that was not yet poisoned
-  assign front_csr_poisoned = map_haz_poison_done && map_result.applied &&
-      (map_result.entry.mode != MODE_RAW) && !map_result.entry.poison;
+  // named by a compressed entry that was not yet poisoned, or by a raw one
+  assign front_csr_poisoned = map_haz_poison_convert || (map_haz_poison_done &&
+      map_result.applied && !map_result.entry.poison);
 
   logic poison_top_idle;
   logic poison_cmd_open;
@@ -802,12 +830,14 @@ module rga_top_front
       !haz_op_valid_a &&
       !pbuf_read_rsp_valid_c && !read_host_frame_valid;
 
+  // A frame marked by a conversion keeps the block busy until its eviction
+  // ends. Init does not wait for it, because it drops every frame.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       front_top_idle <= 1'b0;
       front_csr_stat <= '0;
     end else begin
-      front_top_idle <= top_cmd_idle;
+      front_top_idle <= top_cmd_idle && !convert_b_q && !pbuf_top_marked;
       front_csr_stat <= read_csr_stat | evict_csr_stat;
     end
   end

@@ -89,7 +89,8 @@ module rga_top_front_checker
   // The page buffer's bank rule at stage A
   a_stage_a_banks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      haz_read_valid_a && haz_op_valid_a && (haz_op_a.kind == HAZ_OP_WRITE) |->
+      haz_read_valid_a && haz_op_valid_a &&
+      ((haz_op_a.kind == HAZ_OP_WRITE) || (haz_op_a.kind == HAZ_OP_CONVERT)) |->
       (haz_read_a.line[FRAME_BANK_WIDTH-1:0] != haz_op_a.line[FRAME_BANK_WIDTH-1:0]));
 
   // Commands
