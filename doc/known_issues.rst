@@ -10,11 +10,49 @@ are reported but do not stop the run.
 Data corruption and hangs
 -------------------------
 
-A release has none of these, and none is known. The read-tag fault, the
-raw page's unread line-poison mask, the three poison ordering faults found
-by reasoning and the init hang on a half-accepted write that this list
-named are fixed, and each fix has a test or an assertion (Verification
-environment chapter).
+A release has none of these. The read-tag fault, the raw page's unread
+line-poison mask, the three poison ordering faults found by reasoning and
+the init hang on a half-accepted write that this list named are fixed,
+and each fix has a test or an assertion (Verification environment
+chapter). One is known.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Issue
+     - Reason
+   * - A zero-range step can drop a page's dirty frame in the cycle
+       before the page buffer places that frame's eviction. The eviction
+       then streams the dropped frame and commits its old lines after the
+       step, so the zeroed page reads old data. ``top_zero_range_evict_race``
+       fails on the reduced build, seed 1, at offset -2 of its sweep (page
+       never stored, the new page's AW 5 cycles before the ``CMD`` write)
+       on ``a_evict_not_dropped`` of the page buffer's checker.
+     - The hazard table places the eviction victim without seeing the
+       drop of its page that is still on its way to the page buffer.
+
+Wrong register values
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Issue
+     - Reason
+   * - ``FREE_STRIPES[s]`` counts the stripes below ``SLAB_BASE``, and
+       counts before the first init. ``top_free_stripes`` fails on the
+       reduced build (seed 1): with ``SLAB_LIMIT`` at ``SLAB_BASE`` + 100
+       and at 5 before any init it reads 612 and 5 instead of 0, and after
+       an init with a limit of 0, raising the limit to ``SLAB_BASE`` / 2
+       reads 256 and then ``SLAB_BASE`` + 30 reads 542, both against the
+       expected 0 and 30. An init with the limits in place leaves the
+       right count.
+     - Every raise of a limit adds the whole raise to the count, before
+       init as well, without taking out the part below ``SLAB_BASE``.
+       Slabs are still placed inside the area, but ``CAPACITY_LOW`` warns
+       late.
 
 Not built or not connected
 --------------------------
@@ -63,6 +101,15 @@ Not built or not connected
        interrupt instead of handing out the range (``make test-alloc``).
        A second node event that comes before the first is logged replaces
        it in the log, though both are counted.
+   * - A poison request on a page stored raw changes nothing: no fill, no
+       eviction, no line-poison mask and no count in ``ERR_POISONED``, so
+       the failing lines read OKAY again once the fault is gone.
+       ``top_poison_raw_convert`` fails on the reduced build (seed 1) for
+       ``SEG_LOG2`` 0, 1 and 2: the failing read gets SLVERR, but
+       ``ERR_POISONED`` stays 0, every line reads OKAY afterwards and the
+       entry stays raw without ``poison``.
+     - The conversion that the Error path chapter specifies (Retry and
+       poison) is not built.
    * - Patrol scrub is not built, and ``top_scrub`` fails ("corrected
        nothing").
      - Its queue and credits in ``rga_chan``, the hazard table's scrub
