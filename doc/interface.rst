@@ -433,14 +433,15 @@ page, a decoder format error after the CRCs passed, and an uncorrectable
 map-table stripe. For a page stored compressed, the whole page becomes
 poisoned. A page stored raw is converted instead: the block fills it into a
 page-buffer frame and evicts it, and the eviction stores it raw with n = 1
-and a line-poison mask (Storage format chapter). The mask holds at least
-the lines of the failing CRC segments and at most the lines of their
-chunks. Of a chunk's lines that are not full in the frame, it holds at
-least those the fill could not fill and at most all of them, so a line the
-host has written whole is never poisoned. A segment that the fill reads
-correctly poisons nothing. For example, a failing read of line 21 of a raw
-page with two segments per chunk poisons at least lines 16 to 23 and at
-most lines 16 to 31 (see the Error path chapter).
+and a line-poison mask (Storage format chapter). The mask holds at most
+the lines of the chunks that hold the failing CRC segments. Of those lines
+it holds every line of a failing segment that is not full in the frame,
+because the fill cannot fill it, and it may hold the chunk's other lines
+that are not full. A line the host has written whole is never poisoned,
+and a segment that the fill reads correctly poisons nothing. For example,
+a failing read of line 21 of a raw page with two segments per chunk, and
+no host write since, poisons at least lines 16 to 23 and at most lines 16
+to 31 (see the Error path chapter).
 
 A read of a poisoned line gets SLVERR with zero data. A write with all 64
 strobes set clears the line's poison, and later reads of that line return
@@ -1406,7 +1407,7 @@ Ordering chapter.
        is only logged. A step placed after it waits for the request's map
        result. On a raw page it may then drop the conversion's frame
        before its eviction starts, or wait for that eviction to commit.
-       Either way the page reads as zeros after the step.
+       Either way the page reads as zero after the step.
    * - Two poison requests of one raw page
      - The second waits until the first has had its map result and, for a
        conversion, has marked its frame. If it finds the entry still on
