@@ -161,7 +161,9 @@ added to this table.
        CRC-32C, checked on every read.
      - ``top_poison_raw_page`` with a mask fault (passing),
        ``top_poisoned_page_write`` (passing: reads and fills read the mask
-       of the page stored raw)
+       of the page stored raw), ``top_poison_raw_convert`` (passing on the
+       reduced build), ``test-front`` (a raw page converted, with and
+       without a whole-line write during the conversion)
    * - S2
      - Once a device is named, every further codeword goes straight to
        erasure decoding. A transient error names the wrong device, and

@@ -101,15 +101,6 @@ Not built or not connected
        interrupt instead of handing out the range (``make test-alloc``).
        A second node event that comes before the first is logged replaces
        it in the log, though both are counted.
-   * - A poison request on a page stored raw changes nothing: no fill, no
-       eviction, no line-poison mask and no count in ``ERR_POISONED``, so
-       the failing lines read OKAY again once the fault is gone.
-       ``top_poison_raw_convert`` fails on the reduced build (seed 1) for
-       ``SEG_LOG2`` 0, 1 and 2: the failing read gets SLVERR, but
-       ``ERR_POISONED`` stays 0, every line reads OKAY afterwards and the
-       entry stays raw without ``poison``.
-     - The conversion that the Error path chapter specifies (Retry and
-       poison) is not built.
    * - Patrol scrub is not built, and ``top_scrub`` fails ("corrected
        nothing").
      - Its queue and credits in ``rga_chan``, the hazard table's scrub
@@ -243,7 +234,8 @@ Missed targets
        ``top_fault_misnamed_device``, ``top_fault_under_load``,
        ``top_map_stripe_fault``, ``top_poison_raw_page``,
        ``top_flush_poison``, ``top_poison_race``,
-       ``top_poisoned_page_write`` and ``top_poison_during_flush`` pass.
+       ``top_poisoned_page_write``, ``top_poison_during_flush`` and
+       ``top_poison_raw_convert`` pass.
        ``top_scrub`` fails (entry above).
      - The single-device budget is missed (entry above). A Deflate-4K
        chunk is decoded again from the checkpoint of its failing segment.

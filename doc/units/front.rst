@@ -357,7 +357,13 @@ one line whose decoded lines fail. The phases are requests before init
 (DECERR), init, mixed traffic with zero-range commands, a read sweep, idle
 read misses for the latency, a map-table stripe with bad check bytes, an
 init over dirty frames and map lines that starts while writes still wait
-for frames, a reset in mid-traffic, and a third init, traffic and sweep. In the middle of the mixed traffic the host goes
+for frames, a reset in mid-traffic, and a third init, traffic and sweep.
+Among the poison requests, a held read of line 21 of a stored raw page
+fails and its request converts the page. The fill's chunk 1 comes back
+with errors, and the eviction must stream lines 16 to 31 poisoned, commit
+once to a new slab and count once in ``ERR_POISONED``. A second raw page
+gets a whole-line write of line 17 right after its request, so line 17
+must stream unpoisoned and read back the written data. In the middle of the mixed traffic the host goes
 quiet, withdraws are turned off and a flush runs. Every page's entry in
 the map-table model must then name the slab whose stored image equals the
 byte model. An invalidate follows, after which ``FREE_FRAMES`` must equal

@@ -1464,8 +1464,10 @@ module tb_front;
 
   // A failed read of a raw page on its current slab converts the page: the
   // fill meets the same fault in the read's chunk, and the eviction streams
-  // that chunk's lines poisoned. ERR_POISONED counts the request once.
-  task automatic poison_raw_page(input int skip, input int skip_other);
+  // that chunk's lines poisoned. ERR_POISONED counts the request once. With
+  // write_line set, a whole-line write of that line of the chunk follows the
+  // request, lands before the fill and must keep its line unpoisoned.
+  task automatic poison_raw_page(input int skip, input int skip_other, input int write_line);
     int rawp;
     int unsigned counted_before;
     int unsigned done_before;
@@ -1492,12 +1494,14 @@ module tb_front;
     fill_fault_chunk = 1;
     fill_fault = 1'b1;
     send_poison(held_tag, held_frame, held_entry);
+    if (write_line >= 0) host_write_line(rawp, write_line);
     release_held();
     wait_quiet();
     wait_idle();
     fill_fault = 1'b0;
     expected   = '0;
     for (int l = 16; l < 32; l++) expected[l] = 1'b1;
+    if (write_line >= 0) expected[write_line] = 1'b0;
     if ((poison_done != done_before + 1) || (poison_applied != applied_before + 1)) begin
       fail($sformatf(
            "poison request on a raw page: %0d done, %0d applied",
@@ -1526,9 +1530,10 @@ module tb_front;
     if (last_entry[dut_page(rawp)].start_stripe == old_entry.start_stripe) begin
       fail("raw page conversion left the page on its failing slab");
     end
-    $display("front: poison request on raw page %0d converted it, lines %h poisoned", rawp,
+    $display("front: poison request on raw page %0d, lines %h streamed poisoned", rawp,
              convert_poisoned);
     convert_page = -1;
+    if (write_line >= 0) host_read(rawp, write_line, 1'b0);
     zero_pages(rawp, 1);
     traffic_on = 1'b0;
   endtask
@@ -1615,7 +1620,8 @@ module tb_front;
     end
     $display("front: poison request on the old slab of page %0d left the new entry alone", raced);
 
-    poison_raw_page(page, raced);
+    poison_raw_page(page, raced, -1);
+    poison_raw_page(page, raced, 17);
 
     allow_withdraw = 1'b1;
     zero_pages(page, 1);
