@@ -28,7 +28,7 @@ The design, as specified in `doc/`:
 
 ## Status
 
-The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. Flush and invalidate act as the Interface chapter specifies. The top-level suite runs it against a page model and a Python decode of every stored page. CI runs its eleven-test CI set on the Small build at a small configured capacity (`make test-top-small`), where every test passes, and the reduced and Large builds run the same set outside CI, where every test passes too. The encoder writes Deflate pages (one dynamic block per chunk) when `DEFLATE_ENABLE` is set and the mode rule keeps them, and the Deflate decoder pool reads them back. On the Small build the top-level Deflate tests check every stored chunk with zlib, every eviction's mode against the mode rule, and idle reads of Deflate pages against their bounds, outside CI. A failing CRC segment of an LZ4, raw or Deflate chunk is corrected on the memory side: a run of neighbouring failing segments is fetched with its check bytes, decoded blind and with device erasures on the one shared RS decoder, read once more if that fails, and the chunk is resent to its LZ4 decoder, raw-line builder or Deflate lane, which restarts. When the retry of a host read's chunk still fails, the memory side raises one poison request for the job, and the front end takes it at once and applies it to the map entry through the hazard table only if the entry still names the failing slab, counting it in `ERR_POISONED`. A fill's failing lines are poisoned in its frame and reach DRAM as the raw page's line-poison mask, and host reads and fills of such a page read the mask first, so only the lines it names answer SLVERR. Map-table stripes and free-list nodes are checked and corrected from their own check bytes. Patrol scrub is not built (known-issues list).
+The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. Flush and invalidate act as the Interface chapter specifies. The top-level suite runs it against a page model and a Python decode of every stored page. CI runs its eleven-test CI set on the Small build at a small configured capacity (`make test-top-small`), where every test passes, and the reduced and Large builds run the same set outside CI, where every test passes too. The encoder writes Deflate pages (one dynamic block per chunk) when `DEFLATE_ENABLE` is set and the mode rule keeps them, and the Deflate decoder pool reads them back. On the Small build the top-level Deflate tests check every stored chunk with zlib, every eviction's mode against the mode rule, and idle reads of Deflate pages against their bounds, outside CI. A failing CRC segment of an LZ4, raw or Deflate chunk is corrected on the memory side: a run of neighbouring failing segments is fetched with its check bytes, decoded blind and with device erasures on the one shared RS decoder, read once more if that fails, and the chunk is resent to its LZ4 decoder, raw-line builder or Deflate lane, which restarts. When the retry of a host read's chunk still fails, the memory side raises one poison request for the job, and the front end takes it at once and applies it to the map entry through the hazard table only if the entry still names the failing slab, counting it in `ERR_POISONED`. On a raw page the applied request converts the page instead: a fill and an eviction through the hazard table store it raw with n = 1 and a line-poison mask of its failing lines. A fill's failing lines are poisoned in its frame and reach DRAM as the raw page's line-poison mask, and host reads and fills of such a page read the mask first, so only the lines it names answer SLVERR. Map-table stripes and free-list nodes are checked and corrected from their own check bytes. Patrol scrub is not built (known-issues list).
 
 A read that the page buffer answers completes at the host only once the hazard table has its map resolution, so its read tag is never reused while the table still counts it. Reads held in the hazard table behind their own page's zero-range step or commit are parked, with room for every read tag, so reads of other pages pass them. The dispatcher's pools assign a read to a free decoder in every cycle, oldest deadline first, and a read queued behind a decoder's current LZ4 job waits in its subchannel's park buffer, not at the integrity input. A hung top-level run fails in cycles, on the host master's progress watchdog or on the test's cycle budget (Verification environment chapter).
 
