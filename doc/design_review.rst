@@ -162,7 +162,7 @@ added to this table.
      - ``top_poison_raw_page`` with a mask fault (passing),
        ``top_poisoned_page_write`` (passing: reads and fills read the mask
        of the page stored raw), ``top_poison_raw_convert`` (passing on the
-       reduced build), ``test-front`` (a raw page converted, with and
+       reduced and the Small build), ``test-front`` (a raw page converted, with and
        without a whole-line write during the conversion)
    * - S2
      - Once a device is named, every further codeword goes straight to

@@ -344,6 +344,14 @@ Weaknesses
      - The flush marks already steer the eviction sweep to one frame
        without a search. A conversion needs an uncorrectable raw segment,
        so it is rare. Not measured under load.
+   * - A poison request executes only with a frame credit from the page
+       buffer, while its page's evictions are stopped, and a conversion
+       keeps them stopped until it has run. With no free or clean frame
+       and the page's own dirty frame first in eviction order, the page
+       buffer keeps offering that frame, no frame comes free, and the
+       request and every write waiting for a frame wait with it.
+     - Found by reading, not tested. The wait for a frame credit predates
+       the conversion, which needs it only for its second execution.
    * - A second poison request of a raw page that reaches the map entry
        before the first request's conversion has committed is counted
        again in ``ERR_POISONED``.
