@@ -101,15 +101,6 @@ Not built or not connected
        interrupt instead of handing out the range (``make test-alloc``).
        A second node event that comes before the first is logged replaces
        it in the log, though both are counted.
-   * - A poison request on a page stored raw changes nothing: no fill, no
-       eviction, no line-poison mask and no count in ``ERR_POISONED``, so
-       the failing lines read OKAY again once the fault is gone.
-       ``top_poison_raw_convert`` fails on the reduced build (seed 1) for
-       ``SEG_LOG2`` 0, 1 and 2: the failing read gets SLVERR, but
-       ``ERR_POISONED`` stays 0, every line reads OKAY afterwards and the
-       entry stays raw without ``poison``.
-     - The conversion that the Error path chapter specifies (Retry and
-       poison) is not built.
    * - Patrol scrub is not built, and ``top_scrub`` fails ("corrected
        nothing").
      - Its queue and credits in ``rga_chan``, the hazard table's scrub
@@ -252,7 +243,8 @@ Missed targets
        ``top_fault_misnamed_device``, ``top_fault_under_load``,
        ``top_map_stripe_fault``, ``top_poison_raw_page``,
        ``top_flush_poison``, ``top_poison_race``,
-       ``top_poisoned_page_write`` and ``top_poison_during_flush`` pass.
+       ``top_poisoned_page_write``, ``top_poison_during_flush`` and
+       ``top_poison_raw_convert`` pass.
        ``top_scrub`` fails (entry above).
      - The single-device budget is missed (entry above).
    * - ``top_loaded_mixed`` fails on the Small build. With twelve pages of
@@ -384,6 +376,27 @@ Weaknesses
      - Both follow from taking every poison request one cycle after it is
        offered, which removed the wait on the page's eviction (Error path
        chapter).
+   * - A poison request's conversion of a raw page marks the page's frame
+       with the page buffer's flush marks, so while it waits for its
+       eviction only marked frames are evicted, and writes waiting for a
+       frame wait for the conversion's fill and eviction.
+     - The flush marks already steer the eviction sweep to one frame
+       without a search. A conversion needs an uncorrectable raw segment,
+       so it is rare. Not measured under load.
+   * - A poison request executes only with a frame credit from the page
+       buffer, while its page's evictions are stopped, and a conversion
+       keeps them stopped until it has run. With no free or clean frame
+       and the page's own dirty frame first in eviction order, the page
+       buffer keeps offering that frame, no frame comes free, and the
+       request and every write waiting for a frame wait with it.
+     - Found by reading, not tested. The wait for a frame credit predates
+       the conversion, which needs it only for its second execution.
+   * - A second poison request of a raw page that reaches the map entry
+       before the first request's conversion has committed is counted
+       again in ``ERR_POISONED``.
+     - The entry changes only at the conversion's commit, and the front
+       end keeps no record of pages being converted. The page is evicted
+       once (Interface chapter, Requests that meet).
    * - The flush waits only for poison requests that the hazard table
        placed before its map scan.
      - A later request reaches the map after the scan. Only

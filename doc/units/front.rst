@@ -85,6 +85,12 @@ placed in the same cycle.
    * - Zero-range step
      - ``PBUF_OP_DROP``
      - Zero, owner zero
+   * - Poison request
+     - None
+     - Poison, owner zero, index poison
+   * - Conversion of a raw page (``HAZ_OP_CONVERT``)
+     - Write without strobes and with ``haz_pbuf_write_mark`` set
+     - None
 
 The owner sits in bits 9:8 of the map request id and goes back with the
 result, so each final result reaches its owner without a search.
@@ -260,7 +266,17 @@ memory side:
   failing lines fails and raises a request of its own.
 
 ``ERR_POISONED`` counts a poison request whose map result is applied to a
-compressed entry that was not yet poisoned.
+compressed entry that was not yet poisoned, or to a raw entry.
+
+A result applied to a raw entry also goes to the hazard table as
+``map_haz_poison_convert``, and the table runs the request once more as a
+conversion (Flows chapter, Poison conversion). The conversion reaches the
+page buffer as a write without strobes that reserves the page's frame and
+marks it for eviction. Its completion, two cycles after stage A, is kept
+from ``rga_host_axi``, and the write-buffer data it reads is not merged. ``STATUS.IDLE`` stays clear while the conversion is at stage A
+or B and while the page buffer has a marked frame, so the block is not
+idle before the conversion's eviction has ended. Init does not wait for
+marked frames, because it drops them.
 
 A commit waits in a holding register for the hazard table and keeps one of
 four commit slots, with its frame and new mode, until its map result. That
@@ -341,7 +357,13 @@ one line whose decoded lines fail. The phases are requests before init
 (DECERR), init, mixed traffic with zero-range commands, a read sweep, idle
 read misses for the latency, a map-table stripe with bad check bytes, an
 init over dirty frames and map lines that starts while writes still wait
-for frames, a reset in mid-traffic, and a third init, traffic and sweep. In the middle of the mixed traffic the host goes
+for frames, a reset in mid-traffic, and a third init, traffic and sweep.
+Among the poison requests, a held read of line 21 of a stored raw page
+fails and its request converts the page. The fill's chunk 1 comes back
+with errors, and the eviction must stream lines 16 to 31 poisoned, commit
+once to a new slab and count once in ``ERR_POISONED``. A second raw page
+gets a whole-line write of line 17 right after its request, so line 17
+must stream unpoisoned and read back the written data. In the middle of the mixed traffic the host goes
 quiet, withdraws are turned off and a flush runs. Every page's entry in
 the map-table model must then name the slab whose stored image equals the
 byte model. An invalidate follows, after which ``FREE_FRAMES`` must equal
