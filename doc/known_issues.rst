@@ -326,11 +326,9 @@ Weaknesses
        it but no fault test has run on it.
    * - The dispatcher gives a Deflate job to the lowest free slot, and a
        busy lane reports itself free for a next job, so a read can wait for
-       a busy lane while another lane is idle. Beats of a next job can also
-       hold their subchannel's output until the current job ends.
+       a busy lane while another lane is idle.
      - Holding back a busy slot's report while another slot is idle would
-       avoid most cases. The current job needs nothing from a subchannel
-       by then, so the wait is bounded.
+       avoid most cases.
    * - Each subchannel's error path keeps about 11,700 flops in the glue of
        ``rga_top`` (93,408 of the glue's 187,319 flops on the Large build).
      - Not yet checked against what belongs behind RAM wrappers.

@@ -114,23 +114,26 @@ after the decoder finished. The verdict of a queued job cannot come
 early, because read-side integrity releases a segment's verdict only
 after the decoder has taken the segment's bytes.
 
-Every decoder slot has its own output registers. Beats go through a
-two-entry register slice (``rga_top_skid``), so the decoder sees its input
-straight from a flop and the subchannel sees a ready that does not depend
-on the decoder's ready in the same cycle. This adds one cycle between
-read-side integrity and the decoder on every LZ4 and Deflate read.
+Every decoder slot has its own output registers. Beats of an LZ4 slot go
+through a two-entry register slice (``rga_top_skid``) and those of a
+Deflate slot through a RAM queue (Deflate jobs below), so the decoder sees
+its input straight from a flop and the subchannel sees a ready that does
+not depend on the decoder's ready in the same cycle. This adds one cycle
+between read-side integrity and the decoder on every LZ4 and Deflate
+read.
 
 Verdicts must still reach the decoder after the beats of their segment.
 Read-side integrity releases a verdict once the segment's last beat has
 left it, but that beat can still sit in the slice. When a resend's first
 beat reaches the decoder, the decoder rewinds and clears the verdicts of
 the restarted segments, so a pass that overtook that beat would be
-cleared and the job would never finish. Each slot therefore queues its verdicts (up to four, one
-chunk's segments) with the number of beats the slice had taken when the
-verdict arrived, and hands a verdict on only once the decoder has taken
-that many beats. A slot's job can end and the next one start while a
-verdict waits, so the ticket and the open job are checked again as it
-leaves, and a verdict of a closed job is dropped.
+cleared and the job would never finish. Each slot therefore queues its
+verdicts (up to four on an LZ4 slot, one chunk's segments) with the
+number of beats the slot had taken when the verdict arrived, and hands a
+verdict on only once the decoder has taken that many beats. A slot's job
+can end and the next one start while a verdict waits, so the ticket and
+the open job are checked again as it leaves, and a verdict of a closed
+job is dropped.
 
 The free-list responses of each subchannel reach the allocator through a
 register slice as well. In ``rga_top`` the map-table responses and write
@@ -210,10 +213,23 @@ The read then waits for the busy lane's current job to end instead of
 starting at once. Holding a busy slot's report back while another slot is
 idle and unassigned would avoid most of these cases, and is not built.
 
-A Deflate job taken as a lane's next job can hold its subchannel's output
-once the lane's second ring is full, until the current job ends. The
-current job needs nothing from any subchannel by then, so it ends as soon
-as its lines are taken, and the wait cannot close a cycle.
+A Deflate lane takes its input at decode speed, a few bytes a cycle, so
+each Deflate slot of the crossbar queues its beats in a RAM
+(``rga_fifo_ram``, 80 beats of 64 bytes, ``DEFLATE_BEAT_DEPTH``) instead
+of a two-entry slice. The queue takes beats at the integrity unit's rate
+whenever it has room, so a Deflate job leaves its subchannel's integrity
+output as fast as an LZ4 job does, and the jobs behind it on that
+subchannel never wait for the decode. The queue holds the whole first
+pass of the largest Deflate chunk (68 beats of a 4 KiB page) with room to
+spare. It never holds more than one job's first pass, because a slot is
+offered to the dispatcher only once its lane has the current job's last
+beat, so the next job's beats find the queue holding nothing else. Only a
+correction resend of that next job, which comes after its first pass, can
+fill the queue, and the resend already holds its subchannel's integrity
+input until its last stripe. The queue adds no cycle on an idle read,
+because it shows a push at its output in the next cycle, as the slice
+does. Each slot queues up to eight verdicts, a chunk's first pass and its
+resend, with the beat count that orders them behind their beats.
 
 A Deflate slot holds at most two jobs, the one its lane decodes and a
 next job. The lane takes the next job only once the current one has every

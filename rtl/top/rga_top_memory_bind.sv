@@ -102,6 +102,7 @@ bind rga_top_memory_sub rga_top_memory_ecc_checker ecc_checker (
 );
 
 bind rga_top_memory_xbar_slot rga_top_memory_xbar_slot_checker #(
+    .BEATS_HELD(BEATS_HELD),
     .BEAT_COUNT_WIDTH(BEAT_COUNT_WIDTH)
 ) slot_checker (
     .clk(clk),

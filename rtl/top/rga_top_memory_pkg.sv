@@ -20,6 +20,12 @@ package rga_top_memory_pkg;
   localparam int unsigned PARK_STRIPES = 64;
   localparam int unsigned PARK_JOBS = 2;
 
+  // Beat queue of a Deflate slot. It takes a whole chunk's first pass (at
+  // most 68 beats of a 4 KiB chunk) at the integrity unit's rate while the
+  // lane still decodes, and the verdicts of that pass and of its resend.
+  localparam int unsigned DEFLATE_BEAT_DEPTH = 80;
+  localparam int unsigned DEFLATE_VERDICT_DEPTH = 8;
+
   // Pending CRC logs per subchannel
   localparam int unsigned LOG_DEPTH = 4;
 

@@ -1,7 +1,8 @@
 // Crossbar from the read-side integrity outputs to the LZ4 and Deflate
-// decoder slots. A slot runs one job at a time and its job's stripes come
-// from one subchannel, so at most one subchannel addresses a slot in any
-// cycle. Every slot output is registered, which keeps the route decode and
+// decoder slots. A slot takes beats of one job at a time and its job's
+// stripes come from one subchannel, so at most one subchannel addresses a
+// slot in any cycle. A Deflate slot queues a whole chunk, so a lane that
+// decodes slowly never holds its subchannel's output. Every slot output is registered, which keeps the route decode and
 // the select off the decoders' inputs and the decoders' readies off the
 // integrity units.
 module rga_top_memory_xbar
@@ -162,7 +163,10 @@ module rga_top_memory_xbar
   end
 
   for (genvar slot = 0; slot < DEFLATE_SLOTS; slot++) begin : g_infl
-    rga_top_memory_xbar_slot stage (
+    rga_top_memory_xbar_slot #(
+        .BEAT_DEPTH(DEFLATE_BEAT_DEPTH),
+        .VERDICT_DEPTH(DEFLATE_VERDICT_DEPTH)
+    ) stage (
         .clk(clk),
         .rst_n(rst_n),
         .xbar_slot_beat_valid(infl_in_valid[slot]),

@@ -1,13 +1,19 @@
 // Registered crossbar output of one decoder slot. Beats pass a two-entry
-// skid stage, so the ready back to the subchannels comes from a flop and the
-// decoder's input comes from one. The integrity unit releases a verdict once
-// its segment's last beat has left for the decoder, and here that beat can
-// still sit in the skid stage, so each verdict is queued with the count of
-// beats taken before it and reaches the decoder only after those beats have.
+// skid stage, or for a Deflate lane a RAM queue that holds a whole chunk, so
+// the ready back to the subchannels comes from a flop and the decoder's input
+// comes from one. The integrity unit releases a verdict once its segment's
+// last beat has left for the decoder, and here that beat can still wait, so
+// each verdict is queued with the count of beats taken before it and reaches
+// the decoder only after those beats have.
 module rga_top_memory_xbar_slot
   import rga_pkg::*;
   import rga_top_memory_pkg::*;
-(
+#(
+    parameter  int unsigned BEAT_DEPTH       = 0,
+    parameter  int unsigned VERDICT_DEPTH    = 4,
+    localparam int unsigned BEATS_HELD       = (BEAT_DEPTH > 0) ? BEAT_DEPTH : 2,
+    localparam int unsigned BEAT_COUNT_WIDTH = $clog2(BEATS_HELD + 1) + 2
+) (
     input  logic         clk,
     input  logic         rst_n,
     // Crossbar side
@@ -27,11 +33,6 @@ module rga_top_memory_xbar_slot
     output logic         slot_dec_verdict_valid,
     output seg_verdict_t slot_dec_verdict
 );
-
-  // Every segment of one chunk can end in the same beat, so a chunk's four
-  // verdicts can wait together behind the skid stage.
-  localparam int unsigned VERDICT_DEPTH = 4;
-  localparam int unsigned BEAT_COUNT_WIDTH = 4;
 
   typedef logic [BEAT_COUNT_WIDTH-1:0] beat_count_t;
 
@@ -56,18 +57,35 @@ module rga_top_memory_xbar_slot
   logic verdict_current;
 
   // Beat stage
-  rga_top_skid #(
-      .data_t(dec_beat_t)
-  ) beat_stage (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(xbar_slot_beat_valid),
-      .in_ready(slot_xbar_beat_ready),
-      .in_data(xbar_slot_beat),
-      .out_valid(slot_dec_beat_valid),
-      .out_ready(dec_slot_beat_ready),
-      .out_data(slot_dec_beat)
-  );
+  if (BEAT_DEPTH > 0) begin : g_queue
+    rga_fifo_ram #(
+        .DEPTH (BEAT_DEPTH),
+        .data_t(dec_beat_t)
+    ) beat_queue (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(xbar_slot_beat_valid),
+        .in_ready(slot_xbar_beat_ready),
+        .in_data(xbar_slot_beat),
+        .out_valid(slot_dec_beat_valid),
+        .out_ready(dec_slot_beat_ready),
+        .out_data(slot_dec_beat),
+        .fifo_count()
+    );
+  end else begin : g_skid
+    rga_top_skid #(
+        .data_t(dec_beat_t)
+    ) beat_stage (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(xbar_slot_beat_valid),
+        .in_ready(slot_xbar_beat_ready),
+        .in_data(xbar_slot_beat),
+        .out_valid(slot_dec_beat_valid),
+        .out_ready(dec_slot_beat_ready),
+        .out_data(slot_dec_beat)
+    );
+  end
 
   // Beat counts on both sides
   assign beat_in_fire  = xbar_slot_beat_valid && slot_xbar_beat_ready;

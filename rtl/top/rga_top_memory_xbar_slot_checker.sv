@@ -4,6 +4,7 @@ module rga_top_memory_xbar_slot_checker
   import rga_pkg::*;
   import rga_top_memory_pkg::*;
 #(
+    parameter int unsigned BEATS_HELD       = 2,
     parameter int unsigned BEAT_COUNT_WIDTH = 4
 ) (
     input logic                        clk,
@@ -28,11 +29,11 @@ module rga_top_memory_xbar_slot_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       xbar_slot_verdict_valid |-> verdict_in_ready);
 
-  // The skid stage holds two beats, and the count runs at most a few beats
-  // past a waiting head
+  // The beat stage holds BEATS_HELD beats, and the count runs at most a few
+  // beats past a waiting head
   beats_ahead_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      verdict_head_valid |-> (beats_ahead <= BEAT_COUNT_WIDTH'(2)) ||
+      verdict_head_valid |-> (beats_ahead <= BEAT_COUNT_WIDTH'(BEATS_HELD)) ||
       (beats_ahead >= BEAT_COUNT_WIDTH'(2 ** BEAT_COUNT_WIDTH - VERDICT_OVERRUN)));
 
 endmodule
