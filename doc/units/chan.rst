@@ -233,11 +233,16 @@ Each pool holds up to 16 waiting reads in flops. Deadlines are compared
 once, when a read arrives: its deadline is subtracted from every slot's in
 parallel, and the signs go into an order matrix (one bit per pair of
 slots, 120 bits, ties to the read that came first). The earliest waiting
-read is then the slot that no other valid slot precedes, an AND over its
-matrix column with no compare tree, and the second earliest is found the
-same way among the rest. Both are registered. The next decoder with room
-goes to the first of the two that is still waiting, so the read just
-assigned is replaced by the second one in the next cycle. Fill chunks wait in a 16-entry queue per pool, which
+read that can be assigned is then the slot that no other such slot
+precedes, an AND over its matrix column with no compare tree, and the
+second earliest is found the same way among the rest. A read can be
+assigned when its subchannel queue has room and a decoder is free, or when
+a decoder can take it as a queued read (below). Both picks are registered.
+The next decoder with room goes to the first of the two that is still
+waiting, so the read just assigned is replaced by the second one in the
+next cycle. A read that cannot be assigned therefore never holds back a
+later read that can, for example a read whose subchannel's park buffer is
+full while a read of another subchannel waits. Fill chunks wait in a 16-entry queue per pool, which
 holds every chunk that the front end's four fill slots can have out (four
 chunks each), so a fill chunk never waits in its input stage. A fill gets a
 decoder only when no read is waiting in the pool and more than a quarter
@@ -257,9 +262,17 @@ every job. A read goes to a free decoder when there is one and otherwise
 to a decoder that runs a read with nothing behind it. The memory side
 parks a queued read's stripes in a buffer of its subchannel until the
 decoder opens the job, so the jobs behind it on that subchannel go on.
-The buffer takes one queued read at a time, and a read is therefore
-queued only while its subchannel's ``chan_disp_park_idle`` bit is set and
-no other queued read of that subchannel is waiting. A fill goes only to a
+A read is queued only while that buffer has room for all of its stripes
+and a job entry (64 stripes and 4 jobs, ``PARK_STRIPES`` and
+``PARK_JOBS``). The pool keeps the free room of every subchannel's buffer,
+takes the read's ``stripe_count`` and one entry when it queues the read,
+and gets them back on ``chan_disp_park_release`` and
+``chan_disp_park_stripes`` once the subchannel no longer needs them. A
+queued job's stripes therefore never wait for room at the subchannel
+output. The job leaves the dispatcher with ``queued`` set, so the
+subchannel knows which jobs hold room. For example, a subchannel can hold
+three queued LZ4-1K reads of 14 stripes, or one LZ4-4K read of 45 stripes
+and one LZ4-1K read. A fill goes only to a
 free decoder, and nothing is queued behind a fill. The reason is the
 subchannel output: a host read can pass a fill there (the host ring goes
 first), so a read queued behind a fill could wait for a fill that waits
@@ -278,9 +291,10 @@ assignment each take a cycle of plain logic, which keeps the pool within
 the 2.22 ns period. A read that arrives while no read waits in its pool
 and a decoder has room skips the slots and is assigned straight from the
 input stage, which saves two cycles on an idle read. The unit test
-(``make test-dispatch``) checks deadline order among reads that have been
-in the pool for three cycles and that each pool assigns reads from its
-slots in consecutive cycles. A pool offers a job only
+(``make test-dispatch``) checks deadline order among the reads of one
+subchannel that have been in the pool for three cycles while a decoder is
+free, and that each pool assigns reads from its slots in consecutive
+cycles. A pool offers a job only
 when its subchannel queue takes it in the same cycle, so an offer is never
 withdrawn. A job leaves the dispatcher with its decoder,
 ``decoder_deflate`` and deadline filled in, through a two-entry queue per
@@ -351,10 +365,10 @@ Ports
    * - ``disp_chan_job_*``
      - out
      - ``read_job_t`` per subchannel
-   * - ``chan_disp_park_idle``
+   * - ``chan_disp_park_release``, ``chan_disp_park_stripes``
      - in
-     - One bit per subchannel, set while its park buffer holds no queued
-       LZ4 job
+     - One pulse per subchannel and the stripe count of a queued read
+       whose room in the park buffer is free again
    * - ``disp_host_time``
      - out
      - Cycle count for acceptance stamps
@@ -372,14 +386,15 @@ read covers, so every read has one correct answer. Error-path addresses are
 computed in the testbench with plain division. ``make test-dispatch`` runs
 the dispatcher on the Small configuration against decoders with random
 durations, checks each read assignment against the earliest deadline of
-every read that has waited three cycles (deadlines recomputed in the
-testbench), checks that fills only pass waiting reads when starving, that
-an LZ4 decoder holds at most one queued read and never behind a fill,
-that a read is queued only while its subchannel's park bit (driven at
-random) is set and no other read of that subchannel is queued (the
-testbench starts a queued job when the one before it is done), that each
-pool assigns reads from its slots in consecutive cycles, and measures the
-fill share under constant read pressure.
+every read of the same subchannel that has waited three cycles while a
+decoder had been free for five (deadlines recomputed in the testbench),
+checks that fills only pass waiting reads when starving, that an LZ4
+decoder holds at most one queued read and never behind a fill, that a
+read is queued only while the testbench's own count of its subchannel's
+park room has room for its stripes and a job (room comes back 1 to 40
+cycles after the queued job starts), that some subchannel holds two queued
+reads, that each pool assigns reads from its slots in consecutive cycles,
+and measures the fill share under constant read pressure.
 
 .. list-table:: Measured (seeds 3 and 7)
    :header-rows: 1

@@ -83,15 +83,21 @@ dispatcher learns of a job end a cycle late and never assigns a third job
 A queued job's stripes must not enter read-side integrity before its
 decoder opens it, so each subchannel has a park buffer beside the
 integrity input: a 64-stripe queue in a RAM (``rga_fifo_ram``, enough for
-the 52 data stripes of an LZ4-4K chunk) and a two-entry queue of jobs.
+the 52 data stripes of an LZ4-4K chunk) and a four-entry queue of jobs.
 When the first stripe of an LZ4 job leaves the scheduler and its ticket is
 not the open ticket of its decoder, that stripe and every later stripe of
 the job go into the park buffer, and the scheduler output moves on to the
 next job. Once the decoder opens the job, it leaves the park buffer for
-integrity. The dispatcher queues a read only while its subchannel has no
-parked job (``sub_disp_park_idle``) and no other queued read. The job
-before it can still be parked when its decoder opens it, which is why the
-buffer holds two jobs.
+integrity. The dispatcher queues a read only while the park buffer has
+room for all of its stripes and a job entry, which it holds from the
+assignment on (chan unit chapter). The subchannel gives the room back
+(``sub_disp_park_release`` with the job's stripe count) when a parked
+job's last stripe leaves the buffer, or, for a queued job that its decoder
+opened before its first stripe came, when that stripe enters integrity.
+Parked jobs leave in the order they came, so a job whose decoder has
+opened it can wait behind an older parked job until that job's decoder
+opens it too. The older job's decoder runs a job assigned before it,
+whose stripes never wait behind this buffer, so the wait is bounded.
 
 The integrity input serves one source for a whole job, from its first
 stripe to its last. Between two jobs it takes a correction resend first,

@@ -12,6 +12,8 @@ module rga_chan_dispatch_tb;
   localparam int unsigned SETTLE = 3;
   localparam longint WATCHDOG_CYCLES = 200000;
   localparam int unsigned STALL_LIMIT = 5000;
+  localparam int unsigned PARK_STRIPES = 64;
+  localparam int unsigned PARK_JOBS = 4;
 
   logic clk;
   logic rst_n;
@@ -28,11 +30,14 @@ module rga_chan_dispatch_tb;
   logic [SUBS-1:0] disp_chan_job_valid;
   logic [SUBS-1:0] disp_chan_job_ready;
   read_job_t [SUBS-1:0] disp_chan_job;
-  logic [SUBS-1:0] chan_disp_park_idle;
+  logic [SUBS-1:0] chan_disp_park_release;
+  stripe_count_t [SUBS-1:0] chan_disp_park_stripes;
 
   rga_chan_dispatch #(
       .CFG(CFG),
-      .LZ4_QUEUED(1'b1)
+      .LZ4_QUEUED(1'b1),
+      .PARK_STRIPES(PARK_STRIPES),
+      .PARK_JOBS(PARK_JOBS)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -50,7 +55,8 @@ module rga_chan_dispatch_tb;
       .disp_chan_job_valid(disp_chan_job_valid),
       .disp_chan_job_ready(disp_chan_job_ready),
       .disp_chan_job(disp_chan_job),
-      .chan_disp_park_idle(chan_disp_park_idle)
+      .chan_disp_park_release(chan_disp_park_release),
+      .chan_disp_park_stripes(chan_disp_park_stripes)
   );
 
   typedef struct {
@@ -62,7 +68,15 @@ module rga_chan_dispatch_tb;
     longint accepted;
     bit assigned;
     int decoder;
+    int stripes;
   } job_t;
+
+  // Park room of a queued read, given back some time after its decoder
+  // opens it
+  typedef struct {
+    longint due;
+    int stripes;
+  } park_release_t;
 
   job_t jobs[int];
   longint lz4_done_at[LZ4_SLOTS];
@@ -73,6 +87,12 @@ module rga_chan_dispatch_tb;
   bit lz4_fill[LZ4_SLOTS];
   bit lz4_queued[LZ4_SLOTS];
   int lz4_queued_sub[LZ4_SLOTS];
+  int lz4_queued_stripes[LZ4_SLOTS];
+  int park_room[SUBS];
+  int park_jobs[SUBS];
+  park_release_t park_releases[SUBS][$];
+  longint lz4_free_since[LZ4_SLOTS];
+  int unsigned subs_queued_twice;
   int unsigned queued_reads;
   bit deflate_busy[DEFLATE_SLOTS];
   int delivered[int];
@@ -166,18 +186,22 @@ module rga_chan_dispatch_tb;
         fail("read queued behind a fill");
       end
       if (lz4_queued[assignment.decoder]) fail("third job on an LZ4 decoder");
-      // A subchannel parks one queued read at a time
+      // A queued read must find room for all of its stripes and a job entry
+      // in its subchannel's park buffer
       if (lz4_busy[assignment.decoder]) begin
-        if (!chan_disp_park_idle[job.sub]) fail("read queued while its park buffer is busy");
-        for (int d = 0; d < LZ4_SLOTS; d++) begin
-          if (lz4_queued[d] && lz4_queued_sub[d] == job.sub) begin
-            fail("second queued read of one subchannel");
-          end
+        if (park_room[job.sub] < job.stripes || park_jobs[job.sub] == 0) begin
+          fail("read queued without room in its park buffer");
         end
+        for (int d = 0; d < LZ4_SLOTS; d++) begin
+          if (lz4_queued[d] && lz4_queued_sub[d] == job.sub) subs_queued_twice++;
+        end
+        park_room[job.sub] -= job.stripes;
+        park_jobs[job.sub]--;
       end
       if (lz4_busy[assignment.decoder]) begin
         lz4_queued[assignment.decoder] = 1'b1;
         lz4_queued_sub[assignment.decoder] = job.sub;
+        lz4_queued_stripes[assignment.decoder] = job.stripes;
         queued_reads++;
       end else begin
         lz4_busy[assignment.decoder] = 1'b1;
@@ -189,12 +213,19 @@ module rga_chan_dispatch_tb;
       deflate_busy[assignment.decoder] = 1'b1;
       deflate_done_at[assignment.decoder] = cycle + decode_min + $urandom % (decode_span + 1);
     end
-    // Earliest deadline among reads settled in the pool
+    // Earliest deadline among the reads settled in the pool that could take
+    // a decoder. While one decoder has been free for a few cycles, a read of
+    // the same subchannel could take it as well.
     if (!job.fill) begin
+      bit settled_free;
+      settled_free = pool == 1;
+      for (int d = 0; d < LZ4_SLOTS; d++) begin
+        if (!lz4_busy[d] && cycle - lz4_free_since[d] > SETTLE + 1) settled_free = 1'b1;
+      end
       foreach (jobs[other]) begin
-        if (jobs[other].pool == pool && !jobs[other].fill && !jobs[other].assigned &&
-            other != key && cycle - jobs[other].accepted > SETTLE &&
-            earlier(
+        if (settled_free && jobs[other].pool == pool &&
+            !jobs[other].fill && !jobs[other].assigned && other != key &&
+            cycle - jobs[other].accepted > SETTLE && jobs[other].sub == job.sub && earlier(
                 jobs[other].deadline, job.deadline
             )) begin
           fail($sformatf("job %0d assigned ahead of earlier deadline %0d", key, other));
@@ -233,7 +264,8 @@ module rga_chan_dispatch_tb;
     if (!rst_n) begin
       map_disp_valid <= 1'b0;
       disp_chan_job_ready <= '0;
-      chan_disp_park_idle <= '0;
+      chan_disp_park_release <= '0;
+      chan_disp_park_stripes <= '0;
       lzd_disp_done <= '0;
       infl_disp_done <= '0;
     end else begin
@@ -249,6 +281,7 @@ module rga_chan_dispatch_tb;
         job.accepted = cycle;
         job.assigned = job.pool == 2;
         job.decoder = -1;
+        job.stripes = int'(map_disp_req.job.stripe_count);
         jobs[job.tag] = job;
       end
       if (disp_xbar_lz4_valid) check_assign(0, disp_xbar_lz4);
@@ -287,7 +320,15 @@ module rga_chan_dispatch_tb;
           end
         end
         disp_chan_job_ready[sub] <= chance(ready_rate);
-        chan_disp_park_idle[sub] <= chance(80);
+        chan_disp_park_release[sub] <= 1'b0;
+        if (park_releases[sub].size() != 0 && park_releases[sub][0].due <= cycle) begin
+          park_release_t release_entry;
+          release_entry = park_releases[sub].pop_front();
+          chan_disp_park_release[sub] <= 1'b1;
+          chan_disp_park_stripes[sub] <= stripe_count_t'(release_entry.stripes);
+          park_room[sub] += release_entry.stripes;
+          park_jobs[sub]++;
+        end
       end
 
       // Decoders finish
@@ -295,12 +336,17 @@ module rga_chan_dispatch_tb;
         lzd_disp_done[d] <= lz4_busy[d] && lz4_done_at[d] <= cycle;
         if (lz4_busy[d] && lz4_done_at[d] <= cycle) begin
           if (lz4_queued[d]) begin
+            park_release_t release_entry;
+            release_entry.due = cycle + 1 + $urandom % 40;
+            release_entry.stripes = lz4_queued_stripes[d];
+            park_releases[lz4_queued_sub[d]].push_back(release_entry);
             lz4_queued[d] = 1'b0;
             lz4_fill[d] = 1'b0;
             lz4_done_at[d] = cycle + 1 + decode_min + $urandom % (decode_span + 1);
           end else begin
             lz4_busy[d] = 1'b0;
             lz4_fill[d] = 1'b0;
+            lz4_free_since[d] = cycle;
           end
         end
       end
@@ -327,7 +373,7 @@ module rga_chan_dispatch_tb;
           req.job.kind = fill ? JOB_FILL : JOB_HOST_READ;
           req.job.tag = read_tag_t'(next_tag);
           req.job.first_stripe = $urandom;
-          req.job.stripe_count = 7'(1 + $urandom % 13);
+          req.job.stripe_count = 7'(1 + $urandom % 52);
           req.sub = sub_t'($urandom % SUBS);
           case (lz4_only ? $urandom % 2 : $urandom % 5)
             0: req.mode = MODE_LZ4_1K;
@@ -365,6 +411,12 @@ module rga_chan_dispatch_tb;
       lz4_fill[d]   = 1'b0;
       lz4_queued[d] = 1'b0;
     end
+    for (int sub = 0; sub < SUBS; sub++) begin
+      park_room[sub] = PARK_STRIPES;
+      park_jobs[sub] = PARK_JOBS;
+      park_releases[sub].delete();
+    end
+    for (int d = 0; d < LZ4_SLOTS; d++) lz4_free_since[d] = 0;
     for (int d = 0; d < DEFLATE_SLOTS; d++) deflate_busy[d] = 1'b0;
     rst_n = 1'b1;
   endtask
@@ -401,7 +453,10 @@ module rga_chan_dispatch_tb;
              order_checks, fills_assigned, queued_reads);
     $display("reads from the slots in consecutive cycles: %0d LZ4, %0d Deflate", back_to_back[0],
              back_to_back[1]);
+    $display("mixed traffic: %0d reads queued while another read of their subchannel was queued",
+             subs_queued_twice);
     if (queued_reads == 0) fail("no read was queued behind a busy decoder");
+    if (subs_queued_twice == 0) fail("no subchannel held two queued reads");
     if (back_to_back[0] == 0 || back_to_back[1] == 0) begin
       fail("no pool assigned in two consecutive cycles");
     end

@@ -10,32 +10,35 @@ module rga_chan_dispatch
 #(
     parameter rga_cfg_t CFG = CFG_DEFAULT,
     parameter bit LZ4_QUEUED = 1'b0,
+    parameter int unsigned PARK_STRIPES = 64,
+    parameter int unsigned PARK_JOBS = 4,
     localparam int unsigned SUBS = CFG.subchannels,
     localparam int unsigned LZ4_SLOTS = CFG.lz4_decoders,
     localparam int unsigned DEFLATE_SLOTS = CFG.deflate_decoders * CFG.deflate_lanes
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    output deadline_t                        disp_host_time,
-    input  latency_t                         csr_disp_latency,
+    input  logic                              clk,
+    input  logic                              rst_n,
+    output deadline_t                         disp_host_time,
+    input  latency_t                          csr_disp_latency,
     // Jobs from the map side
-    input  logic                             map_disp_valid,
-    output logic                             map_disp_ready,
-    input  disp_req_t                        map_disp_req,
+    input  logic                              map_disp_valid,
+    output logic                              map_disp_ready,
+    input  disp_req_t                         map_disp_req,
     // Decoder completions
-    input  logic         [    LZ4_SLOTS-1:0] lzd_disp_done,
-    input  logic         [DEFLATE_SLOTS-1:0] infl_disp_done,
+    input  logic          [    LZ4_SLOTS-1:0] lzd_disp_done,
+    input  logic          [DEFLATE_SLOTS-1:0] infl_disp_done,
     // Decoder assignments for the crossbar
-    output logic                             disp_xbar_lz4_valid,
-    output disp_assign_t                     disp_xbar_lz4,
-    output logic                             disp_xbar_deflate_valid,
-    output disp_assign_t                     disp_xbar_deflate,
+    output logic                              disp_xbar_lz4_valid,
+    output disp_assign_t                      disp_xbar_lz4,
+    output logic                              disp_xbar_deflate_valid,
+    output disp_assign_t                      disp_xbar_deflate,
     // Jobs to the subchannels
-    output logic         [         SUBS-1:0] disp_chan_job_valid,
-    input  logic         [         SUBS-1:0] disp_chan_job_ready,
-    output read_job_t    [         SUBS-1:0] disp_chan_job,
-    // Subchannels with room for a queued read's stripes
-    input  logic         [         SUBS-1:0] chan_disp_park_idle
+    output logic          [         SUBS-1:0] disp_chan_job_valid,
+    input  logic          [         SUBS-1:0] disp_chan_job_ready,
+    output read_job_t     [         SUBS-1:0] disp_chan_job,
+    // Park room of a queued read given back by its subchannel
+    input  logic          [         SUBS-1:0] chan_disp_park_release,
+    input  stripe_count_t [         SUBS-1:0] chan_disp_park_stripes
 );
 
   // Input stages, one per pool and kind of job and one for raw reads, so a
@@ -75,6 +78,7 @@ module rga_chan_dispatch
   logic lz4_ready;
   disp_entry_t lz4_entry;
   decoder_t lz4_decoder;
+  logic lz4_queued;
   logic deflate_valid;
   logic deflate_ready;
   disp_entry_t deflate_entry;
@@ -192,7 +196,9 @@ module rga_chan_dispatch
   rga_chan_dispatch_pool #(
       .DECODERS(LZ4_SLOTS),
       .QUEUED(LZ4_QUEUED),
-      .SUBS(SUBS)
+      .SUBS(SUBS),
+      .PARK_STRIPES(PARK_STRIPES),
+      .PARK_JOBS(PARK_JOBS)
   ) lz4_pool (
       .clk(clk),
       .rst_n(rst_n),
@@ -205,11 +211,13 @@ module rga_chan_dispatch
       .disp_pool_fill(stage_q[STAGE_LZ4_FILL]),
       .dec_pool_done(lzd_disp_done),
       .disp_pool_sub_ready(lz4_sub_ready),
-      .disp_pool_park_idle(chan_disp_park_idle),
+      .disp_pool_park_release(chan_disp_park_release),
+      .disp_pool_park_stripes(chan_disp_park_stripes),
       .pool_disp_valid(lz4_valid),
       .pool_disp_ready(lz4_ready),
       .pool_disp_entry(lz4_entry),
       .pool_disp_decoder(lz4_decoder),
+      .pool_disp_queued(lz4_queued),
       .pool_busy()
   );
 
@@ -231,11 +239,13 @@ module rga_chan_dispatch
       .disp_pool_fill(stage_q[STAGE_DEFLATE_FILL]),
       .dec_pool_done(infl_disp_done),
       .disp_pool_sub_ready(deflate_sub_ready),
-      .disp_pool_park_idle('1),
+      .disp_pool_park_release('0),
+      .disp_pool_park_stripes('0),
       .pool_disp_valid(deflate_valid),
       .pool_disp_ready(deflate_ready),
       .pool_disp_entry(deflate_entry),
       .pool_disp_decoder(deflate_decoder),
+      .pool_disp_queued(),
       .pool_busy()
   );
 
@@ -267,6 +277,7 @@ module rga_chan_dispatch
         out_job[sub] = lz4_entry.job;
         out_job[sub].decoder = lz4_decoder;
         out_job[sub].decoder_deflate = 1'b0;
+        out_job[sub].queued = lz4_queued;
         out_job[sub].deadline = lz4_entry.stamp;
       end else if (deflate_valid && (deflate_entry.sub == sub_t'(sub))) begin
         out_push[sub] = out_in_ready[sub];

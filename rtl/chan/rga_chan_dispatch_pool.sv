@@ -1,46 +1,58 @@
 // One decoder pool of the dispatcher. Waiting host reads sit in a small
-// slot array whose order matrix names the earliest deadline; fill
-// chunks queue in arrival order and take a decoder only when no read waits
-// and a reserve stays free, except that a fill that has waited too long
-// gets one assignment in every FILL_SHARE. With QUEUED set, a decoder that
-// runs a read can take a second read, which waits while the first one
-// decodes, so the stripe fetch of the second overlaps the decode.
+// slot array whose order matrix names the earliest deadline among the reads
+// that can be assigned now; fill chunks queue in arrival order and take a
+// decoder only when no read waits and a reserve stays free, except that a
+// fill that has waited too long gets one assignment in every FILL_SHARE.
+// With QUEUED set, a decoder that runs a read can take a second read, which
+// waits while the first one decodes, so the stripe fetch of the second
+// overlaps the decode. A queued read holds room for its stripes in its
+// subchannel's park buffer until the subchannel gives it back.
 module rga_chan_dispatch_pool
   import rga_pkg::*;
   import rga_chan_pkg::*;
 #(
-    parameter  int unsigned DECODERS   = 2,
-    parameter  bit          QUEUED     = 1'b0,
-    parameter  int unsigned SUBS       = 2,
-    localparam int unsigned SLOT_WIDTH = $clog2(WAIT_SLOTS),
-    localparam int unsigned FREE_WIDTH = $clog2(DECODERS + 1)
+    parameter  int unsigned DECODERS     = 2,
+    parameter  bit          QUEUED       = 1'b0,
+    parameter  int unsigned SUBS         = 2,
+    parameter  int unsigned PARK_STRIPES = 64,
+    parameter  int unsigned PARK_JOBS    = 4,
+    localparam int unsigned SLOT_WIDTH   = $clog2(WAIT_SLOTS),
+    localparam int unsigned FREE_WIDTH   = $clog2(DECODERS + 1)
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  deadline_t                  disp_pool_now,
-    input  logic                       disp_pool_read_valid,
-    output logic                       disp_pool_read_ready,
-    input  disp_entry_t                disp_pool_read,
-    input  logic                       disp_pool_fill_valid,
-    output logic                       disp_pool_fill_ready,
-    input  disp_entry_t                disp_pool_fill,
-    input  logic        [DECODERS-1:0] dec_pool_done,
-    input  logic        [    SUBS-1:0] disp_pool_sub_ready,
-    input  logic        [    SUBS-1:0] disp_pool_park_idle,
-    output logic                       pool_disp_valid,
-    input  logic                       pool_disp_ready,
-    output disp_entry_t                pool_disp_entry,
-    output decoder_t                   pool_disp_decoder,
-    output logic        [DECODERS-1:0] pool_busy
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  deadline_t                    disp_pool_now,
+    input  logic                         disp_pool_read_valid,
+    output logic                         disp_pool_read_ready,
+    input  disp_entry_t                  disp_pool_read,
+    input  logic                         disp_pool_fill_valid,
+    output logic                         disp_pool_fill_ready,
+    input  disp_entry_t                  disp_pool_fill,
+    input  logic          [DECODERS-1:0] dec_pool_done,
+    input  logic          [    SUBS-1:0] disp_pool_sub_ready,
+    input  logic          [    SUBS-1:0] disp_pool_park_release,
+    input  stripe_count_t [    SUBS-1:0] disp_pool_park_stripes,
+    output logic                         pool_disp_valid,
+    input  logic                         pool_disp_ready,
+    output disp_entry_t                  pool_disp_entry,
+    output decoder_t                     pool_disp_decoder,
+    output logic                         pool_disp_queued,
+    output logic          [DECODERS-1:0] pool_busy
 );
 
   localparam int unsigned RESERVE = DECODERS / 4;
   localparam int unsigned SUB_INDEX_WIDTH = (SUBS > 1) ? $clog2(SUBS) : 1;
   localparam int unsigned SHARE_WIDTH = $clog2(FILL_SHARE);
+  localparam int unsigned PARK_WIDTH = $clog2(PARK_STRIPES + 1);
+  localparam int unsigned PARK_JOB_WIDTH = $clog2(PARK_JOBS + 1);
+
+  typedef logic [PARK_WIDTH-1:0] park_room_t;
+  typedef logic [PARK_JOB_WIDTH-1:0] park_jobs_t;
 
   logic [WAIT_SLOTS-1:0] slot_valid_q;
   disp_entry_t slot_entry_q[WAIT_SLOTS];
   logic [WAIT_SLOTS-1:0] order_q[WAIT_SLOTS];
+  logic [WAIT_SLOTS-1:0] slot_ready;
   logic [WAIT_SLOTS-1:0] arrival_first;
   logic [WAIT_SLOTS-1:0] first_hot;
   logic [WAIT_SLOTS-1:0] second_hot;
@@ -59,10 +71,12 @@ module rga_chan_dispatch_pool
   logic [DECODERS-1:0] busy_q;
   logic [DECODERS-1:0] queued_q;
   logic [DECODERS-1:0] fill_busy_q;
-  sub_t queued_sub_q[DECODERS];
-  logic [SUBS-1:0] sub_queued;
+  park_room_t park_room_q[SUBS];
+  park_jobs_t park_jobs_q[SUBS];
+  logic [SUBS-1:0] park_take;
   logic queue_open;
   logic [SUB_INDEX_WIDTH-1:0] read_sub;
+  stripe_count_t read_stripes;
   logic [SHARE_WIDTH-1:0] reads_since_fill_q;
   logic starving_q;
 
@@ -181,24 +195,25 @@ module rga_chan_dispatch_pool
     end
   end
 
-  // Earliest and second earliest waiting read, registered. After an
-  // assignment the first one has gone in the next cycle, and the second
-  // one takes its place, so a pool can assign in every cycle. The choice
-  // is then at most one cycle stale: a read that arrived in the cycle
-  // before is not yet seen.
+  // Earliest and second earliest waiting read that can be assigned,
+  // registered. After an assignment the first one has gone in the next
+  // cycle, and the second one takes its place, so a pool can assign in every
+  // cycle. The choice is then at most one cycle stale: a read that arrived
+  // or became ready in the cycle before is not yet seen, and the assignment
+  // checks the winner's room again.
   always_comb begin
     for (int slot = 0; slot < WAIT_SLOTS; slot++) begin
-      first_hot[slot] = slot_valid_q[slot];
+      first_hot[slot] = slot_ready[slot];
       for (int other = 0; other < WAIT_SLOTS; other++) begin
-        if ((other != slot) && slot_valid_q[other] && !slot_before(slot, other)) begin
+        if ((other != slot) && slot_ready[other] && !slot_before(slot, other)) begin
           first_hot[slot] = 1'b0;
         end
       end
     end
     for (int slot = 0; slot < WAIT_SLOTS; slot++) begin
-      second_hot[slot] = slot_valid_q[slot] && !first_hot[slot];
+      second_hot[slot] = slot_ready[slot] && !first_hot[slot];
       for (int other = 0; other < WAIT_SLOTS; other++) begin
-        if ((other != slot) && slot_valid_q[other] && !first_hot[other] && !slot_before(
+        if ((other != slot) && slot_ready[other] && !first_hot[other] && !slot_before(
                 slot, other
             )) begin
           second_hot[slot] = 1'b0;
@@ -270,21 +285,38 @@ module rga_chan_dispatch_pool
   // job waits behind a fill. A host read can pass a fill on the way out of
   // its subchannel, so a read queued behind a fill could wait for a fill
   // that waits for it. A queued read's stripes are parked in its own
-  // subchannel until its decoder opens it, and a subchannel parks one such
-  // read at a time, so a read is queued only while its subchannel has no
-  // other queued read and an idle park buffer.
+  // subchannel until its decoder opens it, so a read is queued only while
+  // that park buffer has room for all of its stripes and a job entry, held
+  // from the assignment until the subchannel gives them back.
   assign read_sub = SUB_INDEX_WIDTH'(reads_waiting ? winner_entry.sub : disp_pool_read.sub);
+  assign read_stripes = reads_waiting ? winner_entry.job.stripe_count :
+      disp_pool_read.job.stripe_count;
 
-  always_comb begin
-    sub_queued = '0;
-    for (int decoder = 0; decoder < DECODERS; decoder++) begin
-      if (queued_q[decoder]) begin
-        sub_queued[SUB_INDEX_WIDTH'(queued_sub_q[decoder])] = 1'b1;
+  function automatic logic park_open(input logic [SUB_INDEX_WIDTH-1:0] sub,
+                                     input stripe_count_t stripes);
+    return (park_jobs_q[sub] != '0) && (park_room_q[sub] >= park_room_t'(stripes));
+  endfunction
+
+  assign queue_open = park_open(read_sub, read_stripes);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int sub = 0; sub < SUBS; sub++) begin
+        park_room_q[sub] <= park_room_t'(PARK_STRIPES);
+        park_jobs_q[sub] <= park_jobs_t'(PARK_JOBS);
+      end
+    end else begin
+      for (int sub = 0; sub < SUBS; sub++) begin
+        if (park_take[sub] || disp_pool_park_release[sub]) begin
+          park_room_q[sub] <= park_room_q[sub] -
+              (park_take[sub] ? park_room_t'(pool_disp_entry.job.stripe_count) : '0) +
+              (disp_pool_park_release[sub] ? park_room_t'(disp_pool_park_stripes[sub]) : '0);
+          park_jobs_q[sub] <= park_jobs_q[sub] - park_jobs_t'(park_take[sub]) +
+              park_jobs_t'(disp_pool_park_release[sub]);
+        end
       end
     end
   end
-
-  assign queue_open = disp_pool_park_idle[read_sub] && !sub_queued[read_sub];
 
   always_comb begin
     free_found    = 1'b0;
@@ -308,14 +340,20 @@ module rga_chan_dispatch_pool
     read_decoder = free_found ? free_decoder : spare_decoder;
   end
 
+  // Waiting reads that could take a decoder in this cycle
+  always_comb begin
+    for (int slot = 0; slot < WAIT_SLOTS; slot++) begin
+      slot_ready[slot] = slot_valid_q[slot] && sub_ready(SUB_INDEX_WIDTH'(slot_entry_q[slot].sub))
+          && (free_found || (spare_found && park_open(SUB_INDEX_WIDTH'(slot_entry_q[slot].sub),
+                                                      slot_entry_q[slot].job.stripe_count)));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q <= '0;
       queued_q <= '0;
       fill_busy_q <= '0;
-      for (int decoder = 0; decoder < DECODERS; decoder++) begin
-        queued_sub_q[decoder] <= '0;
-      end
     end else begin
       for (int decoder = 0; decoder < DECODERS; decoder++) begin
         if (assign_fire && (pool_disp_decoder == decoder_t'(decoder))) begin
@@ -323,7 +361,6 @@ module rga_chan_dispatch_pool
             fill_busy_q[decoder] <= 1'b0;
           end else if (busy_q[decoder]) begin
             queued_q[decoder] <= 1'b1;
-            queued_sub_q[decoder] <= pool_disp_entry.sub;
           end else begin
             busy_q[decoder] <= 1'b1;
             fill_busy_q[decoder] <= take_fill;
@@ -353,7 +390,15 @@ module rga_chan_dispatch_pool
   assign pool_disp_valid = take_fill || take_read || bypass;
   assign pool_disp_entry = take_fill ? fill_head : (take_read ? winner_entry : disp_pool_read);
   assign pool_disp_decoder = take_fill ? free_decoder : read_decoder;
+  assign pool_disp_queued = !take_fill && !free_found;
   assign assign_fire = pool_disp_valid && pool_disp_ready;
+
+  always_comb begin
+    for (int sub = 0; sub < SUBS; sub++) begin
+      park_take[sub] = assign_fire && pool_disp_queued &&
+          (SUB_INDEX_WIDTH'(pool_disp_entry.sub) == SUB_INDEX_WIDTH'(sub));
+    end
+  end
   assign pool_busy = busy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

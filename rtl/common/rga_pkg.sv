@@ -310,6 +310,8 @@ package rga_pkg;
     read_tag_t tag;
     decoder_t decoder;
     logic decoder_deflate;
+    // Queued behind its decoder's open job, with room held in the park
+    logic queued;
     stripe_addr_t first_stripe;
     logic [SLAB_CLASS_WIDTH-1:0] stripe_count;
     logic [6:0] first_offset;

@@ -124,7 +124,8 @@ module rga_top_memory
   logic [SUBS-1:0] disp_chan_job_valid;
   logic [SUBS-1:0] disp_chan_job_ready;
   read_job_t [SUBS-1:0] disp_chan_job;
-  logic [SUBS-1:0] sub_disp_park_idle;
+  logic [SUBS-1:0] sub_disp_park_release;
+  stripe_count_t [SUBS-1:0] sub_disp_park_stripes;
 
   // Jobs and decoders
   logic jobs_lzd_valid[LZ4_SLOTS];
@@ -294,7 +295,9 @@ module rga_top_memory
   // Dispatcher
   rga_chan_dispatch #(
       .CFG(CFG),
-      .LZ4_QUEUED(1'b1)
+      .LZ4_QUEUED(1'b1),
+      .PARK_STRIPES(PARK_STRIPES),
+      .PARK_JOBS(PARK_JOBS)
   ) dispatch (
       .clk(clk),
       .rst_n(rst_n),
@@ -312,7 +315,8 @@ module rga_top_memory
       .disp_chan_job_valid(disp_chan_job_valid),
       .disp_chan_job_ready(disp_chan_job_ready),
       .disp_chan_job(disp_chan_job),
-      .chan_disp_park_idle(sub_disp_park_idle)
+      .chan_disp_park_release(sub_disp_park_release),
+      .chan_disp_park_stripes(sub_disp_park_stripes)
   );
 
   // Subchannels
@@ -328,7 +332,8 @@ module rga_top_memory
         .disp_chan_job(disp_chan_job[sub]),
         .jobs_sub_lzd_open(jobs_lzd_open),
         .jobs_sub_lzd_ticket(jobs_lzd_ticket),
-        .sub_disp_park_idle(sub_disp_park_idle[sub]),
+        .sub_disp_park_release(sub_disp_park_release[sub]),
+        .sub_disp_park_stripes(sub_disp_park_stripes[sub]),
         .comp_mem_write_valid(comp_mem_write_valid[sub]),
         .mem_comp_write_ready(mem_comp_write_ready[sub]),
         .comp_mem_write(comp_mem_write[sub]),

@@ -144,7 +144,11 @@ bind rga_top_memory_sub rga_top_memory_sub_checker sub_checker (
     .integ_beat_ready(integ_beat_ready),
     .integ_beat(integ_beat),
     .integ_beat_route(integ_beat_route),
-    .chan_wait(chan_wait)
+    .chan_wait(chan_wait),
+    .chan_to_park(chan_to_park),
+    .park_in_ready(park_in_ready),
+    .chan_park_new(chan_park_new),
+    .chan_integ_job(chan_integ_job)
 );
 
 bind rga_top_memory_poison rga_top_memory_poison_checker #(

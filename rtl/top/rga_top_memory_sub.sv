@@ -26,8 +26,9 @@ module rga_top_memory_sub
     // Open job of every LZ4 decoder
     input  logic                        [LZ4_SLOTS-1:0] jobs_sub_lzd_open,
     input  ticket_t                                     jobs_sub_lzd_ticket       [LZ4_SLOTS],
-    // No parked job, so the dispatcher may queue another read here
-    output logic                                        sub_disp_park_idle,
+    // Park room of a queued read given back to the dispatcher
+    output logic                                        sub_disp_park_release,
+    output stripe_count_t                               sub_disp_park_stripes,
     // Eviction stripes
     input  logic                                        comp_mem_write_valid,
     output logic                                        mem_comp_write_ready,
@@ -156,6 +157,8 @@ module rga_top_memory_sub
   logic [LZ4_INDEX_WIDTH-1:0] park_decoder;
   logic park_open;
   logic park_start;
+  logic park_done;
+  logic pass_done;
 
   // Integrity ports
   logic link_job_valid;
@@ -302,9 +305,9 @@ module rga_top_memory_sub
     end
   end
 
-  // Two parked jobs at most: the dispatcher queues a read only while its
-  // subchannel has no parked job and no other queued read, and the job
-  // before it can still be parked when its decoder opens it.
+  // The dispatcher queues a read only while this buffer has room for all of
+  // its stripes and a job entry, which it holds until we give it back, so a
+  // queued job never waits here for room.
   rga_fifo_ram #(
       .DEPTH (PARK_STRIPES),
       .data_t(stripe_beat_t)
@@ -339,7 +342,23 @@ module rga_top_memory_sub
   assign park_open = park_job_valid && jobs_sub_lzd_open[park_decoder] &&
       (jobs_sub_lzd_ticket[park_decoder] == ticket_t'(park_job.tag));
   assign park_start = park_beat_valid && park_open;
-  assign sub_disp_park_idle = !park_job_valid;
+
+  // Park room back: a parked job as its last stripe leaves, a queued job
+  // that its decoder opened before its first stripe came as that stripe
+  // enters integrity
+  assign park_done = park_beat_valid && park_beat_ready && park_beat.last;
+  assign pass_done = (owner == OWNER_CHAN) && src_valid && src_ready && src_beat.first &&
+      chan_integ_job.queued;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sub_disp_park_release <= 1'b0;
+      sub_disp_park_stripes <= '0;
+    end else begin
+      sub_disp_park_release <= park_done || pass_done;
+      sub_disp_park_stripes <= park_done ? park_job.stripe_count : chan_integ_job.stripe_count;
+    end
+  end
 
   // The integrity input goes to one source for a whole job: a correction
   // resend first, then an opened parked job, then the scheduler. A source

@@ -17,13 +17,25 @@ module rga_top_memory_sub_checker
     input logic         integ_beat_ready,
     input dec_beat_t    integ_beat,
     input rd_route_t    integ_beat_route,
-    input logic         chan_wait
+    input logic         chan_wait,
+    input logic         chan_to_park,
+    input logic         park_in_ready,
+    input logic         chan_park_new,
+    input read_job_t    chan_integ_job
 );
 
   // A queued LZ4 job always finds a free job entry in the park buffer, so it
   // never waits at the integrity input for its decoder
   park_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) !chan_wait);
+
+  // Only a read that the dispatcher queued, and so holds room for, is parked,
+  // and its stripes always find that room
+  park_queued_a :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_park_new |-> chan_integ_job.queued);
+
+  park_stripe_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_to_park |-> park_in_ready);
 
   rga_chan_hold_checker #(
       .WIDTH($bits(read_job_t))
