@@ -260,10 +260,12 @@ Weaknesses
        waits at the integrity output while both earlier jobs still hold
        lines.
      - Neither limited the loaded runs.
-   * - In the loaded phase of ``make test-memory`` the worst LZ4-1K job
-       took 1,431 cycles, against 1,215 on an earlier version of the
-       testbench.
-     - Not traced.
+   * - In the loaded phase of ``make test-memory`` the worst LZ4-4K job
+       took 1,514 cycles and the worst LZ4-1K job 950, above four idle
+       bounds less the front-end share (820 and 436).
+     - The phase keeps up to 24 reads and fill chunks in flight on two LZ4
+       decoders with fill backpressure and DRAM jitter, a heavier load than
+       the requirement's. It has not been traced.
    * - The front end has four fill slots and four commit slots.
      - Not analysed under load. The dispatcher's fill queues are sized
        for the four fill slots, so more slots need deeper queues.

@@ -396,6 +396,10 @@ pages with the reference writer (LZ4-4K, LZ4-1K with n = 1, 2 and 4, raw
 with n = 4 and n = 1, Deflate-1K, an LZ4-4K page with two failing
 segments and a raw page with one), and 28 pages with device faults, and
 the testbench reads every line of three pages one job at a time, then
+sends four Deflate-1K reads (the last line of each chunk) followed by 36
+host reads of the LZ4-4K, LZ4-1K and raw pages of the same subchannel, one
+every 40 cycles, and fails the run if any of these reads takes more than
+four idle bounds less the front-end share, then
 sends the seven jobs with a failing segment one at a time, then the 128
 device-fault jobs one at a time, runs 203 mixed
 host reads and fills with fill backpressure, DRAM jitter and ready gaps,
@@ -518,6 +522,13 @@ lower ticket frees up meanwhile.
    * - Job accepted to first stripe command
      - 5 cycles
      - part of the 12-cycle front-end share
+   * - Mixed phase, LZ4 and raw reads behind Deflate reads on one
+       subchannel, worst read (raw, LZ4-1K, LZ4-4K)
+     - 136, 251 and 399 cycles
+     - 4 (L + 72) - 12 = 436, 436 and 4 (L + 168) - 12 = 820
+   * - Mixed phase, Deflate-1K reads, worst (four on one lane)
+     - 1,952 cycles
+     - 4 (L + 720) - 12 = 3,028
    * - ECC stripes read by error-free jobs
      - 0
      - 0
@@ -531,20 +542,20 @@ lower ticket frees up meanwhile.
      - 572
      - 572 from the layout
    * - Single-device fault, corrected LZ4-1K host read, worst line
-     - 248 cycles
+     - 262 cycles
      - L + 72 - 12 + L + 48 = 188
    * - Single-device fault, corrected LZ4-4K host read, worst line
-     - 379 cycles
+     - 414 cycles
      - L + 168 - 12 + L + 48 = 284
    * - Single-device fault, corrected raw host read, worst line
-     - 230 cycles
+     - 258 cycles
      - L + 72 - 12 + L + 48 = 188
    * - Single-device fault, corrected Deflate-1K host read, worst line
-     - 967 cycles
+     - 876 cycles
      - L + 720 - 12 + L + 48 = 836
    * - Deflate resend, first stripe into integrity to first beat taken by
        the lane, worst of 22
-     - 202 cycles
+     - 195 cycles
      -
    * - Deflate resend, first beat at the lane to taken, worst of 22
      - 23 cycles
@@ -553,8 +564,8 @@ lower ticket frees up meanwhile.
        retries, poison requests
      - 1142, 9, 9 and 9
      - 9 uncorrectable segments and 9 requests (the two-device jobs)
-   * - Reads queued behind an open LZ4 job, mixed phase
-     - 90
+   * - Reads queued behind an open LZ4 job, loaded phase
+     - 133
      - more than 0
 
 The 12 cycles taken off are the front-end share of the Budgets chapter.
@@ -584,13 +595,10 @@ Limitations
 -----------
 
 * The loaded phase of ``make test-memory`` (reduced build, heavier than
-  the requirement's load, seed 5) still exceeds four idle bounds. With
-  raw jobs corrected, the worst host jobs without a failing segment,
-  accepted to line, took 1,921 cycles on LZ4-4K, 1,390 on LZ4-1K, 426 on
-  raw and 714 on Deflate-1K pages. With the stripes of a queued read held
-  at the integrity input, an earlier revision of the testbench measured
-  2,117, 1,215, 877 and 711. The LZ4-1K figure grew and has not been
-  traced.
+  the requirement's load, seed 5) still exceeds four idle bounds. The
+  worst host jobs without a failing segment, accepted to line, took 1,514
+  cycles on LZ4-4K, 950 on LZ4-1K, 310 on raw and 721 on Deflate-1K
+  pages. The phase has not been traced.
 * A corrected raw or Deflate-1K host read misses the single-device
   budget, for the same reasons as an LZ4 read (Error path chapter, What
   is built), and a Deflate lane decodes the chunk again from the resent

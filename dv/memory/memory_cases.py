@@ -24,6 +24,7 @@ KIND_FILL = 1
 PHASE_IDLE = 0
 PHASE_LOADED = 1
 PHASE_FAULT = 2
+PHASE_MIXED = 3
 
 
 def deflate(data):
@@ -218,6 +219,15 @@ def build(seed):
     loaded.append(make_job(store, 9, KIND_FILL, 32, PHASE_LOADED, crc_failures=1))
     rng.shuffle(loaded)
     jobs += loaded
+
+    # Deflate and LZ4 on one subchannel: four Deflate-1K reads of the last
+    # line of each chunk, then host reads of the LZ4 and raw pages of
+    # subchannel 0, which the testbench paces while the Deflate lane decodes
+    mixed = [make_job(store, 4, KIND_HOST, line, PHASE_MIXED) for line in (63, 47, 31, 15)]
+    for _ in range(36):
+        name = rng.choice((0, 2, 6, 6))
+        mixed.append(make_job(store, name, KIND_HOST, rng.randrange(64), PHASE_MIXED))
+    jobs += mixed
     jobs += fault_pages(store, rng, page)
     return store, jobs
 

@@ -20,6 +20,7 @@ module rga_top_memory_tb;
   localparam int unsigned PHASE_IDLE = 0;
   localparam int unsigned PHASE_LOADED = 1;
   localparam int unsigned PHASE_FAULT = 2;
+  localparam int unsigned PHASE_MIXED = 3;
 
   logic clk;
   logic rst_n;
@@ -284,6 +285,7 @@ module rga_top_memory_tb;
   int unsigned retries_seen;
   bit measure_loaded;
   longint loaded_max[rga_mode_e];
+  longint mixed_max[rga_mode_e];
   longint latency_raw_max;
   longint first_cmd_max;
   longint latency_4k_line_max[64];
@@ -370,6 +372,13 @@ module rga_top_memory_tb;
             MODE_LZ4_1K: if (latency > latency_1k_max) latency_1k_max = latency;
             default: if (latency > latency_raw_max) latency_raw_max = latency;
           endcase
+        end
+        if (job.phase == PHASE_MIXED) begin
+          longint latency;
+          latency = cycle - accept_cycle[mem_front_line.tag];
+          if (!mixed_max.exists(job.mode) || (latency > mixed_max[job.mode])) begin
+            mixed_max[job.mode] = latency;
+          end
         end
         if (measure_loaded && (job.crc_failures == 0)) begin
           longint latency;
@@ -1121,6 +1130,32 @@ module rga_top_memory_tb;
     void'(ecc_compare("idle phase"));
     $display("idle phase: %0d ECC stripes read, %0d ECC fetches (target 0)", ecc_reads_seen,
              fetches_seen);
+
+    // Deflate reads and then a paced stream of LZ4 and raw reads on one
+    // subchannel. No read may take more than four times its idle bound, less
+    // the front-end share, so the LZ4 reads must not wait for the decode.
+    for (int index = 0; index < int'(job_total); index++) begin
+      if (jobs[index].phase != PHASE_MIXED) continue;
+      send_job(index);
+      if (jobs[index].mode != MODE_DEFL_1K) repeat (40) @(posedge clk);
+    end
+    wait_drained();
+    wait_idle();
+    foreach (mixed_max[mode]) begin
+      longint bound;
+      case (mode)
+        MODE_LZ4_4K: bound = 4 * (LATENCY + IDLE_BOUND_LZ4_4K) - FRONT_SHARE;
+        MODE_DEFL_1K: bound = 4 * (LATENCY + IDLE_BOUND_DEFL_1K) - FRONT_SHARE;
+        default: bound = 4 * (LATENCY + IDLE_BOUND_LZ4_1K) - FRONT_SHARE;
+      endcase
+      $display("mixed phase: %s host job accepted to line, worst %0d cycles (bound %0d)",
+               mode.name(), mixed_max[mode], bound);
+      if (mixed_max[mode] > bound) begin
+        fail($sformatf(
+             "mixed phase: %s read of %0d cycles, bound %0d", mode.name(), mixed_max[mode], bound));
+      end
+    end
+    checks++;
 
     // Jobs with a failing segment one at a time, so each one's ECC reads can
     // be told apart: exactly the stripes of its codewords, once

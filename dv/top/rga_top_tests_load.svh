@@ -7,6 +7,7 @@
 localparam int unsigned WRITE_BACKLOG = 64;
 localparam longint unsigned LOAD_POOL_FIRST = 64;
 bit write_load_on = 1'b0;
+bit write_load_enabled = 1'b1;
 longint unsigned load_pages_started = 0;
 rga_write_txn load_writes[$];
 
@@ -72,20 +73,25 @@ task automatic loaded_reads(longint unsigned first, longint unsigned count, int 
   reg_read(REG_FREE_FRAME_LOW, low);
   load_writes.delete();
   warm_pages = load_pages_started + CFG.frames + 8;
-  write_load_on = 1'b1;
-  fork
-    write_load(LOAD_POOL_FIRST, 4 * CFG.frames);
-  join_none
+  write_load_on = write_load_enabled;
+  if (write_load_enabled) begin
+    fork
+      write_load(LOAD_POOL_FIRST, 4 * CFG.frames);
+    join_none
 
-  // Warm-up
-  start = cycle;
-  do begin
+    // Warm-up
+    start = cycle;
+    do begin
+      repeat (64) @(posedge clk);
+      reg_read(REG_FREE_FRAMES, free_frames);
+    end while ((load_pages_started < warm_pages || free_frames > low) &&
+               cycle - start < 400 * (CFG.frames + 8));
+    $display("loaded: L %0d, warm-up %0d cycles, %0d free frames (low-water mark %0d)", latency,
+             cycle - start, free_frames, low);
+  end else begin
     repeat (64) @(posedge clk);
-    reg_read(REG_FREE_FRAMES, free_frames);
-  end while ((load_pages_started < warm_pages || free_frames > low) &&
-             cycle - start < 400 * (CFG.frames + 8));
-  $display("loaded: L %0d, warm-up %0d cycles, %0d free frames (low-water mark %0d)", latency,
-           cycle - start, free_frames, low);
+    $display("loaded: L %0d, no write load", latency);
+  end
 
   // Measurement
   start  = cycle;
@@ -158,17 +164,43 @@ endtask
 
 // 16 random reads outstanding over stored LZ4 and raw pages while writes
 // arrive at half the host bandwidth, at two values of L
+// +LOAD_PAGES sets how many pages are stored and read (32), +LOAD_DEFLATE
+// how many of them are written first with Deflate-1K kept (0), and
+// +LOAD_WRITES=0 turns the write load off.
 task automatic top_loaded_latency();
   content_e kinds[4] = '{KIND_QUARTER_SELF, KIND_REPEATED, KIND_RANDOM, KIND_WORDS};
   rga_mode_e required[] = '{MODE_LZ4_1K, MODE_LZ4_4K};
   int latencies[2] = '{40, 120};
   int unsigned reads;
+  int unsigned pages;
+  int unsigned deflate_pages;
+  int unsigned writes;
+  logic [31:0] saved[4];
   if (!$value$plusargs("LOADED_READS=%d", reads)) reads = 2000;
-  for (int page = 0; page < 32; page++) write_page(page, kinds[page%4], 300 + page);
+  if (!$value$plusargs("LOAD_PAGES=%d", pages)) pages = 32;
+  if (!$value$plusargs("LOAD_DEFLATE=%d", deflate_pages)) deflate_pages = 0;
+  if ($value$plusargs("LOAD_WRITES=%d", writes)) write_load_enabled = writes != 0;
+
+  // Deflate pages first, then the mode registers as they were
+  if (deflate_pages > 0) begin
+    reg_read(REG_MODE_CTRL, saved[0]);
+    reg_read(REG_PHI, saved[1]);
+    reg_read(REG_MU_HUFF, saved[2]);
+    reg_read(REG_MU_BLK, saved[3]);
+    deflate_settings(1'b1);
+    for (int page = 0; page < deflate_pages; page++) write_page(page, KIND_WORDS, 2100 + page);
+    drain();
+    reg_write(REG_MODE_CTRL, saved[0]);
+    reg_write(REG_PHI, saved[1]);
+    reg_write(REG_MU_HUFF, saved[2]);
+    reg_write(REG_MU_BLK, saved[3]);
+  end
+
+  for (int page = deflate_pages; page < pages; page++) write_page(page, kinds[page%4], 300 + page);
   drain();
-  for (int page = 0; page < 32; page++) void'(u_axi.read(line_addr(page, 0), random_id()));
+  for (int page = 0; page < pages; page++) void'(u_axi.read(line_addr(page, 0), random_id()));
   u_axi.wait_all();
-  foreach (latencies[l]) loaded_reads(0, 32, latencies[l], reads, required);
+  foreach (latencies[l]) loaded_reads(0, pages, latencies[l], reads, required);
   set_latency(LATENCY);
 endtask
 
