@@ -77,14 +77,20 @@ its mode's idle bound: 4L + 288 for LZ4-1K, 4L + 672 for LZ4-4K and
 
 The decoder pools carry this. The dispatcher gives each host read a
 deadline of its acceptance time plus four times its mode's idle bound and
-assigns work oldest deadline first. Fill chunks are admitted only when no
-queued read's deadline is at risk, except for the guaranteed share of the
-Flows chapter. An LZ4 decoder that runs a read takes a second read, so
-that the stripe fetch of one job overlaps the decode of the one before.
-The queued read's stripes are parked in a buffer of its subchannel until
-its decoder opens the job, so neither the jobs behind it on that
-subchannel nor a correction resend of the open job wait for it. A pool
-can assign a waiting read in every cycle. Deflate decoders build the next job's tables while the current one decodes. With
+assigns work oldest deadline first, among the reads that can take a
+decoder in that cycle. Fill chunks are admitted only when no queued read's
+deadline is at risk, except for the guaranteed share of the Flows
+chapter. An LZ4 decoder that runs a read takes a second read, so that the
+stripe fetch of one job overlaps the decode of the one before. The queued
+read's stripes are parked in a buffer of its subchannel until its decoder
+opens the job, so neither the jobs behind it on that subchannel nor a
+correction resend of the open job wait for it. A subchannel parks as many
+queued reads as its buffer has room for (64 stripes, 4 jobs), so pages
+that crowd one subchannel still get the overlap. A pool can assign a
+waiting read in every cycle. A Deflate lane takes its input at decode
+speed, so its crossbar slot queues a whole chunk in a RAM, and the jobs
+behind a Deflate job on its subchannel never wait for the decode. Deflate
+decoders build the next job's tables while the current one decodes. With
 four Deflate decoders, 16 Deflate-1K reads are expected to finish within
 about L + 2260 against 4L + 2880. The Small build reaches the same
 capacity with two lanes in each of its two decoders. Its two compressors
@@ -139,7 +145,9 @@ reads, both now changed.
 and gives every read an AXI ID that no open read holds. The table gives
 the worst read from AR to R on the Small build (``make top-set
 TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096
-TOP_SET=top_loaded_latency``, seed 1). Every bound holds. The Small build
+TOP_SET=top_loaded_latency``, seed 1), measured before the Deflate slot
+queue and the park-room rule for queued LZ4 reads, which have not been
+run at the top level (known-issues list). Every bound holds. The Small build
 accepted 0.250 writes a cycle at L = 40 and 0.249 at L = 120, against the
 0.5 offered, which is the rate its two compressors evict. The Large build
 has not run the test.

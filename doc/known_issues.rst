@@ -153,7 +153,7 @@ Missed targets
        the code lengths in RAM.
    * - The Small build misses the loaded Deflate-1K bound at L = 40. With
        16 reads outstanding and writes offered at half the host bandwidth,
-       ``top_deflate_loaded`` measured a worst read of 3,155 cycles at
+       before the Deflate slot queue, ``top_deflate_loaded`` measured a worst read of 3,155 cycles at
        L = 40 (bound 3,040) and 3,119 at L = 120 (bound 3,360, met). The
        Large build has not run the test.
      - The next job's header overlaps only the tail of the current decode
@@ -173,10 +173,26 @@ Missed targets
        test's own run cannot go above 64. Reaching 80 needs a wider
        decoder bus. The whole-stripe splitter raised ``rga_integ_rd`` from
        66,738 to 115,306 cells per subchannel.
+   * - Loaded reads with few pages per subchannel, or with Deflate pages
+       among LZ4 and raw pages, have not been measured at the top level
+       since the Deflate slot queue and the park-room rule for queued LZ4
+       reads. Before them, ``make top-run-top_loaded_latency TOP_BUILD=SMALL
+       TOP_BUILD_DIR=build/top_small TOP_ARGS="+PAGES=4096 +LOAD_PAGES=10
+       +LOAD_DEFLATE=2 +LOAD_WRITES=0 +LOADED_READS=600"`` missed at L = 40
+       (LZ4-4K 2,263 against 832, LZ4-1K 1,552 against 448) and at L = 120
+       (1,689 against 1,152, 1,620 against 768), and with 8 LZ4 and raw
+       pages and no write load the worst LZ4-4K read took 737 against 832.
+       ``top_loaded_mixed`` has not run on this tree, and neither has the
+       Large build.
+     - The Small build's testbench build did not finish in the time
+       available. On the memory side (``make test-memory``, mixed phase)
+       LZ4 and raw reads behind Deflate reads of their subchannel now take
+       at most 399 cycles (LZ4-4K) against 820, from 1,436.
    * - The Small build does not accept writes at half the host bandwidth
        while ``top_loaded_latency`` measures its loaded reads. It took
        0.250 writes a cycle (0.249 at L = 120) against the 0.5 offered, and
-       its reads met every bound (worst raw 105, LZ4-1K 296 and LZ4-4K 753
+       its reads met every bound before the Deflate slot queue and the
+       park-room rule (worst raw 105, LZ4-1K 296 and LZ4-4K 753
        cycles at L = 40 against 448, 448 and 832; 174, 530 and 979 at
        L = 120 against 768, 768 and 1,152). On the reduced build, before
        the dispatcher change, the test missed (LZ4-4K 1,138 and LZ4-1K 731
