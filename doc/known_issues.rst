@@ -225,12 +225,12 @@ Missed targets
        pages.
      - Raw and Deflate chunks were not corrected then. The
        ``failures_bounded_a`` stop did not recur in either build.
-   * - ``rga_chan_dispatch`` synthesizes to 54,401 cells on the Large build
-       (``make synth-unit-rga_chan_dispatch``, +244.6 ps), above the
+   * - ``rga_chan_dispatch`` synthesizes to 55,301 cells on the Large build
+       (``make synth-unit-rga_chan_dispatch``, +319.3 ps), above the
        module size of about 50,000 cells that the layout flow takes.
      - The deadline order matrix of each pool, which lets a pool assign in
-       every cycle, and the hold register that keeps the ready to the map
-       side on a flop.
+       every cycle, the hold register that keeps the ready to the map
+       side on a flop, and the park-room counters of the LZ4 pool.
    * - A whole ``.ci/run`` pinned to two cores takes 46 minutes (2,775
        seconds on a clean clone), inside the target of 60 but far from the
        aim of ten (Verification environment chapter, Continuous

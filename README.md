@@ -114,7 +114,7 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Map-cache hit result | 3 cycles | 3 | `make test-map` |
 | Page buffer, Large build | 146,881 cells, worst slack +150.5 ps | 150,000 cells, slack 0 | `make synth-unit-rga_pbuf` |
 | Hazard table, Large build | 76,558 cells, worst slack -42 ps (missed) | slack 0 | `make synth-unit-rga_host_hazard` |
-| Dispatcher, Large build | 54,401 cells, worst slack +244.6 ps | slack 0 | `make synth-unit-rga_chan_dispatch` |
+| Dispatcher, Large build | 55,301 cells, worst slack +319.3 ps | slack 0 | `make synth-unit-rga_chan_dispatch` |
 | Host port, Large build | 39,609 cells, worst slack +299 ps | 60,000 cells, slack 0 | `make synth-unit-rga_host_axi` |
 | Whole design, Large build, before the RS decoder was shared | 12,490,244 cells, 1,688,062 µm² without RAMs, worst slack -628.5 ps, logic above the units -162.7 ps (missed) | slack 0 | `make synth` |
 | Whole design, Small build, before the RS decoder was shared | 6,907,791 cells, 936,395 µm² without RAMs, worst slack -622.2 ps, logic above the units -145.2 ps (missed) | slack 0 | `make synth SYNTH_BUILD=SMALL` |
