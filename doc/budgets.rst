@@ -143,14 +143,14 @@ reads, both now changed.
 
 ``top_loaded_latency`` keeps its write load on for the whole measurement
 and gives every read an AXI ID that no open read holds. The table gives
-the worst read from AR to R on the Small build (``make top-set
-TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096
-TOP_SET=top_loaded_latency``, seed 1), measured before the Deflate slot
-queue and the park-room rule for queued LZ4 reads, which have not been
-run at the top level (known-issues list). Every bound holds. The Small build
-accepted 0.250 writes a cycle at L = 40 and 0.249 at L = 120, against the
-0.5 offered, which is the rate its two compressors evict. The Large build
-has not run the test.
+the worst read from AR to R on the Small build (``make
+top-run-top_loaded_latency TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small
+TOP_ARGS=+PAGES=4096``, seed 1). Every bound holds. The Small build
+accepted 0.250 writes a cycle at both values of L, against the 0.5
+offered, which is the rate its two compressors evict. The known-issues
+list gives the runs with few pages per subchannel, and with Deflate pages
+among them. The Large build has not run the test since the Deflate slot
+queue and the park-room rule.
 
 .. list-table:: ``top_loaded_latency``, Small build, seed 1
    :header-rows: 1
@@ -165,38 +165,38 @@ has not run the test.
    * - Raw
      - 40
      - 538
-     - 105
-     - 74.0
+     - 120
+     - 74.4
      - 448
    * - LZ4-1K
      - 40
      - 960
-     - 296
-     - 139.2
+     - 331
+     - 141.3
      - 448
    * - LZ4-4K
      - 40
      - 502
-     - 753
-     - 521.1
+     - 626
+     - 371.0
      - 832
    * - Raw
      - 120
      - 486
-     - 186
-     - 153.4
+     - 176
+     - 153.7
      - 768
    * - LZ4-1K
      - 120
      - 984
-     - 579
-     - 302.8
+     - 420
+     - 224.5
      - 768
    * - LZ4-4K
      - 120
      - 530
-     - 975
-     - 722.3
+     - 789
+     - 522.9
      - 1,152
 
 Before the last three changes (a pool assignment at most once in three

@@ -173,33 +173,29 @@ Missed targets
        test's own run cannot go above 64. Reaching 80 needs a wider
        decoder bus. The whole-stripe splitter raised ``rga_integ_rd`` from
        66,738 to 115,306 cells per subchannel.
-   * - Loaded reads with few pages per subchannel, or with Deflate pages
-       among LZ4 and raw pages, have not been measured at the top level
-       since the Deflate slot queue and the park-room rule for queued LZ4
-       reads. Before them, ``make top-run-top_loaded_latency TOP_BUILD=SMALL
+   * - Loaded reads over every mix of stored pages are not yet shown to
+       meet four idle bounds. ``top_loaded_mixed`` has not run on this
+       tree, and the Large build has not run any loaded test since the
+       Deflate slot queue and the park-room rule for queued LZ4 reads.
+     - On the Small build with no write load, ``make
+       top-run-top_loaded_latency TOP_BUILD=SMALL
        TOP_BUILD_DIR=build/top_small TOP_ARGS="+PAGES=4096 +LOAD_PAGES=10
-       +LOAD_DEFLATE=2 +LOAD_WRITES=0 +LOADED_READS=600"`` missed at L = 40
-       (LZ4-4K 2,263 against 832, LZ4-1K 1,552 against 448) and at L = 120
-       (1,689 against 1,152, 1,620 against 768), and with 8 LZ4 and raw
-       pages and no write load the worst LZ4-4K read took 737 against 832.
-       ``top_loaded_mixed`` has not run on this tree, and neither has the
-       Large build.
-     - The Small build's testbench build did not finish in the time
-       available. On the memory side (``make test-memory``, mixed phase)
-       LZ4 and raw reads behind Deflate reads of their subchannel now take
-       at most 399 cycles (LZ4-4K) against 820, from 1,436.
+       +LOAD_DEFLATE=2 +LOAD_WRITES=0 +LOADED_READS=600"`` meets every
+       bound (worst raw 87, LZ4-1K 233, LZ4-4K 260 and Deflate-1K 1,482
+       cycles at L = 40, and 168, 386, 395 and 1,519 at L = 120), where it
+       missed before (LZ4-4K 2,263 and LZ4-1K 1,552 at L = 40). With
+       ``+LOAD_PAGES=8`` and no Deflate page the worst LZ4-4K read took 558
+       cycles at L = 40 and 783 at L = 120 (737 and 936 before).
    * - The Small build does not accept writes at half the host bandwidth
        while ``top_loaded_latency`` measures its loaded reads. It took
-       0.250 writes a cycle (0.249 at L = 120) against the 0.5 offered, and
-       its reads met every bound before the Deflate slot queue and the
-       park-room rule (worst raw 105, LZ4-1K 296 and LZ4-4K 753
-       cycles at L = 40 against 448, 448 and 832; 174, 530 and 979 at
-       L = 120 against 768, 768 and 1,152). On the reduced build, before
-       the dispatcher change, the test missed (LZ4-4K 1,138 and LZ4-1K 731
-       at L = 40).
+       0.250 writes a cycle at both values of L against the 0.5 offered,
+       and its reads met every bound (worst raw 120, LZ4-1K 331 and LZ4-4K
+       626 cycles at L = 40 against 448, 448 and 832; 176, 420 and 789 at
+       L = 120 against 768, 768 and 1,152).
      - 0.25 writes a cycle is the rate at which the Small build's two
        compressors evict. The Large build accepted 0.500 and 0.496 writes
-       a cycle in the same test and met every bound (README).
+       a cycle in the same test and met every bound (README), before the
+       Deflate slot queue and the park-room rule.
    * - Fault tests of ``make test-top-all`` miss the L + 48 budget. On the
        reduced build (seed 1) ``top_fault_every_mode`` reads every line of
        raw, LZ4-1K, LZ4-4K, Deflate-1K and Deflate-4K pages with one

@@ -121,7 +121,7 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Reads of free pages placed past parked reads, held-page phase | 3,975, longest wait at the port 9 cycles | | `make test-hazard` |
 | Reads of other pages while eight reads of one page are held, reduced build, worst read | 180 cycles, none over its idle bound plus 32 | idle bound plus 32 | `make top-run-top_held_read_other_pages` |
 | Idle read, Large build at 4096 pages, every line | at most L + 66 (LZ4-1K) and L + 162 (LZ4-4K) cycles (L = 40 and 120) | L + 72 and L + 168 | `make test-top-large` |
-| Loaded read, 16 outstanding with writes at half the host bandwidth (0.500 and 0.496 writes a cycle accepted), Large build at 4096 pages, worst read | raw 109, LZ4-1K 235, LZ4-4K 372 cycles at L = 40; raw 177, LZ4-1K 314, LZ4-4K 474 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-run-top_loaded_latency TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large TOP_ARGS=+PAGES=4096` |
-| Loaded read, 16 outstanding with writes offered at half the host bandwidth (0.25 writes a cycle accepted), Small build at 4096 pages, worst read, before the Deflate slot queue and the park-room rule | raw 105, LZ4-1K 296, LZ4-4K 753 cycles at L = 40; raw 174, LZ4-1K 530, LZ4-4K 979 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-set TOP_BUILD=SMALL TOP_ARGS=+PAGES=4096 TOP_SET=top_loaded_latency` |
+| Loaded read, 16 outstanding with writes at half the host bandwidth (0.500 and 0.496 writes a cycle accepted), Large build at 4096 pages, worst read, before the Deflate slot queue and the park-room rule | raw 109, LZ4-1K 235, LZ4-4K 372 cycles at L = 40; raw 177, LZ4-1K 314, LZ4-4K 474 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-run-top_loaded_latency TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large TOP_ARGS=+PAGES=4096` |
+| Loaded read, 16 outstanding with writes offered at half the host bandwidth (0.25 writes a cycle accepted), Small build at 4096 pages, worst read | raw 120, LZ4-1K 331, LZ4-4K 626 cycles at L = 40; raw 176, LZ4-1K 420, LZ4-4K 789 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-run-top_loaded_latency TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096` |
 
 Synthesis at the slow corner before placement is reported by `make synth` and `make synth-units` in the Synthesis chapter, one row per block and build. Timing at 450 MHz is not yet closed.
