@@ -66,10 +66,11 @@ added to this table.
      - ``top_loaded_latency`` meets every LZ4 and raw bound at L = 40 and
        120 on the Small and the Large build (README, Measured results).
        Deflate lanes take a next job and build its tables while the
-       current one decodes (``make test-infl``, order cases). With that,
-       ``top_deflate_loaded`` meets its bound on the Small build at
-       L = 120 and misses at L = 40 (3,155 against 3,040), and has not run
-       on the Large build (known-issues list).
+       current one decodes (``make test-infl``, order cases), and each
+       Deflate slot of the crossbar queues a whole chunk, so a lane never
+       holds its subchannel. ``top_deflate_loaded`` meets its bound on the
+       Small build (1,616 against 3,040 at L = 40, 2,009 against 3,360 at
+       L = 120) and has not run on the Large build.
    * - R5
      - A write lands after the eviction stream read its line but before the
        commit. The commit cleans the frame and the acknowledged write is

@@ -151,14 +151,6 @@ Missed targets
        about 85,000 of 142,000 generic gates are the header's code-length
        decode, length flops, rank pass and value-match setup, which need
        the code lengths in RAM.
-   * - The Small build misses the loaded Deflate-1K bound at L = 40. With
-       16 reads outstanding and writes offered at half the host bandwidth,
-       before the Deflate slot queue, ``top_deflate_loaded`` measured a worst read of 3,155 cycles at
-       L = 40 (bound 3,040) and 3,119 at L = 120 (bound 3,360, met). The
-       Large build has not run the test.
-     - The next job's header overlaps only the tail of the current decode
-       (entry above). The Small build accepted 0.25 writes a cycle, the
-       rate its two compressors can evict, against the 0.5 offered.
    * - ``rga_infl`` does not decode two symbols per cycle on match-rich
        streams: 3,914 of 6,691 lines came later than 160 + symbols / 2 +
        23 cycles, the worst by 518 cycles (``make test-infl``).

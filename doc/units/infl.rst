@@ -617,8 +617,9 @@ decoder's latency.
 On the top level the Small build was run with next jobs in its lanes, at
 a configured capacity of 4,096 pages (``make top-run-<test>
 TOP_BUILD=SMALL`` after ``make test-top-small``). Every Deflate test's
-data and stored chunks were correct, and only the loaded bound at L = 40
-is missed.
+data and stored chunks were correct. The idle and loaded figures are from
+a run with the crossbar's Deflate slots queueing a whole chunk (Memory
+side chapter, Deflate jobs), and the last row from before it.
 
 .. list-table:: Small build, Deflate tests
    :header-rows: 1
@@ -634,8 +635,7 @@ is missed.
      - L + 814 at L = 40 and L = 120
      - L + 2256
    * - Loaded Deflate-1K read, worst of 2,000 (``top_deflate_loaded``)
-     - 3,155 at L = 40 (3,438 before next jobs), 3,119 at L = 120 (3,431
-       before)
+     - 1,616 at L = 40, 2,009 at L = 120
      - 3,040 and 3,360
    * - ``top_deflate_single_symbol``, ``top_deflate_traffic``,
        ``top_deflate_reset_mid_traffic``

@@ -106,7 +106,7 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Encoder, Large build | worst slack +259.5 ps | 150 ps | `make synth-unit-rga_enc` |
 | Idle read, 1 KiB Deflate page, Small build at 4096 pages, every line | at most L + 326 cycles (L = 40 and 120) | L + 720 | `make top-run-top_deflate_idle_latency TOP_BUILD=SMALL` |
 | Idle read, 4 KiB Deflate page, Small build at 4096 pages, every line | at most L + 814 cycles (L = 40 and 120) | L + 2256 | `make top-run-top_deflate_idle_latency TOP_BUILD=SMALL` |
-| Loaded Deflate read, 16 outstanding with writes offered at half the host bandwidth (0.25 writes a cycle accepted), Small build at 4096 pages, worst read, before the Deflate slot queue | 3,155 cycles at L = 40 (missed), 3,119 at L = 120 | 4 x idle: 3,040 at L = 40, 3,360 at L = 120 | `make top-run-top_deflate_loaded TOP_BUILD=SMALL` |
+| Loaded Deflate read, 16 outstanding with writes offered at half the host bandwidth (0.25 writes a cycle accepted), Small build at 4096 pages, worst read | 1,616 cycles at L = 40, 2,009 at L = 120 | 4 x idle: 3,040 at L = 40, 3,360 at L = 120 | `make top-run-top_deflate_loaded TOP_BUILD=SMALL` |
 | Deflate code construction, five sets of a page | 499 cycles | 512 | `make test-enc-code` |
 | RS decoder latency | 12 cycles, one codeword per cycle | 12 | `make test-integ` |
 | Subchannel read rate at the port | 0.875 stripes per cycle | 0.889 | `make test-chan` |
