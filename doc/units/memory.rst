@@ -584,12 +584,11 @@ its warm-up report to the next one:
      TOP_SET=top_loaded_latency top-set
    python3 dv/memory/load_trace.py --latency 40 <lines of the L = 40 phase>
 
-The figures of the last untraced run, with every bound met, are in the
-Budgets chapter. The last traced run came before the dispatcher pool
-assigned in every cycle, before queued reads were parked and before the
-raw builder held two jobs. It found that about half of an LZ4-4K read's
-time was spent waiting for a decoder (223 cycles on average at L = 40 and
-335 at L = 120).
+The figures of the last run are in the Budgets chapter. The last traced
+run, with ``+LOAD_PAGES=8 +LOAD_WRITES=0`` at L = 40, found LZ4-4K reads
+waiting 204 cycles on average in the dispatcher and LZ4-1K reads 25, and
+212 of 608 reads queued behind their decoder's open job after their first
+stripe.
 
 Limitations
 -----------
