@@ -165,6 +165,17 @@ Missed targets
        test's own run cannot go above 64. Reaching 80 needs a wider
        decoder bus. The whole-stripe splitter raised ``rga_integ_rd`` from
        66,738 to 115,306 cells per subchannel.
+   * - Since the Deflate slot queue and the park-room rule, six of the
+       eleven tests of the Small build's CI set have run (``top_idle_latency``,
+       ``top_write_read``, ``top_backpressure``, ``top_axi_errors``,
+       ``top_reset_mid_traffic`` and ``top_reset_first_cycle``, all passing),
+       and ``make test-chan``, ``make test-integ``, ``make elab`` and the
+       lint of ``rga_top`` have not run. ``make test-dispatch``, ``make
+       test-memory`` and the lint of ``rga_top_memory`` (Small) and
+       ``rga_chan_dispatch`` (Large and Small) pass.
+     - The shared machine's builds did not leave time for the rest. Jobs
+       now carry a ``queued`` bit, which widens ``read_job_t`` in every
+       unit that passes it.
    * - Loaded reads over every mix of stored pages are not yet shown to
        meet four idle bounds. ``top_loaded_mixed`` has not run on this
        tree, and the Large build has not run any loaded test since the
