@@ -80,14 +80,20 @@ Deflate-4K read may be among them without a loaded bound of its own.
 
 The decoder pools carry this. The dispatcher gives each host read a
 deadline of its acceptance time plus four times its mode's idle bound and
-assigns work oldest deadline first. Fill chunks are admitted only when no
-queued read's deadline is at risk, except for the guaranteed share of the
-Flows chapter. An LZ4 decoder that runs a read takes a second read, so
-that the stripe fetch of one job overlaps the decode of the one before.
-The queued read's stripes are parked in a buffer of its subchannel until
-its decoder opens the job, so neither the jobs behind it on that
-subchannel nor a correction resend of the open job wait for it. A pool
-can assign a waiting read in every cycle. Deflate decoders build the next job's tables while the current one decodes. With
+assigns work oldest deadline first, among the reads that can take a
+decoder in that cycle. Fill chunks are admitted only when no queued read's
+deadline is at risk, except for the guaranteed share of the Flows
+chapter. An LZ4 decoder that runs a read takes a second read, so that the
+stripe fetch of one job overlaps the decode of the one before. The queued
+read's stripes are parked in a buffer of its subchannel until its decoder
+opens the job, so neither the jobs behind it on that subchannel nor a
+correction resend of the open job wait for it. A subchannel parks as many
+queued reads as its buffer has room for (64 stripes, 4 jobs), so pages
+that crowd one subchannel still get the overlap. A pool can assign a
+waiting read in every cycle. A Deflate lane takes its input at decode
+speed, so its crossbar slot queues a whole chunk in a RAM, and the jobs
+behind a Deflate job on its subchannel never wait for the decode. Deflate
+decoders build the next job's tables while the current one decodes. With
 four Deflate decoders, 16 Deflate-1K reads are expected to finish within
 about L + 2260 against 4L + 2880. The Small build reaches the same
 capacity with two lanes in each of its two decoders. Its two compressors
@@ -140,12 +146,14 @@ reads, both now changed.
 
 ``top_loaded_latency`` keeps its write load on for the whole measurement
 and gives every read an AXI ID that no open read holds. The table gives
-the worst read from AR to R on the Small build (``make top-set
-TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096
-TOP_SET=top_loaded_latency``, seed 1). Every bound holds. The Small build
-accepted 0.250 writes a cycle at L = 40 and 0.249 at L = 120, against the
-0.5 offered, which is the rate its two compressors evict. The Large build
-has not run the test.
+the worst read from AR to R on the Small build (``make
+top-run-top_loaded_latency TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small
+TOP_ARGS=+PAGES=4096``, seed 1). Every bound holds. The Small build
+accepted 0.250 writes a cycle at both values of L, against the 0.5
+offered, which is the rate its two compressors evict. The known-issues
+list gives the runs with few pages per subchannel, and with Deflate pages
+among them. The Large build has not run the test since the Deflate slot
+queue and the park-room rule.
 
 .. list-table:: ``top_loaded_latency``, Small build, seed 1
    :header-rows: 1
@@ -160,38 +168,38 @@ has not run the test.
    * - Raw
      - 40
      - 538
-     - 105
-     - 74.0
+     - 120
+     - 74.4
      - 448
    * - LZ4-1K
      - 40
      - 960
-     - 296
-     - 139.2
+     - 331
+     - 141.3
      - 448
    * - LZ4-4K
      - 40
      - 502
-     - 753
-     - 521.1
+     - 626
+     - 371.0
      - 832
    * - Raw
      - 120
      - 486
-     - 186
-     - 153.4
+     - 176
+     - 153.7
      - 768
    * - LZ4-1K
      - 120
      - 984
-     - 579
-     - 302.8
+     - 420
+     - 224.5
      - 768
    * - LZ4-4K
      - 120
      - 530
-     - 975
-     - 722.3
+     - 789
+     - 522.9
      - 1,152
 
 Before the last three changes (a pool assignment at most once in three

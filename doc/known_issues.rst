@@ -197,14 +197,6 @@ Missed targets
        about 85,000 of 142,000 generic gates are the header's code-length
        decode, length flops, rank pass and value-match setup, which need
        the code lengths in RAM.
-   * - The Small build misses the loaded Deflate-1K bound at L = 40. With
-       16 reads outstanding and writes offered at half the host bandwidth,
-       ``top_deflate_loaded`` measured a worst read of 3,155 cycles at
-       L = 40 (bound 3,040) and 3,119 at L = 120 (bound 3,360, met). The
-       Large build has not run the test.
-     - The next job's header overlaps only the tail of the current decode
-       (entry above). The Small build accepted 0.25 writes a cycle, the
-       rate its two compressors can evict, against the 0.5 offered.
    * - ``rga_infl`` does not decode two symbols per cycle on match-rich
        streams: 3,914 of 6,691 lines came later than 160 + symbols / 2 +
        23 cycles, the worst by 518 cycles (``make test-infl``).
@@ -219,17 +211,40 @@ Missed targets
        test's own run cannot go above 64. Reaching 80 needs a wider
        decoder bus. The whole-stripe splitter raised ``rga_integ_rd`` from
        66,738 to 115,306 cells per subchannel.
+   * - Since the Deflate slot queue and the park-room rule, six of the
+       eleven tests of the Small build's CI set have run (``top_idle_latency``,
+       ``top_write_read``, ``top_backpressure``, ``top_axi_errors``,
+       ``top_reset_mid_traffic`` and ``top_reset_first_cycle``, all passing),
+       and ``make test-chan``, ``make test-integ``, ``make elab`` and the
+       lint of ``rga_top`` have not run. ``make test-dispatch``, ``make
+       test-memory`` and the lint of ``rga_top_memory`` (Small) and
+       ``rga_chan_dispatch`` (Large and Small) pass.
+     - The shared machine's builds did not leave time for the rest. Jobs
+       now carry a ``queued`` bit, which widens ``read_job_t`` in every
+       unit that passes it.
+   * - Loaded reads over every mix of stored pages are not yet shown to
+       meet four idle bounds. ``top_loaded_mixed`` has not run on this
+       tree, and the Large build has not run any loaded test since the
+       Deflate slot queue and the park-room rule for queued LZ4 reads.
+     - On the Small build with no write load, ``make
+       top-run-top_loaded_latency TOP_BUILD=SMALL
+       TOP_BUILD_DIR=build/top_small TOP_ARGS="+PAGES=4096 +LOAD_PAGES=10
+       +LOAD_DEFLATE=2 +LOAD_WRITES=0 +LOADED_READS=600"`` meets every
+       bound (worst raw 87, LZ4-1K 233, LZ4-4K 260 and Deflate-1K 1,482
+       cycles at L = 40, and 168, 386, 395 and 1,519 at L = 120), where it
+       missed before (LZ4-4K 2,263 and LZ4-1K 1,552 at L = 40). With
+       ``+LOAD_PAGES=8`` and no Deflate page the worst LZ4-4K read took 558
+       cycles at L = 40 and 783 at L = 120 (737 and 936 before).
    * - The Small build does not accept writes at half the host bandwidth
        while ``top_loaded_latency`` measures its loaded reads. It took
-       0.250 writes a cycle (0.249 at L = 120) against the 0.5 offered, and
-       its reads met every bound (worst raw 105, LZ4-1K 296 and LZ4-4K 753
-       cycles at L = 40 against 448, 448 and 832; 174, 530 and 979 at
-       L = 120 against 768, 768 and 1,152). On the reduced build, before
-       the dispatcher change, the test missed (LZ4-4K 1,138 and LZ4-1K 731
-       at L = 40).
+       0.250 writes a cycle at both values of L against the 0.5 offered,
+       and its reads met every bound (worst raw 120, LZ4-1K 331 and LZ4-4K
+       626 cycles at L = 40 against 448, 448 and 832; 176, 420 and 789 at
+       L = 120 against 768, 768 and 1,152).
      - 0.25 writes a cycle is the rate at which the Small build's two
        compressors evict. The Large build accepted 0.500 and 0.496 writes
-       a cycle in the same test and met every bound (README).
+       a cycle in the same test and met every bound (README), before the
+       Deflate slot queue and the park-room rule.
    * - Fault tests of ``make test-top-all`` miss the L + 48 budget. On the
        reduced build (seed 1) ``top_fault_every_mode`` reads every line of
        raw, LZ4-1K, LZ4-4K, Deflate-1K and Deflate-4K pages with one
@@ -287,12 +302,12 @@ Missed targets
        pages.
      - Raw and Deflate chunks were not corrected then. The
        ``failures_bounded_a`` stop did not recur in either build.
-   * - ``rga_chan_dispatch`` synthesizes to 54,401 cells on the Large build
-       (``make synth-unit-rga_chan_dispatch``, +244.6 ps), above the
+   * - ``rga_chan_dispatch`` synthesizes to 55,301 cells on the Large build
+       (``make synth-unit-rga_chan_dispatch``, +319.3 ps), above the
        module size of about 50,000 cells that the layout flow takes.
      - The deadline order matrix of each pool, which lets a pool assign in
-       every cycle, and the hold register that keeps the ready to the map
-       side on a flop.
+       every cycle, the hold register that keeps the ready to the map
+       side on a flop, and the park-room counters of the LZ4 pool.
    * - A whole ``.ci/run`` pinned to two cores takes 46 minutes (2,775
        seconds on a clean clone), inside the target of 60 but far from the
        aim of ten (Verification environment chapter, Continuous
@@ -338,10 +353,12 @@ Weaknesses
        waits at the integrity output while both earlier jobs still hold
        lines.
      - Neither limited the loaded runs.
-   * - In the loaded phase of ``make test-memory`` the worst LZ4-1K job
-       took 1,431 cycles, against 1,215 on an earlier version of the
-       testbench.
-     - Not traced.
+   * - In the loaded phase of ``make test-memory`` the worst LZ4-4K job
+       took 1,514 cycles and the worst LZ4-1K job 950, above four idle
+       bounds less the front-end share (820 and 436).
+     - The phase keeps up to 24 reads and fill chunks in flight on two LZ4
+       decoders with fill backpressure and DRAM jitter, a heavier load than
+       the requirement's. It has not been traced.
    * - The front end has four fill slots and four commit slots.
      - Not analysed under load. The dispatcher's fill queues are sized
        for the four fill slots, so more slots need deeper queues.
@@ -425,11 +442,9 @@ Weaknesses
        it but no fault test has run on it.
    * - The dispatcher gives a Deflate job to the lowest free slot, and a
        busy lane reports itself free for a next job, so a read can wait for
-       a busy lane while another lane is idle. Beats of a next job can also
-       hold their subchannel's output until the current job ends.
+       a busy lane while another lane is idle.
      - Holding back a busy slot's report while another slot is idle would
-       avoid most cases. The current job needs nothing from a subchannel
-       by then, so the wait is bounded.
+       avoid most cases.
    * - Each subchannel's error path keeps about 11,700 flops in the glue of
        ``rga_top`` (93,408 of the glue's 187,319 flops on the Large build).
      - Not yet checked against what belongs behind RAM wrappers.

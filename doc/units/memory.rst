@@ -83,15 +83,21 @@ dispatcher learns of a job end a cycle late and never assigns a third job
 A queued job's stripes must not enter read-side integrity before its
 decoder opens it, so each subchannel has a park buffer beside the
 integrity input: a 64-stripe queue in a RAM (``rga_fifo_ram``, enough for
-the 52 data stripes of an LZ4-4K chunk) and a two-entry queue of jobs.
+the 52 data stripes of an LZ4-4K chunk) and a four-entry queue of jobs.
 When the first stripe of an LZ4 job leaves the scheduler and its ticket is
 not the open ticket of its decoder, that stripe and every later stripe of
 the job go into the park buffer, and the scheduler output moves on to the
 next job. Once the decoder opens the job, it leaves the park buffer for
-integrity. The dispatcher queues a read only while its subchannel has no
-parked job (``sub_disp_park_idle``) and no other queued read. The job
-before it can still be parked when its decoder opens it, which is why the
-buffer holds two jobs.
+integrity. The dispatcher queues a read only while the park buffer has
+room for all of its stripes and a job entry, which it holds from the
+assignment on (chan unit chapter). The subchannel gives the room back
+(``sub_disp_park_release`` with the job's stripe count) when a parked
+job's last stripe leaves the buffer, or, for a queued job that its decoder
+opened before its first stripe came, when that stripe enters integrity.
+Parked jobs leave in the order they came, so a job whose decoder has
+opened it can wait behind an older parked job until that job's decoder
+opens it too. The older job's decoder runs a job assigned before it,
+whose stripes never wait behind this buffer, so the wait is bounded.
 
 The integrity input serves one source for a whole job, from its first
 stripe to its last. Between two jobs it takes a correction resend first,
@@ -114,23 +120,26 @@ after the decoder finished. The verdict of a queued job cannot come
 early, because read-side integrity releases a segment's verdict only
 after the decoder has taken the segment's bytes.
 
-Every decoder slot has its own output registers. Beats go through a
-two-entry register slice (``rga_top_skid``), so the decoder sees its input
-straight from a flop and the subchannel sees a ready that does not depend
-on the decoder's ready in the same cycle. This adds one cycle between
-read-side integrity and the decoder on every LZ4 and Deflate read.
+Every decoder slot has its own output registers. Beats of an LZ4 slot go
+through a two-entry register slice (``rga_top_skid``) and those of a
+Deflate slot through a RAM queue (Deflate jobs below), so the decoder sees
+its input straight from a flop and the subchannel sees a ready that does
+not depend on the decoder's ready in the same cycle. This adds one cycle
+between read-side integrity and the decoder on every LZ4 and Deflate
+read.
 
 Verdicts must still reach the decoder after the beats of their segment.
 Read-side integrity releases a verdict once the segment's last beat has
 left it, but that beat can still sit in the slice. When a resend's first
 beat reaches the decoder, the decoder rewinds and clears the verdicts of
 the restarted segments, so a pass that overtook that beat would be
-cleared and the job would never finish. Each slot therefore queues its verdicts (up to four, one
-chunk's segments) with the number of beats the slice had taken when the
-verdict arrived, and hands a verdict on only once the decoder has taken
-that many beats. A slot's job can end and the next one start while a
-verdict waits, so the ticket and the open job are checked again as it
-leaves, and a verdict of a closed job is dropped.
+cleared and the job would never finish. Each slot therefore queues its
+verdicts (up to four on an LZ4 slot, one chunk's segments) with the
+number of beats the slot had taken when the verdict arrived, and hands a
+verdict on only once the decoder has taken that many beats. A slot's job
+can end and the next one start while a verdict waits, so the ticket and
+the open job are checked again as it leaves, and a verdict of a closed
+job is dropped.
 
 The free-list responses of each subchannel reach the allocator through a
 register slice as well. In ``rga_top`` the map-table responses and write
@@ -210,10 +219,23 @@ The read then waits for the busy lane's current job to end instead of
 starting at once. Holding a busy slot's report back while another slot is
 idle and unassigned would avoid most of these cases, and is not built.
 
-A Deflate job taken as a lane's next job can hold its subchannel's output
-once the lane's second ring is full, until the current job ends. The
-current job needs nothing from any subchannel by then, so it ends as soon
-as its lines are taken, and the wait cannot close a cycle.
+A Deflate lane takes its input at decode speed, a few bytes a cycle, so
+each Deflate slot of the crossbar queues its beats in a RAM
+(``rga_fifo_ram``, 80 beats of 64 bytes, ``DEFLATE_BEAT_DEPTH``) instead
+of a two-entry slice. The queue takes beats at the integrity unit's rate
+whenever it has room, so a Deflate job leaves its subchannel's integrity
+output as fast as an LZ4 job does, and the jobs behind it on that
+subchannel never wait for the decode. The queue holds the whole first
+pass of the largest Deflate chunk (68 beats of a 4 KiB page) with room to
+spare. It never holds more than one job's first pass, because a slot is
+offered to the dispatcher only once its lane has the current job's last
+beat, so the next job's beats find the queue holding nothing else. Only a
+correction resend of that next job, which comes after its first pass, can
+fill the queue, and the resend already holds its subchannel's integrity
+input until its last stripe. The queue adds no cycle on an idle read,
+because it shows a push at its output in the next cycle, as the slice
+does. Each slot queues up to eight verdicts, a chunk's first pass and its
+resend, with the beat count that orders them behind their beats.
 
 A Deflate slot holds at most two jobs, the one its lane decodes and a
 next job. The lane takes the next job only once the current one has every
@@ -387,6 +409,10 @@ pages with the reference writer (LZ4-4K, LZ4-1K with n = 1, 2 and 4, raw
 with n = 4 and n = 1, Deflate-1K, an LZ4-4K page with two failing
 segments and a raw page with one), and 28 pages with device faults, and
 the testbench reads every line of three pages one job at a time, then
+sends four Deflate-1K reads (the last line of each chunk) followed by 36
+host reads of the LZ4-4K, LZ4-1K and raw pages of the same subchannel, one
+every 40 cycles, and fails the run if any of these reads takes more than
+four idle bounds less the front-end share, then
 sends the seven jobs with a failing segment one at a time, then the 128
 device-fault jobs one at a time, runs 203 mixed
 host reads and fills with fill backpressure, DRAM jitter and ready gaps,
@@ -523,6 +549,13 @@ lower ticket frees up meanwhile.
    * - Job accepted to first stripe command
      - 5 cycles
      - part of the 12-cycle front-end share
+   * - Mixed phase, LZ4 and raw reads behind Deflate reads on one
+       subchannel, worst read (raw, LZ4-1K, LZ4-4K)
+     - 136, 251 and 399 cycles
+     - 4 (L + 72) - 12 = 436, 436 and 4 (L + 168) - 12 = 820
+   * - Mixed phase, Deflate-1K reads, worst (four on one lane)
+     - 1,952 cycles
+     - 4 (L + 720) - 12 = 3,028
    * - ECC stripes read by error-free jobs
      - 0
      - 0
@@ -536,13 +569,13 @@ lower ticket frees up meanwhile.
      - 572
      - 572 from the layout
    * - Single-device fault, corrected LZ4-1K host read, worst line
-     - 248 cycles
+     - 262 cycles
      - L + 72 - 12 + L + 48 = 188
    * - Single-device fault, corrected LZ4-4K host read, worst line
-     - 379 cycles
+     - 414 cycles
      - L + 168 - 12 + L + 48 = 284
    * - Single-device fault, corrected raw host read, worst line
-     - 230 cycles
+     - 258 cycles
      - L + 72 - 12 + L + 48 = 188
    * - Single-device fault, corrected Deflate-1K host read, worst line
        (``make test-memory-fault-latency``)
@@ -563,8 +596,8 @@ lower ticket frees up meanwhile.
        retries, poison requests
      - 1142, 9, 9 and 9
      - 9 uncorrectable segments and 9 requests (the two-device jobs)
-   * - Reads queued behind an open LZ4 job, mixed phase
-     - 90
+   * - Reads queued behind an open LZ4 job, loaded phase
+     - 133
      - more than 0
 
 The 12 cycles taken off are the front-end share of the Budgets chapter.
@@ -583,24 +616,20 @@ its warm-up report to the next one:
      TOP_SET=top_loaded_latency top-set
    python3 dv/memory/load_trace.py --latency 40 <lines of the L = 40 phase>
 
-The figures of the last untraced run, with every bound met, are in the
-Budgets chapter. The last traced run came before the dispatcher pool
-assigned in every cycle, before queued reads were parked and before the
-raw builder held two jobs. It found that about half of an LZ4-4K read's
-time was spent waiting for a decoder (223 cycles on average at L = 40 and
-335 at L = 120).
+The figures of the last run are in the Budgets chapter. The last traced
+run, with ``+LOAD_PAGES=8 +LOAD_WRITES=0`` at L = 40, found LZ4-4K reads
+waiting 204 cycles on average in the dispatcher and LZ4-1K reads 25, and
+212 of 608 reads queued behind their decoder's open job after their first
+stripe.
 
 Limitations
 -----------
 
 * The loaded phase of ``make test-memory`` (reduced build, heavier than
-  the requirement's load, seed 5) still exceeds four idle bounds. With
-  raw jobs corrected, the worst host jobs without a failing segment,
-  accepted to line, took 1,921 cycles on LZ4-4K, 1,390 on LZ4-1K, 426 on
-  raw and 714 on Deflate-1K pages. With the stripes of a queued read held
-  at the integrity input, an earlier revision of the testbench measured
-  2,117, 1,215, 877 and 711. The LZ4-1K figure grew and has not been
-  traced.
+  the requirement's load, seed 5) still exceeds four idle bounds. The
+  worst host jobs without a failing segment, accepted to line, took 1,514
+  cycles on LZ4-4K, 950 on LZ4-1K, 310 on raw and 721 on Deflate-1K
+  pages. The phase has not been traced.
 * A corrected raw or Deflate host read misses the single-device budget,
   for the same reasons as an LZ4 read (Error path chapter, What is built).
   A Deflate lane decodes again from the failing segment's boundary, so

@@ -111,6 +111,7 @@ bind rga_top_memory_ecc rga_top_memory_ecc_stream_checker stream_checker (
 );
 
 bind rga_top_memory_xbar_slot rga_top_memory_xbar_slot_checker #(
+    .BEATS_HELD(BEATS_HELD),
     .BEAT_COUNT_WIDTH(BEAT_COUNT_WIDTH)
 ) slot_checker (
     .clk(clk),
@@ -152,7 +153,11 @@ bind rga_top_memory_sub rga_top_memory_sub_checker sub_checker (
     .integ_beat_ready(integ_beat_ready),
     .integ_beat(integ_beat),
     .integ_beat_route(integ_beat_route),
-    .chan_wait(chan_wait)
+    .chan_wait(chan_wait),
+    .chan_to_park(chan_to_park),
+    .park_in_ready(park_in_ready),
+    .chan_park_new(chan_park_new),
+    .chan_integ_job(chan_integ_job)
 );
 
 bind rga_top_memory_poison rga_top_memory_poison_checker #(

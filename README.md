@@ -78,6 +78,7 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Idle read, 4 KiB LZ4 page, Small build at 4096 pages, every line | at most L + 162 cycles (L = 40 and 120) | L + 168 | `make test-top-small` |
 | ECC stripes read in the Small build's error-free CI set | 0 | 0 | `make test-top-small` |
 | Idle read on the memory side, job accepted to line, worst line (L = 40) | 98 (LZ4-1K) and 195 (LZ4-4K) cycles | 100 and 196 | `make test-memory` |
+| LZ4 and raw reads behind Deflate reads of their subchannel, memory side, accepted to line, worst (L = 40) | raw 136, LZ4-1K 251, LZ4-4K 399 cycles | 4 x idle less 12: 436, 436, 820 | `make test-memory` |
 | ECC stripes read in error-free top-level tests | 0 | 0 | `make test-top` |
 | Single-device fault, corrected LZ4-1K host read, accepted to line (memory side, L = 40) | 252 cycles (missed) | L + 72 - 12 + L + 48 = 188 | `make test-memory-fault-latency` |
 | Single-device fault, corrected LZ4-4K host read, accepted to line (memory side, L = 40) | 383 cycles (missed) | L + 168 - 12 + L + 48 = 284 | `make test-memory-fault-latency` |
@@ -106,7 +107,7 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Encoder, Large build | worst slack +259.5 ps | 150 ps | `make synth-unit-rga_enc` |
 | Idle read, 1 KiB Deflate page, Small build at 4096 pages, every line | at most L + 326 cycles (L = 40 and 120) | L + 720 | `make top-run-top_deflate_idle_latency TOP_BUILD=SMALL` |
 | Idle read, 4 KiB Deflate page, Small build at 4096 pages, every line | at most L + 814 cycles (L = 40 and 120) | L + 2256 | `make top-run-top_deflate_idle_latency TOP_BUILD=SMALL` |
-| Loaded Deflate read, 16 outstanding with writes offered at half the host bandwidth (0.25 writes a cycle accepted), Small build at 4096 pages, worst read | 3,155 cycles at L = 40 (missed), 3,119 at L = 120 | 4 x idle: 3,040 at L = 40, 3,360 at L = 120 | `make top-run-top_deflate_loaded TOP_BUILD=SMALL` |
+| Loaded Deflate read, 16 outstanding with writes offered at half the host bandwidth (0.25 writes a cycle accepted), Small build at 4096 pages, worst read | 1,616 cycles at L = 40, 2,009 at L = 120 | 4 x idle: 3,040 at L = 40, 3,360 at L = 120 | `make top-run-top_deflate_loaded TOP_BUILD=SMALL` |
 | Deflate code construction, five sets of a page | 499 cycles | 512 | `make test-enc-code` |
 | RS decoder latency | 12 cycles, one codeword per cycle | 12 | `make test-integ` |
 | Subchannel read rate at the port | 0.875 stripes per cycle | 0.889 | `make test-chan` |
@@ -114,15 +115,15 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Map-cache hit result | 3 cycles | 3 | `make test-map` |
 | Page buffer, Large build | 146,881 cells, worst slack +150.5 ps | 150,000 cells, slack 0 | `make synth-unit-rga_pbuf` |
 | Hazard table, Large build | 76,303 cells, worst slack -122 ps (missed) | slack 0 | `make synth-unit-rga_host_hazard` |
-| Dispatcher, Large build | 54,401 cells, worst slack +244.6 ps | slack 0 | `make synth-unit-rga_chan_dispatch` |
+| Dispatcher, Large build | 55,301 cells, worst slack +319.3 ps | slack 0 | `make synth-unit-rga_chan_dispatch` |
 | Host port, Large build | 39,609 cells, worst slack +299 ps | 60,000 cells, slack 0 | `make synth-unit-rga_host_axi` |
 | Whole design, Large build, before the RS decoder was shared | 12,490,244 cells, 1,688,062 µm² without RAMs, worst slack -628.5 ps, logic above the units -162.7 ps (missed) | slack 0 | `make synth` |
 | Whole design, Small build, before the RS decoder was shared | 6,907,791 cells, 936,395 µm² without RAMs, worst slack -622.2 ps, logic above the units -145.2 ps (missed) | slack 0 | `make synth SYNTH_BUILD=SMALL` |
 | Reads of free pages placed past parked reads, held-page phase | 3,975, longest wait at the port 9 cycles | | `make test-hazard` |
 | Reads of other pages while eight reads of one page are held, reduced build, worst read | 180 cycles, none over its idle bound plus 32 | idle bound plus 32 | `make top-run-top_held_read_other_pages` |
 | Idle read, Large build at 4096 pages, every line | at most L + 66 (LZ4-1K) and L + 162 (LZ4-4K) cycles (L = 40 and 120) | L + 72 and L + 168 | `make test-top-large` |
-| Loaded read, 16 outstanding with writes at half the host bandwidth (0.500 and 0.496 writes a cycle accepted), Large build at 4096 pages, worst read | raw 109, LZ4-1K 235, LZ4-4K 372 cycles at L = 40; raw 177, LZ4-1K 314, LZ4-4K 474 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-run-top_loaded_latency TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large TOP_ARGS=+PAGES=4096` |
-| Loaded read, 16 outstanding with writes offered at half the host bandwidth (0.25 writes a cycle accepted), Small build at 4096 pages, worst read | raw 105, LZ4-1K 296, LZ4-4K 753 cycles at L = 40; raw 174, LZ4-1K 530, LZ4-4K 979 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-set TOP_BUILD=SMALL TOP_ARGS=+PAGES=4096 TOP_SET=top_loaded_latency` |
+| Loaded read, 16 outstanding with writes at half the host bandwidth (0.500 and 0.496 writes a cycle accepted), Large build at 4096 pages, worst read, before the Deflate slot queue and the park-room rule | raw 109, LZ4-1K 235, LZ4-4K 372 cycles at L = 40; raw 177, LZ4-1K 314, LZ4-4K 474 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-run-top_loaded_latency TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large TOP_ARGS=+PAGES=4096` |
+| Loaded read, 16 outstanding with writes offered at half the host bandwidth (0.25 writes a cycle accepted), Small build at 4096 pages, worst read | raw 120, LZ4-1K 331, LZ4-4K 626 cycles at L = 40; raw 176, LZ4-1K 420, LZ4-4K 789 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-run-top_loaded_latency TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096` |
 | Loaded read over pages of every mode together, 16 outstanding with writes at half the host bandwidth, half of them needing fills (0.499 writes a cycle accepted), Small build at 4096 pages, worst read | raw 184, LZ4-1K 4,921 (missed), LZ4-4K 5,877 (missed), Deflate-1K 2,340, Deflate-4K 7,257 cycles at L = 40; raw 300, LZ4-1K 4,773 (missed), LZ4-4K 5,704 (missed), Deflate-1K 1,817, Deflate-4K 6,736 at L = 120 | 4 x idle: 448 (raw, LZ4-1K), 832 (LZ4-4K), 3,040 (Deflate-1K) at L = 40; 768, 1,152, 3,360 at L = 120 | `make top-run-top_loaded_mixed TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096` |
 | Single-device fault in the middle data stripe of a Deflate-4K page, lines 35 and 60, added over the clean read (Small build, L = 40) | 712 and 710 cycles with the device named, 110 and 709 without (missed) | L + 48 = 88 | `make top-run-top_fault_deflate4k TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096` |
 
