@@ -225,9 +225,10 @@ Missed targets
        0.250 writes a cycle (0.249 at L = 120) against the 0.5 offered, and
        its reads met every bound (worst raw 105, LZ4-1K 296 and LZ4-4K 753
        cycles at L = 40 against 448, 448 and 832; 174, 530 and 979 at
-       L = 120 against 768, 768 and 1,152). On the reduced build, before
-       the dispatcher change, the test missed (LZ4-4K 1,138 and LZ4-1K 731
-       at L = 40).
+       L = 120 against 768, 768 and 1,152). On the reduced build (seed 1)
+       the test misses its LZ4 bounds: LZ4-4K 1,019 and LZ4-1K 650 cycles
+       at L = 40 against 832 and 448, and 1,422 and 1,033 at L = 120
+       against 1,152 and 768.
      - 0.25 writes a cycle is the rate at which the Small build's two
        compressors evict. The Large build accepted 0.500 and 0.496 writes
        a cycle in the same test and met every bound (README).
@@ -387,9 +388,13 @@ Weaknesses
    * - The top-level cycle budgets of the shipped builds are scaled from
        the reduced build's by the frame count, not measured, and the
        host master's progress watchdog (50,000 cycles) has not been seen
-       to fire.
-     - The budget and an earlier age limit did fire, on
-       ``top_flush_write_mid`` and ``top_deflate_traffic``.
+       to fire. The age limit of 100,000 cycles per request has a narrow
+       margin in ``top_deflate_traffic``, whose oldest request reached
+       85,033 cycles on the reduced build, and the Small build's CI set
+       has not been run with it.
+     - The budget did fire, on ``top_flush_write_mid``.
+       ``top_deflate_traffic`` reads Deflate pages with backpressure on
+       every channel through the reduced build's single Deflate decoder.
    * - The front-end testbench fails a drain after 20,000 cycles without a
        response, not after 20,000 cycles in all.
      - With one-line eviction-stream FIFOs, drains against the test's

@@ -774,7 +774,7 @@ Deflate decoder and reached its budget in its second value of L.
      - pass
      - 381,194
    * - ``top_deflate_loaded``
-     - fail: Deflate-1K read of 6,402 cycles at L = 40 against 3,040, then
+     - fail: Deflate-1K read of 5,580 cycles at L = 40 against 3,040, then
        the budget
      - 1,000,000
    * - ``top_two_device_fault``
@@ -872,6 +872,89 @@ L + 48 bound, in 34 of its cases (913,232 cycles).
   ``ERR_POISONED`` up by 2 for the two poisoned pages.
 * ``top_poison_race``, ``top_held_read_other_pages`` and
   ``top_write_waits_frame`` pass (21,148, 21,620 and 56,374 cycles).
+
+With the age limit back, every test of ``make test-top-all`` was run on
+the reduced build at seed 1 (``make top-run-<test>``, two at a time).
+None stopped on the age limit. The three tests of the table below that
+are new fail on the design as it stands (known-issues list), and the
+other failures are the ones listed above, with ``top_loaded_latency``
+missing its LZ4 bounds (known-issues list). ``top_commands`` first ran past the 1,800 s
+wall-clock limit on a machine at load 20 and passed in 396,230 cycles
+when run again. Every test not in the table passed with no request open
+for more than 20,000 cycles. The Small build's CI set has not been run
+with the age limit, because the Small testbench build was killed for
+want of memory on the shared machine.
+
+.. list-table:: Age limit, reduced build, seed 1
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Test
+     - Result
+     - Oldest request (cycles)
+   * - ``top_deflate_reset_mid_traffic``
+     - pass, with its limit at 350,000
+     - 159,341
+   * - ``top_deflate_traffic``
+     - pass
+     - 85,033
+   * - ``top_deflate_single_symbol``
+     - pass
+     - 42,691
+   * - ``top_flush_under_traffic``
+     - pass
+     - 33,394
+   * - ``top_commands``
+     - pass
+     - 31,640
+   * - ``top_fault_under_load``
+     - pass
+     - 29,785
+   * - ``top_backpressure``
+     - pass
+     - 28,691
+   * - ``top_fill_starvation``
+     - pass
+     - 26,953
+   * - ``top_evict_pressure``
+     - pass
+     - 24,845
+   * - ``top_flush_slab_full``
+     - pass
+     - 23,277
+   * - ``top_two_device_fault``
+     - pass
+     - 22,362
+   * - ``top_poisoned_page_write``
+     - pass
+     - 21,336
+   * - ``top_zero_range_evict_race``
+     - fail: ``a_evict_not_dropped`` at offset -2 (page never stored)
+     - not reached
+   * - ``top_poison_raw_convert``
+     - fail: ``ERR_POISONED`` 0 and no line poisoned, on every page
+     - 568
+   * - ``top_free_stripes``
+     - fail: 12 wrong ``FREE_STRIPES`` reads
+     - 6,808
+   * - ``top_deflate_loaded``
+     - fail: bound, then cycle budget
+     - not reached
+   * - ``top_fault_device_sweep``
+     - fail: cycle budget
+     - not reached
+   * - ``top_fault_every_mode``
+     - fail: L + 48 in 34 cases
+     - 1,386
+   * - ``top_loaded_latency``
+     - fail: LZ4 bounds
+     - 1,422
+   * - ``top_fault_latency``
+     - fail: L + 48
+     - 35
+   * - ``top_scrub``
+     - fail: scrub corrected nothing
+     - 8,733
 
 The CI set passed on the reduced build with the earlier testbench at
 ``-O0``, including ``top_backpressure`` and ``top_axi_errors`` with every
