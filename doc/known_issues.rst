@@ -25,10 +25,11 @@ chapter). One is known.
    * - A zero-range step can drop a page's dirty frame in the cycle
        before the page buffer places that frame's eviction. The eviction
        then streams the dropped frame and commits its old lines after the
-       step, so the zeroed page reads old data. ``top_zero_range_evict_race``
-       fails on the reduced build, seed 1, at offset -2 of its sweep (page
-       never stored, the new page's AW 5 cycles before the ``CMD`` write)
-       on ``a_evict_not_dropped`` of the page buffer's checker.
+       step, so the zeroed page reads old data.
+       ``top_zero_range_evict_race`` fails on the reduced and Small
+       builds, seed 1, at offset -2 of its sweep (page never stored, the
+       new page's AW 5 cycles before the ``CMD`` write) on
+       ``a_evict_not_dropped`` of the page buffer's checker.
      - The hazard table places the eviction victim without seeing the
        drop of its page that is still on its way to the page buffer.
 
@@ -43,8 +44,9 @@ Wrong register values
      - Reason
    * - ``FREE_STRIPES[s]`` counts the stripes below ``SLAB_BASE``, and
        counts before the first init. ``top_free_stripes`` fails on the
-       reduced build (seed 1): with ``SLAB_LIMIT`` at ``SLAB_BASE`` + 100
-       and at 5 before any init it reads 612 and 5 instead of 0, and after
+       reduced and Small builds (seed 1). On the reduced build, with
+       ``SLAB_LIMIT`` at ``SLAB_BASE`` + 100 and at 5 before any init it
+       reads 612 and 5 instead of 0, and after
        an init with a limit of 0, raising the limit to ``SLAB_BASE`` / 2
        reads 256 and then ``SLAB_BASE`` + 30 reads 542, both against the
        expected 0 and 30. An init with the limits in place leaves the
@@ -104,7 +106,8 @@ Not built or not connected
    * - A poison request on a page stored raw changes nothing: no fill, no
        eviction, no line-poison mask and no count in ``ERR_POISONED``, so
        the failing lines read OKAY again once the fault is gone.
-       ``top_poison_raw_convert`` fails on the reduced build (seed 1) for
+       ``top_poison_raw_convert`` fails on the reduced and Small builds
+       (seed 1) for
        ``SEG_LOG2`` 0, 1 and 2: the failing read gets SLVERR, but
        ``ERR_POISONED`` stays 0, every line reads OKAY afterwards and the
        entry stays raw without ``poison``.
@@ -390,8 +393,7 @@ Weaknesses
        host master's progress watchdog (50,000 cycles) has not been seen
        to fire. The age limit of 100,000 cycles per request has a narrow
        margin in ``top_deflate_traffic``, whose oldest request reached
-       85,033 cycles on the reduced build, and the Small build's CI set
-       has not been run with it.
+       85,033 cycles on the reduced build.
      - The budget did fire, on ``top_flush_write_mid``.
        ``top_deflate_traffic`` reads Deflate pages with backpressure on
        every channel through the reduced build's single Deflate decoder.

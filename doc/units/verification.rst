@@ -881,9 +881,11 @@ other failures are the ones listed above, with ``top_loaded_latency``
 missing its LZ4 bounds (known-issues list). ``top_commands`` first ran past the 1,800 s
 wall-clock limit on a machine at load 20 and passed in 396,230 cycles
 when run again. Every test not in the table passed with no request open
-for more than 20,000 cycles. The Small build's CI set has not been run
-with the age limit, because the Small testbench build was killed for
-want of memory on the shared machine.
+for more than 20,000 cycles. On the Small build at 4096 pages
+(``TOP_BUILD=SMALL``, seed 1, the targets of ``make test-top-small`` run
+two at a time) every test of the CI set passes with the age limit, the
+oldest request reaching 32,430 cycles in ``top_evict_pressure``, and the
+three new tests fail as on the reduced build.
 
 .. list-table:: Age limit, reduced build, seed 1
    :header-rows: 1
