@@ -10,31 +10,12 @@ are reported but do not stop the run.
 Data corruption and hangs
 -------------------------
 
-A release has none of these. The read-tag fault, the raw page's unread
-line-poison mask, the three poison ordering faults found by reasoning and
-the init hang on a half-accepted write that this list named are fixed,
+A release has none of these, and none is known. The read-tag fault, the
+raw page's unread line-poison mask, the three poison ordering faults found
+by reasoning, the init hang on a half-accepted write and the eviction
+placed beside a zero-range step's drop that this list named are fixed,
 and each fix has a test or an assertion (Verification environment
-chapter). One is known.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Issue
-     - Reason
-   * - A zero-range step can drop a page's dirty frame in the cycle
-       before the page buffer places that frame's eviction. The eviction
-       then streams the dropped frame and commits its old lines after the
-       step, so the zeroed page reads old data. ``top_zero_range_evict_race``
-       fails on the reduced build, seed 1, at offset -2 of its sweep (page
-       never stored, the new page's AW 5 cycles before the ``CMD`` write)
-       on ``a_evict_not_dropped`` of the page buffer's checker.
-     - The hazard table now keeps ``no_evict`` of the page set until the
-       step has left stage C (Hazard table chapter, Page-buffer rules),
-       and ``make test-hazard`` and the hazard proof check the rule. On
-       that RTL ``top_zero_range_evict_race`` passes on the reduced build
-       (seed 1, 130 trials). It has not been run on the Small build, so
-       the entry stays until it passes there.
+chapter, Hazard table chapter).
 
 Wrong register values
 ---------------------
