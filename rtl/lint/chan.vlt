@@ -3,6 +3,8 @@
 lint_off -rule PINCONNECTEMPTY -file "*rtl/chan/rga_chan*.sv" -match "*'fifo_count'*"
 // The dispatcher picks decoders from the pool's own assignments and never reads the pool's busy mask
 lint_off -rule PINCONNECTEMPTY -file "*rtl/chan/rga_chan_dispatch.sv" -match "*'pool_busy'*"
+// The Deflate pool is built with QUEUED off and never queues a read, so its queued flag has no reader
+lint_off -rule PINCONNECTEMPTY -file "*rtl/chan/rga_chan_dispatch.sv" -match "*'pool_disp_queued'*"
 // The reciprocal multiply keeps only the quotient bits of its product
 lint_off -rule UNUSEDSIGNAL -file "*rtl/chan/rga_chan_ecc_addr.sv" -match "*product*"
 // Checkers take whole structs and look at some of their fields
