@@ -150,7 +150,11 @@ Missed targets
        ``rga_infl`` misses by 628.5 ps (622.2 on Small, 605 after its
        next-job tables, ``make synth-unit-rga_infl``), ``rga_lzd`` by
        517.9 ps, ``rga_integ_fix`` by 202.0 ps and ``rga_host_hazard`` by
-       42.0 ps. The logic above the units misses by 162.7 ps on the Large
+       42.0 ps. On its own, ``rga_host_hazard`` now misses by 121.5 ps
+       (``make synth-unit-rga_host_hazard``, 76,303 cells) on the same path
+       from ``host_haz_read`` through the read lane's match to the
+       unresolved counts, after the delayed ``no_evict`` release that adds
+       no gate to it. The rise from 42 ps is not traced. The logic above the units misses by 162.7 ps on the Large
        build and 145.2 ps on the Small one, on the hazard table's write and
        victim readies. The Large run predates the dispatcher's hold
        register and also shows ``chan_integ_job`` into ``rga_integ_rd`` at
@@ -466,6 +470,18 @@ Weaknesses
        flops. ``rga_chan_ring_checker``, ``rga_chan_return_checker``,
        ``rga_chan_dispatch_checker`` and other units' checkers still use
        ``$stable``.
+   * - After an uncorrectable map-table stripe, its four pages are
+       installed as zero entries without a statistics change, so a later
+       commit or zero-range step on one of them takes one from
+       ``STAT_PAGES[0]`` while its old mode still counts it.
+     - Found by reading the map walker and the statistics events. The
+       Interface chapter (Statistics) gives the counts after such a stripe
+       only until the page is next changed.
+   * - The Interface chapter (Poison) says a partial write leaves a
+       poisoned line poisoned, and the Page buffer chapter says a line
+       filled by several partial writes loses its poison.
+     - Found by reading the two chapters. Which one the page buffer does
+       has not been checked against a test.
    * - Map lookups run at half rate while a flush or invalidate scan runs.
      - Scan operations alternate with requests in the ``rga_map``
        pipeline.
