@@ -244,9 +244,11 @@ build accepts nearly all the offered writes here.
 
 The table gives the worst read from AR to R on the Small build at 4096
 pages (``make top-run-top_loaded_mixed TOP_BUILD=SMALL
-TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``, seed 1). The LZ4
-bounds are missed by several times, at both values of L (known-issues
-list). Deflate-4K reads have no bound of their own.
+TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``, seed 1), which
+accepted 0.503 writes a cycle at L = 40 and 0.499 at L = 120. Every read
+meets its bound except one LZ4-1K read at L = 40, which took 527 cycles
+against 448 (known-issues list). Deflate-4K reads have no bound of their
+own.
 
 .. list-table:: ``top_loaded_mixed``, Small build, seed 1
    :header-rows: 1
@@ -262,73 +264,73 @@ list). Deflate-4K reads have no bound of their own.
      - 40
      - 86
      - 11
-     - 10.0
+     - 10.1
      - 448
    * - Raw
      - 40
      - 85
-     - 184
-     - 83.5
+     - 181
+     - 89.5
      - 448
    * - LZ4-1K
      - 40
      - 333
-     - 4,921
-     - 965.2
+     - 527
+     - 143.6
      - 448
    * - LZ4-4K
      - 40
      - 352
-     - 5,877
-     - 1,522.1
+     - 613
+     - 213.3
      - 832
    * - Deflate-1K
      - 40
      - 74
-     - 2,340
-     - 706.0
+     - 1,226
+     - 619.7
      - 3,040
    * - Deflate-4K
      - 40
      - 70
-     - 7,257
-     - 3,008.0
+     - 5,117
+     - 2,787.9
      - none
    * - Zero
      - 120
      - 69
-     - 11
+     - 12
      - 10.1
      - 768
    * - Raw
      - 120
      - 79
-     - 300
-     - 162.6
+     - 241
+     - 160.7
      - 768
    * - LZ4-1K
      - 120
      - 343
-     - 4,773
-     - 1,313.9
+     - 429
+     - 194.9
      - 768
    * - LZ4-4K
      - 120
      - 334
-     - 5,704
-     - 1,813.7
+     - 665
+     - 255.5
      - 1,152
    * - Deflate-1K
      - 120
      - 82
-     - 1,817
-     - 651.6
+     - 1,347
+     - 672.8
      - 3,360
    * - Deflate-4K
      - 120
      - 93
-     - 6,736
-     - 3,004.3
+     - 5,111
+     - 3,153.1
      - none
 
 The Large build has not run the test.

@@ -10,30 +10,15 @@ are reported but do not stop the run.
 Data corruption and hangs
 -------------------------
 
-A release has none of these, and none is known. The read-tag fault, the
+A release has none of these. None has been seen in a test, but one
+possible hang was found by reading and is not yet mended or reproduced: a
+poison request that waits for a frame credit while its page's own dirty
+frame is first in eviction order (Weaknesses). The read-tag fault, the
 raw page's unread line-poison mask, the three poison ordering faults found
 by reasoning, the init hang on a half-accepted write and the eviction
 placed beside a zero-range step's drop that this list named are fixed,
 and each fix has a test or an assertion (Verification environment
 chapter, Hazard table chapter).
-
-Wrong register values
----------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Issue
-     - Reason
-   * - ``top_free_stripes`` has not been run since ``rga_alloc`` was
-       mended. Before the mend it failed on the reduced build (seed 1):
-       with ``SLAB_LIMIT`` at ``SLAB_BASE`` + 100 and at 5 before any init
-       ``FREE_STRIPES`` read 612 and 5 instead of 0, and after an init with
-       a limit of 0, raising the limit to ``SLAB_BASE`` / 2 read 256 and
-       then ``SLAB_BASE`` + 30 read 542, against the expected 0 and 30.
-     - Not run after the mend. The same register sequences pass in
-       ``make test-alloc``.
 
 Not built or not connected
 --------------------------
@@ -196,30 +181,11 @@ Missed targets
        test's own run cannot go above 64. Reaching 80 needs a wider
        decoder bus. The whole-stripe splitter raised ``rga_integ_rd`` from
        66,738 to 115,306 cells per subchannel.
-   * - Since the Deflate slot queue and the park-room rule, six of the
-       eleven tests of the Small build's CI set have run (``top_idle_latency``,
-       ``top_write_read``, ``top_backpressure``, ``top_axi_errors``,
-       ``top_reset_mid_traffic`` and ``top_reset_first_cycle``, all passing),
-       and ``make test-chan``, ``make test-integ``, ``make elab`` and the
-       lint of ``rga_top`` have not run. ``make test-dispatch``, ``make
-       test-memory`` and the lint of ``rga_top_memory`` (Small) and
-       ``rga_chan_dispatch`` (Large and Small) pass.
-     - The shared machine's builds did not leave time for the rest. Jobs
-       now carry a ``queued`` bit, which widens ``read_job_t`` in every
-       unit that passes it.
-   * - Loaded reads over every mix of stored pages are not yet shown to
-       meet four idle bounds. ``top_loaded_mixed`` has not run on this
-       tree, and the Large build has not run any loaded test since the
-       Deflate slot queue and the park-room rule for queued LZ4 reads.
-     - On the Small build with no write load, ``make
-       top-run-top_loaded_latency TOP_BUILD=SMALL
-       TOP_BUILD_DIR=build/top_small TOP_ARGS="+PAGES=4096 +LOAD_PAGES=10
-       +LOAD_DEFLATE=2 +LOAD_WRITES=0 +LOADED_READS=600"`` meets every
-       bound (worst raw 87, LZ4-1K 233, LZ4-4K 260 and Deflate-1K 1,482
-       cycles at L = 40, and 168, 386, 395 and 1,519 at L = 120), where it
-       missed before (LZ4-4K 2,263 and LZ4-1K 1,552 at L = 40). With
-       ``+LOAD_PAGES=8`` and no Deflate page the worst LZ4-4K read took 558
-       cycles at L = 40 and 783 at L = 120 (737 and 936 before).
+   * - The Large build has not run a loaded test since the Deflate slot
+       queue and the park-room rule for queued LZ4 reads.
+     - Its top-level build did not fit in the time left. The Small build
+       runs ``top_loaded_latency`` and ``top_loaded_mixed`` (entries
+       below).
    * - The Small build does not accept writes at half the host bandwidth
        while ``top_loaded_latency`` measures its loaded reads. It took
        0.250 writes a cycle at both values of L against the 0.5 offered,
@@ -239,8 +205,7 @@ Missed targets
        failed device, named and not named, and every read returns its data
        with OKAY (0 SLVERR), but 28 of its cases add more than L + 48 = 88
        cycles over the clean read: worst raw 120, LZ4-1K 146, LZ4-4K 135,
-       Deflate-1K 142 and Deflate-4K 131. ``top_fault_deflate4k`` (Small
-       build) has not been run. ``top_fault_latency`` adds 99
+       Deflate-1K 142 and Deflate-4K 131. ``top_fault_latency`` adds 99
        cycles to an LZ4-1K line. ``top_fault_device_sweep`` uses up its
        cycle budget (Weaknesses). ``top_two_device_fault``,
        ``top_fault_misnamed_device``, ``top_fault_under_load``,
@@ -250,37 +215,19 @@ Missed targets
        ``top_poison_raw_convert`` pass.
        ``top_scrub`` fails (entry above).
      - The single-device budget is missed (entry above).
-   * - ``top_loaded_mixed`` fails on the Small build. With twelve pages of
-       every mode read together, 16 reads outstanding and writes at half
-       the host bandwidth, half of them needing fills, the worst LZ4-1K
-       read took 4,921 cycles and the worst LZ4-4K read 5,877 at L = 40
-       (bounds 448 and 832), and 4,773 and 5,704 at L = 120 (bounds 768
-       and 1,152). Raw, zero and Deflate-1K reads met their bounds
-       (Budgets chapter, Loaded reads over every mode). The Large build
-       has not run the test.
-     - Not traced from this test. The wait of a Deflate next job's beats
-       at its subchannel's integrity output (Weaknesses) holds every later
-       job of that subchannel, LZ4 and raw reads included, and is a
-       suspect.
-   * - ``top_fault_deflate4k`` fails on the Small build at L = 40. With
-       device 4 flipped in the data stripe that holds the middle of a
-       Deflate-4K page, every read returns its data with OKAY, but line 35
-       takes 712 cycles more than its clean read with the device named in
-       ``ERASED_DEVICE`` and 110 without, and line 60 takes 710 and 709
-       more, against L + 48 = 88.
-     - The lane decodes the page again from the checkpoint of the failing
-       segment (single-device entry above). Why naming the device makes
-       line 35 slower is not traced.
-   * - ``top_fault_log_device`` fails on either line it reads. With
-       device 1 flipped in every stripe of a raw page's slab, lines 22 and
-       40 return their data with OKAY, but the correction's log entry
-       names device 0, where the Interface chapter (Errors) asks for the
-       implicated device, device 1.
-     - Not traced from the ports. In both reads the first codeword of the
-       failing segment has its check bytes on devices 0 and 1 and fails
-       blind, while the others are corrected blind on device 1. Erasing
-       device 0 restores the segment, and the entry naming that erasure
-       and not the blind corrections' device is the suspect.
+   * - ``top_loaded_mixed`` fails on the Small build on one bound. With
+       twelve pages of every mode read together, about three to a
+       subchannel, 16 reads outstanding and writes at half the host
+       bandwidth (0.503 a cycle accepted), half of them needing fills, the
+       worst LZ4-1K read took 527 cycles at L = 40 against 448. Every other
+       read met its bound (worst LZ4-4K 613 against 832, raw 181, Deflate-1K
+       1,226 against 3,040; at L = 120 LZ4-1K 429 against 768 and LZ4-4K
+       665 against 1,152). Budgets chapter, Loaded reads over every mode.
+     - Two causes were found and mended, the Deflate next job's beats held
+       at the subchannel's integrity output and the pool that offered only
+       its earliest read, which brought the worst LZ4-1K read from 4,921 to
+       527 and the worst LZ4-4K read from 5,877 to 613. The last miss has
+       not been traced. The test has not run on the Large build.
    * - The fault-injection campaign (``make test-top-campaign``, outside
        CI) has not run with raw and Deflate correction in place. Before it,
        the reduced build gave 240 trials over four seeds and the Small

@@ -885,57 +885,28 @@ L + 48 bound, in 34 of its cases (913,232 cycles).
 * ``top_poison_race``, ``top_held_read_other_pages`` and
   ``top_write_waits_frame`` pass (21,148, 21,620 and 56,374 cycles).
 
-The three tests below were run on the Small build at 4096 pages, seed 1
-(``make top-run-<test> TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small
-TOP_ARGS=+PAGES=4096``). All three fail on the current design, and each
-is listed in the known-issues list.
+The six tests added with the loaded-read, fault-log, zero-range, poison
+conversion and ``FREE_STRIPES`` fixes were run on the Small build at 4096
+pages, seed 1 (``make top-run-<test> TOP_BUILD=SMALL
+TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``), on the tree that
+holds all of those fixes. Each of them failed on the tree before its fix.
 
-* ``top_loaded_mixed`` (222,321 cycles) misses the LZ4-1K and LZ4-4K
-  bounds at L = 40 and L = 120. Its figures are in the Budgets chapter,
-  Loaded reads over every mode.
-* ``top_fault_deflate4k`` (19,589 cycles) returns every line with
-  OKAY and the model's data, but each faulted read adds more than
-  L + 48 = 88 cycles to its clean read.
-* ``top_fault_log_device`` (6,292 cycles) returns both lines with OKAY
-  and the model's data, and ``ERR_CORRECTED`` rises by 4 for each, but the
-  correction's log entry names device 0 for both lines, where device 1
-  failed.
-
-.. list-table:: ``top_fault_deflate4k``, Small build, seed 1, L = 40
-   :header-rows: 1
-   :widths: 16 24 20 20 20
-
-   * - Line
-     - ``ERASED_DEVICE``
-     - Clean read
-     - Faulted read
-     - Extra (bound 88)
-   * - 35
-     - device 4 named
-     - 1,102
-     - 1,814
-     - 712
-   * - 60
-     - device 4 named
-     - 1,494
-     - 2,204
-     - 710
-   * - 35
-     - not named
-     - 1,102
-     - 1,212
-     - 110
-   * - 60
-     - not named
-     - 1,494
-     - 2,203
-     - 709
+* ``top_fault_deflate4k`` passes. The faulted reads of lines 35 and 60
+  add 17 and 14 cycles to their clean reads (1,102 and 1,494 cycles),
+  with device 4 named in ``ERASED_DEVICE`` or not, against L + 48 = 88.
+* ``top_fault_log_device`` passes. The correction entry names device 1
+  for lines 22 and 40, with ``ERR_CORRECTED`` up by 4 for each.
+* ``top_free_stripes``, ``top_poison_raw_convert`` and
+  ``top_zero_range_evict_race`` pass.
+* ``top_loaded_mixed`` fails on one LZ4-1K read of 527 cycles at L = 40
+  against 448 (Budgets chapter, Loaded reads over every mode, and the
+  known-issues list).
 
 With the age limit back, every test of ``make test-top-all`` was run on
-the reduced build at seed 1 (``make top-run-<test>``, two at a time).
-None stopped on the age limit. The three tests of the table below that
-are new fail on the design as it stands (known-issues list), and the
-other failures are the ones listed above, with ``top_loaded_latency``
+the reduced build at seed 1 (``make top-run-<test>``, two at a time),
+before the fixes above were merged. None stopped on the age limit. The
+three tests of the table below that are new failed then, and the other
+failures are the ones listed above, with ``top_loaded_latency``
 missing its LZ4 bounds (known-issues list). ``top_commands`` first ran past the 1,800 s
 wall-clock limit on a machine at load 20 and passed in 396,230 cycles
 when run again. Every test not in the table passed with no request open

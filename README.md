@@ -124,7 +124,7 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Idle read, Large build at 4096 pages, every line | at most L + 66 (LZ4-1K) and L + 162 (LZ4-4K) cycles (L = 40 and 120) | L + 72 and L + 168 | `make test-top-large` |
 | Loaded read, 16 outstanding with writes at half the host bandwidth (0.500 and 0.496 writes a cycle accepted), Large build at 4096 pages, worst read, before the Deflate slot queue and the park-room rule | raw 109, LZ4-1K 235, LZ4-4K 372 cycles at L = 40; raw 177, LZ4-1K 314, LZ4-4K 474 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-run-top_loaded_latency TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large TOP_ARGS=+PAGES=4096` |
 | Loaded read, 16 outstanding with writes offered at half the host bandwidth (0.25 writes a cycle accepted), Small build at 4096 pages, worst read | raw 120, LZ4-1K 331, LZ4-4K 626 cycles at L = 40; raw 176, LZ4-1K 420, LZ4-4K 789 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-run-top_loaded_latency TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096` |
-| Loaded read over pages of every mode together, 16 outstanding with writes at half the host bandwidth, half of them needing fills (0.499 writes a cycle accepted), Small build at 4096 pages, worst read | raw 184, LZ4-1K 4,921 (missed), LZ4-4K 5,877 (missed), Deflate-1K 2,340, Deflate-4K 7,257 cycles at L = 40; raw 300, LZ4-1K 4,773 (missed), LZ4-4K 5,704 (missed), Deflate-1K 1,817, Deflate-4K 6,736 at L = 120 | 4 x idle: 448 (raw, LZ4-1K), 832 (LZ4-4K), 3,040 (Deflate-1K) at L = 40; 768, 1,152, 3,360 at L = 120 | `make top-run-top_loaded_mixed TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096` |
-| Single-device fault in the middle data stripe of a Deflate-4K page, lines 35 and 60, added over the clean read (Small build, L = 40) | 712 and 710 cycles with the device named, 110 and 709 without (missed) | L + 48 = 88 | `make top-run-top_fault_deflate4k TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096` |
+| Loaded read over pages of every mode together, 16 outstanding with writes at half the host bandwidth, half of them needing fills (0.503 and 0.499 writes a cycle accepted), Small build at 4096 pages, worst read | raw 181, LZ4-1K 527 (missed), LZ4-4K 613, Deflate-1K 1,226, Deflate-4K 5,117 cycles at L = 40; raw 241, LZ4-1K 429, LZ4-4K 665, Deflate-1K 1,347, Deflate-4K 5,111 at L = 120 | 4 x idle: 448 (raw, LZ4-1K), 832 (LZ4-4K), 3,040 (Deflate-1K) at L = 40; 768, 1,152, 3,360 at L = 120 | `make top-run-top_loaded_mixed TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096` |
+| Single-device fault in the middle data stripe of a Deflate-4K page, lines 35 and 60, added over the clean read (Small build, L = 40) | 17 and 14 cycles, with the device named or not | L + 48 = 88 | `make top-run-top_fault_deflate4k TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096` |
 
 Synthesis at the slow corner before placement is reported by `make synth` and `make synth-units` in the Synthesis chapter, one row per block and build. Timing at 450 MHz is not yet closed.
