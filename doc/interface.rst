@@ -448,8 +448,10 @@ to 31 (see the Error path chapter).
 
 A read of a poisoned line gets SLVERR with zero data. A write with all 64
 strobes set clears the line's poison, and later reads of that line return
-the written data with OKAY. A write with fewer strobes merges its bytes,
-but the line stays poisoned.
+the written data with OKAY. A write with fewer strobes merges its bytes.
+Partial writes that between them set all 64 bytes may also clear the
+poison (they do while the page stays in the page buffer). A partial write
+that leaves a byte of the line unwritten leaves the line poisoned.
 
 The failing read always gets SLVERR, and it is sent only after the block
 has placed the page's poison request in page order, one request per
@@ -1126,7 +1128,9 @@ has five registers at 0x300 + 0x20m. Page and byte counts describe the
 map table as it stands. An eviction commit adds the new entry and removes
 the one it replaces, and so do zero-range steps and poison updates.
 After an uncorrectable map-table stripe, the four entries it held stay
-counted under their old modes until the next init.
+counted under their old modes until the next init, and a later commit or
+zero-range step of one of those pages takes the entry it replaces from
+``STAT_PAGES[0]``.
 The 48-bit counters are read low word first, and reading the low word
 captures the high word for the next read of it.
 

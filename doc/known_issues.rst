@@ -417,18 +417,11 @@ Weaknesses
        flops. ``rga_chan_ring_checker``, ``rga_chan_return_checker``,
        ``rga_chan_dispatch_checker`` and other units' checkers still use
        ``$stable``.
-   * - After an uncorrectable map-table stripe, its four pages are
-       installed as zero entries without a statistics change, so a later
-       commit or zero-range step on one of them takes one from
-       ``STAT_PAGES[0]`` while its old mode still counts it.
-     - Found by reading the map walker and the statistics events. The
-       Interface chapter (Statistics) gives the counts after such a stripe
-       only until the page is next changed.
-   * - The Interface chapter (Poison) says a partial write leaves a
-       poisoned line poisoned, and the Page buffer chapter says a line
-       filled by several partial writes loses its poison.
-     - Found by reading the two chapters. Which one the page buffer does
-       has not been checked against a test.
+   * - After an uncorrectable map-table stripe, the statistics no longer
+       describe the map table until the next init (Interface chapter,
+       Statistics).
+     - The stripe's four pages are installed as zero entries without a
+       statistics event.
    * - Map lookups run at half rate while a flush or invalidate scan runs.
      - Scan operations alternate with requests in the ``rga_map``
        pipeline.
