@@ -228,6 +228,25 @@ Missed targets
        its earliest read, which brought the worst LZ4-1K read from 4,921 to
        527 and the worst LZ4-4K read from 5,877 to 613. The last miss has
        not been traced. The test has not run on the Large build.
+   * - ``top_loaded_crowded`` fails on the Small build (``make
+       top-run-top_loaded_crowded TOP_BUILD=SMALL
+       TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``, seed 1). Half
+       of its 16 outstanding reads went to two LZ4-4K pages of 38 and 40
+       data stripes on subchannel 0, the rest to LZ4-1K and raw pages on
+       subchannels 1 to 3 and to a zero page, with writes accepted at
+       0.514 a cycle. At L = 40, 38 of 103 reads missed four times their
+       idle bound: the worst LZ4-4K read took 1,335 cycles against 832
+       (mean 928) and the worst LZ4-1K read 512 against 448. At L = 120,
+       24 LZ4-4K reads missed, the worst at 1,384 cycles against 1,152,
+       while LZ4-1K (408), raw (153) and zero reads (10) met their bounds.
+     - Not traced with this test. In a traced run of the same kind of
+       load, read-side integrity took one job of the crowded subchannel
+       at a time and fed each LZ4-4K job only as fast as its decoder
+       consumed it, so those jobs were served one after another at one
+       decoder's rate. Meanwhile the LZ4 pool gave decoders to jobs of
+       that subchannel, which held them while waiting for stripes, and a
+       read of another subchannel queued behind such a decoder waited for
+       the whole backlog.
    * - The fault-injection campaign (``make test-top-campaign``, outside
        CI) has not run with raw and Deflate correction in place. Before it,
        the reduced build gave 240 trials over four seeds and the Small

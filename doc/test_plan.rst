@@ -149,6 +149,21 @@ Verification environment chapter and the known-issues list.
        must stay within four times its idle bound (Deflate-4K reads are
        reported only), and the writes accepted per cycle are printed.
      - Loaded bound, R4, S5
+   * - ``top_loaded_crowded``
+     - 16 reads outstanding, each with an ID that no open read holds, half
+       of them to one or two LZ4-4K pages of 34 or more data stripes on one
+       subchannel and the rest to LZ4-1K and raw pages on the other
+       subchannels and to a page never written. The subchannel of a slab
+       is free, so candidates of each mode are stored first and the read
+       set is taken from their map entries, with the subchannel that holds
+       the most large LZ4-4K slabs as the crowded one. Whole-line writes
+       to random lines of 24 other pages are offered with probability one
+       half in every cycle, and RREADY stays high. At L = 40 and L = 120
+       every read must stay within four times its mode's idle bound, and
+       reads of all four modes must be measured. Each late read is printed
+       with its ID, page, line, mode, AR and R cycles, as are the worst
+       read of each mode and the writes accepted per cycle.
+     - Loaded bound, R4, S5
    * - ``top_flush_invalidate_idle``
      - A flush, which alone must leave every page written with its entry
        in DRAM, a second flush and an invalidate on an idle block.
@@ -472,8 +487,9 @@ Targets and how they are measured
      - ``top_deflate_idle_latency`` on each shipped build
    * - Loaded read
      - four times the idle bound
-     - ``top_loaded_latency``, ``top_loaded_mixed`` and
-       ``top_deflate_loaded`` on each shipped build
+     - ``top_loaded_latency``, ``top_loaded_mixed``,
+       ``top_loaded_crowded`` and ``top_deflate_loaded`` on each shipped
+       build
    * - Single-device fault
      - at most L + 48 extra, correct data
      - ``make test`` (``top_fault_latency``)

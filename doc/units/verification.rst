@@ -550,6 +550,12 @@ write.
    * - ``top_fault_log_device``
      - Device 1 flipped in every stripe of a raw page's slab, lines 22 and
        40 read, and the correction's log entry must name device 1
+   * - ``top_loaded_crowded``
+     - 16 reads outstanding, half of them over one or two LZ4-4K pages of
+       34 or more data stripes on one subchannel and the rest over LZ4-1K
+       and raw pages of the others and a zero page, with whole-line writes
+       offered at half the host bandwidth, at L = 40 and L = 120
+       (``+CROWD_CYCLES``, default 3000, sets the measured cycles)
    * - ``top_deflate_single_symbol``
      - Deflate pages of one repeated byte and of a de Bruijn sequence with
        no repeated 3-byte string (fails until the Deflate encoder exists)
@@ -901,6 +907,14 @@ holds all of those fixes. Each of them failed on the tree before its fix.
 * ``top_loaded_mixed`` fails on one LZ4-1K read of 527 cycles at L = 40
   against 448 (Budgets chapter, Loaded reads over every mode, and the
   known-issues list).
+
+``top_loaded_crowded`` was run on the Small build at 4096 pages, seed 1
+(``make top-run-top_loaded_crowded TOP_BUILD=SMALL
+TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``). It fails on its
+LZ4-4K and LZ4-1K bounds, with every read returning the model's data,
+and the known-issues list gives the figures. A failing run stops before
+the mode records are written, so ``dv/ref/rga_check.py`` was run by hand
+on its dump without ``--require-modes``, and it passed.
 
 With the age limit back, every test of ``make test-top-all`` was run on
 the reduced build at seed 1 (``make top-run-<test>``, two at a time),

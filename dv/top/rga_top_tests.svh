@@ -1122,6 +1122,7 @@ initial begin
     "top_loaded_mixed": top_loaded_mixed();
     "top_fault_deflate4k": top_fault_deflate4k();
     "top_fault_log_device": top_fault_log_device();
+    "top_loaded_crowded": top_loaded_crowded();
     "top_reset_alone": reset_test(1'b0, 1'b0);
     "top_reset_first_cycle": reset_test(1'b0, 1'b1);
     "top_reset_mid_traffic": reset_test(1'b1, 1'b1);
@@ -1142,3 +1143,4 @@ end
 `include "rga_top_tests_page_ops.svh"
 `include "rga_top_tests_mixed.svh"
 `include "rga_top_tests_fault_cases.svh"
+`include "rga_top_tests_crowd.svh"
