@@ -247,6 +247,23 @@ Missed targets
        that subchannel, which held them while waiting for stripes, and a
        read of another subchannel queued behind such a decoder waited for
        the whole backlog.
+   * - ``top_fault_lz4k_tail`` fails on the Small build (``make
+       top-run-top_fault_lz4k_tail TOP_BUILD=SMALL
+       TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``, seed 1,
+       L = 40). On an LZ4-4K page of 40 data stripes (class 50) with one
+       device failed in every stripe of its slab, every faulted read of
+       lines 41, 50, 58, 62 and 63 returned the model's data with OKAY,
+       for each of devices 0 to 9, named in ``ERASED_DEVICE`` or not, but
+       added 230 to 251 cycles to the clean read of its line against
+       L + 48 = 88. Line 63 took 202 cycles clean and 453 with device 0
+       failed. The added time does not depend on the line or on
+       ``ERASED_DEVICE``, and devices 4 and 5 add the least.
+     - A device failed in every stripe fails segment 0, so the error path
+       fetches the check bytes, reads every data stripe of the chunk
+       again, corrects and resends it, and the decoder decodes the chunk
+       again from its start (single-device entry above). The added time is
+       the same for every late line, so it follows the chunk's stripes
+       rather than the line's place.
    * - The fault-injection campaign (``make test-top-campaign``, outside
        CI) has not run with raw and Deflate correction in place. Before it,
        the reduced build gave 240 trials over four seeds and the Small

@@ -241,6 +241,16 @@ Verification environment chapter and the known-issues list.
        must return the model's data with OKAY, count a CRC failure and add
        at most L + 48 cycles to the clean read of its line.
      - R10, S2
+   * - ``top_fault_lz4k_tail``
+     - An LZ4-4K page of 34 or more data stripes with one device, each of
+       0 to 9, flipped on every read of every stripe of its slab, check
+       stripes included, first not named in ``ERASED_DEVICE`` and then
+       named. Lines 63, 62, 58, 50 and 41 are read clean and then faulted,
+       at L = 40. Each faulted read must return the model's data with
+       OKAY, count a CRC failure and no uncorrectable segment, and add at
+       most L + 48 cycles to the clean read of its line. Every added
+       figure is printed.
+     - R10, S2
    * - ``top_fault_log_device``
      - A random page stored raw with four segments a chunk, device 1
        flipped on every read of every stripe of its slab, check stripes
@@ -492,7 +502,8 @@ Targets and how they are measured
        build
    * - Single-device fault
      - at most L + 48 extra, correct data
-     - ``make test`` (``top_fault_latency``)
+     - ``make test`` (``top_fault_latency``), and whole-slab faults in
+       ``top_fault_lz4k_tail``
    * - Injected faults over every stored mode
      - correct data or SLVERR as reedsolo decides
      - ``make test-top-campaign``

@@ -556,6 +556,11 @@ write.
        and raw pages of the others and a zero page, with whole-line writes
        offered at half the host bandwidth, at L = 40 and L = 120
        (``+CROWD_CYCLES``, default 3000, sets the measured cycles)
+   * - ``top_fault_lz4k_tail``
+     - Each device failed in every stripe of a large LZ4-4K slab, not
+       named and then named, lines 63, 62, 58, 50 and 41 read clean and
+       faulted, extra time against L + 48 (``+FAULT_DEVICES`` limits the
+       sweep)
    * - ``top_deflate_single_symbol``
      - Deflate pages of one repeated byte and of a de Bruijn sequence with
        no repeated 3-byte string (fails until the Deflate encoder exists)
@@ -908,13 +913,14 @@ holds all of those fixes. Each of them failed on the tree before its fix.
   against 448 (Budgets chapter, Loaded reads over every mode, and the
   known-issues list).
 
-``top_loaded_crowded`` was run on the Small build at 4096 pages, seed 1
-(``make top-run-top_loaded_crowded TOP_BUILD=SMALL
-TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``). It fails on its
-LZ4-4K and LZ4-1K bounds, with every read returning the model's data,
-and the known-issues list gives the figures. A failing run stops before
-the mode records are written, so ``dv/ref/rga_check.py`` was run by hand
-on its dump without ``--require-modes``, and it passed.
+``top_loaded_crowded`` and ``top_fault_lz4k_tail`` were run on the Small
+build at 4096 pages, seed 1 (``make top-run-<test> TOP_BUILD=SMALL
+TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``). Both fail on their
+latency bounds, the first on its LZ4-4K and LZ4-1K reads and the second
+on every faulted read, with every read returning the model's data, and
+the known-issues list gives the figures. A failing run stops before the
+mode records are written, so ``dv/ref/rga_check.py`` was run by hand on
+their dumps without ``--require-modes``, and it passed.
 
 With the age limit back, every test of ``make test-top-all`` was run on
 the reduced build at seed 1 (``make top-run-<test>``, two at a time),

@@ -1123,6 +1123,7 @@ initial begin
     "top_fault_deflate4k": top_fault_deflate4k();
     "top_fault_log_device": top_fault_log_device();
     "top_loaded_crowded": top_loaded_crowded();
+    "top_fault_lz4k_tail": top_fault_lz4k_tail();
     "top_reset_alone": reset_test(1'b0, 1'b0);
     "top_reset_first_cycle": reset_test(1'b0, 1'b1);
     "top_reset_mid_traffic": reset_test(1'b1, 1'b1);
@@ -1144,3 +1145,4 @@ end
 `include "rga_top_tests_mixed.svh"
 `include "rga_top_tests_fault_cases.svh"
 `include "rga_top_tests_crowd.svh"
+`include "rga_top_tests_fault_slab.svh"

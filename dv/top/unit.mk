@@ -64,8 +64,11 @@ TOP_PAGE_OP_TESTS := top_zero_range_evict_race top_poison_raw_convert top_free_s
 TOP_OTHER_TESTS += $(TOP_PAGE_OP_TESTS)
 TOP_FAULTED_TESTS += top_poison_raw_convert
 
-# Loaded reads crowding one subchannel
-TOP_OTHER_TESTS += top_loaded_crowded
+# Loaded reads crowding one subchannel, and one device failed in every
+# stripe of a large LZ4-4K slab
+TOP_OTHER_TESTS += top_loaded_crowded top_fault_lz4k_tail
+TOP_FAULT_TESTS += top_fault_lz4k_tail
+TOP_FAULTED_TESTS += top_fault_lz4k_tail
 
 .PHONY: build-top top-set test-top test-top-small test-top-large test-top-all \
   top-report test-top-campaign top-campaign
