@@ -251,6 +251,13 @@ Verification environment chapter and the known-issues list.
        most L + 48 cycles to the clean read of its line. Every added
        figure is printed.
      - R10, S2
+   * - ``top_fault_deflate4k_slab``
+     - The Deflate-4K page of ``top_fault_deflate4k`` with one device, each
+       of 0 to 9, flipped on every read of every stripe of its slab, not
+       named in ``ERASED_DEVICE``. Lines 0, 1 and 63 are read clean and
+       then faulted, with the checks and bound of ``top_fault_lz4k_tail``,
+       and the worst added figure of each line is printed.
+     - R10, S2
    * - ``top_fault_log_device``
      - A random page stored raw with four segments a chunk, device 1
        flipped on every read of every stripe of its slab, check stripes
@@ -503,7 +510,7 @@ Targets and how they are measured
    * - Single-device fault
      - at most L + 48 extra, correct data
      - ``make test`` (``top_fault_latency``), and whole-slab faults in
-       ``top_fault_lz4k_tail``
+       ``top_fault_lz4k_tail`` and ``top_fault_deflate4k_slab``
    * - Injected faults over every stored mode
      - correct data or SLVERR as reedsolo decides
      - ``make test-top-campaign``

@@ -561,6 +561,9 @@ write.
        named and then named, lines 63, 62, 58, 50 and 41 read clean and
        faulted, extra time against L + 48 (``+FAULT_DEVICES`` limits the
        sweep)
+   * - ``top_fault_deflate4k_slab``
+     - Each device failed in every stripe of a Deflate-4K slab, not named,
+       lines 0, 1 and 63 read clean and faulted, extra time against L + 48
    * - ``top_deflate_single_symbol``
      - Deflate pages of one repeated byte and of a de Bruijn sequence with
        no repeated 3-byte string (fails until the Deflate encoder exists)
@@ -913,12 +916,13 @@ holds all of those fixes. Each of them failed on the tree before its fix.
   against 448 (Budgets chapter, Loaded reads over every mode, and the
   known-issues list).
 
-``top_loaded_crowded`` and ``top_fault_lz4k_tail`` were run on the Small
-build at 4096 pages, seed 1 (``make top-run-<test> TOP_BUILD=SMALL
-TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``). Both fail on their
-latency bounds, the first on its LZ4-4K and LZ4-1K reads and the second
-on every faulted read, with every read returning the model's data, and
-the known-issues list gives the figures. A failing run stops before the
+``top_loaded_crowded``, ``top_fault_lz4k_tail`` and
+``top_fault_deflate4k_slab`` were run on the Small build at 4096 pages,
+seed 1 (``make top-run-<test> TOP_BUILD=SMALL
+TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``). All three fail on
+their latency bounds, the first on its LZ4-4K and LZ4-1K reads and the
+fault tests on every faulted read, with every read returning the model's
+data, and the known-issues list gives the figures. A failing run stops before the
 mode records are written, so ``dv/ref/rga_check.py`` was run by hand on
 their dumps without ``--require-modes``, and it passed.
 

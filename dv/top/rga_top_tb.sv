@@ -497,6 +497,7 @@ module rga_top_tb
       "top_fault_log_device": budget = 10_000;
       "top_loaded_crowded": budget = 60_000;
       "top_fault_lz4k_tail": budget = 150_000;
+      "top_fault_deflate4k_slab": budget = 120_000;
       default: budget = DEFAULT_BUDGET;
     endcase
     if (CFG.frames > BUDGET_FRAMES) budget = budget * CFG.frames / BUDGET_FRAMES;

@@ -1124,6 +1124,7 @@ initial begin
     "top_fault_log_device": top_fault_log_device();
     "top_loaded_crowded": top_loaded_crowded();
     "top_fault_lz4k_tail": top_fault_lz4k_tail();
+    "top_fault_deflate4k_slab": top_fault_deflate4k_slab();
     "top_reset_alone": reset_test(1'b0, 1'b0);
     "top_reset_first_cycle": reset_test(1'b0, 1'b1);
     "top_reset_mid_traffic": reset_test(1'b1, 1'b1);

@@ -120,3 +120,57 @@ task automatic top_fault_lz4k_tail();
          ));
   end
 endtask
+
+// Lines 0, 1 and 63 of a Deflate-4K page with each device failed in
+// every stripe of the slab, ERASED_DEVICE not set
+task automatic top_fault_deflate4k_slab();
+  int unsigned lines[3] = '{0, 1, 63};
+  int unsigned devices;
+  int unsigned measured;
+  longint extra;
+  longint worst[int unsigned];
+  int unsigned worst_device[int unsigned];
+  map_entry_t entry;
+  longint cycles;
+  if (!$value$plusargs("FAULT_DEVICES=%d", devices)) devices = DEVICES;
+  if (devices > DEVICES) devices = DEVICES;
+  if (LATENCY != 40) fail($sformatf("L is %0d, the bound here is for L = 40", LATENCY));
+  set_latency(LATENCY);
+  deflate_settings(1'b0);
+  mixed_write_page(0, STYLE_LETTERS, 7300);
+  drain();
+  entry = entry_of(0);
+  $display("fault deflate4k slab: page 0 stored as %s, class %0d, %0d data stripes, subchannel %0d",
+           mode_name(entry.mode), entry.slab_class, data_stripe_count(entry), entry.sub);
+  if (entry.mode != MODE_DEFL_4K) begin
+    fail($sformatf("page 0 stored as %s, not Deflate-4K", mode_name(entry.mode)));
+    return;
+  end
+  timed_read(0, 0, cycles);
+  faults_injected = 1'b1;
+  reg_write(REG_ERASED_DEVICE + 12'(4 * entry.sub), 32'h0);
+
+  measured = 0;
+  foreach (lines[i]) worst[lines[i]] = -1;
+  for (int unsigned device = 0; device < devices; device++) begin
+    foreach (lines[i]) begin
+      slab_fault_read(0, entry, lines[i], device, 1'b0, "fault deflate4k slab Deflate-4K page 0",
+                      extra);
+      measured++;
+      if (extra > worst[lines[i]]) begin
+        worst[lines[i]] = extra;
+        worst_device[lines[i]] = device;
+      end
+    end
+  end
+  foreach (worst[line]) begin
+    $display(
+        "figure: fault deflate4k slab line %0d: worst extra %0d (device %0d) over %0d devices (bound L+48 %0d)",
+        line, worst[line], worst_device[line], devices, LATENCY + 48);
+  end
+  if (measured != 3 * devices || devices < 3) begin
+    fail($sformatf(
+         "fault deflate4k slab: %0d faulted reads measured over %0d devices", measured, devices));
+  end
+  fault_mode_settings(MODE_RAW);
+endtask

@@ -65,10 +65,10 @@ TOP_OTHER_TESTS += $(TOP_PAGE_OP_TESTS)
 TOP_FAULTED_TESTS += top_poison_raw_convert
 
 # Loaded reads crowding one subchannel, and one device failed in every
-# stripe of a large LZ4-4K slab
-TOP_OTHER_TESTS += top_loaded_crowded top_fault_lz4k_tail
-TOP_FAULT_TESTS += top_fault_lz4k_tail
-TOP_FAULTED_TESTS += top_fault_lz4k_tail
+# stripe of a large LZ4-4K or a Deflate-4K slab
+TOP_OTHER_TESTS += top_loaded_crowded top_fault_lz4k_tail top_fault_deflate4k_slab
+TOP_FAULT_TESTS += top_fault_lz4k_tail top_fault_deflate4k_slab
+TOP_FAULTED_TESTS += top_fault_lz4k_tail top_fault_deflate4k_slab
 
 .PHONY: build-top top-set test-top test-top-small test-top-large test-top-all \
   top-report test-top-campaign top-campaign
