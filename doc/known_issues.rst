@@ -181,8 +181,10 @@ Missed targets
        test's own run cannot go above 64. Reaching 80 needs a wider
        decoder bus. The whole-stripe splitter raised ``rga_integ_rd`` from
        66,738 to 115,306 cells per subchannel.
-   * - The Large build has not run a loaded test since the Deflate slot
-       queue and the park-room rule for queued LZ4 reads.
+   * - The Large build has not run ``top_loaded_latency`` or
+       ``top_loaded_mixed`` since the Deflate slot queue and the park-room
+       rule for queued LZ4 reads. Of the loaded tests it has run only
+       ``top_loaded_crowded`` since (entry below).
      - Its top-level build did not fit in the time left. The Small build
        runs ``top_loaded_latency`` and ``top_loaded_mixed`` (entries
        below).
@@ -228,17 +230,23 @@ Missed targets
        its earliest read, which brought the worst LZ4-1K read from 4,921 to
        527 and the worst LZ4-4K read from 5,877 to 613. The last miss has
        not been traced. The test has not run on the Large build.
-   * - ``top_loaded_crowded`` fails on the Small build (``make
+   * - ``top_loaded_crowded`` fails on both shipped builds (``make
        top-run-top_loaded_crowded TOP_BUILD=SMALL
-       TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``, seed 1). Half
-       of its 16 outstanding reads went to two LZ4-4K pages of 38 and 40
-       data stripes on subchannel 0, the rest to LZ4-1K and raw pages on
-       subchannels 1 to 3 and to a zero page, with writes accepted at
-       0.514 a cycle. At L = 40, 38 of 103 reads missed four times their
-       idle bound: the worst LZ4-4K read took 1,335 cycles against 832
-       (mean 928) and the worst LZ4-1K read 512 against 448. At L = 120,
-       24 LZ4-4K reads missed, the worst at 1,384 cycles against 1,152,
-       while LZ4-1K (408), raw (153) and zero reads (10) met their bounds.
+       TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``, and
+       ``TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large``, seed 1). Half of
+       its 16 outstanding reads went to two LZ4-4K pages of 38 to 40 data
+       stripes on subchannel 0, the rest to LZ4-1K and raw pages of other
+       subchannels and to a zero page. On the Small build, with writes
+       accepted at 0.514 a cycle, 38 of 103 reads missed four times their
+       idle bound at L = 40: the worst LZ4-4K read took 1,335 cycles
+       against 832 (mean 928) and the worst LZ4-1K read 512 against 448.
+       At L = 120, 24 LZ4-4K reads missed, the worst at 1,384 cycles
+       against 1,152, while LZ4-1K (408), raw (153) and zero reads (10)
+       met their bounds. On the Large build (0.476 writes a cycle) 52
+       reads missed at L = 40, the worst LZ4-4K at 1,223 cycles and the
+       worst LZ4-1K, of subchannel 1, at 713. At L = 120 six LZ4-4K reads
+       missed, the worst at 1,240, and LZ4-1K reads met their bound
+       (672).
      - Not traced with this test. In a traced run of the same kind of
        load, read-side integrity took one job of the crowded subchannel
        at a time and fed each LZ4-4K job only as fast as its decoder
@@ -247,9 +255,10 @@ Missed targets
        that subchannel, which held them while waiting for stripes, and a
        read of another subchannel queued behind such a decoder waited for
        the whole backlog.
-   * - ``top_fault_lz4k_tail`` fails on the Small build (``make
-       top-run-top_fault_lz4k_tail TOP_BUILD=SMALL
-       TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``, seed 1,
+   * - ``top_fault_lz4k_tail`` fails on both shipped builds with the same
+       figures (``make top-run-top_fault_lz4k_tail TOP_BUILD=SMALL
+       TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``, and
+       ``TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large``, seed 1,
        L = 40). On an LZ4-4K page of 40 data stripes (class 50) with one
        device failed in every stripe of its slab, every faulted read of
        lines 41, 50, 58, 62 and 63 returned the model's data with OKAY,
@@ -264,10 +273,11 @@ Missed targets
        again from its start (single-device entry above). The added time is
        the same for every late line, so it follows the chunk's stripes
        rather than the line's place.
-   * - ``top_fault_deflate4k_slab`` fails on the Small build (``make
-       top-run-top_fault_deflate4k_slab TOP_BUILD=SMALL
-       TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``, seed 1,
-       L = 40). On a Deflate-4K page of 19 data stripes (class 24) with
+   * - ``top_fault_deflate4k_slab`` fails on both shipped builds with the
+       same figures (``make top-run-top_fault_deflate4k_slab
+       TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small
+       TOP_ARGS=+PAGES=4096``, and ``TOP_BUILD=LARGE
+       TOP_BUILD_DIR=build/top_large``, seed 1, L = 40). On a Deflate-4K page of 19 data stripes (class 24) with
        one device failed in every stripe of its slab and
        ``ERASED_DEVICE`` clear, every faulted read returned the model's
        data with OKAY, but added 134 to 153 cycles to the clean read of

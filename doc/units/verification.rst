@@ -917,9 +917,10 @@ holds all of those fixes. Each of them failed on the tree before its fix.
   known-issues list).
 
 ``top_loaded_crowded``, ``top_fault_lz4k_tail`` and
-``top_fault_deflate4k_slab`` were run on the Small build at 4096 pages,
-seed 1 (``make top-run-<test> TOP_BUILD=SMALL
-TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``). All three fail on
+``top_fault_deflate4k_slab`` were run on the Small and the Large build at
+4096 pages, seed 1 (``make top-run-<test> TOP_BUILD=SMALL
+TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``, and likewise with
+``TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large``). All three fail on
 their latency bounds, the first on its LZ4-4K and LZ4-1K reads and the
 fault tests on every faulted read, with every read returning the model's
 data, and the known-issues list gives the figures. A failing run stops before the
