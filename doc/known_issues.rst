@@ -277,13 +277,14 @@ Missed targets
        same figures (``make top-run-top_fault_deflate4k_slab
        TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small
        TOP_ARGS=+PAGES=4096``, and ``TOP_BUILD=LARGE
-       TOP_BUILD_DIR=build/top_large``, seed 1, L = 40). On a Deflate-4K page of 19 data stripes (class 24) with
-       one device failed in every stripe of its slab and
-       ``ERASED_DEVICE`` clear, every faulted read returned the model's
-       data with OKAY, but added 134 to 153 cycles to the clean read of
-       its line against L + 48 = 88, for each of devices 0 to 9. The
-       worst was 153 cycles (device 0) on each of lines 0, 1 and 63,
-       whose clean reads took 382, 382 and 1,562 cycles.
+       TOP_BUILD_DIR=build/top_large``, seed 1, L = 40). On a Deflate-4K
+       page of 19 data stripes (class 24) with one device failed in every
+       stripe of its slab and ``ERASED_DEVICE`` clear, every faulted read
+       returned the model's data with OKAY, but added 134 to 153 cycles to
+       the clean read of its line against L + 48 = 88, for each of
+       devices 0 to 9. The worst was 153 cycles (device 0) on each of
+       lines 0, 1 and 63, whose clean reads took 382, 382 and 1,562
+       cycles.
      - The failed device fails segment 0, where the lane has decoded the
        least when the error path names the segment, so nearly all of the
        error path's time from the fetch to the resend shows (single-device

@@ -160,9 +160,10 @@ Verification environment chapter and the known-issues list.
        to random lines of 24 other pages are offered with probability one
        half in every cycle, and RREADY stays high. At L = 40 and L = 120
        every read must stay within four times its mode's idle bound, and
-       reads of all four modes must be measured. Each late read is printed
-       with its ID, page, line, mode, AR and R cycles, as are the worst
-       read of each mode and the writes accepted per cycle.
+       reads of all four modes and some writes must be measured. The
+       first 32 late reads are printed with their ID, page, line, mode, AR
+       and R cycles, as are the worst read of each mode and the writes
+       accepted per cycle.
      - Loaded bound, R4, S5
    * - ``top_flush_invalidate_idle``
      - A flush, which alone must leave every page written with its entry
