@@ -149,6 +149,22 @@ Verification environment chapter and the known-issues list.
        must stay within four times its idle bound (Deflate-4K reads are
        reported only), and the writes accepted per cycle are printed.
      - Loaded bound, R4, S5
+   * - ``top_loaded_crowded``
+     - 16 reads outstanding, each with an ID that no open read holds, half
+       of them to one or two LZ4-4K pages of 34 or more data stripes on one
+       subchannel and the rest to LZ4-1K and raw pages on the other
+       subchannels and to a page never written. The subchannel of a slab
+       is free, so candidates of each mode are stored first and the read
+       set is taken from their map entries, with the subchannel that holds
+       the most large LZ4-4K slabs as the crowded one. Whole-line writes
+       to random lines of 24 other pages are offered with probability one
+       half in every cycle, and RREADY stays high. At L = 40 and L = 120
+       every read must stay within four times its mode's idle bound, and
+       reads of all four modes and some writes must be measured. The
+       first 32 late reads are printed with their ID, page, line, mode, AR
+       and R cycles, as are the worst read of each mode and the writes
+       accepted per cycle.
+     - Loaded bound, R4, S5
    * - ``top_flush_invalidate_idle``
      - A flush, which alone must leave every page written with its entry
        in DRAM, a second flush and an invalidate on an idle block.
@@ -225,6 +241,23 @@ Verification environment chapter and the known-issues list.
        ``ERASED_DEVICE`` naming the device and then not. Each faulted read
        must return the model's data with OKAY, count a CRC failure and add
        at most L + 48 cycles to the clean read of its line.
+     - R10, S2
+   * - ``top_fault_lz4k_tail``
+     - An LZ4-4K page of 34 or more data stripes with one device, each of
+       0 to 9, flipped on every read of every stripe of its slab, check
+       stripes included, first not named in ``ERASED_DEVICE`` and then
+       named. Lines 63, 62, 58, 50 and 41 are read clean and then faulted,
+       at L = 40. Each faulted read must return the model's data with
+       OKAY, count a CRC failure and no uncorrectable segment, and add at
+       most L + 48 cycles to the clean read of its line. Every added
+       figure is printed.
+     - R10, S2
+   * - ``top_fault_deflate4k_slab``
+     - The Deflate-4K page of ``top_fault_deflate4k`` with one device, each
+       of 0 to 9, flipped on every read of every stripe of its slab, not
+       named in ``ERASED_DEVICE``. Lines 0, 1 and 63 are read clean and
+       then faulted, with the checks and bound of ``top_fault_lz4k_tail``,
+       and the worst added figure of each line is printed.
      - R10, S2
    * - ``top_fault_log_device``
      - A random page stored raw with four segments a chunk, device 1
@@ -472,11 +505,13 @@ Targets and how they are measured
      - ``top_deflate_idle_latency`` on each shipped build
    * - Loaded read
      - four times the idle bound
-     - ``top_loaded_latency``, ``top_loaded_mixed`` and
-       ``top_deflate_loaded`` on each shipped build
+     - ``top_loaded_latency``, ``top_loaded_mixed``,
+       ``top_loaded_crowded`` and ``top_deflate_loaded`` on each shipped
+       build
    * - Single-device fault
      - at most L + 48 extra, correct data
-     - ``make test`` (``top_fault_latency``)
+     - ``make test`` (``top_fault_latency``), and whole-slab faults in
+       ``top_fault_lz4k_tail`` and ``top_fault_deflate4k_slab``
    * - Injected faults over every stored mode
      - correct data or SLVERR as reedsolo decides
      - ``make test-top-campaign``

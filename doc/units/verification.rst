@@ -550,6 +550,20 @@ write.
    * - ``top_fault_log_device``
      - Device 1 flipped in every stripe of a raw page's slab, lines 22 and
        40 read, and the correction's log entry must name device 1
+   * - ``top_loaded_crowded``
+     - 16 reads outstanding, half of them over one or two LZ4-4K pages of
+       34 or more data stripes on one subchannel and the rest over LZ4-1K
+       and raw pages of the others and a zero page, with whole-line writes
+       offered at half the host bandwidth, at L = 40 and L = 120
+       (``+CROWD_CYCLES``, default 3000, sets the measured cycles)
+   * - ``top_fault_lz4k_tail``
+     - Each device failed in every stripe of a large LZ4-4K slab, not
+       named and then named, lines 63, 62, 58, 50 and 41 read clean and
+       faulted, extra time against L + 48 (``+FAULT_DEVICES`` limits the
+       sweep)
+   * - ``top_fault_deflate4k_slab``
+     - Each device failed in every stripe of a Deflate-4K slab, not named,
+       lines 0, 1 and 63 read clean and faulted, extra time against L + 48
    * - ``top_deflate_single_symbol``
      - Deflate pages of one repeated byte and of a de Bruijn sequence with
        no repeated 3-byte string (fails until the Deflate encoder exists)
@@ -901,6 +915,17 @@ holds all of those fixes. Each of them failed on the tree before its fix.
 * ``top_loaded_mixed`` fails on one LZ4-1K read of 527 cycles at L = 40
   against 448 (Budgets chapter, Loaded reads over every mode, and the
   known-issues list).
+
+``top_loaded_crowded``, ``top_fault_lz4k_tail`` and
+``top_fault_deflate4k_slab`` were run on the Small and the Large build at
+4096 pages, seed 1 (``make top-run-<test> TOP_BUILD=SMALL
+TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``, and likewise with
+``TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large``). All three fail on
+their latency bounds, the first on its LZ4-4K and LZ4-1K reads and the
+fault tests on every faulted read, with every read returning the model's
+data, and the known-issues list gives the figures. A failing run stops before the
+mode records are written, so ``dv/ref/rga_check.py`` was run by hand on
+their dumps without ``--require-modes``, and it passed.
 
 With the age limit back, every test of ``make test-top-all`` was run on
 the reduced build at seed 1 (``make top-run-<test>``, two at a time),
