@@ -18,7 +18,8 @@ FORMAL_SIM_SOURCES := -f rtl/common/common.f rtl/integ/rga_integ_table_pkg.sv \
   rtl/alloc/rga_alloc.sv rtl/host/rga_host_pkg.sv \
   rtl/host/rga_host_hazard_pkg.sv rtl/host/rga_host_hazard_readers.sv \
   rtl/host/rga_host_hazard_park.sv rtl/host/rga_host_hazard_engines.sv \
-  rtl/host/rga_host_hazard_window.sv rtl/host/rga_host_hazard.sv rtl/common/rga_fifo_ram.sv \
+  rtl/host/rga_host_hazard_window.sv rtl/host/rga_host_hazard_release.sv \
+  rtl/host/rga_host_hazard_slots.sv rtl/host/rga_host_hazard.sv rtl/common/rga_fifo_ram.sv \
   rtl/host/rga_host_pick.sv rtl/host/rga_host_order.sv rtl/host/rga_host_rd.sv \
   rtl/host/rga_host_wr.sv rtl/host/rga_host_axi.sv formal/rga_chan_grant_checker.sv \
   formal/rga_chan_grant_bind.sv formal/rga_formal_epoch.sv formal/rga_alloc_own_checker.sv \

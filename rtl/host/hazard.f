@@ -5,4 +5,6 @@ rtl/host/rga_host_hazard_readers.sv
 rtl/host/rga_host_hazard_park.sv
 rtl/host/rga_host_hazard_engines.sv
 rtl/host/rga_host_hazard_window.sv
+rtl/host/rga_host_hazard_release.sv
+rtl/host/rga_host_hazard_slots.sv
 rtl/host/rga_host_hazard.sv

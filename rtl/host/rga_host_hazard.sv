@@ -77,7 +77,6 @@ module rga_host_hazard
 
   // Slot state and engines
   haz_slot_t slot_q[SLOTS];
-  haz_slot_t slot_next[SLOTS];
   logic [SLOTS-1:0] live;
   logic [SLOTS-1:0] parked;
   logic [SLOTS-1:0] write_parked_h;
@@ -111,6 +110,12 @@ module rga_host_hazard
   page_t slot_park_page[SLOTS];
   logic slot_park_held[SLOTS];
   logic [SLOTS-1:0] read_match_h;
+  logic [SLOTS-1:0] slot_hold;
+  logic [SLOTS-1:0] slot_drain;
+  logic [SLOTS-1:0] slot_generation;
+  logic [SLOTS-1:0] free_low_select_h;
+  logic [SLOTS-1:0] free_high_select_h;
+  logic [SLOTS-1:0] read_take_h;
   logic read_hit_h;
   slot_t read_hit_slot_h;
   logic read_hold_h;
@@ -127,6 +132,7 @@ module rga_host_hazard
   source_t candidate_h;
   page_t candidate_page_h;
   logic [SLOTS-1:0] op_match_h;
+  logic [SLOTS-1:0] op_take_h;
   logic op_hit_h;
   slot_t op_hit_slot_h;
   logic read_wants_slot_h;
@@ -135,6 +141,8 @@ module rga_host_hazard
   haz_slot_t op_state_h;
   logic op_room_h;
   logic op_credit_h;
+  logic [SOURCES-1:0] source_ok_h;
+  logic [SOURCES-1:0] source_place_h;
   logic candidate_ok_h;
   logic candidate_place_h;
   logic op_alloc_h;
@@ -149,29 +157,14 @@ module rga_host_hazard
   haz_op_t engine_op_h;
 
   // Slot updates from the op lane
-  slot_t update_slot_h;
+  logic [SLOTS-1:0] update_select_h;
   logic update_valid_h;
-  logic set_evict_h;
-  logic clear_evict_h;
-  logic flip_h;
-  logic set_drain_h;
-  logic clear_barrier_h;
-  logic set_hold_h;
-  logic clear_hold_h;
-  logic set_no_evict_h;
+  haz_slot_change_t change_h;
   logic scrub_place_h;
 
   // Release of no_evict once a step has left stage C
-  typedef struct packed {
-    logic  valid;
-    slot_t slot;
-  } release_t;
-
-  release_t release_q[PIPE_STAGES];
-  release_t release_last;
-  logic release_newer;
-  logic release_waiting;
   logic release_clear;
+  slot_t release_slot;
 
   // Reader bookkeeping
   logic reader_slot_done_valid_b;
@@ -229,6 +222,9 @@ module rga_host_hazard
   assign two_free_h  = any_free_h && (free_low_h != free_high_h);
 
   // Read lane lookup
+  // The hit slot's flags are taken through the one-hot match rather than
+  // by its encoded index, because the encode and the 64-way select after
+  // it were the longest path from the read port.
   always_comb begin
     read_hit_slot_h = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -239,10 +235,20 @@ module rga_host_hazard
     end
   end
 
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_hold[slot] = slot_q[slot].hold;
+      slot_drain[slot] = slot_q[slot].drain;
+      slot_generation[slot] = slot_q[slot].generation;
+      free_low_select_h[slot] = (free_low_h == slot_t'(slot));
+      free_high_select_h[slot] = (free_high_h == slot_t'(slot));
+    end
+  end
+
   assign read_hit_h = (read_match_h != '0);
-  assign read_hold_h = slot_q[read_hit_slot_h].hold;
-  assign read_drain_h = slot_q[read_hit_slot_h].drain;
-  assign read_hit_generation_h = slot_q[read_hit_slot_h].generation;
+  assign read_hold_h = ((read_match_h & slot_hold) != '0);
+  assign read_drain_h = ((read_match_h & slot_drain) != '0);
+  assign read_hit_generation_h = ((read_match_h & slot_generation) != '0);
 
   // Nothing is placed until the cycle after reset ends
   always_ff @(posedge clk or negedge rst_n) begin
@@ -267,6 +273,7 @@ module rga_host_hazard
       (read_hit_h || any_free_h) && pbuf_haz_read_ready && map_haz_read_ready;
   assign read_new_h = read_place_h && !read_hit_h;
   assign read_slot_h = read_hit_h ? read_hit_slot_h : free_low_h;
+  assign read_take_h = read_match_h | (read_hit_h ? '0 : free_low_select_h);
   assign read_generation_h = read_hit_h && read_hit_generation_h;
   assign park_push_h = run_q && !park_select_q && host_haz_read_valid && read_hit_h &&
       (read_hold_h || read_drain_h);
@@ -357,6 +364,8 @@ module rga_host_hazard
   assign read_wants_slot_h = read_valid_h && !read_hit_h;
   assign op_joins_read_h = read_wants_slot_h && (read_h.page == candidate_page_h);
   assign op_slot_h = op_hit_h ? op_hit_slot_h : (op_joins_read_h ? free_low_h : free_high_h);
+  assign op_take_h = op_match_h |
+      (op_hit_h ? '0 : (op_joins_read_h ? free_low_select_h : free_high_select_h));
   assign op_state_h = op_hit_h ? slot_q[op_hit_slot_h] : '0;
   assign op_room_h = op_hit_h ||
       (any_free_h && (op_joins_read_h || !read_wants_slot_h || two_free_h));
@@ -438,38 +447,42 @@ module rga_host_hazard
       (read_h.line[FRAME_BANK_WIDTH-1:0] == host_haz_write.line[FRAME_BANK_WIDTH-1:0]);
 
   // Candidate eligibility
+  // Each source's ready is formed from its own term, not through the
+  // candidate select, so the read lane's late signals reach only the
+  // readies of the sources that use them.
+  assign source_ok_h[SOURCE_WRITE] = !op_state_h.hold && op_credit_h && pbuf_haz_frame_ready &&
+      !write_bank_clash_h && !park_write_clash;
+  assign source_ok_h[SOURCE_VICTIM] = (drop_h ? !recent_h : op_room_h) && !op_state_h.evict &&
+      !op_state_h.no_evict && op_credit_h;
+  assign source_ok_h[SOURCE_WITHDRAW] = op_credit_h;
+  assign source_ok_h[SOURCE_FILL] = op_credit_h;
+  assign source_ok_h[SOURCE_COMMIT] = !commit_q.valid && op_hit_h;
+  assign source_ok_h[SOURCE_ZERO] = !zero_q.valid && op_room_h && !op_state_h.barrier;
+  assign source_ok_h[SOURCE_POISON] = !poison_q.valid && op_room_h && !op_state_h.barrier;
+  assign source_ok_h[SOURCE_SCRUB] = op_room_h && !op_state_h.hold && !op_state_h.drain &&
+      op_credit_h && !reader_top_scrub;
+
   always_comb begin
-    unique case (candidate_h)
-      SOURCE_WRITE:
-      candidate_ok_h = !op_state_h.hold && op_credit_h && pbuf_haz_frame_ready &&
-          !write_bank_clash_h && !park_write_clash;
-      SOURCE_VICTIM:
-      candidate_ok_h = (drop_h ? !recent_h : op_room_h) && !op_state_h.evict &&
-          !op_state_h.no_evict && op_credit_h;
-      SOURCE_WITHDRAW: candidate_ok_h = op_credit_h;
-      SOURCE_FILL: candidate_ok_h = op_credit_h;
-      SOURCE_COMMIT: candidate_ok_h = !commit_q.valid && op_hit_h;
-      SOURCE_ZERO: candidate_ok_h = !zero_q.valid && op_room_h && !op_state_h.barrier;
-      SOURCE_POISON: candidate_ok_h = !poison_q.valid && op_room_h && !op_state_h.barrier;
-      default:
-      candidate_ok_h = op_room_h && !op_state_h.hold && !op_state_h.drain && op_credit_h &&
-          !reader_top_scrub;
-    endcase
+    for (int source = 0; source < SOURCES; source++) begin
+      source_place_h[source] = candidate_valid_h && !engine_exec_h &&
+          (candidate_h == source_t'(source)) && source_ok_h[source];
+    end
   end
 
+  assign candidate_ok_h = source_ok_h[candidate_h];
   assign candidate_place_h = candidate_valid_h && !engine_exec_h && candidate_ok_h;
   assign op_alloc_h = candidate_place_h && !op_hit_h &&
       (((candidate_h == SOURCE_VICTIM) && !drop_h) || (candidate_h == SOURCE_ZERO) ||
        (candidate_h == SOURCE_POISON) || (candidate_h == SOURCE_SCRUB));
-  assign scrub_place_h = candidate_place_h && (candidate_h == SOURCE_SCRUB);
-  assign poison_place_h = candidate_place_h && (candidate_h == SOURCE_POISON);
+  assign scrub_place_h = source_place_h[SOURCE_SCRUB];
+  assign poison_place_h = source_place_h[SOURCE_POISON];
 
-  assign haz_host_write_ready = candidate_place_h && (candidate_h == SOURCE_WRITE);
-  assign haz_pbuf_victim_ready = candidate_place_h && (candidate_h == SOURCE_VICTIM);
-  assign haz_pbuf_withdraw_ready = candidate_place_h && (candidate_h == SOURCE_WITHDRAW);
-  assign haz_pbuf_fill_done_ready = candidate_place_h && (candidate_h == SOURCE_FILL);
-  assign haz_commit_ready = candidate_place_h && (candidate_h == SOURCE_COMMIT);
-  assign haz_csr_zero_ready = candidate_place_h && (candidate_h == SOURCE_ZERO);
+  assign haz_host_write_ready = source_place_h[SOURCE_WRITE];
+  assign haz_pbuf_victim_ready = source_place_h[SOURCE_VICTIM];
+  assign haz_pbuf_withdraw_ready = source_place_h[SOURCE_WITHDRAW];
+  assign haz_pbuf_fill_done_ready = source_place_h[SOURCE_FILL];
+  assign haz_commit_ready = source_place_h[SOURCE_COMMIT];
+  assign haz_csr_zero_ready = source_place_h[SOURCE_ZERO];
   assign haz_integ_poison_ready = poison_place_h;
   assign haz_chan_scrub_ready = scrub_place_h;
 
@@ -481,42 +494,31 @@ module rga_host_hazard
   // Slot changes of this cycle's op
   always_comb begin
     update_valid_h = engine_exec_h || candidate_place_h;
-    update_slot_h = op_slot_h;
-    set_evict_h = 1'b0;
-    clear_evict_h = 1'b0;
-    flip_h = 1'b0;
-    set_drain_h = 1'b0;
-    clear_barrier_h = 1'b0;
-    set_hold_h = 1'b0;
-    clear_hold_h = 1'b0;
-    set_no_evict_h = 1'b0;
+    change_h = '0;
     if (commit_exec_h) begin
-      update_slot_h   = commit_q.slot;
-      clear_evict_h   = 1'b1;
-      clear_barrier_h = !commit_q.wait_all;
+      change_h.clear_evict   = 1'b1;
+      change_h.clear_barrier = !commit_q.wait_all;
     end else if (poison_exec_h) begin
-      update_slot_h   = poison_q.slot;
-      clear_barrier_h = poison_q.convert;
+      change_h.clear_barrier = poison_q.convert;
     end else if (zero_exec_h) begin
-      update_slot_h   = zero_q.slot;
-      clear_barrier_h = 1'b1;
-      clear_hold_h    = 1'b1;
+      change_h.clear_barrier = 1'b1;
+      change_h.clear_hold    = 1'b1;
     end else begin
       unique case (candidate_h)
-        SOURCE_VICTIM: set_evict_h = !drop_h;
-        SOURCE_WITHDRAW: clear_evict_h = op_hit_h;
+        SOURCE_VICTIM: change_h.set_evict = !drop_h;
+        SOURCE_WITHDRAW: change_h.clear_evict = op_hit_h;
         SOURCE_COMMIT: begin
-          flip_h = !op_state_h.barrier;
-          set_drain_h = op_state_h.barrier;
+          change_h.flip = !op_state_h.barrier;
+          change_h.set_drain = op_state_h.barrier;
         end
         SOURCE_ZERO: begin
-          flip_h = 1'b1;
-          set_hold_h = 1'b1;
-          set_no_evict_h = 1'b1;
+          change_h.flip = 1'b1;
+          change_h.set_hold = 1'b1;
+          change_h.set_no_evict = 1'b1;
         end
         SOURCE_POISON: begin
-          flip_h = 1'b1;
-          set_no_evict_h = 1'b1;
+          change_h.flip = 1'b1;
+          change_h.set_no_evict = 1'b1;
         end
         default: ;
       endcase
@@ -524,134 +526,71 @@ module rga_host_hazard
   end
 
   // Release of no_evict
-  // A zero-range step or a poison request's conversion keeps its page's
-  // no_evict set until it has left stage C, because the page buffer starts
-  // an eviction in the cycle it is placed and would otherwise stream the
-  // frame that the step drops at stage A. The release skips a slot that a
-  // newer step has taken in the meantime or that a poison request still
-  // holds, and comes from registers only, so the victim check is
-  // unchanged. A poison request without a conversion releases at its map
-  // result, which comes after it has left stage C.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int stage = 0; stage < PIPE_STAGES; stage++) begin
-        release_q[stage] <= '0;
-      end
-    end else begin
-      release_q[0].valid <= (poison_exec_h && poison_q.convert) || zero_exec_h;
-      release_q[0].slot  <= poison_exec_h ? poison_q.slot : zero_q.slot;
-      for (int stage = 1; stage < PIPE_STAGES; stage++) begin
-        release_q[stage] <= release_q[stage-1];
-      end
-    end
-  end
+  rga_host_hazard_release evict_release (
+      .clk(clk),
+      .rst_n(rst_n),
+      .engine_release_start_h((poison_exec_h && poison_q.convert) || zero_exec_h),
+      .engine_release_slot_h(poison_exec_h ? poison_q.slot : zero_q.slot),
+      .engine_release_zero_valid(zero_q.valid),
+      .engine_release_zero_slot(zero_q.slot),
+      .engine_release_poison_valid(poison_q.valid),
+      .engine_release_poison_done(poison_q.done),
+      .engine_release_poison_convert(poison_q.convert),
+      .engine_release_poison_slot(poison_q.slot),
+      .release_slot_clear(release_clear),
+      .release_slot(release_slot)
+  );
 
-  assign release_last = release_q[PIPE_STAGES-1];
-
-  always_comb begin
-    release_newer = 1'b0;
-    for (int stage = 0; stage < PIPE_STAGES - 1; stage++) begin
-      if (release_q[stage].valid && (release_q[stage].slot == release_last.slot)) begin
-        release_newer = 1'b1;
-      end
-    end
-  end
-
-  assign release_waiting = (zero_q.valid && (zero_q.slot == release_last.slot)) ||
-      (poison_q.valid && (!poison_q.done || poison_q.convert) &&
-       (poison_q.slot == release_last.slot));
-  assign release_clear = release_last.valid && !release_newer && !release_waiting;
-
-  // Slot next state
+  // Slot of this cycle's update
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      slot_next[slot] = slot_q[slot];
-      if (read_new_h && (read_slot_h == slot_t'(slot))) begin
-        slot_next[slot] = '0;
-        slot_next[slot].page = read_h.page;
-      end else if (op_alloc_h && (op_slot_h == slot_t'(slot))) begin
-        slot_next[slot] = '0;
-        slot_next[slot].page = candidate_page_h;
-      end
-
-      for (int generation = 0; generation < GENERATIONS; generation++) begin
-        slot_next[slot].unresolved[generation] = slot_next[slot].unresolved[generation] +
-            unresolved_t'(read_place_h && (read_slot_h == slot_t'(slot)) &&
-                          (read_generation_h == generation[0])) +
-            unresolved_t'(scrub_place_h && (op_slot_h == slot_t'(slot)) &&
-                          (op_state_h.generation == generation[0])) -
-            unresolved_t'(reader_slot_done_valid_b && (reader_slot_done_b == slot_t'(slot)) &&
-                          (reader_slot_done_generation_b == generation[0])) -
-            unresolved_t'(reader_slot_done_valid_m && (reader_slot_done_m == slot_t'(slot)) &&
-                          (reader_slot_done_generation_m == generation[0]));
-      end
-
-      // A slot with parked reads is live and never taken by a new page, and
-      // a push or pop always hits its slot, so the count is taken from the
-      // register and the one-hot match, with the late selects last
-      if (park_push_h && read_match_h[slot]) begin
-        slot_next[slot].parked = slot_q[slot].parked + 1'b1;
-      end else if (park_pop_h && read_match_h[slot]) begin
-        slot_next[slot].parked = slot_q[slot].parked - 1'b1;
+      if (commit_exec_h) begin
+        update_select_h[slot] = (commit_q.slot == slot_t'(slot));
+      end else if (poison_exec_h) begin
+        update_select_h[slot] = (poison_q.slot == slot_t'(slot));
+      end else if (zero_exec_h) begin
+        update_select_h[slot] = (zero_q.slot == slot_t'(slot));
       end else begin
-        slot_next[slot].parked = slot_q[slot].parked;
-      end
-
-      if (release_clear && (release_last.slot == slot_t'(slot))) begin
-        slot_next[slot].no_evict = 1'b0;
-      end
-
-      if (update_valid_h && (update_slot_h == slot_t'(slot))) begin
-        if (set_evict_h) begin
-          slot_next[slot].evict = 1'b1;
-        end
-        if (clear_evict_h) begin
-          slot_next[slot].evict = 1'b0;
-          slot_next[slot].drain = 1'b0;
-        end
-        if (set_drain_h) begin
-          slot_next[slot].drain = 1'b1;
-        end
-        if (flip_h) begin
-          slot_next[slot].generation = !op_state_h.generation;
-          slot_next[slot].barrier = 1'b1;
-        end
-        if (clear_barrier_h) begin
-          slot_next[slot].barrier = 1'b0;
-        end
-        if (set_hold_h) begin
-          slot_next[slot].hold = 1'b1;
-        end
-        if (clear_hold_h) begin
-          slot_next[slot].hold = 1'b0;
-        end
-        if (set_no_evict_h) begin
-          slot_next[slot].no_evict = 1'b1;
-        end
-      end
-
-      // A poison request keeps its page's barrier and eviction stop until
-      // its map result, so no zero-range step or eviction of the page comes
-      // between the request and a conversion. Nothing else can set either
-      // bit of that slot meanwhile.
-      if (poison_release_h && (poison_q.slot == slot_t'(slot))) begin
-        slot_next[slot].barrier  = 1'b0;
-        slot_next[slot].no_evict = 1'b0;
+        update_select_h[slot] = op_take_h[slot];
       end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        slot_q[slot] <= '0;
-      end
-    end else begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        slot_q[slot] <= slot_next[slot];
-      end
-    end
-  end
+  // Slot state
+  rga_host_hazard_slots #(
+      .SLOTS(SLOTS)
+  ) slots (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slot_live(live),
+      .lane_slot_read_new_h(read_new_h),
+      .lane_slot_read_free_h(free_low_select_h),
+      .lane_slot_read_page_h(read_h.page),
+      .lane_slot_read_place_h(read_place_h),
+      .lane_slot_read_take_h(read_take_h),
+      .lane_slot_read_match_h(read_match_h),
+      .lane_slot_park_push_h(park_push_h),
+      .lane_slot_park_pop_h(park_pop_h),
+      .lane_slot_op_alloc_h(op_alloc_h),
+      .lane_slot_op_take_h(op_take_h),
+      .lane_slot_op_page_h(candidate_page_h),
+      .lane_slot_op_generation_h(op_state_h.generation),
+      .lane_slot_scrub_place_h(scrub_place_h),
+      .lane_slot_update_valid_h(update_valid_h),
+      .lane_slot_update_select_h(update_select_h),
+      .lane_slot_change_h(change_h),
+      .release_slot_clear(release_clear),
+      .release_slot(release_slot),
+      .engine_slot_poison_release_h(poison_release_h),
+      .engine_slot_poison_slot(poison_q.slot),
+      .reader_slot_done_valid_b(reader_slot_done_valid_b),
+      .reader_slot_done_b(reader_slot_done_b),
+      .reader_slot_done_generation_b(reader_slot_done_generation_b),
+      .reader_slot_done_valid_m(reader_slot_done_valid_m),
+      .reader_slot_done_m(reader_slot_done_m),
+      .reader_slot_done_generation_m(reader_slot_done_generation_m),
+      .slot_lane_state(slot_q)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -128,6 +128,18 @@ package rga_host_hazard_pkg;
     logic no_evict;
   } haz_slot_t;
 
+  // Flag changes of the slot that this cycle's op updates
+  typedef struct packed {
+    logic set_evict;
+    logic clear_evict;
+    logic flip;
+    logic set_drain;
+    logic clear_barrier;
+    logic set_hold;
+    logic clear_hold;
+    logic set_no_evict;
+  } haz_slot_change_t;
+
   // Entry-changing operations wait in one engine each
   typedef struct packed {
     logic valid;

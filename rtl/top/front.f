@@ -11,6 +11,8 @@ rtl/host/rga_host_hazard_readers.sv
 rtl/host/rga_host_hazard_park.sv
 rtl/host/rga_host_hazard_engines.sv
 rtl/host/rga_host_hazard_window.sv
+rtl/host/rga_host_hazard_release.sv
+rtl/host/rga_host_hazard_slots.sv
 rtl/host/rga_host_hazard.sv
 rtl/pbuf/rga_pbuf_pkg.sv
 rtl/pbuf/rga_pbuf_victim.sv
