@@ -134,12 +134,10 @@ Missed targets
        SYNTH_BUILD=SMALL`` on the Small one, Synthesis chapter, Results)
        ``rga_infl`` misses by 628.5 ps (622.2 on Small, 605 after its
        next-job tables, ``make synth-unit-rga_infl``), ``rga_lzd`` by
-       517.9 ps, ``rga_integ_fix`` by 202.0 ps and ``rga_host_hazard`` by
-       42.0 ps. On its own, ``rga_host_hazard`` now misses by 121.5 ps
-       (``make synth-unit-rga_host_hazard``, 76,303 cells) on the same path
-       from ``host_haz_read`` through the read lane's match to the
-       unresolved counts, after the delayed ``no_evict`` release that adds
-       no gate to it. The rise from 42 ps is not traced. The logic above the units misses by 162.7 ps on the Large
+       517.9 ps and ``rga_integ_fix`` by 202.0 ps. ``rga_host_hazard``,
+       which missed by 42.0 ps in that run, now meets the period with
+       269.9 ps to spare on its own (``make synth-unit-rga_host_hazard``,
+       74,066 cells). The logic above the units misses by 162.7 ps on the Large
        build and 145.2 ps on the Small one, on the hazard table's write and
        victim readies. The Large run predates the dispatcher's hold
        register and also shows ``chan_integ_job`` into ``rga_integ_rd`` at

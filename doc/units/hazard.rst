@@ -376,7 +376,11 @@ Files
    * - ``rga_host_hazard_pkg.sv``
      - Op codes, request and stage-A structs, slot and engine state
    * - ``rga_host_hazard.sv``
-     - Slots, both lanes, stage A
+     - Both lanes, the op's slot changes, stage A
+   * - ``rga_host_hazard_slots.sv``
+     - Slot state, unresolved counts and their next state
+   * - ``rga_host_hazard_release.sv``
+     - Delayed ``no_evict`` release after stage C
    * - ``rga_host_hazard_engines.sv``
      - Commit, zero-range and poison engines, their execution and stage-A
        payload
@@ -557,25 +561,34 @@ picked a cycle ahead and the leave no longer waits for the hand-over.
      - 76,385
      - -137 ps
      - Read page, read-lane CAM, op-lane eligibility, unresolved count
-   * - ``no_evict`` released after stage C (current)
+   * - ``no_evict`` released after stage C
      - 76,303
      - -122 ps
      - Read page, read-lane CAM, unresolved count
+   * - Raw-page poison conversion
+     - 75,167
+     - -77 ps
+     - Read page, read-lane CAM, unresolved count
+   * - Read-lane flags from the one-hot match, counts selected last,
+       one ready term per source (current)
+     - 74,066
+     - +270 ps
+     - Commit page, op-lane CAM, zero-range ready, port to port
 
-Register to register the current revision has 127 ps to spare, against
-180 ps for the revision before the ``no_evict`` release and 122 ps before
-the tree pick. The lowest and highest free slot were picked
-by a loop over the slots, which mapped to a chain of one gate per slot and
+Register to register the current revision has 502 ps to spare, and the
+read port reaches the slot counts with 288 ps. The lowest and highest
+free slot were picked by a loop over the slots, which mapped to a chain of one gate per slot and
 was the longest register path, so they now come from a six-level binary
 tree. The page-buffer rules did not lengthen the critical path: the bank
 check joins the op lane after the read-lane CAM, which runs beside the
-op-lane CAM, and the zero-range check uses registers only. The remaining
-paths run through the op lane (payload mux, 64-entry CAM compare, state
-mux, eligibility and the slot update). If placement costs more than the
+op-lane CAM, and the zero-range check uses registers only. The worst
+paths now run through the op lane (request page, 64-entry CAM compare,
+slot room and eligibility, ready). If placement costs more than the
 margin, the next step is to look the op lane's page up a cycle ahead with
 the current cycle's slot changes forwarded, or to halve the slots.
 
-The last five rows come from ``make synth-unit-rga_host_hazard``. Cell
+The last seven rows come from ``make synth-unit-rga_host_hazard``, which
+gives the same result on both builds. Cell
 counts exclude the RAM macros, which include the two tag RAMs of the
 park. The parked-read lists first checked writes against parked
 reads through the op lane's CAM match. That put 64 more loads and an OR
@@ -586,16 +599,30 @@ lane's one-hot match with the push and pop selects last.
 
 An eviction check on the stage window, joined to the victim's
 eligibility, left the commit, zero-range and poison readies short by up
-to 60 ps as well, so ``no_evict`` is now released from registers and the
-victim check is the same as before. The current revision still misses by
-122 ps over 276 endpoints (31 endpoints and 42 ps for the revision before
-the release), on the unresolved count of a slot, fed from the read port
-through the read-lane CAM, the encoded slot and a four-term add. The
-release adds no gate to that path, so we take most of the difference to
-be the mapping's spread, and it has not been traced further. The next
-step is to update that count from the one-hot match as well, with the
-late increments selected last, which removes the encode and decode from
-the path.
+to 60 ps as well, so ``no_evict`` is released from registers and the
+victim check is the same as before.
+
+The revisions at -42, -122 and -77 ps missed on one path, from the
+read port through the read-lane CAM, the encode of the hit slot, a
+64-way select of its ``hold`` and ``drain`` flags, the read placement
+and its fanout to the 64 slots, to a four-term add into the unresolved
+count. Neither the ``no_evict`` release nor the conversion adds a gate to
+it, and the spread of their figures is the mapping's. The path now has
+three changes:
+
+* The hit slot's ``hold``, ``drain`` and ``generation`` come through the
+  one-hot match (an AND-OR over the slots), not through its index.
+* ``rga_host_hazard_slots`` forms every count for none, one and two
+  placements from the resolutions alone, so the read and scrub placements
+  only select among three values. A read or scrub step that takes a free
+  slot counts in generation 0 from the slot's own zero counts, so the
+  allocation select stays off the count too.
+* Each op-lane source forms its ready from its own term rather than
+  through the candidate select, so the read lane's placement reaches only
+  the readies of the write (bank check) and the drop (stage window).
+
+The conversion's line bank, taken from the read in the lane, only feeds
+the stage-A payload register and has over 1 ns to spare.
 
 Not built
 ---------
@@ -615,8 +642,9 @@ Known weaknesses
 
 * A read held at H for want of a free slot still holds every read behind
   it. This happens only with all 64 slots live.
-* The current revision misses the 2220 ps period by 122 ps before
-  placement (see Timing).
+* The table meets the 2220 ps period with 270 ps before placement, less
+  than the few hundred picoseconds the Synthesis chapter asks a unit to
+  keep for wires (see Timing).
 * A page released with many parked reads gives them every other cycle of
   the read lane until its list is empty, so host reads run at half rate
   meanwhile (up to 512 cycles for 256 parked reads).

@@ -275,6 +275,9 @@ resolutions and is 39,609 cells at +299 ps, and the Large
 ``rga_chan_dispatch`` with its hold register and park-room counters is
 55,301 cells at +319.3 ps
 (``make synth-unit-rga_host_axi`` and ``make synth-unit-rga_chan_dispatch``).
+The ``rga_host_hazard`` rows give that unit's own run, which is the same
+on both builds, and the totals still count the 76,558 cells it had in the
+runs above.
 
 Large build
 ~~~~~~~~~~~
@@ -301,12 +304,12 @@ Large build
      - 5,124
      - 363.6
      - ``rd.order.tail_index_s3_q[1]`` to ``rd.order.head_q[131]``
-   * - ``rga_host_hazard``
+   * - ``rga_host_hazard`` (``make synth-unit-rga_host_hazard``)
      - 1
-     - 76,558
-     - 10,857
-     - -42.0
-     - ``host_haz_read[40]`` to ``slot_q[1060]``
+     - 74,066
+     - 10,796
+     - 269.9
+     - ``commit_haz[161]`` to ``haz_csr_zero_ready``
    * - ``rga_pbuf``
      - 1
      - 146,881
@@ -395,8 +398,7 @@ Large build
 Small build
 ~~~~~~~~~~~
 
-The rows of ``rga_chan``, ``rga_enc``, ``rga_host_hazard``,
-``rga_integ_fix``, ``rga_integ_rd``, ``rga_integ_wr``, ``rga_lzc`` and
+The rows of ``rga_chan``, ``rga_enc``, ``rga_integ_fix``, ``rga_integ_rd``, ``rga_integ_wr``, ``rga_lzc`` and
 ``rga_lzd`` are the Large results, kept by the Small run. The
 ``rga_chan_dispatch`` row and the glue include the dispatcher's hold
 register, which the Large run predates.
@@ -423,12 +425,12 @@ register, which the Large run predates.
      - 5,110
      - 305.8
      - ``rd.order.tail_id_ram/ram_rdata[9]`` to ``rd.order.head_q[248]``
-   * - ``rga_host_hazard``
+   * - ``rga_host_hazard`` (``make synth-unit-rga_host_hazard``)
      - 1
-     - 76,558
-     - 10,857
-     - -42.0
-     - ``host_haz_read[40]`` to ``slot_q[1060]``
+     - 74,066
+     - 10,796
+     - 269.9
+     - ``commit_haz[161]`` to ``haz_csr_zero_ready``
    * - ``rga_pbuf``
      - 1
      - 67,359
@@ -698,10 +700,10 @@ still somewhat above 50,000.
        ``rga_chan_expand`` (3,010 each), ``rga_chan_ecc_addr`` (1,697) and
        the rest of ``rga_chan`` (13,663)
    * - ``rga_host_hazard``
-     - 76,558
-     - 76,558
+     - 74,066 (``make synth-unit-rga_host_hazard``)
+     - 74,066
      - None
-     - ``rga_host_hazard_window``, ``rga_host_hazard_park``, ``rga_host_hazard_readers`` and ``rga_host_hazard_engines``
+     - ``rga_host_hazard_slots``, ``rga_host_hazard_window``, ``rga_host_hazard_park``, ``rga_host_hazard_readers``, ``rga_host_hazard_engines`` and ``rga_host_hazard_release``
    * - ``rga_integ_wr``
      - 57,662
      - 57,662
@@ -748,15 +750,14 @@ named, and the blocks the Small run kept have the same groups in both.
    A find-first tree over the one-hot pending masks, or keeping the next
    pending index in a register that is updated as bits clear, takes the
    loops out of the cycle.
-``rga_host_hazard``, -42 ps over 31 endpoints, from ``host_haz_read`` to ``slot_q``
-   The read request port reaches the slot state in one cycle. It is a port
-   path with the 444 ps budget on the input, so the glue run gives the real
-   figure, and there it does not fail.
 Glue of ``rga_top``, -163 ps (Small -145 ps) over 3 endpoints, from ``u_front.hazard`` (``haz_host_write_ready``) to ``u_front.host``
    The hazard table's write ready settles late (it depends on the
    candidate placed in the same cycle), and the AXI unit decodes it before
    its own flops. The glue adds no cell, so one of the two units must
-   register its side.
+   register its side. In the current unit run of the hazard table
+   (``make synth-unit-rga_host_hazard``) the write ready settles 1,458 ps
+   after the edge and the victim ready 1,492 ps, and the glue has not been
+   timed with that model yet.
 Glue of ``rga_top``, -118 to -14 ps over 814 endpoints, from ``u_memory.dispatch`` (``map_disp_ready``) to ``u_front.jobs.read_queue``
    The dispatcher's ready depended on its pools' assignment in the same
    cycle and left the unit 1,756 ps after the edge. A job whose input stage
@@ -792,6 +793,12 @@ the clock tree will take:
   (``unit_csr_strobe``) into the 48-bit counters, which ripple. ABC chose
   the ripple chain because it met the target, so a timing-driven flow can
   still resize it.
+* ``rga_host_hazard`` (269.9 ps on both builds, ``make
+  synth-unit-rga_host_hazard``): an op-lane request page through the
+  op-lane CAM and the slot room check to the zero-range, poison and scrub
+  readies, a port path with the 444 ps budget on both ends. The read port
+  reaches the slot counts with 287.6 ps to spare, and register paths keep
+  502.2 ps.
 * ``rga_pbuf`` (150.5 ps Large, 257.3 ps Small): the op request port
   (``haz_pbuf_op``) to its ready (``pbuf_haz_op_ready``), a port path with
   the 444 ps budget on both ends.

@@ -114,7 +114,7 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Write wait under saturated reads | 259 cycles | 296 (design bound) | `make test-chan` |
 | Map-cache hit result | 3 cycles | 3 | `make test-map` |
 | Page buffer, Large build | 146,881 cells, worst slack +150.5 ps | 150,000 cells, slack 0 | `make synth-unit-rga_pbuf` |
-| Hazard table, Large build | 76,303 cells, worst slack -122 ps (missed) | slack 0 | `make synth-unit-rga_host_hazard` |
+| Hazard table, Large build | 74,066 cells, worst slack +269.9 ps | slack 0 | `make synth-unit-rga_host_hazard` |
 | Dispatcher, Large build | 55,301 cells, worst slack +319.3 ps | slack 0 | `make synth-unit-rga_chan_dispatch` |
 | Host port, Large build | 39,609 cells, worst slack +299 ps | 60,000 cells, slack 0 | `make synth-unit-rga_host_axi` |
 | Whole design, Large build, before the RS decoder was shared | 12,490,244 cells, 1,688,062 µm² without RAMs, worst slack -628.5 ps, logic above the units -162.7 ps (missed) | slack 0 | `make synth` |
