@@ -242,11 +242,12 @@ Missed targets
        against 832 (mean 928) and the worst LZ4-1K read 512 against 448.
        At L = 120, 24 LZ4-4K reads missed, the worst at 1,384 cycles
        against 1,152, while LZ4-1K (408), raw (153) and zero reads (10)
-       met their bounds. On the Large build (0.476 writes a cycle) 52
-       reads missed at L = 40, the worst LZ4-4K at 1,223 cycles and the
-       worst LZ4-1K, of subchannel 1, at 713. At L = 120 six LZ4-4K reads
-       missed, the worst at 1,240, and LZ4-1K reads met their bound
-       (672).
+       met their bounds. With ``TOP_SEED=2`` and ``TOP_SEED=3`` the worst
+       LZ4-4K read at L = 40 took 1,388 and 1,274 cycles. On the Large
+       build (0.476 writes a cycle) 52 reads missed at L = 40, the worst
+       LZ4-4K at 1,223 cycles and the worst LZ4-1K, of subchannel 1, at
+       713. At L = 120 six LZ4-4K reads missed, the worst at 1,240, and
+       LZ4-1K reads met their bound (672).
      - Not traced with this test. In a traced run of the same kind of
        load, read-side integrity took one job of the crowded subchannel
        at a time and fed each LZ4-4K job only as fast as its decoder
