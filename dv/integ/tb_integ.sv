@@ -811,6 +811,7 @@ module tb_integ;
       entry.req.group = RS_GROUP_WIDTH'(read_hex());
       entry.req.erase_valid = read_hex() != 0;
       entry.req.erase_device = DEVICE_WIDTH'(read_hex());
+      entry.req.preview = 1'b0;
       entry.req.last_unit = fix_unit_t'(read_hex());
       for (int unit = 1; unit < FIX_UNITS; unit++) begin
         entry.req.unit_bytes[unit] = chunk_len_t'(read_hex());

@@ -3,7 +3,9 @@
 // goes back in with a device erased, for each of up to two device
 // hypotheses. Each hypothesis has its own CRC recheck, which walks the
 // segments as their codewords become final, and every segment that one of
-// them restores is sent.
+// them restores is sent. On request, the first hypothesis is also streamed
+// out as the first recheck walks it, ahead of the verdicts, so a resend can
+// start before the run is judged.
 module rga_integ_fix
   import rga_pkg::*;
   import rga_integ_pkg::*;
@@ -63,6 +65,15 @@ module rga_integ_fix
   fix_index_t last_index_q;
   fix_unit_t last_unit_q;
   chunk_len_t [FIX_UNITS-1:0] unit_bytes_q;
+  logic preview_q;
+  logic preview_walk;
+  logic preview_kept;
+  logic preview_b_q;
+  logic preview_chosen_q;
+  logic preview_pick_b;
+  logic [FIX_UNITS-1:0] preview_pass;
+  logic [FIX_UNITS-1:0] select_b;
+  logic kept_q;
   logic req_fire;
 
   // Arrivals
@@ -92,6 +103,8 @@ module rga_integ_fix
   fix_mask_t pending_b_q;
   fix_mask_t pending_a_next;
   fix_mask_t pending_b_next;
+  fix_mask_t early_a_q;
+  logic early_load;
   logic blind_device_valid_q;
   logic blind_spread_q;
   logic [DEVICE_WIDTH-1:0] blind_device_q;
@@ -152,6 +165,7 @@ module rga_integ_fix
   fix_unit_t walk_piece_unit_q;
   logic walk_blind_fail_q;
   fix_phase_e walk_phase_q;
+  logic walk_preview_q;
   logic checked_all_q;
   logic [CODEWORD_BITS-1:0] blind_rdata;
   logic [CODEWORD_BITS-1:0] a_rdata;
@@ -285,9 +299,9 @@ module rga_integ_fix
   // A stalled erasure keeps its RAM word, so the next one waits for it
   assign erase_issue = erase_found && (!erase_valid_s1_q || rsdec_fix_ready);
 
-  // The raw copy serves the erasure issue, and the send once every decode
-  // is done
-  assign raw_read = erase_issue || (walk_step && (phase_q == FIX_SEND));
+  // The raw copy serves the erasure issue, and the send or the preview walk.
+  // The preview walk waits while an erasure issues or holds its word.
+  assign raw_read = erase_issue || (walk_step && ((phase_q == FIX_SEND) || preview_walk));
   assign raw_read_index = erase_issue ? erase_index : walk_index_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -337,10 +351,20 @@ module rga_integ_fix
   assign blind_out = dec_out_valid && (dec_out_side.pass == PASS_BLIND);
   assign first_failure = blind_out && dec_out_fail && !hyp_set_q;
 
-  // Pending erasures: cleared when issued, set by a blind failure or a new round
+  // Once one device is named, a codeword whose check bytes sit on it cannot
+  // pass blind, so its erasure is queued as it arrives instead of after its
+  // blind result
+  assign early_load = load_fire && hyp_set_q && hyp_a_valid_q && !hyp_b_valid_q && !round_q &&
+      (load_group_q == hyp_a_device_q[DEVICE_WIDTH-1:1]);
+
+  // Pending erasures: cleared when issued, set by a blind failure, an early
+  // load or a new round
   always_comb begin
     pending_a_next = pending_a_q;
     pending_b_next = pending_b_q;
+    if (early_load) begin
+      pending_a_next[load_index_q] = 1'b1;
+    end
     if (erase_issue && (erase_pass == PASS_ERASE_A)) begin
       pending_a_next[erase_index] = 1'b0;
     end
@@ -348,7 +372,8 @@ module rga_integ_fix
       pending_b_next[erase_index] = 1'b0;
     end
     if (blind_out && dec_out_fail) begin
-      pending_a_next[dec_out_side.index] = 1'b1;
+      pending_a_next[dec_out_side.index] = pending_a_next[dec_out_side.index] ||
+          !early_a_q[dec_out_side.index];
       pending_b_next[dec_out_side.index] = hyp_set_q ? hyp_b_valid_q :
           (!erase_valid_q && !blind_device_valid_q);
     end
@@ -366,6 +391,7 @@ module rga_integ_fix
       fail_b_q             <= '0;
       pending_a_q          <= '0;
       pending_b_q          <= '0;
+      early_a_q            <= '0;
       hyp_set_q            <= 1'b0;
       hyp_a_valid_q        <= 1'b0;
       hyp_b_valid_q        <= 1'b0;
@@ -390,6 +416,7 @@ module rga_integ_fix
         fail_b_q             <= '0;
         pending_a_q          <= '0;
         pending_b_q          <= '0;
+        early_a_q            <= '0;
         hyp_set_q            <= 1'b0;
         hyp_a_valid_q        <= 1'b0;
         hyp_b_valid_q        <= 1'b0;
@@ -407,9 +434,13 @@ module rga_integ_fix
         fail_b_q       <= '0;
         pending_a_q    <= blind_fail_q;
         pending_b_q    <= blind_fail_q;
+        early_a_q      <= '0;
       end else begin
         pending_a_q <= pending_a_next;
         pending_b_q <= pending_b_next;
+        if (early_load) begin
+          early_a_q[load_index_q] <= 1'b1;
+        end
         if (first_failure) begin
           hyp_set_q          <= 1'b1;
           hyp_a_valid_q      <= 1'b1;
@@ -511,7 +542,10 @@ module rga_integ_fix
       LANE_WIDTH'(CODEWORD_DATA_BYTES);
   assign walk_last = walk_ends && (walk_unit_q == last_unit_q);
   assign send_step = (32'(out_count) + 32'(walk_valid_q)) < OUT_DEPTH;
-  assign walk_step = ((phase_q == FIX_RUN) && !checked_all_q && walk_ready) ||
+  assign preview_walk = (phase_q == FIX_RUN) && preview_q && !round_q;
+  assign walk_step = ((phase_q == FIX_RUN) && !checked_all_q && walk_ready &&
+                      (!preview_walk || (send_step && !erase_issue &&
+                                         !(erase_valid_s1_q && !rsdec_fix_ready)))) ||
       ((phase_q == FIX_SEND) && send_step);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -526,6 +560,7 @@ module rga_integ_fix
       walk_piece_unit_q <= '0;
       walk_blind_fail_q <= 1'b0;
       walk_phase_q      <= FIX_IDLE;
+      walk_preview_q    <= 1'b0;
     end else begin
       walk_valid_q <= walk_step;
       if (walk_step) begin
@@ -538,6 +573,7 @@ module rga_integ_fix
         walk_piece_unit_q <= walk_unit_q;
         walk_blind_fail_q <= blind_fail_q[walk_index_q];
         walk_phase_q <= phase_q;
+        walk_preview_q <= preview_walk;
       end
     end
   end
@@ -566,11 +602,31 @@ module rga_integ_fix
   end
 
   // A segment with no failing codeword is judged by the blind data, which
-  // both checks carry for it
+  // both checks carry for it. Once the first hypothesis has been streamed,
+  // its CRC alone decides, because a resend that passed it may have ended
+  // the job, and no other resend may follow.
+  assign preview_kept = preview_q && !round_q;
+
+  // The preview takes the second check-byte device when a blind correction
+  // has named it by the time the walk meets the first codeword that failed
+  // blind, and keeps that choice for the run
+  assign preview_pick_b = preview_chosen_q ? preview_b_q :
+      (hyp_b_valid_q && blind_device_valid_q && (blind_device_q == hyp_b_device_q));
+  assign preview_pass = preview_b_q ? pass_b_q : pass_a_q;
+
+  // Data of each restored segment: the streamed hypothesis when the preview
+  // stands, otherwise the first hypothesis that restores it
   always_comb begin
     for (int unit = 0; unit < FIX_UNITS; unit++) begin
-      ok_a[unit] = hyp_a_valid_q && pass_a_q[unit] && !unit_fail_a_q[unit];
-      ok_b[unit] = hyp_b_valid_q && pass_b_q[unit] && !unit_fail_b_q[unit];
+      select_b[unit] = (preview_kept && ((preview_pass | ~unit_used) == '1)) ? preview_b_q :
+          !ok_a[unit];
+    end
+  end
+
+  always_comb begin
+    for (int unit = 0; unit < FIX_UNITS; unit++) begin
+      ok_a[unit] = hyp_a_valid_q && pass_a_q[unit] && (!unit_fail_a_q[unit] || preview_kept);
+      ok_b[unit] = hyp_b_valid_q && pass_b_q[unit] && (!unit_fail_b_q[unit] || preview_kept);
       unit_ok[unit] = unit_used[unit] && (unit_blind_fail_q[unit] ? (ok_a[unit] || ok_b[unit]) :
                                           pass_a_q[unit]);
     end
@@ -602,7 +658,15 @@ module rga_integ_fix
       unit_touch_a_q    <= '0;
       unit_touch_b_q    <= '0;
       report_device_q   <= DEVICE_SPREAD;
+      preview_q         <= 1'b0;
+      kept_q            <= 1'b0;
+      preview_b_q       <= 1'b0;
+      preview_chosen_q  <= 1'b0;
     end else begin
+      if (walk_step && preview_walk && blind_fail_q[walk_index_q] && !preview_chosen_q) begin
+        preview_chosen_q <= 1'b1;
+        preview_b_q      <= preview_pick_b;
+      end
       if (walk_step) begin
         if (walk_last) begin
           walk_index_q <= '0;
@@ -662,6 +726,10 @@ module rga_integ_fix
             last_index_q      <= path_fix_req.codewords - 1'b1;
             last_unit_q       <= path_fix_req.last_unit;
             unit_bytes_q      <= path_fix_req.unit_bytes;
+            preview_q         <= path_fix_req.preview;
+            kept_q            <= 1'b0;
+            preview_b_q       <= 1'b0;
+            preview_chosen_q  <= 1'b0;
             walk_index_q      <= '0;
             walk_lo_q         <= LANE_WIDTH'(path_fix_req.seg_lane);
             walk_unit_q       <= '0;
@@ -688,9 +756,10 @@ module rga_integ_fix
         FIX_DECIDE: begin
           if (decide_ready_q) begin
             checked_all_q   <= 1'b0;
-            use_b_q         <= ~ok_a;
+            use_b_q         <= select_b;
             unit_ok_q       <= unit_ok;
             report_device_q <= report_device;
+            kept_q          <= preview_kept && ((preview_pass | ~unit_used) == '1);
             if (decide_round) begin
               round_q           <= 1'b1;
               unit_blind_fail_q <= '0;
@@ -803,14 +872,14 @@ module rga_integ_fix
   // has no failing CRC in the block, but a request can still name one, and
   // it gets the device of the restoring hypothesis.
   assign blind_used = (blind_fixed_q != '0);
-  assign erase_a_used = |(unit_ok & unit_blind_fail_q & ok_a & unit_touch_a_q);
-  assign erase_b_used = |(unit_ok & unit_blind_fail_q & ~ok_a & unit_touch_b_q);
+  assign erase_a_used = |(unit_ok & unit_blind_fail_q & ~select_b & unit_touch_a_q);
+  assign erase_b_used = |(unit_ok & unit_blind_fail_q & select_b & unit_touch_b_q);
   assign report_none = !(blind_used || erase_a_used || erase_b_used);
   assign report_spread = (blind_used && (blind_spread_q || !blind_device_valid_q)) ||
       (blind_used && erase_a_used && (hyp_a_device_q != blind_device_q)) ||
       (blind_used && erase_b_used && (hyp_b_device_q != blind_device_q)) ||
       (erase_a_used && erase_b_used && (hyp_a_device_q != hyp_b_device_q));
-  assign report_restore = (|(unit_ok & unit_blind_fail_q & ~ok_a)) ? hyp_b_device_q :
+  assign report_restore = (|(unit_ok & unit_blind_fail_q & select_b)) ? hyp_b_device_q :
       ((|(unit_ok & unit_blind_fail_q)) ? hyp_a_device_q : DEVICE_SPREAD);
 
   always_comb begin
@@ -830,12 +899,13 @@ module rga_integ_fix
   // Send: each piece of a restored segment takes the chosen data, and every
   // other lane keeps the stored bytes. A codeword leaves with its last piece.
   assign piece_data = !walk_blind_fail_q ? blind_rdata :
-      (use_b_q[walk_piece_unit_q] ? b_rdata : a_rdata);
+      ((walk_preview_q ? preview_pick_b : use_b_q[walk_piece_unit_q]) ? b_rdata : a_rdata);
 
   always_comb begin
     for (int lane = 0; lane < CODEWORD_DATA_BYTES; lane++) begin
       logic in_piece;
-      in_piece = unit_ok_q[walk_piece_unit_q] && (LANE_WIDTH'(lane) >= walk_piece_lo_q) &&
+      in_piece = (unit_ok_q[walk_piece_unit_q] || walk_preview_q) &&
+          (LANE_WIDTH'(lane) >= walk_piece_lo_q) &&
           (LANE_WIDTH'(lane) < walk_piece_hi_q);
       if (in_piece) begin
         word_merged[lane*8+:8] = piece_data[lane*8+:8];
@@ -848,16 +918,19 @@ module rga_integ_fix
   end
 
   always_ff @(posedge clk) begin
-    if (walk_valid_q && (walk_phase_q == FIX_SEND)) begin
+    if (walk_valid_q && ((walk_phase_q == FIX_SEND) || walk_preview_q)) begin
       word_q <= word_merged;
     end
   end
 
   // Result beats
   assign out_push = (walk_valid_q && (walk_phase_q == FIX_SEND) && walk_word_end_q &&
-                     (unit_ok_q != '0)) || ((phase_q == FIX_FAIL) && out_ready);
+                     (unit_ok_q != '0)) || (walk_valid_q && walk_preview_q && walk_word_end_q) ||
+      ((phase_q == FIX_FAIL) && out_ready);
+  assign out_beat.preview = walk_valid_q && walk_preview_q;
+  assign out_beat.kept = kept_q;
   assign out_beat.corrected = (phase_q != FIX_FAIL);
-  assign out_beat.unit_ok = (phase_q == FIX_FAIL) ? '0 : unit_ok_q;
+  assign out_beat.unit_ok = ((phase_q == FIX_FAIL) || out_beat.preview) ? '0 : unit_ok_q;
   assign out_beat.device = report_device_q;
   assign out_beat.fixed_codewords = blind_fixed_q + blind_failed_q;
   assign out_beat.data = word_merged;

@@ -264,7 +264,8 @@ package rga_integ_pkg;
 
   // Codewords of a run of consecutive segments, codeword 0 in group `group`.
   // The first segment's stored bytes start at seg_lane, and segment k of the
-  // run holds unit_bytes[k] stored bytes (data and CRC).
+  // run holds unit_bytes[k] stored bytes (data and CRC). With preview set,
+  // the first device hypothesis is streamed ahead of the rechecks.
   typedef struct packed {
     fix_index_t codewords;
     logic [CODEWORD_LANE_WIDTH-1:0] seg_lane;
@@ -273,12 +274,17 @@ package rga_integ_pkg;
     logic [RS_GROUP_WIDTH-1:0] group;
     logic erase_valid;
     logic [DEVICE_WIDTH-1:0] erase_device;
+    logic preview;
   } fix_req_t;
 
   // Codewords in order, with the bytes of every segment that was corrected
   // and the stored bytes elsewhere, or one beat saying no segment was
-  // corrected. unit_ok names the corrected segments of the run.
+  // corrected. unit_ok names the corrected segments of the run. Preview
+  // beats come first and carry the first hypothesis for every segment, and
+  // kept on the result beats says that the result equals the preview.
   typedef struct packed {
+    logic preview;
+    logic kept;
     logic corrected;
     logic [FIX_UNITS-1:0] unit_ok;
     logic [DEVICE_WIDTH-1:0] device;

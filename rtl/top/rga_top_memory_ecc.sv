@@ -3,7 +3,10 @@
 // soon as it is known, correct every run of neighbouring failing segments on
 // one decoder as its codewords come back, and read a run once more if it
 // stays wrong. The job is then resent from its first failing segment, with
-// each stripe leaving as soon as its words are final. Failing segments of a
+// each stripe leaving as soon as its words are final. For an LZ4 job whose
+// failing segments form one run, the resend starts on the preview of the
+// first device hypothesis, ahead of its rechecks, with failing verdicts held,
+// and it is sent again only if the result differs. Failing segments of a
 // job not marked correctable get their ECC fetch only.
 module rga_top_memory_ecc
   import rga_pkg::*;
@@ -44,6 +47,7 @@ module rga_top_memory_ecc
     input  logic                             sub_ecc_resend_ready,
     output stripe_beat_t                     ecc_sub_resend_beat,
     output read_job_t                        ecc_sub_resend_job,
+    output logic                             ecc_sub_resend_hold,
     // Corrections, uncorrectable segments and retries
     output logic                             ecc_sub_log_valid,
     input  logic                             sub_ecc_log_ready,
@@ -147,6 +151,16 @@ module rga_top_memory_ecc
   word_t result_word_q;
   logic fix_write;
   logic fix_fire;
+  word_t fix_word;
+  logic preview_fire;
+  logic preview_allowed;
+  logic preview_q;
+  word_t preview_word_q;
+  logic preview_done_q;
+  logic preview_final;
+  logic preview_read;
+  logic resend_out_q;
+  logic resend_again;
   logic [SEGMENTS-1:0] run_failed;
 
   // Error events
@@ -244,7 +258,7 @@ module rga_top_memory_ecc
       .fetch_engine_done_gather(request_done_gather),
       .fetch_engine_done_word(request_done_word),
       .engine_fetch_fix_write(fix_write),
-      .engine_fetch_fix_word(result_word_q),
+      .engine_fetch_fix_word(fix_word),
       .engine_fetch_fix_data(fix_ecc_beat.data),
       .engine_fetch_gather_read(gather_read),
       .engine_fetch_gather_word(gather_word_q),
@@ -303,7 +317,20 @@ module rga_top_memory_ecc
       resend_stripe_q     <= '0;
       resend_issued_all_q <= 1'b0;
       resend_early_q      <= 1'b0;
+      preview_q           <= 1'b0;
+      preview_word_q      <= '0;
+      preview_done_q      <= 1'b0;
+      resend_out_q        <= 1'b0;
     end else begin
+      if (preview_fire) begin
+        preview_word_q <= preview_word_q + 1'b1;
+        if (fix_ecc_beat.last) begin
+          preview_done_q <= 1'b1;
+        end
+      end
+      if (resend_done) begin
+        resend_out_q <= 1'b1;
+      end
       if (resend_read) begin
         resend_stripe_q <= resend_stripe_q + 1'b1;
         if (resend_stripe_q == last_stripe_q) begin
@@ -354,6 +381,8 @@ module rga_top_memory_ecc
           resend_stripe_q <= rec_q.segs[0].stripe;
           resend_issued_all_q <= 1'b0;
           resend_early_q <= 1'b0;
+          resend_out_q <= 1'b0;
+          preview_q <= 1'b0;
           retried_q <= '0;
           run_first_q <= '0;
           state_q <= FIX_REQUEST;
@@ -371,6 +400,9 @@ module rga_top_memory_ecc
         FIX_GATHER: begin
           if (ecc_fix_req_valid && fix_ecc_req_ready) begin
             fix_req_sent_q <= 1'b1;
+            preview_q <= ecc_fix_req.preview;
+            preview_word_q <= run_head.first;
+            preview_done_q <= 1'b0;
             gather_word_q <= run_head.first;
             gather_slot_q <= 3'(run_head.first - word_t'(5 * ecc_fifth_of(10'(run_head.first))));
             gather_ecc_q <= ecc_index_t'(ecc_fifth_of(10'(run_head.first)));
@@ -392,10 +424,20 @@ module rga_top_memory_ecc
             result_word_q <= result_word_q + 1'b1;
             if (fix_ecc_beat.last) begin
               fix_req_sent_q <= 1'b0;
+              if (resend_again) begin
+                preview_q           <= 1'b0;
+                resend_stripe_q     <= rec_q.segs[0].stripe;
+                resend_issued_all_q <= 1'b0;
+                resend_early_q      <= 1'b0;
+                resend_out_q        <= 1'b0;
+              end
               if ((run_failed != '0) && !retried_q[run_first_q]) begin
                 retried_q[run_first_q] <= 1'b1;
                 retry_mask_q <= run_failed;
                 state_q <= FIX_RETRY;
+              end else if (preview_q && fix_ecc_beat.kept) begin
+                preview_q <= 1'b0;
+                state_q   <= FIX_IDLE;
               end else if (run_last_q == rec_q.last_seg) begin
                 state_q <= FIX_RESEND;
               end else begin
@@ -458,6 +500,12 @@ module rga_top_memory_ecc
   assign ecc_fix_req.erase_valid = 1'b0;
   assign ecc_fix_req.erase_device = '0;
 
+  // Preview for a first correction of an LZ4 job whose failing segments
+  // form one run. The raw builder and the Deflate lanes take one resend.
+  assign preview_allowed = !rec_q.job.decoder_deflate && (rec_q.job.decoder != RAW_DECODER) &&
+      (run_first_q == '0) && (run_last_q == rec_q.last_seg) && (retries_q == '0);
+  assign ecc_fix_req.preview = preview_allowed;
+
   assign gather_read = (state_q == FIX_GATHER) && fix_req_sent_q && !gather_issued_all_q &&
       gather_open && ((32'(codeword_count) + 32'(gather_valid_q)) < STREAM_DEPTH);
 
@@ -486,9 +534,16 @@ module rga_top_memory_ecc
 
   // Corrected words go back into the buffer. Lanes of segments that were
   // not corrected, and of other segments, carry the bytes as read.
-  assign ecc_fix_beat_ready = (state_q == FIX_RESULT) && !log_busy && !poison_wait;
-  assign fix_fire = fix_ecc_beat_valid && ecc_fix_beat_ready;
-  assign fix_write = fix_fire && fix_ecc_beat.corrected;
+  // Preview beats are written as they come. Result beats wait until the
+  // preview's resend has left, because they may overwrite its words.
+  assign ecc_fix_beat_ready = fix_ecc_beat.preview ?
+      ((state_q == FIX_GATHER) || (state_q == FIX_RESULT)) :
+      ((state_q == FIX_RESULT) && !log_busy && !poison_wait && (!preview_q || resend_out_q));
+  assign preview_fire = fix_ecc_beat_valid && ecc_fix_beat_ready && fix_ecc_beat.preview;
+  assign fix_fire = fix_ecc_beat_valid && ecc_fix_beat_ready && !fix_ecc_beat.preview;
+  assign fix_write = (fix_fire && fix_ecc_beat.corrected) || preview_fire;
+  assign fix_word = preview_fire ? preview_word_q : result_word_q;
+  assign resend_again = preview_q && !fix_ecc_beat.kept;
 
   always_comb begin
     run_failed = '0;
@@ -530,10 +585,18 @@ module rga_top_memory_ecc
   assign resend_word = word_t'(resend_stripe_q) + word_t'(resend_stripe_q[STRIPE_INDEX_WIDTH-1:2]);
   assign resend_words_final = ((resend_word + 1'b1) < result_word_q) ||
       (resend_word > run_tail.last);
-  assign resend_read = ((state_q == FIX_RESEND) ||
-                        ((state_q == FIX_RESULT) && resend_early_q && resend_words_final)) &&
-      !resend_issued_all_q && all_done && !poison_hold &&
-      ((32'(resend_count) + 32'(resend_valid_q)) < STREAM_DEPTH);
+  assign resend_read = (preview_q ? preview_read :
+                        (((state_q == FIX_RESEND) ||
+                          ((state_q == FIX_RESULT) && resend_early_q && resend_words_final)) &&
+                         all_done && !poison_hold)) &&
+      !resend_issued_all_q && ((32'(resend_count) + 32'(resend_valid_q)) < STREAM_DEPTH);
+
+  // The preview's resend trails its words, and the words after the run
+  // once every request is back. It yields the buffer's read port to the
+  // gather.
+  assign preview_final = ((resend_word + 1'b1) < preview_word_q) || (preview_done_q && all_done);
+  assign preview_read = ((state_q == FIX_GATHER) || (state_q == FIX_RESULT)) && preview_final &&
+      !gather_read;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -569,6 +632,9 @@ module rga_top_memory_ecc
   );
 
   assign resend_done = ecc_sub_resend_valid && sub_ecc_resend_ready && ecc_sub_resend_beat.last;
+
+  // A preview's failing verdicts are held, not final
+  assign ecc_sub_resend_hold = preview_q;
 
   // The resent job starts at the first failing segment's first stored byte
   always_comb begin

@@ -83,7 +83,7 @@ module rga_top_memory_ecc_intake
       collect_open_q <= 1'b1;
       collect_tag_q  <= integ_ecc_fetch.tag;
     end else if (take_status && integ_ecc_status.error && integ_ecc_status.pass.correct &&
-                 (integ_ecc_status.tag == collect_tag_q)) begin
+                 !integ_ecc_status.pass.resend && (integ_ecc_status.tag == collect_tag_q)) begin
       collect_open_q <= 1'b0;
     end
   end
@@ -146,7 +146,7 @@ module rga_top_memory_ecc_intake
   assign legacy_push = item_valid_q && !item_status_q && !item_fetch_q.correct;
   assign record_push = item_valid_q && item_status_q && build_open_q &&
       item_status_data_q.error && item_status_data_q.pass.correct &&
-      (item_status_data_q.tag == build_q.job.tag);
+      !item_status_data_q.pass.resend && (item_status_data_q.tag == build_q.job.tag);
   assign item_ready = !item_valid_q || (legacy_push ? legacy_in_ready :
                                         (record_push ? record_in_ready : 1'b1));
   assign item_fire = item_valid_q && item_ready;

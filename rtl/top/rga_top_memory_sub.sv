@@ -147,6 +147,7 @@ module rga_top_memory_sub
   logic resend_ready;
   stripe_beat_t resend_beat;
   read_job_t resend_job;
+  logic resend_hold;
 
   // Park buffer
   logic parking_q;
@@ -402,6 +403,7 @@ module rga_top_memory_sub
         src_beat = resend_beat;
         src_job = resend_job;
         src_pass.resend = 1'b1;
+        src_pass.correct = resend_hold;
       end
       OWNER_PARK: begin
         src_valid = park_beat_valid;
@@ -502,6 +504,7 @@ module rga_top_memory_sub
       .sub_ecc_resend_ready(resend_ready),
       .ecc_sub_resend_beat(resend_beat),
       .ecc_sub_resend_job(resend_job),
+      .ecc_sub_resend_hold(resend_hold),
       .ecc_sub_log_valid(ecc_log_valid),
       .sub_ecc_log_ready(ecc_log_ready),
       .ecc_sub_log(ecc_log),
