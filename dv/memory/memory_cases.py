@@ -252,6 +252,13 @@ def fault_pages(store, rng, page):
     store.corrupt_devices(20, [3], rng)
     for line in (0, 31, 63):
         jobs.append(make_job(store, 20, KIND_HOST, line, PHASE_FAULT, crc_failures=None))
+    # A long LZ4-4K chunk (44 data stripes) read at its last line, clean and
+    # then with device 6 failed in every stripe
+    for name in (42, 43):
+        store.put(name, 0, page[39], fmt.MODE_LZ4_4K, [rga_lz4.encode(page[39])], 2)
+    store.corrupt_devices(43, [6], rng)
+    for name in (42, 43):
+        jobs.append(make_job(store, name, KIND_HOST, 63, PHASE_FAULT, crc_failures=None))
     # Two devices inside chunk 1 only: its lines fail, the other chunks' do not
     quarters = [page[17][q * 1024:(q + 1) * 1024] for q in range(4)]
     store.put(21, 0, page[17], fmt.MODE_LZ4_1K,

@@ -20,6 +20,9 @@ module rga_top_memory_tb;
   localparam int unsigned PHASE_IDLE = 0;
   localparam int unsigned PHASE_LOADED = 1;
   localparam int unsigned PHASE_FAULT = 2;
+  // Long LZ4-4K chunk stored clean and with one device failed
+  localparam int unsigned LONG_4K_CLEAN_PAGE = 42;
+  localparam int unsigned LONG_4K_FAULT_PAGE = 43;
   localparam int unsigned PHASE_MIXED = 3;
 
   logic clk;
@@ -268,6 +271,8 @@ module rga_top_memory_tb;
   longint latency_1k_max;
   longint fault_1k_max;
   longint fault_4k_max;
+  longint long_4k_clean;
+  longint long_4k_fault;
   bit fault_pairs;
   longint pair_max;
   longint fault_raw_max;
@@ -353,7 +358,14 @@ module rga_top_memory_tb;
         if ((job.phase == PHASE_FAULT) && !bad && !fault_pairs) begin
           longint latency;
           latency = cycle - accept_cycle[mem_front_line.tag];
+          if (fault_trace) begin
+            $display("trace %0d: job %0d page %0d line %0d mode %0d, %0d cycles from %0d", cycle,
+                     index, job.page, job.req_line, job.mode, latency,
+                     accept_cycle[mem_front_line.tag]);
+          end
           if (job.mode == MODE_LZ4_4K && latency > fault_4k_max) fault_4k_max = latency;
+          if (job.page == LONG_4K_CLEAN_PAGE) long_4k_clean = latency;
+          if (job.page == LONG_4K_FAULT_PAGE) long_4k_fault = latency;
           if (job.mode == MODE_LZ4_1K && latency > fault_1k_max) fault_1k_max = latency;
           if (job.mode == MODE_RAW && latency > fault_raw_max) fault_raw_max = latency;
           if (job.mode == MODE_DEFL_1K && latency > fault_defl_max) fault_defl_max = latency;
@@ -494,6 +506,84 @@ module rga_top_memory_tb;
           ecc_seen[key]++;
           ecc_reads_seen++;
           ecc_reads_all++;
+        end
+      end
+    end
+  end
+
+  // Error-path trace for +fault_trace: when a failing
+  // segment is taken, the correction starts, and the resend's first and last
+  // stripes leave
+  bit fault_trace;
+  initial fault_trace = $test$plusargs("fault_trace");
+
+  for (genvar sub = 0; sub < SUBS; sub++) begin : g_fault_trace
+    always @(posedge clk) begin
+      if (rst_n && fault_trace) begin
+        if (dut.g_sub[sub].slice.ecc.integ_ecc_fetch_valid && dut.g_sub[sub].slice.ecc.ecc_integ_fetch_ready) begin
+          $display("trace %0d: sub %0d segment %0d fails", cycle, sub,
+                   dut.g_sub[sub].slice.ecc.integ_ecc_fetch.seg);
+        end
+        if (dut.g_sub[sub].slice.ecc.integ_ecc_status_valid && dut.g_sub[sub].slice.ecc.ecc_integ_status_ready) begin
+          $display("trace %0d: sub %0d status error %0b resend %0b", cycle, sub,
+                   dut.g_sub[sub].slice.ecc.integ_ecc_status.error,
+                   dut.g_sub[sub].slice.ecc.integ_ecc_status.pass.resend);
+        end
+        if (dut.g_sub[sub].slice.ecc.ecc_chan_req_valid && dut.g_sub[sub].slice.ecc.chan_ecc_req_ready) begin
+          $display("trace %0d: sub %0d request codewords %0d to %0d data %0b ecc %0b", cycle, sub,
+                   dut.g_sub[sub].slice.ecc.ecc_chan_req.codeword_first,
+                   dut.g_sub[sub].slice.ecc.ecc_chan_req.codeword_last,
+                   dut.g_sub[sub].slice.ecc.ecc_chan_req.fetch_data,
+                   dut.g_sub[sub].slice.ecc.ecc_chan_req.fetch_ecc);
+        end
+        if (dut.g_sub[sub].slice.ecc.request_done) begin
+          $display("trace %0d: sub %0d request back", cycle, sub);
+        end
+        if (dut.g_sub[sub].slice.ecc.ecc_fix_req_valid && dut.g_sub[sub].slice.ecc.fix_ecc_req_ready) begin
+          $display("trace %0d: sub %0d correction of %0d codewords, preview %0b", cycle, sub,
+                   dut.g_sub[sub].slice.ecc.ecc_fix_req.codewords,
+                   dut.g_sub[sub].slice.ecc.ecc_fix_req.preview);
+        end
+        if (dut.g_sub[sub].slice.ecc.ecc_fix_codeword_valid && dut.g_sub[sub].slice.ecc.fix_ecc_codeword_ready &&
+          dut.g_sub[sub].slice.fix.load_index_q == '0) begin
+          $display("trace %0d: sub %0d first codeword to the decoder", cycle, sub);
+        end
+        if (dut.g_sub[sub].slice.ecc.fix_ecc_beat_valid && dut.g_sub[sub].slice.ecc.ecc_fix_beat_ready &&
+          dut.g_sub[sub].slice.ecc.fix_ecc_beat.last) begin
+          $display("trace %0d: sub %0d last result beat, preview %0b kept %0b", cycle, sub,
+                   dut.g_sub[sub].slice.ecc.fix_ecc_beat.preview,
+                   dut.g_sub[sub].slice.ecc.fix_ecc_beat.kept);
+        end
+        if (dut.g_sub[sub].slice.integ_beat_valid && dut.g_sub[sub].slice.integ_beat.restart) begin
+          $display("trace %0d: sub %0d integrity restart beat offered, ready %0b", cycle, sub,
+                   dut.g_sub[sub].slice.integ_beat_ready);
+        end
+        if (dut.g_sub[sub].slice.link_beat_valid && dut.g_sub[sub].slice.link_beat_ready &&
+          dut.g_sub[sub].slice.src_pass.resend) begin
+          $display("trace %0d: sub %0d resend stripe into integrity", cycle, sub);
+        end
+        if (dut.g_sub[sub].slice.resend_valid && dut.g_sub[sub].slice.resend_ready &&
+          (dut.g_sub[sub].slice.resend_beat.first || dut.g_sub[sub].slice.resend_beat.last)) begin
+          $display("trace %0d: sub %0d resend %s stripe", cycle, sub,
+                   dut.g_sub[sub].slice.resend_beat.first ? "first" : "last");
+        end
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_lzd_trace
+    always @(posedge clk) begin
+      if (rst_n && fault_trace) begin
+        if (dut.g_lzd[slot].lzd.restart_request && dut.g_lzd[slot].lzd.restart.state_rs == 0) begin
+          $display("trace %0d: decoder %0d restart offered", cycle, slot);
+        end
+        if (dut.g_lzd[slot].lzd.restart.state_rs == 3) begin
+          $display("trace %0d: decoder %0d restart loads", cycle, slot);
+        end
+        if (dut.xbar_lzd_verdict_valid[slot]) begin
+          $display("trace %0d: decoder %0d verdict segment %0d pass %0b correcting %0b", cycle,
+                   slot, dut.xbar_lzd_verdict[slot].seg, dut.xbar_lzd_verdict[slot].pass,
+                   dut.xbar_lzd_verdict[slot].correcting);
         end
       end
     end
@@ -1100,6 +1190,8 @@ module rga_top_memory_tb;
     latency_1k_max  = 0;
     fault_1k_max    = 0;
     fault_4k_max    = 0;
+    long_4k_clean   = 0;
+    long_4k_fault   = 0;
     fault_raw_max   = 0;
     fault_defl_max  = 0;
     fault_defl_4k_max = 0;
@@ -1250,6 +1342,9 @@ module rga_top_memory_tb;
                fault_1k_max, TARGET_1K + LATENCY + 48);
       $display("  single-device LZ4-4K worst line %0d cycles, target L+168-12+L+48 = %0d",
                fault_4k_max, TARGET_4K + LATENCY + 48);
+      $display(
+          "  single-device LZ4-4K 44-stripe chunk, line 63: %0d cycles, %0d over the clean read, target L+48 = %0d",
+          long_4k_fault, long_4k_fault - long_4k_clean, LATENCY + 48);
       $display("  single-device raw worst line %0d cycles, target L+72-12+L+48 = %0d",
                fault_raw_max, TARGET_1K + LATENCY + 48);
       $display("  single-device Deflate-1K worst line %0d cycles, target L+720-12+L+48 = %0d",
