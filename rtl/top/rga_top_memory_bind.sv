@@ -91,6 +91,7 @@ bind rga_top_memory_sub rga_top_memory_ecc_checker ecc_checker (
     .ecc_chan_req_valid(ecc_chan_req_valid),
     .chan_ecc_req_ready(chan_ecc_req_ready),
     .ecc_chan_req(ecc_chan_req),
+    .ecc_chan_req_legacy(ecc_chan_req_legacy),
     .chan_ecc_beat_valid(chan_ecc_beat_valid),
     .ecc_chan_beat_ready(ecc_chan_beat_ready),
     .chan_ecc_beat(chan_ecc_beat),

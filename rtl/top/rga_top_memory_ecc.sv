@@ -27,6 +27,7 @@ module rga_top_memory_ecc
     output logic                             ecc_chan_req_valid,
     input  logic                             chan_ecc_req_ready,
     output chan_ecc_req_t                    ecc_chan_req,
+    output logic                             ecc_chan_req_legacy,
     // Stripes coming back
     input  logic                             chan_ecc_beat_valid,
     output logic                             ecc_chan_beat_ready,
@@ -73,7 +74,7 @@ module rga_top_memory_ecc
   localparam int unsigned STREAM_COUNT_WIDTH = $clog2(STREAM_DEPTH + 1);
   localparam int unsigned REQUEST_COUNT_WIDTH = 4;
   localparam int unsigned SLOT_WIDTH = 4;
-  localparam int unsigned SLOT_END = 2 * SEGMENTS;
+  localparam int unsigned SLOT_END = 2 * SEGMENTS + 1;
 
   typedef ecc_word_t word_t;
   typedef ecc_stripe_index_t stripe_index_t;
@@ -110,6 +111,8 @@ module rga_top_memory_ecc
   logic request_done;
   logic request_done_gather;
   word_t request_done_word;
+  logic request_progress;
+  word_t request_progress_word;
   logic fetch_idle;
 
   // Correction engine
@@ -186,6 +189,12 @@ module rga_top_memory_ecc
   stripe_beat_t resend_beat_in;
   logic resend_done;
 
+  // Slot 0 holds the separate check-byte request of a job of one or two
+  // segments
+  function automatic logic [SLOT_WIDTH-1:0] first_slot(input ecc_record_t record);
+    return (record.job.seg_log2 < SEG_LOG2_WIDTH'(2)) ? '0 : SLOT_WIDTH'(1);
+  endfunction
+
   // A class of 5k holds 5k codewords and any other class c at most c - 1
   function automatic codeword_t codewords_of(input slab_class_t slab_class);
     return (slab_class_t'(5 * ecc_fifth_of(10'(slab_class))) == slab_class) ?
@@ -250,6 +259,7 @@ module rga_top_memory_ecc
       .ecc_chan_req_valid(ecc_chan_req_valid),
       .chan_ecc_req_ready(chan_ecc_req_ready),
       .ecc_chan_req(ecc_chan_req),
+      .ecc_chan_req_legacy(ecc_chan_req_legacy),
       .chan_ecc_beat_valid(chan_ecc_beat_valid),
       .ecc_chan_beat_ready(ecc_chan_beat_ready),
       .chan_ecc_beat(chan_ecc_beat),
@@ -257,6 +267,8 @@ module rga_top_memory_ecc
       .fetch_engine_done(request_done),
       .fetch_engine_done_gather(request_done_gather),
       .fetch_engine_done_word(request_done_word),
+      .fetch_engine_progress(request_progress),
+      .fetch_engine_progress_word(request_progress_word),
       .engine_fetch_fix_write(fix_write),
       .engine_fetch_fix_word(fix_word),
       .engine_fetch_fix_data(fix_ecc_beat.data),
@@ -347,16 +359,20 @@ module rga_top_memory_ecc
       if (request_done && request_done_gather) begin
         ready_valid_q <= 1'b1;
         ready_word_q  <= request_done_word;
+      end else if (request_progress && (!ready_valid_q || (request_progress_word > ready_word_q))) begin
+        ready_valid_q <= 1'b1;
+        ready_word_q  <= request_progress_word;
       end
       unique case (state_q)
         FIX_IDLE: begin
           done_q        <= '0;
           ready_valid_q <= 1'b0;
-          req_index_q   <= '0;
           retries_q     <= '0;
           if (record_valid) begin
+            req_index_q <= first_slot(record_head);
             state_q <= FIX_LOAD;
           end else if (build_open_q) begin
+            req_index_q       <= first_slot(build_q);
             class_codewords_q <= codewords_of(build_q.slab.slab_class);
             state_q           <= FIX_EARLY;
           end
@@ -376,6 +392,7 @@ module rga_top_memory_ecc
           has_rest_q    <= (rec_q.segs[rec_q.last_seg].last !=
                             word_t'((rec_q.end_offset - 1'b1) >> CODEWORD_SHIFT));
           req_total_q   <= REQUEST_COUNT_WIDTH'(rec_q.last_seg) + 1'b1 + gap_count +
+              REQUEST_COUNT_WIDTH'(rec_q.job.seg_log2 < SEG_LOG2_WIDTH'(2)) +
               REQUEST_COUNT_WIDTH'(rec_q.segs[rec_q.last_seg].last !=
                                    word_t'((rec_q.end_offset - 1'b1) >> CODEWORD_SHIFT));
           resend_stripe_q <= rec_q.segs[0].stripe;

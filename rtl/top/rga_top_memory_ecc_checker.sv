@@ -16,6 +16,7 @@ module rga_top_memory_ecc_checker
     input logic          ecc_chan_req_valid,
     input logic          chan_ecc_req_ready,
     input chan_ecc_req_t ecc_chan_req,
+    input logic          ecc_chan_req_legacy,
     input logic          chan_ecc_beat_valid,
     input logic          ecc_chan_beat_ready,
     input stripe_beat_t  chan_ecc_beat,
@@ -62,8 +63,8 @@ module rga_top_memory_ecc_checker
       (ecc_chan_req.kind == JOB_ECC_FETCH);
   assign beat_fire = chan_ecc_beat_valid && ecc_chan_beat_ready;
   assign intake_fire = integ_ecc_fetch_valid && ecc_integ_fetch_ready;
-  assign legacy_fetch_fire = fetch_fire && !ecc_chan_req.fetch_data;
-  assign record_fetch_fire = fetch_fire && ecc_chan_req.fetch_data;
+  assign legacy_fetch_fire = fetch_fire && ecc_chan_req_legacy;
+  assign record_fetch_fire = fetch_fire && !ecc_chan_req_legacy;
   assign error_read = stripe_cmd_valid && stripe_cmd_ready && (stripe_cmd.op == STRIPE_READ) &&
       (stripe_cmd.tag >= stripe_tag_t'(ERR_TAG_BASE)) &&
       (32'(stripe_cmd.tag) < ERR_TAG_BASE + ERR_SLOTS);

@@ -20,6 +20,7 @@ module rga_top_memory_ecc_fetch
     output logic                                  ecc_chan_req_valid,
     input  logic                                  chan_ecc_req_ready,
     output chan_ecc_req_t                         ecc_chan_req,
+    output logic                                  ecc_chan_req_legacy,
     // Stripes coming back
     input  logic                                  chan_ecc_beat_valid,
     output logic                                  ecc_chan_beat_ready,
@@ -29,6 +30,9 @@ module rga_top_memory_ecc_fetch
     output logic                                  fetch_engine_done,
     output logic                                  fetch_engine_done_gather,
     output ecc_word_t                             fetch_engine_done_word,
+    // Last whole word of a correction's data request so far
+    output logic                                  fetch_engine_progress,
+    output ecc_word_t                             fetch_engine_progress_word,
     // Corrected words
     input  logic                                  engine_fetch_fix_write,
     input  ecc_word_t                             engine_fetch_fix_word,
@@ -66,6 +70,8 @@ module rga_top_memory_ecc_fetch
   logic order_pop;
   stripe_index_t beat_count_q;
   logic beat_data;
+  stripe_index_t beat_stripe;
+  ecc_word_t beat_word;
   logic [3:0] open_q;
 
   always_comb begin
@@ -95,6 +101,14 @@ module rga_top_memory_ecc_fetch
       ecc_chan_req <= engine_fetch_req;
     end else if (issue_legacy) begin
       ecc_chan_req <= intake_issue_legacy;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_chan_req_legacy <= 1'b0;
+    end else if (issue_engine || issue_legacy) begin
+      ecc_chan_req_legacy <= issue_legacy;
     end
   end
 
@@ -143,6 +157,16 @@ module rga_top_memory_ecc_fetch
   assign fetch_engine_done = order_pop && !order_head.legacy;
   assign fetch_engine_done_gather = order_head.gather;
   assign fetch_engine_done_word = order_head.word_last;
+
+  // Stripe t ends inside word t + t/4, or at the end of the next word when
+  // t mod 4 is 3
+  assign beat_stripe = order_head.data_first + beat_count_q;
+  assign beat_word = ecc_word_t'(beat_stripe) + ecc_word_t'(beat_stripe[$bits(
+      stripe_index_t
+  )-1:2]) + ecc_word_t'(beat_stripe[1:0] == 2'd3);
+  assign fetch_engine_progress = sink_pop && !order_head.legacy && order_head.progress && beat_data;
+  assign fetch_engine_progress_word = (beat_word > order_head.word_last) ? order_head.word_last :
+      beat_word;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

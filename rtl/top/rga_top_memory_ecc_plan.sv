@@ -33,8 +33,8 @@ module rga_top_memory_ecc_plan
     output seg_index_t                              plan_engine_run_last
 );
 
-  localparam int unsigned SLOT_GAP = SEGMENTS;
-  localparam int unsigned SLOT_REST = 2 * SEGMENTS - 1;
+  localparam int unsigned SLOT_GAP = SEGMENTS + 1;
+  localparam int unsigned SLOT_REST = 2 * SEGMENTS;
 
   typedef ecc_word_t word_t;
   typedef ecc_stripe_index_t stripe_index_t;
@@ -47,6 +47,8 @@ module rga_top_memory_ecc_plan
   logic [SEGMENTS-1:0] gap_before;
   logic [REQUEST_COUNT_WIDTH-1:0] gap_count;
   logic slot_valid;
+  logic split;
+  seg_index_t slot_seg;
   seg_index_t retry_seg;
   ecc_seg_t retry_now;
   logic retry_skip_first;
@@ -63,6 +65,12 @@ module rga_top_memory_ecc_plan
   // are not neighbours, then the data after the last one up to the job's
   // end. A segment that shares its first codeword with the one before
   // leaves that word as the earlier request wrote it.
+  //
+  // For a job of one or two segments, the first failing segment's ECC
+  // stripes go in a request of their own (slot 0) ahead of its data, so its
+  // codewords can be corrected as their data words come in. Jobs of four
+  // segments keep one request per segment, because the scheduler holds
+  // four error-path requests at a time.
   always_comb begin
     for (int index = 0; index < SEGMENTS; index++) begin
       gap_before[index] = (index != 0) && (seg_index_t'(index) <= rec_q.last_seg) &&
@@ -77,12 +85,15 @@ module rga_top_memory_ecc_plan
     end
   end
 
+  assign split = (rec_q.job.seg_log2 < SEG_LOG2_WIDTH'(2));
+  assign slot_seg = (req_index_q == '0) ? '0 : seg_index_t'(req_index_q - 1'b1);
+
   always_comb begin
-    seg_index_t index;
     slot_valid = 1'b0;
-    index = seg_index_t'(req_index_q);
-    if (req_index_q < SLOT_WIDTH'(SLOT_GAP)) begin
-      slot_valid = (index <= rec_q.last_seg);
+    if (req_index_q == '0) begin
+      slot_valid = split;
+    end else if (req_index_q < SLOT_WIDTH'(SLOT_GAP)) begin
+      slot_valid = (slot_seg <= rec_q.last_seg);
     end else if (req_index_q < SLOT_WIDTH'(SLOT_REST)) begin
       slot_valid = gap_before[seg_index_t'(req_index_q-SLOT_WIDTH'(SLOT_GAP-1))];
     end else if (req_index_q == SLOT_WIDTH'(SLOT_REST)) begin
@@ -95,7 +106,7 @@ module rga_top_memory_ecc_plan
     ecc_seg_t seg_before;
     seg_index_t index;
     logic skip_first;
-    index = seg_index_t'(req_index_q);
+    index = slot_seg;
     seg = rec_q.segs[index];
     seg_before = rec_q.segs[index-1'b1];
     plan_fetch_req = '0;
@@ -107,9 +118,10 @@ module rga_top_memory_ecc_plan
     if (req_index_q < SLOT_WIDTH'(SLOT_GAP)) begin
       plan_fetch_req.codeword_first = codeword_t'(seg.first);
       plan_fetch_req.codeword_last = codeword_t'(seg.last);
-      plan_fetch_req.fetch_data = 1'b1;
-      plan_fetch_req.fetch_ecc = 1'b1;
-      plan_fetch_order.gather = 1'b1;
+      plan_fetch_req.fetch_data = (req_index_q != '0);
+      plan_fetch_req.fetch_ecc = (req_index_q != SLOT_WIDTH'(1)) || !split;
+      plan_fetch_order.gather = (req_index_q != '0);
+      plan_fetch_order.progress = (req_index_q == SLOT_WIDTH'(1)) && split;
     end else if (req_index_q < SLOT_WIDTH'(SLOT_REST)) begin
       seg = rec_q.segs[seg_index_t'(req_index_q-SLOT_WIDTH'(SLOT_GAP-1))];
       seg_before = rec_q.segs[seg_index_t'(req_index_q-SLOT_WIDTH'(SLOT_GAP))];
@@ -160,8 +172,8 @@ module rga_top_memory_ecc_plan
   assign retry_skip_first = (retry_seg == run_first_q) && (run_first_q != '0) &&
       (rec_q.segs[run_first_q-1'b1].last == retry_now.first);
   assign plan_fetch_req_valid = (engine_plan_request && slot_valid) ||
-      (engine_plan_early && (req_index_q < SLOT_WIDTH'(SLOT_GAP)) &&
-       (seg_index_t'(req_index_q) <= rec_q.last_seg) && !intake_plan_record_valid) ||
+      (engine_plan_early && (req_index_q < SLOT_WIDTH'(SLOT_GAP)) && slot_valid &&
+       !intake_plan_record_valid) ||
       engine_plan_retry;
 
   // Run of consecutive failing segments from run_first

@@ -99,6 +99,7 @@ package rga_top_memory_pkg;
     ecc_word_t word_first;
     ecc_word_t word_last;
     logic gather;
+    logic progress;
   } ecc_order_t;
 
   // Division by five as a reciprocal multiply, exact below 1024

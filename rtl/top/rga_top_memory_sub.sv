@@ -205,6 +205,7 @@ module rga_top_memory_sub
   logic ecc_chan_req_valid;
   logic chan_ecc_req_ready;
   chan_ecc_req_t ecc_chan_req;
+  logic ecc_chan_req_legacy;
   logic chan_ecc_beat_valid;
   logic ecc_chan_beat_ready;
   stripe_beat_t chan_ecc_beat;
@@ -487,6 +488,7 @@ module rga_top_memory_sub
       .ecc_chan_req_valid(ecc_chan_req_valid),
       .chan_ecc_req_ready(chan_ecc_req_ready),
       .ecc_chan_req(ecc_chan_req),
+      .ecc_chan_req_legacy(ecc_chan_req_legacy),
       .chan_ecc_beat_valid(chan_ecc_beat_valid),
       .ecc_chan_beat_ready(ecc_chan_beat_ready),
       .chan_ecc_beat(chan_ecc_beat),
