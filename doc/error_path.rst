@@ -39,7 +39,9 @@ codeword costs two cycles more than the decoder alone.
 #. Every codeword of the failing segment is first decoded blind, which
    corrects up to 8 symbol errors.
 #. A codeword that fails blind is decoded again with the named device's
-   symbols as erasures. These are its 8 data symbols on that device and,
+   symbols as erasures. Once a device is named, a codeword whose check
+   bytes sit on that device cannot pass blind, so its erasure decode is
+   queued as it arrives instead of after its blind result. These are its 8 data symbols on that device and,
    when the codeword's check bytes sit on it, its 8 check symbols too, so
    up to 16 erasures. The device is named by ``ERASED_DEVICE[s]`` when
    that is valid. Otherwise it is the device on which a codeword of the
@@ -226,7 +228,12 @@ its passes on the one shared decoder.
    data and ECC stripes of each failing segment's codewords, the data
    stripes between failing segments that are not neighbours, and the data
    stripes from the last failing segment to the codeword holding the job's
-   last stored byte. Data stripes are cut into 64-byte codeword words as
+   last stored byte. For a job of one or two segments, the ECC stripes of
+   the first failing segment go in a request of their own ahead of its
+   data stripes, and each of its codewords is handed over as soon as its
+   data word is in. A job of four segments keeps one request per segment,
+   because the scheduler holds four error-path requests at a time and a
+   fifth would wait for the first to return. Data stripes are cut into 64-byte codeword words as
    they arrive and kept in two RAM banks by word parity, and ECC stripes
    are kept whole. A segment that shares its first codeword with the
    failing segment before it leaves that word as the earlier fetch wrote
@@ -254,6 +261,22 @@ its passes on the one shared decoder.
    last run is known to need no retry, a stripe is sent as soon as both of
    its words are final, so the resend trails the corrected words instead
    of waiting for all of them.
+#. An LZ4 job whose failing segments form one run is resent earlier, on a
+   preview. While ``rga_integ_fix`` rechecks the run for the first time,
+   it also streams each codeword of one device hypothesis as soon as the
+   codeword is final: the device named by a blind correction by the time
+   the walk meets the first codeword that failed blind, else the first
+   check-byte device. The error path writes these words into its buffer
+   and starts the resend on them at once. This resend is marked so that a
+   failing segment gets a verdict with ``correcting`` set, which the
+   decoder holds, and raises no fetch and no log entry. Once the preview
+   has gone out, a segment is judged by the CRC of the streamed hypothesis
+   alone, so the result equals the preview whenever every segment passed
+   it (``kept``), and the job is then done. Otherwise the job is resent
+   again from the first failing segment, after the other hypothesis or the
+   retry, and the decoder rewinds once more. A resend whose segments all
+   passed has let the decoder end the job, which is why no resend may
+   follow it. Raw and Deflate jobs take a single resend.
 
 Every segment fetch reads the ECC stripes of its codewords once, so
 ``ERR_ECC_FETCH`` still equals ``ERR_CRC`` once the block is idle. A
@@ -273,10 +296,10 @@ in pairs, one on each subchannel at once, while a testbench load keeps
 the map-table port of the shared decoder busy in bursts. Every line of
 the pairs must come back correct with one ECC fetch per failing segment.
 ``make test-memory-fault-latency`` (reduced build, L = 40, no load on the
-map-table port) measures a corrected host read at up to 252 cycles from
-acceptance to line on LZ4-1K pages and 383 on LZ4-4K pages, against
+map-table port) measures a corrected host read at up to 224 cycles from
+acceptance to line on LZ4-1K pages and 318 on LZ4-4K pages, against
 budgets of 188 and 284 (known issues list). With the load on the
-map-table port, ``make test-memory`` measures 263 and 388 cycles for
+map-table port, ``make test-memory`` measures 233 and 331 cycles for
 the same jobs.
 
 .. list-table:: Single-device fault, corrected host read, job accepted to line (``make test-memory-fault-latency``, reduced build, L = 40)
@@ -287,26 +310,39 @@ the same jobs.
      - Worst line
      - Budget
    * - LZ4-1K
-     - 248 cycles
+     - 224 cycles
      - 188
    * - LZ4-4K
-     - 379 cycles
+     - 318 cycles
      - 284
+   * - LZ4-4K, 44-stripe chunk with device 6 failed, line 63, over the
+       clean read of the same line (195)
+     - 119 cycles (314 in all)
+     - 88 (L + 48)
    * - raw
-     - 230 cycles
+     - 216 cycles
      - 188 (the LZ4-1K bound)
    * - Deflate-1K
-     - 847 cycles
+     - 840 cycles
      - 836
    * - Deflate-4K, line 35, over the clean read of the same line, failing
        segment 2, 1 and 0
-     - 82, 100 and 121 cycles (945 in all at worst)
+     - 13, 18 and 111 cycles (953 in all at worst)
      - 88 (L + 48)
 
-Every budget is missed (known issues list). On the same run the first beat
-of a Deflate resend was taken by its lane at most 11 cycles after the
-resend's first stripe entered integrity, and at most 3 cycles after it
-reached the lane, over 26 resends.
+Every budget is missed but two of the Deflate-4K cases (known issues
+list). On the same run the first beat of a Deflate resend was taken by its
+lane at most 493 cycles after the resend's first stripe entered integrity,
+and at most 5 cycles after it reached the lane, over 26 resends.
+
+For example, the corrected read of line 63 of the 44-stripe LZ4-4K chunk
+(``make test-memory-fault-latency`` with ``+fault_trace``) sees segment 0
+fail 65 cycles after the job is accepted, its fetch back after 132 and
+the first resent stripe enter integrity at 156. From there the decoder
+decodes the whole chunk again at its own rate, and the line leaves at
+314. The fetch still reads the data stripes again ahead of the check
+bytes (14 of them for segment 0), and the rest of the time is the
+second decode of the chunk.
 
 For example, in the fill of the Deflate-4K page whose segment 2 fails,
 the error path takes the segment's fetch 435 cycles after the job is
@@ -368,11 +404,12 @@ These parts are not built yet:
 * the fetch of only those data stripes that the job did not read. The
   error path reads every data stripe from the first failing segment to the
   end of the job, because it keeps none of the first pass
-* a resend of each segment as soon as it is restored. The resend starts
-  with the last run, and since a device fault fails every segment, the
-  decoder restarts at the chunk's first sequence and decodes a 4 KB chunk
-  again in full. Together with the data stripes read twice, this keeps a
-  corrected read over the single-device budget
+* an early resend for raw and Deflate jobs and for LZ4 jobs whose failing
+  segments are not neighbours. These are resent once the last run is
+  judged. Since a device fault fails every segment, the LZ4 decoder
+  restarts at the chunk's first sequence in every case and decodes a 4 KB
+  chunk again in full, which keeps a corrected read over the
+  single-device budget
 * ``ERASED_DEVICE``, which does not reach the memory side, so the device
   is always inferred. For map-table and free-list stripes an erasure pass
   would also gain nothing yet. A device holds 8 symbols of an inline-ECC

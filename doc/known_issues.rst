@@ -107,28 +107,32 @@ Missed targets
      - Reason
    * - A single-device fault misses the L + 48 budget in every mode.
        ``make test-memory-fault-latency`` (reduced build, L = 40) measures
-       the worst corrected host read, accepted to line, at 252 cycles on
+       the worst corrected host read, accepted to line, at 224 cycles on
        LZ4-1K pages against 188 (the idle bound less the front-end share,
-       plus L + 48), 383 on LZ4-4K against 284, 232 on raw pages against
-       188 and 847 on Deflate-1K against 836. A Deflate-4K read of line 35
-       adds up to 121 cycles to the clean read of the same line, against
-       88 (82 with the fault in segment 2, 100 in segment 1, 121 in
-       segment 0).
-       Two attempts were made at the target in every mode, and the raw
-       figure is from the first.
-     - In a traced LZ4-1K read, 58 cycles pass before the first failing
-       segment is reported, then one DRAM round trip (49), the stripes
-       and the data read again (about 40), the decode, erasure pass and
-       recheck (37), the corrected-word send (15) and the decoder's second
-       decode of the chunk (44). A device fault fails segment 0, so the
-       restart gains nothing. The shared RS decoder added 4 cycles. Keeping
-       the first read's stripes, so that only check bytes are fetched, and
-       resending each segment as soon as it is corrected are the remaining
-       steps. A Deflate lane stops at the failing segment's boundary as
-       soon as the error path names the segment, so the fault adds what
-       is left of the error path's time, from the fetch to the resend
-       (about 200 cycles), once the decode of the earlier segments has
-       run out, and a fault in segment 0 hides the least of it.
+       plus L + 48), 318 on LZ4-4K against 284, 216 on raw pages against
+       188 and 840 on Deflate-1K against 836. The last line of a 44-stripe
+       LZ4-4K chunk takes 119 cycles more than its clean read, against 88.
+       A Deflate-4K read of line 35 adds up to 111 cycles to the clean read
+       of the same line (13 with the fault in segment 2, 18 in segment 1,
+       111 in segment 0).
+     - In the traced 44-stripe read, segment 0 fails 65 cycles after the
+       job is accepted, its fetch is back 67 cycles later, because it still
+       reads the segment's 14 data stripes again ahead of its check bytes,
+       the first resent stripe enters integrity 24 cycles after that, and
+       the decoder then decodes the whole chunk again (158 cycles, against
+       150 for the clean read). In an LZ4-1K read the first codeword whose
+       check bytes sit on the failed device needs its blind and erasure
+       passes one after the other before the resend can pass it (about 20
+       cycles). Keeping the first pass's data stripes, so that only check
+       bytes are fetched, is the remaining step for every mode. Raw and
+       Deflate jobs are resent only after the run is judged. A Deflate
+       lane stops at the failing segment's boundary as soon as the error
+       path names the segment, so the fault adds what is left of the error
+       path's time once the decode of the earlier segments has run out,
+       and a fault in segment 0 hides the least of it. Two attempts were
+       made in every mode: the early resend with held verdicts, and the
+       check bytes fetched ahead of the data for jobs of one or two
+       segments.
    * - Timing at 450 MHz is not closed. Before placement at the slow
        corner (``make synth`` on the Large build, ``make synth
        SYNTH_BUILD=SMALL`` on the Small one, Synthesis chapter, Results)
@@ -484,10 +488,11 @@ Weaknesses
        histogram counter RAMs are cleared.
      - The counters are RAMs without a reset.
    * - ``rga_integ_fix`` gives up when a blind pass miscorrects a codeword
-       while no codeword fails blind, and sends a segment only after its
-       CRC recheck.
-     - Nothing is left to erase in that case. Streaming the result before
-       the recheck would need the verdict to follow the beats.
+       while no codeword fails blind, and streams a run ahead of its
+       recheck only when the request asks for a preview, which the memory
+       side does for LZ4 jobs whose failing segments form one run.
+     - Nothing is left to erase in that case. Raw and Deflate jobs take a
+       single resend, so their result waits for the recheck.
    * - ``rga_infl`` finds each literal byte by a five-stage lookup over
        per-group length counts in RAM, which added five cycles to a
        Deflate line and took the idle margins from 41 and 38 cycles to 36

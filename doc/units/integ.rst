@@ -471,6 +471,28 @@ both hypotheses (devices 2 and 3) are decoded for every failing codeword
 and device 3 passes its CRC. If a corrected codeword comes first, device 3
 is the only hypothesis.
 
+Once the hypotheses are fixed with a single device, a codeword of that
+device's check-byte group is queued for its erasure decode as it arrives,
+because its 16 symbol errors cannot pass blind. Its blind decode still
+runs and decides, as for any other codeword, whether the erasure result is
+used.
+
+With ``preview`` set in the request, the first recheck walk also sends
+each codeword of one hypothesis as soon as it is final, as beats with
+``preview`` set: the blind result of a codeword that passed blind, else
+the erasure result of the hypothesis whose device a blind correction has
+named by the time the walk meets the first codeword that failed blind
+(the first hypothesis if none). Bytes outside the run keep the stored
+value, as on the result beats. The walk waits for a cycle in which no
+erasure decode issues or holds the raw RAM word, because the merge reads
+that RAM. The result beats follow, with ``kept`` set when every segment
+passed the streamed hypothesis's CRC. Once a preview has gone out, that
+CRC alone restores a segment (an erasure decode that reported failure no
+longer vetoes it), and the streamed hypothesis is the one sent, so a
+result that passes every segment always equals the preview. The memory
+side's error path asks for a preview on LZ4 jobs only (Memory side
+chapter).
+
 The CRC recheck reuses ``rga_integ_crc_check`` with 64-byte blocks. A
 codeword sits in the top 64 lanes of a stripe-wide check. For a reflected
 CRC the 64-byte state advance equals the tree over the block's first four
@@ -491,9 +513,10 @@ lanes, so no other table is needed.
      - The request's codewords in order, data bytes first
    * - ``fix_path_beat_valid``, ``_ready``, ``fix_path_beat``
      - out
-     - ``fix_beat_t``. Corrected: one beat per codeword with its 64 data
-       bytes, ``unit_ok`` and ``last`` on the last. Uncorrected: one beat
-       with ``last``
+     - ``fix_beat_t``. With a preview, first one ``preview`` beat per
+       codeword, ``last`` on the last. Then, corrected: one beat per
+       codeword with its 64 data bytes, ``unit_ok``, ``kept`` and ``last``
+       on the last. Uncorrected: one beat with ``last``
    * - ``fix_rsdec_valid``, ``rsdec_fix_ready``, ``fix_rsdec_request``
      - out, in
      - Codewords to the shared decoder, tagged with index, group and pass
@@ -646,7 +669,7 @@ random flop values, has assertions on and stops on a cycle watchdog.
      -
    * - Segment correction, device fault on a run of 19 to 66 codewords,
        request to last beat (fixrate run)
-     - 143 cycles
+     - 139 cycles
      -
    * - Segment correction, wrongly named device (fixrate run)
      - 112 cycles
@@ -664,10 +687,12 @@ Known limitations
   stripes (64.0 B per cycle) and takes 326 cycles. The rest is lost where a
   job's first bytes have not yet reached the packer when the previous job's
   last beat leaves.
-* ``rga_integ_fix`` overlaps its passes but sends a run only after the CRC
-  recheck of its last segment, so a 17-codeword segment still spends 17
-  cycles arriving and 17 leaving around the decoder and check latency, and
-  a 66-codeword run 66 and 66.
+* Without a preview, ``rga_integ_fix`` overlaps its passes but sends a
+  run only after the CRC recheck of its last segment, so a 17-codeword
+  segment still spends 17 cycles arriving and 17 leaving around the
+  decoder and check latency, and a 66-codeword run 66 and 66. The
+  ``test-integ`` runs do not ask for a preview, which only the memory
+  cluster test exercises.
 * Taking a whole stripe a cycle costs area. The second CRC check, the
   second accumulator and the split queue bring ``rga_integ_rd`` from 66,738
   to 115,306 cells, once per subchannel.

@@ -331,6 +331,19 @@ engine reads data stripes ``start`` to ``start + 11`` with ECC stripes
 are corrected, and the job enters integrity again from the stripe holding
 the first byte of segment 0.
 
+For a job of one or two segments, the first failing segment's ECC stripes
+are requested on their own ahead of its data stripes, and the engine takes
+each of its codewords for correction as soon as the data word is in the
+buffer. Jobs of four segments keep one request per segment, because the
+scheduler holds four error-path requests at a time.
+
+An LZ4 job whose failing segments form one run is resent on the preview
+of the first device hypothesis (Error path chapter, What is built). The
+subchannel sends that resend into integrity with ``correct`` set in its
+pass (``ecc_sub_resend_hold``), so a segment that fails there gets a
+verdict with ``correcting`` set and no fetch or log entry, and the status
+of a resend never opens or closes a record.
+
 Returned stripes enter a four-entry queue per subchannel, and a queue of
 the requests sent says what each one is (data or ECC, which stripe, which
 words to keep). A full queue holds the scheduler's error output through
@@ -407,13 +420,14 @@ Tests
 DDR5 models (L = 40). ``dv/memory/memory_cases.py`` stores ten corpus
 pages with the reference writer (LZ4-4K, LZ4-1K with n = 1, 2 and 4, raw
 with n = 4 and n = 1, Deflate-1K, an LZ4-4K page with two failing
-segments and a raw page with one), and 28 pages with device faults, and
+segments and a raw page with one), and 30 pages with device faults (one
+of them a clean copy of a faulted page), and
 the testbench reads every line of three pages one job at a time, then
 sends four Deflate-1K reads (the last line of each chunk) followed by 36
 host reads of the LZ4-4K, LZ4-1K and raw pages of the same subchannel, one
 every 40 cycles, and fails the run if any of these reads takes more than
 four idle bounds less the front-end share, then
-sends the seven jobs with a failing segment one at a time, then the 128
+sends the seven jobs with a failing segment one at a time, then the 130
 device-fault jobs one at a time, runs 203 mixed
 host reads and fills with fill backpressure, DRAM jitter and ready gaps,
 exercises the allocator, eviction, map-table and deferred-free ports, and
@@ -426,6 +440,11 @@ the slab, data and ECC regions alike. The single-device pages are listed
 below, and every host read and fill of them must return the page's own
 data. Devices are not named, because ``ERASED_DEVICE`` does not reach the
 memory side, so every correction infers its device.
+
+``+fault_trace`` makes the testbench print the steps of each correction
+(failing segments, requests, the correction, the resend's stripes and the
+decoders' restarts) with the cycle of each, and every fault-phase job's
+latency.
 
 .. list-table::
    :header-rows: 1
@@ -440,6 +459,10 @@ memory side, so every correction infers its device.
    * - LZ4-4K, n = 4
      - 3
      - host reads of lines 0, 31 and 63
+   * - LZ4-4K, n = 4, a 3480-byte chunk of 44 data stripes, stored twice
+     - none, and 6
+     - host read of line 63 from each, so the testbench reports what the
+       fault adds to the clean read
    * - raw, n = 1, 2 or 4
      - one page per device 0 to 9
      - host reads of lines 0, 5, 31 and 63, fill of one chunk
@@ -560,44 +583,48 @@ lower ticket frees up meanwhile.
      - 0
      - 0
    * - ECC fetches per failing segment, jobs sent alone
-     - 1 (7 jobs, 11 segments, 30 stripe reads, and 128 device-fault jobs)
+     - 1 (7 jobs, 11 segments, 30 stripe reads, and 135 fault-phase jobs)
      - 1
    * - CRC failures, ECC fetches and CRC log entries before the reset
-     - 248, 248 and 248
-     - 248
+     - 477, 477 and 477
+     - 477
    * - ECC stripe reads in the whole run
-     - 572
-     - 572 from the layout
+     - 1,052
+     - 1,052 from the layout
    * - Single-device fault, corrected LZ4-1K host read, worst line
-     - 262 cycles
+     - 233 cycles
      - L + 72 - 12 + L + 48 = 188
    * - Single-device fault, corrected LZ4-4K host read, worst line
-     - 414 cycles
+     - 331 cycles
      - L + 168 - 12 + L + 48 = 284
    * - Single-device fault, corrected raw host read, worst line
-     - 258 cycles
+     - 240 cycles
      - L + 72 - 12 + L + 48 = 188
    * - Single-device fault, corrected Deflate-1K host read, worst line
        (``make test-memory-fault-latency``)
-     - 847 cycles
+     - 840 cycles
      - L + 720 - 12 + L + 48 = 836
    * - Single-device fault, corrected Deflate-4K host read of line 35,
        cycles over the clean read, worst (``make test-memory-fault-latency``)
-     - 121 (945 in all)
+     - 111 (953 in all)
+     - L + 48 = 88
+   * - Single-device fault, 44-stripe LZ4-4K chunk, line 63, cycles over
+       the clean read (``make test-memory-fault-latency``)
+     - 119 (314 in all)
      - L + 48 = 88
    * - Deflate resend, first stripe into integrity to first beat taken by
        the lane, worst of 26 (``make test-memory-fault-latency``)
-     - 11 cycles
+     - 493 cycles
      -
    * - Deflate resend, first beat at the lane to taken, worst of 26
-     - 3 cycles
+     - 5 cycles
      -
    * - Device-fault phase: codewords corrected, uncorrectable segments,
        retries, poison requests
-     - 1142, 9, 9 and 9
+     - 1190, 9, 9 and 9
      - 9 uncorrectable segments and 9 requests (the two-device jobs)
    * - Reads queued behind an open LZ4 job, loaded phase
-     - 133
+     - 135
      - more than 0
 
 The 12 cycles taken off are the front-end share of the Budgets chapter.

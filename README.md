@@ -80,11 +80,12 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Idle read on the memory side, job accepted to line, worst line (L = 40) | 98 (LZ4-1K) and 195 (LZ4-4K) cycles | 100 and 196 | `make test-memory` |
 | LZ4 and raw reads behind Deflate reads of their subchannel, memory side, accepted to line, worst (L = 40) | raw 136, LZ4-1K 251, LZ4-4K 399 cycles | 4 x idle less 12: 436, 436, 820 | `make test-memory` |
 | ECC stripes read in error-free top-level tests | 0 | 0 | `make test-top` |
-| Single-device fault, corrected LZ4-1K host read, accepted to line (memory side, L = 40) | 252 cycles (missed) | L + 72 - 12 + L + 48 = 188 | `make test-memory-fault-latency` |
-| Single-device fault, corrected LZ4-4K host read, accepted to line (memory side, L = 40) | 383 cycles (missed) | L + 168 - 12 + L + 48 = 284 | `make test-memory-fault-latency` |
-| Single-device fault, corrected raw host read, accepted to line (memory side, L = 40) | 232 cycles (missed) | L + 72 - 12 + L + 48 = 188 | `make test-memory-fault-latency` |
-| Single-device fault, corrected Deflate-1K host read, accepted to line (memory side, L = 40) | 847 cycles (missed) | L + 720 - 12 + L + 48 = 836 | `make test-memory-fault-latency` |
-| Single-device fault, corrected Deflate-4K host read of line 35, cycles over the clean read (memory side, L = 40) | 121 (missed) | L + 48 = 88 | `make test-memory-fault-latency` |
+| Single-device fault, corrected LZ4-1K host read, accepted to line (memory side, L = 40) | 224 cycles (missed) | L + 72 - 12 + L + 48 = 188 | `make test-memory-fault-latency` |
+| Single-device fault, corrected LZ4-4K host read, accepted to line (memory side, L = 40) | 318 cycles (missed) | L + 168 - 12 + L + 48 = 284 | `make test-memory-fault-latency` |
+| Single-device fault, 44-stripe LZ4-4K chunk, line 63, cycles over the clean read (memory side, L = 40) | 119 (missed) | L + 48 = 88 | `make test-memory-fault-latency` |
+| Single-device fault, corrected raw host read, accepted to line (memory side, L = 40) | 216 cycles (missed) | L + 72 - 12 + L + 48 = 188 | `make test-memory-fault-latency` |
+| Single-device fault, corrected Deflate-1K host read, accepted to line (memory side, L = 40) | 840 cycles (missed) | L + 720 - 12 + L + 48 = 836 | `make test-memory-fault-latency` |
+| Single-device fault, corrected Deflate-4K host read of line 35, cycles over the clean read (memory side, L = 40) | 111 (missed) | L + 48 = 88 | `make test-memory-fault-latency` |
 | Segment correction, 17 or 18 codewords, one failed device, request to last beat | 73 cycles | | `make test-integ` |
 | Shared RS decoder, Large build | 271,127 cells, worst slack +746 ps (replaces ten decoders, 2,125,153 cells fewer) | slack 150 ps | `make synth-unit-rga_integ_rsdec_share` |
 | Shared RS decoder, longest wait for a grant | at most 16 cycles per other requester (160 Large, 96 Small); 31 measured against 48 with four requesters | bounded | `make test-integ` |
