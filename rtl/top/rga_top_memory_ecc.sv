@@ -191,8 +191,8 @@ module rga_top_memory_ecc
 
   // Slot 0 holds the separate check-byte request of a job of one or two
   // segments
-  function automatic logic [SLOT_WIDTH-1:0] first_slot(input ecc_record_t record);
-    return (record.job.seg_log2 < SEG_LOG2_WIDTH'(2)) ? '0 : SLOT_WIDTH'(1);
+  function automatic logic [SLOT_WIDTH-1:0] first_slot(input logic [SEG_LOG2_WIDTH-1:0] seg_log2);
+    return (seg_log2 < SEG_LOG2_WIDTH'(2)) ? '0 : SLOT_WIDTH'(1);
   endfunction
 
   // A class of 5k holds 5k codewords and any other class c at most c - 1
@@ -369,10 +369,10 @@ module rga_top_memory_ecc
           ready_valid_q <= 1'b0;
           retries_q     <= '0;
           if (record_valid) begin
-            req_index_q <= first_slot(record_head);
+            req_index_q <= first_slot(record_head.job.seg_log2);
             state_q <= FIX_LOAD;
           end else if (build_open_q) begin
-            req_index_q       <= first_slot(build_q);
+            req_index_q       <= first_slot(build_q.job.seg_log2);
             class_codewords_q <= codewords_of(build_q.slab.slab_class);
             state_q           <= FIX_EARLY;
           end
