@@ -354,8 +354,10 @@ module rga_integ_fix
   // Once one device is named, a codeword whose check bytes sit on it cannot
   // pass blind, so its erasure is queued as it arrives instead of after its
   // blind result
-  assign early_load = load_fire && hyp_set_q && hyp_a_valid_q && !hyp_b_valid_q && !round_q &&
-      (load_group_q == hyp_a_device_q[DEVICE_WIDTH-1:1]);
+  assign early_load = load_fire && !round_q &&
+      ((hyp_set_q && hyp_a_valid_q && !hyp_b_valid_q &&
+        (load_group_q == hyp_a_device_q[DEVICE_WIDTH-1:1])) ||
+       (!hyp_set_q && erase_valid_q && (load_group_q == erase_device_q[DEVICE_WIDTH-1:1])));
 
   // Pending erasures: cleared when issued, set by a blind failure, an early
   // load or a new round
@@ -420,6 +422,7 @@ module rga_integ_fix
         hyp_set_q            <= 1'b0;
         hyp_a_valid_q        <= 1'b0;
         hyp_b_valid_q        <= 1'b0;
+        hyp_a_device_q       <= path_fix_req.erase_device;
         blind_device_valid_q <= 1'b0;
         blind_spread_q       <= 1'b0;
         blind_fixed_q        <= '0;

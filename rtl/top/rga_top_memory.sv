@@ -330,6 +330,7 @@ module rga_top_memory
     ) slice (
         .clk(clk),
         .rst_n(rst_n),
+        .csr_sub_erased(csr_cfg.erased_device[sub]),
         .disp_chan_job_valid(disp_chan_job_valid[sub]),
         .disp_chan_job_ready(disp_chan_job_ready[sub]),
         .disp_chan_job(disp_chan_job[sub]),

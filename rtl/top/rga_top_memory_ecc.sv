@@ -14,56 +14,58 @@ module rga_top_memory_ecc
   import rga_integ_pkg::*;
   import rga_top_memory_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
     // Failing segments and job ends from read-side integrity
-    input  logic                             integ_ecc_fetch_valid,
-    output logic                             ecc_integ_fetch_ready,
-    input  ecc_fetch_t                       integ_ecc_fetch,
-    input  logic                             integ_ecc_status_valid,
-    output logic                             ecc_integ_status_ready,
-    input  rd_status_t                       integ_ecc_status,
+    input  logic                                           integ_ecc_fetch_valid,
+    output logic                                           ecc_integ_fetch_ready,
+    input  ecc_fetch_t                                     integ_ecc_fetch,
+    input  logic                                           integ_ecc_status_valid,
+    output logic                                           ecc_integ_status_ready,
+    input  rd_status_t                                     integ_ecc_status,
     // Error-path requests to the scheduler
-    output logic                             ecc_chan_req_valid,
-    input  logic                             chan_ecc_req_ready,
-    output chan_ecc_req_t                    ecc_chan_req,
-    output logic                             ecc_chan_req_legacy,
+    output logic                                           ecc_chan_req_valid,
+    input  logic                                           chan_ecc_req_ready,
+    output chan_ecc_req_t                                  ecc_chan_req,
+    output logic                                           ecc_chan_req_legacy,
+    // Device named failed by software
+    input  rga_csr_pkg::erased_device_t                    csr_ecc_erased,
     // Stripes coming back
-    input  logic                             chan_ecc_beat_valid,
-    output logic                             ecc_chan_beat_ready,
-    input  stripe_beat_t                     chan_ecc_beat,
-    input  chan_ecc_req_t                    chan_ecc_job,
+    input  logic                                           chan_ecc_beat_valid,
+    output logic                                           ecc_chan_beat_ready,
+    input  stripe_beat_t                                   chan_ecc_beat,
+    input  chan_ecc_req_t                                  chan_ecc_job,
     // Segment correction
-    output logic                             ecc_fix_req_valid,
-    input  logic                             fix_ecc_req_ready,
-    output fix_req_t                         ecc_fix_req,
-    output logic                             ecc_fix_codeword_valid,
-    input  logic                             fix_ecc_codeword_ready,
-    output logic          [RS_SYMBOLS*8-1:0] ecc_fix_codeword,
-    input  logic                             fix_ecc_beat_valid,
-    output logic                             ecc_fix_beat_ready,
-    input  fix_beat_t                        fix_ecc_beat,
+    output logic                                           ecc_fix_req_valid,
+    input  logic                                           fix_ecc_req_ready,
+    output fix_req_t                                       ecc_fix_req,
+    output logic                                           ecc_fix_codeword_valid,
+    input  logic                                           fix_ecc_codeword_ready,
+    output logic                        [RS_SYMBOLS*8-1:0] ecc_fix_codeword,
+    input  logic                                           fix_ecc_beat_valid,
+    output logic                                           ecc_fix_beat_ready,
+    input  fix_beat_t                                      fix_ecc_beat,
     // Resent jobs, stripes in order with the job beside each
-    output logic                             ecc_sub_resend_valid,
-    input  logic                             sub_ecc_resend_ready,
-    output stripe_beat_t                     ecc_sub_resend_beat,
-    output read_job_t                        ecc_sub_resend_job,
-    output logic                             ecc_sub_resend_hold,
+    output logic                                           ecc_sub_resend_valid,
+    input  logic                                           sub_ecc_resend_ready,
+    output stripe_beat_t                                   ecc_sub_resend_beat,
+    output read_job_t                                      ecc_sub_resend_job,
+    output logic                                           ecc_sub_resend_hold,
     // Corrections, uncorrectable segments and retries
-    output logic                             ecc_sub_log_valid,
-    input  logic                             sub_ecc_log_ready,
-    output crc_log_t                         ecc_sub_log,
+    output logic                                           ecc_sub_log_valid,
+    input  logic                                           sub_ecc_log_ready,
+    output crc_log_t                                       ecc_sub_log,
     // Poison request of a job still failing after its retry
-    output logic                             ecc_sub_poison_valid,
-    input  logic                             sub_ecc_poison_ready,
-    output ecc_poison_t                      ecc_sub_poison,
+    output logic                                           ecc_sub_poison_valid,
+    input  logic                                           sub_ecc_poison_ready,
+    output ecc_poison_t                                    ecc_sub_poison,
     // Failing segment of a Deflate job, as its fetch is taken
-    output logic                             ecc_deflate_failing_valid,
-    output ticket_t                          ecc_deflate_failing_ticket,
-    output seg_index_t                       ecc_deflate_failing_seg,
+    output logic                                           ecc_deflate_failing_valid,
+    output ticket_t                                        ecc_deflate_failing_ticket,
+    output seg_index_t                                     ecc_deflate_failing_seg,
     // Counts and activity
-    output logic                             ecc_status_fetch,
-    output logic                             ecc_top_idle
+    output logic                                           ecc_status_fetch,
+    output logic                                           ecc_top_idle
 );
 
 
@@ -163,6 +165,7 @@ module rga_top_memory_ecc
   logic preview_final;
   logic preview_read;
   logic resend_out_q;
+  rga_csr_pkg::erased_device_t erased_q;
   logic resend_again;
   logic [SEGMENTS-1:0] run_failed;
 
@@ -514,8 +517,18 @@ module rga_top_memory_ecc
     end
   end
 
-  assign ecc_fix_req.erase_valid = 1'b0;
-  assign ecc_fix_req.erase_device = '0;
+  // The named device is taken once per record, so a register write cannot
+  // change a request that is waiting
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      erased_q <= '0;
+    end else if (state_q == FIX_LOAD) begin
+      erased_q <= csr_ecc_erased;
+    end
+  end
+
+  assign ecc_fix_req.erase_valid = erased_q.valid;
+  assign ecc_fix_req.erase_device = erased_q.device;
 
   // Preview for a first correction of an LZ4 job whose failing segments
   // form one run. The raw builder and the Deflate lanes take one resend.

@@ -19,6 +19,8 @@ module rga_top_memory_sub
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
+    // ERASED_DEVICE of this subchannel
+    input  rga_csr_pkg::erased_device_t                 csr_sub_erased,
     // Read jobs from the dispatcher
     input  logic                                        disp_chan_job_valid,
     output logic                                        disp_chan_job_ready,
@@ -489,6 +491,7 @@ module rga_top_memory_sub
       .chan_ecc_req_ready(chan_ecc_req_ready),
       .ecc_chan_req(ecc_chan_req),
       .ecc_chan_req_legacy(ecc_chan_req_legacy),
+      .csr_ecc_erased(csr_sub_erased),
       .chan_ecc_beat_valid(chan_ecc_beat_valid),
       .ecc_chan_beat_ready(ecc_chan_beat_ready),
       .chan_ecc_beat(chan_ecc_beat),
