@@ -238,6 +238,10 @@ its passes on the one shared decoder.
    are kept whole. A segment that shares its first codeword with the
    failing segment before it leaves that word as the earlier fetch wrote
    it.
+#. Each record takes ``ERASED_DEVICE[s]`` of its subchannel when the
+   engine loads it, and names that device to ``rga_integ_fix``, which
+   queues the erasure decode of every codeword of the device's check-byte
+   group as the codeword arrives.
 #. Neighbouring failing segments form a run, and each run is corrected in
    one request to ``rga_integ_fix``. A codeword is handed over as soon as
    the fetch that read its check bytes is back, so a run is being
@@ -410,9 +414,8 @@ These parts are not built yet:
   restarts at the chunk's first sequence in every case and decodes a 4 KB
   chunk again in full, which keeps a corrected read over the
   single-device budget
-* ``ERASED_DEVICE``, which does not reach the memory side, so the device
-  is always inferred. For map-table and free-list stripes an erasure pass
-  would also gain nothing yet. A device holds 8 symbols of an inline-ECC
+* ``ERASED_DEVICE`` for map-table and free-list stripes. An erasure pass
+  would gain nothing there yet. A device holds 8 symbols of an inline-ECC
   stripe, which a blind pass already corrects, and the decoder's erasure
   mode corrects no error outside the erased device
 * a log entry for a corrected map-table stripe. It is counted in

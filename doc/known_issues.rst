@@ -51,7 +51,7 @@ Not built or not connected
        pool does not know.
    * - The error path reads every data stripe from the first failing
        segment to the job's last stored byte again, not only those the job
-       did not read, and ``ERASED_DEVICE`` does not reach it.
+       did not read.
      - It keeps nothing of the first pass, so the resend comes from its
        own buffer. The extra data stripes come before the ECC stripes of
        the same request and add to the correction latency.
@@ -204,13 +204,16 @@ Missed targets
        a cycle in the same test and met every bound (README), before the
        Deflate slot queue and the park-room rule.
    * - Fault tests of ``make test-top-all`` miss the L + 48 budget. On the
-       reduced build (seed 1) ``top_fault_every_mode`` reads every line of
+       Small build at 4096 pages (seed 1, ``make top-run-<test>
+       TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small
+       TOP_ARGS=+PAGES=4096``) ``top_fault_every_mode`` reads every line of
        raw, LZ4-1K, LZ4-4K, Deflate-1K and Deflate-4K pages with one
        failed device, named and not named, and every read returns its data
        with OKAY (0 SLVERR), but 28 of its cases add more than L + 48 = 88
-       cycles over the clean read: worst raw 120, LZ4-1K 146, LZ4-4K 135,
-       Deflate-1K 142 and Deflate-4K 131. ``top_fault_latency`` adds 99
-       cycles to an LZ4-1K line. ``top_fault_device_sweep`` uses up its
+       cycles over the clean read: worst raw 120, LZ4-1K 131, LZ4-4K 110,
+       Deflate-1K 142 and Deflate-4K 120. ``top_fault_latency`` adds 92
+       cycles to an LZ4-1K line with the device not named. On the reduced
+       build these tests have not run since the early resend. ``top_fault_device_sweep`` uses up its
        cycle budget (Weaknesses). ``top_two_device_fault``,
        ``top_fault_misnamed_device``, ``top_fault_under_load``,
        ``top_map_stripe_fault``, ``top_poison_raw_page``,

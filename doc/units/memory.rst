@@ -438,8 +438,8 @@ how many reads were queued behind an open LZ4 job.
 A device fault damages every byte the device holds in every stripe of
 the slab, data and ECC regions alike. The single-device pages are listed
 below, and every host read and fill of them must return the page's own
-data. Devices are not named, because ``ERASED_DEVICE`` does not reach the
-memory side, so every correction infers its device.
+data. The testbench leaves ``ERASED_DEVICE`` clear, so every correction
+infers its device. The top-level fault tests name it.
 
 ``+fault_trace`` makes the testbench print the steps of each correction
 (failing segments, requests, the correction, the resend's stripes and the

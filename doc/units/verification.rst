@@ -898,6 +898,35 @@ holds all of those fixes. Each of them failed on the tree before its fix.
   for lines 22 and 40, with ``ERR_CORRECTED`` up by 4 for each.
 * ``top_free_stripes``, ``top_poison_raw_convert`` and
   ``top_zero_range_evict_race`` pass.
+
+The fault and poison tests below were run again the same way on the tree
+with the early resend, the separate check-byte request and
+``ERASED_DEVICE`` on the memory side.
+
+.. list-table:: Fault tests, Small build, 4096 pages, seed 1, L = 40
+   :header-rows: 1
+   :widths: 32 18 50
+
+   * - Test
+     - Result
+     - Figures
+   * - ``top_fault_every_mode``
+     - fail: L + 48 in 28 cases
+     - 0 SLVERR in 2,560 faulted reads. Worst extra over the clean read:
+       raw 120, LZ4-1K 131, LZ4-4K 110, Deflate-1K 142, Deflate-4K 120
+   * - ``top_fault_latency``
+     - fail: L + 48
+     - LZ4-1K line 20, 84 cycles clean and 176 faulted (92 added)
+   * - ``top_fault_deflate4k``
+     - pass
+     - 17 and 14 cycles added to lines 35 and 60, named or not
+   * - ``top_two_device_fault``
+     - pass
+     - 64 of 64 reads SLVERR
+   * - ``top_fault_misnamed_device``, ``top_poison_raw_page``,
+       ``top_poison_raw_convert``
+     - pass
+     -
 * ``top_loaded_mixed`` fails on one LZ4-1K read of 527 cycles at L = 40
   against 448 (Budgets chapter, Loaded reads over every mode, and the
   known-issues list).
