@@ -510,13 +510,14 @@ Weaknesses
    * - The error log's source field gives the stripe job kind.
      - The log takes what ``rga_integ_rd`` reports.
    * - Counted as lines that are neither blank nor comment, seven files are
-       past the split size of about 600 lines: ``rga_integ_fix.sv`` (766),
+       past the split size of about 600 lines: ``rga_integ_fix.sv`` (825),
        ``rga_infl_header.sv`` (730), ``rga_top_front.sv`` (725),
        ``rga_alloc.sv`` (648), ``rga_csr.sv`` (627) and
        ``rga_enc_hwrite.sv`` (612).
      - Each needs a split. ``rga_top_memory_ecc``, ``rga_lzd_parse``,
        ``rga_enc``, ``rga_integ_rd``, ``rga_host_hazard`` and ``rga_map``
-       were split below the size.
+       were split below the size, and ``rga_top_memory_ecc.sv`` is back at
+       600 with the preview resend.
    * - Elaboration of ``rga_top`` needs about 7.5 GB of memory and the
        Verilator lint of the Large top about 3.2 GB.
      - The four-sequence decoder's loops.
