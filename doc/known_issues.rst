@@ -51,7 +51,7 @@ Not built or not connected
        pool does not know.
    * - The error path reads every data stripe from the first failing
        segment to the job's last stored byte again, not only those the job
-       did not read, and ``ERASED_DEVICE`` does not reach it.
+       did not read.
      - It keeps nothing of the first pass, so the resend comes from its
        own buffer. The extra data stripes come before the ECC stripes of
        the same request and add to the correction latency.
@@ -107,28 +107,32 @@ Missed targets
      - Reason
    * - A single-device fault misses the L + 48 budget in every mode.
        ``make test-memory-fault-latency`` (reduced build, L = 40) measures
-       the worst corrected host read, accepted to line, at 252 cycles on
+       the worst corrected host read, accepted to line, at 224 cycles on
        LZ4-1K pages against 188 (the idle bound less the front-end share,
-       plus L + 48), 383 on LZ4-4K against 284, 232 on raw pages against
-       188 and 847 on Deflate-1K against 836. A Deflate-4K read of line 35
-       adds up to 121 cycles to the clean read of the same line, against
-       88 (82 with the fault in segment 2, 100 in segment 1, 121 in
-       segment 0).
-       Two attempts were made at the target in every mode, and the raw
-       figure is from the first.
-     - In a traced LZ4-1K read, 58 cycles pass before the first failing
-       segment is reported, then one DRAM round trip (49), the stripes
-       and the data read again (about 40), the decode, erasure pass and
-       recheck (37), the corrected-word send (15) and the decoder's second
-       decode of the chunk (44). A device fault fails segment 0, so the
-       restart gains nothing. The shared RS decoder added 4 cycles. Keeping
-       the first read's stripes, so that only check bytes are fetched, and
-       resending each segment as soon as it is corrected are the remaining
-       steps. A Deflate lane stops at the failing segment's boundary as
-       soon as the error path names the segment, so the fault adds what
-       is left of the error path's time, from the fetch to the resend
-       (about 200 cycles), once the decode of the earlier segments has
-       run out, and a fault in segment 0 hides the least of it.
+       plus L + 48), 318 on LZ4-4K against 284, 216 on raw pages against
+       188 and 840 on Deflate-1K against 836. The last line of a 44-stripe
+       LZ4-4K chunk takes 119 cycles more than its clean read, against 88.
+       A Deflate-4K read of line 35 adds up to 111 cycles to the clean read
+       of the same line (13 with the fault in segment 2, 18 in segment 1,
+       111 in segment 0).
+     - In the traced 44-stripe read, segment 0 fails 65 cycles after the
+       job is accepted, its fetch is back 67 cycles later, because it still
+       reads the segment's 14 data stripes again ahead of its check bytes,
+       the first resent stripe enters integrity 24 cycles after that, and
+       the decoder then decodes the whole chunk again (158 cycles, against
+       150 for the clean read). In an LZ4-1K read the first codeword whose
+       check bytes sit on the failed device needs its blind and erasure
+       passes one after the other before the resend can pass it (about 20
+       cycles). Keeping the first pass's data stripes, so that only check
+       bytes are fetched, is the remaining step for every mode. Raw and
+       Deflate jobs are resent only after the run is judged. A Deflate
+       lane stops at the failing segment's boundary as soon as the error
+       path names the segment, so the fault adds what is left of the error
+       path's time once the decode of the earlier segments has run out,
+       and a fault in segment 0 hides the least of it. Two attempts were
+       made in every mode: the early resend with held verdicts, and the
+       check bytes fetched ahead of the data for jobs of one or two
+       segments.
    * - Timing at 450 MHz is not closed. Before placement at the slow
        corner (``make synth`` on the Large build, ``make synth
        SYNTH_BUILD=SMALL`` on the Small one, Synthesis chapter, Results)
@@ -200,13 +204,16 @@ Missed targets
        a cycle in the same test and met every bound (README), before the
        Deflate slot queue and the park-room rule.
    * - Fault tests of ``make test-top-all`` miss the L + 48 budget. On the
-       reduced build (seed 1) ``top_fault_every_mode`` reads every line of
+       Small build at 4096 pages (seed 1, ``make top-run-<test>
+       TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small
+       TOP_ARGS=+PAGES=4096``) ``top_fault_every_mode`` reads every line of
        raw, LZ4-1K, LZ4-4K, Deflate-1K and Deflate-4K pages with one
        failed device, named and not named, and every read returns its data
        with OKAY (0 SLVERR), but 28 of its cases add more than L + 48 = 88
-       cycles over the clean read: worst raw 120, LZ4-1K 146, LZ4-4K 135,
-       Deflate-1K 142 and Deflate-4K 131. ``top_fault_latency`` adds 99
-       cycles to an LZ4-1K line. ``top_fault_device_sweep`` uses up its
+       cycles over the clean read: worst raw 120, LZ4-1K 131, LZ4-4K 110,
+       Deflate-1K 142 and Deflate-4K 120. ``top_fault_latency`` adds 92
+       cycles to an LZ4-1K line with the device not named. On the reduced
+       build these tests have not run since the early resend. ``top_fault_device_sweep`` uses up its
        cycle budget (Weaknesses). ``top_two_device_fault``,
        ``top_fault_misnamed_device``, ``top_fault_under_load``,
        ``top_map_stripe_fault``, ``top_poison_raw_page``,
@@ -537,10 +544,11 @@ Weaknesses
        histogram counter RAMs are cleared.
      - The counters are RAMs without a reset.
    * - ``rga_integ_fix`` gives up when a blind pass miscorrects a codeword
-       while no codeword fails blind, and sends a segment only after its
-       CRC recheck.
-     - Nothing is left to erase in that case. Streaming the result before
-       the recheck would need the verdict to follow the beats.
+       while no codeword fails blind, and streams a run ahead of its
+       recheck only when the request asks for a preview, which the memory
+       side does for LZ4 jobs whose failing segments form one run.
+     - Nothing is left to erase in that case. Raw and Deflate jobs take a
+       single resend, so their result waits for the recheck.
    * - ``rga_infl`` finds each literal byte by a five-stage lookup over
        per-group length counts in RAM, which added five cycles to a
        Deflate line and took the idle margins from 41 and 38 cycles to 36
@@ -555,13 +563,14 @@ Weaknesses
    * - The error log's source field gives the stripe job kind.
      - The log takes what ``rga_integ_rd`` reports.
    * - Counted as lines that are neither blank nor comment, seven files are
-       past the split size of about 600 lines: ``rga_integ_fix.sv`` (766),
+       past the split size of about 600 lines: ``rga_integ_fix.sv`` (825),
        ``rga_infl_header.sv`` (730), ``rga_top_front.sv`` (725),
        ``rga_alloc.sv`` (648), ``rga_csr.sv`` (627) and
        ``rga_enc_hwrite.sv`` (612).
      - Each needs a split. ``rga_top_memory_ecc``, ``rga_lzd_parse``,
        ``rga_enc``, ``rga_integ_rd``, ``rga_host_hazard`` and ``rga_map``
-       were split below the size.
+       were split below the size, and ``rga_top_memory_ecc.sv`` is back at
+       600 with the preview resend.
    * - Elaboration of ``rga_top`` needs about 7.5 GB of memory and the
        Verilator lint of the Large top about 3.2 GB.
      - The four-sequence decoder's loops.

@@ -19,6 +19,8 @@ module rga_top_memory_sub
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
+    // ERASED_DEVICE of this subchannel
+    input  rga_csr_pkg::erased_device_t                 csr_sub_erased,
     // Read jobs from the dispatcher
     input  logic                                        disp_chan_job_valid,
     output logic                                        disp_chan_job_ready,
@@ -147,6 +149,7 @@ module rga_top_memory_sub
   logic resend_ready;
   stripe_beat_t resend_beat;
   read_job_t resend_job;
+  logic resend_hold;
 
   // Park buffer
   logic parking_q;
@@ -204,6 +207,7 @@ module rga_top_memory_sub
   logic ecc_chan_req_valid;
   logic chan_ecc_req_ready;
   chan_ecc_req_t ecc_chan_req;
+  logic ecc_chan_req_legacy;
   logic chan_ecc_beat_valid;
   logic ecc_chan_beat_ready;
   stripe_beat_t chan_ecc_beat;
@@ -402,6 +406,7 @@ module rga_top_memory_sub
         src_beat = resend_beat;
         src_job = resend_job;
         src_pass.resend = 1'b1;
+        src_pass.correct = resend_hold;
       end
       OWNER_PARK: begin
         src_valid = park_beat_valid;
@@ -485,6 +490,8 @@ module rga_top_memory_sub
       .ecc_chan_req_valid(ecc_chan_req_valid),
       .chan_ecc_req_ready(chan_ecc_req_ready),
       .ecc_chan_req(ecc_chan_req),
+      .ecc_chan_req_legacy(ecc_chan_req_legacy),
+      .csr_ecc_erased(csr_sub_erased),
       .chan_ecc_beat_valid(chan_ecc_beat_valid),
       .ecc_chan_beat_ready(ecc_chan_beat_ready),
       .chan_ecc_beat(chan_ecc_beat),
@@ -502,6 +509,7 @@ module rga_top_memory_sub
       .sub_ecc_resend_ready(resend_ready),
       .ecc_sub_resend_beat(resend_beat),
       .ecc_sub_resend_job(resend_job),
+      .ecc_sub_resend_hold(resend_hold),
       .ecc_sub_log_valid(ecc_log_valid),
       .sub_ecc_log_ready(ecc_log_ready),
       .ecc_sub_log(ecc_log),
