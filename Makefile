@@ -104,7 +104,7 @@ elab-top-%:
 # Runs every registered test; a test listed in dv/known_failing.txt may fail
 test:
 	@$(PYTHON) dv/run_tests.py --jobs $(TEST_JOBS) --make "$(MAKE)" --known dv/known_failing.txt \
-	  --after test-lzc-ratio=test-lzc $(UNIT_TESTS)
+	  --after test-lzc-ratio=test-lzc --after test-memory-crowded=test-memory $(UNIT_TESTS)
 
 model:
 	@$(MAKE) -C dv/model

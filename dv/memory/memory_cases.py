@@ -25,6 +25,7 @@ PHASE_IDLE = 0
 PHASE_LOADED = 1
 PHASE_FAULT = 2
 PHASE_MIXED = 3
+PHASE_CROWDED = 4
 
 
 def deflate(data):
@@ -229,7 +230,25 @@ def build(seed):
         mixed.append(make_job(store, name, KIND_HOST, rng.randrange(64), PHASE_MIXED))
     jobs += mixed
     jobs += fault_pages(store, rng, page)
+    jobs += crowded_jobs(store, random.Random(seed + 1))
     return store, jobs
+
+
+def crowded_jobs(store, rng):
+    """Reads that crowd subchannel 0 with LZ4-4K jobs of page 0 (40 stripes
+    each) and raw reads of page 2, beside LZ4-1K and raw reads of subchannel 1
+    and a fill chunk now and then. The draws have their own generator, so the
+    other phases keep their jobs."""
+    names = (0, 0, 0, 0, 2, 2, 1, 1, 1, 5, 5, 5, 3, 3)
+    jobs = []
+    for index in range(240):
+        if index % 12 == 11:
+            name = rng.choice((1, 5, 6))
+            jobs.append(make_job(store, name, KIND_FILL, 16 * rng.randrange(4), PHASE_CROWDED))
+        else:
+            name = rng.choice(names)
+            jobs.append(make_job(store, name, KIND_HOST, rng.randrange(64), PHASE_CROWDED))
+    return jobs
 
 
 def fault_pages(store, rng, page):

@@ -16,11 +16,14 @@ module rga_top_memory_tb;
   // The allocator starts above the slabs the generator stored
   localparam int unsigned ALLOC_BASE = 2048;
   localparam int unsigned SLAB_LIMIT = 4000;
-  localparam int unsigned MAX_JOBS = 640;
+  localparam int unsigned MAX_JOBS = 1024;
   localparam int unsigned PHASE_IDLE = 0;
   localparam int unsigned PHASE_LOADED = 1;
   localparam int unsigned PHASE_FAULT = 2;
   localparam int unsigned PHASE_MIXED = 3;
+  localparam int unsigned PHASE_CROWDED = 4;
+  // Eviction stripes of the crowded phase go above every stored slab
+  localparam int unsigned CROWDED_WRITE_BASE = 3600;
 
   logic clk;
   logic rst_n;
@@ -290,6 +293,15 @@ module rga_top_memory_tb;
   bit measure_loaded;
   longint loaded_max[rga_mode_e];
   longint mixed_max[rga_mode_e];
+  longint crowded_max[rga_mode_e];
+  int unsigned crowded_reads[rga_mode_e];
+  bit crowded_writes;
+  int unsigned crowded_written;
+  // LZ4 decoder cycles of the crowded phase: with no job, with a job and
+  // no beat offered, and decoding
+  longint crowded_free;
+  longint crowded_starved;
+  longint crowded_busy;
   longint latency_raw_max;
   longint first_cmd_max;
   longint latency_4k_line_max[64];
@@ -396,6 +408,15 @@ module rga_top_memory_tb;
           if (!mixed_max.exists(job.mode) || (latency > mixed_max[job.mode])) begin
             mixed_max[job.mode] = latency;
           end
+        end
+        if (job.phase == PHASE_CROWDED) begin
+          longint latency;
+          latency = cycle - accept_cycle[mem_front_line.tag];
+          if (!crowded_max.exists(job.mode) || (latency > crowded_max[job.mode])) begin
+            crowded_max[job.mode] = latency;
+          end
+          if (!crowded_reads.exists(job.mode)) crowded_reads[job.mode] = 0;
+          crowded_reads[job.mode]++;
         end
         if (measure_loaded && (job.crc_failures == 0)) begin
           longint latency;
@@ -538,6 +559,16 @@ module rga_top_memory_tb;
   longint first_lzd_beat;
   longint first_raw_beat;
   bit trace;
+
+  always @(posedge clk) begin
+    if (rst_n && crowded_writes) begin
+      for (int slot = 0; slot < CFG.lz4_decoders; slot++) begin
+        if (!dut.jobs_lzd_open[slot]) crowded_free++;
+        else if (!dut.xbar_lzd_beat_valid[slot]) crowded_starved++;
+        else crowded_busy++;
+      end
+    end
+  end
 
   // Reads the dispatcher gave to an LZ4 decoder that still had a job open
   localparam int unsigned LZ4_INDEX_WIDTH = $clog2(CFG.lz4_decoders);
@@ -931,6 +962,35 @@ module rga_top_memory_tb;
     end
   end
 
+  // Eviction stripes offered in one cycle of four on average, to a random
+  // subchannel, while crowded_writes is set
+  task automatic crowded_writer();
+    int unsigned sub;
+    crowded_written = 0;
+    while (crowded_writes) begin
+      @(negedge clk);
+      if ($urandom_range(3) != 0) continue;
+      sub = $urandom_range(SUBS - 1);
+      comp_mem_write_valid[sub] = 1'b1;
+      comp_mem_write[sub] = '{
+          kind: JOB_EVICT_WRITE,
+          addr:
+          stripe_addr_t
+          '(
+          CROWDED_WRITE_BASE + $urandom_range(SLAB_LIMIT - CROWDED_WRITE_BASE - 1)
+          ),
+          data: {20{$urandom()}},
+          last: ((crowded_written % 8) == 7)
+      };
+      do begin
+        @(posedge clk);
+      end while (!mem_comp_write_ready[sub]);
+      crowded_written++;
+      @(negedge clk);
+      comp_mem_write_valid[sub] = 1'b0;
+    end
+  endtask
+
   task automatic other_ports();
     slab_grant_t grant;
     epoch_t epoch;
@@ -1174,6 +1234,57 @@ module rga_top_memory_tb;
              "mixed phase: %s read of %0d cycles, bound %0d", mode.name(), mixed_max[mode], bound));
       end
     end
+    checks++;
+
+    // Crowded subchannel: 16 host reads outstanding with distinct tags, most
+    // of subchannel 0's being LZ4-4K reads, with LZ4-1K and raw reads of
+    // subchannel 1, a fill chunk now and then and eviction stripes on both.
+    // Every read must stay within four idle bounds less the front-end share,
+    // which fails the run with +crowded_bound.
+    crowded_free = 0;
+    crowded_starved = 0;
+    crowded_busy = 0;
+    crowded_writes = 1'b1;
+    fork
+      crowded_writer();
+    join_none
+    for (int index = 0; index < int'(job_total); index++) begin
+      if (jobs[index].phase != PHASE_CROWDED) continue;
+      if (jobs[index].fill) begin
+        while (fill_out >= 2) @(posedge clk);
+      end else begin
+        while (host_out >= 16) @(posedge clk);
+      end
+      send_job(index);
+    end
+    wait_drained();
+    crowded_writes = 1'b0;
+    repeat (8) @(posedge clk);
+    wait_idle();
+    foreach (crowded_max[mode]) begin
+      longint bound;
+      bound = 4 * (LATENCY + ((mode == MODE_LZ4_4K) ? IDLE_BOUND_LZ4_4K : IDLE_BOUND_LZ4_1K)) -
+          FRONT_SHARE;
+      $display("crowded phase: %0d %s reads, worst %0d cycles (bound %0d)", crowded_reads[mode],
+               mode.name(), crowded_max[mode], bound);
+      if (crowded_max[mode] > bound) begin
+        if ($test$plusargs("crowded_bound")) begin
+          fail($sformatf(
+               "crowded phase: %s read of %0d cycles, bound %0d",
+               mode.name(),
+               crowded_max[mode],
+               bound
+               ));
+        end else begin
+          $display("crowded phase: %s bound missed (make test-memory-crowded fails on it)",
+                   mode.name());
+        end
+      end
+    end
+    $display("crowded phase done at cycle %0d, %0d eviction stripes written", cycle,
+             crowded_written);
+    $display("crowded phase: LZ4 decoder cycles free %0d, open with no beat %0d, with a beat %0d",
+             crowded_free, crowded_starved, crowded_busy);
     checks++;
 
     // Jobs with a failing segment one at a time, so each one's ECC reads can

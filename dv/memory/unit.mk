@@ -5,7 +5,7 @@ ELAB_TOPS += rga_top_memory:rtl/top/memory.f
 
 MEMORY_BUILD_DIR := $(BUILD_DIR)/memory
 
-.PHONY: build-memory test-memory test-memory-fault-latency
+.PHONY: build-memory test-memory test-memory-fault-latency test-memory-crowded
 build-memory:
 	@mkdir -p $(MEMORY_BUILD_DIR)
 	@$(PYTHON) dv/memory/memory_cases.py $(MEMORY_BUILD_DIR)
@@ -26,6 +26,15 @@ test-memory-fault-latency: build-memory
 	  +dir=$(MEMORY_BUILD_DIR) +fault_latency > $(MEMORY_BUILD_DIR)/run_fault_latency.log
 	@grep "single-device" $(MEMORY_BUILD_DIR)/run_fault_latency.log
 	@grep -q "^PASS rga_top_memory_tb" $(MEMORY_BUILD_DIR)/run_fault_latency.log
+
+# The same run with the crowded phase's loaded bounds enforced. It builds the
+# same folder as test-memory, so make test runs it after that one.
+UNIT_TESTS += test-memory-crowded
+test-memory-crowded: build-memory
+	@$(MEMORY_BUILD_DIR)/obj/rga_top_memory_tb +verilator+rand+reset+2 +verilator+seed+5 \
+	  +dir=$(MEMORY_BUILD_DIR) +crowded_bound > $(MEMORY_BUILD_DIR)/run_crowded.log
+	@grep "^crowded phase" $(MEMORY_BUILD_DIR)/run_crowded.log
+	@grep -q "^PASS rga_top_memory_tb" $(MEMORY_BUILD_DIR)/run_crowded.log
 
 # Deflate pool: two lanes offering lines while the pool's outputs wait
 UNIT_TESTS += test-memory-deflate-pool
