@@ -26,6 +26,12 @@ package rga_top_memory_pkg;
   localparam int unsigned DEFLATE_BEAT_DEPTH = 80;
   localparam int unsigned DEFLATE_VERDICT_DEPTH = 8;
 
+  // Beat queue of an LZ4 slot, sized the same way: a whole LZ4-4K chunk (at
+  // most 52 stripes, 69 beats) leaves integrity at stripe rate, and the
+  // verdicts of its first pass and of its resend wait behind their beats
+  localparam int unsigned LZ4_BEAT_DEPTH = 80;
+  localparam int unsigned LZ4_VERDICT_DEPTH = 8;
+
   // Pending CRC logs per subchannel
   localparam int unsigned LOG_DEPTH = 4;
 

@@ -1,8 +1,9 @@
 // Crossbar from the read-side integrity outputs to the LZ4 and Deflate
 // decoder slots. A slot takes beats of one job at a time and its job's
 // stripes come from one subchannel, so at most one subchannel addresses a
-// slot in any cycle. A Deflate slot queues a whole chunk, so a lane that
-// decodes slowly never holds its subchannel's output. Every slot output is registered, which keeps the route decode and
+// slot in any cycle. Every slot queues a whole chunk, so a decoder that
+// takes its input slower than the stripes come never holds its subchannel's
+// output. Every slot output is registered, which keeps the route decode and
 // the select off the decoders' inputs and the decoders' readies off the
 // integrity units.
 module rga_top_memory_xbar
@@ -143,7 +144,10 @@ module rga_top_memory_xbar
 
   // Output registers
   for (genvar slot = 0; slot < LZ4_SLOTS; slot++) begin : g_lzd
-    rga_top_memory_xbar_slot stage (
+    rga_top_memory_xbar_slot #(
+        .BEAT_DEPTH(LZ4_BEAT_DEPTH),
+        .VERDICT_DEPTH(LZ4_VERDICT_DEPTH)
+    ) stage (
         .clk(clk),
         .rst_n(rst_n),
         .xbar_slot_beat_valid(lzd_in_valid[slot]),

@@ -1,17 +1,17 @@
-// Registered crossbar output of one decoder slot. Beats pass a two-entry
-// skid stage, or for a Deflate lane a RAM queue that holds a whole chunk, so
-// the ready back to the subchannels comes from a flop and the decoder's input
-// comes from one. The integrity unit releases a verdict once its segment's
-// last beat has left for the decoder, and here that beat can still wait, so
-// each verdict is queued with the count of beats taken before it and reaches
-// the decoder only after those beats have.
+// Registered crossbar output of one decoder slot. Beats pass a RAM queue
+// that holds a whole chunk, so the ready back to the subchannels comes from a
+// flop, the decoder's input comes from one, and a push into the empty queue
+// reaches the decoder in the next cycle. The integrity unit releases a
+// verdict once its segment's last beat has left for the decoder, and here
+// that beat can still wait, so each verdict is queued with the count of
+// beats taken before it and reaches the decoder only after those beats have.
 module rga_top_memory_xbar_slot
   import rga_pkg::*;
   import rga_top_memory_pkg::*;
 #(
-    parameter  int unsigned BEAT_DEPTH       = 0,
-    parameter  int unsigned VERDICT_DEPTH    = 4,
-    localparam int unsigned BEATS_HELD       = (BEAT_DEPTH > 0) ? BEAT_DEPTH : 2,
+    parameter  int unsigned BEAT_DEPTH       = 80,
+    parameter  int unsigned VERDICT_DEPTH    = 8,
+    localparam int unsigned BEATS_HELD       = BEAT_DEPTH,
     localparam int unsigned BEAT_COUNT_WIDTH = $clog2(BEATS_HELD + 1) + 2
 ) (
     input  logic         clk,
@@ -56,36 +56,21 @@ module rga_top_memory_xbar_slot
   logic verdict_due;
   logic verdict_current;
 
-  // Beat stage
-  if (BEAT_DEPTH > 0) begin : g_queue
-    rga_fifo_ram #(
-        .DEPTH (BEAT_DEPTH),
-        .data_t(dec_beat_t)
-    ) beat_queue (
-        .clk(clk),
-        .rst_n(rst_n),
-        .in_valid(xbar_slot_beat_valid),
-        .in_ready(slot_xbar_beat_ready),
-        .in_data(xbar_slot_beat),
-        .out_valid(slot_dec_beat_valid),
-        .out_ready(dec_slot_beat_ready),
-        .out_data(slot_dec_beat),
-        .fifo_count()
-    );
-  end else begin : g_skid
-    rga_top_skid #(
-        .data_t(dec_beat_t)
-    ) beat_stage (
-        .clk(clk),
-        .rst_n(rst_n),
-        .in_valid(xbar_slot_beat_valid),
-        .in_ready(slot_xbar_beat_ready),
-        .in_data(xbar_slot_beat),
-        .out_valid(slot_dec_beat_valid),
-        .out_ready(dec_slot_beat_ready),
-        .out_data(slot_dec_beat)
-    );
-  end
+  // Beat queue
+  rga_fifo_ram #(
+      .DEPTH (BEAT_DEPTH),
+      .data_t(dec_beat_t)
+  ) beat_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(xbar_slot_beat_valid),
+      .in_ready(slot_xbar_beat_ready),
+      .in_data(xbar_slot_beat),
+      .out_valid(slot_dec_beat_valid),
+      .out_ready(dec_slot_beat_ready),
+      .out_data(slot_dec_beat),
+      .fifo_count()
+  );
 
   // Beat counts on both sides
   assign beat_in_fire  = xbar_slot_beat_valid && slot_xbar_beat_ready;
