@@ -32,6 +32,8 @@ module rga_chan_dispatch_tb;
   read_job_t [SUBS-1:0] disp_chan_job;
   logic [SUBS-1:0] chan_disp_park_release;
   stripe_count_t [SUBS-1:0] chan_disp_park_stripes;
+  logic [SUBS-1:0] chan_disp_stripe_valid;
+  disp_stripe_t [SUBS-1:0] chan_disp_stripe;
 
   rga_chan_dispatch #(
       .CFG(CFG),
@@ -56,7 +58,9 @@ module rga_chan_dispatch_tb;
       .disp_chan_job_ready(disp_chan_job_ready),
       .disp_chan_job(disp_chan_job),
       .chan_disp_park_release(chan_disp_park_release),
-      .chan_disp_park_stripes(chan_disp_park_stripes)
+      .chan_disp_park_stripes(chan_disp_park_stripes),
+      .chan_disp_stripe_valid(chan_disp_stripe_valid),
+      .chan_disp_stripe(chan_disp_stripe)
   );
 
   typedef struct {
@@ -78,7 +82,29 @@ module rga_chan_dispatch_tb;
     int stripes;
   } park_release_t;
 
+  // A decoder job at its subchannel, whose stripes leave the scheduler one
+  // a cycle at random, starting L cycles after it arrived
+  typedef struct {
+    int tag;
+    int pool;
+    int decoder;
+    int stripes;
+    longint start;
+  } sub_job_t;
+
   job_t jobs[int];
+  sub_job_t sub_jobs[SUBS][$];
+  // Reference backlog per pool and subchannel, and jobs per decoder with
+  // stripes still to come, as the pools see them
+  int backlog[2][SUBS];
+  int lz4_pending[LZ4_SLOTS];
+  // A decoder ends its job only once the job's stripes have all come
+  int lz4_open_tag[LZ4_SLOTS];
+  int lz4_queued_tag[LZ4_SLOTS];
+  bit stripes_done[int];
+  int unsigned backlog_max[2];
+  int unsigned backlog_held;
+  int unsigned queued_delivered;
   longint lz4_done_at[LZ4_SLOTS];
   longint deflate_done_at[DEFLATE_SLOTS];
   bit lz4_busy[LZ4_SLOTS];
@@ -180,12 +206,27 @@ module rga_chan_dispatch_tb;
       last_assign[pool] = cycle;
     end
     if (int'(assignment.sub) != job.sub) fail("assignment names the wrong subchannel");
+    // A job goes only to a subchannel with a short backlog of its pool
+    if (backlog[pool][job.sub] >= DISPATCH_BACKLOG_STRIPES) begin
+      fail($sformatf("job %0d assigned with a backlog of %0d stripes", key, backlog[pool][job.sub]
+           ));
+    end
+    if (backlog[pool][job.sub] > int'(backlog_max[pool]))
+      backlog_max[pool] = backlog[pool][job.sub];
     if (pool == 0) begin
       if (lz4_busy[assignment.decoder] && job.fill) fail("fill queued on a busy LZ4 decoder");
       if (lz4_busy[assignment.decoder] && lz4_fill[assignment.decoder]) begin
         fail("read queued behind a fill");
       end
       if (lz4_queued[assignment.decoder]) fail("third job on an LZ4 decoder");
+      // A read queues only behind an open job whose stripes have all come
+      if (lz4_busy[assignment.decoder]) begin
+        if (lz4_pending[assignment.decoder] != 0) begin
+          fail("read queued behind a job whose stripes have not all come");
+        end else begin
+          queued_delivered++;
+        end
+      end
       // A queued read must find room for all of its stripes and a job entry
       // in its subchannel's park buffer
       if (lz4_busy[assignment.decoder]) begin
@@ -256,7 +297,14 @@ module rga_chan_dispatch_tb;
       end
     end
     jobs[key].assigned = 1'b1;
-    jobs[key].decoder = int'(assignment.decoder);
+    jobs[key].decoder  = int'(assignment.decoder);
+    backlog[pool][job.sub] += job.stripes;
+    if (pool == 0) begin
+      lz4_pending[assignment.decoder]++;
+      stripes_done.delete(key);
+      if (lz4_queued[assignment.decoder]) lz4_queued_tag[assignment.decoder] = key;
+      else lz4_open_tag[assignment.decoder] = key;
+    end
     last_progress = cycle;
   endfunction
 
@@ -266,6 +314,8 @@ module rga_chan_dispatch_tb;
       disp_chan_job_ready <= '0;
       chan_disp_park_release <= '0;
       chan_disp_park_stripes <= '0;
+      chan_disp_stripe_valid <= '0;
+      chan_disp_stripe <= '0;
       lzd_disp_done <= '0;
       infl_disp_done <= '0;
     end else begin
@@ -286,6 +336,31 @@ module rga_chan_dispatch_tb;
       end
       if (disp_xbar_lz4_valid) check_assign(0, disp_xbar_lz4);
       if (disp_xbar_deflate_valid) check_assign(1, disp_xbar_deflate);
+
+      // Stripes the pools take at this edge
+      for (int sub = 0; sub < SUBS; sub++) begin
+        if (chan_disp_stripe_valid[sub]) begin
+          int pool;
+          pool = chan_disp_stripe[sub].deflate ? 1 : 0;
+          backlog[pool][sub]--;
+          if (backlog[pool][sub] < 0) fail("stripe of a job that was never assigned");
+          if (pool == 0 && chan_disp_stripe[sub].last) begin
+            lz4_pending[chan_disp_stripe[sub].decoder]--;
+          end
+        end
+      end
+
+      // A read held back by its subchannel's backlog while a decoder is free
+      for (int sub = 0; sub < SUBS; sub++) begin
+        if (backlog[0][sub] >= DISPATCH_BACKLOG_STRIPES) begin
+          foreach (jobs[key]) begin
+            if (jobs[key].pool == 0 && !jobs[key].assigned && jobs[key].sub == sub) begin
+              backlog_held++;
+              break;
+            end
+          end
+        end
+      end
 
       // Fills become starving after their wait
       foreach (jobs[key]) begin
@@ -315,11 +390,32 @@ module rga_chan_dispatch_tb;
             if (!jobs[key].fill && disp_chan_job[sub].deadline != jobs[key].deadline) begin
               fail("job deadline differs from the reference");
             end
+            if (jobs[key].pool != 2) begin
+              sub_job_t entry;
+              entry.tag = key;
+              entry.pool = jobs[key].pool;
+              entry.decoder = jobs[key].decoder;
+              entry.stripes = jobs[key].stripes;
+              entry.start = cycle + LATENCY;
+              sub_jobs[sub].push_back(entry);
+            end
             jobs.delete(key);
             last_progress = cycle;
           end
         end
         disp_chan_job_ready[sub] <= chance(ready_rate);
+        chan_disp_stripe_valid[sub] <= 1'b0;
+        if (sub_jobs[sub].size() != 0 && sub_jobs[sub][0].start <= cycle && chance(85)) begin
+          chan_disp_stripe_valid[sub] <= 1'b1;
+          chan_disp_stripe[sub].decoder <= decoder_t'(sub_jobs[sub][0].decoder);
+          chan_disp_stripe[sub].deflate <= sub_jobs[sub][0].pool == 1;
+          chan_disp_stripe[sub].last <= sub_jobs[sub][0].stripes == 1;
+          sub_jobs[sub][0].stripes--;
+          if (sub_jobs[sub][0].stripes == 0) begin
+            stripes_done[sub_jobs[sub][0].tag] = 1'b1;
+            void'(sub_jobs[sub].pop_front());
+          end
+        end
         chan_disp_park_release[sub] <= 1'b0;
         if (park_releases[sub].size() != 0 && park_releases[sub][0].due <= cycle) begin
           park_release_t release_entry;
@@ -333,10 +429,13 @@ module rga_chan_dispatch_tb;
 
       // Decoders finish
       for (int d = 0; d < LZ4_SLOTS; d++) begin
-        lzd_disp_done[d] <= lz4_busy[d] && lz4_done_at[d] <= cycle;
-        if (lz4_busy[d] && lz4_done_at[d] <= cycle) begin
+        lzd_disp_done[d] <= 1'b0;
+        if (lz4_busy[d] && lz4_done_at[d] <= cycle && stripes_done.exists(lz4_open_tag[d])) begin
+          lzd_disp_done[d] <= 1'b1;
+          stripes_done.delete(lz4_open_tag[d]);
           if (lz4_queued[d]) begin
             park_release_t release_entry;
+            lz4_open_tag[d] = lz4_queued_tag[d];
             release_entry.due = cycle + 1 + $urandom % 40;
             release_entry.stripes = lz4_queued_stripes[d];
             park_releases[lz4_queued_sub[d]].push_back(release_entry);
@@ -415,7 +514,12 @@ module rga_chan_dispatch_tb;
       park_room[sub] = PARK_STRIPES;
       park_jobs[sub] = PARK_JOBS;
       park_releases[sub].delete();
+      sub_jobs[sub].delete();
+      backlog[0][sub] = 0;
+      backlog[1][sub] = 0;
     end
+    for (int d = 0; d < LZ4_SLOTS; d++) lz4_pending[d] = 0;
+    stripes_done.delete();
     for (int d = 0; d < LZ4_SLOTS; d++) lz4_free_since[d] = 0;
     for (int d = 0; d < DEFLATE_SLOTS; d++) deflate_busy[d] = 1'b0;
     rst_n = 1'b1;
@@ -455,7 +559,14 @@ module rga_chan_dispatch_tb;
              back_to_back[1]);
     $display("mixed traffic: %0d reads queued while another read of their subchannel was queued",
              subs_queued_twice);
+    $display(
+        "mixed traffic: backlog at assignment at most %0d (LZ4) and %0d (Deflate) stripes, limit %0d",
+        backlog_max[0], backlog_max[1], DISPATCH_BACKLOG_STRIPES);
+    $display(
+        "mixed traffic: %0d cycles with an LZ4 read held by its subchannel's backlog, %0d reads queued behind delivered jobs",
+        backlog_held, queued_delivered);
     if (queued_reads == 0) fail("no read was queued behind a busy decoder");
+    if (backlog_held == 0) fail("no read was held back by its subchannel's backlog");
     if (subs_queued_twice == 0) fail("no subchannel held two queued reads");
     if (back_to_back[0] == 0 || back_to_back[1] == 0) begin
       fail("no pool assigned in two consecutive cycles");

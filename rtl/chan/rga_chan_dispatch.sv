@@ -38,7 +38,10 @@ module rga_chan_dispatch
     output read_job_t     [         SUBS-1:0] disp_chan_job,
     // Park room of a queued read given back by its subchannel
     input  logic          [         SUBS-1:0] chan_disp_park_release,
-    input  stripe_count_t [         SUBS-1:0] chan_disp_park_stripes
+    input  stripe_count_t [         SUBS-1:0] chan_disp_park_stripes,
+    // Stripes of decoder jobs leaving each subchannel scheduler
+    input  logic          [         SUBS-1:0] chan_disp_stripe_valid,
+    input  disp_stripe_t  [         SUBS-1:0] chan_disp_stripe
 );
 
   // Input stages, one per pool and kind of job and one for raw reads, so a
@@ -90,6 +93,8 @@ module rga_chan_dispatch
   logic [SUBS-1:0] out_in_ready;
   logic [SUBS-1:0] out_push;
   read_job_t out_job[SUBS];
+  logic [SUBS-1:0] lz4_stripe_valid;
+  logic [SUBS-1:0] deflate_stripe_valid;
 
   // Shared cycle count
   always_ff @(posedge clk or negedge rst_n) begin
@@ -191,6 +196,14 @@ module rga_chan_dispatch
     end
   end
 
+  // Each pool counts the stripes of its own jobs
+  always_comb begin
+    for (int sub = 0; sub < SUBS; sub++) begin
+      lz4_stripe_valid[sub] = chan_disp_stripe_valid[sub] && !chan_disp_stripe[sub].deflate;
+      deflate_stripe_valid[sub] = chan_disp_stripe_valid[sub] && chan_disp_stripe[sub].deflate;
+    end
+  end
+
   // Pools. The memory side turns the LZ4 decoder queue on and parks a
   // queued read's stripes in its subchannel until the decoder opens it.
   rga_chan_dispatch_pool #(
@@ -213,6 +226,8 @@ module rga_chan_dispatch
       .disp_pool_sub_ready(lz4_sub_ready),
       .disp_pool_park_release(chan_disp_park_release),
       .disp_pool_park_stripes(chan_disp_park_stripes),
+      .disp_pool_stripe_valid(lz4_stripe_valid),
+      .disp_pool_stripe(chan_disp_stripe),
       .pool_disp_valid(lz4_valid),
       .pool_disp_ready(lz4_ready),
       .pool_disp_entry(lz4_entry),
@@ -241,6 +256,8 @@ module rga_chan_dispatch
       .disp_pool_sub_ready(deflate_sub_ready),
       .disp_pool_park_release('0),
       .disp_pool_park_stripes('0),
+      .disp_pool_stripe_valid(deflate_stripe_valid),
+      .disp_pool_stripe(chan_disp_stripe),
       .pool_disp_valid(deflate_valid),
       .pool_disp_ready(deflate_ready),
       .pool_disp_entry(deflate_entry),

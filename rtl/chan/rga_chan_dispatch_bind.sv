@@ -2,7 +2,10 @@
 bind rga_chan_dispatch_pool rga_chan_dispatch_checker #(
     .DECODERS(DECODERS),
     .DECODER_WIDTH(rga_pkg::DECODER_INDEX_WIDTH),
-    .QUEUED(QUEUED)
+    .QUEUED(QUEUED),
+    .SUBS(SUBS),
+    .BACKLOG_WIDTH(BACKLOG_WIDTH),
+    .BACKLOG_LIMIT(rga_chan_pkg::DISPATCH_BACKLOG_STRIPES)
 ) pool_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -19,7 +22,13 @@ bind rga_chan_dispatch_pool rga_chan_dispatch_checker #(
     .disp_pool_read_valid(disp_pool_read_valid),
     .disp_pool_read_ready(disp_pool_read_ready),
     .disp_pool_fill_valid(disp_pool_fill_valid),
-    .disp_pool_fill_ready(disp_pool_fill_ready)
+    .disp_pool_fill_ready(disp_pool_fill_ready),
+    .pool_disp_queued(pool_disp_queued),
+    .entry_backlog_short(sub_go[SUB_INDEX_WIDTH'(pool_disp_entry.sub)]),
+    .disp_pool_stripe_valid(disp_pool_stripe_valid),
+    .backlog_q(backlog_q),
+    .pending_q(pending_q),
+    .delivered(delivered)
 );
 
 bind rga_chan_dispatch rga_chan_hold_checker #(

@@ -138,6 +138,19 @@ package rga_chan_pkg;
     job_kind_e kind;
   } disp_assign_t;
 
+  // A decoder job's stripe leaving its subchannel scheduler, for the pools'
+  // backlog counts
+  typedef struct packed {
+    decoder_t decoder;
+    logic deflate;
+    logic last;
+  } disp_stripe_t;
+
+  // A pool hands a decoder a job of a subchannel only while fewer than this
+  // many stripes of the pool's earlier jobs there have still to leave the
+  // scheduler, so the job's first stripe comes within about L + 54 cycles
+  localparam int unsigned DISPATCH_BACKLOG_STRIPES = 48;
+
   typedef enum logic {
     ARB_READS = 1'b0,
     ARB_DRAIN = 1'b1

@@ -126,6 +126,8 @@ module rga_top_memory
   read_job_t [SUBS-1:0] disp_chan_job;
   logic [SUBS-1:0] sub_disp_park_release;
   stripe_count_t [SUBS-1:0] sub_disp_park_stripes;
+  logic [SUBS-1:0] sub_disp_stripe_valid;
+  disp_stripe_t [SUBS-1:0] sub_disp_stripe;
 
   // Jobs and decoders
   logic jobs_lzd_valid[LZ4_SLOTS];
@@ -319,7 +321,9 @@ module rga_top_memory
       .disp_chan_job_ready(disp_chan_job_ready),
       .disp_chan_job(disp_chan_job),
       .chan_disp_park_release(sub_disp_park_release),
-      .chan_disp_park_stripes(sub_disp_park_stripes)
+      .chan_disp_park_stripes(sub_disp_park_stripes),
+      .chan_disp_stripe_valid(sub_disp_stripe_valid),
+      .chan_disp_stripe(sub_disp_stripe)
   );
 
   // Subchannels
@@ -337,6 +341,8 @@ module rga_top_memory
         .jobs_sub_lzd_ticket(jobs_lzd_ticket),
         .sub_disp_park_release(sub_disp_park_release[sub]),
         .sub_disp_park_stripes(sub_disp_park_stripes[sub]),
+        .sub_disp_stripe_valid(sub_disp_stripe_valid[sub]),
+        .sub_disp_stripe(sub_disp_stripe[sub]),
         .comp_mem_write_valid(comp_mem_write_valid[sub]),
         .mem_comp_write_ready(mem_comp_write_ready[sub]),
         .comp_mem_write(comp_mem_write[sub]),

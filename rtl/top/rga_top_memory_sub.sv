@@ -29,6 +29,9 @@ module rga_top_memory_sub
     // Park room of a queued read given back to the dispatcher
     output logic                                        sub_disp_park_release,
     output stripe_count_t                               sub_disp_park_stripes,
+    // Stripes of decoder jobs leaving the scheduler, for the pools' backlogs
+    output logic                                        sub_disp_stripe_valid,
+    output disp_stripe_t                                sub_disp_stripe,
     // Eviction stripes
     input  logic                                        comp_mem_write_valid,
     output logic                                        mem_comp_write_ready,
@@ -360,6 +363,20 @@ module rga_top_memory_sub
     end else begin
       sub_disp_park_release <= park_done || pass_done;
       sub_disp_park_stripes <= park_done ? park_job.stripe_count : chan_integ_job.stripe_count;
+    end
+  end
+
+  // Every stripe of an LZ4 or Deflate job that leaves the scheduler, into
+  // integrity or the park buffer, is reported to its pool a cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sub_disp_stripe_valid <= 1'b0;
+      sub_disp_stripe <= '0;
+    end else begin
+      sub_disp_stripe_valid <= chan_integ_valid && chan_integ_ready && !chan_raw;
+      sub_disp_stripe.decoder <= chan_integ_job.decoder;
+      sub_disp_stripe.deflate <= chan_integ_job.decoder_deflate;
+      sub_disp_stripe.last <= chan_integ_beat.last;
     end
   end
 
