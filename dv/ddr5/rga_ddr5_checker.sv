@@ -18,6 +18,7 @@ module rga_ddr5_checker
   logic read_accept;
   logic [TAGS-1:0] tag_outstanding_q;
   longint unsigned tag_accept_cycle_q[TAGS];
+  int unsigned tag_latency_q[TAGS];
   longint unsigned cycle_q;
   logic [BUS_WINDOW-2:0] rsp_history_q;
 
@@ -34,8 +35,9 @@ module rga_ddr5_checker
       rsp_history_q <= {rsp_history_q[BUS_WINDOW-3:0], stripe_rsp_valid};
       if (stripe_rsp_valid) tag_outstanding_q[stripe_rsp.tag] <= 1'b0;
       if (read_accept) begin
-        tag_outstanding_q[stripe_cmd.tag]  <= 1'b1;
+        tag_outstanding_q[stripe_cmd.tag] <= 1'b1;
         tag_accept_cycle_q[stripe_cmd.tag] <= cycle_q;
+        tag_latency_q[stripe_cmd.tag] <= latency_cycles;
       end
     end
   end
@@ -66,12 +68,14 @@ module rga_ddr5_checker
       !tag_outstanding_q[stripe_cmd.tag]);
 
   // Every response answers an outstanding read, no earlier than the latency
+  // in force when the read was accepted, because the model schedules each
+  // read with that latency and a test may change it with reads outstanding
   a_rsp_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) stripe_rsp_valid |->
       tag_outstanding_q[stripe_rsp.tag]);
   a_rsp_latency :
   assert property (@(posedge clk) disable iff (!rst_n) stripe_rsp_valid |->
-      cycle_q - tag_accept_cycle_q[stripe_rsp.tag] >= longint'(latency_cycles));
+      cycle_q - tag_accept_cycle_q[stripe_rsp.tag] >= longint'(tag_latency_q[stripe_rsp.tag]));
 
   // At most 8 response beats in any 9 cycles
   a_rsp_rate :
