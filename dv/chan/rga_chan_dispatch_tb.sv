@@ -14,6 +14,8 @@ module rga_chan_dispatch_tb;
   localparam int unsigned STALL_LIMIT = 5000;
   localparam int unsigned PARK_STRIPES = 64;
   localparam int unsigned PARK_JOBS = 4;
+  // Stripes the port returns in L cycles, rounded down to 7 in 8, and 48
+  localparam int BACKLOG_LIMIT = DISPATCH_BACKLOG_STRIPES + LATENCY - LATENCY / 8;
 
   logic clk;
   logic rst_n;
@@ -94,17 +96,14 @@ module rga_chan_dispatch_tb;
 
   job_t jobs[int];
   sub_job_t sub_jobs[SUBS][$];
-  // Reference backlog per pool and subchannel, and jobs per decoder with
-  // stripes still to come, as the pools see them
+  // Reference backlog per pool and subchannel, as the pools see it
   int backlog[2][SUBS];
-  int lz4_pending[LZ4_SLOTS];
   // A decoder ends its job only once the job's stripes have all come
   int lz4_open_tag[LZ4_SLOTS];
   int lz4_queued_tag[LZ4_SLOTS];
   bit stripes_done[int];
   int unsigned backlog_max[2];
   int unsigned backlog_held;
-  int unsigned queued_delivered;
   longint lz4_done_at[LZ4_SLOTS];
   longint deflate_done_at[DEFLATE_SLOTS];
   bit lz4_busy[LZ4_SLOTS];
@@ -207,7 +206,7 @@ module rga_chan_dispatch_tb;
     end
     if (int'(assignment.sub) != job.sub) fail("assignment names the wrong subchannel");
     // A job goes only to a subchannel with a short backlog of its pool
-    if (backlog[pool][job.sub] >= DISPATCH_BACKLOG_STRIPES) begin
+    if (backlog[pool][job.sub] >= BACKLOG_LIMIT) begin
       fail($sformatf("job %0d assigned with a backlog of %0d stripes", key, backlog[pool][job.sub]
            ));
     end
@@ -219,14 +218,6 @@ module rga_chan_dispatch_tb;
         fail("read queued behind a fill");
       end
       if (lz4_queued[assignment.decoder]) fail("third job on an LZ4 decoder");
-      // A read queues only behind an open job whose stripes have all come
-      if (lz4_busy[assignment.decoder]) begin
-        if (lz4_pending[assignment.decoder] != 0) begin
-          fail("read queued behind a job whose stripes have not all come");
-        end else begin
-          queued_delivered++;
-        end
-      end
       // A queued read must find room for all of its stripes and a job entry
       // in its subchannel's park buffer
       if (lz4_busy[assignment.decoder]) begin
@@ -300,7 +291,6 @@ module rga_chan_dispatch_tb;
     jobs[key].decoder  = int'(assignment.decoder);
     backlog[pool][job.sub] += job.stripes;
     if (pool == 0) begin
-      lz4_pending[assignment.decoder]++;
       stripes_done.delete(key);
       if (lz4_queued[assignment.decoder]) lz4_queued_tag[assignment.decoder] = key;
       else lz4_open_tag[assignment.decoder] = key;
@@ -344,15 +334,12 @@ module rga_chan_dispatch_tb;
           pool = chan_disp_stripe[sub].deflate ? 1 : 0;
           backlog[pool][sub]--;
           if (backlog[pool][sub] < 0) fail("stripe of a job that was never assigned");
-          if (pool == 0 && chan_disp_stripe[sub].last) begin
-            lz4_pending[chan_disp_stripe[sub].decoder]--;
-          end
         end
       end
 
       // A read held back by its subchannel's backlog while a decoder is free
       for (int sub = 0; sub < SUBS; sub++) begin
-        if (backlog[0][sub] >= DISPATCH_BACKLOG_STRIPES) begin
+        if (backlog[0][sub] >= BACKLOG_LIMIT) begin
           foreach (jobs[key]) begin
             if (jobs[key].pool == 0 && !jobs[key].assigned && jobs[key].sub == sub) begin
               backlog_held++;
@@ -406,10 +393,8 @@ module rga_chan_dispatch_tb;
         disp_chan_job_ready[sub] <= chance(ready_rate);
         chan_disp_stripe_valid[sub] <= 1'b0;
         if (sub_jobs[sub].size() != 0 && sub_jobs[sub][0].start <= cycle && chance(85)) begin
-          chan_disp_stripe_valid[sub] <= 1'b1;
-          chan_disp_stripe[sub].decoder <= decoder_t'(sub_jobs[sub][0].decoder);
+          chan_disp_stripe_valid[sub]   <= 1'b1;
           chan_disp_stripe[sub].deflate <= sub_jobs[sub][0].pool == 1;
-          chan_disp_stripe[sub].last <= sub_jobs[sub][0].stripes == 1;
           sub_jobs[sub][0].stripes--;
           if (sub_jobs[sub][0].stripes == 0) begin
             stripes_done[sub_jobs[sub][0].tag] = 1'b1;
@@ -518,7 +503,6 @@ module rga_chan_dispatch_tb;
       backlog[0][sub] = 0;
       backlog[1][sub] = 0;
     end
-    for (int d = 0; d < LZ4_SLOTS; d++) lz4_pending[d] = 0;
     stripes_done.delete();
     for (int d = 0; d < LZ4_SLOTS; d++) lz4_free_since[d] = 0;
     for (int d = 0; d < DEFLATE_SLOTS; d++) deflate_busy[d] = 1'b0;
@@ -561,10 +545,9 @@ module rga_chan_dispatch_tb;
              subs_queued_twice);
     $display(
         "mixed traffic: backlog at assignment at most %0d (LZ4) and %0d (Deflate) stripes, limit %0d",
-        backlog_max[0], backlog_max[1], DISPATCH_BACKLOG_STRIPES);
-    $display(
-        "mixed traffic: %0d cycles with an LZ4 read held by its subchannel's backlog, %0d reads queued behind delivered jobs",
-        backlog_held, queued_delivered);
+        backlog_max[0], backlog_max[1], BACKLOG_LIMIT);
+    $display("mixed traffic: %0d cycles with an LZ4 read held by its subchannel's backlog",
+             backlog_held);
     if (queued_reads == 0) fail("no read was queued behind a busy decoder");
     if (backlog_held == 0) fail("no read was held back by its subchannel's backlog");
     if (subs_queued_twice == 0) fail("no subchannel held two queued reads");

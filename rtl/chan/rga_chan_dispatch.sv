@@ -95,6 +95,7 @@ module rga_chan_dispatch
   read_job_t out_job[SUBS];
   logic [SUBS-1:0] lz4_stripe_valid;
   logic [SUBS-1:0] deflate_stripe_valid;
+  backlog_t backlog_limit_q;
 
   // Shared cycle count
   always_ff @(posedge clk or negedge rst_n) begin
@@ -196,6 +197,17 @@ module rga_chan_dispatch
     end
   end
 
+  // Backlog limit: the stripes the port returns in L cycles at 8 in 9,
+  // rounded down to 7 in 8, and DISPATCH_BACKLOG_STRIPES more
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      backlog_limit_q <= backlog_t'(DISPATCH_BACKLOG_STRIPES);
+    end else begin
+      backlog_limit_q <= backlog_t'(DISPATCH_BACKLOG_STRIPES) + backlog_t'(csr_disp_latency) -
+          (backlog_t'(csr_disp_latency) >> 3);
+    end
+  end
+
   // Each pool counts the stripes of its own jobs
   always_comb begin
     for (int sub = 0; sub < SUBS; sub++) begin
@@ -227,7 +239,7 @@ module rga_chan_dispatch
       .disp_pool_park_release(chan_disp_park_release),
       .disp_pool_park_stripes(chan_disp_park_stripes),
       .disp_pool_stripe_valid(lz4_stripe_valid),
-      .disp_pool_stripe(chan_disp_stripe),
+      .disp_pool_backlog_limit(backlog_limit_q),
       .pool_disp_valid(lz4_valid),
       .pool_disp_ready(lz4_ready),
       .pool_disp_entry(lz4_entry),
@@ -257,7 +269,7 @@ module rga_chan_dispatch
       .disp_pool_park_release('0),
       .disp_pool_park_stripes('0),
       .disp_pool_stripe_valid(deflate_stripe_valid),
-      .disp_pool_stripe(chan_disp_stripe),
+      .disp_pool_backlog_limit(backlog_limit_q),
       .pool_disp_valid(deflate_valid),
       .pool_disp_ready(deflate_ready),
       .pool_disp_entry(deflate_entry),

@@ -4,8 +4,7 @@ bind rga_chan_dispatch_pool rga_chan_dispatch_checker #(
     .DECODER_WIDTH(rga_pkg::DECODER_INDEX_WIDTH),
     .QUEUED(QUEUED),
     .SUBS(SUBS),
-    .BACKLOG_WIDTH(BACKLOG_WIDTH),
-    .BACKLOG_LIMIT(rga_chan_pkg::DISPATCH_BACKLOG_STRIPES)
+    .BACKLOG_WIDTH(rga_chan_pkg::BACKLOG_WIDTH)
 ) pool_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -23,12 +22,10 @@ bind rga_chan_dispatch_pool rga_chan_dispatch_checker #(
     .disp_pool_read_ready(disp_pool_read_ready),
     .disp_pool_fill_valid(disp_pool_fill_valid),
     .disp_pool_fill_ready(disp_pool_fill_ready),
-    .pool_disp_queued(pool_disp_queued),
     .entry_backlog_short(sub_go[SUB_INDEX_WIDTH'(pool_disp_entry.sub)]),
     .disp_pool_stripe_valid(disp_pool_stripe_valid),
-    .backlog_q(backlog_q),
-    .pending_q(pending_q),
-    .delivered(delivered)
+    .disp_pool_backlog_limit(disp_pool_backlog_limit),
+    .backlog_q(backlog_q)
 );
 
 bind rga_chan_dispatch rga_chan_hold_checker #(

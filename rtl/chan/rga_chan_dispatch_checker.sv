@@ -4,8 +4,7 @@ module rga_chan_dispatch_checker #(
     parameter int unsigned DECODER_WIDTH = 4,
     parameter bit QUEUED = 1'b0,
     parameter int unsigned SUBS = 2,
-    parameter int unsigned BACKLOG_WIDTH = 8,
-    parameter int unsigned BACKLOG_LIMIT = 48
+    parameter int unsigned BACKLOG_WIDTH = 13
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -23,12 +22,10 @@ module rga_chan_dispatch_checker #(
     input logic                     disp_pool_read_ready,
     input logic                     disp_pool_fill_valid,
     input logic                     disp_pool_fill_ready,
-    input logic                     pool_disp_queued,
     input logic                     entry_backlog_short,
     input logic [         SUBS-1:0] disp_pool_stripe_valid,
-    input logic [BACKLOG_WIDTH-1:0] backlog_q             [    SUBS],
-    input logic [              1:0] pending_q             [DECODERS],
-    input logic [              1:0] delivered             [DECODERS]
+    input logic [BACKLOG_WIDTH-1:0] disp_pool_backlog_limit,
+    input logic [BACKLOG_WIDTH-1:0] backlog_q              [SUBS]
 );
 
   // A job goes only to a subchannel whose backlog is short, so the backlog
@@ -42,34 +39,7 @@ module rga_chan_dispatch_checker #(
         disp_pool_stripe_valid[sub] |-> (backlog_q[sub] != '0));
 
     backlog_bound_a :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(backlog_q[sub]) < BACKLOG_LIMIT + 128);
-  end
-
-  // A read queues only behind an open job whose stripes have all come, and a
-  // decoder has at most its open job and a queued one to come
-  logic chosen_pending;
-
-  always_comb begin
-    chosen_pending = 1'b0;
-    for (int decoder = 0; decoder < DECODERS; decoder++) begin
-      if ((pool_disp_decoder == DECODER_WIDTH'(decoder)) && (pending_q[decoder] != '0)) begin
-        chosen_pending = 1'b1;
-      end
-    end
-  end
-
-  queued_behind_delivered_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pool_disp_valid && pool_disp_queued && !take_fill |-> !chosen_pending);
-
-  for (genvar decoder = 0; decoder < DECODERS; decoder++) begin : g_decoder
-    pending_bound_a :
-    assert property (@(posedge clk) disable iff (!rst_n) pending_q[decoder] <= 2'd2);
-
-    if (QUEUED) begin : g_queued
-      delivered_pending_a :
-      assert property (@(posedge clk) disable iff (!rst_n) delivered[decoder] <= pending_q[decoder]);
-    end
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(backlog_q[sub]) < 32'(disp_pool_backlog_limit) + 128);
   end
 
   // A read may queue behind a read, a fill only goes to a free decoder

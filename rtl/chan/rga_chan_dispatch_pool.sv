@@ -7,8 +7,7 @@
 // waits while the first one decodes, so the stripe fetch of the second
 // overlaps the decode. A queued read holds room for its stripes in its
 // subchannel's park buffer until the subchannel gives it back. A job goes
-// only to a subchannel whose backlog of this pool's stripes is short, and a
-// read queues only behind an open job whose stripes have all come.
+// only to a subchannel whose backlog of this pool's stripes is short.
 module rga_chan_dispatch_pool
   import rga_pkg::*;
   import rga_chan_pkg::*;
@@ -35,7 +34,7 @@ module rga_chan_dispatch_pool
     input  logic          [    SUBS-1:0] disp_pool_park_release,
     input  stripe_count_t [    SUBS-1:0] disp_pool_park_stripes,
     input  logic          [    SUBS-1:0] disp_pool_stripe_valid,
-    input  disp_stripe_t  [    SUBS-1:0] disp_pool_stripe,
+    input  backlog_t                     disp_pool_backlog_limit,
     output logic                         pool_disp_valid,
     input  logic                         pool_disp_ready,
     output disp_entry_t                  pool_disp_entry,
@@ -53,12 +52,6 @@ module rga_chan_dispatch_pool
   typedef logic [PARK_WIDTH-1:0] park_room_t;
   typedef logic [PARK_JOB_WIDTH-1:0] park_jobs_t;
 
-  localparam int unsigned BACKLOG_WIDTH = $clog2(
-      DISPATCH_BACKLOG_STRIPES + 2 ** STRIPE_COUNT_WIDTH
-  );
-
-  typedef logic [BACKLOG_WIDTH-1:0] backlog_t;
-  typedef logic [1:0] pending_t;
 
   logic [WAIT_SLOTS-1:0] slot_valid_q;
   disp_entry_t slot_entry_q[WAIT_SLOTS];
@@ -96,8 +89,6 @@ module rga_chan_dispatch_pool
   backlog_t backlog_winner[SUBS];
   backlog_t backlog_input[SUBS];
   logic [SUBS-1:0] sub_go;
-  pending_t pending_q[DECODERS];
-  pending_t delivered[DECODERS];
 
   logic read_insert;
   logic bypass;
@@ -137,8 +128,7 @@ module rga_chan_dispatch_pool
   // sit idle until the backlog has gone.
   always_comb begin
     for (int sub = 0; sub < SUBS; sub++) begin
-      sub_go[sub] = disp_pool_sub_ready[sub] &&
-          (backlog_q[sub] < backlog_t'(DISPATCH_BACKLOG_STRIPES));
+      sub_go[sub] = disp_pool_sub_ready[sub] && (backlog_q[sub] < disp_pool_backlog_limit);
     end
   end
 
@@ -176,37 +166,6 @@ module rga_chan_dispatch_pool
           end else begin
             backlog_q[sub] <= backlog_input[sub];
           end
-        end
-      end
-    end
-  end
-
-  // Jobs per decoder whose stripes have not all left the scheduler, kept
-  // only where reads queue. The open job and a queued one can end their
-  // stripes in the same cycle on two subchannels.
-  always_comb begin
-    for (int decoder = 0; decoder < DECODERS; decoder++) begin
-      delivered[decoder] = '0;
-      for (int sub = 0; sub < SUBS; sub++) begin
-        if (disp_pool_stripe_valid[sub] && disp_pool_stripe[sub].last &&
-            (disp_pool_stripe[sub].decoder == decoder_t'(decoder))) begin
-          delivered[decoder] = delivered[decoder] + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int decoder = 0; decoder < DECODERS; decoder++) begin
-        pending_q[decoder] <= '0;
-      end
-    end else begin
-      for (int decoder = 0; decoder < DECODERS; decoder++) begin
-        logic taken;
-        taken = assign_fire && (pool_disp_decoder == decoder_t'(decoder));
-        if (QUEUED && (taken || (delivered[decoder] != '0))) begin
-          pending_q[decoder] <= pending_q[decoder] + pending_t'(taken) - delivered[decoder];
         end
       end
     end
@@ -381,9 +340,8 @@ module rga_chan_dispatch_pool
   end
 
   // Decoders. A free decoder runs nothing. A spare one runs a read with
-  // nothing behind it whose stripes have all left the scheduler, so it ends
-  // within its decode time. It can take one more read, but never a fill, and
-  // no job waits behind a fill. A host read can pass a fill on the way out of
+  // nothing behind it and can take one more read, but never a fill, and no
+  // job waits behind a fill. A host read can pass a fill on the way out of
   // its subchannel, so a read queued behind a fill could wait for a fill
   // that waits for it. A queued read's stripes are parked in its own
   // subchannel until its decoder opens it, so a read is queued only while
@@ -432,8 +390,7 @@ module rga_chan_dispatch_pool
           free_found   = 1'b1;
           free_decoder = decoder_t'(decoder);
         end
-      end else if (QUEUED && !queued_q[decoder] && !fill_busy_q[decoder] &&
-                   (pending_q[decoder] == '0) && !spare_found) begin
+      end else if (QUEUED && !queued_q[decoder] && !fill_busy_q[decoder] && !spare_found) begin
         spare_found   = 1'b1;
         spare_decoder = decoder_t'(decoder);
       end

@@ -140,16 +140,16 @@ package rga_chan_pkg;
 
   // A decoder job's stripe leaving its subchannel scheduler, for the pools'
   // backlog counts
-  typedef struct packed {
-    decoder_t decoder;
-    logic deflate;
-    logic last;
-  } disp_stripe_t;
+  typedef struct packed {logic deflate;} disp_stripe_t;
 
-  // A pool hands a decoder a job of a subchannel only while fewer than this
-  // many stripes of the pool's earlier jobs there have still to leave the
-  // scheduler, so the job's first stripe comes within about L + 54 cycles
+  // A pool hands a decoder a job of a subchannel only while fewer stripes
+  // of the pool's earlier jobs there have still to leave the scheduler than
+  // the port returns in L cycles plus this many, so the job's first stripe
+  // comes within about L + 54 cycles
   localparam int unsigned DISPATCH_BACKLOG_STRIPES = 48;
+  localparam int unsigned BACKLOG_WIDTH = LATENCY_WIDTH + 1;
+
+  typedef logic [BACKLOG_WIDTH-1:0] backlog_t;
 
   typedef enum logic {
     ARB_READS = 1'b0,

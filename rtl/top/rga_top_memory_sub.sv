@@ -373,10 +373,8 @@ module rga_top_memory_sub
       sub_disp_stripe_valid <= 1'b0;
       sub_disp_stripe <= '0;
     end else begin
-      sub_disp_stripe_valid <= chan_integ_valid && chan_integ_ready && !chan_raw;
-      sub_disp_stripe.decoder <= chan_integ_job.decoder;
+      sub_disp_stripe_valid   <= chan_integ_valid && chan_integ_ready && !chan_raw;
       sub_disp_stripe.deflate <= chan_integ_job.decoder_deflate;
-      sub_disp_stripe.last <= chan_integ_beat.last;
     end
   end
 
