@@ -90,10 +90,22 @@ opens the job, so neither the jobs behind it on that subchannel nor a
 correction resend of the open job wait for it. A subchannel parks as many
 queued reads as its buffer has room for (64 stripes, 4 jobs), so pages
 that crowd one subchannel still get the overlap. A pool can assign a
-waiting read in every cycle. A Deflate lane takes its input at decode
-speed, so its crossbar slot queues a whole chunk in a RAM, and the jobs
-behind a Deflate job on its subchannel never wait for the decode. Deflate
-decoders build the next job's tables while the current one decodes. With
+waiting read in every cycle.
+
+Reads that crowd one subchannel must not take the decoders from the
+others. Every decoder slot of the crossbar, LZ4 and Deflate, queues a
+whole chunk in a RAM, so a job leaves its subchannel's read-side integrity
+at stripe rate, whatever its decoder's rate, and the raw and decoder jobs
+behind it there never wait for its decode. A 40-stripe LZ4-4K job then
+holds the integrity input for about 45 cycles instead of the 90 to 115 its
+decoder takes. Each pool also hands a decoder a job of a subchannel only
+while fewer stripes of its earlier jobs there are still to leave the
+scheduler than the port returns in L cycles plus 48 (chan unit chapter,
+Dispatcher), so a decoder never holds a job whose first stripe is more
+than about L + 54 cycles away, and the other reads of a crowded
+subchannel wait in the pool in deadline order.
+Deflate decoders build the next job's tables while the current one
+decodes. With
 four Deflate decoders, 16 Deflate-1K reads are expected to finish within
 about L + 2260 against 4L + 2880. The Small build reaches the same
 capacity with two lanes in each of its two decoders. Its two compressors
@@ -153,7 +165,7 @@ accepted 0.250 writes a cycle at both values of L, against the 0.5
 offered, which is the rate its two compressors evict. The known-issues
 list gives the runs with few pages per subchannel, and with Deflate pages
 among them. The Large build has not run the test since the Deflate slot
-queue and the park-room rule.
+queue, the LZ4 slot queues and the backlog rule.
 
 .. list-table:: ``top_loaded_latency``, Small build, seed 1
    :header-rows: 1
@@ -168,50 +180,51 @@ queue and the park-room rule.
    * - Raw
      - 40
      - 538
-     - 120
+     - 103
      - 74.4
      - 448
    * - LZ4-1K
      - 40
      - 960
-     - 331
-     - 141.3
+     - 311
+     - 142.0
      - 448
    * - LZ4-4K
      - 40
      - 502
-     - 626
-     - 371.0
+     - 566
+     - 361.1
      - 832
    * - Raw
      - 120
      - 486
-     - 176
-     - 153.7
+     - 174
+     - 153.5
      - 768
    * - LZ4-1K
      - 120
      - 984
-     - 420
-     - 224.5
+     - 461
+     - 224.3
      - 768
    * - LZ4-4K
      - 120
      - 530
-     - 789
-     - 522.9
+     - 777
+     - 521.2
      - 1,152
-
-Before the last three changes (a pool assignment at most once in three
-cycles, a queued read's stripes held at its subchannel's integrity input,
-and a raw builder serving one job at a time) the worst LZ4-4K read took
-846 cycles at L = 40.
 
 The memory-side test gives a look at the cluster alone on the reduced
 build. Its loaded phase keeps up to 24 reads and fill chunks in flight on
 two LZ4 decoders, with fill lines taken only 60 % of the time and DRAM
 jitter, which is a heavier load than the requirement's and has no write
-stream. Its worst jobs are given in the memory unit chapter's limitations.
+stream. Its crowded phase keeps 16 reads outstanding, most of one
+subchannel's being 40-stripe LZ4-4K jobs, with eviction stripes on both
+subchannels (``make test-memory-crowded``). Raw and LZ4-1K reads meet four
+idle bounds less the front-end share there (worst 174 and 380 cycles
+against 436), and LZ4-4K reads miss (946 against 820), because two
+decoders cannot keep up with 16 reads (known-issues list). The worst jobs
+of both phases are given in the memory unit chapter.
 
 The other suspects were checked as follows.
 
@@ -245,10 +258,8 @@ build accepts nearly all the offered writes here.
 The table gives the worst read from AR to R on the Small build at 4096
 pages (``make top-run-top_loaded_mixed TOP_BUILD=SMALL
 TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``, seed 1), which
-accepted 0.503 writes a cycle at L = 40 and 0.499 at L = 120. Every read
-meets its bound except one LZ4-1K read at L = 40, which took 527 cycles
-against 448 (known-issues list). Deflate-4K reads have no bound of their
-own.
+accepted 0.502 writes a cycle at L = 40 and 0.499 at L = 120. Every read
+meets its bound. Deflate-4K reads have no bound of their own.
 
 .. list-table:: ``top_loaded_mixed``, Small build, seed 1
    :header-rows: 1
@@ -263,74 +274,74 @@ own.
    * - Zero
      - 40
      - 86
-     - 11
-     - 10.1
+     - 12
+     - 10.0
      - 448
    * - Raw
      - 40
      - 85
-     - 181
-     - 89.5
+     - 171
+     - 81.7
      - 448
    * - LZ4-1K
      - 40
      - 333
-     - 527
-     - 143.6
+     - 234
+     - 117.5
      - 448
    * - LZ4-4K
      - 40
      - 352
-     - 613
-     - 213.3
+     - 451
+     - 178.2
      - 832
    * - Deflate-1K
      - 40
      - 74
-     - 1,226
-     - 619.7
+     - 1,183
+     - 566.5
      - 3,040
    * - Deflate-4K
      - 40
      - 70
-     - 5,117
-     - 2,787.9
+     - 5,167
+     - 2,896.1
      - none
    * - Zero
      - 120
      - 69
-     - 12
-     - 10.1
+     - 11
+     - 10.0
      - 768
    * - Raw
      - 120
      - 79
-     - 241
-     - 160.7
+     - 226
+     - 157.5
      - 768
    * - LZ4-1K
      - 120
      - 343
-     - 429
-     - 194.9
+     - 366
+     - 188.1
      - 768
    * - LZ4-4K
      - 120
      - 334
-     - 665
-     - 255.5
+     - 651
+     - 247.3
      - 1,152
    * - Deflate-1K
      - 120
      - 82
-     - 1,347
-     - 672.8
+     - 1,119
+     - 652.3
      - 3,360
    * - Deflate-4K
      - 120
      - 93
-     - 5,111
-     - 3,153.1
+     - 5,127
+     - 3,189.5
      - none
 
 The Large build has not run the test.

@@ -105,6 +105,24 @@ Missed targets
 
    * - Issue
      - Reason
+   * - ``make test-memory-crowded`` fails. In the crowded phase of the
+       memory-side test (reduced build, two LZ4 decoders, L = 40, 16 reads
+       outstanding, most of subchannel 0's being 40-stripe LZ4-4K jobs) the
+       worst LZ4-4K read took 946 cycles, accepted to line, against 820.
+       LZ4-1K (380) and raw (174) met 436. Before the slot queues and the
+       backlog rule the same phase gave 1,125, 306 and 282.
+     - The two decoders are the limit. An LZ4 job holds its decoder until
+       its chunk's last beat has arrived, even after the requested line
+       has left, so a 40-stripe job takes at least its 45 cycles of
+       stripes. Over the phase the decoders had a job open in 15,020 of
+       15,244 decoder cycles and a beat offered in only 6,789 of them. The
+       decoders' rate sets the phase's length (7,622 cycles), and with 16
+       reads always outstanding its 220 reads averaged about 550 cycles, so
+       no assignment order brings every read under its bound. The Small and Large builds have four and eight decoders for
+       the same 16 reads, and their loaded tests meet every LZ4 bound
+       (Budgets chapter). Ending a host read's job once its line has left
+       would need the slot to drop the job's later beats and the error
+       path to give up the job's ticket, which is not built.
    * - A single-device fault misses the L + 48 budget in every mode.
        ``make test-memory-fault-latency`` (reduced build, L = 40) measures
        the worst corrected host read, accepted to line, at 252 cycles on
@@ -182,15 +200,16 @@ Missed targets
        decoder bus. The whole-stripe splitter raised ``rga_integ_rd`` from
        66,738 to 115,306 cells per subchannel.
    * - The Large build has not run a loaded test since the Deflate slot
-       queue and the park-room rule for queued LZ4 reads.
+       queue, the park-room rule for queued LZ4 reads, the LZ4 slot queues
+       and the dispatcher's backlog rule.
      - Its top-level build did not fit in the time left. The Small build
-       runs ``top_loaded_latency`` and ``top_loaded_mixed`` (entries
-       below).
+       runs ``top_loaded_latency`` and ``top_loaded_mixed`` (entry below
+       and Budgets chapter).
    * - The Small build does not accept writes at half the host bandwidth
        while ``top_loaded_latency`` measures its loaded reads. It took
-       0.250 writes a cycle at both values of L against the 0.5 offered,
-       and its reads met every bound (worst raw 120, LZ4-1K 331 and LZ4-4K
-       626 cycles at L = 40 against 448, 448 and 832; 176, 420 and 789 at
+       0.249 writes a cycle at both values of L against the 0.5 offered,
+       and its reads met every bound (worst raw 103, LZ4-1K 311 and LZ4-4K
+       566 cycles at L = 40 against 448, 448 and 832; 174, 461 and 777 at
        L = 120 against 768, 768 and 1,152). On the reduced build (seed 1)
        the test, run before the park-room rule, missed its LZ4 bounds: LZ4-4K 1,019 and LZ4-1K 650 cycles
        at L = 40 against 832 and 448, and 1,422 and 1,033 at L = 120
@@ -215,19 +234,6 @@ Missed targets
        ``top_poison_raw_convert`` pass.
        ``top_scrub`` fails (entry above).
      - The single-device budget is missed (entry above).
-   * - ``top_loaded_mixed`` fails on the Small build on one bound. With
-       twelve pages of every mode read together, about three to a
-       subchannel, 16 reads outstanding and writes at half the host
-       bandwidth (0.503 a cycle accepted), half of them needing fills, the
-       worst LZ4-1K read took 527 cycles at L = 40 against 448. Every other
-       read met its bound (worst LZ4-4K 613 against 832, raw 181, Deflate-1K
-       1,226 against 3,040; at L = 120 LZ4-1K 429 against 768 and LZ4-4K
-       665 against 1,152). Budgets chapter, Loaded reads over every mode.
-     - Two causes were found and mended, the Deflate next job's beats held
-       at the subchannel's integrity output and the pool that offered only
-       its earliest read, which brought the worst LZ4-1K read from 4,921 to
-       527 and the worst LZ4-4K read from 5,877 to 613. The last miss has
-       not been traced. The test has not run on the Large build.
    * - The fault-injection campaign (``make test-top-campaign``, outside
        CI) has not run with raw and Deflate correction in place. Before it,
        the reduced build gave 240 trials over four seeds and the Small
@@ -237,12 +243,13 @@ Missed targets
        pages.
      - Raw and Deflate chunks were not corrected then. The
        ``failures_bounded_a`` stop did not recur in either build.
-   * - ``rga_chan_dispatch`` synthesizes to 55,301 cells on the Large build
-       (``make synth-unit-rga_chan_dispatch``, +319.3 ps), above the
+   * - ``rga_chan_dispatch`` synthesizes to 57,805 cells on the Large build
+       (``make synth-unit-rga_chan_dispatch``, +151.6 ps), above the
        module size of about 50,000 cells that the layout flow takes.
      - The deadline order matrix of each pool, which lets a pool assign in
        every cycle, the hold register that keeps the ready to the map
-       side on a flop, and the park-room counters of the LZ4 pool.
+       side on a flop, the park-room counters of the LZ4 pool and the
+       backlog counters of both pools.
    * - A whole ``.ci/run`` pinned to two cores takes 46 minutes (2,775
        seconds on a clean clone), inside the target of 60 but far from the
        aim of ten (Verification environment chapter, Continuous
@@ -289,11 +296,12 @@ Weaknesses
        lines.
      - Neither limited the loaded runs.
    * - In the loaded phase of ``make test-memory`` the worst LZ4-4K job
-       took 1,514 cycles and the worst LZ4-1K job 950, above four idle
+       took 1,293 cycles and the worst LZ4-1K job 652, above four idle
        bounds less the front-end share (820 and 436).
      - The phase keeps up to 24 reads and fill chunks in flight on two LZ4
        decoders with fill backpressure and DRAM jitter, a heavier load than
-       the requirement's. It has not been traced.
+       the requirement's, and the decoders are its limit as in the crowded
+       phase (entry above).
    * - The front end has four fill slots and four commit slots.
      - Not analysed under load. The dispatcher's fill queues are sized
        for the four fill slots, so more slots need deeper queues.

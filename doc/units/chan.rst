@@ -236,13 +236,41 @@ slots, 120 bits, ties to the read that came first). The earliest waiting
 read that can be assigned is then the slot that no other such slot
 precedes, an AND over its matrix column with no compare tree, and the
 second earliest is found the same way among the rest. A read can be
-assigned when its subchannel queue has room and a decoder is free, or when
-a decoder can take it as a queued read (below). Both picks are registered.
+assigned when its subchannel queue has room, its subchannel's backlog is
+short (below) and a decoder is free, or when a decoder can take it as a
+queued read (below). Both picks are registered.
 The next decoder with room goes to the first of the two that is still
 waiting, so the read just assigned is replaced by the second one in the
 next cycle. A read that cannot be assigned therefore never holds back a
 later read that can, for example a read whose subchannel's park buffer is
-full while a read of another subchannel waits. Fill chunks wait in a 16-entry queue per pool, which
+full while a read of another subchannel waits.
+
+Each pool keeps a backlog per subchannel: the stripes of the pool's jobs
+there that have not yet left the subchannel's scheduler, either into
+read-side integrity or into the park buffer. An assignment adds the job's
+``stripe_count``, and the subchannel reports every stripe of an LZ4 or
+Deflate job as it leaves (``chan_disp_stripe_valid`` and
+``chan_disp_stripe``, which names the pool), a cycle later. A pool hands out a job of a subchannel, read or
+fill, only while that backlog is below a limit of L - L / 8 + 48 stripes,
+the stripes the port returns in L cycles at 7 in 8 and 48 more
+(``DISPATCH_BACKLOG_STRIPES``, about 54 cycles of the port at 8 beats in
+9). The dispatcher registers the limit from ``csr_disp_latency``. Stripes
+already on their way from the DRAM need L cycles anyway, so the job's
+first stripe comes within about L + 54 cycles of the assignment, and a
+decoder is never handed a job that waits behind a long run of another
+job's stripes. At L = 120 the limit is 153 stripes, which keeps the port
+busy through the DRAM latency. Without this rule a subchannel with
+many LZ4-4K reads drew every decoder of the pool, each holding a job whose
+stripes were still far behind, while reads of other subchannels waited
+for a decoder. The rule holds back only reads of the crowded subchannel,
+which wait in the pool in deadline order as before, and the backlog
+always drains because every counted stripe belongs to a job that is
+already in its subchannel queue. For example, at L = 40 (limit 83) three
+LZ4-4K reads of 40 stripes each are assigned back to back on an idle
+subchannel (backlog 0, 40, then 80), and a fourth waits until 38 stripes
+of the first have left.
+
+Fill chunks wait in a 16-entry queue per pool, which
 holds every chunk that the front end's four fill slots can have out (four
 chunks each), so a fill chunk never waits in its input stage. A fill gets a
 decoder only when no read is waiting in the pool and more than a quarter
@@ -259,7 +287,13 @@ can be given a second read, which waits while the first one finishes. The
 stripe fetch of the second read then overlaps the decode of the first,
 instead of the decoder sitting idle through L and the integrity check of
 every job. A read goes to a free decoder when there is one and otherwise
-to a decoder that runs a read with nothing behind it. The memory side
+to a decoder that runs a read with nothing behind it. The open read was
+assigned under the backlog rule, so its stripes come within about L + 54
+cycles of its assignment and then at stripe rate, and the queued read
+waits for that one job, never for a subchannel's backlog. Queueing only
+behind an open job whose stripes have all come would leave the decoder
+idle for about L between the two jobs, which costs most at large L. The
+memory side
 parks a queued read's stripes in a buffer of its subchannel until the
 decoder opens the job, so the jobs behind it on that subchannel go on.
 A read is queued only while that buffer has room for all of its stripes
@@ -278,7 +312,10 @@ subchannel output: a host read can pass a fill there (the host ring goes
 first), so a read queued behind a fill could wait for a fill that waits
 for it. With reads behind reads only, the per-subchannel order and the
 per-decoder order agree with the order of assignment, which rules out a
-cycle. The Deflate pool queues nothing here, because a
+cycle. The backlog rule keeps this argument. It only holds an assignment
+back, never reorders one, and it never waits on a decoder, because a
+backlog falls as the port returns stripes of jobs already in their
+subchannel queues. The Deflate pool queues nothing here, because a
 Deflate slot reports itself free only when its lane can take the job at
 once (see the memory cluster chapter).
 
@@ -288,7 +325,10 @@ in the cycle before is not yet in the registered pair, and is considered
 from the next cycle on. The only add on the path is the arrival's 16-bit
 deadline subtraction, and the matrix AND, the pair registers and the
 assignment each take a cycle of plain logic, which keeps the pool within
-the 2.22 ns period. A read that arrives while no read waits in its pool
+the 2.22 ns period. The backlog test compares two registers, the
+backlog and the limit, beside each subchannel's ready, and the backlog sums of the three
+jobs that could be assigned (the fill at the head, the picked read and the
+arriving read) are formed ahead of the assignment, which only selects one. A read that arrives while no read waits in its pool
 and a decoder has room skips the slots and is assigned straight from the
 input stage, which saves two cycles on an idle read. The unit test
 (``make test-dispatch``) checks deadline order among the reads of one
@@ -369,6 +409,11 @@ Ports
      - in
      - One pulse per subchannel and the stripe count of a queued read
        whose room in the park buffer is free again
+   * - ``chan_disp_stripe_valid``, ``chan_disp_stripe``
+     - in
+     - One pulse per subchannel for each stripe of an LZ4 or Deflate job
+       leaving its scheduler (``disp_stripe_t``: the Deflate pool or the
+       LZ4 pool)
    * - ``disp_host_time``
      - out
      - Cycle count for acceptance stamps
@@ -394,7 +439,13 @@ read is queued only while the testbench's own count of its subchannel's
 park room has room for its stripes and a job (room comes back 1 to 40
 cycles after the queued job starts), that some subchannel holds two queued
 reads, that each pool assigns reads from its slots in consecutive cycles,
-and measures the fill share under constant read pressure.
+and measures the fill share under constant read pressure. Each job's
+stripes are reported one at a time at random, starting L cycles after it
+reaches its subchannel, and an LZ4 decoder ends its job only once they
+have all been reported. The testbench keeps its own backlog per pool and
+subchannel, checks that no job is assigned while its subchannel's backlog
+is at the limit (83 stripes at L = 40) or more, and requires that some
+read was held back by its backlog.
 
 .. list-table:: Measured (seeds 3 and 7)
    :header-rows: 1
@@ -420,8 +471,12 @@ and measures the fill share under constant read pressure.
      - 0 to 7
      - at most 7
    * - Reads queued behind a busy LZ4 decoder, mixed traffic (seed 7)
-     - 440 of 1,597
+     - 609 of 1,421
      - more than 0
+   * - Largest backlog of a job's subchannel at its assignment, LZ4 and
+       Deflate pools (seed 7, L = 40)
+     - 78 and 82 stripes
+     - below 83
 
 Limitations
 -----------

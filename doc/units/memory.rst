@@ -97,13 +97,26 @@ opened before its first stripe came, when that stripe enters integrity.
 Parked jobs leave in the order they came, so a job whose decoder has
 opened it can wait behind an older parked job until that job's decoder
 opens it too. The older job's decoder runs a job assigned before it,
-whose stripes never wait behind this buffer, so the wait is bounded.
+whose stripes never wait behind this buffer and come within about L + 54
+cycles of its assignment under the dispatcher's backlog rule (chan unit
+chapter, Dispatcher), so the wait is bounded.
+
+Each subchannel reports every stripe of an LZ4 or Deflate job that leaves
+its scheduler, into integrity or into the park buffer, to the dispatcher
+(``sub_disp_stripe_valid`` and ``sub_disp_stripe``, registered), which
+keeps from them the backlog of each subchannel. Raw jobs are not
+reported.
 
 The integrity input serves one source for a whole job, from its first
 stripe to its last. Between two jobs it takes a correction resend first,
 then a parked job whose decoder has opened it, then the scheduler. A
 source whose job or first stripe has been offered keeps the input until
-that job's last stripe, because an offer is never withdrawn. This rule
+that job's last stripe, because an offer is never withdrawn. Every decoder
+slot of the crossbar queues a whole chunk (below), so a job holds the
+input only as long as its stripes take to arrive, not as long as its
+decoder takes to consume them, and the raw and decoder jobs behind it on
+the subchannel go on at stripe rate. This holds for a parked job opened
+from the park buffer as well. This rule
 keeps a correction resend of an open job from being stuck behind queued
 beats: the only beats ahead of it in integrity belong to jobs whose
 decoders have opened them, and those jobs drain without waiting for any
@@ -120,29 +133,41 @@ after the decoder finished. The verdict of a queued job cannot come
 early, because read-side integrity releases a segment's verdict only
 after the decoder has taken the segment's bytes.
 
-Every decoder slot has its own output registers. Beats of an LZ4 slot go
-through a two-entry register slice (``rga_top_skid``) and those of a
-Deflate slot through a RAM queue (Deflate jobs below), so the decoder sees
-its input straight from a flop and the subchannel sees a ready that does
-not depend on the decoder's ready in the same cycle. This adds one cycle
-between read-side integrity and the decoder on every LZ4 and Deflate
-read.
+Every decoder slot, LZ4 or Deflate, queues its beats in a RAM
+(``rga_fifo_ram``, 80 beats of 64 bytes, ``LZ4_BEAT_DEPTH`` and
+``DEFLATE_BEAT_DEPTH``). The queue holds the whole first pass of the
+largest chunk (69 beats for the 52 data stripes of an LZ4-4K chunk, 68 for
+a 4 KiB Deflate page), so a decoder that takes its input at 32 bytes a
+cycle or slower never holds its subchannel's integrity output. It only
+ever holds beats of the slot's open job, because a beat reaches the
+crossbar only once its ticket is the open ticket of its decoder, and a job
+ends only after its last beat. The decoder sees its input straight from
+the queue's output register, and the subchannel sees a ready that comes
+from the queue's count. A push into the empty queue goes straight to the
+output register and shows there in the next cycle, so the queue adds the
+same single cycle between read-side integrity and the decoder that a
+register slice would, and nothing more on an idle read.
 
 Verdicts must still reach the decoder after the beats of their segment.
 Read-side integrity releases a verdict once the segment's last beat has
-left it, but that beat can still sit in the slice. When a resend's first
+left it, but that beat can still sit in the queue. When a resend's first
 beat reaches the decoder, the decoder rewinds and clears the verdicts of
 the restarted segments, so a pass that overtook that beat would be
 cleared and the job would never finish. Each slot therefore queues its
-verdicts (up to four on an LZ4 slot, one chunk's segments) with the
+verdicts (up to eight, a chunk's first pass and its resend) with the
 number of beats the slot had taken when the verdict arrived, and hands a
-verdict on only once the decoder has taken that many beats. A slot's job
+verdict on only once the decoder has taken that many beats. With the deep
+queue a resend's first beat waits behind every first-pass beat still in
+the queue. The LZ4 decoder takes first-pass beats up to the chunk's last
+one before it takes a resend beat, so the resend reaches it only after
+the whole first pass, the rewind happens then, and the first pass's
+verdicts have left before the resend's own. A slot's job
 can end and the next one start while a verdict waits, so the ticket and
 the open job are checked again as it leaves, and a verdict of a closed
 job is dropped.
 
 The free-list responses of each subchannel reach the allocator through a
-register slice as well. In ``rga_top`` the map-table responses and write
+two-entry register slice (``rga_top_skid``). In ``rga_top`` the map-table responses and write
 completions going to the front end, the slab requests going to the
 allocator and the thresholds going to the encoders are registered the same
 way, and ``STATUS.IDLE`` waits until those registers are empty.
@@ -219,23 +244,16 @@ The read then waits for the busy lane's current job to end instead of
 starting at once. Holding a busy slot's report back while another slot is
 idle and unassigned would avoid most of these cases, and is not built.
 
-A Deflate lane takes its input at decode speed, a few bytes a cycle, so
-each Deflate slot of the crossbar queues its beats in a RAM
-(``rga_fifo_ram``, 80 beats of 64 bytes, ``DEFLATE_BEAT_DEPTH``) instead
-of a two-entry slice. The queue takes beats at the integrity unit's rate
-whenever it has room, so a Deflate job leaves its subchannel's integrity
-output as fast as an LZ4 job does, and the jobs behind it on that
-subchannel never wait for the decode. The queue holds the whole first
-pass of the largest Deflate chunk (68 beats of a 4 KiB page) with room to
-spare. It never holds more than one job's first pass, because a slot is
+A Deflate lane takes its input at decode speed, a few bytes a cycle, and
+its slot's beat queue (Jobs and tickets above) takes beats at the
+integrity unit's rate whenever it has room, so the jobs behind a Deflate
+job on its subchannel never wait for the decode. The queue never holds
+more than one job's first pass, because a slot is
 offered to the dispatcher only once its lane has the current job's last
 beat, so the next job's beats find the queue holding nothing else. Only a
 correction resend of that next job, which comes after its first pass, can
 fill the queue, and the resend already holds its subchannel's integrity
-input until its last stripe. The queue adds no cycle on an idle read,
-because it shows a push at its output in the next cycle, as the slice
-does. Each slot queues up to eight verdicts, a chunk's first pass and its
-resend, with the beat count that orders them behind their beats.
+input until its last stripe.
 
 A Deflate slot holds at most two jobs, the one its lane decodes and a
 next job. The lane takes the next job only once the current one has every
@@ -413,6 +431,7 @@ sends four Deflate-1K reads (the last line of each chunk) followed by 36
 host reads of the LZ4-4K, LZ4-1K and raw pages of the same subchannel, one
 every 40 cycles, and fails the run if any of these reads takes more than
 four idle bounds less the front-end share, then
+runs the crowded phase (below), then
 sends the seven jobs with a failing segment one at a time, then the 128
 device-fault jobs one at a time, runs 203 mixed
 host reads and fills with fill backpressure, DRAM jitter and ready gaps,
@@ -420,6 +439,20 @@ exercises the allocator, eviction, map-table and deferred-free ports, and
 resets in mid-traffic with a job offered in the first cycle after the
 reset. Expected lines come from the corpus page. The mixed phase reports
 how many reads were queued behind an open LZ4 job.
+
+The crowded phase keeps 16 host reads outstanding, each with a tag that
+no open read holds, for 220 reads and 20 fill chunks. Two reads in seven
+are LZ4-4K reads of page 0 on subchannel 0 (40-stripe jobs), one in seven
+are raw reads of subchannel 0, three in seven LZ4-1K reads and one in
+seven raw reads of subchannel 1, each of a random line. Every twelfth job
+is a fill chunk of an LZ4-1K page, with at most two out. Meanwhile an
+eviction stripe is offered in one cycle of four on average, to a random
+subchannel, above the stored slabs. The testbench reports the worst read
+per mode, accepted to line, against four idle bounds less the front-end
+share (436 cycles for raw and LZ4-1K, 820 for LZ4-4K), and the cycles in
+which the LZ4 decoders had no job, had a job and no beat offered, or had a
+beat. ``make test-memory-crowded`` runs the same testbench with
+``+crowded_bound``, which fails the run when a bound is missed.
 
 A device fault damages every byte the device holds in every stripe of
 the slab, data and ECC regions alike. The single-device pages are listed
@@ -551,11 +584,19 @@ lower ticket frees up meanwhile.
      - part of the 12-cycle front-end share
    * - Mixed phase, LZ4 and raw reads behind Deflate reads on one
        subchannel, worst read (raw, LZ4-1K, LZ4-4K)
-     - 136, 251 and 399 cycles
+     - 120, 193 and 318 cycles
      - 4 (L + 72) - 12 = 436, 436 and 4 (L + 168) - 12 = 820
    * - Mixed phase, Deflate-1K reads, worst (four on one lane)
-     - 1,952 cycles
+     - 1,968 cycles
      - 4 (L + 720) - 12 = 3,028
+   * - Crowded phase, worst read (raw, LZ4-1K, LZ4-4K)
+       (``make test-memory-crowded``)
+     - 174, 380 and 946 cycles (LZ4-4K missed)
+     - 436, 436 and 820
+   * - Crowded phase, LZ4 decoder cycles with no job, with a job and no
+       beat, with a beat
+     - 224, 8,231 and 6,789
+     -
    * - ECC stripes read by error-free jobs
      - 0
      - 0
@@ -596,8 +637,9 @@ lower ticket frees up meanwhile.
        retries, poison requests
      - 1142, 9, 9 and 9
      - 9 uncorrectable segments and 9 requests (the two-device jobs)
-   * - Reads queued behind an open LZ4 job, loaded phase
-     - 133
+   * - Reads queued behind an open LZ4 job, from the start of the run to
+       the end of the loaded phase
+     - 252
      - more than 0
 
 The 12 cycles taken off are the front-end share of the Budgets chapter.
@@ -617,7 +659,7 @@ its warm-up report to the next one:
    python3 dv/memory/load_trace.py --latency 40 <lines of the L = 40 phase>
 
 The figures of the last run are in the Budgets chapter. The last traced
-run, with ``+LOAD_PAGES=8 +LOAD_WRITES=0`` at L = 40, found LZ4-4K reads
+run, made before the slot queues and the backlog rule, with ``+LOAD_PAGES=8 +LOAD_WRITES=0`` at L = 40, found LZ4-4K reads
 waiting 204 cycles on average in the dispatcher and LZ4-1K reads 25, and
 212 of 608 reads queued behind their decoder's open job after their first
 stripe.
@@ -627,9 +669,12 @@ Limitations
 
 * The loaded phase of ``make test-memory`` (reduced build, heavier than
   the requirement's load, seed 5) still exceeds four idle bounds. The
-  worst host jobs without a failing segment, accepted to line, took 1,514
-  cycles on LZ4-4K, 950 on LZ4-1K, 310 on raw and 721 on Deflate-1K
-  pages. The phase has not been traced.
+  worst host jobs without a failing segment, accepted to line, took 1,293
+  cycles on LZ4-4K, 652 on LZ4-1K, 191 on raw and 717 on Deflate-1K
+  pages. The crowded phase misses its LZ4-4K bound (946 against 820),
+  and ``make test-memory-crowded`` fails on it. In both, the two LZ4
+  decoders are the limit, because an LZ4 job holds its decoder until the
+  last beat of its chunk has arrived (known-issues list).
 * A corrected raw or Deflate host read misses the single-device budget,
   for the same reasons as an LZ4 read (Error path chapter, What is built).
   A Deflate lane decodes again from the failing segment's boundary, so

@@ -272,8 +272,8 @@ decoder of their own (Shared RS decoder below). One ``rga_infl`` lane
 takes a next job and is 165,544 cells at -605 ps
 (``make synth-unit-rga_infl``). ``rga_host_axi`` waits for read
 resolutions and is 39,609 cells at +299 ps, and the Large
-``rga_chan_dispatch`` with its hold register and park-room counters is
-55,301 cells at +319.3 ps
+``rga_chan_dispatch`` with its hold register, park-room counters and
+backlog counters is 57,805 cells at +151.6 ps
 (``make synth-unit-rga_host_axi`` and ``make synth-unit-rga_chan_dispatch``).
 
 Large build
@@ -708,7 +708,7 @@ still somewhat above 50,000.
      - None
      - ``rga_integ_wr_stripe``, ``rga_integ_rsenc`` and ``rga_integ_crc``
    * - ``rga_chan_dispatch``
-     - 55,301 (``make synth-unit-rga_chan_dispatch``)
+     - 57,805 (``make synth-unit-rga_chan_dispatch``)
      - 48,029
      - None
      - The two ``rga_chan_dispatch_pool``, and the input stages and hold
@@ -784,10 +784,11 @@ the clock tree will take:
 
 * ``rga_chan_dispatch``: the Large row was measured before the hold
   register, with 20.1 ps from ``lz4_pool.slot_valid_q`` to the map-side
-  ready. With the hold register and the park-room counters, ``make
-  synth-unit-rga_chan_dispatch`` measured 55,301 cells and 319.3 ps on the
-  Large build, from ``lz4_pool.first_q`` to ``disp_xbar_deflate_valid``
-  (37 levels). The Small row has 296.9 ps.
+  ready. With the hold register, the park-room counters and the backlog
+  counters, ``make synth-unit-rga_chan_dispatch`` measured 57,805 cells
+  and 151.6 ps on the Large build, from ``lz4_pool.first_q`` to
+  ``disp_xbar_deflate_valid`` (40 levels). The Small row has 296.9 ps and
+  predates the backlog counters.
 * ``rga_csr`` (98.7 ps Large, 98.0 ps Small): the statistics strobes
   (``unit_csr_strobe``) into the 48-bit counters, which ripple. ABC chose
   the ripple chain because it met the target, so a timing-driven flow can

@@ -30,7 +30,7 @@ The design, as specified in `doc/`:
 
 The LZ4 path runs end to end in `rga_top`: host writes merge into page-buffer frames, frames are compressed, stored with CRC segments and separate check bytes, and read back through the map cache, the subchannel schedulers and the pooled LZ4 decoders. Flush and invalidate act as the Interface chapter specifies. The top-level suite runs it against a page model and a Python decode of every stored page. CI runs its eleven-test CI set on the Small build at a small configured capacity (`make test-top-small`), where every test passes, and the reduced and Large builds run the same set outside CI, where every test passes too. The encoder writes Deflate pages (one dynamic block per chunk) when `DEFLATE_ENABLE` is set and the mode rule keeps them, and the Deflate decoder pool reads them back. On the Small build the top-level Deflate tests check every stored chunk with zlib, every eviction's mode against the mode rule, and idle reads of Deflate pages against their bounds, outside CI. A failing CRC segment of an LZ4, raw or Deflate chunk is corrected on the memory side: a run of neighbouring failing segments is fetched with its check bytes, decoded blind and with device erasures on the one shared RS decoder, read once more if that fails, and the chunk is resent to its LZ4 decoder, raw-line builder or Deflate lane, which restarts. When the retry of a host read's chunk still fails, the memory side raises one poison request for the job, and the front end takes it at once and applies it to the map entry through the hazard table only if the entry still names the failing slab, counting it in `ERR_POISONED`. On a raw page the applied request converts the page instead: a fill and an eviction through the hazard table store it raw with n = 1 and a line-poison mask of its failing lines. A fill's failing lines are poisoned in its frame and reach DRAM as the raw page's line-poison mask, and host reads and fills of such a page read the mask first, so only the lines it names answer SLVERR. Map-table stripes and free-list nodes are checked and corrected from their own check bytes. Patrol scrub is not built (known-issues list).
 
-A read that the page buffer answers completes at the host only once the hazard table has its map resolution, so its read tag is never reused while the table still counts it. Reads held in the hazard table behind their own page's zero-range step or commit are parked, with room for every read tag, so reads of other pages pass them. The dispatcher's pools assign a read to a free decoder in every cycle, oldest deadline first, and a read queued behind a decoder's current LZ4 job waits in its subchannel's park buffer, not at the integrity input. A hung top-level run, or a single request starved while others complete, fails in cycles, on the host master's progress watchdog, on its per-request age limit or on the test's cycle budget (Verification environment chapter).
+A read that the page buffer answers completes at the host only once the hazard table has its map resolution, so its read tag is never reused while the table still counts it. Reads held in the hazard table behind their own page's zero-range step or commit are parked, with room for every read tag, so reads of other pages pass them. The dispatcher's pools assign a read to a free decoder in every cycle, oldest deadline first, and a read queued behind a decoder's current LZ4 job waits in its subchannel's park buffer, not at the integrity input. Every decoder slot of the crossbar queues a whole chunk, so a job leaves read-side integrity at stripe rate, and a pool hands a decoder a job only while the job's subchannel has a short backlog of stripes still to come. A hung top-level run, or a single request starved while others complete, fails in cycles, on the host master's progress watchdog, on its per-request age limit or on the test's cycle budget (Verification environment chapter).
 
 | Part | What is built |
 |---|---|
@@ -78,7 +78,8 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Idle read, 4 KiB LZ4 page, Small build at 4096 pages, every line | at most L + 162 cycles (L = 40 and 120) | L + 168 | `make test-top-small` |
 | ECC stripes read in the Small build's error-free CI set | 0 | 0 | `make test-top-small` |
 | Idle read on the memory side, job accepted to line, worst line (L = 40) | 98 (LZ4-1K) and 195 (LZ4-4K) cycles | 100 and 196 | `make test-memory` |
-| LZ4 and raw reads behind Deflate reads of their subchannel, memory side, accepted to line, worst (L = 40) | raw 136, LZ4-1K 251, LZ4-4K 399 cycles | 4 x idle less 12: 436, 436, 820 | `make test-memory` |
+| LZ4 and raw reads behind Deflate reads of their subchannel, memory side, accepted to line, worst (L = 40) | raw 120, LZ4-1K 193, LZ4-4K 318 cycles | 4 x idle less 12: 436, 436, 820 | `make test-memory` |
+| 16 reads outstanding crowding one subchannel with LZ4-4K reads, memory side on two LZ4 decoders, accepted to line, worst (L = 40) | raw 174, LZ4-1K 380, LZ4-4K 946 cycles (LZ4-4K missed) | 4 x idle less 12: 436, 436, 820 | `make test-memory-crowded` |
 | ECC stripes read in error-free top-level tests | 0 | 0 | `make test-top` |
 | Single-device fault, corrected LZ4-1K host read, accepted to line (memory side, L = 40) | 252 cycles (missed) | L + 72 - 12 + L + 48 = 188 | `make test-memory-fault-latency` |
 | Single-device fault, corrected LZ4-4K host read, accepted to line (memory side, L = 40) | 383 cycles (missed) | L + 168 - 12 + L + 48 = 284 | `make test-memory-fault-latency` |
@@ -115,7 +116,7 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Map-cache hit result | 3 cycles | 3 | `make test-map` |
 | Page buffer, Large build | 146,881 cells, worst slack +150.5 ps | 150,000 cells, slack 0 | `make synth-unit-rga_pbuf` |
 | Hazard table, Large build | 76,303 cells, worst slack -122 ps (missed) | slack 0 | `make synth-unit-rga_host_hazard` |
-| Dispatcher, Large build | 55,301 cells, worst slack +319.3 ps | slack 0 | `make synth-unit-rga_chan_dispatch` |
+| Dispatcher, Large build | 57,805 cells, worst slack +151.6 ps | slack 0 | `make synth-unit-rga_chan_dispatch` |
 | Host port, Large build | 39,609 cells, worst slack +299 ps | 60,000 cells, slack 0 | `make synth-unit-rga_host_axi` |
 | Whole design, Large build, before the RS decoder was shared | 12,490,244 cells, 1,688,062 µm² without RAMs, worst slack -628.5 ps, logic above the units -162.7 ps (missed) | slack 0 | `make synth` |
 | Whole design, Small build, before the RS decoder was shared | 6,907,791 cells, 936,395 µm² without RAMs, worst slack -622.2 ps, logic above the units -145.2 ps (missed) | slack 0 | `make synth SYNTH_BUILD=SMALL` |
@@ -123,8 +124,8 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Reads of other pages while eight reads of one page are held, reduced build, worst read | 180 cycles, none over its idle bound plus 32 | idle bound plus 32 | `make top-run-top_held_read_other_pages` |
 | Idle read, Large build at 4096 pages, every line | at most L + 66 (LZ4-1K) and L + 162 (LZ4-4K) cycles (L = 40 and 120) | L + 72 and L + 168 | `make test-top-large` |
 | Loaded read, 16 outstanding with writes at half the host bandwidth (0.500 and 0.496 writes a cycle accepted), Large build at 4096 pages, worst read, before the Deflate slot queue and the park-room rule | raw 109, LZ4-1K 235, LZ4-4K 372 cycles at L = 40; raw 177, LZ4-1K 314, LZ4-4K 474 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-run-top_loaded_latency TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large TOP_ARGS=+PAGES=4096` |
-| Loaded read, 16 outstanding with writes offered at half the host bandwidth (0.25 writes a cycle accepted), Small build at 4096 pages, worst read | raw 120, LZ4-1K 331, LZ4-4K 626 cycles at L = 40; raw 176, LZ4-1K 420, LZ4-4K 789 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-run-top_loaded_latency TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096` |
-| Loaded read over pages of every mode together, 16 outstanding with writes at half the host bandwidth, half of them needing fills (0.503 and 0.499 writes a cycle accepted), Small build at 4096 pages, worst read | raw 181, LZ4-1K 527 (missed), LZ4-4K 613, Deflate-1K 1,226, Deflate-4K 5,117 cycles at L = 40; raw 241, LZ4-1K 429, LZ4-4K 665, Deflate-1K 1,347, Deflate-4K 5,111 at L = 120 | 4 x idle: 448 (raw, LZ4-1K), 832 (LZ4-4K), 3,040 (Deflate-1K) at L = 40; 768, 1,152, 3,360 at L = 120 | `make top-run-top_loaded_mixed TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096` |
+| Loaded read, 16 outstanding with writes offered at half the host bandwidth (0.25 writes a cycle accepted), Small build at 4096 pages, worst read | raw 103, LZ4-1K 311, LZ4-4K 566 cycles at L = 40; raw 174, LZ4-1K 461, LZ4-4K 777 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-run-top_loaded_latency TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096` |
+| Loaded read over pages of every mode together, 16 outstanding with writes at half the host bandwidth, half of them needing fills (0.502 and 0.499 writes a cycle accepted), Small build at 4096 pages, worst read | raw 171, LZ4-1K 234, LZ4-4K 451, Deflate-1K 1,183, Deflate-4K 5,167 cycles at L = 40; raw 226, LZ4-1K 366, LZ4-4K 651, Deflate-1K 1,119, Deflate-4K 5,127 at L = 120 | 4 x idle: 448 (raw, LZ4-1K), 832 (LZ4-4K), 3,040 (Deflate-1K) at L = 40; 768, 1,152, 3,360 at L = 120 | `make top-run-top_loaded_mixed TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096` |
 | Single-device fault in the middle data stripe of a Deflate-4K page, lines 35 and 60, added over the clean read (Small build, L = 40) | 17 and 14 cycles, with the device named or not | L + 48 = 88 | `make top-run-top_fault_deflate4k TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096` |
 
 Synthesis at the slow corner before placement is reported by `make synth` and `make synth-units` in the Synthesis chapter, one row per block and build. Timing at 450 MHz is not yet closed.
