@@ -306,7 +306,10 @@ queued job's stripes therefore never wait for room at the subchannel
 output. The job leaves the dispatcher with ``queued`` set, so the
 subchannel knows which jobs hold room. For example, a subchannel can hold
 three queued LZ4-1K reads of 14 stripes, or one LZ4-4K read of 45 stripes
-and one LZ4-1K read. A fill goes only to a
+and one LZ4-1K read. A queued read obeys the backlog rule like any other
+assignment, so the park room only bounds what the buffer can hold, and a
+crowded subchannel can no longer fill it with reads whose stripes are far
+behind. A fill goes only to a
 free decoder, and nothing is queued behind a fill. The reason is the
 subchannel output: a host read can pass a fill there (the host ring goes
 first), so a read queued behind a fill could wait for a fill that waits
