@@ -2,7 +2,9 @@
 bind rga_chan_dispatch_pool rga_chan_dispatch_checker #(
     .DECODERS(DECODERS),
     .DECODER_WIDTH(rga_pkg::DECODER_INDEX_WIDTH),
-    .QUEUED(QUEUED)
+    .QUEUED(QUEUED),
+    .SUBS(SUBS),
+    .BACKLOG_WIDTH(rga_chan_pkg::BACKLOG_WIDTH)
 ) pool_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -19,7 +21,11 @@ bind rga_chan_dispatch_pool rga_chan_dispatch_checker #(
     .disp_pool_read_valid(disp_pool_read_valid),
     .disp_pool_read_ready(disp_pool_read_ready),
     .disp_pool_fill_valid(disp_pool_fill_valid),
-    .disp_pool_fill_ready(disp_pool_fill_ready)
+    .disp_pool_fill_ready(disp_pool_fill_ready),
+    .entry_backlog_short(sub_go[SUB_INDEX_WIDTH'(pool_disp_entry.sub)]),
+    .disp_pool_stripe_valid(disp_pool_stripe_valid),
+    .disp_pool_backlog_limit(disp_pool_backlog_limit),
+    .backlog_q(backlog_q)
 );
 
 bind rga_chan_dispatch rga_chan_hold_checker #(

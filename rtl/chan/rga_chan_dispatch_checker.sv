@@ -2,7 +2,9 @@
 module rga_chan_dispatch_checker #(
     parameter int unsigned DECODERS = 2,
     parameter int unsigned DECODER_WIDTH = 4,
-    parameter bit QUEUED = 1'b0
+    parameter bit QUEUED = 1'b0,
+    parameter int unsigned SUBS = 2,
+    parameter int unsigned BACKLOG_WIDTH = 13
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -19,8 +21,26 @@ module rga_chan_dispatch_checker #(
     input logic                     disp_pool_read_valid,
     input logic                     disp_pool_read_ready,
     input logic                     disp_pool_fill_valid,
-    input logic                     disp_pool_fill_ready
+    input logic                     disp_pool_fill_ready,
+    input logic                     entry_backlog_short,
+    input logic [         SUBS-1:0] disp_pool_stripe_valid,
+    input logic [BACKLOG_WIDTH-1:0] disp_pool_backlog_limit,
+    input logic [BACKLOG_WIDTH-1:0] backlog_q              [SUBS]
 );
+
+  // A job goes only to a subchannel whose backlog is short, so the backlog
+  // stays below the limit plus one job
+  assign_short_backlog_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_disp_valid |-> entry_backlog_short);
+
+  for (genvar sub = 0; sub < SUBS; sub++) begin : g_sub
+    backlog_stripe_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        disp_pool_stripe_valid[sub] |-> (backlog_q[sub] != '0));
+
+    backlog_bound_a :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(backlog_q[sub]) < 32'(disp_pool_backlog_limit) + 128);
+  end
 
   // A read may queue behind a read, a fill only goes to a free decoder
   assign_to_free_decoder_a :

@@ -6,7 +6,8 @@
 // With QUEUED set, a decoder that runs a read can take a second read, which
 // waits while the first one decodes, so the stripe fetch of the second
 // overlaps the decode. A queued read holds room for its stripes in its
-// subchannel's park buffer until the subchannel gives it back.
+// subchannel's park buffer until the subchannel gives it back. A job goes
+// only to a subchannel whose backlog of this pool's stripes is short.
 module rga_chan_dispatch_pool
   import rga_pkg::*;
   import rga_chan_pkg::*;
@@ -32,6 +33,8 @@ module rga_chan_dispatch_pool
     input  logic          [    SUBS-1:0] disp_pool_sub_ready,
     input  logic          [    SUBS-1:0] disp_pool_park_release,
     input  stripe_count_t [    SUBS-1:0] disp_pool_park_stripes,
+    input  logic          [    SUBS-1:0] disp_pool_stripe_valid,
+    input  backlog_t                     disp_pool_backlog_limit,
     output logic                         pool_disp_valid,
     input  logic                         pool_disp_ready,
     output disp_entry_t                  pool_disp_entry,
@@ -48,6 +51,7 @@ module rga_chan_dispatch_pool
 
   typedef logic [PARK_WIDTH-1:0] park_room_t;
   typedef logic [PARK_JOB_WIDTH-1:0] park_jobs_t;
+
 
   logic [WAIT_SLOTS-1:0] slot_valid_q;
   disp_entry_t slot_entry_q[WAIT_SLOTS];
@@ -79,6 +83,12 @@ module rga_chan_dispatch_pool
   stripe_count_t read_stripes;
   logic [SHARE_WIDTH-1:0] reads_since_fill_q;
   logic starving_q;
+  backlog_t backlog_q[SUBS];
+  backlog_t backlog_base[SUBS];
+  backlog_t backlog_fill[SUBS];
+  backlog_t backlog_winner[SUBS];
+  backlog_t backlog_input[SUBS];
+  logic [SUBS-1:0] sub_go;
 
   logic read_insert;
   logic bypass;
@@ -107,10 +117,59 @@ module rga_chan_dispatch_pool
   endfunction
 
   // Offers go out only when their subchannel queue takes them in the same
-  // cycle, so an offer is never withdrawn
+  // cycle, so an offer is never withdrawn. A subchannel also takes a job
+  // only while its backlog is short.
   function automatic logic sub_ready(input logic [SUB_INDEX_WIDTH-1:0] sub);
-    return disp_pool_sub_ready[sub];
+    return sub_go[sub];
   endfunction
+
+  // Backlog per subchannel: stripes of this pool's jobs there that have not
+  // left the scheduler. A decoder handed a job behind a long backlog would
+  // sit idle until the backlog has gone.
+  always_comb begin
+    for (int sub = 0; sub < SUBS; sub++) begin
+      sub_go[sub] = disp_pool_sub_ready[sub] && (backlog_q[sub] < disp_pool_backlog_limit);
+    end
+  end
+
+  // The sums for each job that could be assigned are formed ahead of the
+  // assignment, which settles late in the cycle, and only selected by it
+  always_comb begin
+    for (int sub = 0; sub < SUBS; sub++) begin
+      backlog_base[sub] = backlog_q[sub] - backlog_t'(disp_pool_stripe_valid[sub]);
+      backlog_fill[sub] = backlog_base[sub] +
+          ((SUB_INDEX_WIDTH'(fill_head.sub) == SUB_INDEX_WIDTH'(sub)) ?
+           backlog_t'(fill_head.job.stripe_count) : '0);
+      backlog_winner[sub] = backlog_base[sub] +
+          ((SUB_INDEX_WIDTH'(winner_entry.sub) == SUB_INDEX_WIDTH'(sub)) ?
+           backlog_t'(winner_entry.job.stripe_count) : '0);
+      backlog_input[sub] = backlog_base[sub] +
+          ((SUB_INDEX_WIDTH'(disp_pool_read.sub) == SUB_INDEX_WIDTH'(sub)) ?
+           backlog_t'(disp_pool_read.job.stripe_count) : '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int sub = 0; sub < SUBS; sub++) begin
+        backlog_q[sub] <= '0;
+      end
+    end else begin
+      for (int sub = 0; sub < SUBS; sub++) begin
+        if (assign_fire || disp_pool_stripe_valid[sub]) begin
+          if (!assign_fire) begin
+            backlog_q[sub] <= backlog_base[sub];
+          end else if (take_fill) begin
+            backlog_q[sub] <= backlog_fill[sub];
+          end else if (take_read) begin
+            backlog_q[sub] <= backlog_winner[sub];
+          end else begin
+            backlog_q[sub] <= backlog_input[sub];
+          end
+        end
+      end
+    end
+  end
 
   // Free slot for an arriving read
   always_comb begin
