@@ -161,11 +161,13 @@ and gives every read an AXI ID that no open read holds. The table gives
 the worst read from AR to R on the Small build (``make
 top-run-top_loaded_latency TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small
 TOP_ARGS=+PAGES=4096``, seed 1). Every bound holds. The Small build
-accepted 0.250 writes a cycle at both values of L, against the 0.5
+accepted 0.249 writes a cycle at both values of L, against the 0.5
 offered, which is the rate its two compressors evict. The known-issues
 list gives the runs with few pages per subchannel, and with Deflate pages
-among them. The Large build has not run the test since the Deflate slot
-queue, the LZ4 slot queues and the backlog rule.
+among them. On the Large build (``TOP_BUILD=LARGE
+TOP_BUILD_DIR=build/top_large``, seed 1), which accepted 0.500 and 0.494
+writes a cycle, the worst reads took 115 (raw), 232 (LZ4-1K) and 310
+(LZ4-4K) cycles at L = 40 and 184, 308 and 359 at L = 120.
 
 .. list-table:: ``top_loaded_latency``, Small build, seed 1
    :header-rows: 1

@@ -199,12 +199,11 @@ Missed targets
        test's own run cannot go above 64. Reaching 80 needs a wider
        decoder bus. The whole-stripe splitter raised ``rga_integ_rd`` from
        66,738 to 115,306 cells per subchannel.
-   * - The Large build has not run a loaded test since the Deflate slot
-       queue, the park-room rule for queued LZ4 reads, the LZ4 slot queues
-       and the dispatcher's backlog rule.
-     - Its top-level build did not fit in the time left. The Small build
-       runs ``top_loaded_latency`` and ``top_loaded_mixed`` (entry below
-       and Budgets chapter).
+   * - The Large build has not run ``top_loaded_mixed`` or
+       ``top_deflate_loaded``. It passes ``top_loaded_latency`` (Budgets
+       chapter, Loaded reads).
+     - They did not fit in the time left after its top-level build. The
+       Small build runs both and passes.
    * - The Small build does not accept writes at half the host bandwidth
        while ``top_loaded_latency`` measures its loaded reads. It took
        0.249 writes a cycle at both values of L against the 0.5 offered,

@@ -123,7 +123,7 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Reads of free pages placed past parked reads, held-page phase | 3,975, longest wait at the port 9 cycles | | `make test-hazard` |
 | Reads of other pages while eight reads of one page are held, reduced build, worst read | 180 cycles, none over its idle bound plus 32 | idle bound plus 32 | `make top-run-top_held_read_other_pages` |
 | Idle read, Large build at 4096 pages, every line | at most L + 66 (LZ4-1K) and L + 162 (LZ4-4K) cycles (L = 40 and 120) | L + 72 and L + 168 | `make test-top-large` |
-| Loaded read, 16 outstanding with writes at half the host bandwidth (0.500 and 0.496 writes a cycle accepted), Large build at 4096 pages, worst read, before the Deflate slot queue and the park-room rule | raw 109, LZ4-1K 235, LZ4-4K 372 cycles at L = 40; raw 177, LZ4-1K 314, LZ4-4K 474 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-run-top_loaded_latency TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large TOP_ARGS=+PAGES=4096` |
+| Loaded read, 16 outstanding with writes at half the host bandwidth (0.500 and 0.494 writes a cycle accepted), Large build at 4096 pages, worst read | raw 115, LZ4-1K 232, LZ4-4K 310 cycles at L = 40; raw 184, LZ4-1K 308, LZ4-4K 359 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-run-top_loaded_latency TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large TOP_ARGS=+PAGES=4096` |
 | Loaded read, 16 outstanding with writes offered at half the host bandwidth (0.25 writes a cycle accepted), Small build at 4096 pages, worst read | raw 103, LZ4-1K 311, LZ4-4K 566 cycles at L = 40; raw 174, LZ4-1K 461, LZ4-4K 777 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-run-top_loaded_latency TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096` |
 | Loaded read over pages of every mode together, 16 outstanding with writes at half the host bandwidth, half of them needing fills (0.502 and 0.499 writes a cycle accepted), Small build at 4096 pages, worst read | raw 171, LZ4-1K 234, LZ4-4K 451, Deflate-1K 1,183, Deflate-4K 5,167 cycles at L = 40; raw 226, LZ4-1K 366, LZ4-4K 651, Deflate-1K 1,119, Deflate-4K 5,127 at L = 120 | 4 x idle: 448 (raw, LZ4-1K), 832 (LZ4-4K), 3,040 (Deflate-1K) at L = 40; 768, 1,152, 3,360 at L = 120 | `make top-run-top_loaded_mixed TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096` |
 | Single-device fault in the middle data stripe of a Deflate-4K page, lines 35 and 60, added over the clean read (Small build, L = 40) | 17 and 14 cycles, with the device named or not | L + 48 = 88 | `make top-run-top_fault_deflate4k TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096` |
