@@ -118,9 +118,9 @@ Missed targets
        15,244 decoder cycles and a beat offered in only 6,789 of them. The
        decoders' rate sets the phase's length (7,622 cycles), and with 16
        reads always outstanding its 220 reads averaged about 550 cycles, so
-       no assignment order brings every read under its bound. The Small and Large builds have four and eight decoders for
-       the same 16 reads, and their loaded tests meet every LZ4 bound
-       (Budgets chapter). Ending a host read's job once its line has left
+       no assignment order brings every read under its bound. The Small and
+       Large builds have four and eight decoders for the same 16 reads.
+       Ending a host read's job once its line has left
        would need the slot to drop the job's later beats and the error
        path to give up the job's ticket, which is not built.
    * - A single-device fault misses the L + 48 budget in every mode.
@@ -201,11 +201,11 @@ Missed targets
        test's own run cannot go above 64. Reaching 80 needs a wider
        decoder bus. The whole-stripe splitter raised ``rga_integ_rd`` from
        66,738 to 115,306 cells per subchannel.
-   * - The Large build has not run ``top_loaded_mixed`` or
-       ``top_deflate_loaded``. It passes ``top_loaded_latency`` (Budgets
-       chapter, Loaded reads).
-     - They did not fit in the time left after its top-level build. The
-       Small build runs both and passes.
+   * - The Large build has not run ``top_deflate_loaded``. It passes
+       ``top_loaded_latency`` and ``top_loaded_mixed`` (Budgets chapter,
+       Loaded reads, and README).
+     - It did not fit in the time left after its top-level build. The
+       Small build runs it and passes.
    * - The Small build does not accept writes at half the host bandwidth
        while ``top_loaded_latency`` measures its loaded reads. It took
        0.249 writes a cycle at both values of L against the 0.5 offered,
@@ -238,66 +238,34 @@ Missed targets
        ``top_poison_raw_convert`` pass.
        ``top_scrub`` fails (entry above).
      - The single-device budget is missed (entry above).
-   * - ``top_loaded_crowded`` fails on both shipped builds (``make
-       top-run-top_loaded_crowded TOP_BUILD=SMALL
+   * - ``top_loaded_crowded`` fails on both shipped builds on its LZ4-4K
+       bound (``make top-run-top_loaded_crowded TOP_BUILD=SMALL
        TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``, and
        ``TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large``, seed 1). Half of
-       its 16 outstanding reads went to two LZ4-4K pages of 38 to 40 data
+       its 16 outstanding reads go to two LZ4-4K pages of 38 to 40 data
        stripes on subchannel 0, the rest to LZ4-1K and raw pages of other
-       subchannels and to a zero page. On the Small build, with writes
-       accepted at 0.514 a cycle, 38 of 103 reads missed four times their
-       idle bound at L = 40: the worst LZ4-4K read took 1,335 cycles
-       against 832 (mean 928) and the worst LZ4-1K read 512 against 448.
-       At L = 120, 24 LZ4-4K reads missed, the worst at 1,384 cycles
-       against 1,152, while LZ4-1K (408), raw (153) and zero reads (10)
-       met their bounds. With ``TOP_SEED=2`` and ``TOP_SEED=3`` the worst
-       LZ4-4K read at L = 40 took 1,388 and 1,274 cycles. On the Large
-       build (0.476 writes a cycle) 52 reads missed at L = 40, the worst
-       LZ4-4K at 1,223 cycles and the worst LZ4-1K, of subchannel 1, at
-       713. At L = 120 six LZ4-4K reads missed, the worst at 1,240, and
-       LZ4-1K reads met their bound (672).
-     - Not traced with this test. In a traced run of the same kind of
-       load, read-side integrity took one job of the crowded subchannel
-       at a time and fed each LZ4-4K job only as fast as its decoder
-       consumed it, so those jobs were served one after another at one
-       decoder's rate. Meanwhile the LZ4 pool gave decoders to jobs of
-       that subchannel, which held them while waiting for stripes, and a
-       read of another subchannel queued behind such a decoder waited for
-       the whole backlog.
-   * - ``top_fault_lz4k_tail`` fails on both shipped builds with the same
-       figures (``make top-run-top_fault_lz4k_tail TOP_BUILD=SMALL
-       TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``, and
-       ``TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large``, seed 1,
-       L = 40). On an LZ4-4K page of 40 data stripes (class 50) with one
-       device failed in every stripe of its slab, every faulted read of
-       lines 41, 50, 58, 62 and 63 returned the model's data with OKAY,
-       for each of devices 0 to 9, named in ``ERASED_DEVICE`` or not, but
-       added 230 to 251 cycles to the clean read of its line against
-       L + 48 = 88. Line 63 took 202 cycles clean and 453 with device 0
-       failed. The added time does not depend on the line or on
-       ``ERASED_DEVICE``, and devices 4 and 5 add the least.
-     - A device failed in every stripe fails segment 0, so the error path
-       fetches the check bytes, reads every data stripe of the chunk
-       again, corrects and resends it, and the decoder decodes the chunk
-       again from its start (single-device entry above). The added time is
-       the same for every late line, so it follows the chunk's stripes
-       rather than the line's place.
-   * - ``top_fault_deflate4k_slab`` fails on both shipped builds with the
-       same figures (``make top-run-top_fault_deflate4k_slab
-       TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small
-       TOP_ARGS=+PAGES=4096``, and ``TOP_BUILD=LARGE
-       TOP_BUILD_DIR=build/top_large``, seed 1, L = 40). On a Deflate-4K
-       page of 19 data stripes (class 24) with one device failed in every
-       stripe of its slab and ``ERASED_DEVICE`` clear, every faulted read
-       returned the model's data with OKAY, but added 134 to 153 cycles to
-       the clean read of its line against L + 48 = 88, for each of
-       devices 0 to 9. The worst was 153 cycles (device 0) on each of
-       lines 0, 1 and 63, whose clean reads took 382, 382 and 1,562
-       cycles.
-     - The failed device fails segment 0, where the lane has decoded the
-       least when the error path names the segment, so nearly all of the
-       error path's time from the fetch to the resend shows (single-device
-       entry above).
+       subchannels and to a zero page, with writes offered at half the host
+       bandwidth. The worst LZ4-4K read took 909 cycles at L = 40 against
+       832 (mean 682) and 1,270 at L = 120 against 1,152 (mean 946) on the
+       Small build, and 851 and 1,192 (means 677 and 916) on the Large
+       build. Every LZ4-1K, raw and zero read met its bound: LZ4-1K at
+       worst 331 and 351 cycles on the Small build and 109 and 337 on the
+       Large one.
+     - The LZ4 slot queues and the dispatcher's backlog rule (Memory side
+       chapter, chan unit chapter) took the worst LZ4-4K read from 1,335
+       to 909 cycles on the Small build and from 1,223 to 851 on the Large
+       one, and the worst LZ4-1K read of another subchannel from 512 to 331
+       and from 713 to 109. The remaining miss is on the crowded
+       subchannel's own reads and has not been traced. Their mean latency is
+       close to the worst, so it is a matter of that subchannel's
+       throughput for 40-stripe jobs rather than of order. Two limits known
+       to lie on that path are read-side integrity, which takes at most 64
+       bytes a cycle (entry above), and an LZ4 job holding its decoder
+       until its chunk's last beat, even after its line has left.
+   * - ``top_fault_lz4k_tail`` and ``top_fault_deflate4k_slab`` fail on
+       both shipped builds on the L + 48 bound, with the figures of the
+       single-device entry above.
+     - The single-device budget is missed (entry above).
    * - The fault-injection campaign (``make test-top-campaign``, outside
        CI) has not run with raw and Deflate correction in place. Before it,
        the reduced build gave 240 trials over four seeds and the Small
