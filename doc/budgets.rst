@@ -378,7 +378,7 @@ always use four CRC segments so that a failure is known early.
 
 The built error path does not meet this yet (known issues list).
 ``make test-memory-fault-latency`` (reduced build, L = 40) measures a
-corrected read of the last line of a 44-stripe LZ4-4K chunk at 119 cycles
+corrected read of the last line of a 44-stripe LZ4-4K chunk at 120 cycles
 over the clean read of the same line. About 67 of them pass between the
 first failing segment and the return of its fetch, which still reads the
 segment's data stripes again, and the decoder then decodes the whole

@@ -303,8 +303,10 @@ the pairs must come back correct with one ECC fetch per failing segment.
 map-table port) measures a corrected host read at up to 224 cycles from
 acceptance to line on LZ4-1K pages and 318 on LZ4-4K pages, against
 budgets of 188 and 284 (known issues list). With the load on the
-map-table port, ``make test-memory`` measures 233 and 331 cycles for
-the same jobs.
+map-table port, ``make test-memory`` measures 242 and 329 cycles for
+the same jobs. The load comes in bursts drawn from the testbench's random
+stream, so these two figures move by several cycles with anything that
+runs before the fault phase, even when the design is unchanged.
 
 .. list-table:: Single-device fault, corrected host read, job accepted to line (``make test-memory-fault-latency``, reduced build, L = 40)
    :header-rows: 1
@@ -321,7 +323,7 @@ the same jobs.
      - 284
    * - LZ4-4K, 44-stripe chunk with device 6 failed, line 63, over the
        clean read of the same line (195)
-     - 119 cycles (314 in all)
+     - 120 cycles (315 in all)
      - 88 (L + 48)
    * - raw
      - 216 cycles
@@ -344,7 +346,7 @@ For example, the corrected read of line 63 of the 44-stripe LZ4-4K chunk
 fail 65 cycles after the job is accepted, its fetch back after 132 and
 the first resent stripe enter integrity at 156. From there the decoder
 decodes the whole chunk again at its own rate, and the line leaves at
-314. The fetch still reads the data stripes again ahead of the check
+315. The fetch still reads the data stripes again ahead of the check
 bytes (14 of them for segment 0), and the rest of the time is the
 second decode of the chunk.
 

@@ -129,7 +129,7 @@ Missed targets
        LZ4-1K pages against 188 (the idle bound less the front-end share,
        plus L + 48), 318 on LZ4-4K against 284, 216 on raw pages against
        188 and 840 on Deflate-1K against 836. The last line of a 44-stripe
-       LZ4-4K chunk takes 119 cycles more than its clean read, against 88.
+       LZ4-4K chunk takes 120 cycles more than its clean read, against 88.
        A Deflate-4K read of line 35 adds up to 111 cycles to the clean read
        of the same line (13 with the fault in segment 2, 18 in segment 1,
        111 in segment 0).
@@ -137,7 +137,7 @@ Missed targets
        job is accepted, its fetch is back 67 cycles later, because it still
        reads the segment's 14 data stripes again ahead of its check bytes,
        the first resent stripe enters integrity 24 cycles after that, and
-       the decoder then decodes the whole chunk again (158 cycles, against
+       the decoder then decodes the whole chunk again (159 cycles, against
        150 for the clean read). In an LZ4-1K read the first codeword whose
        check bytes sit on the failed device needs its blind and erasure
        passes one after the other before the resend can pass it (about 20

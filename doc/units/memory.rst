@@ -633,13 +633,13 @@ lower ticket frees up meanwhile.
      - 1,052
      - 1,052 from the layout
    * - Single-device fault, corrected LZ4-1K host read, worst line
-     - 233 cycles
+     - 242 cycles
      - L + 72 - 12 + L + 48 = 188
    * - Single-device fault, corrected LZ4-4K host read, worst line
-     - 331 cycles
+     - 329 cycles
      - L + 168 - 12 + L + 48 = 284
    * - Single-device fault, corrected raw host read, worst line
-     - 240 cycles
+     - 239 cycles
      - L + 72 - 12 + L + 48 = 188
    * - Single-device fault, corrected Deflate-1K host read, worst line
        (``make test-memory-fault-latency``)
@@ -651,7 +651,7 @@ lower ticket frees up meanwhile.
      - L + 48 = 88
    * - Single-device fault, 44-stripe LZ4-4K chunk, line 63, cycles over
        the clean read (``make test-memory-fault-latency``)
-     - 119 (314 in all)
+     - 120 (315 in all)
      - L + 48 = 88
    * - Deflate resend, first stripe into integrity to first beat taken by
        the lane, worst of 26 (``make test-memory-fault-latency``)

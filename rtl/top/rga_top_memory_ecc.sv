@@ -536,8 +536,13 @@ module rga_top_memory_ecc
       (run_first_q == '0) && (run_last_q == rec_q.last_seg) && (retries_q == '0);
   assign ecc_fix_req.preview = preview_allowed;
 
+  // A preview resend read takes the buffer's read port ahead of the gather.
+  // The decoder restarts on the resend's first stripe and decodes the chunk
+  // again from there, so a late request whose codewords come back just then
+  // must not push that stripe back.
   assign gather_read = (state_q == FIX_GATHER) && fix_req_sent_q && !gather_issued_all_q &&
-      gather_open && ((32'(codeword_count) + 32'(gather_valid_q)) < STREAM_DEPTH);
+      gather_open && ((32'(codeword_count) + 32'(gather_valid_q)) < STREAM_DEPTH) &&
+      !(preview_q && resend_read);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -622,11 +627,9 @@ module rga_top_memory_ecc
       !resend_issued_all_q && ((32'(resend_count) + 32'(resend_valid_q)) < STREAM_DEPTH);
 
   // The preview's resend trails its words, and the words after the run
-  // once every request is back. It yields the buffer's read port to the
-  // gather.
+  // once every request is back
   assign preview_final = ((resend_word + 1'b1) < preview_word_q) || (preview_done_q && all_done);
-  assign preview_read = ((state_q == FIX_GATHER) || (state_q == FIX_RESULT)) && preview_final &&
-      !gather_read;
+  assign preview_read = ((state_q == FIX_GATHER) || (state_q == FIX_RESULT)) && preview_final;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

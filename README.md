@@ -83,7 +83,7 @@ Each figure names the make target that printed it. Top-level figures are from th
 | ECC stripes read in error-free top-level tests | 0 | 0 | `make test-top` |
 | Single-device fault, corrected LZ4-1K host read, accepted to line (memory side, L = 40) | 224 cycles (missed) | L + 72 - 12 + L + 48 = 188 | `make test-memory-fault-latency` |
 | Single-device fault, corrected LZ4-4K host read, accepted to line (memory side, L = 40) | 318 cycles (missed) | L + 168 - 12 + L + 48 = 284 | `make test-memory-fault-latency` |
-| Single-device fault, 44-stripe LZ4-4K chunk, line 63, cycles over the clean read (memory side, L = 40) | 119 (missed) | L + 48 = 88 | `make test-memory-fault-latency` |
+| Single-device fault, 44-stripe LZ4-4K chunk, line 63, cycles over the clean read (memory side, L = 40) | 120 (missed) | L + 48 = 88 | `make test-memory-fault-latency` |
 | Single-device fault, corrected raw host read, accepted to line (memory side, L = 40) | 216 cycles (missed) | L + 72 - 12 + L + 48 = 188 | `make test-memory-fault-latency` |
 | Single-device fault, corrected Deflate-1K host read, accepted to line (memory side, L = 40) | 840 cycles (missed) | L + 720 - 12 + L + 48 = 836 | `make test-memory-fault-latency` |
 | Single-device fault, corrected Deflate-4K host read of line 35, cycles over the clean read (memory side, L = 40) | 111 (missed) | L + 48 = 88 | `make test-memory-fault-latency` |
