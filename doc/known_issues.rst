@@ -133,6 +133,15 @@ Missed targets
        A Deflate-4K read of line 35 adds up to 111 cycles to the clean read
        of the same line (13 with the fault in segment 2, 18 in segment 1,
        111 in segment 0).
+       On both shipped builds (L = 40, seed 1), a device failed in every
+       stripe of the slab, data and check bytes alike, adds up to 153
+       cycles to the clean read of lines 0, 1 and 63 of a Deflate-4K page
+       (``make top-run-top_fault_deflate4k_slab TOP_BUILD=SMALL
+       TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``, and
+       ``TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large``), and up to 163
+       cycles to lines 41 to 63 of a 40-stripe LZ4-4K page, with the
+       device named or not (``make top-run-top_fault_lz4k_tail``, same
+       arguments).
      - In the traced 44-stripe read, segment 0 fails 65 cycles after the
        job is accepted, its fetch is back 67 cycles later, because it still
        reads the segment's 14 data stripes again ahead of its check bytes,
