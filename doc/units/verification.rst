@@ -941,20 +941,20 @@ with the early resend, the separate check-byte request and
        ``top_poison_raw_convert``
      - pass
      -
-* ``top_loaded_mixed`` fails on one LZ4-1K read of 527 cycles at L = 40
-  against 448 (Budgets chapter, Loaded reads over every mode, and the
-  known-issues list).
-
-``top_loaded_crowded``, ``top_fault_lz4k_tail`` and
-``top_fault_deflate4k_slab`` were run on the Small and the Large build at
-4096 pages, seed 1 (``make top-run-<test> TOP_BUILD=SMALL
+The tree with the LZ4 slot queues, the dispatcher's backlog rule and
+the early resend was run on both shipped builds at 4096 pages, seed 1
+(``make top-run-<test>`` with ``TOP_BUILD=SMALL
 TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``, and likewise with
-``TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large``). All three fail on
-their latency bounds, the first on its LZ4-4K and LZ4-1K reads and the
-fault tests on every faulted read, with every read returning the model's
-data, and the known-issues list gives the figures. A failing run stops before the
-mode records are written, so ``dv/ref/rga_check.py`` was run by hand on
-their dumps without ``--require-modes``, and it passed.
+``TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large``).
+
+* ``top_loaded_latency``, ``top_loaded_mixed``, ``top_idle_latency``
+  and the CI set pass on both builds.
+* ``top_loaded_crowded`` fails on both builds on its LZ4-4K reads, and
+  ``top_fault_lz4k_tail`` and ``top_fault_deflate4k_slab`` on every
+  faulted read, with every read returning the model's data. The
+  known-issues list gives the figures. A failing run stops before the
+  mode records are written, so ``dv/ref/rga_check.py`` was run by hand on
+  the first runs' dumps without ``--require-modes``, and it passed.
 
 With the age limit back, every test of ``make test-top-all`` was run on
 the reduced build at seed 1 (``make top-run-<test>``, two at a time),
