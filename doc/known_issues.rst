@@ -220,14 +220,26 @@ Missed targets
        0.249 writes a cycle at both values of L against the 0.5 offered,
        and its reads met every bound (worst raw 103, LZ4-1K 311 and LZ4-4K
        566 cycles at L = 40 against 448, 448 and 832; 174, 461 and 777 at
-       L = 120 against 768, 768 and 1,152). On the reduced build (seed 1)
-       the test, run before the park-room rule, missed its LZ4 bounds: LZ4-4K 1,019 and LZ4-1K 650 cycles
-       at L = 40 against 832 and 448, and 1,422 and 1,033 at L = 120
+       L = 120 against 768, 768 and 1,152). On the reduced build (seed 1,
+       ``make top-run-top_loaded_latency``) the test misses its LZ4 bounds
+       with 0.100 writes a cycle accepted: LZ4-4K 952 and LZ4-1K 548
+       cycles at L = 40 against 832 and 448, and 1,236 and 838 at L = 120
        against 1,152 and 768.
      - 0.25 writes a cycle is the rate at which the Small build's two
-       compressors evict. The Large build accepted 0.500 and 0.496 writes
-       a cycle in the same test and met every bound (README), before the
-       Deflate slot queue and the park-room rule.
+       compressors evict. The Large build accepted 0.500 and 0.494 writes
+       a cycle in the same test and met every bound (README). The reduced
+       build has two LZ4 decoders and one compressor.
+   * - On the reduced build (seed 1), ``top_loaded_mixed`` spends its
+       cycle budget of 120,000 cycles in its L = 40 round, with reads and
+       writes still completing (``make top-run-top_loaded_mixed``). With a
+       budget of 1,000,000 cycles it ends and misses three bounds, with
+       0.005 writes a cycle accepted, the worst Deflate-1K read at 11,966
+       cycles against 3,040 (11,313 against 3,360 at L = 120) and the
+       worst LZ4-4K read at 1,410 against 1,152 at L = 120.
+     - The tree before the LZ4 slot queues, the backlog rule and the early
+       resend fails the same way with nearly the same figures. The reduced
+       build has one Deflate decoder for the test's Deflate pages. Not
+       traced further. The shipped builds pass the test.
    * - Fault tests of ``make test-top-all`` miss the L + 48 budget. On the
        Small build at 4096 pages (seed 1, ``make top-run-<test>
        TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small
