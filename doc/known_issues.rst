@@ -138,7 +138,7 @@ Missed targets
        cycles to the clean read of lines 0, 1 and 63 of a Deflate-4K page
        (``make top-run-top_fault_deflate4k_slab TOP_BUILD=SMALL
        TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``, and
-       ``TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large``), and up to 163
+       ``TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large``), and up to 159
        cycles to lines 41 to 63 of a 40-stripe LZ4-4K page, with the
        device named or not (``make top-run-top_fault_lz4k_tail``, same
        arguments).

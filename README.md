@@ -130,7 +130,7 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Loaded read over pages of every mode together, as above (0.498 and 0.499 writes a cycle accepted), Large build at 4096 pages, worst read | raw 97, LZ4-1K 211, LZ4-4K 251, Deflate-1K 1,187, Deflate-4K 5,263 cycles at L = 40; raw 175, LZ4-1K 247, LZ4-4K 384, Deflate-1K 1,333, Deflate-4K 5,208 at L = 120 | 4 x idle: 448 (raw, LZ4-1K), 832 (LZ4-4K), 3,040 (Deflate-1K) at L = 40; 768, 1,152, 3,360 at L = 120 | `make top-run-top_loaded_mixed TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large TOP_ARGS=+PAGES=4096` |
 | Loaded read, 16 outstanding, half of them on two 40-stripe LZ4-4K pages of one subchannel, writes offered at half the host bandwidth, Small build at 4096 pages, worst read | LZ4-4K 909 (missed), LZ4-1K 331, raw 97 cycles at L = 40; LZ4-4K 1,270 (missed), LZ4-1K 351, raw 172 at L = 120 | 4 x idle: 832, 448, 448 at L = 40; 1,152, 768, 768 at L = 120 | `make top-run-top_loaded_crowded TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096` |
 | The same, Large build at 4096 pages | LZ4-4K 851 (missed), LZ4-1K 109, raw 77 cycles at L = 40; LZ4-4K 1,192 (missed), LZ4-1K 337, raw 153 at L = 120 | as above | `make top-run-top_loaded_crowded TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large TOP_ARGS=+PAGES=4096` |
-| One device failed in every stripe of a 40-stripe LZ4-4K slab, lines 41 to 63, added over the clean read, both shipped builds (L = 40) | 136 to 163 cycles (missed) | L + 48 = 88 | `make top-run-top_fault_lz4k_tail TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096`, and `TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large` |
+| One device failed in every stripe of a 40-stripe LZ4-4K slab, lines 41 to 63, added over the clean read, both shipped builds (L = 40) | 128 to 159 cycles (missed) | L + 48 = 88 | `make top-run-top_fault_lz4k_tail TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096`, and `TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large` |
 | One device failed in every stripe of a Deflate-4K slab, lines 0, 1 and 63, added over the clean read, both shipped builds (L = 40) | 134 to 153 cycles (missed) | L + 48 = 88 | `make top-run-top_fault_deflate4k_slab TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096`, and `TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large` |
 | Single-device fault in the middle data stripe of a Deflate-4K page, lines 35 and 60, added over the clean read (Small build, L = 40) | 17 and 14 cycles, with the device named or not | L + 48 = 88 | `make top-run-top_fault_deflate4k TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096` |
 
