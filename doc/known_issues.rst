@@ -283,6 +283,15 @@ Missed targets
        to lie on that path are read-side integrity, which takes at most 64
        bytes a cycle (entry above), and an LZ4 job holding its decoder
        until its chunk's last beat, even after its line has left.
+   * - On the reduced build (seeds 1 to 3) ``top_loaded_crowded`` stops on
+       the 20,000-cycle age limit that the test sets, at cycle 28,672, on a
+       write (138 writes and no read open), before it prints a figure
+       (``make top-run-top_loaded_crowded``).
+     - The tree before the LZ4 slot queues and the backlog rule stops the
+       same way. The reduced build's one compressor and 16 frames accept
+       writes far below the half host bandwidth that the test offers
+       (0.100 a cycle in ``top_loaded_latency``), so writes wait for
+       evictions. Not traced further.
    * - ``top_fault_lz4k_tail`` and ``top_fault_deflate4k_slab`` fail on
        both shipped builds on the L + 48 bound, with the figures of the
        single-device entry above.
