@@ -338,6 +338,13 @@ Weaknesses
 
    * - Issue
      - Reason
+   * - A top-level run that fails is not checked by ``dv/ref/rga_check.py``,
+       because ``top-run-<test>`` runs the checker only after the
+       testbench passes, and the mode monitor writes its records in a
+       ``final`` block that a fatal stop skips.
+     - A failing run's stored chunks are therefore checked only by hand
+       (Verification environment chapter), as was done for the first runs
+       of the three tests added last.
    * - Idle read latency has little margin on the memory side: 1 cycle
        for 4 KiB LZ4 and 2 for 1 KiB LZ4 in ``make test-memory``.
      - A pipeline stage added anywhere on the read path uses it up.
