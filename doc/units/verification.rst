@@ -1448,15 +1448,16 @@ not compared on one tree.
 A clean clone of the tree ran ``.ci/run`` pinned to two cores
 (``taskset -c 0,1``), with ``CI=true``, an empty ``HOME`` and no standard
 input, while other builds used the remaining six cores. The whole run,
-lint, elab, ``make test`` (23 passed, 0 failed) and ``make mutants`` (29
-passed, 0 failed), took 2,775 seconds (46 minutes) against the target of
-60. ``test-top-small`` took 1,392 seconds of that, 199 of them in its
-eleven runs and the rest in its build, ``test-memory`` 351 and the
-Verilator lint of the Large ``rga_top`` 378. The run kept about 11 GB of
-build files, 5.7 GB of them in the mutant copies, which are now deleted
-as each mutant is judged.
+lint, elab, ``make test`` (24 passed, 0 failed, and
+``test-memory-crowded`` known failing) and ``make mutants`` (29 passed, 0
+failed), took 2,359 seconds (39 minutes) against the target of 60.
+``test-top-small`` took 1,351 seconds of that, ``test-memory`` 214 and
+the Verilator lint of the Large ``rga_top`` 256. Each mutant copy is
+deleted as soon as its mutant is judged, because the copies once held
+5.7 GB of build files.
 
-The largest items left are the Small build's top-level set (a third of
-the total, 1,948 CPU seconds of it in the build), the mutants (the three
-lzd and three enc rows alone cost about 1,500) and the two lints of
-``rga_top`` (1,005).
+In an earlier two-core run the largest items were the Small build's
+top-level set (a third of the total, 1,948 CPU seconds of it in the
+build), the mutants (the three lzd and three enc rows alone cost about
+1,500) and the two lints of ``rga_top`` (1,005). They were not measured
+again.
