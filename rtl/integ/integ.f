@@ -14,4 +14,5 @@ rtl/integ/rga_integ_rsdec_forney.sv
 rtl/integ/rga_integ_rsdec.sv
 rtl/integ/rga_integ_rsdec_arb.sv
 rtl/integ/rga_integ_rsdec_share.sv
+rtl/integ/rga_integ_fix_pick.sv
 rtl/integ/rga_integ_fix.sv

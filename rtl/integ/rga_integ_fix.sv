@@ -103,6 +103,9 @@ module rga_integ_fix
   fix_mask_t pending_b_q;
   fix_mask_t pending_a_next;
   fix_mask_t pending_b_next;
+  fix_mask_t blind_fail_hit;
+  fix_mask_t early_hit;
+  logic pending_b_set;
   fix_mask_t early_a_q;
   logic early_load;
   logic blind_device_valid_q;
@@ -114,8 +117,12 @@ module rga_integ_fix
 
   // Erasure issue: raw RAM read, then the decoder one cycle later
   logic erase_found;
+  logic erase_pass_b;
+  logic erase_free_s1;
   logic erase_issue;
   fix_pass_e erase_pass;
+  fix_mask_t erase_select_a;
+  fix_mask_t erase_select_b;
   fix_index_t erase_index;
   logic [RS_GROUP_WIDTH-1:0] erase_group;
   logic erase_valid_s1_q;
@@ -274,30 +281,23 @@ module rga_integ_fix
   );
 
   // Lowest pending codeword, hypothesis A first
-  always_comb begin
-    erase_found = 1'b0;
-    erase_pass  = PASS_ERASE_A;
-    erase_index = '0;
-    for (int index = FIX_MAX_CODEWORDS - 1; index >= 0; index--) begin
-      if (pending_b_q[index]) begin
-        erase_found = 1'b1;
-        erase_pass  = PASS_ERASE_B;
-        erase_index = fix_index_t'(index);
-      end
-    end
-    for (int index = FIX_MAX_CODEWORDS - 1; index >= 0; index--) begin
-      if (pending_a_q[index]) begin
-        erase_found = 1'b1;
-        erase_pass  = PASS_ERASE_A;
-        erase_index = fix_index_t'(index);
-      end
-    end
-  end
+  rga_integ_fix_pick pick (
+      .fix_pick_pending_a(pending_a_q),
+      .fix_pick_pending_b(pending_b_q),
+      .fix_pick_group(group_q),
+      .pick_fix_found(erase_found),
+      .pick_fix_pass_b(erase_pass_b),
+      .pick_fix_select_a(erase_select_a),
+      .pick_fix_select_b(erase_select_b),
+      .pick_fix_index(erase_index),
+      .pick_fix_group(erase_group)
+  );
 
-  assign erase_group = group_q[erase_index];
+  assign erase_pass = erase_pass_b ? PASS_ERASE_B : PASS_ERASE_A;
 
   // A stalled erasure keeps its RAM word, so the next one waits for it
-  assign erase_issue = erase_found && (!erase_valid_s1_q || rsdec_fix_ready);
+  assign erase_free_s1 = !erase_valid_s1_q || rsdec_fix_ready;
+  assign erase_issue = erase_found && erase_free_s1;
 
   // The raw copy serves the erasure issue, and the send or the preview walk.
   // The preview walk waits while an erasure issues or holds its word.
@@ -311,7 +311,7 @@ module rga_integ_fix
       erase_index_s1_q <= '0;
       erase_group_s1_q <= '0;
     end else begin
-      if (!erase_valid_s1_q || rsdec_fix_ready) begin
+      if (erase_free_s1) begin
         erase_valid_s1_q <= erase_issue;
       end
       if (erase_issue) begin
@@ -360,25 +360,21 @@ module rga_integ_fix
        (!hyp_set_q && erase_valid_q && (load_group_q == erase_device_q[DEVICE_WIDTH-1:1])));
 
   // Pending erasures: cleared when issued, set by a blind failure, an early
-  // load or a new round
+  // load or a new round. The issue clears through the one-hot pick, which
+  // keeps an index decode off the pick's loop.
+  assign pending_b_set = hyp_set_q ? hyp_b_valid_q : (!erase_valid_q && !blind_device_valid_q);
+
   always_comb begin
-    pending_a_next = pending_a_q;
-    pending_b_next = pending_b_q;
-    if (early_load) begin
-      pending_a_next[load_index_q] = 1'b1;
+    for (int index = 0; index < FIX_MAX_CODEWORDS; index++) begin
+      blind_fail_hit[index] = blind_out && dec_out_fail &&
+          (dec_out_side.index == fix_index_t'(index));
+      early_hit[index] = early_load && (load_index_q == fix_index_t'(index));
     end
-    if (erase_issue && (erase_pass == PASS_ERASE_A)) begin
-      pending_a_next[erase_index] = 1'b0;
-    end
-    if (erase_issue && (erase_pass == PASS_ERASE_B)) begin
-      pending_b_next[erase_index] = 1'b0;
-    end
-    if (blind_out && dec_out_fail) begin
-      pending_a_next[dec_out_side.index] = pending_a_next[dec_out_side.index] ||
-          !early_a_q[dec_out_side.index];
-      pending_b_next[dec_out_side.index] = hyp_set_q ? hyp_b_valid_q :
-          (!erase_valid_q && !blind_device_valid_q);
-    end
+    pending_a_next = ((pending_a_q | early_hit) &
+                      ~(erase_select_a & {FIX_MAX_CODEWORDS{erase_free_s1}})) |
+        (blind_fail_hit & ~early_a_q);
+    pending_b_next = (pending_b_q & ~(erase_select_b & {FIX_MAX_CODEWORDS{erase_free_s1}}) &
+                      ~blind_fail_hit) | (blind_fail_hit & {FIX_MAX_CODEWORDS{pending_b_set}});
   end
 
   // Decoder results
@@ -547,8 +543,7 @@ module rga_integ_fix
   assign send_step = (32'(out_count) + 32'(walk_valid_q)) < OUT_DEPTH;
   assign preview_walk = (phase_q == FIX_RUN) && preview_q && !round_q;
   assign walk_step = ((phase_q == FIX_RUN) && !checked_all_q && walk_ready &&
-                      (!preview_walk || (send_step && !erase_issue &&
-                                         !(erase_valid_s1_q && !rsdec_fix_ready)))) ||
+                      (!preview_walk || (send_step && erase_free_s1 && !erase_found))) ||
       ((phase_q == FIX_SEND) && send_step);
 
   always_ff @(posedge clk or negedge rst_n) begin

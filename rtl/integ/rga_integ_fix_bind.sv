@@ -12,5 +12,15 @@ bind rga_integ_fix rga_integ_fix_checker fix_checker (
     .fix_path_beat(fix_path_beat),
     .inflight_q(inflight_q),
     .out_push(out_push),
-    .out_ready(out_ready)
+    .out_ready(out_ready),
+    .pending_a_q(pending_a_q),
+    .pending_b_q(pending_b_q),
+    .group_q(group_q),
+    .erase_found(erase_found),
+    .erase_pass_b(erase_pass_b),
+    .erase_issue(erase_issue),
+    .erase_select_a(erase_select_a),
+    .erase_select_b(erase_select_b),
+    .erase_index(erase_index),
+    .erase_group(erase_group)
 );

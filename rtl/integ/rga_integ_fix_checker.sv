@@ -3,19 +3,29 @@ module rga_integ_fix_checker
   import rga_pkg::*;
   import rga_integ_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            path_fix_req_valid,
-    input logic            path_fix_req_ready,
-    input fix_req_t        path_fix_req,
-    input logic            path_fix_codeword_valid,
-    input logic            path_fix_codeword_ready,
-    input logic            fix_path_beat_valid,
-    input logic            fix_path_beat_ready,
-    input fix_beat_t       fix_path_beat,
-    input logic      [4:0] inflight_q,
-    input logic            out_push,
-    input logic            out_ready
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input logic                                                   path_fix_req_valid,
+    input logic                                                   path_fix_req_ready,
+    input fix_req_t                                               path_fix_req,
+    input logic                                                   path_fix_codeword_valid,
+    input logic                                                   path_fix_codeword_ready,
+    input logic                                                   fix_path_beat_valid,
+    input logic                                                   fix_path_beat_ready,
+    input fix_beat_t                                              fix_path_beat,
+    input logic       [                  4:0]                     inflight_q,
+    input logic                                                   out_push,
+    input logic                                                   out_ready,
+    input logic       [FIX_MAX_CODEWORDS-1:0]                     pending_a_q,
+    input logic       [FIX_MAX_CODEWORDS-1:0]                     pending_b_q,
+    input logic       [FIX_MAX_CODEWORDS-1:0][RS_GROUP_WIDTH-1:0] group_q,
+    input logic                                                   erase_found,
+    input logic                                                   erase_pass_b,
+    input logic                                                   erase_issue,
+    input logic       [FIX_MAX_CODEWORDS-1:0]                     erase_select_a,
+    input logic       [FIX_MAX_CODEWORDS-1:0]                     erase_select_b,
+    input fix_index_t                                             erase_index,
+    input logic       [   RS_GROUP_WIDTH-1:0]                     erase_group
 );
 
   function automatic int unsigned run_bytes(input fix_req_t req);
@@ -74,5 +84,33 @@ module rga_integ_fix_checker
 
   inflight_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(inflight_q) <= FIX_MAX_CODEWORDS);
+
+  // Erasure pick, against a two's-complement lowest set bit
+  logic [FIX_MAX_CODEWORDS-1:0] select;
+  logic [FIX_MAX_CODEWORDS-1:0] expect_select_a;
+  logic [FIX_MAX_CODEWORDS-1:0] expect_select_b;
+
+  assign select = erase_select_a | erase_select_b;
+  assign expect_select_a = pending_a_q & (~pending_a_q + 1'b1);
+  assign expect_select_b = (pending_a_q != '0) ? '0 : pending_b_q & (~pending_b_q + 1'b1);
+
+  pick_one_hot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      select
+  ) && (erase_found == (select != '0)));
+
+  pick_pending_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((erase_select_a & ~pending_a_q) == '0) && ((erase_select_b & ~pending_b_q) == '0));
+
+  // The lowest pending codeword of hypothesis A, else the lowest of B
+  pick_lowest_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (erase_select_a == expect_select_a) && (erase_select_b == expect_select_b));
+
+  pick_issue_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      erase_issue |-> (erase_pass_b ? pending_b_q[erase_index] : pending_a_q[erase_index]) &&
+      select[erase_index] && (erase_group == group_q[erase_index]));
 
 endmodule

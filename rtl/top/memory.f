@@ -38,6 +38,7 @@ rtl/integ/rga_integ_rsdec_forney.sv
 rtl/integ/rga_integ_rsdec.sv
 rtl/integ/rga_integ_rsdec_arb.sv
 rtl/integ/rga_integ_rsdec_share.sv
+rtl/integ/rga_integ_fix_pick.sv
 rtl/integ/rga_integ_fix.sv
 rtl/top/rga_top_memory_arb.sv
 rtl/top/rga_top_memory_jobs.sv
