@@ -164,24 +164,23 @@ Missed targets
        corner (``make synth`` on the Large build, ``make synth
        SYNTH_BUILD=SMALL`` on the Small one, Synthesis chapter, Results)
        ``rga_infl`` misses by 628.5 ps (622.2 on Small, 605 after its
-       next-job tables, ``make synth-unit-rga_infl``), ``rga_lzd`` by
-       517.9 ps and ``rga_integ_fix`` by 202.0 ps. ``rga_host_hazard``,
-       which missed by 42.0 ps in that run, now meets the period with
-       269.9 ps to spare on its own (``make synth-unit-rga_host_hazard``,
-       74,066 cells). The logic above the units misses by 162.7 ps on the Large
-       build and 145.2 ps on the Small one, on the hazard table's write and
-       victim readies. The Large run predates the dispatcher's hold
+       next-job tables, ``make synth-unit-rga_infl``) and ``rga_lzd`` by
+       517.9 ps. ``rga_host_hazard``, which missed by 42.0 ps in that run,
+       now meets the period with 269.9 ps to spare on its own (``make
+       synth-unit-rga_host_hazard``, 74,066 cells), and ``rga_integ_fix``
+       with 1,277.9 ps (``make synth-unit-rga_integ_fix``, 43,518 cells).
+       The logic above the units misses by 162.7 ps on the Large build and
+       145.2 ps on the Small one, on the hazard table's write and victim
+       readies. The Large run predates the dispatcher's hold
        register and also shows ``chan_integ_job`` into ``rga_integ_rd`` at
        -104.2 ps. Both decoder figures are from the third attempt at them.
      - In ``rga_lzd`` the worst paths are the pick's cursor loop, the
        fetch copies' read data to the sequence queue (-440 ps), the parse
        stage to the fetch copies' read addresses (-392) and the extension
        scan (-338). In ``rga_infl`` it is the decode loop from the bit
-       offset back to itself (67 levels). In ``rga_integ_fix`` two priority
-       loops over 66 codewords feed the erasure group select (75 levels),
-       where a find-first tree or a registered next index would do. The
-       ``chan_integ_job`` path needs its segment arithmetic computed in
-       ``rga_chan`` or a register after the slice's source select.
+       offset back to itself (67 levels). The ``chan_integ_job`` path
+       needs its segment arithmetic computed in ``rga_chan`` or a register
+       after the slice's source select.
    * - Units over their cell budget: ``rga_lzd`` 463,787 cells after
        buffering (411,886 before) against 200,000 (``make
        synth-unit-rga_lzd``), and ``rga_infl`` 165,544 cells for one lane
@@ -573,7 +572,7 @@ Weaknesses
    * - The error log's source field gives the stripe job kind.
      - The log takes what ``rga_integ_rd`` reports.
    * - Counted as lines that are neither blank nor comment, seven files are
-       past the split size of about 600 lines: ``rga_integ_fix.sv`` (825),
+       past the split size of about 600 lines: ``rga_integ_fix.sv`` (818),
        ``rga_infl_header.sv`` (730), ``rga_top_front.sv`` (725),
        ``rga_alloc.sv`` (648), ``rga_csr.sv`` (627) and
        ``rga_enc_hwrite.sv`` (612).

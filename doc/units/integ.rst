@@ -38,9 +38,10 @@ checks it.
        ``rga_integ_rd_report.sv``
      - Read side: beat queue, splitter, verdict release, decoder packer,
        job status and ECC-fetch requests
-   * - ``rga_integ_fix.sv``
+   * - ``rga_integ_fix.sv``, ``rga_integ_fix_pick.sv``
      - Correction of one failing segment: blind and erasure passes on the RS
-       decoder, device choice and the CRC recheck
+       decoder, device choice and the CRC recheck, and the pick of the next
+       erasure decode
    * - ``rga_integ_rsdec.sv``, ``rga_integ_rsdec_bm.sv``,
        ``rga_integ_rsdec_forney.sv``
      - RS decoder, its Berlekamp-Massey stages and the per-byte Forney
@@ -437,8 +438,10 @@ other.
 #. A codeword that fails blind goes back into the decoder with each
    hypothesis's device erased as soon as its blind result is out. These
    erasure decodes take the decoder port ahead of new arrivals, which wait
-   a cycle. An erasure decode that the shared decoder does not take at
-   once holds its RAM word, and the next one waits for it.
+   a cycle. They issue one a cycle while the decoder takes them, lowest
+   codeword first, with every pending codeword of the first hypothesis
+   ahead of the second. An erasure decode that the shared decoder does not
+   take at once holds its RAM word, and the next one waits for it.
 #. Each hypothesis has its own CRC recheck, which walks the run segment
    by segment. The codewords enter both checks in order, each once it is
    final: its blind result if that was clean or corrected, else its

@@ -275,9 +275,9 @@ resolutions and is 39,609 cells at +299 ps, and the Large
 ``rga_chan_dispatch`` with its hold register, park-room counters and
 backlog counters is 57,805 cells at +151.6 ps
 (``make synth-unit-rga_host_axi`` and ``make synth-unit-rga_chan_dispatch``).
-The ``rga_host_hazard`` rows give that unit's own run, which is the same
-on both builds, and the totals still count the 76,558 cells it had in the
-runs above.
+The ``rga_host_hazard`` and ``rga_integ_fix`` rows give those units' own
+runs, which are the same on both builds, and the totals still count the
+cells they had in the runs above (76,558 and 284,242 per instance).
 
 Large build
 ~~~~~~~~~~~
@@ -364,12 +364,12 @@ Large build
      - 16,788
      - 607.9
      - ``chan_integ_job[29]`` to ``job_fifo.slots[0][10]``
-   * - ``rga_integ_fix``
+   * - ``rga_integ_fix`` (``make synth-unit-rga_integ_fix``)
      - 8
-     - 284,242
-     - 39,877
-     - -202.0
-     - ``pending_b_q[64]`` to ``erase_group_s1_q[0]``
+     - 43,518
+     - 6,473
+     - 1,277.9
+     - ``pending_a_q[1]`` to ``raw_ram/ram_read_addr[0]``
    * - ``rga_lzd``
      - 8
      - 463,787
@@ -398,7 +398,7 @@ Large build
 Small build
 ~~~~~~~~~~~
 
-The rows of ``rga_chan``, ``rga_enc``, ``rga_integ_fix``, ``rga_integ_rd``, ``rga_integ_wr``, ``rga_lzc`` and
+The rows of ``rga_chan``, ``rga_enc``, ``rga_integ_rd``, ``rga_integ_wr``, ``rga_lzc`` and
 ``rga_lzd`` are the Large results, kept by the Small run. The
 ``rga_chan_dispatch`` row and the glue include the dispatcher's hold
 register, which the Large run predates.
@@ -485,12 +485,12 @@ register, which the Large run predates.
      - 16,788
      - 607.9
      - ``chan_integ_job[29]`` to ``job_fifo.slots[0][10]``
-   * - ``rga_integ_fix``
+   * - ``rga_integ_fix`` (``make synth-unit-rga_integ_fix``)
      - 4
-     - 284,242
-     - 39,877
-     - -202.0
-     - ``pending_b_q[64]`` to ``erase_group_s1_q[0]``
+     - 43,518
+     - 6,473
+     - 1,277.9
+     - ``pending_a_q[1]`` to ``raw_ram/ram_read_addr[0]``
    * - ``rga_lzd``
      - 4
      - 463,787
@@ -743,13 +743,6 @@ named, and the blocks the Small run kept have the same groups in both.
    sequence queue (-440 ps over 444 endpoints and -339 ps over 1,815), the
    parse stage to the fetch copies' read addresses (-392 ps) and the
    extension scan into ``parse.header_f`` (-364 ps).
-``rga_integ_fix``, -202 ps, from ``pending_b_q`` to ``erase_group_s1_q``, and -131 and -102 ps from ``pending_b_q`` to ``pending_b_q`` and ``pending_a_q``
-   The erasure issue picks the lowest pending codeword out of 66 with two
-   priority loops, hypothesis A over B, and then selects that codeword's
-   group, 75 levels in one cycle. The same pick clears the pending bits.
-   A find-first tree over the one-hot pending masks, or keeping the next
-   pending index in a register that is updated as bits clear, takes the
-   loops out of the cycle.
 Glue of ``rga_top``, -163 ps (Small -145 ps) over 3 endpoints, from ``u_front.hazard`` (``haz_host_write_ready``) to ``u_front.host``
    The hazard table's write ready settles late (it depends on the
    candidate placed in the same cycle), and the AXI unit decodes it before

@@ -89,6 +89,7 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Single-device fault, corrected Deflate-4K host read of line 35, cycles over the clean read (memory side, L = 40) | 111 (missed) | L + 48 = 88 | `make test-memory-fault-latency` |
 | Segment correction, 17 or 18 codewords, one failed device, request to last beat | 73 cycles | | `make test-integ` |
 | Shared RS decoder, Large build | 271,127 cells, worst slack +746 ps (replaces ten decoders, 2,125,153 cells fewer) | slack 150 ps | `make synth-unit-rga_integ_rsdec_share` |
+| Segment correction engine, Large build | 43,518 cells, worst slack +1,277.9 ps | slack 0 | `make synth-unit-rga_integ_fix` |
 | Shared RS decoder, longest wait for a grant | at most 16 cycles per other requester (160 Large, 96 Small); 31 measured against 48 with four requesters | bounded | `make test-integ` |
 | Read after a partial write of the page, line 63 | L + 65 cycles | L + 72 | `make test-top` |
 | 4 KB LZ4 output over the corpus | 1.115 times lz4's default | at most 1.15 | `make test-lzc-ratio` |
