@@ -165,6 +165,25 @@ Verification environment chapter and the known-issues list.
        and R cycles, as are the worst read of each mode and the writes
        accepted per cycle.
      - Loaded bound, R4, S5
+   * - ``top_loaded_one_subchannel``
+     - At init only subchannel 0 has a slab area, and pages of several
+       kinds are stored at ``MU_BLK`` 0. Two of them (43 and 51) hold bytes
+       7v with v geometric (each step up taken with probability 2/3),
+       which LZ4 barely compresses, and each must be stored as LZ4-4K with
+       44 or more data stripes on subchannel 0. The other slab areas are
+       then opened, and four LZ4-1K pages (2, 3, 4 and 9) and two raw pages
+       (6 and 8) are stored at ``MU_BLK`` 0xFFFF, where the allocator
+       chooses the subchannel. Page 20 is never written. Each read page is
+       read once so that its map line is cached. For 4,000 cycles 16 reads
+       stay outstanding, eight on random lines of pages 43 and 51 and eight
+       on the other pages, each with an ID that no open read holds, while
+       whole-line writes to random lines of pages 100 to 123 are offered
+       with probability one half in every cycle. The DRAM model answers in
+       exactly L without bank conflicts. At L = 40 and L = 120 every read
+       must return its data and stay within four times its mode's idle
+       bound. The late reads, the worst read of each mode and the writes
+       accepted per cycle are printed as in ``top_loaded_crowded``.
+     - Loaded bound, R4, S5
    * - ``top_flush_invalidate_idle``
      - A flush, which alone must leave every page written with its entry
        in DRAM, a second flush and an invalidate on an idle block.
@@ -506,8 +525,8 @@ Targets and how they are measured
    * - Loaded read
      - four times the idle bound
      - ``top_loaded_latency``, ``top_loaded_mixed``,
-       ``top_loaded_crowded`` and ``top_deflate_loaded`` on each shipped
-       build
+       ``top_loaded_crowded``, ``top_loaded_one_subchannel`` and
+       ``top_deflate_loaded`` on each shipped build
    * - Single-device fault
      - at most L + 48 extra, correct data
      - ``make test`` (``top_fault_latency``), and whole-slab faults in

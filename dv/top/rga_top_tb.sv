@@ -214,7 +214,8 @@ module rga_top_tb
     DDR_TRACE_OPEN,
     DDR_TRACE_CLOSE,
     DDR_DUMP,
-    DDR_LOG_STRIPE
+    DDR_LOG_STRIPE,
+    DDR_CONFLICT
   } ddr_op_e;
 
   typedef struct {
@@ -232,12 +233,14 @@ module rga_top_tb
   integer campaign_fd = 0;
   string run_name;
 
+  localparam int unsigned CONFLICT_CYCLES = 16;
+
   for (genvar s = 0; s < N_SUB; s++) begin : g_sub
     rga_ddr5_model #(
         .LATENCY(LATENCY),
         .BANKS(32),
         .COLUMN_BITS(0),
-        .CONFLICT_PENALTY(16),
+        .CONFLICT_PENALTY(CONFLICT_CYCLES),
         .BANK_BUSY(4),
         .JITTER(0),
         .READY_PERCENT(100),
@@ -275,6 +278,7 @@ module rga_top_tb
           DDR_ADD_ECC: u_model.add_ecc_region(stripe_addr_t'(request.value), request.extra);
           DDR_REMOVE_ECC: u_model.remove_ecc_region(stripe_addr_t'(request.value));
           DDR_CLEAR_COUNTERS: u_model.clear_counters();
+          DDR_CONFLICT: u_model.set_conflict_penalty(int'(request.value));
           DDR_TRACE_OPEN: u_model.open_trace($sformatf("%s.trace%0d", run_name, s));
           DDR_TRACE_CLOSE: u_model.close_trace();
           DDR_DUMP: u_model.dump_memory(dump_fd);
@@ -496,6 +500,7 @@ module rga_top_tb
       "top_fault_deflate4k": budget = 25_000;
       "top_fault_log_device": budget = 10_000;
       "top_loaded_crowded": budget = 60_000;
+      "top_loaded_one_subchannel": budget = 60_000;
       "top_fault_lz4k_tail": budget = 150_000;
       "top_fault_deflate4k_slab": budget = 120_000;
       default: budget = DEFAULT_BUDGET;

@@ -62,6 +62,7 @@ function automatic axi_id_t random_id(int unsigned ids = 16);
 endfunction
 
 localparam longint unsigned CAPACITY_TEST_STRIPES = 300;
+localparam longint unsigned WIDE_SLAB_STRIPES = 65536;
 localparam longint unsigned COMMAND_CYCLES = 400000;
 localparam longint unsigned MAP_SETS = CFG.map_entries / (MAP_ENTRIES_PER_STRIPE * MAP_WAYS);
 localparam longint unsigned DRAIN_LINES_PER_SET = 40;
@@ -141,7 +142,10 @@ task automatic drain();
   run_step(STEP_DRAIN);
 endtask
 
-// Start-up: READY, capacity and slab areas, init
+// Start-up: READY, capacity and slab areas, init. Subchannels from
+// startup_slab_areas on keep their reset limit of 0, so no slab area.
+int unsigned startup_slab_areas = N_SUB;
+
 task automatic startup(longint unsigned pages = HOST_PAGES,
                        longint unsigned slab_stripes = SLAB_STRIPES);
   run_step(STEP_STARTUP, pages, slab_stripes);
@@ -245,7 +249,7 @@ task automatic step_startup(longint unsigned pages, longint unsigned slab_stripe
   step_wait_status(STATUS_READY, 1'b1, READY_CYCLES, "start-up");
   if (pages != HOST_PAGES) reg_write(REG_HOST_PAGES, 32'(pages));
   slab_base = (pages + 4 * N_SUB - 1) / (4 * N_SUB);
-  for (int s = 0; s < N_SUB; s++)
+  for (int s = 0; s < startup_slab_areas; s++)
     reg_write(REG_SLAB_LIMIT + 12'(4 * s), 32'(slab_base + slab_stripes));
   step_command(CMD_INIT);
   step_wait_status(STATUS_INIT_DONE, 1'b1, 100000, "init");
@@ -1059,9 +1063,14 @@ initial begin
   // space, and a slab limit may only be raised once init has run. On the
   // shipped builds +PAGES keeps init short.
   if (!$value$plusargs("PAGES=%d", run_pages)) run_pages = HOST_PAGES;
-  startup(name == "top_axi_errors" ? run_pages / 2 : run_pages,
-          (name == "top_capacity_exhausted" || name == "top_flush_slab_full") ?
-              CAPACITY_TEST_STRIPES : SLAB_STRIPES);
+  if (name == "top_loaded_one_subchannel") begin
+    startup_slab_areas = 1;
+    startup(run_pages, WIDE_SLAB_STRIPES);
+  end else begin
+    startup(name == "top_axi_errors" ? run_pages / 2 : run_pages,
+            (name == "top_capacity_exhausted" || name == "top_flush_slab_full") ?
+                CAPACITY_TEST_STRIPES : SLAB_STRIPES);
+  end
   if (errors + u_apb.errors != 0) begin
     $display("%s: FAIL (start-up did not complete)", name);
     $fatal(1);
@@ -1123,6 +1132,7 @@ initial begin
     "top_fault_deflate4k": top_fault_deflate4k();
     "top_fault_log_device": top_fault_log_device();
     "top_loaded_crowded": top_loaded_crowded();
+    "top_loaded_one_subchannel": top_loaded_one_subchannel();
     "top_fault_lz4k_tail": top_fault_lz4k_tail();
     "top_fault_deflate4k_slab": top_fault_deflate4k_slab();
     "top_reset_alone": reset_test(1'b0, 1'b0);
@@ -1146,4 +1156,5 @@ end
 `include "rga_top_tests_mixed.svh"
 `include "rga_top_tests_fault_cases.svh"
 `include "rga_top_tests_crowd.svh"
+`include "rga_top_tests_crowd_area.svh"
 `include "rga_top_tests_fault_slab.svh"

@@ -102,77 +102,34 @@ function automatic string crowd_read_text(rga_read_txn txn, rga_mode_e mode);
   );
 endfunction
 
-// 16 reads kept outstanding for `window` cycles at one value of L, each
-// with an ID that no open read holds, while the write load runs. Cycles
-// are the host master's clock count, as are the AR and R stamps.
-task automatic crowd_loaded_reads(rga_crowd_set set, int unsigned latency, longint unsigned window);
+// Writes accepted between start and stop, as a rate
+function automatic void crowd_write_rate(string label, int unsigned latency, longint unsigned start,
+                                         longint unsigned stop);
+  longint unsigned accepted;
+  accepted = 0;
+  foreach (crowd_writes[i]) begin
+    if (crowd_writes[i].aw_cycle >= longint'(start) && crowd_writes[i].aw_cycle <= longint'(stop))
+      accepted++;
+  end
+  $display("figure: %s L=%0d: %0d writes accepted in %0d cycles (%0.3f a cycle, offered 0.5)",
+           label, latency, accepted, stop - start, real'(accepted) / real'(stop - start));
+  if (accepted == 0) fail($sformatf("%s: no write accepted at L %0d", label, latency));
+endfunction
+
+// Every read against four times its mode's idle bound, the worst read of
+// each mode, and reads of the four modes required
+function automatic void crowd_judge(string label, rga_read_txn measured[$], int unsigned latency);
   rga_mode_e required[4] = '{MODE_LZ4_4K, MODE_LZ4_1K, MODE_RAW, MODE_ZERO};
-  rga_read_txn measured[$];
-  rga_read_txn open_reads[$];
   rga_read_txn txn;
   rga_read_txn worst_read[rga_mode_e];
-  logic [15:0] busy_ids;
-  int unsigned id_start;
   int unsigned over;
-  axi_id_t id;
   longint worst[rga_mode_e];
   longint total[rga_mode_e];
   longint counted[rga_mode_e];
   rga_mode_e mode;
   longint cycles;
   longint bound;
-  longint unsigned start;
-  longint unsigned stop;
-  longint unsigned accepted;
-  longint unsigned offered_cycles;
 
-  set_latency(latency);
-  crowd_writes.delete();
-  crowd_load_on = 1'b1;
-  fork
-    crowd_write_load();
-  join_none
-  repeat (500) @(posedge clk);
-
-  // Measurement
-  start = u_axi.cycle;
-  while (u_axi.cycle < start + window) begin
-    for (int i = open_reads.size() - 1; i >= 0; i--) begin
-      if (open_reads[i].done) open_reads.delete(i);
-    end
-    if (u_axi.reads_outstanding + u_axi.requests.ar_queue.size() < 16) begin
-      busy_ids = '0;
-      foreach (open_reads[i]) busy_ids[4'(open_reads[i].id)] = 1'b1;
-      id_start = $urandom_range(15);
-      id = axi_id_t'(id_start);
-      for (int k = 15; k >= 0; k--) begin
-        if (!busy_ids[4'((id_start+k)%16)]) id = axi_id_t'((id_start + k) % 16);
-      end
-      txn = u_axi.read(line_addr(crowd_draw_page(set), $urandom_range(LINES_PER_PAGE - 1)), id);
-      measured.push_back(txn);
-      open_reads.push_back(txn);
-    end
-    @(posedge clk);
-  end
-  foreach (measured[i]) u_axi.wait_read(measured[i]);
-  stop = u_axi.cycle;
-  crowd_load_on = 1'b0;
-  wait fork;
-  u_axi.wait_all();
-
-  // Writes taken while reads were measured
-  accepted = 0;
-  foreach (crowd_writes[i]) begin
-    if (crowd_writes[i].aw_cycle >= longint'(start) && crowd_writes[i].aw_cycle <= longint'(stop))
-      accepted++;
-  end
-  offered_cycles = stop - start;
-  $display(
-      "figure: loaded crowded L=%0d: %0d writes accepted in %0d cycles (%0.3f a cycle, offered 0.5)",
-      latency, accepted, offered_cycles, real'(accepted) / real'(offered_cycles));
-  if (accepted == 0) fail($sformatf("loaded crowded: no write accepted at L %0d", latency));
-
-  // Every read against four times its mode's idle bound
   over = 0;
   foreach (measured[i]) begin
     txn = measured[i];
@@ -194,7 +151,8 @@ task automatic crowd_loaded_reads(rga_crowd_set set, int unsigned latency, longi
       over++;
       if (over <= CROWD_FAIL_LINES) begin
         fail($sformatf(
-             "loaded crowded L=%0d: read of %0d cycles, bound %0d: %s",
+             "%s L=%0d: read of %0d cycles, bound %0d: %s",
+             label,
              latency,
              cycles,
              bound,
@@ -207,24 +165,82 @@ task automatic crowd_loaded_reads(rga_crowd_set set, int unsigned latency, longi
   end
   if (over > CROWD_FAIL_LINES) begin
     fail($sformatf(
-         "loaded crowded L=%0d: %0d reads over their bound in all, %0d shown",
+         "%s L=%0d: %0d reads over their bound in all, %0d shown",
+         label,
          latency,
          over,
          CROWD_FAIL_LINES
          ));
   end
   foreach (counted[m]) begin
-    report_figure($sformatf("loaded crowded %s L=%0d", mode_name(m), latency), worst[m],
+    report_figure($sformatf("%s %s L=%0d", label, mode_name(m), latency), worst[m],
                   real'(total[m]) / real'(counted[m]), counted[m], 4 * idle_bound(m, latency));
-    $display("loaded crowded: worst %s read at L %0d: %s", mode_name(m), latency, crowd_read_text(
+    $display("%s: worst %s read at L %0d: %s", label, mode_name(m), latency, crowd_read_text(
              worst_read[m], m));
   end
   foreach (required[r]) begin
     if (!counted.exists(required[r])) begin
-      fail($sformatf("loaded crowded: no %s read measured at L %0d", mode_name(required[r]), latency
-           ));
+      fail($sformatf("%s: no %s read measured at L %0d", label, mode_name(required[r]), latency));
     end
   end
+endfunction
+
+// A random ID among those that no open read holds
+function automatic axi_id_t crowd_free_id(logic [15:0] busy_ids);
+  int unsigned first;
+  axi_id_t id;
+  first = $urandom_range(15);
+  id = axi_id_t'(first);
+  for (int k = 15; k >= 0; k--) begin
+    if (!busy_ids[4'((first+k)%16)]) id = axi_id_t'((first + k) % 16);
+  end
+  return id;
+endfunction
+
+// 16 reads kept outstanding for `window` cycles at one value of L, each
+// with an ID that no open read holds, while the write load runs. Cycles
+// are the host master's clock count, as are the AR and R stamps.
+task automatic crowd_loaded_reads(rga_crowd_set set, int unsigned latency, longint unsigned window);
+  rga_read_txn measured[$];
+  rga_read_txn open_reads[$];
+  rga_read_txn txn;
+  logic [15:0] busy_ids;
+  axi_id_t id;
+  longint unsigned start;
+  longint unsigned stop;
+
+  set_latency(latency);
+  crowd_writes.delete();
+  crowd_load_on = 1'b1;
+  fork
+    crowd_write_load();
+  join_none
+  repeat (500) @(posedge clk);
+
+  // Measurement
+  start = u_axi.cycle;
+  while (u_axi.cycle < start + window) begin
+    for (int i = open_reads.size() - 1; i >= 0; i--) begin
+      if (open_reads[i].done) open_reads.delete(i);
+    end
+    if (u_axi.reads_outstanding + u_axi.requests.ar_queue.size() < 16) begin
+      busy_ids = '0;
+      foreach (open_reads[i]) busy_ids[4'(open_reads[i].id)] = 1'b1;
+      id  = crowd_free_id(busy_ids);
+      txn = u_axi.read(line_addr(crowd_draw_page(set), $urandom_range(LINES_PER_PAGE - 1)), id);
+      measured.push_back(txn);
+      open_reads.push_back(txn);
+    end
+    @(posedge clk);
+  end
+  foreach (measured[i]) u_axi.wait_read(measured[i]);
+  stop = u_axi.cycle;
+  crowd_load_on = 1'b0;
+  wait fork;
+  u_axi.wait_all();
+
+  crowd_write_rate("loaded crowded", latency, start, stop);
+  crowd_judge("loaded crowded", measured, latency);
 endtask
 
 // Candidates of each mode are stored, and the read set is taken from

@@ -67,6 +67,10 @@ TOP_FAULTED_TESTS += top_poison_raw_convert
 # Loaded reads crowding one subchannel, and one device failed in every
 # stripe of a large LZ4-4K or a Deflate-4K slab
 TOP_OTHER_TESTS += top_loaded_crowded top_fault_lz4k_tail top_fault_deflate4k_slab
+
+# Loaded reads on two large LZ4-4K pages stored while one subchannel alone
+# had a slab area (+PAGES=256 on the shipped builds)
+TOP_OTHER_TESTS += top_loaded_one_subchannel
 TOP_FAULT_TESTS += top_fault_lz4k_tail top_fault_deflate4k_slab
 TOP_FAULTED_TESTS += top_fault_lz4k_tail top_fault_deflate4k_slab
 
