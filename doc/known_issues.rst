@@ -283,6 +283,24 @@ Missed targets
        to lie on that path are read-side integrity, which takes at most 64
        bytes a cycle (entry above), and an LZ4 job holding its decoder
        until its chunk's last beat, even after its line has left.
+   * - ``top_loaded_one_subchannel`` fails on the Small build on its
+       LZ4-4K bound in two of three seeds (``make
+       top-run-top_loaded_one_subchannel TOP_BUILD=SMALL
+       TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=256``, seeds 1 to 3).
+       Pages 43 and 51 are stored while subchannel 0 alone has a slab area,
+       as LZ4-4K slabs of 48 data stripes there, and half of the 16
+       outstanding reads go to them, with the DRAM model at exactly L.
+       The worst LZ4-4K read took 983 cycles at L = 40 against 832 and
+       1,281 at L = 120 against 1,152 (seed 2), and 890 at L = 40 (seed 3).
+       Seed 1 met both (774 and 1,130). LZ4-1K, raw and zero reads met
+       their bounds in every run, LZ4-1K at worst 329 and 567 cycles. The
+       Large build passes at the same seeds (worst LZ4-4K 624 and 884).
+     - Not traced. As in ``top_loaded_crowded`` (entry above), the late
+       reads are the crowded subchannel's own. Eight 48-stripe jobs take
+       about 430 cycles of its stripe port at 8 beats in 9 cycles, so the
+       port's rate alone does not account for the miss. The failing runs'
+       dumps passed ``dv/ref/rga_check.py`` run by hand without
+       ``--require-modes``.
    * - On the reduced build (seeds 1 to 3) ``top_loaded_crowded`` stops on
        the 20,000-cycle age limit that the test sets, at cycle 28,672, on a
        write (138 writes and no read open), before it prints a figure
