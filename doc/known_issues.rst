@@ -271,17 +271,17 @@ Missed targets
        build. Every LZ4-1K, raw and zero read met its bound: LZ4-1K at
        worst 331 and 351 cycles on the Small build and 109 and 337 on the
        Large one.
-     - The LZ4 slot queues and the dispatcher's backlog rule (Memory side
-       chapter, chan unit chapter) took the worst LZ4-4K read from 1,335
-       to 909 cycles on the Small build and from 1,223 to 851 on the Large
-       one, and the worst LZ4-1K read of another subchannel from 512 to 331
-       and from 713 to 109. The remaining miss is on the crowded
-       subchannel's own reads and has not been traced. Their mean latency is
-       close to the worst, so it is a matter of that subchannel's
-       throughput for 40-stripe jobs rather than of order. Two limits known
-       to lie on that path are read-side integrity, which takes at most 64
-       bytes a cycle (entry above), and an LZ4 job holding its decoder
-       until its chunk's last beat, even after its line has left.
+     - The crowded subchannel's stripe port runs at about three quarters
+       of its rate. A traced run of the case below at L = 40 shows why. A
+       free decoder takes a job of that subchannel behind up to L - L/8 +
+       48 stripes of backlog and sits idle until they have gone, about 130
+       cycles plus L. A busy decoder can queue a read only while the
+       subchannel's 64-stripe park buffer has room for all of its stripes,
+       and one LZ4-4K job of 40 to 48 stripes fills it, so only one such
+       read per subchannel overlaps its fetch with another job's decode.
+       The port passed 0.65 stripes a cycle against 0.89 while reads of the
+       subchannel waited in the pool, and the decoders waited for beats in
+       most of their cycles.
    * - ``top_loaded_one_subchannel`` fails on the Small build on its
        LZ4-4K bound in two of three seeds (``make
        top-run-top_loaded_one_subchannel TOP_BUILD=SMALL
@@ -294,12 +294,9 @@ Missed targets
        Seed 1 met both (774 and 1,130). LZ4-1K, raw and zero reads met
        their bounds in every run, LZ4-1K at worst 329 and 567 cycles. The
        Large build passes at the same seeds (worst LZ4-4K 624 and 884).
-     - Not traced. As in ``top_loaded_crowded`` (entry above), the late
-       reads are the crowded subchannel's own. Eight 48-stripe jobs take
-       about 430 cycles of its stripe port at 8 beats in 9 cycles, so the
-       port's rate alone does not account for the miss. The failing runs'
-       dumps passed ``dv/ref/rga_check.py`` run by hand without
-       ``--require-modes``.
+     - The same cause as ``top_loaded_crowded`` (entry above). The
+       failing runs' dumps passed ``dv/ref/rga_check.py`` run by hand
+       without ``--require-modes``.
    * - On the reduced build (seeds 1 to 3) ``top_loaded_crowded`` stops on
        the 20,000-cycle age limit that the test sets, at cycle 28,672, on a
        write (138 writes and no read open), before it prints a figure
