@@ -271,17 +271,19 @@ Missed targets
        build. Every LZ4-1K, raw and zero read met its bound: LZ4-1K at
        worst 331 and 351 cycles on the Small build and 109 and 337 on the
        Large one.
-     - The crowded subchannel's stripe port runs at about three quarters
-       of its rate. A traced run of the case below at L = 40 shows why. A
-       free decoder takes a job of that subchannel behind up to L - L/8 +
-       48 stripes of backlog and sits idle until they have gone, about 130
-       cycles plus L. A busy decoder can queue a read only while the
-       subchannel's 64-stripe park buffer has room for all of its stripes,
-       and one LZ4-4K job of 40 to 48 stripes fills it, so only one such
-       read per subchannel overlaps its fetch with another job's decode.
-       The port passed 0.65 stripes a cycle against 0.89 while reads of the
-       subchannel waited in the pool, and the decoders waited for beats in
-       most of their cycles.
+     - Two limits were traced with the load trace on the Small build
+       (seed 1). At L = 40 the crowded subchannel's read-side integrity
+       sends a decoder beat in 88 to 100 % of cycles, so its output of 64
+       bytes a cycle sets the pace, about 53 cycles for each 40-stripe job.
+       The test draws every read at random, so up to 15 of the 16 can be
+       reads of the two crowded pages, and a read can find about 800
+       cycles of their work ahead of it. At L = 120 the scheduler output
+       is empty about half of the time while more than 150 stripes are
+       still to come, because the 64 host ring slots of ``rga_chan`` allow
+       only about 0.5 stripes a cycle for round trips near 135 cycles. A
+       Small build with 128 slots met the L = 120 bound (898 cycles) but
+       lowered ``make test-chan``'s port rate from 0.875 to 0.820 against
+       its 95 % check, not traced yet.
    * - ``top_loaded_one_subchannel`` fails on the Small build on its
        LZ4-4K bound in two of three seeds (``make
        top-run-top_loaded_one_subchannel TOP_BUILD=SMALL
@@ -294,8 +296,12 @@ Missed targets
        Seed 1 met both (774 and 1,130). LZ4-1K, raw and zero reads met
        their bounds in every run, LZ4-1K at worst 329 and 567 cycles. The
        Large build passes at the same seeds (worst LZ4-4K 624 and 884).
-     - The same cause as ``top_loaded_crowded`` (entry above). The
-       failing runs' dumps passed ``dv/ref/rga_check.py`` run by hand
+     - Not traced on its own. In a run of this case at L = 40 the crowded
+       subchannel's port passed 0.65 stripes a cycle against 0.89, while
+       its reads waited in the pool and the decoders waited for beats in
+       most of their cycles. A Small build with 128 host ring slots in
+       ``rga_chan`` (entry above) met both bounds at seed 1 (775 and 780).
+       The failing runs' dumps passed ``dv/ref/rga_check.py`` run by hand
        without ``--require-modes``.
    * - On the reduced build (seeds 1 to 3) ``top_loaded_crowded`` stops on
        the 20,000-cycle age limit that the test sets, at cycle 28,672, on a
