@@ -358,6 +358,18 @@ Weaknesses
 
    * - Issue
      - Reason
+   * - When a second device fails inside one codeword of a named device's
+       segment, so that the job is corrected, retried and poisoned, the
+       correction of the run was seen logged twice at the same stripe, and
+       ``ERR_CORRECTED`` rose by 58 against 40 for the named device alone
+       (Small build, a run outside the suite).
+     - Not checked by any test. It may be the second correction after the
+       retry, which the Interface chapter's rule of one entry per corrected
+       run does not cover.
+   * - ``top_fault_device_sweep`` draws no part of its stimulus from the
+       seed, so its seeds 2 and 3 repeat seed 1.
+     - The sweep covers every device in order by design, and no random
+       variant of it exists.
    * - A top-level run that fails is not checked by ``dv/ref/rga_check.py``,
        because ``top-run-<test>`` runs the checker only after the
        testbench passes, and the mode monitor writes its records in a
