@@ -1450,9 +1450,9 @@ A clean clone of the tree ran ``.ci/run`` pinned to two cores
 input, while other builds used the remaining six cores. The whole run,
 lint, elab, ``make test`` (24 passed, 0 failed, and
 ``test-memory-crowded`` known failing) and ``make mutants`` (29 passed, 0
-failed), took 2,359 seconds (39 minutes) against the target of 60.
-``test-top-small`` took 1,351 seconds of that, ``test-memory`` 214 and
-the Verilator lint of the Large ``rga_top`` 256. Each mutant copy is
+failed), took 2,798 seconds (47 minutes) against the target of 60.
+``test-top-small`` took 1,585 seconds of that, ``test-memory`` 264 and
+the Verilator lint of the Large ``rga_top`` 342. Each mutant copy is
 deleted as soon as its mutant is judged, because the copies once held
 5.7 GB of build files.
 
