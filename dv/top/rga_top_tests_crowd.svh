@@ -197,6 +197,26 @@ function automatic axi_id_t crowd_free_id(logic [15:0] busy_ids);
   return id;
 endfunction
 
+// Write load on at one value of L. The load runs as a child of the
+// calling process, so crowd_load_end must be called from the same one.
+task automatic crowd_load_begin(int unsigned latency);
+  set_latency(latency);
+  crowd_writes.delete();
+  crowd_load_on = 1'b1;
+  fork
+    crowd_write_load();
+  join_none
+endtask
+
+// Every measured read done, the cycle then, and the write load drained
+task automatic crowd_load_end(rga_read_txn measured[$], output longint unsigned stop);
+  foreach (measured[i]) u_axi.wait_read(measured[i]);
+  stop = u_axi.cycle;
+  crowd_load_on = 1'b0;
+  wait fork;
+  u_axi.wait_all();
+endtask
+
 // 16 reads kept outstanding for `window` cycles at one value of L, each
 // with an ID that no open read holds, while the write load runs. Cycles
 // are the host master's clock count, as are the AR and R stamps.
@@ -209,12 +229,7 @@ task automatic crowd_loaded_reads(rga_crowd_set set, int unsigned latency, longi
   longint unsigned start;
   longint unsigned stop;
 
-  set_latency(latency);
-  crowd_writes.delete();
-  crowd_load_on = 1'b1;
-  fork
-    crowd_write_load();
-  join_none
+  crowd_load_begin(latency);
   repeat (500) @(posedge clk);
 
   // Measurement
@@ -233,12 +248,7 @@ task automatic crowd_loaded_reads(rga_crowd_set set, int unsigned latency, longi
     end
     @(posedge clk);
   end
-  foreach (measured[i]) u_axi.wait_read(measured[i]);
-  stop = u_axi.cycle;
-  crowd_load_on = 1'b0;
-  wait fork;
-  u_axi.wait_all();
-
+  crowd_load_end(measured, stop);
   crowd_write_rate("loaded crowded", latency, start, stop);
   crowd_judge("loaded crowded", measured, latency);
 endtask

@@ -52,13 +52,20 @@ task automatic area_write_page(longint unsigned page, area_image_e kind, int uns
   end
 endtask
 
-function automatic void area_check_mode(longint unsigned page, rga_mode_e wanted);
+// The page's map entry, with its layout printed
+function automatic map_entry_t area_show_page(longint unsigned page);
   map_entry_t entry;
   entry = entry_of(page);
   $display(
       "loaded one subchannel: page %0d stored as %s, class %0d, %0d data stripes, subchannel %0d",
       page, mode_name(entry.mode), entry.slab_class,
       (entry.mode == MODE_ZERO) ? 0 : data_stripe_count(entry), entry.sub);
+  return entry;
+endfunction
+
+function automatic void area_check_mode(longint unsigned page, rga_mode_e wanted);
+  map_entry_t entry;
+  entry = area_show_page(page);
   if (entry.mode != wanted) begin
     fail($sformatf(
          "loaded one subchannel: page %0d stored as %s, the test needs %s",
@@ -113,11 +120,8 @@ task automatic area_store();
 
   // Layout of the large pages
   foreach (ONE_SUB_LARGE_PAGES[i]) begin
-    entry   = entry_of(ONE_SUB_LARGE_PAGES[i]);
+    entry   = area_show_page(ONE_SUB_LARGE_PAGES[i]);
     stripes = (entry.mode == MODE_ZERO) ? 0 : data_stripe_count(entry);
-    $display(
-        "loaded one subchannel: page %0d stored as %s, class %0d, %0d data stripes, subchannel %0d",
-        ONE_SUB_LARGE_PAGES[i], mode_name(entry.mode), entry.slab_class, stripes, entry.sub);
     if (entry.mode != MODE_LZ4_4K || entry.sub != 0 || stripes < ONE_SUB_MIN_STRIPES) begin
       fail($sformatf(
            "loaded one subchannel: page %0d must be LZ4-4K with %0d or more data stripes on subchannel 0, and is %s with %0d on subchannel %0d",
@@ -165,12 +169,7 @@ task automatic area_loaded_reads(int unsigned latency, longint unsigned window);
   longint unsigned page;
   bit large_half;
 
-  set_latency(latency);
-  crowd_writes.delete();
-  crowd_load_on = 1'b1;
-  fork
-    crowd_write_load();
-  join_none
+  crowd_load_begin(latency);
 
   // Measurement
   start = u_axi.cycle;
@@ -193,12 +192,7 @@ task automatic area_loaded_reads(int unsigned latency, longint unsigned window);
     end
     @(posedge clk);
   end
-  foreach (measured[i]) u_axi.wait_read(measured[i]);
-  stop = u_axi.cycle;
-  crowd_load_on = 1'b0;
-  wait fork;
-  u_axi.wait_all();
-
+  crowd_load_end(measured, stop);
   crowd_write_rate("loaded one subchannel", latency, start, stop);
   crowd_judge("loaded one subchannel", measured, latency);
 endtask
