@@ -150,20 +150,35 @@ Verification environment chapter and the known-issues list.
        reported only), and the writes accepted per cycle are printed.
      - Loaded bound, R4, S5
    * - ``top_loaded_crowded``
-     - 16 reads outstanding, each with an ID that no open read holds, half
-       of them to one or two LZ4-4K pages of 34 or more data stripes on one
-       subchannel and the rest to LZ4-1K and raw pages on the other
-       subchannels and to a page never written. The subchannel of a slab
-       is free, so candidates of each mode are stored first and the read
-       set is taken from their map entries, with the subchannel that holds
-       the most large LZ4-4K slabs as the crowded one. Whole-line writes
-       to random lines of 24 other pages are offered with probability one
-       half in every cycle, and RREADY stays high. At L = 40 and L = 120
-       every read must stay within four times its mode's idle bound, and
-       reads of all four modes and some writes must be measured. The
-       first 32 late reads are printed with their ID, page, line, mode, AR
-       and R cycles, as are the worst read of each mode and the writes
-       accepted per cycle.
+     - 16 reads outstanding, each with an ID that no open read holds.
+       Eight of them go to random lines of one or two LZ4-4K pages of 34 or
+       more data stripes on one subchannel, and eight to LZ4-1K and raw
+       pages on the other subchannels and to a page never written, drawn
+       in 4:3:1 by mode. A read that completes is replaced in its own half
+       in the next cycle. The subchannel of a slab is free, so candidates
+       of each mode are stored first and the read set is taken from their
+       map entries, with the subchannel that holds the most large LZ4-4K
+       slabs as the crowded one. Whole-line writes to random lines of 24
+       other pages are offered with probability one half in every cycle
+       from 500 cycles before the 3,000 measured ones, and RREADY stays
+       high. At L = 40 and L = 120 every read must stay within four times
+       its mode's idle bound, and reads of all four modes and some writes
+       must be measured. The first 32 late reads fail the run and the rest
+       are listed. Each late read and the worst LZ4-4K read are printed
+       with their ID, page, line, mode, AR and R cycles, and with the
+       reads of the crowded pages still open when their AR was sent and
+       the data stripes of those reads, so that a miss can be set against
+       the crowded port's 8 stripes in 9 cycles. The worst read of each
+       mode, the most crowded reads and stripes open at a late read's AR
+       and the writes accepted per cycle are printed too.
+     - Loaded bound, R4, S5
+   * - ``top_loaded_crowded_drawn``
+     - The read set, write load, checks and printout of
+       ``top_loaded_crowded``, but the page of every new read is drawn at
+       random: a crowded page in 8 draws of 16, an LZ4-1K page in 4, a raw
+       page in 3 and the zero page in 1. The crowded reads are the slow
+       ones, so they stay open longer and gather, and up to 15 of the 16
+       open reads can be on the crowded pages.
      - Loaded bound, R4, S5
    * - ``top_loaded_one_subchannel``
      - At init only subchannel 0 has a slab area, and pages of several
@@ -525,8 +540,9 @@ Targets and how they are measured
    * - Loaded read
      - four times the idle bound
      - ``top_loaded_latency``, ``top_loaded_mixed``,
-       ``top_loaded_crowded``, ``top_loaded_one_subchannel`` and
-       ``top_deflate_loaded`` on each shipped build
+       ``top_loaded_crowded``, ``top_loaded_crowded_drawn``,
+       ``top_loaded_one_subchannel`` and ``top_deflate_loaded`` on each
+       shipped build
    * - Single-device fault
      - at most L + 48 extra, correct data
      - ``make test`` (``top_fault_latency``), and whole-slab faults in

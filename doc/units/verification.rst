@@ -551,11 +551,16 @@ write.
      - Device 1 flipped in every stripe of a raw page's slab, lines 22 and
        40 read, and the correction's log entry must name device 1
    * - ``top_loaded_crowded``
-     - 16 reads outstanding, half of them over one or two LZ4-4K pages of
-       34 or more data stripes on one subchannel and the rest over LZ4-1K
-       and raw pages of the others and a zero page, with whole-line writes
-       offered at half the host bandwidth, at L = 40 and L = 120
-       (``+CROWD_CYCLES``, default 3000, sets the measured cycles)
+     - 16 reads outstanding, 8 over one or two LZ4-4K pages of 34 or more
+       data stripes on one subchannel and 8 over LZ4-1K and raw pages of
+       the others and a zero page, with whole-line writes offered at half
+       the host bandwidth, at L = 40 and L = 120 (``+CROWD_CYCLES``,
+       default 3000, sets the measured cycles). Late reads are printed
+       with the crowded reads open at their AR and those reads' data
+       stripes.
+   * - ``top_loaded_crowded_drawn``
+     - The same, but every new read's page is drawn at random, a crowded
+       one in 8 draws of 16
    * - ``top_fault_lz4k_tail``
      - Each device failed in every stripe of a large LZ4-4K slab, not
        named and then named, lines 63, 62, 58, 50 and 41 read clean and
@@ -949,12 +954,56 @@ TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``, and likewise with
 
 * ``top_loaded_latency``, ``top_loaded_mixed``, ``top_idle_latency``
   and the CI set pass on both builds.
-* ``top_loaded_crowded`` fails on both builds on its LZ4-4K reads, and
+* ``top_loaded_crowded_drawn`` fails on both builds on its LZ4-4K reads, and
   ``top_fault_lz4k_tail`` and ``top_fault_deflate4k_slab`` on every
   faulted read, with every read returning the model's data. The
   known-issues list gives the figures. A failing run stops before the
   mode records are written, so ``dv/ref/rga_check.py`` was run by hand on
   the first runs' dumps without ``--require-modes``, and it passed.
+
+The two crowded tests were run on the Small build at 4096 pages, seeds 1
+to 3 (``make top-run-top_loaded_crowded`` and
+``make top-run-top_loaded_crowded_drawn`` with ``TOP_BUILD=SMALL
+TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``). The table gives
+the worst and mean LZ4-4K read. With 8 reads held on the crowded pages,
+every worst LZ4-4K read found the other 7 open at its AR, with 268 to
+276 data stripes. In the drawn test 12 to 15 reads of the crowded pages
+were open at the AR of each late read, with 466 to 590 data stripes,
+which the crowded port needs 525 to 664 cycles to pass at 8 stripes in
+9 cycles. Every LZ4-1K, raw and zero read met its bound in both tests.
+
+.. list-table:: Crowded LZ4-4K reads, Small build, worst and mean (cycles)
+   :header-rows: 1
+   :widths: 34 11 22 22
+
+   * - Test
+     - Seed
+     - L = 40 (bound 832)
+     - L = 120 (bound 1,152)
+   * - ``top_loaded_crowded``
+     - 1
+     - 666, 478
+     - 1,049, 724
+   * - ``top_loaded_crowded``
+     - 2
+     - 661, 512
+     - 860, 692
+   * - ``top_loaded_crowded``
+     - 3
+     - 644, 499
+     - 921, 684
+   * - ``top_loaded_crowded_drawn``
+     - 1
+     - 909 (missed), 682
+     - 1,270 (missed), 946
+   * - ``top_loaded_crowded_drawn``
+     - 2
+     - 943 (missed), 679
+     - 1,197 (missed), 939
+   * - ``top_loaded_crowded_drawn``
+     - 3
+     - 892 (missed), 656
+     - 1,260 (missed), 952
 
 With the age limit back, every test of ``make test-top-all`` was run on
 the reduced build at seed 1 (``make top-run-<test>``, two at a time),

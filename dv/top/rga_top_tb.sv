@@ -500,6 +500,7 @@ module rga_top_tb
       "top_fault_deflate4k": budget = 25_000;
       "top_fault_log_device": budget = 10_000;
       "top_loaded_crowded": budget = 60_000;
+      "top_loaded_crowded_drawn": budget = 60_000;
       "top_loaded_one_subchannel": budget = 60_000;
       "top_fault_lz4k_tail": budget = 150_000;
       "top_fault_deflate4k_slab": budget = 120_000;

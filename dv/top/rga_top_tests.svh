@@ -1132,6 +1132,7 @@ initial begin
     "top_fault_deflate4k": top_fault_deflate4k();
     "top_fault_log_device": top_fault_log_device();
     "top_loaded_crowded": top_loaded_crowded();
+    "top_loaded_crowded_drawn": top_loaded_crowded_drawn();
     "top_loaded_one_subchannel": top_loaded_one_subchannel();
     "top_fault_lz4k_tail": top_fault_lz4k_tail();
     "top_fault_deflate4k_slab": top_fault_deflate4k_slab();

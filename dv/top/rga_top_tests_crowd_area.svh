@@ -8,7 +8,6 @@ localparam longint unsigned ONE_SUB_RAW_PAGES[2] = '{6, 8};
 localparam longint unsigned ONE_SUB_ZERO_PAGE = 20;
 localparam longint unsigned ONE_SUB_OTHER_PAGES[7] = '{2, 3, 4, 6, 8, 9, 20};
 localparam longint unsigned ONE_SUB_MIN_STRIPES = 44;
-localparam int unsigned ONE_SUB_HALF = 8;
 
 typedef enum int {
   AREA_WORDS,
@@ -154,49 +153,6 @@ task automatic area_store();
   area_check_mode(ONE_SUB_ZERO_PAGE, MODE_ZERO);
 endtask
 
-// 16 reads outstanding for `window` cycles at one value of L, half of them
-// on the two large pages and half on the others, every open read with its
-// own ID, while the write load runs. Cycles are the host master's.
-task automatic area_loaded_reads(int unsigned latency, longint unsigned window);
-  rga_read_txn measured[$];
-  rga_read_txn large_open[$];
-  rga_read_txn other_open[$];
-  rga_read_txn txn;
-  logic [15:0] busy_ids;
-  axi_id_t id;
-  longint unsigned start;
-  longint unsigned stop;
-  longint unsigned page;
-  bit large_half;
-
-  crowd_load_begin(latency);
-
-  // Measurement
-  start = u_axi.cycle;
-  while (u_axi.cycle < start + window) begin
-    for (int i = large_open.size() - 1; i >= 0; i--) if (large_open[i].done) large_open.delete(i);
-    for (int i = other_open.size() - 1; i >= 0; i--) if (other_open[i].done) other_open.delete(i);
-    for (int half = 0; half < 2; half++) begin
-      large_half = (half == 0);
-      if ((large_half ? large_open.size() : other_open.size()) >= ONE_SUB_HALF) continue;
-      busy_ids = '0;
-      foreach (large_open[i]) busy_ids[4'(large_open[i].id)] = 1'b1;
-      foreach (other_open[i]) busy_ids[4'(other_open[i].id)] = 1'b1;
-      id = crowd_free_id(busy_ids);
-      page = large_half ? ONE_SUB_LARGE_PAGES[$urandom_range(1)] :
-          ONE_SUB_OTHER_PAGES[$urandom_range(6)];
-      txn = u_axi.read(line_addr(page, $urandom_range(LINES_PER_PAGE - 1)), id);
-      measured.push_back(txn);
-      if (large_half) large_open.push_back(txn);
-      else other_open.push_back(txn);
-    end
-    @(posedge clk);
-  end
-  crowd_load_end(measured, stop);
-  crowd_write_rate("loaded one subchannel", latency, start, stop);
-  crowd_judge("loaded one subchannel", measured, latency);
-endtask
-
 // Two large LZ4-4K pages on subchannel 0 and six small pages and a zero
 // page, read 8 and 8 at a time while whole-line writes to pages 100 to
 // 123 are offered at half the host bandwidth, at L = 40 and L = 120
@@ -207,6 +163,7 @@ task automatic top_loaded_one_subchannel();
   int latencies[2] = '{40, 120};
   longint unsigned window;
   longint unsigned saved_age;
+  rga_crowd_set set;
   if (!$value$plusargs("AREA_CYCLES=%d", window)) window = 4000;
   if (host_pages < CROWD_WRITE_FIRST + CROWD_WRITE_PAGES) begin
     fail($sformatf(
@@ -218,6 +175,10 @@ task automatic top_loaded_one_subchannel();
   end
   area_store();
   if (errors != 0) return;
+  set = new();
+  set.crowded = 0;
+  foreach (ONE_SUB_LARGE_PAGES[i]) set.far_pages.push_back(ONE_SUB_LARGE_PAGES[i]);
+  foreach (ONE_SUB_OTHER_PAGES[i]) set.other_pages.push_back(ONE_SUB_OTHER_PAGES[i]);
 
   // One read of each page caches its map line
   foreach (ONE_SUB_LARGE_PAGES[i])
@@ -230,7 +191,7 @@ task automatic top_loaded_one_subchannel();
   saved_age = u_axi.age_cycles;
   u_axi.age_cycles = 20000;
   ddr_post_all(DDR_CONFLICT, 0);
-  foreach (latencies[l]) area_loaded_reads(latencies[l], window);
+  foreach (latencies[l]) crowd_split_reads("loaded one subchannel", set, latencies[l], window, 0);
   ddr_post_all(DDR_CONFLICT, CONFLICT_CYCLES);
   u_axi.age_cycles = saved_age;
   set_latency(LATENCY);

@@ -64,9 +64,10 @@ TOP_PAGE_OP_TESTS := top_zero_range_evict_race top_poison_raw_convert top_free_s
 TOP_OTHER_TESTS += $(TOP_PAGE_OP_TESTS)
 TOP_FAULTED_TESTS += top_poison_raw_convert
 
-# Loaded reads crowding one subchannel, and one device failed in every
-# stripe of a large LZ4-4K or a Deflate-4K slab
-TOP_OTHER_TESTS += top_loaded_crowded top_fault_lz4k_tail top_fault_deflate4k_slab
+# Loaded reads crowding one subchannel, 8 of 16 or drawn at random, and
+# one device failed in every stripe of a large LZ4-4K or a Deflate-4K slab
+TOP_OTHER_TESTS += top_loaded_crowded top_loaded_crowded_drawn top_fault_lz4k_tail \
+  top_fault_deflate4k_slab
 
 # Loaded reads on two large LZ4-4K pages stored while one subchannel alone
 # had a slab area (+PAGES=256 on the shipped builds)
