@@ -82,8 +82,11 @@ dispatcher learns of a job end a cycle late and never assigns a third job
 
 A queued job's stripes must not enter read-side integrity before its
 decoder opens it, so each subchannel has a park buffer beside the
-integrity input: a 64-stripe queue in a RAM (``rga_fifo_ram``, enough for
-the 52 data stripes of an LZ4-4K chunk) and a four-entry queue of jobs.
+integrity input: a 208-stripe queue in a RAM (``rga_fifo_ram``, room for
+four LZ4-4K chunks of the largest size, 52 data stripes each) and a
+four-entry queue of jobs. Each job entry therefore always finds room for
+its stripes, so four queued reads of any mode can wait there, one per
+entry.
 When the first stripe of an LZ4 job leaves the scheduler and its ticket is
 not the open ticket of its decoder, that stripe and every later stripe of
 the job go into the park buffer, and the scheduler output moves on to the
@@ -607,18 +610,18 @@ lower ticket frees up meanwhile.
      - part of the 12-cycle front-end share
    * - Mixed phase, LZ4 and raw reads behind Deflate reads on one
        subchannel, worst read (raw, LZ4-1K, LZ4-4K)
-     - 120, 193 and 318 cycles
+     - 70, 192 and 284 cycles
      - 4 (L + 72) - 12 = 436, 436 and 4 (L + 168) - 12 = 820
    * - Mixed phase, Deflate-1K reads, worst (four on one lane)
-     - 1,968 cycles
+     - 1,943 cycles
      - 4 (L + 720) - 12 = 3,028
    * - Crowded phase, worst read (raw, LZ4-1K, LZ4-4K)
        (``make test-memory-crowded``)
-     - 174, 380 and 946 cycles (LZ4-4K missed)
+     - 174, 380 and 814 cycles
      - 436, 436 and 820
    * - Crowded phase, LZ4 decoder cycles with no job, with a job and no
        beat, with a beat
-     - 224, 8,231 and 6,789
+     - 94, 7,770 and 6,794
      -
    * - ECC stripes read by error-free jobs
      - 0
@@ -633,13 +636,13 @@ lower ticket frees up meanwhile.
      - 1,052
      - 1,052 from the layout
    * - Single-device fault, corrected LZ4-1K host read, worst line
-     - 242 cycles
+     - 232 cycles
      - L + 72 - 12 + L + 48 = 188
    * - Single-device fault, corrected LZ4-4K host read, worst line
-     - 329 cycles
+     - 318 cycles
      - L + 168 - 12 + L + 48 = 284
    * - Single-device fault, corrected raw host read, worst line
-     - 239 cycles
+     - 233 cycles
      - L + 72 - 12 + L + 48 = 188
    * - Single-device fault, corrected Deflate-1K host read, worst line
        (``make test-memory-fault-latency``)
@@ -666,7 +669,7 @@ lower ticket frees up meanwhile.
      - 9 uncorrectable segments and 9 requests (the two-device jobs)
    * - Reads queued behind an open LZ4 job, from the start of the run to
        the end of the loaded phase
-     - 252
+     - 275
      - more than 0
 
 The 12 cycles taken off are the front-end share of the Budgets chapter.
@@ -696,12 +699,12 @@ Limitations
 
 * The loaded phase of ``make test-memory`` (reduced build, heavier than
   the requirement's load, seed 5) still exceeds four idle bounds. The
-  worst host jobs without a failing segment, accepted to line, took 1,293
-  cycles on LZ4-4K, 652 on LZ4-1K, 191 on raw and 717 on Deflate-1K
-  pages. The crowded phase misses its LZ4-4K bound (946 against 820),
-  and ``make test-memory-crowded`` fails on it. In both, the two LZ4
-  decoders are the limit, because an LZ4 job holds its decoder until the
-  last beat of its chunk has arrived (known-issues list).
+  worst host jobs without a failing segment, accepted to line, took 1,261
+  cycles on LZ4-4K, 766 on LZ4-1K, 231 on raw and 799 on Deflate-1K
+  pages. The two LZ4 decoders are the limit, because an LZ4 job holds its
+  decoder until the last beat of its chunk has arrived (known-issues
+  list). The crowded phase meets its LZ4-4K bound by only 6 cycles (814
+  against 820, ``make test-memory-crowded``).
 * A corrected raw or Deflate host read misses the single-device budget,
   for the same reasons as an LZ4 read (Error path chapter, What is built).
   A Deflate lane decodes again from the failing segment's boundary, so

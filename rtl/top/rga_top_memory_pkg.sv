@@ -15,10 +15,11 @@ package rga_top_memory_pkg;
   localparam int unsigned RAW_LINES = CHUNK_1K_BYTES / LINE_BYTES;
   localparam int unsigned RAW_LINE_WIDTH = $clog2(RAW_LINES);
 
-  // Park buffer of a subchannel: the stripes of queued LZ4 reads (an
-  // LZ4-4K chunk takes at most 52) and up to four of their jobs
-  localparam int unsigned PARK_STRIPES = 64;
+  // Park buffer of a subchannel: up to four queued LZ4 jobs, each with room
+  // for the largest LZ4-4K chunk (52 data stripes)
   localparam int unsigned PARK_JOBS = 4;
+  localparam int unsigned PARK_JOB_STRIPES = 52;
+  localparam int unsigned PARK_STRIPES = PARK_JOBS * PARK_JOB_STRIPES;
 
   // Beat queue of a Deflate slot. It takes a whole chunk's first pass (at
   // most 68 beats of a 4 KiB chunk) at the integrity unit's rate while the

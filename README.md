@@ -78,8 +78,8 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Idle read, 4 KiB LZ4 page, Small build at 4096 pages, every line | at most L + 162 cycles (L = 40 and 120) | L + 168 | `make test-top-small` |
 | ECC stripes read in the Small build's error-free CI set | 0 | 0 | `make test-top-small` |
 | Idle read on the memory side, job accepted to line, worst line (L = 40) | 98 (LZ4-1K) and 195 (LZ4-4K) cycles | 100 and 196 | `make test-memory` |
-| LZ4 and raw reads behind Deflate reads of their subchannel, memory side, accepted to line, worst (L = 40) | raw 120, LZ4-1K 193, LZ4-4K 318 cycles | 4 x idle less 12: 436, 436, 820 | `make test-memory` |
-| 16 reads outstanding crowding one subchannel with LZ4-4K reads, memory side on two LZ4 decoders, accepted to line, worst (L = 40) | raw 174, LZ4-1K 380, LZ4-4K 946 cycles (LZ4-4K missed) | 4 x idle less 12: 436, 436, 820 | `make test-memory-crowded` |
+| LZ4 and raw reads behind Deflate reads of their subchannel, memory side, accepted to line, worst (L = 40) | raw 70, LZ4-1K 192, LZ4-4K 284 cycles | 4 x idle less 12: 436, 436, 820 | `make test-memory` |
+| 16 reads outstanding crowding one subchannel with LZ4-4K reads, memory side on two LZ4 decoders, accepted to line, worst (L = 40) | raw 174, LZ4-1K 380, LZ4-4K 814 cycles | 4 x idle less 12: 436, 436, 820 | `make test-memory-crowded` |
 | ECC stripes read in error-free top-level tests | 0 | 0 | `make test-top` |
 | Single-device fault, corrected LZ4-1K host read, accepted to line (memory side, L = 40) | 224 cycles (missed) | L + 72 - 12 + L + 48 = 188 | `make test-memory-fault-latency` |
 | Single-device fault, corrected LZ4-4K host read, accepted to line (memory side, L = 40) | 318 cycles (missed) | L + 168 - 12 + L + 48 = 284 | `make test-memory-fault-latency` |
