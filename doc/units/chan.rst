@@ -297,19 +297,21 @@ memory side
 parks a queued read's stripes in a buffer of its subchannel until the
 decoder opens the job, so the jobs behind it on that subchannel go on.
 A read is queued only while that buffer has room for all of its stripes
-and a job entry (64 stripes and 4 jobs, ``PARK_STRIPES`` and
+and a job entry (208 stripes and 4 jobs, ``PARK_STRIPES`` and
 ``PARK_JOBS``). The pool keeps the free room of every subchannel's buffer,
 takes the read's ``stripe_count`` and one entry when it queues the read,
 and gets them back on ``chan_disp_park_release`` and
 ``chan_disp_park_stripes`` once the subchannel no longer needs them. A
 queued job's stripes therefore never wait for room at the subchannel
 output. The job leaves the dispatcher with ``queued`` set, so the
-subchannel knows which jobs hold room. For example, a subchannel can hold
-three queued LZ4-1K reads of 14 stripes, or one LZ4-4K read of 45 stripes
-and one LZ4-1K read. A queued read obeys the backlog rule like any other
-assignment, so the park room only bounds what the buffer can hold, and a
-crowded subchannel can no longer fill it with reads whose stripes are far
-behind. A fill goes only to a
+subchannel knows which jobs hold room. The stripe room is four times the
+52 data stripes of the largest LZ4-4K chunk, so the job entries are the
+limit. For example, a subchannel can hold four queued LZ4-4K reads of 48
+stripes, or three of them and an LZ4-1K read, and a fifth read that would
+queue there waits until one of them gives its room back. A queued read
+obeys the backlog rule like any other assignment, so the park room only
+bounds what the buffer can hold, and a crowded subchannel can no longer
+fill it with reads whose stripes are far behind. A fill goes only to a
 free decoder, and nothing is queued behind a fill. The reason is the
 subchannel output: a host read can pass a fill there (the host ring goes
 first), so a read queued behind a fill could wait for a fill that waits
@@ -448,7 +450,9 @@ reaches its subchannel, and an LZ4 decoder ends its job only once they
 have all been reported. The testbench keeps its own backlog per pool and
 subchannel, checks that no job is assigned while its subchannel's backlog
 is at the limit (83 stripes at L = 40) or more, and requires that some
-read was held back by its backlog.
+read was held back by its backlog. A tag is given out again only once no
+decoder and no subchannel of the testbench holds a job under it, because
+job ends and stripe reports are matched by tag.
 
 .. list-table:: Measured (seeds 3 and 7)
    :header-rows: 1
@@ -473,12 +477,13 @@ read was held back by its backlog.
    * - Reads after a fill started starving, before it got a decoder
      - 0 to 7
      - at most 7
-   * - Reads queued behind a busy LZ4 decoder, mixed traffic (seed 7)
-     - 609 of 1,421
+   * - Reads queued behind a busy LZ4 decoder, mixed traffic
+       (``make test-dispatch``, seed 7)
+     - 638 of 1,592
      - more than 0
    * - Largest backlog of a job's subchannel at its assignment, LZ4 and
-       Deflate pools (seed 7, L = 40)
-     - 78 and 82 stripes
+       Deflate pools (``make test-dispatch``, seed 7, L = 40)
+     - 82 and 82 stripes
      - below 83
 
 Limitations

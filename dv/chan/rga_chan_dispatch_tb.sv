@@ -12,7 +12,7 @@ module rga_chan_dispatch_tb;
   localparam int unsigned SETTLE = 3;
   localparam longint WATCHDOG_CYCLES = 200000;
   localparam int unsigned STALL_LIMIT = 5000;
-  localparam int unsigned PARK_STRIPES = 64;
+  localparam int unsigned PARK_STRIPES = 208;
   localparam int unsigned PARK_JOBS = 4;
   // Stripes the port returns in L cycles, rounded down to 7 in 8, and 48
   localparam int BACKLOG_LIMIT = DISPATCH_BACKLOG_STRIPES + LATENCY - LATENCY / 8;
@@ -176,6 +176,20 @@ module rga_chan_dispatch_tb;
     if (mode == MODE_LZ4_1K || mode == MODE_LZ4_4K) return 0;
     if (mode == MODE_DEFL_1K || mode == MODE_DEFL_4K) return 1;
     return 2;
+  endfunction
+
+  // A tag goes out again only once no decoder and no subchannel holds a job
+  // under it, since decoder ends and stripe reports are matched by tag
+  function automatic bit tag_in_use(int tag);
+    for (int d = 0; d < LZ4_SLOTS; d++) begin
+      if (lz4_busy[d] && (lz4_open_tag[d] == tag || (lz4_queued[d] && lz4_queued_tag[d] == tag))) begin
+        return 1'b1;
+      end
+    end
+    for (int sub = 0; sub < SUBS; sub++) begin
+      foreach (sub_jobs[sub][index]) if (sub_jobs[sub][index].tag == tag) return 1'b1;
+    end
+    return jobs.exists(tag);
   endfunction
 
   // Reads the pools hold; kept under the slot count so that every read
@@ -446,7 +460,7 @@ module rga_chan_dispatch_tb;
                 read_rate
             ) || chance(
                 fill_rate
-            )) && jobs.size() < 200 && waiting_reads() < WAIT_SLOTS - 2 && !jobs.exists(
+            )) && jobs.size() < 200 && waiting_reads() < WAIT_SLOTS - 2 && !tag_in_use(
                 int'(next_tag)
             )) begin
           disp_req_t req;

@@ -10,7 +10,7 @@ module rga_chan_dispatch
 #(
     parameter rga_cfg_t CFG = CFG_DEFAULT,
     parameter bit LZ4_QUEUED = 1'b0,
-    parameter int unsigned PARK_STRIPES = 64,
+    parameter int unsigned PARK_STRIPES = 208,
     parameter int unsigned PARK_JOBS = 4,
     localparam int unsigned SUBS = CFG.subchannels,
     localparam int unsigned LZ4_SLOTS = CFG.lz4_decoders,

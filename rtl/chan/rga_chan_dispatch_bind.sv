@@ -4,7 +4,11 @@ bind rga_chan_dispatch_pool rga_chan_dispatch_checker #(
     .DECODER_WIDTH(rga_pkg::DECODER_INDEX_WIDTH),
     .QUEUED(QUEUED),
     .SUBS(SUBS),
-    .BACKLOG_WIDTH(rga_chan_pkg::BACKLOG_WIDTH)
+    .BACKLOG_WIDTH(rga_chan_pkg::BACKLOG_WIDTH),
+    .PARK_STRIPES(PARK_STRIPES),
+    .PARK_JOBS(PARK_JOBS),
+    .PARK_WIDTH(PARK_WIDTH),
+    .PARK_JOB_WIDTH(PARK_JOB_WIDTH)
 ) pool_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -25,7 +29,9 @@ bind rga_chan_dispatch_pool rga_chan_dispatch_checker #(
     .entry_backlog_short(sub_go[SUB_INDEX_WIDTH'(pool_disp_entry.sub)]),
     .disp_pool_stripe_valid(disp_pool_stripe_valid),
     .disp_pool_backlog_limit(disp_pool_backlog_limit),
-    .backlog_q(backlog_q)
+    .backlog_q(backlog_q),
+    .park_room_q(park_room_q),
+    .park_jobs_q(park_jobs_q)
 );
 
 bind rga_chan_dispatch rga_chan_hold_checker #(

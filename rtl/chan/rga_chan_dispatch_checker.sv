@@ -4,28 +4,34 @@ module rga_chan_dispatch_checker #(
     parameter int unsigned DECODER_WIDTH = 4,
     parameter bit QUEUED = 1'b0,
     parameter int unsigned SUBS = 2,
-    parameter int unsigned BACKLOG_WIDTH = 13
+    parameter int unsigned BACKLOG_WIDTH = 13,
+    parameter int unsigned PARK_STRIPES = 208,
+    parameter int unsigned PARK_JOBS = 4,
+    parameter int unsigned PARK_WIDTH = 8,
+    parameter int unsigned PARK_JOB_WIDTH = 3
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     pool_disp_valid,
-    input logic                     pool_disp_ready,
-    input logic [DECODER_WIDTH-1:0] pool_disp_decoder,
-    input logic [     DECODERS-1:0] busy_q,
-    input logic [     DECODERS-1:0] queued_q,
-    input logic [     DECODERS-1:0] fill_busy_q,
-    input logic [     DECODERS-1:0] dec_pool_done,
-    input logic                     take_fill,
-    input logic                     reads_waiting,
-    input logic                     starving_q,
-    input logic                     disp_pool_read_valid,
-    input logic                     disp_pool_read_ready,
-    input logic                     disp_pool_fill_valid,
-    input logic                     disp_pool_fill_ready,
-    input logic                     entry_backlog_short,
-    input logic [         SUBS-1:0] disp_pool_stripe_valid,
-    input logic [BACKLOG_WIDTH-1:0] disp_pool_backlog_limit,
-    input logic [BACKLOG_WIDTH-1:0] backlog_q              [SUBS]
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      pool_disp_valid,
+    input logic                      pool_disp_ready,
+    input logic [ DECODER_WIDTH-1:0] pool_disp_decoder,
+    input logic [      DECODERS-1:0] busy_q,
+    input logic [      DECODERS-1:0] queued_q,
+    input logic [      DECODERS-1:0] fill_busy_q,
+    input logic [      DECODERS-1:0] dec_pool_done,
+    input logic                      take_fill,
+    input logic                      reads_waiting,
+    input logic                      starving_q,
+    input logic                      disp_pool_read_valid,
+    input logic                      disp_pool_read_ready,
+    input logic                      disp_pool_fill_valid,
+    input logic                      disp_pool_fill_ready,
+    input logic                      entry_backlog_short,
+    input logic [          SUBS-1:0] disp_pool_stripe_valid,
+    input logic [ BACKLOG_WIDTH-1:0] disp_pool_backlog_limit,
+    input logic [ BACKLOG_WIDTH-1:0] backlog_q              [SUBS],
+    input logic [    PARK_WIDTH-1:0] park_room_q            [SUBS],
+    input logic [PARK_JOB_WIDTH-1:0] park_jobs_q            [SUBS]
 );
 
   // A job goes only to a subchannel whose backlog is short, so the backlog
@@ -40,6 +46,11 @@ module rga_chan_dispatch_checker #(
 
     backlog_bound_a :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(backlog_q[sub]) < 32'(disp_pool_backlog_limit) + 128);
+
+    // Room comes back only for a read that took it
+    park_room_bound_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (32'(park_room_q[sub]) <= PARK_STRIPES) && (32'(park_jobs_q[sub]) <= PARK_JOBS));
   end
 
   // A read may queue behind a read, a fill only goes to a free decoder

@@ -15,7 +15,7 @@ module rga_chan_dispatch_pool
     parameter  int unsigned DECODERS     = 2,
     parameter  bit          QUEUED       = 1'b0,
     parameter  int unsigned SUBS         = 2,
-    parameter  int unsigned PARK_STRIPES = 64,
+    parameter  int unsigned PARK_STRIPES = 208,
     parameter  int unsigned PARK_JOBS    = 4,
     localparam int unsigned SLOT_WIDTH   = $clog2(WAIT_SLOTS),
     localparam int unsigned FREE_WIDTH   = $clog2(DECODERS + 1)
