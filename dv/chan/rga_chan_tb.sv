@@ -4,6 +4,7 @@ module rga_chan_tb;
   import rga_chan_pkg::*;
 
   localparam int unsigned LATENCY = 40;
+  localparam int unsigned LONG_LATENCY = 120;
   localparam int unsigned JITTER = 12;
   localparam int unsigned ADDR_SPACE = 384;
   localparam longint WATCHDOG_CYCLES = 300000;
@@ -156,6 +157,7 @@ module rga_chan_tb;
   int unsigned meta_ready_rate;
   int unsigned host_max_stripes;
   bit hold_host_output;
+  bit host_only;
 
   // Reference state
   stripe_data_t golden[stripe_addr_t];
@@ -523,7 +525,7 @@ module rga_chan_tb;
         if (chance(host_rate) || chance(fill_rate)) begin
           read_job_t job;
           bit host;
-          host = (host_rate >= fill_rate) ? chance(90) : chance(10);
+          host = host_only || ((host_rate >= fill_rate) ? chance(90) : chance(10));
           job  = make_job(host ? JOB_HOST_READ : JOB_FILL, host ? host_max_stripes : 52);
           if (range_readable(
                   job.first_stripe, int'(job.stripe_count)
@@ -683,6 +685,29 @@ module rga_chan_tb;
     fail($sformatf("traffic did not drain, %0d items left", outstanding()));
   endtask
 
+  // Saturated host reads, or one job in ten a fill, with no backpressure
+  task automatic measure_read_rate(int unsigned latency, bit reads_only);
+    longint window_start;
+    longint reads_start;
+    real rate;
+    string traffic;
+    traffic = reads_only ? "host reads only" : "one job in ten a fill";
+    memory.set_latency(latency);
+    host_only = reads_only;
+    set_rates(100, 0, 0, 0, 0, 0);
+    repeat (500) @(posedge clk);
+    reads_start  = port_reads;
+    window_start = cycle;
+    repeat (6000) @(posedge clk);
+    rate = real'(port_reads - reads_start) / real'(cycle - window_start);
+    $display("read throughput: %.3f stripes per cycle at the port, L = %0d, %s (target %.3f)",
+             rate, latency, traffic, PORT_RATE);
+    if (rate < 0.95 * PORT_RATE) fail("read throughput below 95% of the port rate");
+    quiesce(20000);
+    host_only = 1'b0;
+    memory.set_latency(LATENCY);
+  endtask
+
   task automatic apply_reset(int unsigned cycles);
     rst_n = 1'b0;
     repeat (cycles) @(negedge clk);
@@ -691,17 +716,13 @@ module rga_chan_tb;
   endtask
 
   initial begin
-    longint window_start;
-    longint beats_start;
-    longint reads_start;
-    real rate;
-
     set_rates(0, 0, 0, 0, 0, 0);
     integ_ready_rate = 100;
     ecc_ready_rate = 100;
     meta_ready_rate = 100;
     host_max_stripes = 13;
     hold_host_output = 1'b0;
+    host_only = 1'b0;
     measure_writes = 1'b0;
     rst_n = 1'b0;
     for (int addr = 0; addr < ADDR_SPACE; addr++) begin
@@ -727,7 +748,8 @@ module rga_chan_tb;
         "mixed traffic: %0d beats checked, host job latency max %0d cycles (overloaded, no target)",
         checks, host_latency_max);
 
-    // Read throughput: host reads only, no backpressure
+    // Read throughput at L, and at L = 120, where a ring must cover a round
+    // trip of about 135 cycles
     memory.set_ready_percent(100);
     integ_ready_rate = 100;
     ecc_ready_rate   = 100;
@@ -735,16 +757,9 @@ module rga_chan_tb;
     host_max_stripes = 52;
     memory.set_conflict_penalty(0);
     memory.set_jitter(0);
-    set_rates(100, 0, 0, 0, 0, 0);
-    repeat (500) @(posedge clk);
-    beats_start  = read_beats;
-    reads_start  = port_reads;
-    window_start = cycle;
-    repeat (6000) @(posedge clk);
-    rate = real'(port_reads - reads_start) / real'(cycle - window_start);
-    $display("read throughput: %.3f stripes per cycle at the port (target %.3f)", rate, PORT_RATE);
-    if (rate < 0.95 * PORT_RATE) fail("read throughput below 95% of the port rate");
-    quiesce(20000);
+    measure_read_rate(LATENCY, 1'b0);
+    measure_read_rate(LONG_LATENCY, 1'b0);
+    measure_read_rate(LONG_LATENCY, 1'b1);
     memory.set_conflict_penalty(6);
     memory.set_jitter(JITTER);
 
@@ -761,7 +776,9 @@ module rga_chan_tb;
              writes_measured, WQ_WAIT_BOUND);
     if (write_wait_max > WQ_WAIT_BOUND) fail("write waited past the documented bound");
 
-    // Error path with the normal output stalled and its credits used up
+    // Error path with the normal output stalled and its credits used up. Long
+    // jobs, so that the host ring's jobs cover all of its slots.
+    host_max_stripes = 52;
     hold_host_output = 1'b1;
     ecc_latency_max  = 0;
     set_rates(100, 30, 0, 0, 0, 0);

@@ -3,9 +3,12 @@ package rga_chan_pkg;
 
   import rga_pkg::*;
 
-  // Return buffer rings, one per read class, sharing the 8-bit tag space
-  localparam int unsigned HOST_SLOTS = 64;
-  localparam int unsigned BULK_SLOTS = 32;
+  // Return buffer rings, one per read class, sharing the 8-bit tag space.
+  // The host slots keep 8 beats in 9 cycles going for round trips up to 144
+  // cycles, enough for L = 120 and the return path, and the bulk ring holds
+  // a whole 52-stripe fill.
+  localparam int unsigned HOST_SLOTS = 128;
+  localparam int unsigned BULK_SLOTS = 64;
   localparam int unsigned META_SLOTS = 16;
   localparam int unsigned ERR_SLOTS = 32;
   localparam int unsigned HOST_TAG_BASE = 0;

@@ -66,6 +66,7 @@ module rga_chan_return
   localparam int unsigned BULK_SLOT_WIDTH = $clog2(BULK_SLOTS);
   localparam int unsigned META_SLOT_WIDTH = $clog2(META_SLOTS);
   localparam int unsigned ERR_SLOT_WIDTH = $clog2(ERR_SLOTS);
+  localparam int unsigned HOST_COUNT_WIDTH = $clog2(HOST_SLOTS + 1);
 
   logic [HOST_SLOT_WIDTH-1:0] host_slot;
   logic [BULK_SLOT_WIDTH-1:0] bulk_slot;
@@ -87,6 +88,11 @@ module rga_chan_return
   logic meta_out_ready;
   stripe_beat_t meta_out_beat;
   chan_meta_job_t meta_out_job;
+  logic [HOST_COUNT_WIDTH-1:0] host_used;
+  logic host_busy;
+  logic bulk_out_whole;
+  logic bulk_long;
+  logic bulk_pass;
   chan_merge_e merge_q;
   chan_merge_e merge_sel;
 
@@ -127,7 +133,9 @@ module rga_chan_return
       .ring_out_valid(host_out_valid),
       .ring_out_ready(host_out_ready),
       .ring_out_beat(host_out_beat),
-      .ring_out_job(host_out_job)
+      .ring_out_job(host_out_job),
+      .ring_out_whole(),
+      .ring_used(host_used)
   );
 
   rga_chan_ring #(
@@ -151,7 +159,9 @@ module rga_chan_return
       .ring_out_valid(bulk_out_valid),
       .ring_out_ready(bulk_out_ready),
       .ring_out_beat(bulk_out_beat),
-      .ring_out_job(bulk_out_job)
+      .ring_out_job(bulk_out_job),
+      .ring_out_whole(bulk_out_whole),
+      .ring_used()
   );
 
   rga_chan_ring #(
@@ -175,7 +185,9 @@ module rga_chan_return
       .ring_out_valid(meta_out_valid),
       .ring_out_ready(meta_out_ready),
       .ring_out_beat(meta_out_beat),
-      .ring_out_job(meta_out_job)
+      .ring_out_job(meta_out_job),
+      .ring_out_whole(),
+      .ring_used()
   );
 
   rga_chan_ring #(
@@ -199,26 +211,44 @@ module rga_chan_return
       .ring_out_valid(chan_integ_ecc_valid),
       .ring_out_ready(chan_integ_ecc_ready),
       .ring_out_beat(chan_integ_ecc_beat),
-      .ring_out_job(chan_integ_ecc_job)
+      .ring_out_job(chan_integ_ecc_job),
+      .ring_out_whole(),
+      .ring_used()
   );
 
   // Host and bulk rings share the integrity input a whole job at a time. The
   // choice is held from the first offer, so a stalled beat is never withdrawn.
+  // Host jobs go first. A bulk job goes ahead of them when its ring is full
+  // and all of its beats have arrived, because the fills behind it would
+  // otherwise back up into the job input and stop the host reads there too.
+  // A bulk job still waiting for beats can hold the output for a round trip,
+  // so it starts in a gap of the host output only while the host ring is at
+  // most half full and can take the host reads of that time. A job longer
+  // than the ring is never whole and goes once the ring is full.
+  assign host_busy = 32'(host_used) > HOST_SLOTS / 2;
+  assign bulk_long = 32'(bulk_out_job.stripe_count) > BULK_SLOTS;
+  assign bulk_pass = bulk_out_valid && !return_arb_bulk_free && (bulk_out_whole || bulk_long);
+
   always_comb begin
     if (merge_q != MERGE_IDLE) begin
       merge_sel = merge_q;
+    end else if (bulk_pass) begin
+      merge_sel = MERGE_BULK;
     end else if (host_out_valid) begin
       merge_sel = MERGE_HOST;
-    end else begin
+    end else if (bulk_out_valid && (bulk_out_whole || !host_busy)) begin
       merge_sel = MERGE_BULK;
+    end else begin
+      merge_sel = MERGE_IDLE;
     end
   end
 
-  assign chan_integ_valid = (merge_sel == MERGE_HOST) ? host_out_valid : bulk_out_valid;
-  assign chan_integ_beat  = (merge_sel == MERGE_HOST) ? host_out_beat : bulk_out_beat;
-  assign chan_integ_job   = (merge_sel == MERGE_HOST) ? host_out_job : bulk_out_job;
-  assign host_out_ready   = chan_integ_ready && (merge_sel == MERGE_HOST);
-  assign bulk_out_ready   = chan_integ_ready && (merge_sel == MERGE_BULK);
+  assign chan_integ_valid = (merge_sel == MERGE_HOST) ? host_out_valid :
+      ((merge_sel == MERGE_BULK) && bulk_out_valid);
+  assign chan_integ_beat = (merge_sel == MERGE_HOST) ? host_out_beat : bulk_out_beat;
+  assign chan_integ_job = (merge_sel == MERGE_HOST) ? host_out_job : bulk_out_job;
+  assign host_out_ready = chan_integ_ready && (merge_sel == MERGE_HOST);
+  assign bulk_out_ready = chan_integ_ready && (merge_sel == MERGE_BULK);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -12,23 +12,25 @@ module rga_chan_ring
     localparam int unsigned SLOT_WIDTH = $clog2(SLOTS),
     localparam int unsigned COUNT_WIDTH = $clog2(SLOTS + 1)
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          arb_ring_job_valid,
-    output logic                          arb_ring_job_ready,
-    input  job_t                          arb_ring_job,
-    output logic                          ring_arb_slot_free,
-    output logic         [SLOT_WIDTH-1:0] ring_arb_slot,
-    input  logic                          arb_ring_take,
-    input  logic                          arb_ring_first,
-    input  logic                          arb_ring_last,
-    input  logic                          port_ring_rsp_valid,
-    input  logic         [SLOT_WIDTH-1:0] port_ring_rsp_slot,
-    input  stripe_data_t                  port_ring_rsp_data,
-    output logic                          ring_out_valid,
-    input  logic                          ring_out_ready,
-    output stripe_beat_t                  ring_out_beat,
-    output job_t                          ring_out_job
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           arb_ring_job_valid,
+    output logic                           arb_ring_job_ready,
+    input  job_t                           arb_ring_job,
+    output logic                           ring_arb_slot_free,
+    output logic         [ SLOT_WIDTH-1:0] ring_arb_slot,
+    input  logic                           arb_ring_take,
+    input  logic                           arb_ring_first,
+    input  logic                           arb_ring_last,
+    input  logic                           port_ring_rsp_valid,
+    input  logic         [ SLOT_WIDTH-1:0] port_ring_rsp_slot,
+    input  stripe_data_t                   port_ring_rsp_data,
+    output logic                           ring_out_valid,
+    input  logic                           ring_out_ready,
+    output stripe_beat_t                   ring_out_beat,
+    output job_t                           ring_out_job,
+    output logic                           ring_out_whole,
+    output logic         [COUNT_WIDTH-1:0] ring_used
 );
 
   localparam int unsigned OUT_DEPTH = 3;
@@ -187,5 +189,53 @@ module rga_chan_ring
 
   assign ring_out_beat = out_head.beat;
   assign ring_out_job  = out_head.job;
+
+  // Whole job at the output: either its last beat has left the RAM already,
+  // or every slot from the read pointer up to its last one has arrived. The
+  // first holds while any last beat waits behind the RAM, because the first
+  // of them belongs to the job at the output. The second is registered and
+  // is only used when the first is false, so the read pointer was inside
+  // that job in the cycle before.
+  localparam int unsigned LAST_COUNT_WIDTH = $clog2(OUT_DEPTH + 2);
+
+  logic [LAST_COUNT_WIDTH-1:0] lasts_out_q;
+  logic last_read;
+  logic last_leave;
+  logic [2*SLOTS-1:0] arrived_twice;
+  logic [2*SLOTS-1:0] last_twice;
+  logic [SLOTS-1:0] arrived_from_read;
+  logic [SLOTS-1:0] last_from_read;
+  logic [SLOTS-1:0] arrived_run;
+  logic job_arrived_q;
+
+  assign last_read  = ram_read && last_q[read_q];
+  assign last_leave = ring_out_valid && ring_out_ready && out_head.beat.last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lasts_out_q <= '0;
+    end else if (last_read != last_leave) begin
+      lasts_out_q <= last_read ? lasts_out_q + 1'b1 : lasts_out_q - 1'b1;
+    end
+  end
+
+  // Slots rotated to start at the read pointer, and the run of arrived
+  // slots from there
+  assign arrived_twice = {arrived_q, arrived_q};
+  assign last_twice = {last_q, last_q};
+  assign arrived_from_read = arrived_twice[{1'b0, read_q}+:SLOTS];
+  assign last_from_read = last_twice[{1'b0, read_q}+:SLOTS];
+  assign arrived_run = arrived_from_read & ~(arrived_from_read + 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_arrived_q <= 1'b0;
+    end else begin
+      job_arrived_q <= |(arrived_run & last_from_read);
+    end
+  end
+
+  assign ring_out_whole = (lasts_out_q != '0) || job_arrived_q;
+  assign ring_used = used_q;
 
 endmodule

@@ -1,6 +1,9 @@
 `verilator_config
 // FIFO occupancy outputs that the subchannel scheduler does not need are left open
 lint_off -rule PINCONNECTEMPTY -file "*rtl/chan/rga_chan*.sv" -match "*'fifo_count'*"
+// Only the bulk ring's whole-job flag and the host ring's slot count steer the output merge
+lint_off -rule PINCONNECTEMPTY -file "*rtl/chan/rga_chan_return.sv" -match "*'ring_out_whole'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/chan/rga_chan_return.sv" -match "*'ring_used'*"
 // The dispatcher picks decoders from the pool's own assignments and never reads the pool's busy mask
 lint_off -rule PINCONNECTEMPTY -file "*rtl/chan/rga_chan_dispatch.sv" -match "*'pool_busy'*"
 // The Deflate pool is built with QUEUED off and never queues a read, so its queued flag has no reader
