@@ -279,11 +279,12 @@ Missed targets
        reads of the two crowded pages, and a read can find about 800
        cycles of their work ahead of it. At L = 120 the scheduler output
        is empty about half of the time while more than 150 stripes are
-       still to come, because the 64 host ring slots of ``rga_chan`` allow
-       only about 0.5 stripes a cycle for round trips near 135 cycles. A
-       Small build with 128 slots met the L = 120 bound (898 cycles) but
-       lowered ``make test-chan``'s port rate from 0.875 to 0.820 against
-       its 95 % check, not traced yet.
+       still to come, because the 64 host ring slots that ``rga_chan`` had
+       in these runs allow only about 0.5 stripes a cycle for round trips
+       near 135 cycles. A Small build with 128 slots met the L = 120 bound
+       (898 cycles). ``rga_chan`` now has 128 host slots, 64 bulk slots and
+       a merge that no longer starves fills (subchannel scheduler chapter,
+       Read classes), and this test has not been run with it yet.
    * - ``top_loaded_one_subchannel`` fails on the Small build on its
        LZ4-4K bound in two of three seeds (``make
        top-run-top_loaded_one_subchannel TOP_BUILD=SMALL

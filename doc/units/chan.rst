@@ -60,36 +60,60 @@ the order they were issued.
      - Output
    * - host
      - ``JOB_HOST_READ`` from the dispatcher
-     - 64
-     - 0 to 63
+     - 128
+     - 0 to 127
      - ``chan_integ_*``
    * - bulk
      - ``JOB_FILL`` from the dispatcher, ``JOB_SCRUB_READ``
-     - 32
-     - 64 to 95
+     - 64
+     - 128 to 191
      - ``chan_integ_*``
    * - meta
      - map walker reads, free-list reads (one stripe each)
      - 16
-     - 96 to 111
+     - 192 to 207
      - ``chan_map_rsp``, ``chan_alloc_rsp``
    * - error
      - ``JOB_ECC_FETCH``, ``JOB_RETRY``
      - 32
-     - 112 to 143
+     - 208 to 239
      - ``chan_integ_ecc_*``
 
-With 64 host slots a subchannel keeps the port busy up to a round trip of
-about 70 cycles, which covers L plus the return path for the latencies we
-test. The error class has its own slots, its own expander and its own
-output, so the host and bulk rings can be full and their output stalled
-while ECC fetches still complete.
+The port returns 8 beats in 9 cycles, so a ring keeps it busy for round
+trips of up to 9/8 of its slots. The 128 host slots cover 144 cycles,
+which is enough for L = 120 plus the return path (about 135 cycles). The
+64 bulk slots hold the largest fill (52 stripes) whole. The error class
+has its own slots, its own expander and its own output, so the host and
+bulk rings can be full and their output stalled while ECC fetches still
+complete.
 
-The host and bulk rings share the input of read-side integrity. The merge
-picks a ring when its first beat is offered, host first, and holds that
-ring until the job's last beat has been taken. The job descriptor
-(``read_job_t``, or ``chan_ecc_req_t`` on the error output) travels beside
-every beat, and ``first`` and ``last`` mark the job's ends.
+The host and bulk rings share the input of read-side integrity. At the
+start of a job the merge picks a ring and holds it until the job's last
+beat has been taken. The job descriptor (``read_job_t``, or
+``chan_ecc_req_t`` on the error output) travels beside every beat, and
+``first`` and ``last`` mark the job's ends. The merge picks in this order:
+
+1. the bulk job, when the bulk ring has no free slot and every beat of the
+   job has arrived (a job longer than the ring goes once the ring is full);
+2. the host job, when its first beat is offered;
+3. the bulk job, when every beat of it has arrived, or when the host ring
+   is at most half full;
+4. neither, and it tries again in the next cycle.
+
+Rule 1 keeps fills moving while host reads saturate the port. Without it a
+busy host ring has a beat at every job boundary, the bulk ring stays full,
+its fills back up into the two-entry fill queue, and the next fill offered
+on ``disp_chan_job`` holds every host read behind it until the host ring
+has run dry. Rule 3 keeps the output from waiting on a fill that is still
+being fetched. A fill taken in a one-cycle gap of the host output can hold
+the output for a round trip, so this is done only while the host ring has
+room for the host reads of that time. A ring knows that its output job is
+whole when the job's last beat has already been read from the RAM, or
+when every slot from the read pointer to the job's last slot has arrived
+(``ring_out_whole``, registered). For example, at L = 120 with the host
+ring full, a 40-stripe fill whose last stripes were issued just before
+the boundary waits in its ring until they arrive, and the host jobs go on
+meanwhile.
 
 Arbitration and write drain
 ---------------------------
@@ -431,7 +455,14 @@ mid-traffic with offers waiting in the first cycle after it, and a cycle
 watchdog. Expected data comes from a reference image updated at write
 acceptance. The testbench never offers a write to a stripe that a pending
 read covers, so every read has one correct answer. Error-path addresses are
-computed in the testbench with plain division. ``make test-dispatch`` runs
+computed in the testbench with plain division. The port-rate phases offer
+a read job in every cycle with no backpressure, jitter or bank conflicts,
+at L = 40 and L = 120 with one job in ten a fill of up to 52 stripes, and
+at L = 120 with host reads alone. Each counts the read commands that the
+port accepts over 6,000 cycles and must reach 95 % of 8/9. The memory
+model takes a command in every cycle and queues what its bus cannot
+return yet, so a window in which that queue grows can come out slightly
+above 8/9. ``make test-dispatch`` runs
 the dispatcher on the Small configuration against decoders with random
 durations, checks each read assignment against the earliest deadline of
 every read of the same subchannel that has waited three cycles while a
@@ -450,25 +481,31 @@ subchannel, checks that no job is assigned while its subchannel's backlog
 is at the limit (83 stripes at L = 40) or more, and requires that some
 read was held back by its backlog.
 
-.. list-table:: Measured (seeds 3 and 7)
+.. list-table:: Measured (``make test-chan`` at seed 3, ``make test-dispatch`` at seed 7)
    :header-rows: 1
    :widths: 50 25 25
 
    * - Figure
      - Measured
      - Target
-   * - Read rate at the port, host reads only
+   * - Read rate at the port, one job in ten a fill, L = 40
+     - 0.897 per cycle
+     - 8/9 = 0.889
+   * - Read rate at the port, one job in ten a fill, L = 120
      - 0.875 per cycle
+     - 8/9 = 0.889
+   * - Read rate at the port, host reads only, L = 120
+     - 0.889 per cycle
      - 8/9 = 0.889
    * - Longest write wait, saturated reads
      - 259 cycles
      - 296
    * - Error-path fetch with host ring full and its output stalled, beyond
        one cycle per stripe
-     - 74 cycles
+     - 103 cycles
      - L + jitter + 64 = 116
    * - Ring slots used (host, bulk, meta, error)
-     - 64, 32, 16, 32
+     - 128, 64, 16, 32
      - never above the slots
    * - Reads after a fill started starving, before it got a decoder
      - 0 to 7
@@ -486,7 +523,13 @@ Limitations
 
 * The job descriptor rides beside every beat instead of going to
   integrity on a handshake of its own.
-* ECC fetches of more than 32 stripes need more than one round trip.
+* ECC fetches of more than 32 stripes need more than one round trip, and
+  so do overlapping fetches with more than 32 stripes between them. The
+  slowest fetch of the error-path figure above is of that kind, and the
+  figure moves between 60 and 116 cycles over seeds 1 to 10.
+* A fill still being fetched waits at the output while the host ring is
+  more than half full and host reads keep coming, and a host job waits
+  behind a whole fill once the bulk ring is full.
 * Raw reads share one input stage, so a raw read whose subchannel queue
   is full holds back raw reads of other subchannels.
 * Raw reads take no decoder. The crossbar must pass raw chunk bytes from

@@ -278,6 +278,12 @@ backlog counters is 57,805 cells at +151.6 ps
 The ``rga_host_hazard`` and ``rga_integ_fix`` rows give those units' own
 runs, which are the same on both builds, and the totals still count the
 cells they had in the runs above (76,558 and 284,242 per instance).
+``rga_chan`` has changed since as well. With 128 host and 64 bulk ring
+slots and the merge that waits for whole fills it is 93,746 cells
+(15,135.5 µm² without RAMs) at +670.4 ps, against 91,662 cells at
++690.5 ps for 64 and 32 slots on the same flow
+(``make synth-unit-rga_chan``). Its rows below and the totals keep the
+run above.
 
 Large build
 ~~~~~~~~~~~

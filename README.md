@@ -113,7 +113,7 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Loaded Deflate read, 16 outstanding with writes offered at half the host bandwidth (0.25 writes a cycle accepted), Small build at 4096 pages, worst read | 1,616 cycles at L = 40, 2,009 at L = 120 | 4 x idle: 3,040 at L = 40, 3,360 at L = 120 | `make top-run-top_deflate_loaded TOP_BUILD=SMALL` |
 | Deflate code construction, five sets of a page | 499 cycles | 512 | `make test-enc-code` |
 | RS decoder latency | 12 cycles, one codeword per cycle | 12 | `make test-integ` |
-| Subchannel read rate at the port | 0.875 stripes per cycle | 0.889 | `make test-chan` |
+| Subchannel read rate at the port, one job in ten a fill | 0.897 stripes per cycle at L = 40, 0.875 at L = 120 (0.889 with host reads alone) | 0.889 | `make test-chan` |
 | Write wait under saturated reads | 259 cycles | 296 (design bound) | `make test-chan` |
 | Map-cache hit result | 3 cycles | 3 | `make test-map` |
 | Page buffer, Large build | 146,881 cells, worst slack +150.5 ps | 150,000 cells, slack 0 | `make synth-unit-rga_pbuf` |
