@@ -105,24 +105,6 @@ Missed targets
 
    * - Issue
      - Reason
-   * - ``make test-memory-crowded`` fails. In the crowded phase of the
-       memory-side test (reduced build, two LZ4 decoders, L = 40, 16 reads
-       outstanding, most of subchannel 0's being 40-stripe LZ4-4K jobs) the
-       worst LZ4-4K read took 946 cycles, accepted to line, against 820.
-       LZ4-1K (380) and raw (174) met 436. Before the slot queues and the
-       backlog rule the same phase gave 1,125, 306 and 282.
-     - The two decoders are the limit. An LZ4 job holds its decoder until
-       its chunk's last beat has arrived, even after the requested line
-       has left, so a 40-stripe job takes at least its 45 cycles of
-       stripes. Over the phase the decoders had a job open in 15,020 of
-       15,244 decoder cycles and a beat offered in only 6,789 of them. The
-       decoders' rate sets the phase's length (7,622 cycles), and with 16
-       reads always outstanding its 220 reads averaged about 550 cycles, so
-       no assignment order brings every read under its bound. The Small and
-       Large builds have four and eight decoders for the same 16 reads.
-       Ending a host read's job once its line has left
-       would need the slot to drop the job's later beats and the error
-       path to give up the job's ticket, which is not built.
    * - A single-device fault misses the L + 48 budget in every mode.
        ``make test-memory-fault-latency`` (reduced build, L = 40) measures
        the worst corrected host read, accepted to line, at 224 cycles on
@@ -258,52 +240,30 @@ Missed targets
        ``top_poison_raw_convert`` pass.
        ``top_scrub`` fails (entry above).
      - The single-device budget is missed (entry above).
-   * - ``top_loaded_crowded`` fails on both shipped builds on its LZ4-4K
-       bound (``make top-run-top_loaded_crowded TOP_BUILD=SMALL
-       TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``, and
-       ``TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large``, seed 1). Half of
-       its 16 outstanding reads go to two LZ4-4K pages of 38 to 40 data
-       stripes on subchannel 0, the rest to LZ4-1K and raw pages of other
-       subchannels and to a zero page, with writes offered at half the host
-       bandwidth. The worst LZ4-4K read took 909 cycles at L = 40 against
-       832 (mean 682) and 1,270 at L = 120 against 1,152 (mean 946) on the
-       Small build, and 851 and 1,192 (means 677 and 916) on the Large
-       build. Every LZ4-1K, raw and zero read met its bound: LZ4-1K at
-       worst 331 and 351 cycles on the Small build and 109 and 337 on the
-       Large one.
-     - Two limits were traced with the load trace on the Small build
-       (seed 1). At L = 40 the crowded subchannel's read-side integrity
-       sends a decoder beat in 88 to 100 % of cycles, so its output of 64
-       bytes a cycle sets the pace, about 53 cycles for each 40-stripe job.
-       The test draws every read at random, so up to 15 of the 16 can be
-       reads of the two crowded pages, and a read can find about 800
-       cycles of their work ahead of it. At L = 120 the scheduler output
-       is empty about half of the time while more than 150 stripes are
-       still to come, because the 64 host ring slots that ``rga_chan`` had
-       in these runs allow only about 0.5 stripes a cycle for round trips
-       near 135 cycles. A Small build with 128 slots met the L = 120 bound
-       (898 cycles). ``rga_chan`` now has 128 host slots, 64 bulk slots and
-       a merge that no longer starves fills (subchannel scheduler chapter,
-       Read classes), and this test has not been run with it yet.
-   * - ``top_loaded_one_subchannel`` fails on the Small build on its
-       LZ4-4K bound in two of three seeds (``make
-       top-run-top_loaded_one_subchannel TOP_BUILD=SMALL
-       TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=256``, seeds 1 to 3).
-       Pages 43 and 51 are stored while subchannel 0 alone has a slab area,
-       as LZ4-4K slabs of 48 data stripes there, and half of the 16
-       outstanding reads go to them, with the DRAM model at exactly L.
-       The worst LZ4-4K read took 983 cycles at L = 40 against 832 and
-       1,281 at L = 120 against 1,152 (seed 2), and 890 at L = 40 (seed 3).
-       Seed 1 met both (774 and 1,130). LZ4-1K, raw and zero reads met
-       their bounds in every run, LZ4-1K at worst 329 and 567 cycles. The
-       Large build passes at the same seeds (worst LZ4-4K 624 and 884).
-     - Not traced on its own. In a run of this case at L = 40 the crowded
-       subchannel's port passed 0.65 stripes a cycle against 0.89, while
-       its reads waited in the pool and the decoders waited for beats in
-       most of their cycles. A Small build with 128 host ring slots in
-       ``rga_chan`` (entry above) met both bounds at seed 1 (775 and 780).
-       The failing runs' dumps passed ``dv/ref/rga_check.py`` run by hand
-       without ``--require-modes``.
+   * - ``top_loaded_crowded_drawn`` fails on both shipped builds on its
+       LZ4-4K bound at L = 40 (``make top-run-top_loaded_crowded_drawn
+       TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``,
+       and ``TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large``, seeds 1 to 3).
+       It reads the pages of ``top_loaded_crowded`` but draws the page of
+       every new read at random, a crowded one in 8 draws of 16, so the
+       slow crowded reads pile up and 12 to 15 of the 16 open reads are on
+       the two LZ4-4K pages of 38 and 40 data stripes when a late read is
+       sent. The worst LZ4-4K read took 903 to 1,054 cycles at L = 40 against
+       832 on the Small build and 851 to 874 on the Large build. L = 120 is
+       met (at worst 921 and 886 against 1,152), and so is every
+       LZ4-1K, raw and zero read.
+     - The crowded subchannel's read-side integrity is the limit. It sends
+       one 64-byte beat a cycle, 50 beats for a 40-stripe job, so the
+       subchannel passes at most 0.78 stripes a cycle against the port's
+       0.89, and the backlog rule paces the pool to that rate. A late read
+       finds 546 to 588 stripes of the crowded pages open ahead of it,
+       about 700 cycles at 0.78, and its own line needs 120 to 135 cycles
+       of decode after its first beat. The load trace of the Small and
+       Large builds at seeds 1 to 3 showed integrity sending a beat in 84
+       to 94 % of cycles and no host ring slot, port command or write
+       holding the port back. Meeting the bound with this many reads on one
+       subchannel needs a wider integrity output to the decoders, which is
+       not built.
    * - On the reduced build (seeds 1 to 3) ``top_loaded_crowded`` stops on
        the 20,000-cycle age limit that the test sets, at cycle 28,672, on a
        write (138 writes and no read open), before it prints a figure
@@ -398,12 +358,16 @@ Weaknesses
        lines.
      - Neither limited the loaded runs.
    * - In the loaded phase of ``make test-memory`` the worst LZ4-4K job
-       took 1,293 cycles and the worst LZ4-1K job 652, above four idle
+       took 1,261 cycles and the worst LZ4-1K job 742, above four idle
        bounds less the front-end share (820 and 436).
      - The phase keeps up to 24 reads and fill chunks in flight on two LZ4
        decoders with fill backpressure and DRAM jitter, a heavier load than
-       the requirement's, and the decoders are its limit as in the crowded
-       phase (entry above).
+       the requirement's. The two decoders are its limit, because an LZ4
+       job holds its decoder until its chunk's last beat has arrived, even
+       after the requested line has left. Ending a host read's job once its
+       line has left would need the decoder slot to drop the job's later
+       beats and the error path to give up the job's ticket, which is not
+       built.
    * - The front end has four fill slots and four commit slots.
      - Not analysed under load. The dispatcher's fill queues are sized
        for the four fill slots, so more slots need deeper queues.
