@@ -368,6 +368,21 @@ Weaknesses
        line has left would need the decoder slot to drop the job's later
        beats and the error path to give up the job's ticket, which is not
        built.
+   * - A subchannel's output to read-side integrity starts a fill whose
+       stripes are still being fetched only while the host ring is at most
+       half full, and takes a whole fill ahead of host jobs once the bulk
+       ring is full. The half-full threshold is a heuristic.
+     - Under a fill-heavy load a host job can wait behind one whole fill,
+       at most 52 beats. A stricter rule (such a fill only on an empty host
+       ring) gave 912 cycles instead of 946 in the memory side's crowded
+       phase before the park buffer grew, and 1,256 instead of 1,198 in its
+       loaded phase, because fills held their decoders longer.
+   * - ``make test-chan`` measures the error-path fetch with the host ring
+       full and its output stalled at 103 cycles beyond one cycle per
+       stripe against L + jitter + 64 = 116 (seed 3). Over seeds 1 to 10
+       it moves between 60 and 116.
+     - Overlapping ECC fetches of more than the 32 error-class slots wait
+       for slots, traced at seeds 1 and 3.
    * - The front end has four fill slots and four commit slots.
      - Not analysed under load. The dispatcher's fill queues are sized
        for the four fill slots, so more slots need deeper queues.

@@ -961,49 +961,55 @@ TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``, and likewise with
   mode records are written, so ``dv/ref/rga_check.py`` was run by hand on
   the first runs' dumps without ``--require-modes``, and it passed.
 
-The two crowded tests were run on the Small build at 4096 pages, seeds 1
-to 3 (``make top-run-top_loaded_crowded`` and
-``make top-run-top_loaded_crowded_drawn`` with ``TOP_BUILD=SMALL
-TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096``). The table gives
-the worst and mean LZ4-4K read. With 8 reads held on the crowded pages,
-every worst LZ4-4K read found the other 7 open at its AR, with 268 to
-276 data stripes. In the drawn test 12 to 15 reads of the crowded pages
-were open at the AR of each late read, with 466 to 590 data stripes,
-which the crowded port needs 525 to 664 cycles to pass at 8 stripes in
-9 cycles. Every LZ4-1K, raw and zero read met its bound in both tests.
+The three crowded tests were run on both shipped builds at seeds 1 to 3
+with 128 host ring slots, the merge that gives fills their turn and a
+208-stripe park buffer (``make top-run-top_loaded_crowded`` and
+``make top-run-top_loaded_crowded_drawn`` with ``TOP_ARGS=+PAGES=4096``,
+``make top-run-top_loaded_one_subchannel`` with ``TOP_ARGS=+PAGES=256``,
+each with ``TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small`` and
+``TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large``). The table gives the
+worst LZ4-4K read of the three seeds and the range of their means. With 8
+reads held on the crowded pages every worst LZ4-4K read found the other 7
+open at its AR. In the drawn test 12 to 15 reads of the crowded pages were
+open at the AR of each late read, with 546 to 588 data stripes, and the
+crowded subchannel's read-side integrity passes at most 0.78 stripes a
+cycle of 40-stripe jobs (known-issues list). Every LZ4-1K, raw and zero
+read met its bound in all three tests. Before the ring, merge and park
+changes, ``top_loaded_one_subchannel`` failed on the Small build at
+seeds 2 and 3 (983 and 890 cycles at L = 40, 1,281 at L = 120).
 
-.. list-table:: Crowded LZ4-4K reads, Small build, worst and mean (cycles)
+.. list-table:: Crowded LZ4-4K reads, worst and mean of seeds 1 to 3 (cycles)
    :header-rows: 1
    :widths: 34 11 22 22
 
    * - Test
-     - Seed
+     - Build
      - L = 40 (bound 832)
      - L = 120 (bound 1,152)
    * - ``top_loaded_crowded``
-     - 1
-     - 666, 478
-     - 1,049, 724
+     - Small
+     - 694, 449 to 485
+     - 757, 541 to 558
    * - ``top_loaded_crowded``
-     - 2
-     - 661, 512
-     - 860, 692
-   * - ``top_loaded_crowded``
-     - 3
-     - 644, 499
-     - 921, 684
+     - Large
+     - 532, 394 to 397
+     - 576, 401 to 416
+   * - ``top_loaded_one_subchannel``
+     - Small
+     - 827, 574 to 601
+     - 862, 630 to 646
+   * - ``top_loaded_one_subchannel``
+     - Large
+     - 615, 468 to 478
+     - 674, 478 to 485
    * - ``top_loaded_crowded_drawn``
-     - 1
-     - 909 (missed), 682
-     - 1,270 (missed), 946
+     - Small
+     - 1,054 (missed), 663 to 683
+     - 921, 630 to 662
    * - ``top_loaded_crowded_drawn``
-     - 2
-     - 943 (missed), 679
-     - 1,197 (missed), 939
-   * - ``top_loaded_crowded_drawn``
-     - 3
-     - 892 (missed), 656
-     - 1,260 (missed), 952
+     - Large
+     - 874 (missed), 654 to 677
+     - 886, 610 to 638
 
 With the age limit back, every test of ``make test-top-all`` was run on
 the reduced build at seed 1 (``make top-run-<test>``, two at a time),
