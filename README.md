@@ -128,7 +128,7 @@ Each figure names the make target that printed it. Top-level figures are from th
 | Loaded read, 16 outstanding with writes at half the host bandwidth (0.500 and 0.494 writes a cycle accepted), Large build at 4096 pages, worst read | raw 115, LZ4-1K 232, LZ4-4K 310 cycles at L = 40; raw 184, LZ4-1K 308, LZ4-4K 359 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-run-top_loaded_latency TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large TOP_ARGS=+PAGES=4096` |
 | Loaded read, 16 outstanding with writes offered at half the host bandwidth (0.25 writes a cycle accepted), Small build at 4096 pages, worst read | raw 103, LZ4-1K 311, LZ4-4K 566 cycles at L = 40; raw 174, LZ4-1K 461, LZ4-4K 777 at L = 120 | 4 x idle: 448, 448, 832 at L = 40; 768, 768, 1,152 at L = 120 | `make top-run-top_loaded_latency TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096` |
 | Loaded read over pages of every mode together, 16 outstanding with writes at half the host bandwidth, half of them needing fills (0.503 and 0.499 writes a cycle accepted), Small build at 4096 pages, worst read | raw 190, LZ4-1K 282, LZ4-4K 463, Deflate-1K 1,208, Deflate-4K 5,273 cycles at L = 40; raw 189, LZ4-1K 331, LZ4-4K 582, Deflate-1K 1,250, Deflate-4K 5,127 at L = 120 | 4 x idle: 448 (raw, LZ4-1K), 832 (LZ4-4K), 3,040 (Deflate-1K) at L = 40; 768, 1,152, 3,360 at L = 120 | `make top-run-top_loaded_mixed TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096` |
-| Loaded read over pages of every mode together, as above (0.498 and 0.499 writes a cycle accepted), Large build at 4096 pages, worst read | raw 97, LZ4-1K 211, LZ4-4K 251, Deflate-1K 1,187, Deflate-4K 5,263 cycles at L = 40; raw 175, LZ4-1K 247, LZ4-4K 384, Deflate-1K 1,333, Deflate-4K 5,208 at L = 120 | 4 x idle: 448 (raw, LZ4-1K), 832 (LZ4-4K), 3,040 (Deflate-1K) at L = 40; 768, 1,152, 3,360 at L = 120 | `make top-run-top_loaded_mixed TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large TOP_ARGS=+PAGES=4096` |
+| Loaded read over pages of every mode together, as above (0.498 and 0.499 writes a cycle accepted), Large build at 4096 pages, worst read | raw 93, LZ4-1K 211, LZ4-4K 253, Deflate-1K 1,187, Deflate-4K 5,265 cycles at L = 40; raw 158, LZ4-1K 231, LZ4-4K 331, Deflate-1K 1,344, Deflate-4K 5,141 at L = 120 | 4 x idle: 448 (raw, LZ4-1K), 832 (LZ4-4K), 3,040 (Deflate-1K) at L = 40; 768, 1,152, 3,360 at L = 120 | `make top-run-top_loaded_mixed TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large TOP_ARGS=+PAGES=4096` |
 | Loaded read, 16 outstanding, 8 of them on two LZ4-4K pages of 38 and 40 data stripes on one subchannel and 8 on LZ4-1K, raw and zero pages, writes offered at half the host bandwidth, Small build at 4096 pages, worst read of seeds 1 to 3 | LZ4-4K 694, LZ4-1K 321, raw 127 cycles at L = 40; LZ4-4K 757, LZ4-1K 424, raw 205 at L = 120 | 4 x idle: 832, 448, 448 at L = 40; 1,152, 768, 768 at L = 120 | `make top-run-top_loaded_crowded TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096` |
 | The same, Large build at 4096 pages | LZ4-4K 532, LZ4-1K 275, raw 116 cycles at L = 40; LZ4-4K 576, LZ4-1K 367, raw 179 at L = 120 | as above | `make top-run-top_loaded_crowded TOP_BUILD=LARGE TOP_BUILD_DIR=build/top_large TOP_ARGS=+PAGES=4096` |
 | The same pages with the page of every new read drawn at random, a crowded one in 8 draws of 16, so that up to 15 of the 16 open reads are on the crowded pages, Small build at 4096 pages, seeds 1 to 3 | LZ4-4K 1,054 (missed), LZ4-1K 306, raw 112 cycles at L = 40; LZ4-4K 921, LZ4-1K 393, raw 197 at L = 120 | as above | `make top-run-top_loaded_crowded_drawn TOP_BUILD=SMALL TOP_BUILD_DIR=build/top_small TOP_ARGS=+PAGES=4096` |
