@@ -293,13 +293,13 @@ Missed targets
        every cycle, the hold register that keeps the ready to the map
        side on a flop, the park-room counters of the LZ4 pool and the
        backlog counters of both pools.
-   * - A whole ``.ci/run`` pinned to two cores takes 47 minutes (2,798
+   * - A whole ``.ci/run`` pinned to two cores takes 38 minutes (2,251
        seconds on a clean clone), inside the target of 60 but far from the
        aim of ten (Verification environment chapter, Continuous
        integration).
-     - The Small build's top-level set takes 1,585 seconds of it, most in
+     - The Small build's top-level set takes 1,279 seconds of it, most in
        its testbench build, and the single-threaded Verilator lint of the
-       Large ``rga_top`` (342 seconds) sets the floor of the lint step.
+       Large ``rga_top`` (342 seconds in the run before) sets the floor of the lint step.
        The Large build's CI set is not in CI, because its build alone
        would take the run past 60 minutes on two cores. It is run before a
        landing instead.

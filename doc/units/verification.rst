@@ -1503,11 +1503,10 @@ not compared on one tree.
 A clean clone of the tree ran ``.ci/run`` pinned to two cores
 (``taskset -c 0,1``), with ``CI=true``, an empty ``HOME`` and no standard
 input, while other builds used the remaining six cores. The whole run,
-lint, elab, ``make test`` (24 passed, 0 failed, and
-``test-memory-crowded`` known failing) and ``make mutants`` (29 passed, 0
-failed), took 2,798 seconds (47 minutes) against the target of 60.
-``test-top-small`` took 1,585 seconds of that, ``test-memory`` 264 and
-the Verilator lint of the Large ``rga_top`` 342. Each mutant copy is
+lint, elab, ``make test`` (25 passed, 0 failed) and ``make mutants`` (29
+killed, 0 failed, M18 surviving as a waived equivalent), took 2,251 seconds (38
+minutes) against the target of 60. ``test-top-small`` took 1,279 seconds
+of that and ``test-memory`` 224. Each mutant copy is
 deleted as soon as its mutant is judged, because the copies once held
 5.7 GB of build files.
 

@@ -64,7 +64,7 @@ The specification is in `doc/`, starting at `doc/index.rst`. Ports, registers an
 
 The Python checks use lz4, reedsolo and crc32c, which `.ci/run` installs with pip, and zlib from the standard library.
 
-A clean-checkout `.ci/run` of this revision's design and tests, pinned to two cores (`taskset -c 0,1`) while other builds ran on the machine's other cores, passed in 47 minutes (2,798 seconds) against a two-core target of 60 (Verification environment chapter, Continuous integration). The Large build's CI set is run outside CI before a landing, because its build would take a two-core run past 60 minutes.
+A clean-checkout `.ci/run` of this revision's design and tests, pinned to two cores (`taskset -c 0,1`) while other builds ran on the machine's other cores, passed in 38 minutes (2,251 seconds) against a two-core target of 60 (Verification environment chapter, Continuous integration). The Large build's CI set is run outside CI before a landing, because its build would take a two-core run past 60 minutes.
 
 ## Measured results
 
